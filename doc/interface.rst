@@ -1,0 +1,616 @@
+Interface
+=========
+
+The block takes one job per PDCCH monitoring occasion. Software places a
+256-byte descriptor in a ring in memory and writes the ring's tail index. The
+block fetches the descriptor, receives the occasion's soft values on the
+stream port, decodes every candidate and writes one 32-byte record per
+candidate and then one 32-byte status record to memory. The ring's head index
+then advances and the interrupt is raised.
+
+Everything runs on ``clk``. All multi-byte fields in memory are little-endian,
+and bit 0 of a word is its least significant bit.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Notes
+   * - ``clk``
+     - in
+     - 1
+     - 425 MHz
+   * - ``rst_n``
+     - in
+     - 1
+     - asynchronous assert, release synchronized inside
+   * - ``s_axil_awaddr``, ``s_axil_awvalid``, ``s_axil_awready``
+     - in, in, out
+     - 12, 1, 1
+     - register write address
+   * - ``s_axil_wdata``, ``s_axil_wstrb``, ``s_axil_wvalid``, ``s_axil_wready``
+     - in, in, in, out
+     - 32, 4, 1, 1
+     - register write data
+   * - ``s_axil_bresp``, ``s_axil_bvalid``, ``s_axil_bready``
+     - out, out, in
+     - 2, 1, 1
+     - always OKAY
+   * - ``s_axil_araddr``, ``s_axil_arvalid``, ``s_axil_arready``
+     - in, in, out
+     - 12, 1, 1
+     - register read address
+   * - ``s_axil_rdata``, ``s_axil_rresp``, ``s_axil_rvalid``, ``s_axil_rready``
+     - out, out, out, in
+     - 32, 2, 1, 1
+     - always OKAY
+   * - ``s_axis_tdata``, ``s_axis_tvalid``, ``s_axis_tready``
+     - in, in, out
+     - 128, 1, 1
+     - soft values, lane i in ``tdata[8i+5:8i]``
+   * - ``s_axis_tlast``, ``s_axis_tuser``
+     - in, in
+     - 1, 1
+     - last and first beat of an occasion
+   * - ``m_axi_awid``, ``m_axi_awaddr``, ``m_axi_awlen``, ``m_axi_awsize``,
+       ``m_axi_awburst``, ``m_axi_awvalid``, ``m_axi_awready``
+     - out (ready in)
+     - ``ID_W``, ``ADDR_W``, 8, 3, 2, 1, 1
+     - record and status writes
+   * - ``m_axi_wdata``, ``m_axi_wstrb``, ``m_axi_wlast``, ``m_axi_wvalid``,
+       ``m_axi_wready``
+     - out (ready in)
+     - 128, 16, 1, 1, 1
+     - full strobes on every beat
+   * - ``m_axi_bid``, ``m_axi_bresp``, ``m_axi_bvalid``, ``m_axi_bready``
+     - in (ready out)
+     - ``ID_W``, 2, 1, 1
+     - write responses
+   * - ``m_axi_arid``, ``m_axi_araddr``, ``m_axi_arlen``, ``m_axi_arsize``,
+       ``m_axi_arburst``, ``m_axi_arvalid``, ``m_axi_arready``
+     - out (ready in)
+     - ``ID_W``, ``ADDR_W``, 8, 3, 2, 1, 1
+     - descriptor reads
+   * - ``m_axi_rid``, ``m_axi_rdata``, ``m_axi_rresp``, ``m_axi_rlast``,
+       ``m_axi_rvalid``, ``m_axi_rready``
+     - in (ready out)
+     - ``ID_W``, 128, 2, 1, 1, 1
+     - descriptor data
+   * - ``irq``
+     - out
+     - 1
+     - level, OR of the enabled bits of ``IRQ_STATUS``
+
+The parameters are ``ADDR_W`` (default 40) and ``ID_W`` (default 4). Every
+AXI4 transfer uses ID 0, ``AxSIZE`` = 4 (16 bytes) and INCR bursts of at most
+16 beats. No burst crosses a 4 KiB boundary. The master may have several write
+bursts outstanding, and a descriptor read is one 16-beat burst.
+
+The stream carries 6-bit two's complement soft values. Bits 7:6 of each byte
+are ignored. A positive value means bit 0. An occasion of ``num_cce`` CCEs is
+``108*num_cce`` values in CCE order, 16 per beat, so it takes
+``ceil(108*num_cce/16)`` beats and the last beat may carry 4, 8 or 12 valid
+lanes (the low lanes). ``tuser`` is set on the first beat of an occasion and
+``tlast`` on its last beat.
+
+Registers
+---------
+
+The register window is 4 KiB on AXI4-Lite with 32-bit data. Writes honour
+``wstrb`` byte by byte. Reads of unlisted offsets return 0, writes to them and
+to read-only registers are ignored, and every response is OKAY. The slave
+serves one read and one write at a time. Address bits 1:0 are ignored.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x52574231
+     - block identifier
+   * - 0x004
+     - ``CTRL``
+     - RW
+     - 0
+     - [0] ``ENABLE``, [1] ``ABORT`` (write 1, reads 0)
+   * - 0x008
+     - ``STATUS``
+     - RO
+     - 1
+     - [0] ``IDLE``, [1] ``HALTED``, [3:2] ``JOBS_HELD`` (0 to 2)
+   * - 0x010
+     - ``RING_BASE_LO``
+     - RW
+     - 0
+     - [31:8] ring base address bits 31:8, bits 7:0 read 0
+   * - 0x014
+     - ``RING_BASE_HI``
+     - RW
+     - 0
+     - [ADDR_W-33:0] ring base address bits ADDR_W-1:32
+   * - 0x018
+     - ``RING_SIZE``
+     - RW
+     - 0
+     - [3:0] log2 of the number of ring entries (1 to 32,768 entries)
+   * - 0x01C
+     - ``RING_HEAD``
+     - RO
+     - 0
+     - [15:0] index of the next descriptor to complete
+   * - 0x020
+     - ``RING_TAIL``
+     - RW
+     - 0
+     - [15:0] index one past the last posted descriptor
+   * - 0x024
+     - ``IRQ_STATUS``
+     - W1C
+     - 0
+     - [0] ``JOB_DONE``, [1] ``ERROR``, [2] ``STREAM``, [3] ``MALFORMED``
+   * - 0x028
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - same bits as ``IRQ_STATUS``
+   * - 0x02C
+     - ``STREAM_TIMEOUT``
+     - RW
+     - 0
+     - [23:0] cycles without a beat inside an occasion, 0 turns it off
+   * - 0x030
+     - ``ERROR``
+     - RO
+     - 0
+     - [3:0] error code, [31:16] ring index of the offending descriptor
+   * - 0x034
+     - ``OSD_THRESHOLD``
+     - RW
+     - 0
+     - [15:0] acceptance fraction, unsigned 0.16
+   * - 0x038
+     - ``OSD_FLOOR``
+     - RW
+     - 0
+     - [19:0] minimum total magnitude
+   * - 0x040
+     - ``CNT_JOBS``
+     - RO
+     - 0
+     - jobs whose status record was written
+   * - 0x044
+     - ``CNT_RECORDS``
+     - RO
+     - 0
+     - candidate records written
+   * - 0x048
+     - ``CNT_PASSES``
+     - RO
+     - 0
+     - records with outcome PASS
+   * - 0x04C
+     - ``CNT_MALFORMED``
+     - RO
+     - 0
+     - jobs completed as MALFORMED
+   * - 0x050
+     - ``CNT_STREAM_ERRORS``
+     - RO
+     - 0
+     - jobs completed with any stream flag set
+   * - 0x054
+     - ``CNT_OSD_ATTEMPTS``
+     - RO
+     - 0
+     - OSD attempts started
+   * - 0x058
+     - ``CNT_OSD_PASSES``
+     - RO
+     - 0
+     - OSD attempts accepted
+
+Counters are 32 bits, wrap, and are cleared only by reset.
+
+Ring indices run modulo ``2**RING_SIZE``, so the ring is empty when
+``RING_HEAD`` equals ``RING_TAIL`` and software may post at most
+``2**RING_SIZE - 1`` descriptors. Descriptor ``i`` sits at
+``ring_base + 256*i``. Software must not change ``RING_BASE_*`` or
+``RING_SIZE`` unless ``STATUS.IDLE`` is set and ``ENABLE`` is clear.
+
+``ENABLE`` lets the engine fetch descriptors while ``RING_HEAD`` differs from
+``RING_TAIL``. Clearing it stops further fetches, and jobs already held still
+complete. ``IDLE`` is set when no job is held and no bus request is
+outstanding. Clearing ``ENABLE`` and waiting for ``IDLE`` is the quiet way to
+stop before a reset.
+
+An error that halts the engine (codes below) clears ``ENABLE``, sets
+``HALTED`` and ``IRQ_STATUS.ERROR``, and latches the code and ring index in
+``ERROR``. ``ERROR`` keeps the first error until software clears
+``IRQ_STATUS.ERROR``. Writing ``ENABLE`` = 1 clears ``HALTED`` and fetching
+resumes at ``RING_HEAD``.
+
+.. list-table:: Engine error codes
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Cause
+   * - 1
+     - ``DESC_READ``
+     - a descriptor read beat returned SLVERR or DECERR
+   * - 2
+     - ``STATUS_ADDR``
+     - the descriptor's status address is not 32-byte aligned
+   * - 3
+     - ``WRITE``
+     - a record or status write returned SLVERR or DECERR
+
+Interrupt bits are set as follows. ``JOB_DONE`` is set for every job whose
+status record write has been answered, ``STREAM`` when that job's status has
+any stream flag, and ``MALFORMED`` when its completion code is MALFORMED.
+``ERROR`` is set with each halting error.
+
+Descriptor
+----------
+
+A descriptor is a 64-byte header followed by 48 four-byte candidate entries.
+
+.. list-table:: Header
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+   * - 0
+     - [15:0]
+     - ``job_tag``, copied to the status record
+   * - 0
+     - [23:16]
+     - ``num_cce``, 1 to 128
+   * - 0
+     - [31:24]
+     - ``num_cand``, 1 to 48
+   * - 1
+     - [3:0]
+     - ``num_rnti``, 1 to 8
+   * - 1
+     - [8]
+     - ``osd_enable``
+   * - 1
+     - [9]
+     - ``dup_enable``
+   * - 1
+     - [23:16]
+     - ``osd_rnti_mask``
+   * - 2
+     - [31:0]
+     - ``cycle_budget``
+   * - 4, 5
+     - [63:0]
+     - ``result_addr``, 32-byte aligned
+   * - 6, 7
+     - [63:0]
+     - ``status_addr``, 32-byte aligned
+   * - 8 to 11
+     - [15:0], [31:16]
+     - ``rnti[0]`` to ``rnti[7]``, two per word, even index in the low half
+
+Words 3 and 12 to 15 are reserved and ignored. Address bits at and above
+``ADDR_W`` are ignored.
+
+.. list-table:: Candidate entry ``i`` (byte ``64 + 4*i``)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - [7:0]
+     - ``first_cce``
+   * - [10:8]
+     - ``al_log2``, aggregation level ``2**al_log2``, 0 to 4
+   * - [23:16]
+     - ``dci_size`` A in bits, 1 to 140
+   * - [31:24]
+     - ``rnti_mask``, bit r tests ``rnti[r]``
+
+Entries at and above ``num_cand`` are ignored.
+
+Descriptor checks
+~~~~~~~~~~~~~~~~~
+
+The header is checked first. A header fault makes the job MALFORMED: no
+candidate record is written, the occasion's stream is still received and
+dropped, and the status record carries the fault code. The header checks, in
+this order, are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Check
+   * - 0x01
+     - ``num_cand`` is 0 or over 48
+   * - 0x02
+     - ``num_rnti`` is 0 or over 8
+   * - 0x03
+     - ``num_cce`` is 0 or over 128
+   * - 0x04
+     - ``result_addr`` is not 32-byte aligned
+
+A misaligned ``status_addr`` is not a header fault but a halting error
+(``STATUS_ADDR``), checked before the header, because a status record cannot
+be written to an address that is not trusted. The job then ends with no
+record and no status, and the head stays on it.
+
+Each candidate entry below ``num_cand`` of an accepted header is checked next,
+in candidate order. The first failing check gives the candidate an INVALID
+record with that code, and the other candidates decode. With
+``A' = max(A, 12)``, ``K = A' + 24`` and ``E = 108 * 2**al_log2``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Check
+   * - 0x10
+     - ``al_log2`` over 4
+   * - 0x11
+     - ``dci_size`` 0 or over 140
+   * - 0x12
+     - ``first_cce + 2**al_log2`` over ``num_cce``
+   * - 0x13
+     - ``rnti_mask`` is 0 or has a bit at or above ``num_rnti``
+   * - 0x14
+     - ``K`` over ``E``
+   * - 0x15
+     - a fifth distinct ``dci_size``
+
+Distinct sizes are counted in candidate order over the candidates that passed
+checks 0x10 to 0x14, so the first four sizes seen are accepted.
+
+Stream binding
+--------------
+
+Occasions are bound to descriptors in ring order. A descriptor is bound once
+it has been fetched and its header checked, whether it is MALFORMED or not.
+With no bound descriptor waiting for its occasion, ``tready`` is low.
+
+While a bound descriptor waits for its first beat, a beat without ``tuser`` is
+discarded and sets the job's ``SYNC`` flag. A ``tuser`` beat starts the
+occasion. The occasion then ends in one of these ways:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Effect on the job
+     - Stream afterwards
+   * - ``tlast`` on the expected last beat
+     - complete
+     - next beat belongs to the next occasion
+   * - ``tlast`` before the expected last beat
+     - ``UNDERRUN`` flag
+     - as above
+   * - ``tuser`` on a beat after the first
+     - ``UNDERRUN`` and ``SYNC`` flags. That beat is not taken and becomes
+       the first beat of the next occasion
+     - as above
+   * - expected last beat without ``tlast``
+     - ``OVERRUN`` flag, the occasion is complete at that beat
+     - beats are dropped up to and including a ``tlast`` beat, or up to a
+       ``tuser`` beat, which is kept as the next occasion's first beat
+   * - no beat for ``STREAM_TIMEOUT`` cycles after the first beat
+     - ``UNDERRUN`` and ``TIMEOUT`` flags
+     - beats are dropped up to the next ``tuser`` beat, which is kept
+
+The timeout counts only after an occasion's first beat, so a late occasion is
+never bound to the next descriptor. A job whose occasion never starts waits
+until software aborts it or resets the block. For a MALFORMED job the
+occasion ends at ``tlast``, at a ``tuser`` beat or at the timeout, with no
+length check, and its status record shows no stream flags and 0 CCEs
+arrived.
+
+A CCE has arrived when all 108 of its values have been taken. After an early
+end, candidates whose CCEs all arrived are decoded and the others get
+UNDERRUN records. After a reset, beats are dropped up to the next ``tuser``
+beat, and an abort ends a waiting job's occasion as the timeout does.
+
+Result record
+-------------
+
+Record ``i`` is written at ``result_addr + 32*i`` for every candidate
+``i < num_cand`` of an accepted job.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+   * - 0 to 4
+     - 
+     - payload, DCI bit ``a_j`` (the first bit of the DCI is ``a_0``) at word
+       ``j/32``, bit ``j%32``. Bits at and above A are 0, and the whole
+       payload is 0 unless the outcome is PASS
+   * - 5
+     - [3:0]
+     - outcome
+   * - 5
+     - [4]
+     - ``osd``, the payload came from OSD
+   * - 5
+     - [5]
+     - ``duplicate``
+   * - 5
+     - [6]
+     - ``multiple_match``
+   * - 5
+     - [7]
+     - ``osd_skipped``, queued for OSD but not started within the budget
+   * - 5
+     - [10:8]
+     - matched RNTI index
+   * - 5
+     - [31:16]
+     - matched RNTI value
+   * - 6
+     - [15:0]
+     - path metric, saturated at 65,535
+   * - 6
+     - [27:16]
+     - confidence
+   * - 7
+     - [5:0]
+     - index of the kept candidate when ``duplicate`` is set
+   * - 7
+     - [15:8]
+     - check code for an INVALID candidate, else 0
+   * - 7
+     - [23:16]
+     - ``dci_size`` as in the descriptor
+   * - 7
+     - [26:24]
+     - ``al_log2`` as in the descriptor
+
+Unlisted bits are 0. The RNTI, metric and confidence fields are 0 for
+INVALID, UNDERRUN and ABORTED records. A FAIL record carries the metric of the
+best path and confidence 0. How the metric, confidence and multiple-match flag
+are formed is given in the decoder specification.
+
+.. list-table:: Outcome codes
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Meaning
+   * - 0
+     - FAIL
+     - decoded, no path passed the CRC for any RNTI of the mask
+   * - 1
+     - PASS
+     - a path passed the CRC for an RNTI of the mask
+   * - 2
+     - INVALID
+     - the candidate entry failed a check
+   * - 3
+     - UNDERRUN
+     - not all of the candidate's CCEs arrived
+   * - 4
+     - ABORTED
+     - the job was aborted before the candidate's outcome was final
+
+Status record
+-------------
+
+The status record is written at ``status_addr`` after every record of the job
+has received its write response.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+   * - 0
+     - [15:0]
+     - ``job_tag``
+   * - 0
+     - [18:16]
+     - completion: 0 OK, 1 MALFORMED, 2 ABORTED
+   * - 0
+     - [24]
+     - ``UNDERRUN``
+   * - 0
+     - [25]
+     - ``TIMEOUT``
+   * - 0
+     - [26]
+     - ``OVERRUN``
+   * - 0
+     - [27]
+     - ``SYNC``
+   * - 0
+     - [28]
+     - ``WRITE_ERROR``, a record write of this job returned an error
+   * - 1
+     - [7:0]
+     - check code: the header fault of a MALFORMED job, else the code of the
+       lowest-index INVALID candidate, else 0
+   * - 1
+     - [15:8]
+     - index of that candidate, 0xFF for a header fault or none
+   * - 1
+     - [23:16]
+     - ``num_cand`` as decoded, 0 for MALFORMED
+   * - 1
+     - [31:24]
+     - CCEs arrived
+   * - 2
+     - [7:0]
+     - PASS records
+   * - 2
+     - [15:8]
+     - OSD attempts
+   * - 2
+     - [23:16]
+     - OSD passes
+   * - 2
+     - [31:24]
+     - duplicates removed
+   * - 3
+     - [31:0]
+     - cycles from the descriptor's read request to the status write request
+   * - 4
+     - [15:0]
+     - ring index of the descriptor
+
+Words 5 to 7 are 0. The cycle count depends on bus timing and is the only
+field that a testbench cannot predict.
+
+Ordering
+--------
+
+- Jobs complete in ring order. At most two jobs are held: one decoding and
+  one whose stream is being received, or one in write-back and one decoding.
+  A job holds its soft-buffer bank and result-buffer half from its
+  descriptor fetch to its status write response, and the next descriptor is
+  fetched only when a bank and a half are both free.
+- Records of a job are written in candidate order after the job's last
+  outcome is final. Bursts may be outstanding together, and the status
+  record is issued only after every record's write response.
+- ``RING_HEAD`` advances and ``IRQ_STATUS.JOB_DONE`` is set only after the
+  status record's write response.
+- A record write error sets the job's ``WRITE_ERROR`` flag, the job still
+  writes its status record and advances the head, and the engine halts with
+  code ``WRITE`` so no further descriptor is fetched. A status write error
+  halts the engine the same way after the head has advanced.
+- A descriptor read error halts the engine with the head on that descriptor,
+  and no record or status is written for it.
+- ``ABORT`` ends every held job. Candidates whose outcome is not yet final get
+  ABORTED records, and each held job writes its status record with
+  completion ABORTED. Which candidates are ABORTED depends on timing.
+
+Reset
+-----
+
+``rst_n`` returns every flop to its reset state, registers included, and its
+release is synchronized to ``clk``. While the block is in reset every ready
+output (``s_axil_awready``, ``s_axil_wready``, ``s_axil_arready``,
+``s_axis_tready``, ``m_axi_bready``, ``m_axi_rready``) and every valid output
+is low. The first access after release is served.
+
+Requests outstanding on ``m_axi`` or ``s_axil`` when reset is asserted are lost
+with the block's state. A response that arrives after the release for a
+request made before it would be taken for new traffic on the single ID, so
+the integration must reset or drain those paths together with the block.
+After a reset the stream is dropped up to the next ``tuser`` beat.

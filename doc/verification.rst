@@ -1,0 +1,59 @@
+Verification
+============
+
+The top-level testbench (``dv/tb``) drives the block through three bus
+models: an AXI4-Lite master, an AXI4-Stream source and an AXI4 memory. It
+reads a test's vector folder, written by the Python reference model
+(``dv/model``), runs the jobs and compares memory and registers with the
+model's expectations. The model is written from doc/interface.rst and
+doc/decoder.rst alone.
+
+Vector folder
+-------------
+
+The model writes one folder per test into the build folder. Every file is
+text, numbers are hexadecimal without prefix unless a key says otherwise, and
+``#`` starts a comment.
+
+``setup.txt``
+   One ``key value`` pair per line, values in decimal. Register settings:
+   ``ring_base`` (hex), ``ring_size``, ``stream_timeout``, ``osd_threshold``,
+   ``osd_floor``, ``irq_enable`` (hex), ``tail`` (the ring tail to post, after
+   enabling). Bus model settings: ``mem_latency_min``, ``mem_latency_max``,
+   ``ar_stall``, ``aw_stall``, ``w_stall``, ``b_stall``, ``r_stall``,
+   ``stream_stall`` (percent of cycles a ready or valid is held low),
+   ``watchdog`` (cycles). Unknown keys are an error.
+
+``memory.hex``
+   The memory image before the run: ``ADDR DATA`` per line, ADDR a 16-byte
+   aligned byte address and DATA 32 digits (128 bits, byte 0 rightmost).
+
+``stream.hex``
+   One beat per line: ``TUSER TLAST DATA``. A line ``gap N`` (N decimal)
+   holds the stream idle for N cycles before the next beat, on top of the
+   random stalls.
+
+``events.txt``
+   Optional scenario steps, one per line, run in order by the testbench:
+   ``wait_beats N`` (until N beats have been taken since the last step),
+   ``wait_head N``, ``wait_cycles N``, ``reset`` (assert ``rst_n`` for 4
+   cycles with the bus models dropping their outstanding requests, then
+   re-run the register setup), ``write_reg OFFSET VALUE``,
+   ``read_reg OFFSET VALUE`` (compare), ``read_error ADDR`` and
+   ``write_error ADDR`` (the memory answers SLVERR for the beat at that
+   address from then on), ``tail N``.
+
+``expect.hex``
+   Memory after the run: ``ADDR DATA MASK`` per 16-byte line, compared where
+   MASK has a 1. Every record and status line of the test is listed. The
+   cycle count of the status record is masked out.
+
+``expect_regs.txt``
+   ``OFFSET VALUE MASK`` per line, read and compared at the end of the run.
+
+A run ends when ``RING_HEAD`` equals the expected head in
+``expect_regs.txt`` and ``STATUS.IDLE`` is set, or when the watchdog
+expires, which fails the test. Beyond the model's expectations the testbench
+checks on its own that no write falls outside the job's record and status
+areas, that the status record is written after the last record's response,
+that every burst stays within 4 KiB, and the AXI handshake rules.

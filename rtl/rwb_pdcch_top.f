@@ -1,0 +1,20 @@
+rtl/rwb_pkg.sv
+rtl/rwb_ram_1p.sv
+rtl/rwb_ram_1r1w.sv
+rtl/rwb_reset_sync.sv
+rtl/rwb_fifo.sv
+rtl/rwb_skid_buffer.sv
+rtl/rwb_regs.sv
+rtl/rwb_job_engine.sv
+rtl/rwb_soft_buffer.sv
+rtl/rwb_scheduler.sv
+rtl/rwb_construct_rom.sv
+rtl/rwb_code_construct.sv
+rtl/rwb_rate_recovery.sv
+rtl/rwb_list_decoder.sv
+rtl/rwb_list_manager.sv
+rtl/rwb_crc_check.sv
+rtl/rwb_decode_path.sv
+rtl/rwb_result_buffer.sv
+rtl/rwb_result_writer.sv
+rtl/rwb_pdcch_top.sv

@@ -1,0 +1,445 @@
+// PDCCH blind decoder top: job engine, soft buffer, decode path and result writer.
+module rwb_pdcch_top
+  import rwb_pkg::*;
+#(
+    parameter int unsigned ADDR_W = 40,
+    parameter int unsigned ID_W   = 4
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // REGISTERS
+    input  logic [11:0] s_axil_awaddr,
+    input  logic        s_axil_awvalid,
+    output logic        s_axil_awready,
+    input  logic [31:0] s_axil_wdata,
+    input  logic [ 3:0] s_axil_wstrb,
+    input  logic        s_axil_wvalid,
+    output logic        s_axil_wready,
+    output logic [ 1:0] s_axil_bresp,
+    output logic        s_axil_bvalid,
+    input  logic        s_axil_bready,
+    input  logic [11:0] s_axil_araddr,
+    input  logic        s_axil_arvalid,
+    output logic        s_axil_arready,
+    output logic [31:0] s_axil_rdata,
+    output logic [ 1:0] s_axil_rresp,
+    output logic        s_axil_rvalid,
+    input  logic        s_axil_rready,
+
+    // SOFT VALUES
+    input  logic [127:0] s_axis_tdata,
+    input  logic         s_axis_tvalid,
+    output logic         s_axis_tready,
+    input  logic         s_axis_tlast,
+    input  logic         s_axis_tuser,
+
+    // MEMORY
+    output logic [  ID_W-1:0] m_axi_awid,
+    output logic [ADDR_W-1:0] m_axi_awaddr,
+    output logic [       7:0] m_axi_awlen,
+    output logic [       2:0] m_axi_awsize,
+    output logic [       1:0] m_axi_awburst,
+    output logic              m_axi_awvalid,
+    input  logic              m_axi_awready,
+    output logic [     127:0] m_axi_wdata,
+    output logic [      15:0] m_axi_wstrb,
+    output logic              m_axi_wlast,
+    output logic              m_axi_wvalid,
+    input  logic              m_axi_wready,
+    input  logic [  ID_W-1:0] m_axi_bid,
+    input  logic [       1:0] m_axi_bresp,
+    input  logic              m_axi_bvalid,
+    output logic              m_axi_bready,
+    output logic [  ID_W-1:0] m_axi_arid,
+    output logic [ADDR_W-1:0] m_axi_araddr,
+    output logic [       7:0] m_axi_arlen,
+    output logic [       2:0] m_axi_arsize,
+    output logic [       1:0] m_axi_arburst,
+    output logic              m_axi_arvalid,
+    input  logic              m_axi_arready,
+    input  logic [  ID_W-1:0] m_axi_rid,
+    input  logic [     127:0] m_axi_rdata,
+    input  logic [       1:0] m_axi_rresp,
+    input  logic              m_axi_rlast,
+    input  logic              m_axi_rvalid,
+    output logic              m_axi_rready,
+
+    output logic irq
+);
+
+  logic                                         rst_sync_n;
+
+  // REGISTERS AND JOB ENGINE
+  cfg_t                                         regs_cfg;
+  logic                                         regs_eng_abort;
+  logic                                         regs_eng_enable_set;
+  logic            [  RingIndexW-1:0]           eng_regs_head;
+  logic                                         eng_regs_idle;
+  logic            [             1:0]           eng_regs_jobs_held;
+  logic                                         eng_regs_job_valid;
+  job_event_t                                   eng_regs_job;
+  logic                                         eng_regs_error_valid;
+  engine_error_e                                eng_regs_error_code;
+  logic            [  RingIndexW-1:0]           eng_regs_error_index;
+
+  // ENGINE AND SOFT BUFFER
+  logic                                         eng_sbuf_bind_valid;
+  logic                                         eng_sbuf_bind_ready;
+  bind_t                                        eng_sbuf_bind;
+  logic                                         eng_sbuf_abort;
+  logic                                         sbuf_eng_done_valid;
+  stream_done_t                                 sbuf_eng_done;
+
+  // ENGINE AND SCHEDULER
+  logic                                         eng_sched_job_valid;
+  logic                                         eng_sched_job_ready;
+  job_ctx_t                                     eng_sched_job;
+  logic                                         eng_sched_abort;
+  logic                                         sched_eng_cand_req_valid;
+  logic                                         sched_eng_cand_req_parity;
+  logic            [       CandW-1:0]           sched_eng_cand_req_index;
+  logic                                         eng_sched_cand_valid;
+  cand_entry_t                                  eng_sched_cand;
+  logic                                         sched_eng_done_valid;
+  job_result_t                                  sched_eng_done;
+
+  // ENGINE AND RESULT WRITER
+  logic                                         eng_wr_job_valid;
+  logic                                         eng_wr_job_ready;
+  writeback_t                                   eng_wr_job;
+  logic            [      CycleW-1:0]           eng_wr_cycle;
+  logic                                         wr_eng_done_valid;
+  writeback_done_t                              wr_eng_done;
+
+  // GATHER, CONSTRUCTION AND RATE RECOVERY
+  logic                                         sched_sbuf_gather_valid;
+  logic                                         sched_sbuf_gather_ready;
+  gather_req_t                                  sched_sbuf_gather;
+  logic                                         sbuf_rr_valid;
+  logic                                         sbuf_rr_ready;
+  logic            [   SoftWordW-1:0]           sbuf_rr_data;
+  logic                                         sbuf_rr_last;
+  logic                                         sched_cc_req_valid;
+  logic                                         sched_cc_req_ready;
+  construct_req_t                               sched_cc_req;
+  logic                                         cc_sched_done_valid;
+  construct_done_t                              cc_sched_done;
+  logic                                         sched_rr_req_valid;
+  logic                                         sched_rr_req_ready;
+  recover_req_t                                 sched_rr_req;
+  logic                                         rr_sched_done_valid;
+  logic                                         rr_sched_done_half;
+  logic                                         rr_dec_llr_valid;
+  logic                                         rr_dec_llr_half;
+  logic            [LlrWordAddrW-1:0]           rr_dec_llr_addr;
+  logic            [       Lanes-1:0][LlrW-1:0] rr_dec_llr_data;
+
+  // DECODE PATH
+  logic                                         dec_cc_map_req_valid;
+  logic            [       SlotW-1:0]           dec_cc_map_req_slot;
+  logic            [        PosW-1:0]           dec_cc_map_req_pos;
+  logic                                         cc_dec_map_valid;
+  pos_entry_t                                   cc_dec_map;
+  logic                                         dec_cc_row_req_valid;
+  logic            [       SlotW-1:0]           dec_cc_row_req_slot;
+  logic            [          KW-1:0]           dec_cc_row_req_index;
+  logic                                         cc_dec_row_valid;
+  logic            [        CrcW-1:0]           cc_dec_row;
+  logic                                         sched_dec_start_valid;
+  logic                                         sched_dec_start_ready;
+  decode_req_t                                  sched_dec_start;
+  logic                                         dec_sched_done_valid;
+  logic                                         sched_dec_member_valid;
+  logic                                         sched_dec_member_ready;
+  logic            [     MaxRnti-1:0]           sched_dec_member_mask;
+  logic                                         dec_sched_result_valid;
+  member_result_t                               dec_sched_result;
+
+  // RESULT BUFFER
+  logic                                         sched_rbuf_wr_valid;
+  logic                                         sched_rbuf_wr_half;
+  logic            [       CandW-1:0]           sched_rbuf_wr_index;
+  result_record_t                               sched_rbuf_wr_record;
+  logic                                         wr_rbuf_rd_valid;
+  logic                                         wr_rbuf_rd_half;
+  logic            [       CandW-1:0]           wr_rbuf_rd_index;
+  logic            [     RecordW-1:0]           rbuf_wr_rd_data;
+
+  rwb_reset_sync u_reset_sync (
+      .clk        (clk),
+      .rst_async_n(rst_n),
+      .rst_sync_n (rst_sync_n)
+  );
+
+  rwb_regs #(
+      .ADDR_W(ADDR_W)
+  ) u_regs (
+      .clk                 (clk),
+      .rst_n               (rst_sync_n),
+      .s_axil_awaddr       (s_axil_awaddr),
+      .s_axil_awvalid      (s_axil_awvalid),
+      .s_axil_awready      (s_axil_awready),
+      .s_axil_wdata        (s_axil_wdata),
+      .s_axil_wstrb        (s_axil_wstrb),
+      .s_axil_wvalid       (s_axil_wvalid),
+      .s_axil_wready       (s_axil_wready),
+      .s_axil_bresp        (s_axil_bresp),
+      .s_axil_bvalid       (s_axil_bvalid),
+      .s_axil_bready       (s_axil_bready),
+      .s_axil_araddr       (s_axil_araddr),
+      .s_axil_arvalid      (s_axil_arvalid),
+      .s_axil_arready      (s_axil_arready),
+      .s_axil_rdata        (s_axil_rdata),
+      .s_axil_rresp        (s_axil_rresp),
+      .s_axil_rvalid       (s_axil_rvalid),
+      .s_axil_rready       (s_axil_rready),
+      .regs_cfg            (regs_cfg),
+      .regs_eng_abort      (regs_eng_abort),
+      .regs_eng_enable_set (regs_eng_enable_set),
+      .eng_regs_head       (eng_regs_head),
+      .eng_regs_idle       (eng_regs_idle),
+      .eng_regs_jobs_held  (eng_regs_jobs_held),
+      .eng_regs_job_valid  (eng_regs_job_valid),
+      .eng_regs_job        (eng_regs_job),
+      .eng_regs_error_valid(eng_regs_error_valid),
+      .eng_regs_error_code (eng_regs_error_code),
+      .eng_regs_error_index(eng_regs_error_index),
+      .irq                 (irq)
+  );
+
+  rwb_job_engine #(
+      .ADDR_W(ADDR_W),
+      .ID_W  (ID_W)
+  ) u_job_engine (
+      .clk                      (clk),
+      .rst_n                    (rst_sync_n),
+      .regs_cfg                 (regs_cfg),
+      .regs_eng_abort           (regs_eng_abort),
+      .regs_eng_enable_set      (regs_eng_enable_set),
+      .eng_regs_head            (eng_regs_head),
+      .eng_regs_idle            (eng_regs_idle),
+      .eng_regs_jobs_held       (eng_regs_jobs_held),
+      .eng_regs_job_valid       (eng_regs_job_valid),
+      .eng_regs_job             (eng_regs_job),
+      .eng_regs_error_valid     (eng_regs_error_valid),
+      .eng_regs_error_code      (eng_regs_error_code),
+      .eng_regs_error_index     (eng_regs_error_index),
+      .m_axi_arid               (m_axi_arid),
+      .m_axi_araddr             (m_axi_araddr),
+      .m_axi_arlen              (m_axi_arlen),
+      .m_axi_arsize             (m_axi_arsize),
+      .m_axi_arburst            (m_axi_arburst),
+      .m_axi_arvalid            (m_axi_arvalid),
+      .m_axi_arready            (m_axi_arready),
+      .m_axi_rid                (m_axi_rid),
+      .m_axi_rdata              (m_axi_rdata),
+      .m_axi_rresp              (m_axi_rresp),
+      .m_axi_rlast              (m_axi_rlast),
+      .m_axi_rvalid             (m_axi_rvalid),
+      .m_axi_rready             (m_axi_rready),
+      .eng_sbuf_bind_valid      (eng_sbuf_bind_valid),
+      .eng_sbuf_bind_ready      (eng_sbuf_bind_ready),
+      .eng_sbuf_bind            (eng_sbuf_bind),
+      .eng_sbuf_abort           (eng_sbuf_abort),
+      .sbuf_eng_done_valid      (sbuf_eng_done_valid),
+      .sbuf_eng_done            (sbuf_eng_done),
+      .eng_sched_job_valid      (eng_sched_job_valid),
+      .eng_sched_job_ready      (eng_sched_job_ready),
+      .eng_sched_job            (eng_sched_job),
+      .eng_sched_abort          (eng_sched_abort),
+      .sched_eng_cand_req_valid (sched_eng_cand_req_valid),
+      .sched_eng_cand_req_parity(sched_eng_cand_req_parity),
+      .sched_eng_cand_req_index (sched_eng_cand_req_index),
+      .eng_sched_cand_valid     (eng_sched_cand_valid),
+      .eng_sched_cand           (eng_sched_cand),
+      .sched_eng_done_valid     (sched_eng_done_valid),
+      .sched_eng_done           (sched_eng_done),
+      .eng_wr_job_valid         (eng_wr_job_valid),
+      .eng_wr_job_ready         (eng_wr_job_ready),
+      .eng_wr_job               (eng_wr_job),
+      .eng_wr_cycle             (eng_wr_cycle),
+      .wr_eng_done_valid        (wr_eng_done_valid),
+      .wr_eng_done              (wr_eng_done)
+  );
+
+  rwb_soft_buffer u_soft_buffer (
+      .clk                    (clk),
+      .rst_n                  (rst_sync_n),
+      .regs_cfg               (regs_cfg),
+      .s_axis_tdata           (s_axis_tdata),
+      .s_axis_tvalid          (s_axis_tvalid),
+      .s_axis_tready          (s_axis_tready),
+      .s_axis_tlast           (s_axis_tlast),
+      .s_axis_tuser           (s_axis_tuser),
+      .eng_sbuf_bind_valid    (eng_sbuf_bind_valid),
+      .eng_sbuf_bind_ready    (eng_sbuf_bind_ready),
+      .eng_sbuf_bind          (eng_sbuf_bind),
+      .eng_sbuf_abort         (eng_sbuf_abort),
+      .sbuf_eng_done_valid    (sbuf_eng_done_valid),
+      .sbuf_eng_done          (sbuf_eng_done),
+      .sched_sbuf_gather_valid(sched_sbuf_gather_valid),
+      .sched_sbuf_gather_ready(sched_sbuf_gather_ready),
+      .sched_sbuf_gather      (sched_sbuf_gather),
+      .sbuf_rr_valid          (sbuf_rr_valid),
+      .sbuf_rr_ready          (sbuf_rr_ready),
+      .sbuf_rr_data           (sbuf_rr_data),
+      .sbuf_rr_last           (sbuf_rr_last)
+  );
+
+  rwb_scheduler u_scheduler (
+      .clk                      (clk),
+      .rst_n                    (rst_sync_n),
+      .eng_sched_job_valid      (eng_sched_job_valid),
+      .eng_sched_job_ready      (eng_sched_job_ready),
+      .eng_sched_job            (eng_sched_job),
+      .eng_sched_abort          (eng_sched_abort),
+      .sched_eng_cand_req_valid (sched_eng_cand_req_valid),
+      .sched_eng_cand_req_parity(sched_eng_cand_req_parity),
+      .sched_eng_cand_req_index (sched_eng_cand_req_index),
+      .eng_sched_cand_valid     (eng_sched_cand_valid),
+      .eng_sched_cand           (eng_sched_cand),
+      .sched_eng_done_valid     (sched_eng_done_valid),
+      .sched_eng_done           (sched_eng_done),
+      .sched_sbuf_gather_valid  (sched_sbuf_gather_valid),
+      .sched_sbuf_gather_ready  (sched_sbuf_gather_ready),
+      .sched_sbuf_gather        (sched_sbuf_gather),
+      .sched_cc_req_valid       (sched_cc_req_valid),
+      .sched_cc_req_ready       (sched_cc_req_ready),
+      .sched_cc_req             (sched_cc_req),
+      .cc_sched_done_valid      (cc_sched_done_valid),
+      .cc_sched_done            (cc_sched_done),
+      .sched_rr_req_valid       (sched_rr_req_valid),
+      .sched_rr_req_ready       (sched_rr_req_ready),
+      .sched_rr_req             (sched_rr_req),
+      .rr_sched_done_valid      (rr_sched_done_valid),
+      .rr_sched_done_half       (rr_sched_done_half),
+      .sched_dec_start_valid    (sched_dec_start_valid),
+      .sched_dec_start_ready    (sched_dec_start_ready),
+      .sched_dec_start          (sched_dec_start),
+      .dec_sched_done_valid     (dec_sched_done_valid),
+      .sched_dec_member_valid   (sched_dec_member_valid),
+      .sched_dec_member_ready   (sched_dec_member_ready),
+      .sched_dec_member_mask    (sched_dec_member_mask),
+      .dec_sched_result_valid   (dec_sched_result_valid),
+      .dec_sched_result         (dec_sched_result),
+      .sched_rbuf_wr_valid      (sched_rbuf_wr_valid),
+      .sched_rbuf_wr_half       (sched_rbuf_wr_half),
+      .sched_rbuf_wr_index      (sched_rbuf_wr_index),
+      .sched_rbuf_wr_record     (sched_rbuf_wr_record)
+  );
+
+  rwb_code_construct u_code_construct (
+      .clk                 (clk),
+      .rst_n               (rst_sync_n),
+      .sched_cc_req_valid  (sched_cc_req_valid),
+      .sched_cc_req_ready  (sched_cc_req_ready),
+      .sched_cc_req        (sched_cc_req),
+      .cc_sched_done_valid (cc_sched_done_valid),
+      .cc_sched_done       (cc_sched_done),
+      .dec_cc_map_req_valid(dec_cc_map_req_valid),
+      .dec_cc_map_req_slot (dec_cc_map_req_slot),
+      .dec_cc_map_req_pos  (dec_cc_map_req_pos),
+      .cc_dec_map_valid    (cc_dec_map_valid),
+      .cc_dec_map          (cc_dec_map),
+      .dec_cc_row_req_valid(dec_cc_row_req_valid),
+      .dec_cc_row_req_slot (dec_cc_row_req_slot),
+      .dec_cc_row_req_index(dec_cc_row_req_index),
+      .cc_dec_row_valid    (cc_dec_row_valid),
+      .cc_dec_row          (cc_dec_row)
+  );
+
+  rwb_rate_recovery u_rate_recovery (
+      .clk                (clk),
+      .rst_n              (rst_sync_n),
+      .sched_rr_req_valid (sched_rr_req_valid),
+      .sched_rr_req_ready (sched_rr_req_ready),
+      .sched_rr_req       (sched_rr_req),
+      .sbuf_rr_valid      (sbuf_rr_valid),
+      .sbuf_rr_ready      (sbuf_rr_ready),
+      .sbuf_rr_data       (sbuf_rr_data),
+      .sbuf_rr_last       (sbuf_rr_last),
+      .rr_dec_llr_valid   (rr_dec_llr_valid),
+      .rr_dec_llr_half    (rr_dec_llr_half),
+      .rr_dec_llr_addr    (rr_dec_llr_addr),
+      .rr_dec_llr_data    (rr_dec_llr_data),
+      .rr_sched_done_valid(rr_sched_done_valid),
+      .rr_sched_done_half (rr_sched_done_half)
+  );
+
+  rwb_decode_path u_decode_path (
+      .clk                   (clk),
+      .rst_n                 (rst_sync_n),
+      .rr_dec_llr_valid      (rr_dec_llr_valid),
+      .rr_dec_llr_half       (rr_dec_llr_half),
+      .rr_dec_llr_addr       (rr_dec_llr_addr),
+      .rr_dec_llr_data       (rr_dec_llr_data),
+      .dec_cc_map_req_valid  (dec_cc_map_req_valid),
+      .dec_cc_map_req_slot   (dec_cc_map_req_slot),
+      .dec_cc_map_req_pos    (dec_cc_map_req_pos),
+      .cc_dec_map_valid      (cc_dec_map_valid),
+      .cc_dec_map            (cc_dec_map),
+      .dec_cc_row_req_valid  (dec_cc_row_req_valid),
+      .dec_cc_row_req_slot   (dec_cc_row_req_slot),
+      .dec_cc_row_req_index  (dec_cc_row_req_index),
+      .cc_dec_row_valid      (cc_dec_row_valid),
+      .cc_dec_row            (cc_dec_row),
+      .sched_dec_start_valid (sched_dec_start_valid),
+      .sched_dec_start_ready (sched_dec_start_ready),
+      .sched_dec_start       (sched_dec_start),
+      .dec_sched_done_valid  (dec_sched_done_valid),
+      .sched_dec_member_valid(sched_dec_member_valid),
+      .sched_dec_member_ready(sched_dec_member_ready),
+      .sched_dec_member_mask (sched_dec_member_mask),
+      .dec_sched_result_valid(dec_sched_result_valid),
+      .dec_sched_result      (dec_sched_result)
+  );
+
+  rwb_result_buffer u_result_buffer (
+      .clk                 (clk),
+      .rst_n               (rst_sync_n),
+      .sched_rbuf_wr_valid (sched_rbuf_wr_valid),
+      .sched_rbuf_wr_half  (sched_rbuf_wr_half),
+      .sched_rbuf_wr_index (sched_rbuf_wr_index),
+      .sched_rbuf_wr_record(sched_rbuf_wr_record),
+      .wr_rbuf_rd_valid    (wr_rbuf_rd_valid),
+      .wr_rbuf_rd_half     (wr_rbuf_rd_half),
+      .wr_rbuf_rd_index    (wr_rbuf_rd_index),
+      .rbuf_wr_rd_data     (rbuf_wr_rd_data)
+  );
+
+  rwb_result_writer #(
+      .ADDR_W(ADDR_W),
+      .ID_W  (ID_W)
+  ) u_result_writer (
+      .clk              (clk),
+      .rst_n            (rst_sync_n),
+      .eng_wr_job_valid (eng_wr_job_valid),
+      .eng_wr_job_ready (eng_wr_job_ready),
+      .eng_wr_job       (eng_wr_job),
+      .eng_wr_cycle     (eng_wr_cycle),
+      .wr_eng_done_valid(wr_eng_done_valid),
+      .wr_eng_done      (wr_eng_done),
+      .wr_rbuf_rd_valid (wr_rbuf_rd_valid),
+      .wr_rbuf_rd_half  (wr_rbuf_rd_half),
+      .wr_rbuf_rd_index (wr_rbuf_rd_index),
+      .rbuf_wr_rd_data  (rbuf_wr_rd_data),
+      .m_axi_awid       (m_axi_awid),
+      .m_axi_awaddr     (m_axi_awaddr),
+      .m_axi_awlen      (m_axi_awlen),
+      .m_axi_awsize     (m_axi_awsize),
+      .m_axi_awburst    (m_axi_awburst),
+      .m_axi_awvalid    (m_axi_awvalid),
+      .m_axi_awready    (m_axi_awready),
+      .m_axi_wdata      (m_axi_wdata),
+      .m_axi_wstrb      (m_axi_wstrb),
+      .m_axi_wlast      (m_axi_wlast),
+      .m_axi_wvalid     (m_axi_wvalid),
+      .m_axi_wready     (m_axi_wready),
+      .m_axi_bid        (m_axi_bid),
+      .m_axi_bresp      (m_axi_bresp),
+      .m_axi_bvalid     (m_axi_bvalid),
+      .m_axi_bready     (m_axi_bready)
+  );
+
+endmodule

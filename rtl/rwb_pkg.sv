@@ -1,0 +1,349 @@
+// Shared widths, records and unit payloads of the PDCCH blind decoder.
+package rwb_pkg;
+
+  // JOB LIMITS
+  localparam int unsigned MaxCand = 48;
+  localparam int unsigned CandW = 6;
+  localparam int unsigned CandCountW = 8;
+  localparam int unsigned MaxRnti = 8;
+  localparam int unsigned RntiW = 16;
+  localparam int unsigned RntiIndexW = 3;
+  localparam int unsigned MaxCce = 128;
+  localparam int unsigned CceW = 8;
+  localparam int unsigned MaxSizes = 4;
+  localparam int unsigned MaxPairs = 20;
+  localparam int unsigned RingIndexW = 16;
+  localparam int unsigned CycleW = 32;
+  localparam int unsigned HostAddrW = 64;
+
+  // STREAM AND SOFT BUFFER
+  localparam int unsigned Lanes = 16;
+  localparam int unsigned SoftW = 6;
+  localparam int unsigned ValuesPerCce = 108;
+  localparam int unsigned SoftWordW = Lanes * SoftW;
+  localparam int unsigned SoftWords = 864;
+  localparam int unsigned SoftAddrW = 10;
+  localparam int unsigned TimeoutW = 24;
+
+  // CODE
+  localparam int unsigned MaxA = 140;
+  localparam int unsigned SizeW = 8;
+  localparam int unsigned AlW = 3;
+  localparam int unsigned MaxAlLog2 = 4;
+  localparam int unsigned MaxK = 164;
+  localparam int unsigned KW = 8;
+  localparam int unsigned EW = 11;
+  localparam int unsigned MaxNLog2 = 9;
+  localparam int unsigned MinNLog2 = 5;
+  localparam int unsigned MaxN = 512;
+  localparam int unsigned NLog2W = 4;
+  localparam int unsigned PosW = 9;
+  localparam int unsigned CrcW = 24;
+  localparam int unsigned PayloadW = 160;
+  localparam int unsigned SlotW = 1;
+
+  // DECODER
+  localparam int unsigned LlrW = 8;
+  localparam int signed LlrMax = 127;
+  localparam int unsigned Paths = 8;
+  localparam int unsigned PathW = 3;
+  localparam int unsigned Pes = 32;
+  localparam int unsigned MetricW = 12;
+  localparam int unsigned MetricMax = 4095;
+  localparam int unsigned OffsetW = 20;
+  localparam int unsigned RecordMetricW = 16;
+  localparam int unsigned ConfidenceW = 12;
+  localparam int unsigned LlrWordAddrW = 5;
+
+  // RECORDS
+  localparam int unsigned RecordW = 256;
+  localparam int unsigned BeatW = 128;
+  localparam int unsigned DescBeats = 16;
+
+  // REGISTER OFFSETS
+  localparam logic [11:0] RegId = 12'h000;
+  localparam logic [11:0] RegCtrl = 12'h004;
+  localparam logic [11:0] RegStatus = 12'h008;
+  localparam logic [11:0] RegRingBaseLo = 12'h010;
+  localparam logic [11:0] RegRingBaseHi = 12'h014;
+  localparam logic [11:0] RegRingSize = 12'h018;
+  localparam logic [11:0] RegRingHead = 12'h01C;
+  localparam logic [11:0] RegRingTail = 12'h020;
+  localparam logic [11:0] RegIrqStatus = 12'h024;
+  localparam logic [11:0] RegIrqEnable = 12'h028;
+  localparam logic [11:0] RegStreamTimeout = 12'h02C;
+  localparam logic [11:0] RegError = 12'h030;
+  localparam logic [11:0] RegOsdThreshold = 12'h034;
+  localparam logic [11:0] RegOsdFloor = 12'h038;
+  localparam logic [11:0] RegCntJobs = 12'h040;
+  localparam logic [11:0] RegCntRecords = 12'h044;
+  localparam logic [11:0] RegCntPasses = 12'h048;
+  localparam logic [11:0] RegCntMalformed = 12'h04C;
+  localparam logic [11:0] RegCntStreamErrors = 12'h050;
+  localparam logic [11:0] RegCntOsdAttempts = 12'h054;
+  localparam logic [11:0] RegCntOsdPasses = 12'h058;
+  localparam logic [31:0] BlockId = 32'h5257_4231;
+
+  // IRQ BITS
+  localparam int unsigned IrqJobDone = 0;
+  localparam int unsigned IrqError = 1;
+  localparam int unsigned IrqStream = 2;
+  localparam int unsigned IrqMalformed = 3;
+  localparam int unsigned IrqW = 4;
+
+  // CODES
+  typedef enum logic [3:0] {
+    OUTCOME_FAIL     = 4'd0,
+    OUTCOME_PASS     = 4'd1,
+    OUTCOME_INVALID  = 4'd2,
+    OUTCOME_UNDERRUN = 4'd3,
+    OUTCOME_ABORTED  = 4'd4
+  } outcome_e;
+
+  typedef enum logic [2:0] {
+    COMPLETION_OK        = 3'd0,
+    COMPLETION_MALFORMED = 3'd1,
+    COMPLETION_ABORTED   = 3'd2
+  } completion_e;
+
+  typedef enum logic [3:0] {
+    ENGINE_ERROR_NONE        = 4'd0,
+    ENGINE_ERROR_DESC_READ   = 4'd1,
+    ENGINE_ERROR_STATUS_ADDR = 4'd2,
+    ENGINE_ERROR_WRITE       = 4'd3
+  } engine_error_e;
+
+  // Header faults give MALFORMED, candidate faults give INVALID.
+  localparam logic [7:0] CheckNone = 8'h00;
+  localparam logic [7:0] CheckCandCount = 8'h01;
+  localparam logic [7:0] CheckRntiCount = 8'h02;
+  localparam logic [7:0] CheckCceCount = 8'h03;
+  localparam logic [7:0] CheckResultAlign = 8'h04;
+  localparam logic [7:0] CheckLevel = 8'h10;
+  localparam logic [7:0] CheckSize = 8'h11;
+  localparam logic [7:0] CheckCceRange = 8'h12;
+  localparam logic [7:0] CheckRntiMask = 8'h13;
+  localparam logic [7:0] CheckKOverE = 8'h14;
+  localparam logic [7:0] CheckFifthSize = 8'h15;
+  localparam logic [7:0] NoCandidate = 8'hFF;
+
+  typedef enum logic [1:0] {
+    RM_REPETITION = 2'd0,
+    RM_PUNCTURE   = 2'd1,
+    RM_SHORTEN    = 2'd2
+  } rm_mode_e;
+
+  typedef enum logic [1:0] {
+    POS_FROZEN  = 2'd0,
+    POS_PAYLOAD = 2'd1,
+    POS_CRC     = 2'd2
+  } pos_kind_e;
+
+  // REGISTER CONFIGURATION
+  typedef struct packed {
+    logic                  enable;
+    logic [HostAddrW-1:0]  ring_base;
+    logic [3:0]            ring_size_log2;
+    logic [RingIndexW-1:0] ring_tail;
+    logic [TimeoutW-1:0]   stream_timeout;
+    logic [15:0]           osd_threshold;
+    logic [19:0]           osd_floor;
+  } cfg_t;
+
+  // One completed job, for the counters and interrupt bits
+  typedef struct packed {
+    logic             stream_error;
+    logic             malformed;
+    logic [CandW-1:0] records;
+    logic [7:0]       passes;
+    logic [7:0]       osd_attempts;
+    logic [7:0]       osd_passes;
+  } job_event_t;
+
+  // DESCRIPTOR
+  typedef struct packed {
+    logic [MaxRnti-1:0][RntiW-1:0] rnti;
+    logic [HostAddrW-1:0]          status_addr;
+    logic [HostAddrW-1:0]          result_addr;
+    logic [31:0]                   cycle_budget;
+    logic [7:0]                    osd_rnti_mask;
+    logic                          dup_enable;
+    logic                          osd_enable;
+    logic [3:0]                    num_rnti;
+    logic [7:0]                    num_cand;
+    logic [7:0]                    num_cce;
+    logic [15:0]                   job_tag;
+  } desc_header_t;
+
+  // Candidate entry after the checks, check_code 0 when valid
+  typedef struct packed {
+    logic [7:0]         check_code;
+    logic [MaxRnti-1:0] rnti_mask;
+    logic [SizeW-1:0]   dci_size;
+    logic [AlW-1:0]     al_log2;
+    logic [7:0]         first_cce;
+  } cand_entry_t;
+
+  typedef struct packed {
+    logic sync;
+    logic overrun;
+    logic timeout;
+    logic underrun;
+  } stream_flags_t;
+
+  // ENGINE TO SOFT BUFFER
+  typedef struct packed {
+    logic            malformed;
+    logic [CceW-1:0] num_cce;
+    logic            bank;
+  } bind_t;
+
+  typedef struct packed {
+    logic [CceW-1:0] cce_arrived;
+    stream_flags_t   flags;
+    logic            bank;
+  } stream_done_t;
+
+  // ENGINE TO SCHEDULER
+  typedef struct packed {
+    logic [MaxRnti-1:0][RntiW-1:0] rnti;
+    logic [31:0]                   cycle_budget;
+    logic [CycleW-1:0]             start_cycle;
+    logic [7:0]                    osd_rnti_mask;
+    logic                          dup_enable;
+    logic                          osd_enable;
+    logic [CceW-1:0]               cce_arrived;
+    logic [CandW-1:0]              num_cand;
+    logic                          parity;
+  } job_ctx_t;
+
+  typedef struct packed {
+    logic       aborted;
+    logic [7:0] duplicates;
+    logic [7:0] osd_passes;
+    logic [7:0] osd_attempts;
+    logic [7:0] passes;
+    logic       parity;
+  } job_result_t;
+
+  // RECORDS, word 0 in the low bits as in memory
+  typedef struct packed {
+    logic [4:0]               reserved7b;
+    logic [AlW-1:0]           al_log2;
+    logic [SizeW-1:0]         dci_size;
+    logic [7:0]               check_code;
+    logic [1:0]               reserved7a;
+    logic [CandW-1:0]         kept_index;
+    logic [3:0]               reserved6;
+    logic [ConfidenceW-1:0]   confidence;
+    logic [RecordMetricW-1:0] metric;
+    logic [RntiW-1:0]         rnti_value;
+    logic [4:0]               reserved5;
+    logic [RntiIndexW-1:0]    rnti_index;
+    logic                     osd_skipped;
+    logic                     multiple_match;
+    logic                     duplicate;
+    logic                     osd;
+    outcome_e                 outcome;
+    logic [PayloadW-1:0]      payload;
+  } result_record_t;
+
+  typedef struct packed {
+    logic [95:0]           reserved5_7;
+    logic [15:0]           reserved4;
+    logic [RingIndexW-1:0] ring_index;
+    logic [CycleW-1:0]     cycles;
+    logic [7:0]            duplicates;
+    logic [7:0]            osd_passes;
+    logic [7:0]            osd_attempts;
+    logic [7:0]            passes;
+    logic [CceW-1:0]       cce_arrived;
+    logic [7:0]            num_cand;
+    logic [7:0]            check_index;
+    logic [7:0]            check_code;
+    logic [2:0]            reserved0b;
+    logic                  write_error;
+    stream_flags_t         flags;
+    logic [4:0]            reserved0a;
+    completion_e           completion;
+    logic [15:0]           job_tag;
+  } status_record_t;
+
+  // ENGINE TO RESULT WRITER
+  typedef struct packed {
+    status_record_t       status;
+    logic [CycleW-1:0]    start_cycle;
+    logic [HostAddrW-1:0] status_addr;
+    logic [HostAddrW-1:0] result_addr;
+    logic [CandW-1:0]     num_records;
+    logic                 parity;
+  } writeback_t;
+
+  typedef struct packed {
+    logic status_error;
+    logic record_error;
+    logic parity;
+  } writeback_done_t;
+
+  // CODE CONSTRUCTION
+  typedef struct packed {
+    logic [CrcW-1:0]   crc_offset;
+    rm_mode_e          rm_mode;
+    logic [NLog2W-1:0] n_log2;
+    logic [EW-1:0]     e;
+    logic [KW-1:0]     k;
+    logic [SizeW-1:0]  a_padded;
+    logic [SizeW-1:0]  dci_size;
+    logic [AlW-1:0]    al_log2;
+  } code_params_t;
+
+  typedef struct packed {
+    logic [AlW-1:0]   al_log2;
+    logic [SizeW-1:0] dci_size;
+    logic [SlotW-1:0] slot;
+  } construct_req_t;
+
+  typedef struct packed {
+    code_params_t     params;
+    logic [SlotW-1:0] slot;
+  } construct_done_t;
+
+  typedef struct packed {
+    pos_kind_e  kind;
+    logic [7:0] index;
+  } pos_entry_t;
+
+  // SOFT BUFFER GATHER AND RATE RECOVERY
+  typedef struct packed {
+    logic [AlW-1:0] al_log2;
+    logic [6:0]     first_cce;
+    logic           bank;
+  } gather_req_t;
+
+  typedef struct packed {
+    rm_mode_e          rm_mode;
+    logic [NLog2W-1:0] n_log2;
+    logic [EW-1:0]     e;
+    logic              half;
+  } recover_req_t;
+
+  // DECODE PATH
+  typedef struct packed {
+    logic [MaxRnti-1:0][RntiW-1:0] rnti;
+    logic [MaxRnti-1:0]            union_mask;
+    code_params_t                  params;
+    logic [SlotW-1:0]              slot;
+    logic                          half;
+  } decode_req_t;
+
+  typedef struct packed {
+    logic [PayloadW-1:0]      payload;
+    logic [ConfidenceW-1:0]   confidence;
+    logic [RecordMetricW-1:0] metric;
+    logic [RntiW-1:0]         rnti_value;
+    logic [RntiIndexW-1:0]    rnti_index;
+    logic                     multiple_match;
+    logic                     pass;
+  } member_result_t;
+
+endpackage
