@@ -167,9 +167,9 @@ module rwb_pdcch_top
   logic            [     RecordW-1:0]           rbuf_wr_rd_data;
 
   rwb_reset_sync u_reset_sync (
-      .clk        (clk),
-      .rst_async_n(rst_n),
-      .rst_sync_n (rst_sync_n)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .rst_sync_n(rst_sync_n)
   );
 
   rwb_regs #(

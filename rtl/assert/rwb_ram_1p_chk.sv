@@ -1,0 +1,29 @@
+// Access checks for rwb_ram_1p.
+module rwb_ram_1p_chk #(
+    parameter int unsigned DEPTH = 256,
+    parameter int unsigned ADDR_WIDTH = 8
+) (
+    input logic                  clk,
+    input logic                  en,
+    input logic                  we,
+    input logic [ADDR_WIDTH-1:0] addr
+);
+
+  // The wrapper has no reset, so only enabled cycles are checked.
+  a_control_known :
+  assert property (@(posedge clk) en |-> !$isunknown({we, addr}));
+
+  a_addr_range :
+  assert property (@(posedge clk) en |-> 32'(addr) < DEPTH);
+
+endmodule
+
+bind rwb_ram_1p rwb_ram_1p_chk #(
+    .DEPTH(DEPTH),
+    .ADDR_WIDTH(ADDR_WIDTH)
+) u_rwb_ram_1p_chk (
+    .clk (clk),
+    .en  (en),
+    .we  (we),
+    .addr(addr)
+);
