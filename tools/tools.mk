@@ -1,0 +1,21 @@
+SIM_TOOL := poppy
+ELAB_TOOL := gatesyn
+
+# SIMULATOR
+# Compiles and runs at once, and exits 1 on $error or a failed assertion.
+SIM_RUN := poppy sim --timescale 1ns/1ps
+SIM_COMPILE := poppy sim --timescale 1ns/1ps --lint-only
+
+# $(call sim_unit,LIST,TOP,SEED)
+sim_unit = $(SIM_RUN) -f $(1) --top $(2) --seed $(3)
+
+# $(call sim_unit_compile,LIST,TOP)
+sim_unit_compile = $(SIM_COMPILE) -f $(1) --top $(2)
+
+# ELABORATION CHECK
+# The macro models are read as trusted sources and the macros kept as black boxes.
+ELAB_MACROS = $(foreach file,$(MACRO_MODELS),--ours $(file)) \
+	$(foreach name,$(MACRO_NAMES),--blackbox $(name))
+
+# $(call elab_check,TOP,FILES)
+elab_check = gatesyn lint --top $(1) --rules chip --no-latches $(ELAB_MACROS) $(2)
