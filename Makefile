@@ -1,0 +1,149 @@
+SHELL := bash
+.SHELLFLAGS := -euo pipefail -c
+.DEFAULT_GOAL := all
+MAKEFLAGS += --no-print-directory
+
+TOP := rwb_pdcch_top
+BUILD ?= build
+SEED ?= 1
+PYTHON ?= python3
+SIM_TIMEOUT ?= 900
+
+RTL_LIST := rtl/$(TOP).f
+ASSERT_LIST := rtl/rwb_pdcch_assert.f
+MACRO_LIST := rtl/macros/fakeram_models.f
+LINT_WAIVERS := rtl/lint_waivers.vlt
+
+# FILE LISTS
+# A list holds one path per line, and lines starting with # or // are comments.
+read_list = $(shell sed -e 's/\s*\(#\|\/\/\).*//' -e '/^\s*$$/d' $(1) 2>/dev/null)
+
+MACRO_MODELS := $(call read_list,$(MACRO_LIST))
+MACRO_NAMES := $(filter-out rwb_%,$(basename $(notdir $(MACRO_MODELS))))
+
+ifneq ($(wildcard $(RTL_LIST)),)
+RTL_FILES := $(call read_list,$(RTL_LIST))
+else
+RTL_FILES := $(sort $(wildcard rtl/rwb_*_pkg.sv rtl/rwb_pkg.sv)) \
+	$(filter-out %_pkg.sv,$(sort $(wildcard rtl/rwb_*.sv)))
+endif
+RTL_OPTIONS := $(filter -% +%,$(RTL_FILES))
+RTL_SOURCES := $(filter-out -% +%,$(RTL_FILES))
+RTL_PRESENT := $(wildcard $(RTL_SOURCES))
+RTL_MISSING := $(filter-out $(RTL_PRESENT),$(RTL_SOURCES))
+
+ifneq ($(wildcard $(ASSERT_LIST)),)
+ASSERT_FILES := $(call read_list,$(ASSERT_LIST))
+else
+ASSERT_FILES := $(sort $(wildcard rtl/assert/*.sv))
+endif
+
+# The whole design is checked from its top once every listed file is present. Until then every
+# present module is checked as a top of its own, and the incomplete top is left out.
+ifeq ($(RTL_MISSING)$(if $(filter rtl/$(TOP).sv,$(RTL_PRESENT)),,none),)
+LINT_TOPS := $(TOP)
+LINT_FILES := $(RTL_FILES)
+LINT_CHECKERS := $(ASSERT_FILES)
+else
+LINT_FILES := $(RTL_OPTIONS) $(filter-out rtl/$(TOP).sv,$(RTL_PRESENT))
+LINT_TOPS := $(filter-out %_pkg,$(basename $(notdir $(filter %.sv %.v,$(LINT_FILES)))))
+LINT_CHECKERS := $(filter $(foreach top,$(LINT_TOPS),%/$(top)_chk.sv),$(ASSERT_FILES))
+endif
+
+# UNIT BENCHES
+# A unit bench is a folder dv/unit/NAME holding NAME.f with top tb_NAME. A file named verilator in
+# the folder adds a run in Verilator, with the options it holds.
+UNITS := $(foreach dir,$(wildcard dv/unit/*/), \
+	$(if $(wildcard $(dir)$(notdir $(dir:/=)).f),$(notdir $(dir:/=))))
+
+VERILATOR_SIM := verilator --binary --assert --timing --timescale 1ns/1ps \
+	--x-assign unique --x-initial unique -j 0
+
+include tools/tools.mk
+
+require = for tool in $(1); do command -v $$tool >/dev/null || \
+	{ echo "error: $$tool is not on PATH" >&2; exit 1; }; done
+
+.PHONY: all lint lint-verilator lint-slang elab test test-model test-units test-top \
+	$(addprefix unit-,$(UNITS))
+
+all: lint test elab
+
+# LINT
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	@$(call require,verilator)
+	@$(if $(RTL_MISSING),echo "lint: top left out until present: $(RTL_MISSING)")
+	@for top in $(LINT_TOPS); do \
+	  echo "verilator lint $$top"; \
+	  verilator --lint-only -Wall $(LINT_WAIVERS) --top-module $$top \
+	    $(LINT_FILES) $(MACRO_MODELS); \
+	  verilator --lint-only -Wall $(LINT_WAIVERS) --top-module $$top \
+	    $(LINT_FILES) $(MACRO_MODELS) $(LINT_CHECKERS); \
+	done
+
+lint-slang:
+	@$(call require,slang)
+	@for top in $(LINT_TOPS); do \
+	  echo "slang $$top"; \
+	  slang -q -Werror --top $$top $(LINT_FILES) $(MACRO_MODELS) $(LINT_CHECKERS); \
+	done
+
+# ELABORATION
+elab:
+	@$(call require,$(ELAB_TOOL))
+	@$(if $(RTL_MISSING),echo "elab: top left out until present: $(RTL_MISSING)")
+	@for top in $(LINT_TOPS); do \
+	  echo "elab $$top"; \
+	  $(call elab_check,$$top,$(LINT_FILES)); \
+	done
+
+# TESTS
+test:
+	@$(MAKE) test-model
+	@$(MAKE) test-units
+	@$(MAKE) test-top
+
+# Exit code 5 means pytest found no tests, which is allowed while the model has none.
+test-model:
+	@if [ -d dv/model ]; then \
+	  status=0; $(PYTHON) -m pytest -p no:cacheprovider dv/model -q || status=$$?; \
+	  if [ $$status -eq 5 ]; then echo "test-model: no tests collected"; \
+	  elif [ $$status -ne 0 ]; then exit $$status; fi; \
+	fi
+
+test-units: $(addprefix unit-,$(UNITS))
+
+$(addprefix unit-,$(UNITS)): unit-%:
+	@$(call require,$(SIM_TOOL))
+	@mkdir -p $(BUILD)/unit/$*
+	@echo "unit $* in the simulator, seed $(SEED)"
+	@if [ -n "$(COMPILE_ONLY)" ]; then \
+	  $(call sim_unit_compile,dv/unit/$*/$*.f,tb_$*) > $(BUILD)/unit/$*/sim.log 2>&1 \
+	    || { tail -n 40 $(BUILD)/unit/$*/sim.log; exit 1; }; \
+	else \
+	  timeout $(SIM_TIMEOUT) $(call sim_unit,dv/unit/$*/$*.f,tb_$*,$(SEED)) \
+	    > $(BUILD)/unit/$*/sim.log 2>&1 || { tail -n 40 $(BUILD)/unit/$*/sim.log; exit 1; }; \
+	  tail -n 1 $(BUILD)/unit/$*/sim.log; \
+	fi
+	@if [ -f dv/unit/$*/verilator ]; then \
+	  $(call require,verilator); \
+	  echo "unit $* in Verilator, seed $(SEED)"; \
+	  $(VERILATOR_SIM) $$(cat dv/unit/$*/verilator) --top-module tb_$* -f dv/unit/$*/$*.f \
+	    -Mdir $(BUILD)/unit/$*/verilator > $(BUILD)/unit/$*/verilator_build.log 2>&1 \
+	    || { tail -n 40 $(BUILD)/unit/$*/verilator_build.log; exit 1; }; \
+	  if [ -z "$(COMPILE_ONLY)" ]; then \
+	    timeout $(SIM_TIMEOUT) $(BUILD)/unit/$*/verilator/Vtb_$* +verilator+seed+$(SEED) \
+	      +verilator+rand+reset+2 > $(BUILD)/unit/$*/verilator.log 2>&1 \
+	      || { tail -n 40 $(BUILD)/unit/$*/verilator.log; exit 1; }; \
+	    grep -E '^[0-9]+ passed, [0-9]+ failed' $(BUILD)/unit/$*/verilator.log || true; \
+	  fi; \
+	fi
+
+# The top-level runner takes the simulator command from SIM_RUN and the seed from SEED.
+test-top:
+	@if [ -f dv/tests/run_top.sh ]; then \
+	  SIM_RUN="$(SIM_RUN)" SEED=$(SEED) BUILD=$(BUILD) COMPILE_ONLY=$(COMPILE_ONLY) \
+	    bash dv/tests/run_top.sh; \
+	fi

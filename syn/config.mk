@@ -1,0 +1,28 @@
+SYN_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
+ROOT_DIR := $(abspath $(SYN_DIR)/..)
+
+export PLATFORM = asap7
+export DESIGN_NAME = rwb_pdcch_top
+export DESIGN_NICKNAME = rowanberry
+
+# SOURCES
+RTL_FILES := $(shell sed -e 's/\s*\(\#\|\/\/\).*//' -e '/^\s*$$/d' $(ROOT_DIR)/rtl/rwb_pdcch_top.f)
+export VERILOG_FILES = $(addprefix $(ROOT_DIR)/,$(RTL_FILES))
+export SDC_FILE = $(SYN_DIR)rwb_pdcch_top.sdc
+
+# MACROS
+MACRO_NAMES := $(basename $(notdir $(wildcard $(ROOT_DIR)/rtl/macros/fake*.sv)))
+export ADDITIONAL_LEFS = $(foreach name,$(MACRO_NAMES),$(PLATFORM_DIR)/lef/$(name).lef)
+export ADDITIONAL_LIBS = $(foreach name,$(MACRO_NAMES),$(PLATFORM_DIR)/lib/NLDM/$(name).lib)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# CORNERS
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# FLOORPLAN
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY = 0.55

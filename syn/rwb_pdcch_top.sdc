@@ -1,0 +1,20 @@
+current_design rwb_pdcch_top
+
+# CLOCK
+set clock_period 2353
+set clock_port [get_ports clk]
+create_clock -name clk -period $clock_period $clock_port
+
+# PORT DELAYS
+# External logic takes a fifth of the period on each side, and at least 50 ps on inputs.
+set input_max [expr {$clock_period * 0.2}]
+set output_max [expr {$clock_period * 0.2}]
+
+set_input_delay -max $input_max -clock clk [all_inputs -no_clocks]
+set_input_delay -min 50 -clock clk [all_inputs -no_clocks]
+set_output_delay -max $output_max -clock clk [all_outputs]
+set_output_delay -min 0 -clock clk [all_outputs]
+
+# RESET
+# rst_n only clears the two synchronizer flops and is released through them, so it is not timed.
+set_false_path -from [get_ports rst_n]
