@@ -9,12 +9,13 @@ module rwb_ram_1p_chk #(
     input logic [ADDR_WIDTH-1:0] addr
 );
 
-  // The wrapper has no reset, so only enabled cycles are checked.
+  // The wrapper has no reset, so only enabled cycles are checked, from the second edge on
+  // because a random start state leaves the first edge undefined.
   a_control_known :
-  assert property (@(posedge clk) en |-> !$isunknown({we, addr}));
+  assert property (@(posedge clk) 1'b1 ##1 en |-> !$isunknown({we, addr}));
 
   a_addr_range :
-  assert property (@(posedge clk) en |-> 32'(addr) < DEPTH);
+  assert property (@(posedge clk) 1'b1 ##1 en |-> 32'(addr) < DEPTH);
 
 endmodule
 

@@ -10,18 +10,19 @@ module rwb_ram_1r1w_chk #(
     input logic [ADDR_WIDTH-1:0] raddr
 );
 
-  // The wrapper has no reset, so only enabled cycles are checked.
+  // The wrapper has no reset, so only enabled cycles are checked, from the second edge on
+  // because a random start state leaves the first edge undefined.
   a_write_known :
-  assert property (@(posedge clk) we |-> !$isunknown(waddr));
+  assert property (@(posedge clk) 1'b1 ##1 we |-> !$isunknown(waddr));
 
   a_write_range :
-  assert property (@(posedge clk) we |-> 32'(waddr) < DEPTH);
+  assert property (@(posedge clk) 1'b1 ##1 we |-> 32'(waddr) < DEPTH);
 
   a_read_known :
-  assert property (@(posedge clk) re |-> !$isunknown(raddr));
+  assert property (@(posedge clk) 1'b1 ##1 re |-> !$isunknown(raddr));
 
   a_read_range :
-  assert property (@(posedge clk) re |-> 32'(raddr) < DEPTH);
+  assert property (@(posedge clk) 1'b1 ##1 re |-> 32'(raddr) < DEPTH);
 
 endmodule
 
