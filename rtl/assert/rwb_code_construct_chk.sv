@@ -1,0 +1,162 @@
+// Handshake, slot ownership and completeness checks for rwb_code_construct.
+module rwb_code_construct_chk
+  import rwb_pkg::*;
+#(
+    parameter int unsigned BUILD_BOUND = 600
+) (
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic                        sched_cc_req_valid,
+    input logic                        sched_cc_req_ready,
+    input construct_req_t              sched_cc_req,
+    input logic                        cc_sched_done_valid,
+    input construct_done_t             cc_sched_done,
+    input logic                        dec_cc_map_req_valid,
+    input logic            [SlotW-1:0] dec_cc_map_req_slot,
+    input logic                        cc_dec_map_valid,
+    input logic                        dec_cc_row_req_valid,
+    input logic            [SlotW-1:0] dec_cc_row_req_slot,
+    input logic            [   KW-1:0] dec_cc_row_req_index,
+    input logic                        cc_dec_row_valid,
+    input logic                        build_finish,
+    input logic            [   KW-1:0] k_q,
+    input logic            [   EW-1:0] e_q,
+    input logic            [   KW-1:0] walk_remaining_q,
+    input logic            [   KW-1:0] scan_count_q,
+    input logic            [   KW-1:0] perm_count_q
+);
+
+  logic             req_accept;
+  logic             building_q;
+  logic [SlotW-1:0] building_slot_q;
+  logic [     10:0] build_age_q;
+
+  assign req_accept = sched_cc_req_valid && sched_cc_req_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      building_q      <= 1'b0;
+      building_slot_q <= '0;
+      build_age_q     <= '0;
+    end else begin
+      if (req_accept) begin
+        building_q      <= 1'b1;
+        building_slot_q <= sched_cc_req.slot;
+        build_age_q     <= '0;
+      end else if (cc_sched_done_valid) begin
+        building_q <= 1'b0;
+      end else if (building_q) begin
+        build_age_q <= build_age_q + 11'd1;
+      end
+    end
+  end
+
+  // RESET
+  // The first sample is left out, because a simulator that starts in two states with the reset
+  // already low sees no reset edge before the first clock.
+  a_quiet_in_reset :
+  assert property (@(posedge clk) 1'b1 ##1 !rst_n |-> !sched_cc_req_ready && !cc_sched_done_valid
+      && !cc_dec_map_valid && !cc_dec_row_valid);
+
+  a_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {
+        sched_cc_req_valid,
+        sched_cc_req_ready,
+        cc_sched_done_valid,
+        dec_cc_map_req_valid,
+        cc_dec_map_valid,
+        dec_cc_row_req_valid,
+        cc_dec_row_valid
+      }
+  ));
+
+  // REQUEST
+  a_req_held :
+  assert property (@(posedge clk) disable iff (!rst_n) sched_cc_req_valid && !sched_cc_req_ready
+      |=> sched_cc_req_valid && $stable(
+      sched_cc_req
+  ));
+
+  a_req_legal :
+  assert property (@(posedge clk) disable iff (!rst_n) sched_cc_req_valid |->
+      (sched_cc_req.al_log2 <= AlW'(MaxAlLog2)) && (sched_cc_req.dci_size != '0) &&
+      (sched_cc_req.dci_size <= SizeW'(MaxA)));
+
+  // The next request may be taken in the cycle that reports the previous build.
+  a_one_build :
+  assert property (@(posedge clk) disable iff (!rst_n) req_accept |-> !building_q ||
+      cc_sched_done_valid);
+
+  a_done_for_build :
+  assert property (@(posedge clk) disable iff (!rst_n) cc_sched_done_valid |-> building_q &&
+      (cc_sched_done.slot == building_slot_q));
+
+  a_build_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) building_q |->
+      build_age_q < 11'(BUILD_BOUND));
+
+  // RESULT
+  a_done_sizes :
+  assert property (@(posedge clk) disable iff (!rst_n) cc_sched_done_valid |->
+      (cc_sched_done.params.k == KW'(cc_sched_done.params.a_padded) + KW'(CrcW)) &&
+      (cc_sched_done.params.n_log2 >= NLog2W'(MinNLog2)) &&
+      (cc_sched_done.params.n_log2 <= NLog2W'(MaxNLog2)) &&
+      (cc_sched_done.params.e == EW'(ValuesPerCce) << cc_sched_done.params.al_log2));
+
+  // A legal pair (K at most E) always finds its K positions, and the scan hands out exactly the
+  // positions found, each with its own interleaver entry.
+  a_positions_found :
+  assert property (@(posedge clk) disable iff (!rst_n) build_finish && (EW'(k_q) <= e_q) |->
+      walk_remaining_q == '0);
+
+  a_positions_scanned :
+  assert property (@(posedge clk) disable iff (!rst_n) build_finish |->
+      scan_count_q == k_q - walk_remaining_q);
+
+  a_interleaver_compacted :
+  assert property (@(posedge clk) disable iff (!rst_n) build_finish |-> perm_count_q == k_q);
+
+  // READ PORTS
+  a_map_read_slot_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) dec_cc_map_req_valid && building_q |->
+      dec_cc_map_req_slot != building_slot_q);
+
+  a_row_read_slot_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) dec_cc_row_req_valid && building_q |->
+      dec_cc_row_req_slot != building_slot_q);
+
+  a_row_index_range :
+  assert property (@(posedge clk) disable iff (!rst_n) dec_cc_row_req_valid |->
+      dec_cc_row_req_index < KW'(MaxA));
+
+  a_map_answer :
+  assert property (@(posedge clk) disable iff (!rst_n) dec_cc_map_req_valid |=> cc_dec_map_valid);
+
+  a_row_answer :
+  assert property (@(posedge clk) disable iff (!rst_n) dec_cc_row_req_valid |=> cc_dec_row_valid);
+
+endmodule
+
+bind rwb_code_construct rwb_code_construct_chk u_rwb_code_construct_chk (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .sched_cc_req_valid  (sched_cc_req_valid),
+    .sched_cc_req_ready  (sched_cc_req_ready),
+    .sched_cc_req        (sched_cc_req),
+    .cc_sched_done_valid (cc_sched_done_valid),
+    .cc_sched_done       (cc_sched_done),
+    .dec_cc_map_req_valid(dec_cc_map_req_valid),
+    .dec_cc_map_req_slot (dec_cc_map_req_slot),
+    .cc_dec_map_valid    (cc_dec_map_valid),
+    .dec_cc_row_req_valid(dec_cc_row_req_valid),
+    .dec_cc_row_req_slot (dec_cc_row_req_slot),
+    .dec_cc_row_req_index(dec_cc_row_req_index),
+    .cc_dec_row_valid    (cc_dec_row_valid),
+    .build_finish        (build_finish),
+    .k_q                 (k_q),
+    .e_q                 (e_q),
+    .walk_remaining_q    (walk_remaining_q),
+    .scan_count_q        (scan_count_q),
+    .perm_count_q        (perm_count_q)
+);

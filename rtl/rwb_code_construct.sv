@@ -1,0 +1,768 @@
+// Code construction of one (DCI size, level) pair into a slot, read back by the decoder.
+module rwb_code_construct
+  import rwb_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // BUILD REQUEST
+    input  logic            sched_cc_req_valid,
+    output logic            sched_cc_req_ready,
+    input  construct_req_t  sched_cc_req,
+    output logic            cc_sched_done_valid,
+    output construct_done_t cc_sched_done,
+
+    // DECODER READ PORTS
+    input  logic                   dec_cc_map_req_valid,
+    input  logic       [SlotW-1:0] dec_cc_map_req_slot,
+    input  logic       [ PosW-1:0] dec_cc_map_req_pos,
+    output logic                   cc_dec_map_valid,
+    output pos_entry_t             cc_dec_map,
+    input  logic                   dec_cc_row_req_valid,
+    input  logic       [SlotW-1:0] dec_cc_row_req_slot,
+    input  logic       [   KW-1:0] dec_cc_row_req_index,
+    output logic                   cc_dec_row_valid,
+    output logic       [ CrcW-1:0] cc_dec_row
+);
+
+  localparam int unsigned Slots = 2 ** SlotW;
+  localparam int unsigned WalkLanes = 8;
+  localparam int unsigned WalkRowW = 7;  // 1024 entries, 8 a row
+  localparam int unsigned EntryW = 10;
+  localparam int unsigned BlockW = 5;
+  localparam int unsigned PermPairW = 7;
+  localparam int unsigned PermDepth = MaxK / 2;
+  localparam int unsigned PermAddrW = $clog2(PermDepth);
+  localparam int unsigned MapDepth = MaxN / 2;
+  localparam int unsigned MapAddrW = $clog2(MapDepth);
+  localparam int unsigned RowAddrW = $clog2(MaxA);
+  localparam int unsigned MinPadded = 12;
+  localparam int unsigned LongW = 15;  // 9 * E and 8 * E
+
+  // CRC-24C without the x^24 term, and the CRC of the 24-one preset, both in degree order
+  localparam logic [CrcW-1:0] CrcPoly = 24'hB2B117;
+  localparam logic [CrcW-1:0] CrcPreset = 24'h32E241;
+
+  typedef enum logic [2:0] {
+    BUILD_IDLE   = 3'd0,
+    BUILD_PARAMS = 3'd1,
+    BUILD_WALK   = 3'd2,
+    BUILD_SCAN   = 3'd3,
+    BUILD_FINISH = 3'd4
+  } build_state_e;
+
+  // HELPERS
+  function automatic logic [3:0] ceil_log2(input logic [EW-1:0] value);
+    logic [EW-1:0] below;
+    below = value - EW'(1);
+    ceil_log2 = '0;
+    for (int unsigned bit_index = 0; bit_index < EW; bit_index++) begin
+      if (below[bit_index]) ceil_log2 = 4'(bit_index + 1);
+    end
+  endfunction
+
+  function automatic logic [CrcW-1:0] times_x(input logic [CrcW-1:0] value);
+    return {value[CrcW-2:0], 1'b0} ^ (value[CrcW-1] ? CrcPoly : '0);
+  endfunction
+
+  function automatic logic [CrcW-1:0] bit_reverse(input logic [CrcW-1:0] value);
+    for (int unsigned bit_index = 0; bit_index < CrcW; bit_index++) begin
+      bit_reverse[bit_index] = value[CrcW-1-bit_index];
+    end
+  endfunction
+
+  function automatic pos_entry_t classify(input logic [KW-1:0] source,
+                                          input logic [SizeW-1:0] dci_size,
+                                          input logic [SizeW-1:0] a_padded);
+    classify = '{kind: POS_FROZEN, index: '0};
+    if (source >= KW'(a_padded)) begin
+      classify = '{kind: POS_CRC, index: 8'(source - KW'(a_padded))};
+    end else if (source < KW'(dci_size)) begin
+      classify = '{kind: POS_PAYLOAD, index: 8'(source)};
+    end
+  endfunction
+
+  // BUILD CONTROL
+  build_state_e         state_q;
+  build_state_e         state_d;
+  logic                 state_en;
+  logic           [1:0] params_step_q;
+  construct_req_t       req_q;
+  logic                 req_accept;
+  logic                 walk_done;
+  logic                 perm_done;
+  logic                 scan_done;
+  logic                 rows_done;
+  logic                 walk_start;
+  logic                 scan_start;
+  logic                 build_finish;
+
+  assign req_accept   = sched_cc_req_valid && sched_cc_req_ready;
+  assign walk_start   = (state_q == BUILD_PARAMS) && (params_step_q == 2'd3);
+  assign scan_start   = (state_q == BUILD_WALK) && walk_done && perm_done;
+  assign build_finish = (state_q == BUILD_FINISH) && rows_done;
+
+  always_comb begin
+    state_d = state_q;
+    unique case (state_q)
+      BUILD_IDLE:   if (req_accept) state_d = BUILD_PARAMS;
+      BUILD_PARAMS: if (walk_start) state_d = BUILD_WALK;
+      BUILD_WALK:   if (scan_start) state_d = BUILD_SCAN;
+      BUILD_SCAN:   if (scan_done) state_d = BUILD_FINISH;
+      BUILD_FINISH: if (build_finish) state_d = BUILD_IDLE;
+      default:      state_d = BUILD_IDLE;
+    endcase
+  end
+
+  assign state_en = (state_d != state_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= BUILD_IDLE;
+    end else if (state_en) begin
+      state_q <= state_d;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      params_step_q <= '0;
+    end else if (state_q == BUILD_PARAMS) begin
+      params_step_q <= params_step_q + 2'd1;
+    end
+  end
+
+  // Ready is a flop of its own, so it is low in reset and drops in the cycle after an accept.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sched_cc_req_ready <= 1'b0;
+    end else begin
+      sched_cc_req_ready <= (state_d == BUILD_IDLE);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (req_accept) req_q <= sched_cc_req;
+  end
+
+  // PARAMETERS
+  logic [SizeW-1:0] a_padded_q;
+  logic [SizeW-1:0] a_padded_d;
+  logic [KW-1:0] k_q;
+  logic [EW-1:0] e_q;
+  logic [3:0] e_log2_q;
+  logic [3:0] k_log2_q;
+  logic [LongW-1:0] e_times_8_q;
+  logic [LongW-1:0] e_times_9_q;
+  logic [LongW-1:0] k_times_16_q;
+  logic [LongW-1:0] k_times_16_d;
+  logic [LongW-1:0] e_times_7;
+  logic [LongW-1:0] e_half_times_9;
+  logic [3:0] n1;
+  logic [3:0] n2;
+  logic [3:0] n_min;
+  logic [NLog2W-1:0] n_log2_q;
+  logic [NLog2W-1:0] n_log2_d;
+  logic [EW-1:0] n_size;
+  rm_mode_e rm_mode_q;
+  rm_mode_e rm_mode_d;
+  logic [PosW-1:0] puncture_count_q;  // N - E
+  logic [PosW-1:0] puncture_low_q;  // positions 0 to puncture_low_q - 1 are pre-frozen
+  logic [PosW-1:0] puncture_low_d;
+  logic [2:0] subblock_shift_q;  // log2(N/32)
+  logic [PosW-1:0] subblock_mask_q;
+  logic params_size_en;
+  logic params_log_en;
+  logic params_n_en;
+  logic params_mode_en;
+
+  assign params_size_en = (state_q == BUILD_PARAMS) && (params_step_q == 2'd0);
+  assign params_log_en  = (state_q == BUILD_PARAMS) && (params_step_q == 2'd1);
+  assign params_n_en    = (state_q == BUILD_PARAMS) && (params_step_q == 2'd2);
+  assign params_mode_en = (state_q == BUILD_PARAMS) && (params_step_q == 2'd3);
+
+  assign a_padded_d = (req_q.dci_size < SizeW'(MinPadded)) ? SizeW'(MinPadded) : req_q.dci_size;
+
+  always_ff @(posedge clk) begin
+    if (params_size_en) begin
+      a_padded_q <= a_padded_d;
+      k_q        <= KW'(a_padded_d) + KW'(CrcW);
+      e_q        <= EW'(ValuesPerCce) << req_q.al_log2;
+    end
+  end
+
+  assign k_times_16_d = LongW'(k_q) << 4;
+
+  always_ff @(posedge clk) begin
+    if (params_log_en) begin
+      e_log2_q     <= ceil_log2(e_q);
+      k_log2_q     <= ceil_log2(EW'(k_q));
+      e_times_8_q  <= LongW'(e_q) << 3;
+      e_times_9_q  <= (LongW'(e_q) << 3) + LongW'(e_q);
+      k_times_16_q <= k_times_16_d;
+    end
+  end
+
+  assign e_half_times_9 = (LongW'(9) << (e_log2_q - 4'd1));
+  assign n1 = ((e_times_8_q <= e_half_times_9) && (k_times_16_q < e_times_9_q)) ?
+      e_log2_q - 4'd1 : e_log2_q;
+  assign n2 = k_log2_q + 4'd3;
+
+  always_comb begin
+    n_min = (n1 < n2) ? n1 : n2;
+    if (n_min > 4'(MaxNLog2)) n_min = 4'(MaxNLog2);
+    if (n_min < 4'(MinNLog2)) n_min = 4'(MinNLog2);
+    n_log2_d = NLog2W'(n_min);
+  end
+
+  always_ff @(posedge clk) begin
+    if (params_n_en) n_log2_q <= n_log2_d;
+  end
+
+  assign n_size = EW'(1) << n_log2_q;
+  assign e_times_7 = e_times_8_q - LongW'(e_q);
+
+  always_comb begin
+    if (e_q >= n_size) begin
+      rm_mode_d = RM_REPETITION;
+    end else if (k_times_16_q <= e_times_7) begin
+      rm_mode_d = RM_PUNCTURE;
+    end else begin
+      rm_mode_d = RM_SHORTEN;
+    end
+
+    // Both limits are exact ceilings because N is a power of two.
+    if ((LongW'(e_q) << 2) >= (LongW'(n_size) << 1) + LongW'(n_size)) begin
+      puncture_low_d = PosW'((n_size >> 1) + (n_size >> 2) - (e_q >> 1));
+    end else begin
+      puncture_low_d = PosW'((n_size >> 1) + (n_size >> 4) - (e_q >> 2));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (params_mode_en) begin
+      rm_mode_q        <= rm_mode_d;
+      puncture_count_q <= PosW'(n_size - e_q);
+      puncture_low_q   <= puncture_low_d;
+      subblock_shift_q <= 3'(n_log2_q - NLog2W'(MinNLog2));
+      subblock_mask_q  <= PosW'((n_size >> MinNLog2) - EW'(1));
+    end
+  end
+
+  // RELIABILITY WALK
+  logic                             walk_issue_q;
+  logic [ WalkRowW-1:0]             walk_row_q;
+  logic [       KW-1:0]             walk_remaining_q;
+  logic [WalkLanes-1:0][EntryW-1:0] walk_rom_index;
+  logic [WalkLanes-1:0][EntryW-1:0] walk_rom_position;
+  logic                             walk_valid_w1;
+  logic [WalkLanes-1:0][EntryW-1:0] walk_position_w1;
+  logic [WalkLanes-1:0][BlockW-1:0] walk_block_w1;
+  logic [WalkLanes-1:0][BlockW-1:0] walk_block_inverse_w1;
+  logic [WalkLanes-1:0]             walk_eligible_w1;
+  logic                             walk_valid_w2;
+  logic [WalkLanes-1:0]             walk_eligible_w2;
+  logic [WalkLanes-1:0][  PosW-1:0] walk_position_w2;
+  logic [WalkLanes-1:0]             walk_accept_w2;
+  logic [          3:0]             walk_found_w2;
+  logic                             walk_valid_w3;
+  logic [WalkLanes-1:0]             walk_accept_w3;
+  logic [WalkLanes-1:0][  PosW-1:0] walk_position_w3;
+  logic                             walk_issue_en;
+
+  assign walk_issue_en = walk_start || walk_issue_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_issue_q <= 1'b0;
+    end else if (walk_issue_en) begin
+      walk_issue_q <= walk_start ||
+          ((walk_row_q != WalkRowW'(2 ** WalkRowW - 1)) && (walk_remaining_q != '0));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (walk_start) begin
+      walk_row_q <= '0;
+    end else if (walk_issue_q) begin
+      walk_row_q <= walk_row_q + WalkRowW'(1);
+    end
+  end
+
+  for (genvar lane = 0; lane < WalkLanes; lane++) begin : g_walk_index
+    assign walk_rom_index[lane] = {~walk_row_q, 3'(WalkLanes - 1 - lane)};
+  end
+
+  rwb_construct_rom #(
+      .TABLE(ROM_RELIABILITY),
+      .PORTS(WalkLanes),
+      .WIDTH(EntryW)
+  ) u_reliability_rom (
+      .index(walk_rom_index),
+      .value(walk_rom_position)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_valid_w1 <= 1'b0;
+      walk_valid_w2 <= 1'b0;
+      walk_valid_w3 <= 1'b0;
+    end else begin
+      walk_valid_w1 <= walk_issue_q;
+      walk_valid_w2 <= walk_valid_w1;
+      walk_valid_w3 <= walk_valid_w2;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (walk_issue_q) walk_position_w1 <= walk_rom_position;
+  end
+
+  // A position is inverted through the sub-block pattern to its k, which is compared with N - E
+  // or E.
+  for (genvar lane = 0; lane < WalkLanes; lane++) begin : g_walk_classify
+    logic [EntryW-1:0] rate_matched_index;
+    logic              in_range;
+    logic              pre_frozen;
+
+    assign walk_block_w1[lane] = BlockW'(walk_position_w1[lane] >> subblock_shift_q);
+    assign rate_matched_index = (EntryW'(walk_block_inverse_w1[lane]) << subblock_shift_q) |
+        (walk_position_w1[lane] & EntryW'(subblock_mask_q));
+    assign in_range = (walk_position_w1[lane] >> n_log2_q) == '0;
+
+    always_comb begin
+      unique case (rm_mode_q)
+        RM_PUNCTURE:
+        pre_frozen = (rate_matched_index < EntryW'(puncture_count_q)) ||
+            (walk_position_w1[lane] < EntryW'(puncture_low_q));
+        RM_SHORTEN: pre_frozen = (EW'(rate_matched_index) >= e_q);
+        default: pre_frozen = 1'b0;
+      endcase
+    end
+
+    assign walk_eligible_w1[lane] = in_range && !pre_frozen;
+  end
+
+  rwb_construct_rom #(
+      .TABLE(ROM_SUBBLOCK_INVERSE),
+      .PORTS(WalkLanes),
+      .WIDTH(BlockW)
+  ) u_walk_subblock_rom (
+      .index(walk_block_w1),
+      .value(walk_block_inverse_w1)
+  );
+
+  always_ff @(posedge clk) begin
+    if (walk_valid_w1) begin
+      walk_eligible_w2 <= walk_eligible_w1;
+      for (int unsigned lane = 0; lane < WalkLanes; lane++) begin
+        walk_position_w2[lane] <= PosW'(walk_position_w1[lane]);
+      end
+    end
+  end
+
+  // Only the first walk_remaining_q eligible lanes are taken, in lane order.
+  always_comb begin
+    walk_found_w2 = '0;
+    for (int unsigned lane = 0; lane < WalkLanes; lane++) begin
+      walk_accept_w2[lane] = walk_eligible_w2[lane] && (KW'(walk_found_w2) < walk_remaining_q);
+      walk_found_w2 = walk_found_w2 + 4'(walk_eligible_w2[lane]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (walk_start) begin
+      walk_remaining_q <= k_q;
+    end else if (walk_valid_w2) begin
+      walk_remaining_q <= (KW'(walk_found_w2) < walk_remaining_q) ?
+          walk_remaining_q - KW'(walk_found_w2) : '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (walk_valid_w2) begin
+      walk_accept_w3   <= walk_accept_w2;
+      walk_position_w3 <= walk_position_w2;
+    end
+  end
+
+  assign walk_done = !walk_issue_q && !walk_valid_w1 && !walk_valid_w2 && !walk_valid_w3;
+
+  // INFORMATION MASK
+  logic [MaxN-1:0] info_mask_q;
+  logic [MaxN-1:0] info_mask_set;
+  logic            info_mask_clear;
+  logic            info_mask_shift;
+  logic            info_mask_en;
+
+  always_comb begin
+    info_mask_set = '0;
+    for (int unsigned lane = 0; lane < WalkLanes; lane++) begin
+      if (walk_accept_w3[lane]) info_mask_set |= MaxN'(1) << walk_position_w3[lane];
+    end
+  end
+
+  assign info_mask_clear = params_size_en;
+  assign info_mask_en = info_mask_clear || walk_valid_w3 || info_mask_shift;
+
+  always_ff @(posedge clk) begin
+    if (info_mask_en) begin
+      if (info_mask_clear) begin
+        info_mask_q <= '0;
+      end else if (info_mask_shift) begin
+        info_mask_q <= info_mask_q >> 2;
+      end else begin
+        info_mask_q <= info_mask_q | info_mask_set;
+      end
+    end
+  end
+
+  // INTERLEAVER COMPACTION
+  // Entries of at least 164 - K are kept in order and lowered by 164 - K. They are split into even
+  // and odd tables so that the scan can read two consecutive entries in one cycle.
+  logic                         perm_issue_q;
+  logic [PermPairW-1:0]         perm_pair_q;
+  logic [          1:0][KW-1:0] perm_rom_index;
+  logic [          1:0][KW-1:0] perm_rom_value;
+  logic [       KW-1:0]         perm_skip;
+  logic                         perm_valid_c1;
+  logic [          1:0]         perm_keep_c1;
+  logic [          1:0][KW-1:0] perm_value_c1;
+  logic [       KW-1:0]         perm_count_q;
+  logic [       KW-1:0]         perm_first_c1;
+  logic [       KW-1:0]         perm_second_c1;
+  logic                         perm_both_c1;
+  logic                         perm_any_c1;
+  logic                         perm_even_we;
+  logic [PermAddrW-1:0]         perm_even_waddr;
+  logic [       KW-1:0]         perm_even_wdata;
+  logic                         perm_odd_we;
+  logic [PermAddrW-1:0]         perm_odd_waddr;
+  logic [       KW-1:0]         perm_odd_wdata;
+  logic                         perm_issue_en;
+
+  assign perm_issue_en = walk_start || perm_issue_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      perm_issue_q <= 1'b0;
+    end else if (perm_issue_en) begin
+      perm_issue_q <= walk_start || (perm_pair_q != PermPairW'(PermDepth - 1));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (walk_start) begin
+      perm_pair_q <= '0;
+    end else if (perm_issue_q) begin
+      perm_pair_q <= perm_pair_q + PermPairW'(1);
+    end
+  end
+
+  assign perm_rom_index[0] = {perm_pair_q, 1'b0};
+  assign perm_rom_index[1] = {perm_pair_q, 1'b1};
+  assign perm_skip = KW'(MaxK) - k_q;
+
+  rwb_construct_rom #(
+      .TABLE(ROM_INTERLEAVER),
+      .PORTS(2),
+      .WIDTH(KW)
+  ) u_interleaver_rom (
+      .index(perm_rom_index),
+      .value(perm_rom_value)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      perm_valid_c1 <= 1'b0;
+    end else begin
+      perm_valid_c1 <= perm_issue_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (perm_issue_q) begin
+      for (int unsigned port = 0; port < 2; port++) begin
+        perm_keep_c1[port]  <= perm_rom_value[port] >= perm_skip;
+        perm_value_c1[port] <= perm_rom_value[port] - perm_skip;
+      end
+    end
+  end
+
+  assign perm_both_c1 = perm_valid_c1 && (&perm_keep_c1);
+  assign perm_any_c1 = perm_valid_c1 && (|perm_keep_c1);
+  assign perm_first_c1 = perm_keep_c1[0] ? perm_value_c1[0] : perm_value_c1[1];
+  assign perm_second_c1 = perm_value_c1[1];
+
+  assign perm_even_we = perm_count_q[0] ? perm_both_c1 : perm_any_c1;
+  assign perm_even_waddr = PermAddrW'((perm_count_q + KW'(1)) >> 1);
+  assign perm_even_wdata = perm_count_q[0] ? perm_second_c1 : perm_first_c1;
+  assign perm_odd_we = perm_count_q[0] ? perm_any_c1 : perm_both_c1;
+  assign perm_odd_waddr = PermAddrW'(perm_count_q >> 1);
+  assign perm_odd_wdata = perm_count_q[0] ? perm_first_c1 : perm_second_c1;
+
+  always_ff @(posedge clk) begin
+    if (walk_start) begin
+      perm_count_q <= '0;
+    end else if (perm_valid_c1) begin
+      perm_count_q <= perm_count_q + KW'(perm_keep_c1[0]) + KW'(perm_keep_c1[1]);
+    end
+  end
+
+  assign perm_done = !perm_issue_q && !perm_valid_c1;
+
+  // POSITION SCAN
+  // Information position j takes compacted entry j, read one cycle ahead.
+  logic                       scan_issue_q;
+  logic       [ MapAddrW-1:0] scan_pair_q;
+  logic       [       KW-1:0] scan_count_q;
+  logic       [          1:0] scan_info;
+  logic                       scan_even_re;
+  logic       [PermAddrW-1:0] scan_even_raddr;
+  logic       [       KW-1:0] scan_even_rdata;
+  logic                       scan_odd_re;
+  logic       [PermAddrW-1:0] scan_odd_raddr;
+  logic       [       KW-1:0] scan_odd_rdata;
+  logic                       scan_valid_s1;
+  logic       [ MapAddrW-1:0] scan_pair_s1;
+  logic       [          1:0] scan_info_s1;
+  logic                       scan_odd_s1;
+  logic       [       KW-1:0] scan_first_s1;
+  logic       [       KW-1:0] scan_second_s1;
+  pos_entry_t                 scan_entry_even_s1;
+  pos_entry_t                 scan_entry_odd_s1;
+  logic                       scan_last;
+  logic                       scan_issue_en;
+
+  assign scan_info = info_mask_q[1:0];
+  assign info_mask_shift = scan_issue_q;
+  assign scan_last = (scan_pair_q == MapAddrW'((n_size >> 1) - EW'(1)));
+  assign scan_issue_en = scan_start || scan_issue_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scan_issue_q <= 1'b0;
+    end else if (scan_issue_en) begin
+      scan_issue_q <= scan_start || !scan_last;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (scan_start) begin
+      scan_pair_q  <= '0;
+      scan_count_q <= '0;
+    end else if (scan_issue_q) begin
+      scan_pair_q  <= scan_pair_q + MapAddrW'(1);
+      scan_count_q <= scan_count_q + KW'(scan_info[0]) + KW'(scan_info[1]);
+    end
+  end
+
+  // Each table is read only when one of its entries is used, so no read passes entry K - 1.
+  assign scan_even_re = scan_issue_q && (scan_count_q[0] ? (&scan_info) : (|scan_info));
+  assign scan_odd_re = scan_issue_q && (scan_count_q[0] ? (|scan_info) : (&scan_info));
+  assign scan_even_raddr = PermAddrW'((scan_count_q + KW'(1)) >> 1);
+  assign scan_odd_raddr = PermAddrW'(scan_count_q >> 1);
+
+  rwb_ram_1r1w #(
+      .DEPTH(PermDepth),
+      .WIDTH(KW)
+  ) u_perm_even (
+      .clk  (clk),
+      .we   (perm_even_we),
+      .waddr(perm_even_waddr),
+      .wdata(perm_even_wdata),
+      .re   (scan_even_re),
+      .raddr(scan_even_raddr),
+      .rdata(scan_even_rdata)
+  );
+
+  rwb_ram_1r1w #(
+      .DEPTH(PermDepth),
+      .WIDTH(KW)
+  ) u_perm_odd (
+      .clk  (clk),
+      .we   (perm_odd_we),
+      .waddr(perm_odd_waddr),
+      .wdata(perm_odd_wdata),
+      .re   (scan_odd_re),
+      .raddr(scan_odd_raddr),
+      .rdata(scan_odd_rdata)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scan_valid_s1 <= 1'b0;
+    end else begin
+      scan_valid_s1 <= scan_issue_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (scan_issue_q) begin
+      scan_pair_s1 <= scan_pair_q;
+      scan_info_s1 <= scan_info;
+      scan_odd_s1  <= scan_count_q[0];
+    end
+  end
+
+  assign scan_first_s1  = scan_odd_s1 ? scan_odd_rdata : scan_even_rdata;
+  assign scan_second_s1 = scan_odd_s1 ? scan_even_rdata : scan_odd_rdata;
+
+  always_comb begin
+    scan_entry_even_s1 = '{kind: POS_FROZEN, index: '0};
+    scan_entry_odd_s1  = '{kind: POS_FROZEN, index: '0};
+    if (scan_info_s1[0]) begin
+      scan_entry_even_s1 = classify(scan_first_s1, req_q.dci_size, a_padded_q);
+    end
+    if (scan_info_s1[1]) begin
+      scan_entry_odd_s1 =
+          classify(scan_info_s1[0] ? scan_second_s1 : scan_first_s1, req_q.dci_size, a_padded_q);
+    end
+  end
+
+  assign scan_done = !scan_issue_q && !scan_valid_s1;
+
+  // CRC ROWS AND OFFSET
+  // Row k is x^(24 + A' - 1 - k) mod g, so the rows are written from k = A' - 1 down, one
+  // multiply by x apart. The offset starts from the preset CRC and takes one step per row.
+  logic                rows_active_q;
+  logic [RowAddrW-1:0] rows_index_q;
+  logic [    CrcW-1:0] rows_word_q;
+  logic [    CrcW-1:0] offset_word_q;
+  logic                rows_we;
+  logic                rows_en;
+
+  assign rows_en = walk_start || rows_active_q;
+  assign rows_we = rows_active_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rows_active_q <= 1'b0;
+    end else if (rows_en) begin
+      rows_active_q <= walk_start || (rows_index_q != '0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (walk_start) begin
+      rows_index_q  <= RowAddrW'(a_padded_q - SizeW'(1));
+      rows_word_q   <= CrcPoly;
+      offset_word_q <= CrcPreset;
+    end else if (rows_active_q) begin
+      rows_index_q  <= rows_index_q - RowAddrW'(1);
+      rows_word_q   <= times_x(rows_word_q);
+      offset_word_q <= times_x(offset_word_q);
+    end
+  end
+
+  assign rows_done = !rows_active_q;
+
+  // SLOT STORAGE
+  logic [Slots-1:0][     1:0]                         map_re;
+  logic [Slots-1:0][     1:0][$bits(pos_entry_t)-1:0] map_rdata;
+  logic [Slots-1:0]                                   row_re;
+  logic [Slots-1:0][CrcW-1:0]                         row_rdata;
+  logic [SlotW-1:0]                                   map_slot_q;
+  logic                                               map_parity_q;
+  logic [SlotW-1:0]                                   row_slot_q;
+
+  for (genvar slot = 0; slot < Slots; slot++) begin : g_slot
+    logic slot_write;
+
+    assign slot_write = (req_q.slot == SlotW'(slot));
+    assign map_re[slot][0] = dec_cc_map_req_valid && (dec_cc_map_req_slot == SlotW'(slot)) &&
+        !dec_cc_map_req_pos[0];
+    assign map_re[slot][1] = dec_cc_map_req_valid && (dec_cc_map_req_slot == SlotW'(slot)) &&
+        dec_cc_map_req_pos[0];
+    assign row_re[slot] = dec_cc_row_req_valid && (dec_cc_row_req_slot == SlotW'(slot));
+
+    rwb_ram_1r1w #(
+        .DEPTH(MapDepth),
+        .WIDTH($bits(pos_entry_t))
+    ) u_map_even (
+        .clk  (clk),
+        .we   (scan_valid_s1 && slot_write),
+        .waddr(scan_pair_s1),
+        .wdata(scan_entry_even_s1),
+        .re   (map_re[slot][0]),
+        .raddr(dec_cc_map_req_pos[PosW-1:1]),
+        .rdata(map_rdata[slot][0])
+    );
+
+    rwb_ram_1r1w #(
+        .DEPTH(MapDepth),
+        .WIDTH($bits(pos_entry_t))
+    ) u_map_odd (
+        .clk  (clk),
+        .we   (scan_valid_s1 && slot_write),
+        .waddr(scan_pair_s1),
+        .wdata(scan_entry_odd_s1),
+        .re   (map_re[slot][1]),
+        .raddr(dec_cc_map_req_pos[PosW-1:1]),
+        .rdata(map_rdata[slot][1])
+    );
+
+    rwb_ram_1r1w #(
+        .DEPTH(MaxA),
+        .WIDTH(CrcW)
+    ) u_rows (
+        .clk  (clk),
+        .we   (rows_we && slot_write),
+        .waddr(rows_index_q),
+        .wdata(bit_reverse(rows_word_q)),
+        .re   (row_re[slot]),
+        .raddr(dec_cc_row_req_index),
+        .rdata(row_rdata[slot])
+    );
+  end
+
+  // READ PORTS
+  // The outputs are the table read registers behind a small slot and parity mux.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cc_dec_map_valid <= 1'b0;
+      cc_dec_row_valid <= 1'b0;
+    end else begin
+      cc_dec_map_valid <= dec_cc_map_req_valid;
+      cc_dec_row_valid <= dec_cc_row_req_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (dec_cc_map_req_valid) begin
+      map_slot_q   <= dec_cc_map_req_slot;
+      map_parity_q <= dec_cc_map_req_pos[0];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (dec_cc_row_req_valid) row_slot_q <= dec_cc_row_req_slot;
+  end
+
+  assign cc_dec_map = pos_entry_t'(map_rdata[map_slot_q][map_parity_q]);
+  assign cc_dec_row = row_rdata[row_slot_q];
+
+  // DONE
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cc_sched_done_valid <= 1'b0;
+    end else begin
+      cc_sched_done_valid <= build_finish;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (build_finish) begin
+      cc_sched_done.slot              <= req_q.slot;
+      cc_sched_done.params.crc_offset <= bit_reverse(offset_word_q);
+      cc_sched_done.params.rm_mode    <= rm_mode_q;
+      cc_sched_done.params.n_log2     <= n_log2_q;
+      cc_sched_done.params.e          <= e_q;
+      cc_sched_done.params.k          <= k_q;
+      cc_sched_done.params.a_padded   <= a_padded_q;
+      cc_sched_done.params.dci_size   <= req_q.dci_size;
+      cc_sched_done.params.al_log2    <= req_q.al_log2;
+    end
+  end
+
+endmodule
