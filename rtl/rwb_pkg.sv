@@ -346,4 +346,72 @@ package rwb_pkg;
     logic                     pass;
   } member_result_t;
 
+  // JOB ENGINE
+  localparam int unsigned CandPerBeat = 4;
+
+  typedef enum logic [2:0] {
+    JOB_FREE   = 3'd0,
+    JOB_FETCH  = 3'd1,
+    JOB_BIND   = 3'd2,
+    JOB_STREAM = 3'd3,
+    JOB_READY  = 3'd4,
+    JOB_SCHED  = 3'd5,
+    JOB_DONE   = 3'd6,
+    JOB_WRITE  = 3'd7
+  } job_state_e;
+
+  // Outcome of one descriptor's checks, cand_index 0xFF when no candidate failed
+  typedef struct packed {
+    logic       read_error;
+    logic       status_misaligned;
+    logic [7:0] header_code;
+    logic [7:0] cand_code;
+    logic [7:0] cand_index;
+  } desc_check_t;
+
+  // DECODE PATH UNITS
+  localparam int unsigned ChunkW = 3;
+  localparam int unsigned ChildW = 2 * Paths;
+
+  // One tree node to decode, a single-bit leaf today
+  typedef struct packed {
+    pos_kind_e         kind;
+    logic [7:0]        index;
+    logic [NLog2W-1:0] size_log2;
+    logic [PosW-1:0]   first;
+    logic [NLog2W-1:0] entry_stage;  // stage of the first f or g toward the node
+    logic              last;
+  } node_desc_t;
+
+  // One lockstep f or g step on every path lane
+  typedef struct packed {
+    logic              g;
+    logic              root;
+    logic              leaf;
+    logic [NLog2W-1:0] stage;  // child stage written
+    logic [ChunkW-1:0] chunk;
+    node_desc_t        node;
+  } tree_op_t;
+
+  typedef struct packed {
+    pos_kind_e                  kind;
+    logic [7:0]                 index;
+    logic                       last;
+    logic [Paths-1:0]           hard;       // leaf LLR below zero
+    logic [Paths-1:0][LlrW-1:0] magnitude;
+  } leaf_event_t;
+
+  // Survivor placement after a split, one entry per physical slot, its source slot one-hot
+  typedef struct packed {
+    logic [Paths-1:0][Paths-1:0] source;
+    logic [Paths-1:0]            decision;
+  } clone_cmd_t;
+
+  // CODE CONSTRUCTION ROMS
+  typedef enum logic [1:0] {
+    ROM_RELIABILITY      = 2'd0,
+    ROM_INTERLEAVER      = 2'd1,
+    ROM_SUBBLOCK_INVERSE = 2'd2
+  } construct_rom_e;
+
 endpackage

@@ -1,0 +1,113 @@
+// Bus, interrupt and control checks for rwb_regs.
+module rwb_regs_chk
+  import rwb_pkg::*;
+(
+    input logic            clk,
+    input logic            rst_n,
+    input logic            s_axil_awready,
+    input logic            s_axil_wready,
+    input logic [     1:0] s_axil_bresp,
+    input logic            s_axil_bvalid,
+    input logic            s_axil_bready,
+    input logic            s_axil_arready,
+    input logic [    31:0] s_axil_rdata,
+    input logic [     1:0] s_axil_rresp,
+    input logic            s_axil_rvalid,
+    input logic            s_axil_rready,
+    input logic            regs_eng_abort,
+    input logic            regs_eng_enable_set,
+    input logic            eng_regs_error_valid,
+    input logic            enable_q,
+    input logic            halted_q,
+    input logic [IrqW-1:0] irq_status_q,
+    input logic [IrqW-1:0] irq_enable_q,
+    input logic            irq
+);
+
+  // RESET
+  a_quiet_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !s_axil_awready && !s_axil_wready &&
+      !s_axil_arready && !s_axil_bvalid && !s_axil_rvalid && !regs_eng_abort &&
+      !regs_eng_enable_set && !irq);
+
+  a_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {s_axil_awready, s_axil_wready, s_axil_bvalid, s_axil_arready, s_axil_rvalid, irq}
+  ));
+
+  // WRITE RESPONSE
+  a_bvalid_held :
+  assert property (@(posedge clk) disable iff (!rst_n) s_axil_bvalid && !s_axil_bready |=>
+      s_axil_bvalid);
+
+  a_bresp_okay :
+  assert property (@(posedge clk) disable iff (!rst_n) s_axil_bvalid |-> s_axil_bresp == 2'b00);
+
+  a_one_write :
+  assert property (@(posedge clk) disable iff (!rst_n) s_axil_bvalid |-> !s_axil_awready &&
+      !s_axil_wready);
+
+  // READ RESPONSE
+  a_rvalid_held :
+  assert property (@(posedge clk) disable iff (!rst_n) s_axil_rvalid && !s_axil_rready |=>
+      s_axil_rvalid && $stable(
+      s_axil_rdata
+  ));
+
+  a_rresp_okay :
+  assert property (@(posedge clk) disable iff (!rst_n) s_axil_rvalid |-> s_axil_rresp == 2'b00);
+
+  a_rdata_known :
+  assert property (@(posedge clk) disable iff (!rst_n) s_axil_rvalid |-> !$isunknown(s_axil_rdata));
+
+  a_one_read :
+  assert property (@(posedge clk) disable iff (!rst_n) s_axil_rvalid |-> !s_axil_arready);
+
+  // CONTROL
+  a_halt_clears_enable :
+  assert property (@(posedge clk) disable iff (!rst_n) eng_regs_error_valid |=> !enable_q &&
+      halted_q);
+
+  a_enable_set_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) regs_eng_enable_set |=>
+      !regs_eng_enable_set);
+
+  a_abort_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) regs_eng_abort |=> !regs_eng_abort);
+
+  a_enable_set_enables :
+  assert property (@(posedge clk) disable iff (!rst_n) regs_eng_enable_set |-> enable_q &&
+      !halted_q);
+
+  // INTERRUPT
+  a_irq_level :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> irq == $past(
+      |(irq_status_q & irq_enable_q)
+  ));
+
+endmodule
+
+bind rwb_regs rwb_regs_chk u_rwb_regs_chk (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .s_axil_awready      (s_axil_awready),
+    .s_axil_wready       (s_axil_wready),
+    .s_axil_bresp        (s_axil_bresp),
+    .s_axil_bvalid       (s_axil_bvalid),
+    .s_axil_bready       (s_axil_bready),
+    .s_axil_arready      (s_axil_arready),
+    .s_axil_rdata        (s_axil_rdata),
+    .s_axil_rresp        (s_axil_rresp),
+    .s_axil_rvalid       (s_axil_rvalid),
+    .s_axil_rready       (s_axil_rready),
+    .regs_eng_abort      (regs_eng_abort),
+    .regs_eng_enable_set (regs_eng_enable_set),
+    .eng_regs_error_valid(eng_regs_error_valid),
+    .enable_q            (enable_q),
+    .halted_q            (halted_q),
+    .irq_status_q        (irq_status_q),
+    .irq_enable_q        (irq_enable_q),
+    .irq                 (irq)
+);
