@@ -237,7 +237,10 @@ stop before a reset.
 An error that halts the engine (codes below) clears ``ENABLE``, sets
 ``HALTED`` and ``IRQ_STATUS.ERROR``, and latches the code and ring index in
 ``ERROR``. ``ERROR`` keeps the first error until software clears
-``IRQ_STATUS.ERROR``. Writing ``ENABLE`` = 1 clears ``HALTED`` and fetching
+``IRQ_STATUS.ERROR``. The clear does not zero ``ERROR``, it lets the next
+error be latched, and an error in the same cycle as the clear is latched. An
+error in the same cycle as a write of ``ENABLE`` = 1 wins, so the engine
+stays halted. Writing ``ENABLE`` = 1 clears ``HALTED`` and fetching
 resumes at ``RING_HEAD``.
 
 .. list-table:: Engine error codes
@@ -424,6 +427,9 @@ A CCE has arrived when all 108 of its values have been taken. After an early
 end, candidates whose CCEs all arrived are decoded and the others get
 UNDERRUN records. After a reset, beats are dropped up to the next ``tuser``
 beat, and an abort ends a waiting job's occasion as the timeout does.
+Beats dropped after a reset, a timeout, an abort or an overrun belong to no
+job and set no flag. ``SYNC`` is set only for a beat that a waiting
+descriptor discards.
 
 Result record
 -------------
@@ -484,7 +490,7 @@ Record ``i`` is written at ``result_addr + 32*i`` for every candidate
 
 Unlisted bits are 0. The RNTI, metric and confidence fields are 0 for
 INVALID, UNDERRUN and ABORTED records. A FAIL record carries the metric of the
-best path and confidence 0. How the metric, confidence and multiple-match flag
+best path and confidence 0, and its RNTI fields and ``multiple_match`` are 0. How the metric, confidence and multiple-match flag
 are formed is given in the decoder specification.
 
 .. list-table:: Outcome codes
@@ -554,7 +560,7 @@ has received its write response.
      - ``num_cand`` as decoded, 0 for MALFORMED
    * - 1
      - [31:24]
-     - CCEs arrived
+     - CCEs arrived, 0 for MALFORMED
    * - 2
      - [7:0]
      - PASS records
@@ -596,9 +602,14 @@ Ordering
   halts the engine the same way after the head has advanced.
 - A descriptor read error halts the engine with the head on that descriptor,
   and no record or status is written for it.
-- ``ABORT`` ends every held job. Candidates whose outcome is not yet final get
-  ABORTED records, and each held job writes its status record with
-  completion ABORTED. Which candidates are ABORTED depends on timing.
+- ``ABORT`` ends every held job that has not yet been handed to write-back.
+  Candidates whose outcome is not yet final get ABORTED records, and each
+  such job writes its status record with completion ABORTED (an aborted
+  MALFORMED job keeps its header code and is not counted as MALFORMED). A
+  job already in write-back completes as it was. A descriptor read in flight
+  is completed and bound first. ``ABORT`` does not clear ``ENABLE``, so
+  fetching goes on unless software clears it too. Which candidates are
+  ABORTED depends on timing.
 
 Reset
 -----
