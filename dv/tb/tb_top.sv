@@ -1,0 +1,861 @@
+// Top-level testbench that runs one vector folder of the reference model against the block.
+module tb_top;
+  import rwb_bfm_pkg::*;
+  import tb_pkg::*;
+
+  localparam int ADDR_W = 40;
+  localparam int ID_W = 4;
+  localparam int INITIAL_RESET_CYCLES = 8;
+  localparam int EVENT_RESET_CYCLES = 4;
+  localparam int POLL_CYCLES = 64;
+  localparam int QUIET_CYCLES = 256;  // the end condition must hold this long
+  localparam int IRQ_HISTORY = 4096;  // cycles, indexed by the low 12 bits
+  localparam int MISMATCH_REPORTS = 16;
+
+  // REGISTER MAP
+  localparam logic [11:0] REG_ID = 12'h000;
+  localparam logic [11:0] REG_CTRL = 12'h004;
+  localparam logic [11:0] REG_STATUS = 12'h008;
+  localparam logic [11:0] REG_RING_BASE_LO = 12'h010;
+  localparam logic [11:0] REG_RING_BASE_HI = 12'h014;
+  localparam logic [11:0] REG_RING_SIZE = 12'h018;
+  localparam logic [11:0] REG_RING_HEAD = 12'h01C;
+  localparam logic [11:0] REG_RING_TAIL = 12'h020;
+  localparam logic [11:0] REG_IRQ_STATUS = 12'h024;
+  localparam logic [11:0] REG_IRQ_ENABLE = 12'h028;
+  localparam logic [11:0] REG_STREAM_TIMEOUT = 12'h02C;
+  localparam logic [11:0] REG_OSD_THRESHOLD = 12'h034;
+  localparam logic [11:0] REG_OSD_FLOOR = 12'h038;
+  localparam logic [31:0] BLOCK_ID = 32'h5257_4231;
+  localparam logic [31:0] CTRL_ENABLE = 32'h1;
+  localparam logic [31:0] STATUS_IDLE = 32'h1;
+
+  logic clk;
+  logic rst_n;
+  longint unsigned cycle;
+
+  // CLOCK
+  // 425 MHz as 1.176 ns and 1.177 ns halves.
+  initial begin
+    clk = 1'b0;
+    forever begin
+      #1.176 clk = 1'b1;
+      #1.177 clk = 1'b0;
+    end
+  end
+
+  initial cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // DUT
+  logic [11:0] s_axil_awaddr;
+  logic s_axil_awvalid;
+  logic s_axil_awready;
+  logic [31:0] s_axil_wdata;
+  logic [3:0] s_axil_wstrb;
+  logic s_axil_wvalid;
+  logic s_axil_wready;
+  logic [1:0] s_axil_bresp;
+  logic s_axil_bvalid;
+  logic s_axil_bready;
+  logic [11:0] s_axil_araddr;
+  logic s_axil_arvalid;
+  logic s_axil_arready;
+  logic [31:0] s_axil_rdata;
+  logic [1:0] s_axil_rresp;
+  logic s_axil_rvalid;
+  logic s_axil_rready;
+  logic [127:0] s_axis_tdata;
+  logic s_axis_tvalid;
+  logic s_axis_tready;
+  logic s_axis_tlast;
+  logic s_axis_tuser;
+  logic [ID_W-1:0] m_axi_awid;
+  logic [ADDR_W-1:0] m_axi_awaddr;
+  logic [7:0] m_axi_awlen;
+  logic [2:0] m_axi_awsize;
+  logic [1:0] m_axi_awburst;
+  logic m_axi_awvalid;
+  logic m_axi_awready;
+  logic [127:0] m_axi_wdata;
+  logic [15:0] m_axi_wstrb;
+  logic m_axi_wlast;
+  logic m_axi_wvalid;
+  logic m_axi_wready;
+  logic [ID_W-1:0] m_axi_bid;
+  logic [1:0] m_axi_bresp;
+  logic m_axi_bvalid;
+  logic m_axi_bready;
+  logic [ID_W-1:0] m_axi_arid;
+  logic [ADDR_W-1:0] m_axi_araddr;
+  logic [7:0] m_axi_arlen;
+  logic [2:0] m_axi_arsize;
+  logic [1:0] m_axi_arburst;
+  logic m_axi_arvalid;
+  logic m_axi_arready;
+  logic [ID_W-1:0] m_axi_rid;
+  logic [127:0] m_axi_rdata;
+  logic [1:0] m_axi_rresp;
+  logic m_axi_rlast;
+  logic m_axi_rvalid;
+  logic m_axi_rready;
+  logic irq;
+
+  rwb_pdcch_top #(
+      .ADDR_W(ADDR_W),
+      .ID_W  (ID_W)
+  ) u_dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_axil_awaddr (s_axil_awaddr),
+      .s_axil_awvalid(s_axil_awvalid),
+      .s_axil_awready(s_axil_awready),
+      .s_axil_wdata  (s_axil_wdata),
+      .s_axil_wstrb  (s_axil_wstrb),
+      .s_axil_wvalid (s_axil_wvalid),
+      .s_axil_wready (s_axil_wready),
+      .s_axil_bresp  (s_axil_bresp),
+      .s_axil_bvalid (s_axil_bvalid),
+      .s_axil_bready (s_axil_bready),
+      .s_axil_araddr (s_axil_araddr),
+      .s_axil_arvalid(s_axil_arvalid),
+      .s_axil_arready(s_axil_arready),
+      .s_axil_rdata  (s_axil_rdata),
+      .s_axil_rresp  (s_axil_rresp),
+      .s_axil_rvalid (s_axil_rvalid),
+      .s_axil_rready (s_axil_rready),
+      .s_axis_tdata  (s_axis_tdata),
+      .s_axis_tvalid (s_axis_tvalid),
+      .s_axis_tready (s_axis_tready),
+      .s_axis_tlast  (s_axis_tlast),
+      .s_axis_tuser  (s_axis_tuser),
+      .m_axi_awid    (m_axi_awid),
+      .m_axi_awaddr  (m_axi_awaddr),
+      .m_axi_awlen   (m_axi_awlen),
+      .m_axi_awsize  (m_axi_awsize),
+      .m_axi_awburst (m_axi_awburst),
+      .m_axi_awvalid (m_axi_awvalid),
+      .m_axi_awready (m_axi_awready),
+      .m_axi_wdata   (m_axi_wdata),
+      .m_axi_wstrb   (m_axi_wstrb),
+      .m_axi_wlast   (m_axi_wlast),
+      .m_axi_wvalid  (m_axi_wvalid),
+      .m_axi_wready  (m_axi_wready),
+      .m_axi_bid     (m_axi_bid),
+      .m_axi_bresp   (m_axi_bresp),
+      .m_axi_bvalid  (m_axi_bvalid),
+      .m_axi_bready  (m_axi_bready),
+      .m_axi_arid    (m_axi_arid),
+      .m_axi_araddr  (m_axi_araddr),
+      .m_axi_arlen   (m_axi_arlen),
+      .m_axi_arsize  (m_axi_arsize),
+      .m_axi_arburst (m_axi_arburst),
+      .m_axi_arvalid (m_axi_arvalid),
+      .m_axi_arready (m_axi_arready),
+      .m_axi_rid     (m_axi_rid),
+      .m_axi_rdata   (m_axi_rdata),
+      .m_axi_rresp   (m_axi_rresp),
+      .m_axi_rlast   (m_axi_rlast),
+      .m_axi_rvalid  (m_axi_rvalid),
+      .m_axi_rready  (m_axi_rready),
+      .irq           (irq)
+  );
+
+  // BUS MODELS
+  rwb_axil_master_bfm #(
+      .ADDR_W(12)
+  ) u_axil (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .cycle  (cycle),
+      .awaddr (s_axil_awaddr),
+      .awvalid(s_axil_awvalid),
+      .awready(s_axil_awready),
+      .wdata  (s_axil_wdata),
+      .wstrb  (s_axil_wstrb),
+      .wvalid (s_axil_wvalid),
+      .wready (s_axil_wready),
+      .bresp  (s_axil_bresp),
+      .bvalid (s_axil_bvalid),
+      .bready (s_axil_bready),
+      .araddr (s_axil_araddr),
+      .arvalid(s_axil_arvalid),
+      .arready(s_axil_arready),
+      .rdata  (s_axil_rdata),
+      .rresp  (s_axil_rresp),
+      .rvalid (s_axil_rvalid),
+      .rready (s_axil_rready)
+  );
+
+  rwb_axis_source_bfm u_stream (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .cycle (cycle),
+      .tdata (s_axis_tdata),
+      .tvalid(s_axis_tvalid),
+      .tready(s_axis_tready),
+      .tlast (s_axis_tlast),
+      .tuser (s_axis_tuser)
+  );
+
+  rwb_axi_mem_bfm #(
+      .ADDR_W(ADDR_W),
+      .ID_W  (ID_W)
+  ) u_mem (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .cycle  (cycle),
+      .awid   (m_axi_awid),
+      .awaddr (m_axi_awaddr),
+      .awlen  (m_axi_awlen),
+      .awsize (m_axi_awsize),
+      .awburst(m_axi_awburst),
+      .awvalid(m_axi_awvalid),
+      .awready(m_axi_awready),
+      .wdata  (m_axi_wdata),
+      .wstrb  (m_axi_wstrb),
+      .wlast  (m_axi_wlast),
+      .wvalid (m_axi_wvalid),
+      .wready (m_axi_wready),
+      .bid    (m_axi_bid),
+      .bresp  (m_axi_bresp),
+      .bvalid (m_axi_bvalid),
+      .bready (m_axi_bready),
+      .arid   (m_axi_arid),
+      .araddr (m_axi_araddr),
+      .arlen  (m_axi_arlen),
+      .arsize (m_axi_arsize),
+      .arburst(m_axi_arburst),
+      .arvalid(m_axi_arvalid),
+      .arready(m_axi_arready),
+      .rid    (m_axi_rid),
+      .rdata  (m_axi_rdata),
+      .rresp  (m_axi_rresp),
+      .rlast  (m_axi_rlast),
+      .rvalid (m_axi_rvalid),
+      .rready (m_axi_rready)
+  );
+
+  // RESULTS
+  string vector_dir;
+  string test_name;
+  int unsigned seed;
+  int unsigned errors;
+  int unsigned load_errors;
+  int unsigned memory_mismatches;
+  int unsigned register_mismatches;
+  int unsigned lines_compared;
+  int unsigned registers_compared;
+  int unsigned resets_applied;
+  int unsigned release_reads;
+  int unsigned release_beats;
+  int unsigned release_ready;
+  int unsigned irq_checks_done;
+  longint unsigned longest_job;
+  bit finished;
+  tb_job_checker job_checker = new();
+
+  function automatic void fail(string message);
+    errors++;
+    $error("[%0d] %s", cycle, message);
+  endfunction
+
+  // VECTOR FOLDER
+  typedef struct {
+    string           name;
+    longint unsigned first;
+    longint unsigned second;
+    logic [127:0]    data;
+    int              line;
+  } step_t;
+
+  typedef struct {
+    longint unsigned address;
+    logic [127:0]    data;
+    logic [127:0]    mask;
+  } expect_line_t;
+
+  typedef struct {
+    logic [11:0] offset;
+    logic [31:0] value;
+    logic [31:0] mask;
+  } expect_register_t;
+
+  string setup_keys[$] = '{
+      "ring_base",
+      "ring_size",
+      "stream_timeout",
+      "osd_threshold",
+      "osd_floor",
+      "irq_enable",
+      "tail",
+      "mem_latency_min",
+      "mem_latency_max",
+      "ar_stall",
+      "aw_stall",
+      "w_stall",
+      "b_stall",
+      "r_stall",
+      "stream_stall",
+      "watchdog"
+  };
+  longint unsigned setup[string];
+  step_t steps[$];
+  expect_line_t expect_lines[$];
+  expect_register_t expect_registers[$];
+  int unsigned expected_head;
+  bit expected_head_known;
+
+  function automatic void load_error(string path, int line, string message);
+    load_errors++;
+    $error("%s:%0d: %s", path, line, message);
+  endfunction
+
+  function automatic int open_file(string name, bit optional = 1'b0);
+    string path = {vector_dir, "/", name};
+    int handle = $fopen(path, "r");
+    if (handle == 0 && !optional) load_error(path, 0, "cannot open");
+    return handle;
+  endfunction
+
+  function automatic bit known_setting(string key);
+    foreach (setup_keys[i]) if (setup_keys[i] == key) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic void read_setup();
+    string path = {vector_dir, "/setup.txt"};
+    int handle = open_file("setup.txt");
+    string text;
+    string words[$];
+    int line = 0;
+    if (handle == 0) return;
+    while ($fgets(text, handle) != 0) begin
+      bit hex_key;
+      line++;
+      split_words(text, words);
+      if (words.size() == 0) continue;
+      hex_key = words[0] == "ring_base" || words[0] == "irq_enable";
+      if (words.size() != 2 || !known_setting(words[0]))
+        load_error(path, line, $sformatf("unknown setting: %s", text));
+      else if (hex_key ? !is_hex(words[1], 16) : !is_decimal(words[1]))
+        load_error(path, line, $sformatf("bad value: %s", text));
+      else setup[words[0]] = hex_key ? longint'(hex_value(words[1])) : decimal_value(words[1]);
+    end
+    $fclose(handle);
+    foreach (setup_keys[i])
+      if (!setup.exists(setup_keys[i])) load_error(path, 0, {"missing setting ", setup_keys[i]});
+  endfunction
+
+  function automatic void read_memory();
+    string path = {vector_dir, "/memory.hex"};
+    int handle = open_file("memory.hex");
+    string text;
+    string words[$];
+    int line = 0;
+    if (handle == 0) return;
+    while ($fgets(text, handle) != 0) begin
+      line++;
+      split_words(text, words);
+      if (words.size() == 0) continue;
+      if (words.size() != 2 || !is_hex(words[0], 16) || !is_hex(words[1]) ||
+          hex_value(words[0]) % 16 != 0)
+        load_error(path, line, $sformatf("bad line: %s", text));
+      else u_mem.poke(longint'(hex_value(words[0])), hex_value(words[1]));
+    end
+    $fclose(handle);
+  endfunction
+
+  function automatic void read_events();
+    string path = {vector_dir, "/events.txt"};
+    int handle = open_file("events.txt", 1'b1);
+    string text;
+    string words[$];
+    int line = 0;
+    if (handle == 0) return;
+    while ($fgets(text, handle) != 0) begin
+      step_t step;
+      bit ok;
+      line++;
+      split_words(text, words);
+      if (words.size() == 0) continue;
+      step.name = words[0];
+      step.line = line;
+      // Counts are decimal, as the model writes them; addresses and values are hex.
+      case (words[0])
+        "wait_beats", "wait_head", "wait_cycles", "tail": begin
+          ok = words.size() == 2 && is_decimal(words[1]);
+          if (ok) step.first = decimal_value(words[1]);
+        end
+        "reset": ok = words.size() == 1;
+        "write_reg", "read_reg": begin
+          ok = words.size() == 3 && is_hex(words[1], 3) && is_hex(words[2], 8);
+          if (ok) begin
+            step.first = longint'(hex_value(words[1]));
+            step.second = longint'(hex_value(words[2]));
+          end
+        end
+        "read_error", "write_error": begin
+          ok = words.size() == 2 && is_hex(words[1], 16);
+          if (ok) step.first = longint'(hex_value(words[1]));
+        end
+        "write_mem": begin
+          ok = words.size() == 3 && is_hex(words[1], 16) && is_hex(words[2]);
+          if (ok) begin
+            step.first = longint'(hex_value(words[1]));
+            step.data = hex_value(words[2]);
+          end
+        end
+        default: ok = 1'b0;
+      endcase
+      if (ok) steps.push_back(step);
+      else load_error(path, line, $sformatf("bad step: %s", text));
+    end
+    $fclose(handle);
+  endfunction
+
+  function automatic void read_expect();
+    string path = {vector_dir, "/expect.hex"};
+    int handle = open_file("expect.hex");
+    string text;
+    string words[$];
+    int line = 0;
+    if (handle == 0) return;
+    while ($fgets(text, handle) != 0) begin
+      expect_line_t item;
+      line++;
+      split_words(text, words);
+      if (words.size() == 0) continue;
+      if (words.size() != 3 || !is_hex(words[0], 16) || !is_hex(words[1]) || !is_hex(words[2])) begin
+        load_error(path, line, $sformatf("bad line: %s", text));
+        continue;
+      end
+      item.address = longint'(hex_value(words[0]));
+      item.data = hex_value(words[1]);
+      item.mask = hex_value(words[2]);
+      expect_lines.push_back(item);
+    end
+    $fclose(handle);
+  endfunction
+
+  function automatic void read_expect_registers();
+    string path = {vector_dir, "/expect_regs.txt"};
+    int handle = open_file("expect_regs.txt");
+    string text;
+    string words[$];
+    int line = 0;
+    if (handle == 0) return;
+    while ($fgets(text, handle) != 0) begin
+      expect_register_t item;
+      line++;
+      split_words(text, words);
+      if (words.size() == 0) continue;
+      if (words.size() != 3 || !is_hex(words[0], 3) || !is_hex(words[1], 8) || !is_hex(words[2], 8)) begin
+        load_error(path, line, $sformatf("bad line: %s", text));
+        continue;
+      end
+      item.offset = 12'(hex_value(words[0]));
+      item.value = 32'(hex_value(words[1]));
+      item.mask = 32'(hex_value(words[2]));
+      expect_registers.push_back(item);
+      if (item.offset == REG_RING_HEAD) begin
+        expected_head = int'(item.value & item.mask);
+        expected_head_known = 1'b1;
+      end
+    end
+    $fclose(handle);
+    if (!expected_head_known) load_error(path, 0, "no RING_HEAD line, so the run has no end");
+  endfunction
+
+  function automatic void load_vectors();
+    int beats;
+    read_setup();
+    read_memory();
+    read_events();
+    read_expect();
+    read_expect_registers();
+    beats = u_stream.load({vector_dir, "/stream.hex"});
+    if (beats < 0) load_errors++;
+  endfunction
+
+  // REGISTER ACCESS
+  logic [31:0] irq_enable_shadow = '0;
+  longint unsigned irq_enable_changed;
+  longint unsigned ring_base_shadow;
+  int unsigned ring_size_shadow;
+
+  typedef struct {
+    longint unsigned from_cycle;
+    longint unsigned to_cycle;
+    bit              level;
+  } irq_check_t;
+
+  irq_check_t irq_checks[$];
+
+  task automatic reg_write(logic [11:0] offset, logic [31:0] value);
+    bit done;
+    longint unsigned answer_cycle;
+
+    // The job_checker learns of a posting before the block can act on it.
+    case (offset)
+      REG_RING_TAIL: job_checker.post(int'(value[15:0]));
+      REG_IRQ_ENABLE: irq_enable_changed = cycle + 1_000_000;
+      default: ;
+    endcase
+
+    u_axil.write(offset, value, 4'hF, done, answer_cycle);
+    if (!done) begin
+      fail($sformatf("register write %h = %h cut short by a reset", offset, value));
+      return;
+    end
+
+    case (offset)
+      REG_RING_BASE_LO: begin
+        ring_base_shadow[31:0] = value & 32'hFFFF_FF00;
+        job_checker.configure(ring_base_shadow, ring_size_shadow);
+      end
+      REG_RING_BASE_HI: begin
+        ring_base_shadow[63:32] = value;
+        job_checker.configure(ring_base_shadow, ring_size_shadow);
+      end
+      REG_RING_SIZE: begin
+        ring_size_shadow = int'(value[3:0]);
+        job_checker.configure(ring_base_shadow, ring_size_shadow);
+      end
+      REG_IRQ_ENABLE: begin
+        irq_enable_shadow = value & 32'hF;
+        irq_enable_changed = answer_cycle;
+      end
+      default: ;
+    endcase
+  endtask
+
+  task automatic reg_read(logic [11:0] offset, output logic [31:0] value, input bit immediate = 1'b0);
+    bit done;
+    longint unsigned address_cycle;
+    longint unsigned answer_cycle;
+    u_axil.read(offset, value, done, address_cycle, answer_cycle, immediate);
+    if (!done) begin
+      fail($sformatf("register read %h cut short by a reset", offset));
+      return;
+    end
+    if ($isunknown(value)) fail($sformatf("register %h read %h", offset, value));
+    case (offset)
+      REG_RING_HEAD: job_checker.head_read(int'(value[15:0]), answer_cycle);
+      REG_IRQ_STATUS: begin
+        if (value[0]) job_checker.job_done_read(answer_cycle);
+        if (answer_cycle > irq_enable_changed + 4 && address_cycle > irq_enable_changed + 4) begin
+          irq_check_t item;
+          item.from_cycle = address_cycle - 1;
+          item.to_cycle = answer_cycle + 2;
+          item.level = |(value & irq_enable_shadow);
+          irq_checks.push_back(item);
+        end
+      end
+      default: ;
+    endcase
+  endtask
+
+  // Ring base and size go first, and the tail last, after the enable.
+  task automatic setup_registers();
+    reg_write(REG_RING_BASE_LO, 32'(setup["ring_base"]));
+    reg_write(REG_RING_BASE_HI, 32'(setup["ring_base"] >> 32));
+    reg_write(REG_RING_SIZE, 32'(setup["ring_size"]));
+    reg_write(REG_STREAM_TIMEOUT, 32'(setup["stream_timeout"]));
+    reg_write(REG_OSD_THRESHOLD, 32'(setup["osd_threshold"]));
+    reg_write(REG_OSD_FLOOR, 32'(setup["osd_floor"]));
+    reg_write(REG_IRQ_ENABLE, 32'(setup["irq_enable"]));
+    reg_write(REG_CTRL, CTRL_ENABLE);
+    reg_write(REG_RING_TAIL, 32'(setup["tail"]));
+  endtask
+
+  // IRQ CHECKS
+  bit irq_history[IRQ_HISTORY];
+
+  always @(posedge clk) irq_history[12'(cycle)] <= irq;
+
+  always @(negedge clk) begin
+    while (irq_checks.size() > 0 && cycle > irq_checks[0].to_cycle + 1) begin
+      automatic irq_check_t item = irq_checks.pop_front();
+      automatic bit seen = 1'b0;
+      irq_checks_done++;
+      for (longint unsigned c = item.from_cycle; c <= item.to_cycle; c++)
+        if (irq_history[12'(c)] == item.level) seen = 1'b1;
+      if (!seen)
+        fail($sformatf("irq never %0d between cycles %0d and %0d, IRQ_STATUS & IRQ_ENABLE says so",
+                       item.level, item.from_cycle, item.to_cycle));
+    end
+    if (rst_n && irq_enable_shadow == 0 && cycle > irq_enable_changed + 4 && irq !== 1'b0)
+      fail($sformatf("irq is %b with IRQ_ENABLE 0", irq));
+  end
+
+  // RESET CHECKS
+  // The first edge in reset is skipped. In a run from a random state, flops
+  // whose reset comes through the synchronizer may see no reset edge and
+  // only clear at that clock edge.
+  bit reset_edge_seen;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      reset_edge_seen <= 1'b0;
+    end else begin
+      reset_edge_seen <= 1'b1;
+      if (reset_edge_seen && {s_axil_awready, s_axil_wready, s_axil_arready, s_axil_bvalid,
+                              s_axil_rvalid, s_axis_tready, m_axi_awvalid, m_axi_wvalid,
+                              m_axi_bready, m_axi_arvalid, m_axi_rready} !== '0)
+        fail("a ready or valid output is not low in reset");
+    end
+  end
+
+  // BUS LOG
+  task automatic drain_bus_log();
+    bus_event_t item;
+    while (u_mem.pop_event(item)) begin
+      case (item.kind)
+        BUS_READ_ISSUE:
+        job_checker.read_issue(item, u_mem.peek(item.address), u_mem.peek(item.address + 16));
+        BUS_WRITE_ISSUE: job_checker.write_issue(item);
+        default: job_checker.write_answer(item);
+      endcase
+    end
+  endtask
+
+  always @(negedge clk) if (rst_n) drain_bus_log();
+
+  // RESET
+  // Reset is asserted and released between clock edges. The register read
+  // is driven at the first edge after the release, where the stream and
+  // memory models also act without a random stall.
+  task automatic apply_reset(int unsigned cycles);
+    logic [31:0] value;
+    longint unsigned reads_before = u_axil.reads_done;
+    longint unsigned offers_before = u_stream.release_offers;
+    longint unsigned ready_before = u_mem.release_ready_cycles;
+
+    @(negedge clk);
+    drain_bus_log();
+    rst_n = 1'b0;
+    job_checker.reset();
+    irq_enable_shadow = '0;
+    irq_enable_changed = cycle;
+    irq_checks.delete();
+    repeat (cycles) @(negedge clk);
+    rst_n = 1'b1;
+    resets_applied++;
+
+    fork
+      begin
+        reg_read(REG_ID, value, 1'b1);
+        if (value !== BLOCK_ID) fail($sformatf("ID read %h after reset", value));
+      end
+      begin
+        @(posedge clk);
+        @(negedge clk);
+        if (s_axil_arvalid) release_reads++;
+      end
+    join
+    if (u_stream.release_offers != offers_before) release_beats++;
+    if (u_mem.release_ready_cycles != ready_before) release_ready++;
+    if (u_axil.reads_done == reads_before) fail("the register read after reset was not served");
+  endtask
+
+  // STEPS
+  task automatic wait_head(int unsigned index);
+    logic [31:0] value;
+    forever begin
+      reg_read(REG_RING_HEAD, value);
+      if (value[15:0] == 16'(index)) break;
+      repeat (POLL_CYCLES) @(posedge clk);
+    end
+  endtask
+
+  task automatic run_step(step_t step);
+    logic [31:0] value;
+    case (step.name)
+      "wait_beats": begin
+        longint unsigned start = u_stream.taken;
+        while (u_stream.taken < start + step.first) @(posedge clk);
+      end
+      "wait_head": wait_head(int'(step.first));
+      "wait_cycles": repeat (int'(step.first)) @(posedge clk);
+      "reset": begin
+        apply_reset(EVENT_RESET_CYCLES);
+        setup_registers();
+      end
+      "write_reg": reg_write(12'(step.first), 32'(step.second));
+      "read_reg": begin
+        reg_read(12'(step.first), value);
+        if (value !== 32'(step.second)) begin
+          register_mismatches++;
+          fail($sformatf("events.txt:%0d: register %h read %h, expected %h", step.line,
+                         step.first, value, step.second));
+        end
+      end
+      "read_error": u_mem.set_read_error(step.first);
+      "write_error": u_mem.set_write_error(step.first);
+      "tail": reg_write(REG_RING_TAIL, 32'(step.first));
+      "write_mem": u_mem.poke(step.first, step.data);
+      default: fail({"unknown step ", step.name});
+    endcase
+  endtask
+
+  // END OF RUN
+  // The end condition must hold across a quiet interval, so that a fetch
+  // that has not started yet is not mistaken for an idle block.
+  task automatic wait_for_end();
+    logic [31:0] head;
+    logic [31:0] status;
+    logic [31:0] irq_status;
+    int unsigned quiet = 0;
+    while (quiet < 2) begin
+      reg_read(REG_RING_HEAD, head);
+      reg_read(REG_STATUS, status);
+      reg_read(REG_IRQ_STATUS, irq_status);
+      if (head[15:0] == 16'(expected_head) && (status & STATUS_IDLE) != 0 && u_mem.outstanding() == 0)
+        quiet++;
+      else quiet = 0;
+      repeat (quiet > 0 ? QUIET_CYCLES : POLL_CYCLES) @(posedge clk);
+    end
+  endtask
+
+  task automatic compare_memory();
+    foreach (expect_lines[i]) begin
+      logic [127:0] seen = u_mem.peek(expect_lines[i].address);
+      lines_compared++;
+      if (((seen ^ expect_lines[i].data) & expect_lines[i].mask) != '0) begin
+        memory_mismatches++;
+        if (memory_mismatches <= MISMATCH_REPORTS)
+          fail($sformatf("memory %h is %h, expected %h under mask %h", expect_lines[i].address,
+                         seen, expect_lines[i].data, expect_lines[i].mask));
+      end
+    end
+    if (memory_mismatches > MISMATCH_REPORTS)
+      $display("%0d more memory lines differ", memory_mismatches - MISMATCH_REPORTS);
+  endtask
+
+  task automatic compare_registers();
+    logic [31:0] value;
+    foreach (expect_registers[i]) begin
+      reg_read(expect_registers[i].offset, value);
+      registers_compared++;
+      if (((value ^ expect_registers[i].value) & expect_registers[i].mask) != '0) begin
+        register_mismatches++;
+        fail($sformatf("register %h is %h, expected %h under mask %h", expect_registers[i].offset,
+                       value, expect_registers[i].value, expect_registers[i].mask));
+      end
+    end
+    reg_read(REG_RING_HEAD, value);
+    job_checker.final_check(int'(value[15:0]));
+  endtask
+
+  // Word 3 of each status record holds the job's cycle count.
+  task automatic report_job_cycles();
+    foreach (job_checker.completed_jobs[i]) begin
+      job_t job = job_checker.completed_jobs[i];
+      logic [31:0] cycles = u_mem.peek(job.status_address)[127:96];
+      if (!job.status_ok) continue;
+      $display("job %0d tag %h took %0d cycles", job.index, job.tag, cycles);
+      if (longint'(cycles) > longest_job) longest_job = longint'(cycles);
+    end
+  endtask
+
+  function automatic int unsigned total_errors();
+    return errors + load_errors + job_checker.errors + u_mem.violations + u_axil.violations +
+        u_stream.parse_errors;
+  endfunction
+
+  task automatic finish_test(string reason = "");
+    if (finished) return;
+    finished = 1'b1;
+    if (u_stream.beats.size() != 0)
+      $display("note: %0d stream beats were never taken", u_stream.beats.size());
+    $display("%s %s seed=%0d cycles=%0d %s %s %s", total_errors() == 0 ? "PASS" : "FAIL", test_name,
+             seed, cycle,
+             $sformatf("jobs=%0d records=%0d longest_job=%0d lines=%0d regs=%0d beats=%0d",
+                       job_checker.jobs_done, job_checker.records_done, longest_job,
+                       lines_compared, registers_compared, u_stream.taken),
+             $sformatf("irq_checks=%0d resets=%0d dropped=%0d release=%0d/%0d/%0d", irq_checks_done,
+                       resets_applied, u_mem.dropped, release_reads, release_beats, release_ready),
+             $sformatf("errors=%0d mem_diff=%0d reg_diff=%0d%s", total_errors(), memory_mismatches,
+                       register_mismatches, reason));
+    if (total_errors() != 0) $fatal(1, "%s failed", test_name);
+    $finish;
+  endtask
+
+  // WATCHDOG
+  task automatic watchdog(longint unsigned limit);
+    while (cycle < limit) @(posedge clk);
+    fail($sformatf("watchdog: no end after %0d cycles, head %0d of %0d, %0d bus requests open, %0d beats taken",
+                   limit, job_checker.head, expected_head, u_mem.outstanding(), u_stream.taken));
+    finish_test(" reason=watchdog");
+  endtask
+
+  // MAIN
+  // The reset falls before the first clock edge, so the asynchronous reset
+  // also acts in a run that starts from a random state, where a reset held
+  // low from time 0 would give no edge.
+  initial begin
+    rst_n = 1'b1;
+    #0.5 rst_n = 1'b0;
+  end
+
+  initial begin
+    if (!$value$plusargs("VEC=%s", vector_dir)) $fatal(1, "tb_top needs +VEC=<vector folder>");
+    if (!$value$plusargs("NAME=%s", test_name)) begin
+      test_name = vector_dir;
+      for (int i = vector_dir.len() - 1; i >= 0; i--)
+        if (vector_dir[i] == "/" && i < vector_dir.len() - 1) begin
+          test_name = vector_dir.substr(i + 1, vector_dir.len() - 1);
+          break;
+        end
+    end
+    if (!$value$plusargs("SEED=%d", seed)) seed = 0;
+
+    load_vectors();
+    if (load_errors != 0) finish_test(" reason=vectors");
+    fork
+      watchdog(setup["watchdog"]);
+    join_none
+
+    u_mem.latency_min = int'(setup["mem_latency_min"]);
+    u_mem.latency_max = int'(setup["mem_latency_max"]);
+    u_mem.ar_stall = int'(setup["ar_stall"]);
+    u_mem.aw_stall = int'(setup["aw_stall"]);
+    u_mem.w_stall = int'(setup["w_stall"]);
+    u_mem.b_stall = int'(setup["b_stall"]);
+    u_mem.r_stall = int'(setup["r_stall"]);
+    u_stream.stall = int'(setup["stream_stall"]);
+    u_axil.stall = 20;
+    job_checker.reset();
+
+    // The stream is offered from the first cycle after the release.
+    u_stream.running = 1'b1;
+    repeat (INITIAL_RESET_CYCLES) @(negedge clk);
+    rst_n = 1'b1;
+    fork
+      begin
+        logic [31:0] value;
+        reg_read(REG_ID, value, 1'b1);
+        if (value !== BLOCK_ID) fail($sformatf("ID read %h after reset", value));
+      end
+      begin
+        @(posedge clk);
+        @(negedge clk);
+        if (s_axil_arvalid) release_reads++;
+        if (s_axis_tvalid) release_beats++;
+        if (m_axi_arready && m_axi_awready && m_axi_wready) release_ready++;
+      end
+    join
+
+    setup_registers();
+    foreach (steps[i]) run_step(steps[i]);
+    wait_for_end();
+    compare_memory();
+    compare_registers();
+    repeat (8) @(posedge clk);
+    drain_bus_log();
+    report_job_cycles();
+    finish_test();
+  end
+
+endmodule

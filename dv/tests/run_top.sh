@@ -1,0 +1,140 @@
+#!/usr/bin/env bash
+set -euo pipefail
+
+cd "$(dirname "$0")/../.."
+
+BUILD=${BUILD:-build}
+OUT=$BUILD/top
+JOBS=${JOBS:-$(nproc)}
+TEST_LIST=${TEST_LIST:-dv/tests/top_tests.txt}
+KNOWN_LIST=${KNOWN_LIST:-dv/tests/known_failing.txt}
+FILE_LIST=${FILE_LIST:-dv/tb/tb_top.f}
+TOP=tb_top
+DUT=rwb_pdcch_top
+SECOND_SIMULATOR=tools/sim_verilator.sh
+
+fail_setup() {
+  echo "run_top: $*" >&2
+  exit 1
+}
+
+# The team simulator's wrapper is named in the tools make include.
+SIMULATOR=${SIM_BATCH:-$(sed -n 's/^SIM_BATCH[[:space:]]*:\?=[[:space:]]*//p' tools/tools.mk 2> /dev/null)}
+[ -n "$SIMULATOR" ] || fail_setup "SIM_BATCH is not set in the environment or in tools/tools.mk"
+
+command -v python3 > /dev/null || fail_setup "python3 is not on PATH"
+[ -x "$SIMULATOR" ] || fail_setup "$SIMULATOR is missing"
+[ -x "$SECOND_SIMULATOR" ] || fail_setup "$SECOND_SIMULATOR is missing"
+mkdir -p "$OUT"
+
+# COMPILE ONLY
+if [ -n "${COMPILE_ONLY:-}" ]; then
+  "$SIMULATOR" --compile "$FILE_LIST" "$TOP"
+  "$SECOND_SIMULATOR" --compile "$FILE_LIST" "$TOP" "$OUT/verilator/obj" > "$OUT/verilator_build.log" 2>&1 ||
+    { tail -n 40 "$OUT/verilator_build.log"; exit 1; }
+  echo "run_top: testbench compiles in both simulators"
+  exit 0
+fi
+
+# TEST LIST
+# A line is SCENARIO SEED, followed by the flags verilator (also run in the
+# second simulator) and random-init (the block starts from a random state).
+declare -A known_reason
+if [ -f "$KNOWN_LIST" ]; then
+  while read -r scenario seed reason; do
+    case "$scenario" in '' | '#'*) continue ;; esac
+    [[ "$seed" =~ ^[0-9]+$ && -n "$reason" ]] || fail_setup "cannot read $KNOWN_LIST: $scenario $seed $reason"
+    known_reason[${scenario}_$seed]=$reason
+  done < "$KNOWN_LIST"
+fi
+
+names=()
+: > "$OUT/jobs.txt"
+: > "$OUT/jobs_second.txt"
+: > "$OUT/generate.txt"
+while read -r scenario seed flags; do
+  case "$scenario" in '' | '#'*) continue ;; esac
+  [[ "$seed" =~ ^[0-9]+$ ]] || fail_setup "cannot read $TEST_LIST: $scenario $seed $flags"
+  name=${scenario}_$seed
+  init=-
+  second=0
+  for flag in $flags; do
+    case "$flag" in
+      verilator) second=1 ;;
+      random-init) init=$DUT ;;
+      *) fail_setup "unknown flag $flag in $TEST_LIST" ;;
+    esac
+  done
+  names+=("$name")
+  echo "$scenario $seed $OUT/$name" >> "$OUT/generate.txt"
+  line="$name $seed $init +VEC=$OUT/$name +SEED=$seed +NAME=$name"
+  echo "$line" >> "$OUT/jobs.txt"
+  if [ "$second" -eq 1 ]; then echo "$line" >> "$OUT/jobs_second.txt"; fi
+done < "$TEST_LIST"
+[ "${#names[@]}" -gt 0 ] || fail_setup "$TEST_LIST holds no test"
+
+# VECTORS
+generate() {
+  rm -rf "$3"
+  python3 dv/model/gen_vectors.py --scenario "$1" --seed "$2" --out "$3" > "$3.gen.log" 2>&1 ||
+    echo "generator failed" >> "$3.gen.log"
+}
+export -f generate
+xargs -P "$JOBS" -L 1 bash -c 'generate "$0" "$@"' < "$OUT/generate.txt"
+
+# SIMULATION
+"$SIMULATOR" "$FILE_LIST" "$TOP" "$OUT/jobs.txt" "$OUT/sim" "$JOBS"
+if [ -s "$OUT/jobs_second.txt" ]; then
+  "$SECOND_SIMULATOR" "$FILE_LIST" "$TOP" "$OUT/jobs_second.txt" "$OUT/verilator" "$JOBS"
+fi
+
+# RESULTS
+# Each run must print exactly one result line and agree with its exit code.
+passed=0
+failed=0
+known=0
+judge() {
+  local name=$1 where=$2 log=$3 rc_file=$4 verdict detail rc lines
+  if grep -q "generator failed" "$OUT/$name.gen.log" 2> /dev/null; then
+    verdict=FAIL
+    detail="vector generation failed, see $OUT/$name.gen.log"
+  else
+    rc=$(cat "$rc_file" 2> /dev/null || echo missing)
+    lines=$(grep -cE "^(PASS|FAIL) $name " "$log" 2> /dev/null || true)
+    if [ "$lines" != 1 ]; then
+      verdict=FAIL
+      detail="no result line (exit $rc), see $log"
+    else
+      detail=$(grep -E "^(PASS|FAIL) $name " "$log")
+      verdict=${detail%% *}
+      if [ "$verdict" = PASS ] && [ "$rc" != 0 ]; then
+        verdict=FAIL
+        detail="$detail, but exit $rc, see $log"
+      fi
+    fi
+  fi
+  if [ "$verdict" = PASS ]; then
+    passed=$((passed + 1))
+    echo "PASS $where $detail"
+    if [ -n "${known_reason[$name]:-}" ]; then
+      echo "note: $name passes but is listed in $KNOWN_LIST"
+    fi
+  elif [ -n "${known_reason[$name]:-}" ]; then
+    known=$((known + 1))
+    echo "KNOWN-FAIL $where $name (${known_reason[$name]}): $detail"
+  else
+    failed=$((failed + 1))
+    echo "FAIL $where $detail"
+  fi
+}
+
+for name in "${names[@]}"; do
+  judge "$name" sim "$OUT/sim/$name.log" "$OUT/sim/$name.rc"
+done
+while read -r name _; do
+  [ -n "${name:-}" ] || continue
+  judge "$name" verilator "$OUT/verilator/$name.log" "$OUT/verilator/$name.rc"
+done < "$OUT/jobs_second.txt"
+
+echo "top: $passed passed, $failed failed, $known known failing"
+[ "$failed" -eq 0 ]
