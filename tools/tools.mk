@@ -6,6 +6,9 @@ ELAB_TOOL := gatesyn
 SIM_RUN := poppy sim --timescale 1ns/1ps
 SIM_COMPILE := poppy sim --timescale 1ns/1ps --lint-only
 
+# Top-level runs compile once and run every test of the list.
+SIM_BATCH := tools/sim_poppy.sh
+
 # $(call sim_unit,LIST,TOP,SEED)
 sim_unit = $(SIM_RUN) -f $(1) --top $(2) --seed $(3)
 

@@ -1,0 +1,56 @@
+#!/usr/bin/env bash
+set -euo pipefail
+
+usage() {
+  echo "usage: $0 --compile FILELIST TOP | $0 FILELIST TOP JOBLIST OUTDIR [JOBS]" >&2
+  exit 2
+}
+
+command -v poppy > /dev/null || { echo "error: poppy is not on PATH" >&2; exit 3; }
+
+if [ "${1:-}" = --compile ]; then
+  [ $# -eq 3 ] || usage
+  exec poppy sim --timescale 1ns/1ps --lint-only -f "$2" --top "$3"
+fi
+
+[ $# -ge 4 ] || usage
+filelist=$1
+top=$2
+joblist=$3
+outdir=$4
+jobs=${5:-$(nproc)}
+mkdir -p "$outdir"
+
+# LANES
+# A job line is NAME SEED INIT PLUSARGS..., where INIT is - or the module that
+# starts from a random state. Each job leaves OUTDIR/NAME.log and NAME.rc.
+lanes=$outdir/lanes.txt
+names=()
+: > "$lanes"
+while read -r name seed init args; do
+  [ -n "${name:-}" ] || continue
+  row="$args --seed $seed"
+  if [ "$init" != - ]; then
+    row="$row --two-state=random:$seed --two-state-module $init"
+  fi
+  echo "$row" >> "$lanes"
+  names+=("$name")
+done < "$joblist"
+
+# RUN
+rm -rf "$outdir/batch"
+poppy batch --plain --timescale 1ns/1ps -f "$filelist" --top "$top" --lanes "$lanes" \
+  --out "$outdir/batch" -j "$jobs" --timeout "${SIM_TIMEOUT:-900}" > "$outdir/batch.log" 2>&1 || true
+
+# RESULTS
+for i in "${!names[@]}"; do
+  name=${names[$i]}
+  cat "$outdir/batch/rows/$i/stdout" "$outdir/batch/rows/$i/stderr" > "$outdir/$name.log" 2> /dev/null || true
+  record=$(awk -v row="$i" '$1 == row' "$outdir/batch/records.txt" 2> /dev/null || true)
+  case "$record" in
+    *"EXIT status="*) rc=${record##*status=} ;;
+    *timeout*) rc=124; echo "simulator: timeout" >> "$outdir/$name.log" ;;
+    *) rc=125; echo "simulator: no record of this run" >> "$outdir/$name.log" ;;
+  esac
+  echo "$rc" > "$outdir/$name.rc"
+done

@@ -1,0 +1,59 @@
+#!/usr/bin/env bash
+set -euo pipefail
+
+usage() {
+  echo "usage: $0 --compile FILELIST TOP OBJDIR | $0 FILELIST TOP JOBLIST OUTDIR [JOBS]" >&2
+  exit 2
+}
+
+command -v verilator > /dev/null || { echo "error: verilator is not on PATH" >&2; exit 3; }
+
+build() {
+  verilator --binary --assert --timing --timescale 1ns/1ps --x-assign unique --x-initial unique \
+    -j "$4" --top-module "$2" -f "$1" -Mdir "$3"
+}
+
+if [ "${1:-}" = --compile ]; then
+  [ $# -eq 4 ] || usage
+  build "$2" "$3" "$4" "$(nproc)"
+  exit
+fi
+
+[ $# -ge 4 ] || usage
+filelist=$1
+top=$2
+joblist=$3
+outdir=$4
+jobs=${5:-$(nproc)}
+mkdir -p "$outdir"
+
+# BUILD
+if ! build "$filelist" "$top" "$outdir/obj" "$jobs" > "$outdir/build.log" 2>&1; then
+  tail -n 40 "$outdir/build.log" >&2
+  while read -r name _; do
+    [ -n "${name:-}" ] || continue
+    cp "$outdir/build.log" "$outdir/$name.log"
+    echo 125 > "$outdir/$name.rc"
+  done < "$joblist"
+  exit 0
+fi
+
+# RUN
+# Job lines are as in sim_poppy.sh. A run starts from a random state when
+# INIT is not -, and from zeros otherwise. The error limit lets a failing run
+# reach its summary line, so errors are found in the log, because Verilator
+# then exits 0 after $error.
+run_one() {
+  local outdir=$1 top=$2 name=$3 seed=$4 init=$5
+  shift 5
+  local reset=0 rc=0
+  [ "$init" = - ] || reset=2
+  timeout "${SIM_TIMEOUT:-900}" "$outdir/obj/V$top" "$@" +verilator+seed+"$seed" \
+    +verilator+rand+reset+"$reset" +verilator+error+limit+1000 > "$outdir/$name.log" 2>&1 || rc=$?
+  if [ "$rc" -eq 0 ] && grep -q '%Error' "$outdir/$name.log"; then rc=1; fi
+  echo "$rc" > "$outdir/$name.rc"
+}
+export -f run_one
+export SIM_TIMEOUT
+
+grep -v '^[[:space:]]*$' "$joblist" | xargs -P "$jobs" -L 1 bash -c 'run_one "$0" "$@"' "$outdir" "$top"
