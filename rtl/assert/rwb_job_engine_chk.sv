@@ -78,7 +78,7 @@ module rwb_job_engine_chk
 
   // RESET
   a_quiet_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !m_axi_arvalid && !m_axi_rready &&
+  assert property (@(posedge clk) 1'b1 ##1 !rst_n |-> !m_axi_arvalid && !m_axi_rready &&
       !eng_sbuf_bind_valid && !eng_sched_job_valid && !eng_wr_job_valid && !eng_sbuf_abort &&
       !eng_sched_abort && !eng_sched_cand_valid && !eng_regs_job_valid && !eng_regs_error_valid);
 

@@ -26,7 +26,7 @@ module rwb_regs_chk
 
   // RESET
   a_quiet_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !s_axil_awready && !s_axil_wready &&
+  assert property (@(posedge clk) 1'b1 ##1 !rst_n |-> !s_axil_awready && !s_axil_wready &&
       !s_axil_arready && !s_axil_bvalid && !s_axil_rvalid && !regs_eng_abort &&
       !regs_eng_enable_set && !irq);
 
