@@ -1,0 +1,121 @@
+// Stream, bind and bank checks for rwb_soft_buffer.
+module rwb_soft_buffer_chk
+  import rwb_pkg::*;
+(
+    input logic        clk,
+    input logic        rst_n,
+    input logic        s_axis_tvalid,
+    input logic        s_axis_tready,
+    input logic        eng_sbuf_bind_valid,
+    input logic        eng_sbuf_bind_ready,
+    input bind_t       eng_sbuf_bind,
+    input logic        sbuf_eng_done_valid,
+    input logic        sched_sbuf_gather_valid,
+    input logic        sched_sbuf_gather_ready,
+    input gather_req_t sched_sbuf_gather,
+    input logic        head_valid_q,
+    input logic        head_bank,
+    input logic        next_valid_q,
+    input logic        next_bank,
+    input logic        running_q,
+    input logic        pending_valid_q,
+    input logic        write_valid_q,
+    input logic        write_bank_q,
+    input logic        gather_read_en,
+    input logic        gather_read_bank
+);
+
+  logic bind_push;
+  logic gather_accept;
+
+  assign bind_push     = eng_sbuf_bind_valid && eng_sbuf_bind_ready;
+  assign gather_accept = sched_sbuf_gather_valid && sched_sbuf_gather_ready;
+
+  // RESET
+  a_quiet_in_reset :
+  assert property (@(posedge clk) 1'b1 ##1 !rst_n |->
+      !s_axis_tready && !eng_sbuf_bind_ready && !sbuf_eng_done_valid && !sched_sbuf_gather_ready);
+
+  a_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {s_axis_tready, eng_sbuf_bind_ready, sbuf_eng_done_valid, sched_sbuf_gather_ready}
+  ));
+
+  // STREAM
+  a_ready_needs_bind :
+  assert property (@(posedge clk) disable iff (!rst_n) s_axis_tready |-> head_valid_q);
+
+  a_ready_while_running :
+  assert property (@(posedge clk) disable iff (!rst_n) running_q |-> s_axis_tready);
+
+  a_pending_waits :
+  assert property (@(posedge clk) disable iff (!rst_n) pending_valid_q |->
+      !running_q && !s_axis_tready);
+
+  a_beat_known :
+  assert property (@(posedge clk) disable iff (!rst_n) s_axis_tready |-> !$isunknown(
+      s_axis_tvalid
+  ));
+
+  // BINDS
+  a_bind_held :
+  assert property (@(posedge clk) disable iff (!rst_n) eng_sbuf_bind_valid && !eng_sbuf_bind_ready
+      |=> eng_sbuf_bind_valid && $stable(
+      eng_sbuf_bind
+  ));
+
+  a_bind_bank_free :
+  assert property (@(posedge clk) disable iff (!rst_n) bind_push |->
+      !(head_valid_q && head_bank == eng_sbuf_bind.bank) &&
+      !(next_valid_q && next_bank == eng_sbuf_bind.bank));
+
+  a_next_behind_head :
+  assert property (@(posedge clk) disable iff (!rst_n) next_valid_q |-> head_valid_q);
+
+  // GATHER
+  a_gather_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sched_sbuf_gather_valid && !sched_sbuf_gather_ready
+      |=> sched_sbuf_gather_valid && $stable(
+      sched_sbuf_gather
+  ));
+
+  a_gather_range :
+  assert property (@(posedge clk) disable iff (!rst_n) gather_accept |->
+      sched_sbuf_gather.al_log2 <= AlW'(MaxAlLog2) &&
+      32'(sched_sbuf_gather.first_cce) + (32'd1 << sched_sbuf_gather.al_log2) <= MaxCce);
+
+  a_gather_bank_done :
+  assert property (@(posedge clk) disable iff (!rst_n) gather_accept |->
+      !(head_valid_q && head_bank == sched_sbuf_gather.bank) &&
+      !(next_valid_q && next_bank == sched_sbuf_gather.bank));
+
+  a_banks_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(write_valid_q && gather_read_en && write_bank_q == gather_read_bank));
+
+endmodule
+
+bind rwb_soft_buffer rwb_soft_buffer_chk u_rwb_soft_buffer_chk (
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .s_axis_tvalid          (s_axis_tvalid),
+    .s_axis_tready          (s_axis_tready),
+    .eng_sbuf_bind_valid    (eng_sbuf_bind_valid),
+    .eng_sbuf_bind_ready    (eng_sbuf_bind_ready),
+    .eng_sbuf_bind          (eng_sbuf_bind),
+    .sbuf_eng_done_valid    (sbuf_eng_done_valid),
+    .sched_sbuf_gather_valid(sched_sbuf_gather_valid),
+    .sched_sbuf_gather_ready(sched_sbuf_gather_ready),
+    .sched_sbuf_gather      (sched_sbuf_gather),
+    .head_valid_q           (head_valid_q),
+    .head_bank              (head_q.job.bank),
+    .next_valid_q           (next_valid_q),
+    .next_bank              (next_q.job.bank),
+    .running_q              (running_q),
+    .pending_valid_q        (pending_valid_q),
+    .write_valid_q          (write_valid_q),
+    .write_bank_q           (write_bank_q),
+    .gather_read_en         (gather_read_en),
+    .gather_read_bank       (gather_read_bank)
+);
