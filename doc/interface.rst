@@ -417,7 +417,10 @@ occasion. The occasion then ends in one of these ways:
      - beats are dropped up to the next ``tuser`` beat, which is kept
 
 The timeout counts only after an occasion's first beat, so a late occasion is
-never bound to the next descriptor. A job whose occasion never starts waits
+never bound to the next descriptor. It fires in the ``STREAM_TIMEOUT``-th
+consecutive cycle without a beat, so a gap of ``STREAM_TIMEOUT - 1`` cycles
+passes and a gap of ``STREAM_TIMEOUT`` ends the occasion. ``tready`` stays
+high while an occasion runs. A job whose occasion never starts waits
 until software aborts it or resets the block. For a MALFORMED job the
 occasion ends at ``tlast``, at a ``tuser`` beat or at the timeout, with no
 length check, and its status record shows no stream flags and 0 CCEs
@@ -426,7 +429,8 @@ arrived.
 A CCE has arrived when all 108 of its values have been taken. After an early
 end, candidates whose CCEs all arrived are decoded and the others get
 UNDERRUN records. After a reset, beats are dropped up to the next ``tuser``
-beat, and an abort ends a waiting job's occasion as the timeout does.
+beat. An abort ends the occasion of every held job with no flag, and beats
+are then dropped up to the next ``tuser`` beat.
 Beats dropped after a reset, a timeout, an abort or an overrun belong to no
 job and set no flag. ``SYNC`` is set only for a beat that a waiting
 descriptor discards.

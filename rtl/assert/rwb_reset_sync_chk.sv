@@ -6,7 +6,7 @@ module rwb_reset_sync_chk (
 );
 
   a_assert_follows :
-  assert property (@(posedge clk) !rst_n |-> !rst_sync_n);
+  assert property (@(posedge clk) 1'b1 ##1 !rst_n |-> !rst_sync_n);
 
   a_release_late :
   assert property (@(posedge clk) $rose(rst_sync_n) |-> $past(rst_n) && $past(rst_n, 2));
