@@ -18,3 +18,6 @@ rtl/rwb_decode_path.sv
 rtl/rwb_result_buffer.sv
 rtl/rwb_result_writer.sv
 rtl/rwb_pdcch_top.sv
+rtl/rwb_desc_check.sv
+rtl/rwb_node_sequencer.sv
+rtl/rwb_soft_gather.sv

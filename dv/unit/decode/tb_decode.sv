@@ -1,0 +1,555 @@
+// Unit bench of the decode path against the reference model's list decoder.
+module tb_decode;
+  import rwb_pkg::*;
+
+  localparam int unsigned DecodeTimeout = 20000;
+  localparam int unsigned NeedClone = 1;
+  localparam int unsigned NeedReuse = 2;
+  localparam int unsigned NeedKill = 4;
+  localparam int unsigned NeedEarly = 8;
+
+  class decode_case;
+    string name;
+    int n_log2;
+    int dci_size;
+    int needs;
+    int perf;
+    logic [CrcW-1:0] crc_offset;
+    logic [MaxRnti-1:0] union_mask;
+    logic [RntiW-1:0] rnti[MaxRnti];
+    pos_entry_t map[$];
+    logic [CrcW-1:0] rows[$];
+    logic [LlrW-1:0] llr[$];
+    int early;
+    int offset;
+    int paths;
+    int final_metric[$];
+    logic [MaxRnti-1:0] final_alive[$];
+    member_result_t expected[$];
+    logic [MaxRnti-1:0] member_mask[$];
+  endclass
+
+  logic                                        clk;
+  logic                                        rst_n;
+
+  // DUT PORTS
+  logic                                        rr_dec_llr_valid;
+  logic                                        rr_dec_llr_half;
+  logic           [LlrWordAddrW-1:0]           rr_dec_llr_addr;
+  logic           [       Lanes-1:0][LlrW-1:0] rr_dec_llr_data;
+  logic                                        dec_cc_map_req_valid;
+  logic           [       SlotW-1:0]           dec_cc_map_req_slot;
+  logic           [        PosW-1:0]           dec_cc_map_req_pos;
+  logic                                        cc_dec_map_valid;
+  pos_entry_t                                  cc_dec_map;
+  logic                                        dec_cc_row_req_valid;
+  logic           [       SlotW-1:0]           dec_cc_row_req_slot;
+  logic           [          KW-1:0]           dec_cc_row_req_index;
+  logic                                        cc_dec_row_valid;
+  logic           [        CrcW-1:0]           cc_dec_row;
+  logic                                        sched_dec_start_valid;
+  logic                                        sched_dec_start_ready;
+  decode_req_t                                 sched_dec_start;
+  logic                                        dec_sched_done_valid;
+  logic                                        sched_dec_member_valid;
+  logic                                        sched_dec_member_ready;
+  logic           [     MaxRnti-1:0]           sched_dec_member_mask;
+  logic                                        dec_sched_result_valid;
+  member_result_t                              dec_sched_result;
+
+  // BENCH STATE
+  decode_case                                  cases                  [$];
+  pos_entry_t                                  slot_map               [2] [MaxN];
+  logic           [        CrcW-1:0]           slot_rows              [2] [ 256];
+  member_result_t                              result_queue           [$];
+  string                                       result_names           [$];
+  int unsigned                                 cycle;
+  int unsigned                                 failures;
+  int unsigned                                 case_failures;
+  int unsigned                                 passed_cases;
+  int unsigned                                 failed_cases;
+  int unsigned                                 clone_count;
+  int unsigned                                 reuse_count;
+  int unsigned                                 kill_count;
+  int unsigned                                 early_count;
+  string                                       vector_path;
+
+  rwb_decode_path u_dut (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .rr_dec_llr_valid      (rr_dec_llr_valid),
+      .rr_dec_llr_half       (rr_dec_llr_half),
+      .rr_dec_llr_addr       (rr_dec_llr_addr),
+      .rr_dec_llr_data       (rr_dec_llr_data),
+      .dec_cc_map_req_valid  (dec_cc_map_req_valid),
+      .dec_cc_map_req_slot   (dec_cc_map_req_slot),
+      .dec_cc_map_req_pos    (dec_cc_map_req_pos),
+      .cc_dec_map_valid      (cc_dec_map_valid),
+      .cc_dec_map            (cc_dec_map),
+      .dec_cc_row_req_valid  (dec_cc_row_req_valid),
+      .dec_cc_row_req_slot   (dec_cc_row_req_slot),
+      .dec_cc_row_req_index  (dec_cc_row_req_index),
+      .cc_dec_row_valid      (cc_dec_row_valid),
+      .cc_dec_row            (cc_dec_row),
+      .sched_dec_start_valid (sched_dec_start_valid),
+      .sched_dec_start_ready (sched_dec_start_ready),
+      .sched_dec_start       (sched_dec_start),
+      .dec_sched_done_valid  (dec_sched_done_valid),
+      .sched_dec_member_valid(sched_dec_member_valid),
+      .sched_dec_member_ready(sched_dec_member_ready),
+      .sched_dec_member_mask (sched_dec_member_mask),
+      .dec_sched_result_valid(dec_sched_result_valid),
+      .dec_sched_result      (dec_sched_result)
+  );
+
+  // CLOCK
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = !clk;
+  end
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // CONSTRUCTION READ PORTS
+  always @(posedge clk) begin
+    cc_dec_map_valid <= dec_cc_map_req_valid;
+    cc_dec_row_valid <= dec_cc_row_req_valid;
+    cc_dec_map       <= dec_cc_map_req_valid ? slot_map[dec_cc_map_req_slot][dec_cc_map_req_pos] :
+        pos_entry_t'('x);
+    cc_dec_row <= dec_cc_row_req_valid ? slot_rows[dec_cc_row_req_slot][dec_cc_row_req_index] : 'x;
+  end
+
+  // COVERAGE COUNTERS
+  // Placement and kill events are read from the list manager, so that each directed case can
+  // show it reached what it was written for.
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_list_manager.valid_m2) begin
+      for (int slot = 0; slot < Paths; slot++) begin
+        if (u_dut.u_list_manager.place_active[slot] &&
+            u_dut.u_list_manager.place_source[slot] != Paths'(1) << slot) begin
+          clone_count <= clone_count + 1;
+          if (u_dut.u_list_manager.active_q[slot]) reuse_count <= reuse_count + 1;
+        end
+      end
+    end
+    if (rst_n && u_dut.u_list_manager.valid_m3 && !u_dut.u_list_manager.all_dead) begin
+      for (int slot = 0; slot < Paths; slot++) begin
+        if (u_dut.u_list_manager.active_m3[slot] &&
+            u_dut.u_list_manager.alive_next[slot] == '0 &&
+            u_dut.u_list_manager.alive_source[slot] != '0) begin
+          kill_count <= kill_count + 1;
+        end
+      end
+    end
+    if (rst_n && u_dut.lm_crc_final_valid && u_dut.lm_crc_final_early) begin
+      early_count <= early_count + 1;
+    end
+  end
+
+  // RESULT MONITOR
+  always @(posedge clk) begin
+    if (rst_n && dec_sched_result_valid) begin
+      if (result_queue.size() == 0) begin
+        $error("result with no query outstanding");
+        failures <= failures + 1;
+      end else begin
+        check_result(result_names[0], result_queue[0], dec_sched_result);
+        void'(result_queue.pop_front());
+        void'(result_names.pop_front());
+      end
+    end
+  end
+
+  function automatic void fail(string message);
+    $error("%s", message);
+    failures++;
+    case_failures++;
+  endfunction
+
+  function automatic void check_result(string name, member_result_t expected,
+                                       member_result_t actual);
+    if (actual.pass !== expected.pass) begin
+      fail($sformatf("%s: pass %0b, model %0b", name, actual.pass, expected.pass));
+    end
+    if (actual.multiple_match !== expected.multiple_match) begin
+      fail($sformatf(
+           "%s: multiple_match %0b, model %0b", name, actual.multiple_match, expected.multiple_match
+           ));
+    end
+    if (actual.rnti_index !== expected.rnti_index) begin
+      fail($sformatf("%s: rnti_index %0d, model %0d", name, actual.rnti_index, expected.rnti_index
+           ));
+    end
+    if (actual.rnti_value !== expected.rnti_value) begin
+      fail($sformatf("%s: rnti_value %h, model %h", name, actual.rnti_value, expected.rnti_value));
+    end
+    if (actual.metric !== expected.metric) begin
+      fail($sformatf("%s: metric %0d, model %0d", name, actual.metric, expected.metric));
+    end
+    if (actual.confidence !== expected.confidence) begin
+      fail($sformatf("%s: confidence %0d, model %0d", name, actual.confidence, expected.confidence
+           ));
+    end
+    if (actual.payload !== expected.payload) begin
+      fail($sformatf("%s: payload %h, model %h", name, actual.payload, expected.payload));
+    end
+  endfunction
+
+  // VECTOR FILE
+  task automatic read_cases(string path);
+    int fd;
+    string word;
+    int count;
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "cannot open %s", path);
+    forever begin
+      decode_case item;
+      int values;
+      int kind;
+      int index;
+      int member_count;
+      logic [31:0] value;
+      values = $fscanf(fd, " %s", word);
+      if (values != 1 || word == "done") break;
+      if (word != "case") $fatal(1, "vector file: expected case, found %s", word);
+      item = new();
+      values = $fscanf(
+          fd,
+          " %s %d %d %h %h %d %d",
+          item.name,
+          item.n_log2,
+          item.dci_size,
+          item.crc_offset,
+          item.union_mask,
+          item.needs,
+          item.perf
+      );
+      values = $fscanf(fd, " %s", word);
+      for (int r = 0; r < MaxRnti; r++) values = $fscanf(fd, " %h", item.rnti[r]);
+      values = $fscanf(fd, " %s", word);
+      for (int position = 0; position < (1 << item.n_log2); position++) begin
+        pos_entry_t entry;
+        values = $fscanf(fd, " %d %d", kind, index);
+        entry.kind = pos_kind_e'(kind);
+        entry.index = 8'(index);
+        item.map.push_back(entry);
+      end
+      values = $fscanf(fd, " %s %d", word, count);
+      for (int k = 0; k < count; k++) begin
+        values = $fscanf(fd, " %h", value);
+        item.rows.push_back(CrcW'(value));
+      end
+      values = $fscanf(fd, " %s", word);
+      for (int position = 0; position < (1 << item.n_log2); position++) begin
+        values = $fscanf(fd, " %h", value);
+        item.llr.push_back(LlrW'(value));
+      end
+      values = $fscanf(fd, " %s %d %d %d", word, item.early, item.offset, item.paths);
+      for (int place = 0; place < item.paths; place++) begin
+        int metric;
+        values = $fscanf(fd, " %d %h", metric, value);
+        item.final_metric.push_back(metric);
+        item.final_alive.push_back(MaxRnti'(value));
+      end
+      values = $fscanf(fd, " %s %d", word, member_count);
+      for (int member = 0; member < member_count; member++) begin
+        member_result_t expected;
+        int pass;
+        int multiple;
+        int metric;
+        int confidence;
+        logic [PayloadW-1:0] payload;
+        logic [RntiW-1:0] rnti_value;
+        values = $fscanf(
+            fd,
+            " %s %h %d %d %d %h %d %d %h",
+            word,
+            value,
+            pass,
+            multiple,
+            index,
+            rnti_value,
+            metric,
+            confidence,
+            payload
+        );
+        item.member_mask.push_back(MaxRnti'(value));
+        expected.rnti_value     = rnti_value;
+        expected.pass           = pass[0];
+        expected.multiple_match = multiple[0];
+        expected.rnti_index     = RntiIndexW'(index);
+        expected.metric         = RecordMetricW'(metric);
+        expected.confidence     = ConfidenceW'(confidence);
+        expected.payload        = payload;
+        item.expected.push_back(expected);
+      end
+      cases.push_back(item);
+    end
+    $fclose(fd);
+  endtask
+
+  // CHANNEL AND CONSTRUCTION LOADING
+  task automatic write_channel(decode_case item, logic half);
+    int words;
+    words = (1 << item.n_log2) / Lanes;
+    for (int word = 0; word < words; word++) begin
+      while ($urandom_range(
+          3
+      ) == 0) begin
+        rr_dec_llr_valid <= 1'b0;
+        rr_dec_llr_data  <= 'x;
+        @(posedge clk);
+      end
+      rr_dec_llr_valid <= 1'b1;
+      rr_dec_llr_half  <= half;
+      rr_dec_llr_addr  <= LlrWordAddrW'(word);
+      for (int lane = 0; lane < Lanes; lane++) rr_dec_llr_data[lane] <= item.llr[Lanes*word+lane];
+      @(posedge clk);
+    end
+    rr_dec_llr_valid <= 1'b0;
+    rr_dec_llr_data  <= 'x;
+  endtask
+
+  function automatic void load_slot(decode_case item, int slot);
+    for (int position = 0; position < MaxN; position++) slot_map[slot][position] = pos_entry_t'('x);
+    for (int position = 0; position < (1 << item.n_log2); position++) begin
+      slot_map[slot][position] = item.map[position];
+    end
+    for (int k = 0; k < 256; k++) slot_rows[slot][k] = (k < item.rows.size()) ? item.rows[k] : 'x;
+  endfunction
+
+  // ONE DECODE
+  task automatic start_decode(decode_case item, int slot, logic half, output int unsigned start);
+    decode_req_t request;
+    request      = '0;
+    request.rnti = '0;
+    for (int r = 0; r < MaxRnti; r++) request.rnti[r] = item.rnti[r];
+    request.union_mask        = item.union_mask;
+    request.params.crc_offset = item.crc_offset;
+    request.params.n_log2     = NLog2W'(item.n_log2);
+    request.params.dci_size   = SizeW'(item.dci_size);
+    request.slot              = SlotW'(slot);
+    request.half              = half;
+    sched_dec_start_valid <= 1'b1;
+    sched_dec_start       <= request;
+    do @(posedge clk); while (!sched_dec_start_ready);
+    start = cycle;
+    sched_dec_start_valid <= 1'b0;
+    sched_dec_start       <= 'x;
+  endtask
+
+  task automatic wait_done(decode_case item, int unsigned start, output bit timed_out);
+    timed_out = 1'b0;
+    while (!dec_sched_done_valid) begin
+      @(posedge clk);
+      if (cycle - start > DecodeTimeout) begin
+        fail($sformatf("%s: no done within %0d cycles", item.name, DecodeTimeout));
+        timed_out = 1'b1;
+        return;
+      end
+    end
+  endtask
+
+  // The final list is read in re-rank order from the list manager and the CRC check.
+  function automatic void check_final(decode_case item);
+    int paths;
+    paths = 0;
+    for (int slot = 0; slot < Paths; slot++) paths += int'(u_dut.u_list_manager.active_q[slot]);
+    if (paths != item.paths)
+      fail($sformatf("%s: %0d paths, model %0d", item.name, paths, item.paths));
+    if (int'(u_dut.u_list_manager.lm_crc_final_early) != item.early) begin
+      fail($sformatf(
+           "%s: early end %0b, model %0d",
+           item.name,
+           u_dut.u_list_manager.lm_crc_final_early,
+           item.early
+           ));
+    end
+    if (int'(u_dut.u_list_manager.offset_q) != item.offset) begin
+      fail($sformatf(
+           "%s: offset %0d, model %0d", item.name, u_dut.u_list_manager.offset_q, item.offset));
+    end
+    for (int slot = 0; slot < Paths; slot++) begin
+      int place;
+      if (!u_dut.u_list_manager.active_q[slot]) continue;
+      place = int'(u_dut.u_crc_check.position_q[slot]);
+      if (place >= item.paths) continue;
+      if (int'(u_dut.u_list_manager.metric_q[slot]) != item.final_metric[place]) begin
+        fail($sformatf(
+             "%s: metric at position %0d is %0d, model %0d",
+             item.name,
+             place,
+             u_dut.u_list_manager.metric_q[slot],
+             item.final_metric[place]
+             ));
+      end
+      if (u_dut.u_list_manager.alive_q[slot] !== item.final_alive[place]) begin
+        fail($sformatf(
+             "%s: alive mask at position %0d is %h, model %h",
+             item.name,
+             place,
+             u_dut.u_list_manager.alive_q[slot],
+             item.final_alive[place]
+             ));
+      end
+    end
+  endfunction
+
+  task automatic query_members(decode_case item);
+    for (int member = 0; member < item.member_mask.size(); member++) begin
+      while ($urandom_range(
+          2
+      ) == 0) begin
+        sched_dec_member_valid <= 1'b0;
+        sched_dec_member_mask  <= 'x;
+        @(posedge clk);
+      end
+      result_queue.push_back(item.expected[member]);
+      result_names.push_back($sformatf(
+                             "%s member %0d mask %h", item.name, member, item.member_mask[member]));
+      sched_dec_member_valid <= 1'b1;
+      sched_dec_member_mask  <= item.member_mask[member];
+      do @(posedge clk); while (!sched_dec_member_ready);
+    end
+    sched_dec_member_valid <= 1'b0;
+    sched_dec_member_mask  <= 'x;
+  endtask
+
+  function automatic void check_coverage(decode_case item, int unsigned clones, int unsigned reuses,
+                                         int unsigned kills, int unsigned earlies);
+    if ((item.needs & NeedClone) != 0 && clones == 0) begin
+      fail($sformatf("%s: no clone was placed in another slot", item.name));
+    end
+    if ((item.needs & NeedReuse) != 0 && reuses == 0) begin
+      fail($sformatf("%s: no slot was reused", item.name));
+    end
+    if ((item.needs & NeedKill) != 0 && kills == 0) begin
+      fail($sformatf("%s: no CRC bit killed a survivor", item.name));
+    end
+    if ((item.needs & NeedEarly) != 0 && earlies == 0) begin
+      fail($sformatf("%s: the decode did not end early", item.name));
+    end
+  endfunction
+
+  task automatic run_case(int number, bit reset_midway);
+    decode_case  item;
+    int unsigned start;
+    int unsigned clones;
+    int unsigned reuses;
+    int unsigned kills;
+    int unsigned earlies;
+    bit          timed_out;
+    item = cases[number];
+    case_failures = 0;
+    clones = clone_count;
+    reuses = reuse_count;
+    kills = kill_count;
+    earlies = early_count;
+
+    // The next case's values and map go into the other half and slot while this one decodes.
+    fork
+      begin
+        start_decode(item, number % 2, number[0], start);
+        if (reset_midway) begin
+          repeat ($urandom_range(200, 20)) @(posedge clk);
+          reset_block();
+          write_channel(item, number[0]);
+          start_decode(item, number % 2, number[0], start);
+        end
+        wait_done(item, start, timed_out);
+      end
+      begin
+        if (number + 1 < cases.size() && !reset_midway) begin
+          load_slot(cases[number+1], (number + 1) % 2);
+          repeat ($urandom_range(40)) @(posedge clk);
+          write_channel(cases[number+1], !number[0]);
+        end
+      end
+    join
+
+    if (!timed_out) begin
+      if (item.perf != 0) $display("PERF candidate_cycles=%0d", cycle - start);
+      @(posedge clk);
+      check_final(item);
+      query_members(item);
+      while (result_queue.size() != 0) @(posedge clk);
+      check_coverage(item, clone_count - clones, reuse_count - reuses, kill_count - kills,
+                     early_count - earlies);
+    end
+    if (case_failures == 0) passed_cases++;
+    else failed_cases++;
+    $display("case %0d %s: N=%0d A=%0d cycles=%0d %s", number, item.name, 1 << item.n_log2,
+             item.dci_size, cycle - start, (case_failures == 0) ? "ok" : "FAILED");
+    if (reset_midway && number + 1 < cases.size()) begin
+      load_slot(cases[number+1], (number + 1) % 2);
+      write_channel(cases[number+1], !number[0]);
+    end
+  endtask
+
+  // Reset in mid-decode. The start that follows is driven in the first cycle after release, and
+  // ready must hold it off until the block is out of reset.
+  task automatic reset_block();
+    rst_n <= 1'b0;
+    sched_dec_start_valid <= 1'b0;
+    sched_dec_member_valid <= 1'b0;
+    repeat (3) @(posedge clk);
+    #0.3 rst_n = 1'b1;
+  endtask
+
+  // MAIN
+  initial begin
+    int seed;
+    int reset_case;
+    // The reset falls after time zero so that every asynchronous reset sees an edge.
+    rst_n = 1'b1;
+    #0.1 rst_n = 1'b0;
+    cycle                  = 0;
+    failures               = 0;
+    passed_cases           = 0;
+    failed_cases           = 0;
+    clone_count            = 0;
+    reuse_count            = 0;
+    kill_count             = 0;
+    early_count            = 0;
+    rr_dec_llr_valid       = 1'b0;
+    rr_dec_llr_half        = 1'b0;
+    rr_dec_llr_addr        = '0;
+    rr_dec_llr_data        = 'x;
+    sched_dec_start_valid  = 1'b0;
+    sched_dec_start        = 'x;
+    sched_dec_member_valid = 1'b0;
+    sched_dec_member_mask  = 'x;
+
+    if (!$value$plusargs("vectors=%s", vector_path)) begin
+      vector_path = "build/unit/decode/decode_vectors.txt";
+    end
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$test$plusargs("no_gen")) begin
+      if ($system(
+              $sformatf(
+                  "python3 dv/unit/decode/gen_decode.py --out %s --seed %0d", vector_path, seed
+              )
+          ) != 0) begin
+        $fatal(1, "vector generator failed");
+      end
+    end
+    read_cases(vector_path);
+    $display("tb_decode: %0d cases from %s", cases.size(), vector_path);
+
+    repeat (4) @(posedge clk);
+    #0.3 rst_n = 1'b1;
+
+    load_slot(cases[0], 0);
+    write_channel(cases[0], 1'b0);
+    reset_case = cases.size() / 2;
+    for (int number = 0; number < cases.size(); number++) begin
+      run_case(number, number == reset_case);
+    end
+
+    repeat (10) @(posedge clk);
+    if (failures != 0) $error("tb_decode: %0d mismatches", failures);
+    $display("%0d passed, %0d failed", passed_cases, failed_cases);
+    $finish;
+  end
+
+endmodule

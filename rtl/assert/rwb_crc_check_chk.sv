@@ -1,0 +1,130 @@
+// Start, done and member handshake checks for rwb_crc_check.
+module rwb_crc_check_chk
+  import rwb_pkg::*;
+(
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         sched_dec_start_valid,
+    input logic                         sched_dec_start_ready,
+    input decode_req_t                  sched_dec_start,
+    input logic                         dec_sched_done_valid,
+    input logic                         sched_dec_member_valid,
+    input logic                         sched_dec_member_ready,
+    input logic           [MaxRnti-1:0] sched_dec_member_mask,
+    input logic                         dec_sched_result_valid,
+    input member_result_t               dec_sched_result,
+    input logic                         crc_list_start_valid,
+    input logic                         lm_crc_final_valid
+);
+
+  logic       start_take;
+  logic       member_take;
+  logic [1:0] open_q;
+  logic [1:0] queries_q;
+
+  assign start_take  = sched_dec_start_valid && sched_dec_start_ready;
+  assign member_take = sched_dec_member_valid && sched_dec_member_ready;
+
+  // RESET
+  a_quiet_in_reset :
+  assert property (@(posedge clk) 1'b1 ##1 !rst_n |-> !sched_dec_start_ready && !sched_dec_member_ready &&
+      !dec_sched_done_valid && !dec_sched_result_valid && !crc_list_start_valid);
+
+  a_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {
+        sched_dec_start_valid,
+        sched_dec_start_ready,
+        sched_dec_member_valid,
+        sched_dec_member_ready,
+        dec_sched_done_valid,
+        dec_sched_result_valid
+      }
+  ));
+
+  // INPUT HANDSHAKES
+  a_start_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sched_dec_start_valid && !sched_dec_start_ready |=> sched_dec_start_valid &&
+      $stable(
+      sched_dec_start
+  ));
+
+  a_member_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sched_dec_member_valid && !sched_dec_member_ready |=> sched_dec_member_valid &&
+      $stable(
+      sched_dec_member_mask
+  ));
+
+  a_start_data_known :
+  assert property (@(posedge clk) disable iff (!rst_n) sched_dec_start_valid |-> !$isunknown(
+      sched_dec_start
+  ));
+
+  // ONE DONE PER START
+  // open_q counts accepted starts whose done has not yet been sent.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_q <= '0;
+    end else if (start_take != dec_sched_done_valid) begin
+      open_q <= start_take ? open_q + 1'b1 : open_q - 1'b1;
+    end
+  end
+
+  a_done_after_start :
+  assert property (@(posedge clk) disable iff (!rst_n) dec_sched_done_valid |-> open_q == 2'd1);
+
+  a_one_decode_open :
+  assert property (@(posedge clk) disable iff (!rst_n) start_take |-> open_q == '0);
+
+  a_no_member_while_decoding :
+  assert property (@(posedge clk) disable iff (!rst_n) member_take |-> open_q == '0);
+
+  a_final_after_launch :
+  assert property (@(posedge clk) disable iff (!rst_n) lm_crc_final_valid |-> open_q == 2'd1);
+
+  // ONE RESULT PER MEMBER
+  a_result_follows_member :
+  assert property (@(posedge clk) disable iff (!rst_n) member_take |-> ##3 dec_sched_result_valid);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queries_q <= '0;
+    end else begin
+      queries_q <= {queries_q[0], member_take};
+    end
+  end
+
+  a_result_asked :
+  assert property (@(posedge clk) disable iff (!rst_n) dec_sched_result_valid |-> $past(
+      queries_q[1]
+  ));
+
+  a_result_known :
+  assert property (@(posedge clk) disable iff (!rst_n) dec_sched_result_valid |-> !$isunknown(
+      dec_sched_result
+  ));
+
+  a_fail_clean :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dec_sched_result_valid && !dec_sched_result.pass |-> dec_sched_result.payload == '0 &&
+      dec_sched_result.confidence == '0 && !dec_sched_result.multiple_match);
+
+endmodule
+
+bind rwb_crc_check rwb_crc_check_chk u_rwb_crc_check_chk (
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .sched_dec_start_valid (sched_dec_start_valid),
+    .sched_dec_start_ready (sched_dec_start_ready),
+    .sched_dec_start       (sched_dec_start),
+    .dec_sched_done_valid  (dec_sched_done_valid),
+    .sched_dec_member_valid(sched_dec_member_valid),
+    .sched_dec_member_ready(sched_dec_member_ready),
+    .sched_dec_member_mask (sched_dec_member_mask),
+    .dec_sched_result_valid(dec_sched_result_valid),
+    .dec_sched_result      (dec_sched_result),
+    .crc_list_start_valid  (crc_list_start_valid),
+    .lm_crc_final_valid    (lm_crc_final_valid)
+);

@@ -1,0 +1,213 @@
+// Step, clone and pointer-sharing checks for rwb_list_decoder.
+module rwb_list_decoder_chk
+  import rwb_pkg::*;
+#(
+    parameter int unsigned PtrStages = MaxNLog2 - 1,
+    parameter int unsigned BankAddrW = 3
+) (
+    input logic                                                clk,
+    input logic                                                rst_n,
+    input logic                                                crc_ld_start_valid,
+    input logic                                                lm_ld_stop_valid,
+    input logic                                                lm_ld_clone_valid,
+    input clone_cmd_t                                          lm_ld_clone,
+    input logic                                                ld_lm_leaf_valid,
+    input leaf_event_t                                         ld_lm_leaf,
+    input logic                                                seq_ld_op_valid,
+    input logic                                                seq_ld_op_ready,
+    input tree_op_t                                            seq_ld_op,
+    input logic                                                exec_e,
+    input logic                                                op_leaf_e,
+    input logic                                                op_root_e,
+    input logic        [   NLog2W-1:0]                         op_stage_e,
+    input logic        [   ChunkW-1:0]                         op_chunk_e,
+    input logic                                                leaf_wait_q,
+    input logic                                                frozen_pending_q,
+    input logic                                                update_valid,
+    input logic        [    Paths-1:0][PtrStages:1][PathW-1:0] pointer_q,
+    input logic        [    Paths-1:0][PtrStages:1][PathW-1:0] pointer_source,
+    input logic        [    Paths-1:0][  Paths-1:0]            parent_pointer_e,
+    input logic        [    Paths-1:0][        1:0]            bank_we,
+    input logic        [BankAddrW-1:0]                         bank_waddr,
+    input logic                                                bank_re,
+    input logic        [BankAddrW-1:0]                         bank_raddr
+);
+
+  localparam int unsigned GenW = 16;
+  localparam logic [GenW-1:0] GenNone = '1;
+
+  logic [  GenW-1:0]                         stamp_q;
+  logic [ Paths-1:0][PtrStages:1][ GenW-1:0] written_gen_q;
+  logic [ Paths-1:0][PtrStages:1][PathW-1:0] shadow_slot_q;
+  logic [ Paths-1:0][PtrStages:1][PathW-1:0] shadow_slot_source;
+  logic [ Paths-1:0][PtrStages:1][ GenW-1:0] shadow_gen_q;
+  logic [ Paths-1:0][PtrStages:1][ GenW-1:0] shadow_gen_source;
+  logic [ Paths-1:0][  Paths-1:0]            identity;
+  logic                                      writes_stage;
+  logic [NLog2W-1:0]                         parent_stage;
+  logic [ Paths-1:0]                         lane_ok;
+
+  for (genvar slot = 0; slot < Paths; slot++) begin : g_identity
+    assign identity[slot] = Paths'(1) << slot;
+  end
+
+  // RESET
+  a_quiet_in_reset :
+  assert property (@(posedge clk) 1'b1 ##1 !rst_n |-> !ld_lm_leaf_valid);
+
+  // CLONE COMMANDS
+  // A placement arrives only while a step waits on an information leaf, and reads as the
+  // identity between placements.
+  a_clone_when_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n) lm_ld_clone_valid |-> leaf_wait_q);
+
+  a_clone_idle_identity :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !lm_ld_clone_valid |-> lm_ld_clone.source == identity && lm_ld_clone.decision == '0);
+
+  a_clone_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) lm_ld_clone_valid |-> $onehot(
+      lm_ld_clone.source[0]
+  ) && $onehot(
+      lm_ld_clone.source[1]
+  ) && $onehot(
+      lm_ld_clone.source[2]
+  ) && $onehot(
+      lm_ld_clone.source[3]
+  ) && $onehot(
+      lm_ld_clone.source[4]
+  ) && $onehot(
+      lm_ld_clone.source[5]
+  ) && $onehot(
+      lm_ld_clone.source[6]
+  ) && $onehot(
+      lm_ld_clone.source[7]
+  ));
+
+  a_update_exclusive :
+  assert property (@(posedge clk) disable iff (!rst_n) !(frozen_pending_q && lm_ld_clone_valid));
+
+  // STEPS
+  a_op_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_ld_op_valid && !seq_ld_op_ready && !lm_ld_stop_valid && !crc_ld_start_valid |=>
+      seq_ld_op_valid && $stable(
+      seq_ld_op
+  ));
+
+  a_exec_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(exec_e));
+
+  a_leaf_known :
+  assert property (@(posedge clk) disable iff (!rst_n) ld_lm_leaf_valid |-> !$isunknown(
+      ld_lm_leaf
+  ));
+
+  // A bank read must never meet a write of the same word, because the bank returns old data.
+  a_bank_fresh :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bank_re && (bank_we != '0) |-> bank_waddr != bank_raddr);
+
+  // POINTER SHARING
+  // Every stage write takes a new stamp. A shadow pointer carries the slot and stamp of the data
+  // it was set to, and is copied with them on a clone. A lane must read through the same slot,
+  // and that slot's stage must still hold the stamped data, so no shared stage is overwritten
+  // while a pointer still needs it.
+  assign writes_stage = exec_e && !op_leaf_e && op_chunk_e == '0;
+  assign parent_stage = op_stage_e + 1'b1;
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < Paths; slot++) begin
+      shadow_slot_source[slot] = shadow_slot_q[slot];
+      shadow_gen_source[slot]  = shadow_gen_q[slot];
+      if (update_valid) begin
+        for (int unsigned source = 0; source < Paths; source++) begin
+          if (lm_ld_clone.source[slot][source]) begin
+            shadow_slot_source[slot] = shadow_slot_q[source];
+            shadow_gen_source[slot]  = shadow_gen_q[source];
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stamp_q       <= '0;
+      written_gen_q <= '0;
+      shadow_slot_q <= '0;
+      shadow_gen_q  <= {(Paths * PtrStages) {GenNone}};
+    end else if (crc_ld_start_valid) begin
+      shadow_gen_q <= {(Paths * PtrStages) {GenNone}};
+    end else begin
+      shadow_slot_q <= shadow_slot_source;
+      shadow_gen_q  <= shadow_gen_source;
+      if (writes_stage) stamp_q <= stamp_q + 1'b1;
+      for (int unsigned slot = 0; slot < Paths; slot++) begin
+        for (int unsigned stage = 1; stage <= PtrStages; stage++) begin
+          if (writes_stage && op_stage_e == NLog2W'(stage)) begin
+            written_gen_q[slot][stage] <= stamp_q;
+            shadow_slot_q[slot][stage] <= PathW'(slot);
+            shadow_gen_q[slot][stage]  <= stamp_q;
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < Paths; lane++) begin
+      logic [Paths-1:0] read_onehot;
+      lane_ok[lane] = 1'b1;
+      read_onehot   = '0;
+      for (int unsigned source = 0; source < Paths; source++) begin
+        if (lm_ld_clone.source[lane][source]) read_onehot |= parent_pointer_e[source];
+      end
+      for (int unsigned stage = 1; stage <= PtrStages; stage++) begin
+        if (parent_stage == NLog2W'(stage)) begin
+          lane_ok[lane] = (shadow_gen_source[lane][stage] != GenNone) &&
+              (pointer_source[lane][stage] == shadow_slot_source[lane][stage]) &&
+              (written_gen_q[shadow_slot_source[lane][stage]][stage] ==
+               shadow_gen_source[lane][stage]) &&
+              (read_onehot == Paths'(1) << shadow_slot_source[lane][stage]);
+        end
+      end
+    end
+  end
+
+  a_pointer_current :
+  assert property (@(posedge clk) disable iff (!rst_n) exec_e && !op_root_e |-> lane_ok == '1);
+
+  a_pointer_range :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(pointer_q));
+
+endmodule
+
+bind rwb_list_decoder rwb_list_decoder_chk u_rwb_list_decoder_chk (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .crc_ld_start_valid(crc_ld_start_valid),
+    .lm_ld_stop_valid  (lm_ld_stop_valid),
+    .lm_ld_clone_valid (lm_ld_clone_valid),
+    .lm_ld_clone       (lm_ld_clone),
+    .ld_lm_leaf_valid  (ld_lm_leaf_valid),
+    .ld_lm_leaf        (ld_lm_leaf),
+    .seq_ld_op_valid   (seq_ld_op_valid),
+    .seq_ld_op_ready   (seq_ld_op_ready),
+    .seq_ld_op         (seq_ld_op),
+    .exec_e            (exec_e),
+    .op_leaf_e         (op_e.leaf),
+    .op_root_e         (op_e.root),
+    .op_stage_e        (op_e.stage),
+    .op_chunk_e        (op_e.chunk),
+    .leaf_wait_q       (leaf_wait_q),
+    .frozen_pending_q  (frozen_pending_q),
+    .update_valid      (update_valid),
+    .pointer_q         (pointer_q),
+    .pointer_source    (pointer_source),
+    .parent_pointer_e  (parent_pointer_e),
+    .bank_we           (bank_we),
+    .bank_waddr        (bank_waddr),
+    .bank_re           (bank_re),
+    .bank_raddr        (bank_raddr)
+);

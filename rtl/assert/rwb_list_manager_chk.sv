@@ -1,0 +1,158 @@
+// Split timing, placement and list invariants for rwb_list_manager.
+module rwb_list_manager_chk
+  import rwb_pkg::*;
+(
+    input logic                               clk,
+    input logic                               rst_n,
+    input logic                               crc_lm_start_valid,
+    input logic                               ld_lm_leaf_valid,
+    input logic                               busy_q,
+    input logic                               valid_m2,
+    input logic                               valid_m3,
+    input pos_kind_e                          kind_m3,
+    input logic                               frozen_take,
+    input logic                               lm_ld_clone_valid,
+    input logic                               lm_ld_stop_valid,
+    input logic                               dec_cc_row_req_valid,
+    input logic                               cc_dec_row_valid,
+    input logic      [ CrcW-1:0]              cc_dec_row,
+    input logic      [Paths-1:0][  Paths-1:0] place_source,
+    input logic      [Paths-1:0]              place_active,
+    input logic      [Paths-1:0]              active_q,
+    input logic      [Paths-1:0][  PathW-1:0] rank_q,
+    input logic      [Paths-1:0][MetricW-1:0] metric_q,
+    input logic      [Paths-1:0][MaxRnti-1:0] alive_q,
+    input logic                               lm_crc_final_valid,
+    input logic                               lm_crc_final_early
+);
+
+  logic [  Paths-1:0] rank_seen;
+  logic [  Paths-1:0] rank_expect;
+  logic [  Paths-1:0] rank_zero_at_zero;
+  logic [    PathW:0] active_count;
+  logic [    PathW:0] placed_count;
+  logic [  Paths-1:0] source_used;
+  logic               source_twice;
+  logic               decode_open_q;
+  logic [MaxRnti-1:0] alive_idle;
+
+  always_comb begin
+    rank_seen         = '0;
+    alive_idle        = '0;
+    rank_zero_at_zero = '0;
+    active_count      = '0;
+    placed_count      = '0;
+    source_used       = '0;
+    source_twice      = 1'b0;
+    for (int unsigned slot = 0; slot < Paths; slot++) begin
+      if (active_q[slot]) begin
+        rank_seen |= Paths'(1) << rank_q[slot];
+        active_count += 1'b1;
+        rank_zero_at_zero[slot] = (rank_q[slot] == '0) && (metric_q[slot] == '0);
+      end
+      if (!active_q[slot]) alive_idle |= alive_q[slot];
+      placed_count += (PathW + 1)'(place_active[slot]);
+      // A parent may give its slot to one child and one free slot to the other, no more.
+      if (place_active[slot] && place_source[slot] != Paths'(1) << slot) begin
+        if ((source_used & place_source[slot]) != '0) source_twice = 1'b1;
+        source_used |= place_source[slot];
+      end
+    end
+    rank_expect = Paths'((1 << active_count) - 1);
+  end
+
+  // SPLIT TIMING
+  // The datapath waits on every information leaf, so no leaf reaches a split in flight.
+  a_no_leaf_during_split :
+  assert property (@(posedge clk) disable iff (!rst_n) valid_m2 || valid_m3 |-> !ld_lm_leaf_valid);
+
+  a_frozen_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) !(frozen_take && valid_m3));
+
+  a_clone_with_stage3 :
+  assert property (@(posedge clk) disable iff (!rst_n) lm_ld_clone_valid == valid_m3);
+
+  // ROWS
+  a_row_on_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dec_cc_row_req_valid |=> cc_dec_row_valid && valid_m3 && kind_m3 == POS_PAYLOAD);
+
+  a_row_known :
+  assert property (@(posedge clk) disable iff (!rst_n) cc_dec_row_valid |-> !$isunknown(
+      cc_dec_row
+  ));
+
+  // PLACEMENT
+  a_place_from_live :
+  assert property (@(posedge clk) disable iff (!rst_n) valid_m2 |-> !source_twice);
+
+  a_list_grows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      valid_m2 |-> placed_count == ((active_count >= (PathW + 1)'(4)) ? (PathW + 1)'(Paths) :
+                                    2 * active_count));
+
+  // LIST INVARIANTS
+  // The live slots hold exactly the ranks 0 to L-1, so a full list holds eight distinct paths.
+  a_ranks_distinct :
+  assert property (@(posedge clk) disable iff (!rst_n) busy_q |-> rank_seen == rank_expect);
+
+  a_full_stays_full :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      active_q == '1 && !crc_lm_start_valid |=> active_q == '1);
+
+  a_renormalized :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      valid_m3
+  ) && !$past(
+      crc_lm_start_valid
+  ) && busy_q |-> rank_zero_at_zero != '0);
+
+  a_alive_only_live :
+  assert property (@(posedge clk) disable iff (!rst_n) busy_q |-> (alive_idle == '0));
+
+  // END OF DECODE
+  a_stop_is_early_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lm_ld_stop_valid |-> lm_crc_final_valid && lm_crc_final_early);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      decode_open_q <= 1'b0;
+    end else if (crc_lm_start_valid || lm_crc_final_valid) begin
+      decode_open_q <= crc_lm_start_valid;
+    end
+  end
+
+  a_one_final :
+  assert property (@(posedge clk) disable iff (!rst_n) lm_crc_final_valid |-> decode_open_q);
+
+  a_early_all_dead :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lm_crc_final_valid && lm_crc_final_early |-> (alive_q == '0));
+
+endmodule
+
+bind rwb_list_manager rwb_list_manager_chk u_rwb_list_manager_chk (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .crc_lm_start_valid  (crc_lm_start_valid),
+    .ld_lm_leaf_valid    (ld_lm_leaf_valid),
+    .busy_q              (busy_q),
+    .valid_m2            (valid_m2),
+    .valid_m3            (valid_m3),
+    .kind_m3             (kind_m3),
+    .frozen_take         (frozen_take),
+    .lm_ld_clone_valid   (lm_ld_clone_valid),
+    .lm_ld_stop_valid    (lm_ld_stop_valid),
+    .dec_cc_row_req_valid(dec_cc_row_req_valid),
+    .cc_dec_row_valid    (cc_dec_row_valid),
+    .cc_dec_row          (cc_dec_row),
+    .place_source        (place_source),
+    .place_active        (place_active),
+    .active_q            (active_q),
+    .rank_q              (rank_q),
+    .metric_q            (metric_q),
+    .alive_q             (alive_q),
+    .lm_crc_final_valid  (lm_crc_final_valid),
+    .lm_crc_final_early  (lm_crc_final_early)
+);

@@ -1,0 +1,256 @@
+// Decode start and end, final re-rank of the list, and the per-member CRC and RNTI verdicts.
+module rwb_crc_check
+  import rwb_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // SCHEDULER
+    input  logic                         sched_dec_start_valid,
+    output logic                         sched_dec_start_ready,
+    input  decode_req_t                  sched_dec_start,
+    output logic                         dec_sched_done_valid,
+    input  logic                         sched_dec_member_valid,
+    output logic                         sched_dec_member_ready,
+    input  logic           [MaxRnti-1:0] sched_dec_member_mask,
+    output logic                         dec_sched_result_valid,
+    output member_result_t               dec_sched_result,
+
+    // LIST UNITS
+    output logic        crc_list_start_valid,
+    output decode_req_t crc_list_start,
+
+    input logic                             lm_crc_final_valid,
+    input logic                             lm_crc_final_early,
+    input logic [  Paths-1:0][ MetricW-1:0] lm_crc_metric,
+    input logic [  Paths-1:0][   PathW-1:0] lm_crc_rank,
+    input logic [  Paths-1:0]               lm_crc_active,
+    input logic [  Paths-1:0][ MaxRnti-1:0] lm_crc_alive,
+    input logic [  Paths-1:0][PayloadW-1:0] lm_crc_payload,
+    input logic [OffsetW-1:0]               lm_crc_offset
+);
+
+  typedef enum logic [2:0] {
+    CHECK_IDLE    = 3'd0,
+    CHECK_DRAIN   = 3'd1,
+    CHECK_RUN     = 3'd2,
+    CHECK_RANK    = 3'd3,
+    CHECK_RESULTS = 3'd4
+  } check_state_e;
+
+  check_state_e                             state_q;
+  check_state_e                             state_d;
+  logic                                     start_take;
+  logic                                     member_take;
+  logic                                     launch;
+  logic         [  PayloadW-1:0]            payload_mask_q;
+  logic         [   MaxRnti-1:0][RntiW-1:0] rnti_q;
+
+  // LIST ORDER
+  logic         [     Paths-1:0][PathW-1:0] position;
+  logic         [     Paths-1:0][PathW-1:0] position_q;
+  logic         [       PathW:0]            path_count;
+  logic         [       PathW:0]            path_count_q;
+  logic         [   MetricW-1:0]            front_metric;
+  logic         [   MetricW-1:0]            second_metric;
+  logic         [   MetricW-1:0]            front_metric_q;
+  logic         [   MetricW-1:0]            second_metric_q;
+
+  // QUERY PIPELINE
+  logic                                     valid_q1;
+  logic         [   MaxRnti-1:0]            mask_q1;
+  logic         [     Paths-1:0]            meets;
+  logic         [     Paths-1:0]            position_hit;
+  logic         [     PathW-1:0]            select_position;
+  logic         [     PathW-1:0]            select_slot;
+  logic         [       PathW:0]            meet_count;
+  logic                                     valid_q2;
+  logic                                     pass_q2;
+  logic         [     PathW-1:0]            slot_q2;
+  logic         [   MaxRnti-1:0]            matches_q2;
+  logic                                     others_q2;
+  logic                                     front_q2;
+  logic         [RntiIndexW-1:0]            rnti_index;
+  logic         [  RntiIndexW:0]            match_count;
+  logic         [   MetricW-1:0]            result_metric;
+  logic         [     OffsetW:0]            metric_sum;
+
+  // CONTROL
+  assign start_take = sched_dec_start_valid && sched_dec_start_ready;
+  assign member_take = sched_dec_member_valid && sched_dec_member_ready;
+
+  // A start waits for queries already in flight, since they read the list it clears.
+  assign launch = (state_q == CHECK_DRAIN) && !valid_q1 && !valid_q2;
+
+  always_comb begin
+    state_d = state_q;
+    case (state_q)
+      CHECK_IDLE, CHECK_RESULTS: if (start_take) state_d = CHECK_DRAIN;
+      CHECK_DRAIN: if (launch) state_d = CHECK_RUN;
+      CHECK_RUN: if (lm_crc_final_valid) state_d = CHECK_RANK;
+      CHECK_RANK: state_d = CHECK_RESULTS;
+      default: state_d = CHECK_IDLE;
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q                <= CHECK_IDLE;
+      sched_dec_start_ready  <= 1'b0;
+      sched_dec_member_ready <= 1'b0;
+      crc_list_start_valid   <= 1'b0;
+      dec_sched_done_valid   <= 1'b0;
+    end else begin
+      state_q                <= state_d;
+      sched_dec_start_ready  <= (state_d == CHECK_IDLE) || (state_d == CHECK_RESULTS);
+      sched_dec_member_ready <= (state_d == CHECK_RESULTS);
+      crc_list_start_valid   <= launch;
+      dec_sched_done_valid   <= (state_q == CHECK_RANK);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start_take) crc_list_start <= sched_dec_start;
+  end
+
+  always_ff @(posedge clk) begin
+    if (start_take) begin
+      rnti_q <= sched_dec_start.rnti;
+      for (int unsigned bit_index = 0; bit_index < PayloadW; bit_index++) begin
+        payload_mask_q[bit_index] <= (bit_index < 32'(sched_dec_start.params.dci_size));
+      end
+    end
+  end
+
+  // RE-RANK
+  // The final order is by (metric, rank) over the live slots. After an early end the rank order
+  // stands.
+  always_comb begin
+    path_count = '0;
+    for (int unsigned slot = 0; slot < Paths; slot++) begin
+      path_count += (PathW + 1)'(lm_crc_active[slot]);
+      position[slot] = '0;
+      for (int unsigned other = 0; other < Paths; other++) begin
+        position[slot] += PathW'(lm_crc_active[other] &&
+                                 ({lm_crc_metric[other], lm_crc_rank[other]} <
+                                  {lm_crc_metric[slot], lm_crc_rank[slot]}));
+      end
+      if (lm_crc_final_early) position[slot] = lm_crc_rank[slot];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state_q == CHECK_RUN && lm_crc_final_valid) begin
+      position_q   <= position;
+      path_count_q <= path_count;
+    end
+  end
+
+  always_comb begin
+    front_metric  = '0;
+    second_metric = '0;
+    for (int unsigned slot = 0; slot < Paths; slot++) begin
+      if (lm_crc_active[slot] && position_q[slot] == '0) front_metric |= lm_crc_metric[slot];
+      if (lm_crc_active[slot] && position_q[slot] == PathW'(1)) begin
+        second_metric |= lm_crc_metric[slot];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state_q == CHECK_RANK) begin
+      front_metric_q  <= front_metric;
+      second_metric_q <= second_metric;
+    end
+  end
+
+  // QUERY STAGE 1
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q1 <= 1'b0;
+      valid_q2 <= 1'b0;
+    end else begin
+      valid_q1 <= member_take;
+      valid_q2 <= valid_q1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (member_take) mask_q1 <= sched_dec_member_mask;
+  end
+
+  // The selected path is the first in list order whose alive mask meets the member's mask.
+  always_comb begin
+    meet_count = '0;
+    for (int unsigned slot = 0; slot < Paths; slot++) begin
+      meets[slot] = lm_crc_active[slot] && ((lm_crc_alive[slot] & mask_q1) != '0);
+      meet_count += (PathW + 1)'(meets[slot]);
+    end
+    for (int unsigned place = 0; place < Paths; place++) begin
+      position_hit[place] = 1'b0;
+      for (int unsigned slot = 0; slot < Paths; slot++) begin
+        if (meets[slot] && position_q[slot] == PathW'(place)) position_hit[place] = 1'b1;
+      end
+    end
+    select_position = '0;
+    for (int place = Paths - 1; place >= 0; place--) begin
+      if (position_hit[place]) select_position = PathW'(place);
+    end
+    select_slot = '0;
+    for (int unsigned slot = 0; slot < Paths; slot++) begin
+      if (meets[slot] && position_q[slot] == select_position) select_slot = PathW'(slot);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_q1) begin
+      pass_q2    <= (meets != '0);
+      slot_q2    <= select_slot;
+      matches_q2 <= lm_crc_alive[select_slot] & mask_q1;
+      others_q2  <= (meet_count > (PathW + 1)'(1));
+      front_q2   <= (select_position == '0);
+    end
+  end
+
+  // QUERY STAGE 2
+  always_comb begin
+    rnti_index  = '0;
+    match_count = '0;
+    for (int index = MaxRnti - 1; index >= 0; index--) begin
+      if (matches_q2[index]) rnti_index = RntiIndexW'(index);
+    end
+    for (int unsigned index = 0; index < MaxRnti; index++) begin
+      match_count += (RntiIndexW + 1)'(matches_q2[index]);
+    end
+  end
+
+  assign result_metric = pass_q2 ? lm_crc_metric[slot_q2] : front_metric_q;
+  assign metric_sum = {1'b0, lm_crc_offset} + (OffsetW + 1)'(result_metric);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dec_sched_result_valid <= 1'b0;
+    end else begin
+      dec_sched_result_valid <= valid_q2;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_q2) begin
+      dec_sched_result.pass <= pass_q2;
+      dec_sched_result.multiple_match <= pass_q2 &&
+          (others_q2 || match_count > (RntiIndexW + 1)'(1));
+      dec_sched_result.rnti_index <= pass_q2 ? rnti_index : '0;
+      dec_sched_result.rnti_value <= pass_q2 ? rnti_q[rnti_index] : '0;
+      dec_sched_result.metric <= (metric_sum > (OffsetW + 1)'(16'hFFFF)) ? 16'hFFFF :
+          metric_sum[RecordMetricW-1:0];
+      dec_sched_result.confidence <= '0;
+      if (pass_q2 && front_q2) begin
+        dec_sched_result.confidence <= (path_count_q == (PathW + 1)'(1)) ? ConfidenceW'(MetricMax) :
+            second_metric_q - front_metric_q;
+      end
+      dec_sched_result.payload <= pass_q2 ? (lm_crc_payload[slot_q2] & payload_mask_q) : '0;
+    end
+  end
+
+endmodule

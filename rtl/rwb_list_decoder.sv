@@ -1,0 +1,558 @@
+// Eight path lanes of min-sum f and g over a pointer-shared LLR memory, one tree step per cycle.
+module rwb_list_decoder
+  import rwb_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // CHANNEL WRITES
+    input logic                              rr_dec_llr_valid,
+    input logic                              rr_dec_llr_half,
+    input logic [LlrWordAddrW-1:0]           rr_dec_llr_addr,
+    input logic [       Lanes-1:0][LlrW-1:0] rr_dec_llr_data,
+
+    // CONSTRUCTION MAP
+    output logic                   dec_cc_map_req_valid,
+    output logic       [SlotW-1:0] dec_cc_map_req_slot,
+    output logic       [ PosW-1:0] dec_cc_map_req_pos,
+    input  logic                   cc_dec_map_valid,
+    input  pos_entry_t             cc_dec_map,
+
+    // CONTROL
+    input logic              crc_ld_start_valid,
+    input logic [NLog2W-1:0] crc_ld_start_n_log2,
+    input logic [ SlotW-1:0] crc_ld_start_slot,
+    input logic              crc_ld_start_half,
+    input logic              lm_ld_stop_valid,
+
+    // LIST MANAGER
+    output logic        ld_lm_leaf_valid,
+    output leaf_event_t ld_lm_leaf,
+    input  logic        lm_ld_clone_valid,
+    input  clone_cmd_t  lm_ld_clone
+);
+
+  localparam int unsigned PesLog2 = $clog2(Pes);
+  localparam int unsigned SmallStages = 5;  // stages 1 to 5 sit in flops
+  localparam int unsigned BankDepth = 7;
+  localparam int unsigned BankAddrW = 3;
+  localparam int unsigned ChanGroups = MaxN / Lanes;
+  localparam int unsigned ChanWordW = $clog2(MaxN / Pes);
+  localparam int unsigned BetaW = MaxN - 1;
+  localparam int unsigned PtrStages = MaxNLog2 - 1;
+
+  typedef logic [Pes-1:0][LlrW-1:0] llr_word_t;
+
+  // Partial sums of stage s start at bit 2**s - 1.
+  function automatic int unsigned beta_base(input int unsigned stage);
+    return (1 << stage) - 1;
+  endfunction
+
+  // Stage 6 has one word per bank, stage 7 two and stage 8 four.
+  function automatic logic [BankAddrW-1:0] bank_base(input logic [NLog2W-1:0] stage);
+    case (stage)
+      NLog2W'(6): return BankAddrW'(0);
+      NLog2W'(7): return BankAddrW'(1);
+      default:    return BankAddrW'(3);
+    endcase
+  endfunction
+
+  // An input of -128 cannot come from rate recovery, and its magnitude is clamped so that the
+  // result stays within the symmetric range.
+  function automatic logic [LlrW-1:0] pe_f(input logic [LlrW-1:0] a, input logic [LlrW-1:0] b);
+    logic [LlrW-1:0] magnitude_a;
+    logic [LlrW-1:0] magnitude_b;
+    logic [LlrW-1:0] magnitude;
+    magnitude_a = a[LlrW-1] ? -a : a;
+    magnitude_b = b[LlrW-1] ? -b : b;
+    magnitude   = (magnitude_a < magnitude_b) ? magnitude_a : magnitude_b;
+    if (magnitude > LlrW'(LlrMax)) magnitude = LlrW'(LlrMax);
+    return (a[LlrW-1] ^ b[LlrW-1]) ? -magnitude : magnitude;
+  endfunction
+
+  function automatic logic [LlrW-1:0] pe_g(input logic [LlrW-1:0] a, input logic [LlrW-1:0] b,
+                                           input logic u);
+    logic signed [LlrW:0] sum;
+    sum = u ? ($signed({b[LlrW-1], b}) - $signed({a[LlrW-1], a})) :
+        ($signed({b[LlrW-1], b}) + $signed({a[LlrW-1], a}));
+    if (sum > (LlrW + 1)'(LlrMax)) return LlrW'(LlrMax);
+    if (sum < -(LlrW + 1)'(LlrMax)) return -LlrW'(LlrMax);
+    return sum[LlrW-1:0];
+  endfunction
+
+  // The magnitude of a leaf LLR comes from a second adder run the other way, so no negation
+  // follows the sum.
+  function automatic logic [LlrW:0] leaf_llr(input logic [LlrW-1:0] a, input logic [LlrW-1:0] b,
+                                             input logic u, input logic g);
+    logic [LlrW-1:0] magnitude_a;
+    logic [LlrW-1:0] magnitude_b;
+    logic [LlrW-1:0] magnitude;
+    logic signed [LlrW:0] forward;
+    logic signed [LlrW:0] backward;
+    magnitude_a = a[LlrW-1] ? -a : a;
+    magnitude_b = b[LlrW-1] ? -b : b;
+    forward = u ? ($signed({b[LlrW-1], b}) - $signed({a[LlrW-1], a})) :
+        ($signed({b[LlrW-1], b}) + $signed({a[LlrW-1], a}));
+    backward = u ? ($signed({a[LlrW-1], a}) - $signed({b[LlrW-1], b})) :
+        (-$signed({a[LlrW-1], a}) - $signed({b[LlrW-1], b}));
+    if (g) begin
+      magnitude = forward[LlrW] ? backward[LlrW-1:0] : forward[LlrW-1:0];
+      if (forward > (LlrW + 1)'(LlrMax) || backward > (LlrW + 1)'(LlrMax)) begin
+        magnitude = LlrW'(LlrMax);
+      end
+      return {forward[LlrW], magnitude};
+    end
+    magnitude = (magnitude_a < magnitude_b) ? magnitude_a : magnitude_b;
+    if (magnitude > LlrW'(LlrMax)) magnitude = LlrW'(LlrMax);
+    return {(a[LlrW-1] ^ b[LlrW-1]) && magnitude != '0, magnitude};
+  endfunction
+
+  // DECODE SETTINGS
+  logic      [    NLog2W-1:0]                         n_log2_q;
+  logic                                               half_q;
+
+  // STEP PIPELINE
+  logic                                               seq_ld_op_valid;
+  logic                                               seq_ld_op_ready;
+  tree_op_t                                           seq_ld_op;
+  logic      [    NLog2W-1:0]                         read_stage_r;
+  logic                                               read_from_bank_r;
+  logic                                               read_hazard_r;
+  logic                                               op_valid_e;
+  tree_op_t                                           op_e;
+  logic                                               exec_e;
+  logic      [    NLog2W-1:0]                         parent_stage_e;
+  logic                                               leaf_wait_q;
+  logic                                               frozen_pending_q;
+  logic      [      PosW-1:0]                         leaf_position_q;
+
+  // LEAF UPDATE
+  logic                                               update_valid;
+  logic      [     Paths-1:0][  Paths-1:0]            update_source;
+  logic      [     Paths-1:0]                         update_decision;
+  logic      [  MaxNLog2-1:0]                         update_stage_onehot;
+
+  // PATH STATE
+  logic      [     Paths-1:0][PtrStages:1][PathW-1:0] pointer_q;
+  logic      [     Paths-1:0][PtrStages:1][PathW-1:0] pointer_source;
+  logic      [     Paths-1:0][PtrStages:1][PathW-1:0] pointer_d;
+  logic      [     Paths-1:0]                         pointer_en;
+  logic      [     BetaW-1:0]                         beta_q              [Paths];
+  logic      [     BetaW-1:0]                         beta_source         [Paths];
+  logic      [     BetaW-1:0]                         beta_effective      [Paths];
+
+  // LLR STORAGE
+  logic      [Lanes*LlrW-1:0]                         channel_group       [    2] [   ChanGroups];
+  llr_word_t                                          small_word          [Paths] [1:SmallStages];
+  llr_word_t                                          bank_rdata          [Paths] [            2];
+  logic      [     Paths-1:0][        1:0]            bank_we;
+  logic      [ BankAddrW-1:0]                         bank_waddr;
+  logic      [ BankAddrW-1:0]                         bank_raddr;
+  logic                                               bank_re;
+
+  // LANE DATAPATH
+  logic      [ ChanWordW-1:0]                         root_lower_word_r;
+  logic      [ ChanWordW-1:0]                         root_upper_word_r;
+  llr_word_t                                          root_lower_r;
+  llr_word_t                                          root_upper_r;
+  llr_word_t                                          root_lower_e;
+  llr_word_t                                          root_upper_e;
+  llr_word_t                                          lane_upper          [Paths];
+  llr_word_t                                          slot_lower_e        [Paths];
+  llr_word_t                                          slot_upper_e        [Paths];
+  logic      [     Paths-1:0][  Paths-1:0]            parent_pointer_e;
+  llr_word_t                                          lane_lower          [Paths];
+  logic      [       Pes-1:0]                         lane_beta           [Paths];
+  llr_word_t                                          lane_out            [Paths];
+  logic                                               chunk_upper_bank;
+  logic      [ BankAddrW-1:0]                         bank_offset;
+
+  // SETTINGS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      n_log2_q <= NLog2W'(MinNLog2);
+      half_q   <= 1'b0;
+    end else if (crc_ld_start_valid) begin
+      n_log2_q <= crc_ld_start_n_log2;
+      half_q   <= crc_ld_start_half;
+    end
+  end
+
+  // NODE SEQUENCER
+  rwb_node_sequencer u_node_sequencer (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .ld_seq_start_valid  (crc_ld_start_valid),
+      .ld_seq_start_n_log2 (crc_ld_start_n_log2),
+      .ld_seq_start_slot   (crc_ld_start_slot),
+      .ld_seq_flush_valid  (lm_ld_stop_valid),
+      .dec_cc_map_req_valid(dec_cc_map_req_valid),
+      .dec_cc_map_req_slot (dec_cc_map_req_slot),
+      .dec_cc_map_req_pos  (dec_cc_map_req_pos),
+      .cc_dec_map_valid    (cc_dec_map_valid),
+      .cc_dec_map          (cc_dec_map),
+      .seq_ld_op_valid     (seq_ld_op_valid),
+      .seq_ld_op_ready     (seq_ld_op_ready),
+      .seq_ld_op           (seq_ld_op)
+  );
+
+  // READ STAGE
+  // Banked stages are read one cycle ahead. A step that reads the banked stage written by the
+  // step now executing waits a cycle, because the bank would return the old word.
+  assign read_stage_r = seq_ld_op.stage + 1'b1;
+  assign read_from_bank_r = !seq_ld_op.root && (read_stage_r > NLog2W'(SmallStages));
+  assign read_hazard_r = read_from_bank_r && exec_e && (op_e.stage == read_stage_r);
+  assign seq_ld_op_ready = (!op_valid_e || exec_e) && !read_hazard_r && !lm_ld_stop_valid;
+  assign bank_re = seq_ld_op_valid && seq_ld_op_ready && read_from_bank_r;
+  assign bank_raddr = bank_base(read_stage_r) + BankAddrW'(seq_ld_op.chunk);
+
+  // EXECUTE STAGE
+  // A step after an information leaf waits here until the survivors are placed, and then runs
+  // in the same cycle as the clone with the new pointers and partial sums bypassed to it.
+  assign exec_e = op_valid_e && (!leaf_wait_q || lm_ld_clone_valid) && !lm_ld_stop_valid;
+  assign parent_stage_e = op_e.stage + 1'b1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      op_valid_e <= 1'b0;
+    end else if (crc_ld_start_valid || lm_ld_stop_valid) begin
+      op_valid_e <= 1'b0;
+    end else if (!op_valid_e || exec_e) begin
+      op_valid_e <= seq_ld_op_valid && seq_ld_op_ready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (seq_ld_op_valid && seq_ld_op_ready) op_e <= seq_ld_op;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      leaf_wait_q      <= 1'b0;
+      frozen_pending_q <= 1'b0;
+    end else if (crc_ld_start_valid || lm_ld_stop_valid) begin
+      leaf_wait_q      <= 1'b0;
+      frozen_pending_q <= 1'b0;
+    end else begin
+      leaf_wait_q      <= (exec_e && op_e.leaf && op_e.node.kind != POS_FROZEN) ||
+          (leaf_wait_q && !lm_ld_clone_valid);
+      frozen_pending_q <= exec_e && op_e.leaf && op_e.node.kind == POS_FROZEN;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      leaf_position_q <= '0;
+    end else if (exec_e && op_e.leaf) begin
+      leaf_position_q <= op_e.node.first;
+    end
+  end
+
+  // LEAF UPDATE
+  // Every leaf updates the partial sums in the cycle after it, a frozen leaf with bit 0 in place
+  // and an information leaf with the survivors' sources and bits.
+  assign update_valid = frozen_pending_q || lm_ld_clone_valid;
+
+  assign update_source = lm_ld_clone.source;
+  assign update_decision = lm_ld_clone.decision;
+
+  // The leaf completes every node it is the last leaf of, up to the first stage where its path
+  // turned left, and that stage takes the combined partial sums.
+  always_comb begin
+    for (int unsigned stage = 0; stage < MaxNLog2; stage++) begin
+      update_stage_onehot[stage] = !leaf_position_q[stage];
+      for (int unsigned below = 0; below < stage; below++) begin
+        update_stage_onehot[stage] &= leaf_position_q[below];
+      end
+    end
+  end
+
+  for (genvar slot = 0; slot < Paths; slot++) begin : g_path_state
+    logic [MaxN/2-1:0] combined[MaxNLog2];
+
+    always_comb begin
+      beta_source[slot] = '0;
+      for (int unsigned source = 0; source < Paths; source++) begin
+        beta_source[slot] |= beta_q[source] & {BetaW{update_source[slot][source]}};
+      end
+    end
+
+    // COMBINE PARTIAL SUMS
+    assign combined[0] = {{(MaxN / 2 - 1) {1'b0}}, update_decision[slot]};
+    for (genvar stage = 0; stage < MaxNLog2 - 1; stage++) begin : g_combine
+      localparam int unsigned Width = 1 << stage;
+      localparam int unsigned Base = Width - 1;
+      if (2 * Width < MaxN / 2) begin : g_pad
+        assign combined[stage+1][MaxN/2-1:2*Width] = '0;
+      end
+      assign combined[stage+1][2*Width-1:Width] = combined[stage][Width-1:0];
+      assign combined[stage+1][Width-1:0] =
+          beta_source[slot][Base+:Width] ^ combined[stage][Width-1:0];
+    end
+
+    always_comb begin
+      beta_effective[slot] = beta_source[slot];
+      if (update_valid) begin
+        for (int unsigned stage = 0; stage < MaxNLog2; stage++) begin
+          if (update_stage_onehot[stage]) begin
+            for (int unsigned bit_index = 0; bit_index < (1 << stage); bit_index++) begin
+              beta_effective[slot][beta_base(stage)+bit_index] = combined[stage][bit_index];
+            end
+          end
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (update_valid) beta_q[slot] <= beta_effective[slot];
+    end
+
+    // POINTERS
+    always_comb begin
+      pointer_source[slot] = '0;
+      for (int unsigned source = 0; source < Paths; source++) begin
+        pointer_source[slot] |=
+            pointer_q[source] & {(PtrStages * PathW) {update_source[slot][source]}};
+      end
+    end
+
+    always_comb begin
+      pointer_d[slot] = pointer_source[slot];
+      for (int unsigned stage = 1; stage <= PtrStages; stage++) begin
+        if (exec_e && op_e.stage == NLog2W'(stage)) pointer_d[slot][stage] = PathW'(slot);
+      end
+    end
+
+    assign pointer_en[slot] = crc_ld_start_valid || update_valid || (exec_e && !op_e.leaf);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        pointer_q[slot] <= {PtrStages{PathW'(slot)}};
+      end else if (pointer_en[slot]) begin
+        pointer_q[slot] <= crc_ld_start_valid ? {PtrStages{PathW'(slot)}} : pointer_d[slot];
+      end
+    end
+  end
+
+  // CHANNEL BUFFER
+  // Each half is an array of its own, under the flop array limit.
+  for (genvar half = 0; half < 2; half++) begin : g_channel_half
+    logic [Lanes*LlrW-1:0] channel_q[ChanGroups];
+
+    always_ff @(posedge clk) begin
+      if (rr_dec_llr_valid && rr_dec_llr_half == half[0]) begin
+        channel_q[rr_dec_llr_addr] <= rr_dec_llr_data;
+      end
+    end
+
+    for (genvar group = 0; group < ChanGroups; group++) begin : g_group
+      assign channel_group[half][group] = channel_q[group];
+    end
+  end
+
+  // The root pairs value i with value i + N/2, so the upper word sits N/64 words further on.
+  // Its operands are read in the read stage, as the banks are.
+  always_comb begin
+    root_lower_word_r = {1'b0, seq_ld_op.chunk};
+    root_upper_word_r = root_lower_word_r;
+    if (n_log2_q > NLog2W'(PesLog2)) begin
+      root_upper_word_r = root_lower_word_r + ChanWordW'(1 << (n_log2_q - NLog2W'(PesLog2 + 1)));
+    end
+  end
+
+  always_comb begin
+    root_lower_r = {
+      channel_group[half_q][{root_lower_word_r, 1'b1}],
+      channel_group[half_q][{root_lower_word_r, 1'b0}]
+    };
+    root_upper_r = {
+      channel_group[half_q][{root_upper_word_r, 1'b1}],
+      channel_group[half_q][{root_upper_word_r, 1'b0}]
+    };
+    if (n_log2_q == NLog2W'(PesLog2)) begin
+      root_lower_r = llr_word_t'(channel_group[half_q][0]);
+      root_upper_r = llr_word_t'(channel_group[half_q][1]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (seq_ld_op_valid && seq_ld_op_ready && seq_ld_op.root) begin
+      root_lower_e <= root_lower_r;
+      root_upper_e <= root_upper_r;
+    end
+  end
+
+  // SMALL STAGES
+  for (genvar stage = 1; stage <= SmallStages; stage++) begin : g_small
+    localparam int unsigned Values = 1 << stage;
+    logic [Values-1:0][LlrW-1:0] stage_q[Paths];
+
+    for (genvar slot = 0; slot < Paths; slot++) begin : g_slot
+      always_ff @(posedge clk) begin
+        if (exec_e && op_e.stage == NLog2W'(stage)) stage_q[slot] <= lane_out[slot][Values-1:0];
+      end
+
+      assign small_word[slot][stage] = llr_word_t'(stage_q[slot]);
+    end
+  end
+
+  // BANKED STAGES
+  // The lower half of a stage sits in bank 0 and the upper half in bank 1, so one step reads
+  // both operands of a chunk in one cycle.
+  always_comb begin
+    case (op_e.stage)
+      NLog2W'(6): begin
+        chunk_upper_bank = op_e.chunk[0];
+        bank_offset      = '0;
+      end
+      NLog2W'(7): begin
+        chunk_upper_bank = op_e.chunk[1];
+        bank_offset      = BankAddrW'(op_e.chunk[0]);
+      end
+      default: begin
+        chunk_upper_bank = op_e.chunk[2];
+        bank_offset      = BankAddrW'(op_e.chunk[1:0]);
+      end
+    endcase
+  end
+
+  assign bank_waddr = bank_base(op_e.stage) + bank_offset;
+
+  for (genvar slot = 0; slot < Paths; slot++) begin : g_bank_slot
+    for (genvar bank = 0; bank < 2; bank++) begin : g_bank
+      assign bank_we[slot][bank] = exec_e && (op_e.stage > NLog2W'(SmallStages)) &&
+          (chunk_upper_bank == bank[0]);
+
+      rwb_ram_1r1w #(
+          .DEPTH(BankDepth),
+          .WIDTH(Pes * LlrW)
+      ) u_bank (
+          .clk  (clk),
+          .we   (bank_we[slot][bank]),
+          .waddr(bank_waddr),
+          .wdata(lane_out[slot]),
+          .re   (bank_re),
+          .raddr(bank_raddr),
+          .rdata(bank_rdata[slot][bank])
+      );
+    end
+  end
+
+  // OPERANDS BY SLOT
+  // Operands of a small parent are its two halves, widened to a full word.
+  for (genvar slot = 0; slot < Paths; slot++) begin : g_operands
+    always_comb begin
+      slot_lower_e[slot] = '0;
+      slot_upper_e[slot] = '0;
+      if (parent_stage_e > NLog2W'(SmallStages)) begin
+        slot_lower_e[slot] = bank_rdata[slot][0];
+        slot_upper_e[slot] = bank_rdata[slot][1];
+      end else begin
+        for (int unsigned stage = 1; stage <= SmallStages; stage++) begin
+          if (parent_stage_e == NLog2W'(stage)) begin
+            for (int unsigned value = 0; value < (1 << (stage - 1)); value++) begin
+              slot_lower_e[slot][value] = small_word[slot][stage][value];
+              slot_upper_e[slot][value] = small_word[slot][stage][value+(1<<(stage-1))];
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // PARENT POINTERS
+  // Each slot's pointer at the parent stage of the step entering execute is taken one-hot from
+  // the pointers as they stand after this cycle, so execute needs only the clone source to find
+  // it.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      parent_pointer_e <= '0;
+    end else if (seq_ld_op_valid && seq_ld_op_ready) begin
+      for (int unsigned slot = 0; slot < Paths; slot++) begin
+        parent_pointer_e[slot] <= Paths'(1) << slot;
+        for (int unsigned stage = 1; stage <= PtrStages; stage++) begin
+          if (read_stage_r == NLog2W'(stage)) begin
+            parent_pointer_e[slot] <= Paths'(1) << pointer_d[slot][stage];
+          end
+        end
+      end
+    end
+  end
+
+  // LANES
+  for (genvar lane = 0; lane < Paths; lane++) begin : g_lane
+    logic [Paths-1:0] read_slot;
+
+    // The crossbar select is the last input to settle, so it picks among operands already
+    // chosen by stage.
+    always_comb begin
+      read_slot = '0;
+      for (int unsigned source = 0; source < Paths; source++) begin
+        read_slot |= parent_pointer_e[source] & {Paths{update_source[lane][source]}};
+      end
+    end
+
+    always_comb begin
+      lane_lower[lane] = '0;
+      lane_upper[lane] = '0;
+      if (op_e.root) begin
+        lane_lower[lane] = root_lower_e;
+        lane_upper[lane] = root_upper_e;
+      end else begin
+        for (int unsigned slot = 0; slot < Paths; slot++) begin
+          lane_lower[lane] |= slot_lower_e[slot] & {(Pes * LlrW) {read_slot[slot]}};
+          lane_upper[lane] |= slot_upper_e[slot] & {(Pes * LlrW) {read_slot[slot]}};
+        end
+      end
+    end
+
+    // Partial sums of the left sibling, one chunk of the child stage
+    always_comb begin
+      lane_beta[lane] = '0;
+      for (int unsigned stage = 0; stage < MaxNLog2; stage++) begin
+        if (op_e.stage == NLog2W'(stage)) begin
+          if (stage < PesLog2) begin
+            for (int unsigned bit_index = 0; bit_index < (1 << stage); bit_index++) begin
+              lane_beta[lane][bit_index] = beta_effective[lane][beta_base(stage)+bit_index];
+            end
+          end else begin
+            for (int unsigned bit_index = 0; bit_index < Pes; bit_index++) begin
+              lane_beta[lane][bit_index] =
+                  beta_effective[lane][beta_base(stage)+Pes*int'(op_e.chunk)+bit_index];
+            end
+          end
+        end
+      end
+    end
+
+    always_comb begin
+      for (int unsigned pe = 0; pe < Pes; pe++) begin
+        lane_out[lane][pe] = op_e.g ?
+            pe_g(lane_lower[lane][pe], lane_upper[lane][pe], lane_beta[lane][pe]) :
+            pe_f(lane_lower[lane][pe], lane_upper[lane][pe]);
+      end
+    end
+  end
+
+  // LEAF EVENT
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ld_lm_leaf_valid <= 1'b0;
+    end else begin
+      ld_lm_leaf_valid <= exec_e && op_e.leaf;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (exec_e && op_e.leaf) begin
+      ld_lm_leaf.kind  <= op_e.node.kind;
+      ld_lm_leaf.index <= op_e.node.index;
+      ld_lm_leaf.last  <= op_e.node.last;
+      for (int unsigned lane = 0; lane < Paths; lane++) begin
+        {ld_lm_leaf.hard[lane], ld_lm_leaf.magnitude[lane]} <=
+            leaf_llr(lane_lower[lane][0], lane_upper[lane][0], lane_beta[lane][0], op_e.g);
+      end
+    end
+  end
+
+endmodule
