@@ -494,8 +494,9 @@ Record ``i`` is written at ``result_addr + 32*i`` for every candidate
 
 Unlisted bits are 0. The RNTI, metric and confidence fields are 0 for
 INVALID, UNDERRUN and ABORTED records. A FAIL record carries the metric of the
-best path and confidence 0, and its RNTI fields and ``multiple_match`` are 0. How the metric, confidence and multiple-match flag
-are formed is given in the decoder specification.
+best path and confidence 0, and its RNTI fields and ``multiple_match`` are 0.
+How the metric, confidence and multiple-match flag are formed is given in the
+decoder specification.
 
 .. list-table:: Outcome codes
    :header-rows: 1

@@ -11,9 +11,11 @@ doc/decoder.rst alone.
 Vector folder
 -------------
 
-The model writes one folder per test into the build folder. Every file is
-text, numbers are hexadecimal without prefix unless a key says otherwise, and
-``#`` starts a comment.
+The model writes one folder per test into the build folder with
+``python3 dv/model/gen_vectors.py --scenario NAME --seed N --out DIR``, and
+``--list`` prints the scenario names. The same name and seed always give the
+same folder. Every file is text, numbers are hexadecimal without prefix unless
+a key says otherwise, and ``#`` starts a comment.
 
 ``setup.txt``
    One ``key value`` pair per line, values in decimal. Register settings:
@@ -22,16 +24,21 @@ text, numbers are hexadecimal without prefix unless a key says otherwise, and
    enabling). Bus model settings: ``mem_latency_min``, ``mem_latency_max``,
    ``ar_stall``, ``aw_stall``, ``w_stall``, ``b_stall``, ``r_stall``,
    ``stream_stall`` (percent of cycles a ready or valid is held low),
-   ``watchdog`` (cycles). Unknown keys are an error.
+   ``watchdog`` (cycles). Unknown keys are an error. A ``tail`` of 0 posts
+   nothing, so that events can arm errors before the first fetch.
 
 ``memory.hex``
    The memory image before the run: ``ADDR DATA`` per line, ADDR a 16-byte
    aligned byte address and DATA 32 digits (128 bits, byte 0 rightmost).
+   Addresses use the full 40 bits. Every record and status area of the test
+   is filled with the byte 0xA5, so a record that is never written shows up.
 
 ``stream.hex``
    One beat per line: ``TUSER TLAST DATA``. A line ``gap N`` (N decimal)
    holds the stream idle for N cycles before the next beat, on top of the
-   random stalls.
+   random stalls. Bits 7:6 of each lane and the lanes past the end of an
+   occasion carry random values, which the block must ignore. The source
+   keeps its place in the file across a reset.
 
 ``events.txt``
    Optional scenario steps, one per line, run in order by the testbench:
@@ -41,15 +48,28 @@ text, numbers are hexadecimal without prefix unless a key says otherwise, and
    re-run the register setup), ``write_reg OFFSET VALUE``,
    ``read_reg OFFSET VALUE`` (compare), ``read_error ADDR`` and
    ``write_error ADDR`` (the memory answers SLVERR for the beat at that
-   address from then on), ``tail N``.
+   address from then on), ``tail N``, and ``write_mem ADDR DATA`` (the
+   testbench writes one 16-byte line into the memory model, in the format of
+   ``memory.hex``, as software rewrites a ring entry).
 
 ``expect.hex``
    Memory after the run: ``ADDR DATA MASK`` per 16-byte line, compared where
-   MASK has a 1. Every record and status line of the test is listed. The
-   cycle count of the status record is masked out.
+   MASK has a 1. Every line of every record and status area of the test is
+   listed, written or not, so lines that must keep the 0xA5 fill are checked
+   too. The cycle count of the status record is masked out.
 
 ``expect_regs.txt``
    ``OFFSET VALUE MASK`` per line, read and compared at the end of the run.
+
+``summary.txt``
+   The expected outcome of every job and candidate in readable form, with the
+   DCIs that the scenario sent. The testbench does not read it.
+
+The model predicts results from the order of beats and events alone. A
+scenario keeps every ``gap`` inside an occasion either below half of
+``STREAM_TIMEOUT`` or above twice it, never resets while a job could be
+completing, and posts a tail only after the errors and memory writes that the
+fetch must see. The model refuses to write a folder that breaks these rules.
 
 A run ends when ``RING_HEAD`` equals the expected head in
 ``expect_regs.txt`` and ``STATUS.IDLE`` is set, or when the watchdog

@@ -1,0 +1,200 @@
+Quantization
+============
+
+The list decoder works on 6-bit soft values, 8-bit LLRs and 12-bit path
+metrics. We trace each of these choices against the floating-point mode of
+the reference model, which runs the same list-8 decoder with the same CRC
+pruning, selection and tie rules in double precision. The floating-point mode
+takes its channel LLRs from the unquantized received values
+(``2*sqrt(2)*y/N0`` for QPSK with unit symbol energy), uses the exact check
+node ``f(a, b) = 2 atanh(tanh(a/2) tanh(b/2))``, an unsaturated ``g``, and
+adds ``ln(1 + exp(-(1-2u)λ))`` to the path metric for a decision ``u``. A third
+mode, min-sum float, keeps the unquantized LLRs but uses the min-sum ``f`` and
+the ``|λ|`` penalty of the bit-exact decoder without any saturation, so it
+separates the loss of the min-sum approximation from the loss of the
+quantization.
+
+Soft values
+-----------
+
+The demapper is outside the block, so the test stimulus stands in for it. A
+received value ``y`` (one QPSK component, amplitude ``1/sqrt(2)`` plus noise
+of variance ``N0/2``) becomes the soft value
+
+``s = clip(round(g*y), -32, 31)`` with ``g = 5 / sqrt(1/2 + N0/2)``
+
+so the received values have an RMS of 5 LSB at every Es/N0 and the clipping
+level sits at 6.4 times the RMS. A positive value means bit 0. Noise-only
+CCEs of an occasion use the gain of the occasion, and each DCI placed in a
+test uses the gain of its own Es/N0.
+
+The RMS is a compromise between resolution and headroom. The decoder takes a
+soft value into the LLR domain with a scale of 1 and saturates every LLR at
+±127, so a large RMS makes the sums in ``g`` saturate at the high levels,
+where repetition and many ``g`` stages add up large magnitudes. A small RMS
+loses resolution at AL1. The sweep below decodes the same soft values with
+the bit-exact decoder and with min-sum float, so a gap between the two is the
+cost of the 8-bit saturation alone.
+
+.. list-table:: Block errors in 8,000 trials against the quantizer RMS, bit-exact / min-sum float
+   :header-rows: 1
+
+   * - AL, A, Es/N0
+     - RMS 3
+     - RMS 4
+     - RMS 5
+     - RMS 6
+     - RMS 8
+     - RMS 11
+   * - 1, 40, 3 dB
+     - 147 / 147
+     - 133 / 133
+     - 137 / 137
+     - 122 / 122
+     - 118 / 118
+     - 111 / 111
+   * - 4, 40, -4.5 dB
+     - 199 / 199
+     - 182 / 182
+     - 174 / 174
+     - 178 / 178
+     - 176 / 176
+     - 172 / 167
+   * - 16, 40, -10 dB
+     - 31 / 31
+     - 30 / 30
+     - 30 / 26
+     - 53 / 30
+     - 121 / 27
+     - 381 / 28
+
+At RMS 8 the saturation multiplies the AL16 errors by four, which a shorter
+run (``accuracy.py --quick --rms 8``) put at 0.6 dB, while RMS 5 costs about
+0.05 dB at AL1 against RMS 8. We chose RMS 5. A demapper that
+scales its output differently must be checked against this table, because
+the 8-bit LLR domain leaves little headroom at AL16.
+
+Fixed-point choices
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Choice
+     - Bit-exact decoder
+     - Floating-point reference
+     - Measured effect
+   * - Soft-value scale into the LLR domain
+     - 1, a soft value is an LLR
+     - ``2*sqrt(2)*y/N0``
+     - part of the total loss below
+   * - LLR width
+     - 8 bits, saturated at ±127 after every repetition addition and every
+       ``g``
+     - unbounded
+     - none at AL1 and AL4, 4 of 30 errors at AL16 (sweep, RMS 5)
+   * - Punctured and shortened positions
+     - 0 and +127
+     - 0 and 10\ :sup:`6`
+     - none expected, not measured alone
+   * - Check node
+     - min-sum
+     - exact ``f``
+     - 0.00 to 0.05 dB (min-sum float column)
+   * - Path metric update
+     - ``|λ|`` when the decision disagrees with ``h(λ)``
+     - ``ln(1 + exp(-(1-2u)λ))``
+     - included in the min-sum column
+   * - Path metric width
+     - 12 bits, saturated at 4,095, renormalized to rank 0 after every
+       information leaf
+     - unbounded double
+     - not measured alone, part of the total loss
+   * - Accumulated offset
+     - 20 bits, saturated
+     - unbounded
+     - reporting only, no effect on the outcome
+   * - Record metric and confidence
+     - 16 and 12 bits, saturated
+     - none
+     - reporting only
+
+Accuracy
+--------
+
+The table gives the Es/N0 at 1% block error rate for a 40-bit and a 60-bit
+DCI at AL1, AL4 and AL16 over AWGN with QPSK, with one RNTI. A block error is
+any outcome other than PASS with the transmitted payload. The figures were
+measured by ``make accuracy`` (``python3 dv/model/accuracy.py``) in 656 s on
+8 processes. Every point ran until each decoder had 100 block errors or
+30,000 trials, and the 1% crossing is interpolated in log BLER between the
+two grid points around it, 0.25 dB apart. The uncertainty of each crossing
+is about ±0.07 dB.
+
+.. list-table:: Es/N0 (dB) at 1% BLER, list size 8
+   :header-rows: 1
+
+   * - AL
+     - A
+     - Float
+     - Min-sum float
+     - Bit-exact
+     - Loss (dB)
+   * - 1
+     - 40
+     - 3.05
+     - 3.05
+     - 3.13
+     - 0.08
+   * - 1
+     - 60
+     - 5.05
+     - 5.05
+     - 5.14
+     - 0.09
+   * - 4
+     - 40
+     - -4.32
+     - -4.27
+     - -4.25
+     - 0.06
+   * - 4
+     - 60
+     - -3.06
+     - -3.04
+     - -3.01
+     - 0.05
+   * - 16
+     - 40
+     - -10.37
+     - -10.35
+     - -10.29
+     - 0.09
+   * - 16
+     - 60
+     - -9.21
+     - -9.16
+     - -9.11
+     - 0.10
+
+Every loss is within the 0.2 dB target of the requirements. At AL1 the loss
+comes from the 6-bit input, because min-sum alone costs nothing there. At AL4
+and AL16 the min-sum approximation accounts for 0.02 to 0.05 dB of it.
+
+The floating-point decoder agrees with py3gpp's polar decoder at high SNR on
+the repetition levels, where py3gpp builds the same frozen set, and the
+bit-exact decoder agrees path by path with a plain transcription of the
+decoder specification. Both checks run in ``make test``.
+
+Not measured
+------------
+
+- OSD, the fast nodes and duplicate removal, which are not built.
+- AL2 and AL8, DCI sizes other than 40 and 60 bits, and block error rates
+  other than 1%.
+- The 12-bit metric saturation and the punctured and shortened values on
+  their own.
+- Channels other than AWGN with QPSK, and a real demapper's scaling.
+- The false-alarm rate against the floating-point decoder. The self-test
+  only checks that the bit-exact decoder passes at most 2 of 2,000
+  noise-only candidates with one RNTI.

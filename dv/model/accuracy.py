@@ -1,0 +1,219 @@
+#!/usr/bin/env python3
+import argparse
+import multiprocessing
+import os
+import sys
+import time
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+from rwb_model.channel import SOFT_RMS, channel_llr, named_rng, quantize, transmit  # noqa: E402
+from rwb_model.construct import build_code  # noqa: E402
+from rwb_model.decoder import EXACT, FIXED, MIN_SUM, decode  # noqa: E402
+from rwb_model.encode import encode_dci  # noqa: E402
+from rwb_model.job import select_member  # noqa: E402
+from rwb_model.layout import PASS  # noqa: E402
+from rwb_model.rate_recovery import recover_fixed, recover_float  # noqa: E402
+
+MODES = {"fixed": FIXED, "float": EXACT, "minsum": MIN_SUM}
+CASES = [(0, 40), (0, 60), (2, 40), (2, 60), (4, 40), (4, 60)]
+# rough Es/N0 (dB) at 1% BLER, only to place the first grid
+GUESS_DB = {0: 4.0, 2: -3.0, 4: -9.0}
+RNTI = 0x4A5B
+TARGET_BLER = 0.01
+
+
+def run_chunk(task):
+    al_log2, size, snr_db, chunk, trials, rms = task
+    rng = named_rng("accuracy", al_log2, size, f"{snr_db:.2f}", chunk)
+    code = build_code(size, al_log2)
+    errors = dict.fromkeys(MODES, 0)
+    for _ in range(trials):
+        payload = rng.integers(0, 2, size).astype(np.uint8)
+        received = transmit(encode_dci(payload, RNTI, al_log2), snr_db, rng)
+        for name, mode in MODES.items():
+            if mode == FIXED:
+                llr = recover_fixed(code, quantize(received, snr_db, rms))
+            else:
+                llr = recover_float(code, channel_llr(received, snr_db))
+            record = select_member(decode(code, llr, [RNTI], 1, mode=mode), 1, [RNTI], size)
+            if record.outcome != PASS or not np.array_equal(record.payload, payload):
+                errors[name] += 1
+    return (al_log2, size, snr_db), trials, errors
+
+
+SWEEP_POINTS = [(0, 40, 3.0), (2, 40, -4.5), (4, 40, -10.0)]
+SWEEP_RMS = [3.0, 4.0, 5.0, 6.0, 8.0, 11.0]
+
+
+def run_sweep_chunk(task):
+    """Errors of the bit-exact decoder and of min-sum without saturation on the same soft values."""
+    al_log2, size, snr_db, rms, chunk, trials = task
+    rng = named_rng("sweep", al_log2, size, f"{snr_db:.2f}", chunk)
+    code = build_code(size, al_log2)
+    errors = [0, 0]
+    for _ in range(trials):
+        payload = rng.integers(0, 2, size).astype(np.uint8)
+        soft = quantize(transmit(encode_dci(payload, RNTI, al_log2), snr_db, rng), snr_db, rms)
+        for slot, (llr, mode) in enumerate(((recover_fixed(code, soft), FIXED),
+                                            (recover_float(code, soft.astype(np.float64)), MIN_SUM))):
+            record = select_member(decode(code, llr, [RNTI], 1, mode=mode), 1, [RNTI], size)
+            if record.outcome != PASS or not np.array_equal(record.payload, payload):
+                errors[slot] += 1
+    return (al_log2, size, snr_db, rms), trials, errors
+
+
+def rms_sweep(pool, trials):
+    chunks = 8
+    tasks = [(a, s, snr, rms, c, trials // chunks) for a, s, snr in SWEEP_POINTS for rms in SWEEP_RMS
+             for c in range(chunks)]
+    totals = {}
+    for key, count, errors in pool.imap_unordered(run_sweep_chunk, tasks):
+        entry = totals.setdefault(key, [0, 0, 0])
+        entry[0] += count
+        entry[1] += errors[0]
+        entry[2] += errors[1]
+    lines = [".. list-table:: Block errors against the quantizer RMS (same soft values in both decoders)",
+             "   :header-rows: 1", "", "   * - AL, A, Es/N0"]
+    lines += [f"     - RMS {rms:g}" for rms in SWEEP_RMS]
+    for a, s, snr in SWEEP_POINTS:
+        lines.append(f"   * - {1 << a}, {s}, {snr:g} dB")
+        for rms in SWEEP_RMS:
+            count, fixed, minsum = totals[(a, s, snr, rms)]
+            lines.append(f"     - {fixed} / {minsum}")
+    lines += ["", f"Each cell gives bit-exact / min-sum errors in {trials} trials.", ""]
+    return lines
+
+
+def measure(pool, points, rms, min_errors, max_trials, chunk_trials):
+    """Trials at every point until each mode has min_errors errors or max_trials are spent."""
+    totals = {p: [0, dict.fromkeys(MODES, 0), 0] for p in points}
+    while True:
+        tasks = []
+        for point, (trials, errors, chunks) in totals.items():
+            if trials >= max_trials or min(errors.values()) >= min_errors:
+                continue
+            # far below the target in every mode
+            if trials >= 4000 and max(errors.values()) * 8 <= trials * TARGET_BLER:
+                continue
+            tasks.append((*point, chunks, chunk_trials, rms))
+            totals[point][2] += 1
+        if not tasks:
+            return totals
+        for point, trials, errors in pool.imap_unordered(run_chunk, tasks):
+            totals[point][0] += trials
+            for name in MODES:
+                totals[point][1][name] += errors[name]
+
+
+def crossing(snrs, blers):
+    """Es/N0 where log BLER crosses the target, by linear interpolation."""
+    pairs = [(s, b) for s, b in zip(snrs, blers)]
+    for (s0, b0), (s1, b1) in zip(pairs, pairs[1:]):
+        if b0 >= TARGET_BLER > b1:
+            if b1 == 0:
+                return s1
+            x0, x1 = np.log10(b0), np.log10(b1)
+            return s0 + (np.log10(TARGET_BLER) - x0) * (s1 - s0) / (x1 - x0)
+    return None
+
+
+def main():
+    parser = argparse.ArgumentParser(description="BLER of the bit-exact and float decoders over AWGN.")
+    parser.add_argument("--out", default="build/model/accuracy.rst")
+    parser.add_argument("--rms", type=float, default=SOFT_RMS, help="soft-value RMS of the quantizer")
+    parser.add_argument("--min-errors", type=int, default=100)
+    parser.add_argument("--max-trials", type=int, default=40000)
+    parser.add_argument("--step", type=float, default=0.25)
+    parser.add_argument("--processes", type=int, default=os.cpu_count())
+    parser.add_argument("--quick", action="store_true", help="fewer trials, for a first look")
+    parser.add_argument("--sweep-trials", type=int, default=8000, help="trials per cell of the RMS sweep")
+    parser.add_argument("--sweep-only", action="store_true")
+    args = parser.parse_args()
+    if args.quick:
+        args.min_errors, args.max_trials, args.step = 30, 6000, 0.5
+
+    start = time.time()
+    for al_log2, size in CASES:
+        run_chunk((al_log2, size, 0.0, 0, 1, args.rms))
+
+    with multiprocessing.Pool(args.processes) as pool:
+        sweep = rms_sweep(pool, args.sweep_trials) if args.sweep_trials else []
+        if args.sweep_only:
+            print("\n".join(sweep))
+            return
+
+        # coarse pass on the float decoder to place the grid
+        coarse = {}
+        for al_log2, size in CASES:
+            coarse[(al_log2, size)] = [GUESS_DB[al_log2] + d for d in np.arange(-3.0, 3.01, 1.0)]
+        points = [(a, s, snr) for (a, s), grid in coarse.items() for snr in grid]
+        rough = measure(pool, points, args.rms, 20, 1000, 250)
+        grids = {}
+        for (al_log2, size), grid in coarse.items():
+            blers = [rough[(al_log2, size, snr)][1]["float"] / rough[(al_log2, size, snr)][0] for snr in grid]
+            centre = crossing(grid, blers)
+            centre = grid[-1] if centre is None else centre
+            low = np.floor(centre / args.step) * args.step - 4 * args.step
+            grids[(al_log2, size)] = [round(low + i * args.step, 2) for i in range(10)]
+
+        totals = {}
+        for _ in range(4):
+            points = [(a, s, snr) for (a, s), grid in grids.items() for snr in grid
+                      if (a, s, snr) not in totals]
+            if not points:
+                break
+            totals.update(measure(pool, points, args.rms, args.min_errors, args.max_trials, 500))
+            # widen a grid that misses the target in any mode
+            for (al_log2, size), grid in grids.items():
+                for name in MODES:
+                    blers = [totals[(al_log2, size, snr)][1][name] / totals[(al_log2, size, snr)][0]
+                             for snr in grid]
+                    if blers[0] < TARGET_BLER:
+                        grid[:0] = [round(grid[0] - (i + 1) * args.step, 2) for i in range(3)][::-1]
+                    elif blers[-1] >= TARGET_BLER:
+                        grid.extend(round(grid[-1] + (i + 1) * args.step, 2) for i in range(3))
+                    else:
+                        continue
+                    break
+
+    rows = []
+    detail = []
+    for (al_log2, size), grid in grids.items():
+        found = {}
+        for name in MODES:
+            blers = [totals[(al_log2, size, snr)][1][name] / totals[(al_log2, size, snr)][0] for snr in grid]
+            found[name] = crossing(grid, blers)
+            detail.append((al_log2, size, name, grid, blers, [totals[(al_log2, size, snr)][0] for snr in grid]))
+        rows.append((al_log2, size, found))
+
+    def fmt(value):
+        return "n/a" if value is None else f"{value:.2f}"
+
+    lines = [".. list-table:: Es/N0 (dB) at 1% BLER, list 8, AWGN, QPSK",
+             "   :header-rows: 1", "",
+             "   * - AL", "     - A", "     - float", "     - min-sum float", "     - bit-exact",
+             "     - loss (dB)"]
+    for al_log2, size, found in rows:
+        loss = None if None in (found["fixed"], found["float"]) else found["fixed"] - found["float"]
+        lines += [f"   * - {1 << al_log2}", f"     - {size}", f"     - {fmt(found['float'])}",
+                  f"     - {fmt(found['minsum'])}", f"     - {fmt(found['fixed'])}", f"     - {fmt(loss)}"]
+    lines.append("")
+    lines.append(f"Quantizer RMS {args.rms}, at least {args.min_errors} errors or {args.max_trials} trials "
+                 f"per point, {time.time() - start:.0f} s on {args.processes} processes.")
+    lines.append("")
+    lines += sweep
+    for al_log2, size, name, grid, blers, trials in detail:
+        points = ", ".join(f"{snr:.2f}:{b:.4f}/{n}" for snr, b, n in zip(grid, blers, trials))
+        lines.append(f"AL{1 << al_log2} A={size} {name}: {points}")
+    text = "\n".join(lines) + "\n"
+    os.makedirs(os.path.dirname(os.path.abspath(args.out)), exist_ok=True)
+    with open(args.out, "w") as handle:
+        handle.write(text)
+    print(text)
+
+
+if __name__ == "__main__":
+    main()

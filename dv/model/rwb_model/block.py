@@ -1,0 +1,426 @@
+from dataclasses import dataclass, field
+
+from .construct import CCE_VALUES
+from .job import decode_job, header_fault, malformed_status, soft_values_from_beats
+from .layout import (COMPLETION_MALFORMED, DESCRIPTOR_BYTES, FLAG_OVERRUN, FLAG_SYNC, FLAG_TIMEOUT,
+                     FLAG_UNDERRUN, FLAG_WRITE_ERROR, PASS, RECORD_BYTES, STREAM_FLAGS, Descriptor)
+
+BLOCK_ID = 0x52574231
+
+# register offsets
+REG_ID = 0x000
+REG_CTRL = 0x004
+REG_STATUS = 0x008
+REG_RING_BASE_LO = 0x010
+REG_RING_BASE_HI = 0x014
+REG_RING_SIZE = 0x018
+REG_RING_HEAD = 0x01C
+REG_RING_TAIL = 0x020
+REG_IRQ_STATUS = 0x024
+REG_IRQ_ENABLE = 0x028
+REG_STREAM_TIMEOUT = 0x02C
+REG_ERROR = 0x030
+REG_OSD_THRESHOLD = 0x034
+REG_OSD_FLOOR = 0x038
+COUNTERS = {
+    "jobs": 0x040, "records": 0x044, "passes": 0x048, "malformed": 0x04C,
+    "stream_errors": 0x050, "osd_attempts": 0x054, "osd_passes": 0x058,
+}
+
+IRQ_JOB_DONE = 1
+IRQ_ERROR = 2
+IRQ_STREAM = 4
+IRQ_MALFORMED = 8
+
+ERROR_DESC_READ = 1
+ERROR_STATUS_ADDR = 2
+ERROR_WRITE = 3
+
+# a gap this close to the timeout could go either way once stalls are added
+TIMEOUT_MARGIN = 2
+
+
+class ScenarioError(Exception):
+    """The scenario's outcome would depend on timing."""
+
+
+@dataclass
+class Beat:
+    tuser: int
+    tlast: int
+    data: bytes
+    gap_before: int = 0
+
+
+@dataclass
+class JobLog:
+    ring_index: int
+    descriptor: Descriptor
+    outcome: str
+    records: list = field(default_factory=list)
+    status: object = None
+
+
+class _Blocked(Exception):
+    pass
+
+
+class _ResetPoint(Exception):
+    pass
+
+
+class Block:
+    def __init__(self, setup, memory, beats, events, addr_width=40):
+        self.setup = dict(setup)
+        self.memory = {addr: bytes(data) for addr, data in memory.items()}
+        self.beats = list(beats)
+        self.events = list(events)
+        self.addr_width = addr_width
+        self.addr_mask = (1 << addr_width) - 1
+        self.read_errors = set()
+        self.write_errors = set()
+        self.written = {}
+        self.log = []
+        self.position = 0
+        self.beats_taken = 0
+        self.beat_limit = None
+        self._reset_state()
+
+    # STATE
+    def _reset_state(self):
+        self.enable = 0
+        self.halted = 0
+        self.ring_base = 0
+        self.ring_size = 0
+        self.head = 0
+        self.tail = 0
+        self.irq_status = 0
+        self.irq_enable = 0
+        self.stream_timeout = 0
+        self.error = 0
+        self.osd_threshold = 0
+        self.osd_floor = 0
+        self.counters = {name: 0 for name in COUNTERS}
+        self.drop_mode = "to_tuser"
+        self.confirmed_jobs = 0
+        self.completed_jobs = 0
+
+    def _apply_setup(self):
+        s = self.setup
+        self.write_reg(REG_RING_BASE_LO, s.get("ring_base", 0) & 0xFFFFFFFF)
+        self.write_reg(REG_RING_BASE_HI, s.get("ring_base", 0) >> 32)
+        self.write_reg(REG_RING_SIZE, s.get("ring_size", 0))
+        self.write_reg(REG_STREAM_TIMEOUT, s.get("stream_timeout", 0))
+        self.write_reg(REG_OSD_THRESHOLD, s.get("osd_threshold", 0))
+        self.write_reg(REG_OSD_FLOOR, s.get("osd_floor", 0))
+        self.write_reg(REG_IRQ_ENABLE, s.get("irq_enable", 0))
+        self.write_reg(REG_CTRL, 1)
+        self.write_reg(REG_RING_TAIL, s.get("tail", 0))
+
+    # REGISTERS
+    def write_reg(self, offset, value):
+        offset &= 0xFFC
+        value &= 0xFFFFFFFF
+        if offset == REG_CTRL:
+            if value & 2:
+                self._abort()
+            if value & 1:
+                self.enable = 1
+                self.halted = 0
+            else:
+                self.enable = 0
+        elif offset == REG_RING_BASE_LO:
+            self.ring_base = (self.ring_base & ~0xFFFFFFFF) | (value & 0xFFFFFF00)
+        elif offset == REG_RING_BASE_HI:
+            high_bits = self.addr_width - 32
+            self.ring_base = (self.ring_base & 0xFFFFFFFF) | ((value & ((1 << high_bits) - 1)) << 32)
+        elif offset == REG_RING_SIZE:
+            self.ring_size = value & 0xF
+        elif offset == REG_RING_TAIL:
+            self.tail = value & 0xFFFF
+        elif offset == REG_IRQ_STATUS:
+            self.irq_status &= ~value & 0xF
+        elif offset == REG_IRQ_ENABLE:
+            self.irq_enable = value & 0xF
+        elif offset == REG_STREAM_TIMEOUT:
+            self.stream_timeout = value & 0xFFFFFF
+        elif offset == REG_OSD_THRESHOLD:
+            self.osd_threshold = value & 0xFFFF
+        elif offset == REG_OSD_FLOOR:
+            self.osd_floor = value & 0xFFFFF
+
+    def read_reg(self, offset):
+        offset &= 0xFFC
+        values = {
+            REG_ID: BLOCK_ID,
+            REG_CTRL: self.enable,
+            REG_STATUS: 1 | (self.halted << 1),
+            REG_RING_BASE_LO: self.ring_base & 0xFFFFFF00,
+            REG_RING_BASE_HI: self.ring_base >> 32,
+            REG_RING_SIZE: self.ring_size,
+            REG_RING_HEAD: self.head,
+            REG_RING_TAIL: self.tail,
+            REG_IRQ_STATUS: self.irq_status,
+            REG_IRQ_ENABLE: self.irq_enable,
+            REG_STREAM_TIMEOUT: self.stream_timeout,
+            REG_ERROR: self.error,
+            REG_OSD_THRESHOLD: self.osd_threshold,
+            REG_OSD_FLOOR: self.osd_floor,
+        }
+        for name, counter_offset in COUNTERS.items():
+            values[counter_offset] = self.counters[name] & 0xFFFFFFFF
+        return values.get(offset, 0)
+
+    def register_offsets(self):
+        return [REG_ID, REG_CTRL, REG_STATUS, REG_RING_BASE_LO, REG_RING_BASE_HI, REG_RING_SIZE,
+                REG_RING_HEAD, REG_RING_TAIL, REG_IRQ_STATUS, REG_IRQ_ENABLE, REG_STREAM_TIMEOUT,
+                REG_ERROR, REG_OSD_THRESHOLD, REG_OSD_FLOOR] + list(COUNTERS.values()) + [0x0FC]
+
+    def _abort(self):
+        if self._has_posted_job():
+            raise ScenarioError("abort with jobs held depends on timing")
+
+    def _halt(self, code, ring_index):
+        if not self.irq_status & IRQ_ERROR:
+            self.error = code | (ring_index << 16)
+        self.irq_status |= IRQ_ERROR
+        self.enable = 0
+        self.halted = 1
+
+    # MEMORY
+    def _read_line(self, addr):
+        return self.memory.get(addr & self.addr_mask, bytes(16))
+
+    def _write_bytes(self, addr, data):
+        errors = False
+        for offset in range(0, len(data), 16):
+            line = (addr + offset) & self.addr_mask
+            if line in self.write_errors:
+                errors = True
+                self.written[line] = None
+                continue
+            self.memory[line] = bytes(data[offset: offset + 16])
+            self.written[line] = self.memory[line]
+        return errors
+
+    # STREAM
+    def _ring_entries(self):
+        return 1 << self.ring_size
+
+    def _has_posted_job(self):
+        return self.head != self.tail
+
+    def _next_beat(self):
+        if self.beat_limit is not None and self.beats_taken >= self.beat_limit:
+            raise _ResetPoint()
+        if self.position >= len(self.beats):
+            return None
+        return self.beats[self.position]
+
+    def _take(self):
+        self.position += 1
+        self.beats_taken += 1
+
+    def _timed_out(self, beat):
+        if self.stream_timeout == 0:
+            return False
+        gap = beat.gap_before if beat is not None else None
+        if gap is None:
+            return True
+        if gap >= TIMEOUT_MARGIN * self.stream_timeout:
+            return True
+        if gap * TIMEOUT_MARGIN > self.stream_timeout:
+            raise ScenarioError(f"gap {gap} too close to the timeout {self.stream_timeout}")
+        return False
+
+    def _drop(self):
+        while self.drop_mode:
+            beat = self._next_beat()
+            if beat is None:
+                raise _Blocked()
+            if beat.tuser:
+                self.drop_mode = None
+                return
+            self._take()
+            if self.drop_mode == "to_tlast_or_tuser" and beat.tlast:
+                self.drop_mode = None
+
+    def _wait_first_beat(self, flag_sync):
+        flags = 0
+        while True:
+            self._drop()
+            beat = self._next_beat()
+            if beat is None:
+                raise _Blocked()
+            if beat.tuser:
+                return flags
+            self._take()
+            if flag_sync:
+                flags |= FLAG_SYNC
+
+    def _receive(self, num_cce):
+        """Take one occasion; returns (flags, beat data, values taken)."""
+        flags = self._wait_first_beat(True)
+        expected_values = CCE_VALUES * num_cce
+        expected_beats = -(-expected_values // 16)
+        data = []
+        count = 0
+        while True:
+            beat = self._next_beat()
+            if count > 0:
+                if self._timed_out(beat):
+                    self.drop_mode = "to_tuser"
+                    return flags | FLAG_UNDERRUN | FLAG_TIMEOUT, data, len(data) * 16
+                if beat is None:
+                    raise _Blocked()
+                if beat.tuser:
+                    return flags | FLAG_UNDERRUN | FLAG_SYNC, data, len(data) * 16
+            self._take()
+            data.append(beat.data)
+            count += 1
+            if count == expected_beats:
+                if not beat.tlast:
+                    self.drop_mode = "to_tlast_or_tuser"
+                    flags |= FLAG_OVERRUN
+                return flags, data, expected_values
+            if beat.tlast:
+                return flags | FLAG_UNDERRUN, data, len(data) * 16
+
+    def _receive_malformed(self):
+        self._wait_first_beat(False)
+        count = 0
+        while True:
+            beat = self._next_beat()
+            if count > 0:
+                if self._timed_out(beat):
+                    self.drop_mode = "to_tuser"
+                    return
+                if beat is None:
+                    raise _Blocked()
+                if beat.tuser:
+                    return
+            self._take()
+            count += 1
+            if beat.tlast:
+                return
+
+    # JOBS
+    def _run_job(self):
+        index = self.head
+        address = (self.ring_base + DESCRIPTOR_BYTES * index) & self.addr_mask
+        for line in range(0, DESCRIPTOR_BYTES, 16):
+            if (address + line) & self.addr_mask in self.read_errors:
+                self._halt(ERROR_DESC_READ, index)
+                self.log.append(JobLog(index, None, "DESC_READ"))
+                return
+        image = b"".join(self._read_line(address + line) for line in range(0, DESCRIPTOR_BYTES, 16))
+        desc = Descriptor.from_bytes(image)
+        status_addr = desc.status_addr & self.addr_mask
+        result_addr = desc.result_addr & self.addr_mask
+        if status_addr & 0x1F:
+            self._halt(ERROR_STATUS_ADDR, index)
+            self.log.append(JobLog(index, desc, "STATUS_ADDR"))
+            return
+
+        fault = header_fault(desc)
+        if fault:
+            self._receive_malformed()
+            result_records = []
+            status = malformed_status(desc, fault, index)
+        else:
+            flags, data, count = self._receive(desc.num_cce)
+            values = soft_values_from_beats(data, count)
+            cces_arrived = min(count // CCE_VALUES, desc.num_cce)
+            result = decode_job(desc, values, cces_arrived, flags, index)
+            result_records = result.records
+            status = result.status
+
+        # write-back
+        write_error = False
+        for i, record in enumerate(result_records):
+            write_error |= self._write_bytes(result_addr + RECORD_BYTES * i, record.to_bytes())
+        if write_error:
+            status.flags |= FLAG_WRITE_ERROR
+        status_error = self._write_bytes(status_addr, status.to_bytes())
+
+        self.head = (self.head + 1) % self._ring_entries()
+        self.completed_jobs += 1
+        self.counters["jobs"] += 1
+        self.counters["records"] += len(result_records)
+        self.counters["passes"] += sum(1 for r in result_records if r.outcome == PASS)
+        self.irq_status |= IRQ_JOB_DONE
+        if status.completion == COMPLETION_MALFORMED:
+            self.counters["malformed"] += 1
+            self.irq_status |= IRQ_MALFORMED
+        if status.flags & STREAM_FLAGS:
+            self.counters["stream_errors"] += 1
+            self.irq_status |= IRQ_STREAM
+        if write_error or status_error:
+            self._halt(ERROR_WRITE, index)
+        self.log.append(JobLog(index, desc, "MALFORMED" if fault else "OK", result_records, status))
+
+    def _run_until(self, head=None):
+        """Run jobs until head is reached, or as far as possible when head is None."""
+        while self.enable and self._has_posted_job():
+            if head is not None and self.head == head:
+                return
+            saved = (self.position, self.beats_taken, self.drop_mode)
+            try:
+                self._run_job()
+            except _Blocked:
+                self.position, self.beats_taken, self.drop_mode = saved
+                break
+        if head is not None and self.head != head:
+            raise ScenarioError(f"head never reaches {head}, stops at {self.head}")
+
+    def _reset(self):
+        try:
+            while True:
+                if not (self.enable and self._has_posted_job()):
+                    raise ScenarioError("reset point beyond the posted jobs")
+                self._run_job()
+                if self.completed_jobs != self.confirmed_jobs:
+                    raise ScenarioError("a job may or may not complete before the reset")
+        except _ResetPoint:
+            pass
+        except _Blocked:
+            raise ScenarioError("stream ends before the reset point")
+        self.beat_limit = None
+        self.log.append(JobLog(self.head, None, "RESET"))
+        self._reset_state()
+        self._apply_setup()
+
+    # EVENTS
+    def run(self):
+        self._apply_setup()
+        beats_base = 0
+        for event in self.events:
+            name, args = event[0], event[1:]
+            if name == "wait_head":
+                self._run_until(head=args[0])
+                self.confirmed_jobs = self.completed_jobs
+            elif name == "wait_beats":
+                self.beat_limit = beats_base + args[0]
+            elif name == "reset":
+                if self.beat_limit is None:
+                    raise ScenarioError("reset needs a wait_beats before it")
+                self._reset()
+            elif name in ("wait_cycles", "read_reg"):
+                pass
+            elif name == "write_reg":
+                self.write_reg(args[0], args[1])
+            elif name == "tail":
+                self.write_reg(REG_RING_TAIL, args[0])
+            elif name == "read_error":
+                self.read_errors.add(args[0] & self.addr_mask & ~0xF)
+            elif name == "write_error":
+                self.write_errors.add(args[0] & self.addr_mask & ~0xF)
+            elif name == "write_mem":
+                self.memory[args[0] & self.addr_mask] = bytes(args[1])
+            else:
+                raise ValueError(f"unknown event {name}")
+            beats_base = self.beats_taken
+        self._run_until()
+        if self._has_posted_job() and self.enable:
+            raise ScenarioError(f"job at ring index {self.head} never completes")
+        return self

@@ -1,0 +1,153 @@
+from dataclasses import dataclass, field
+
+import numpy as np
+
+from .construct import CCE_VALUES, MAX_DCI_SIZE, build_code, info_size, rate_matched_size
+from .decoder import METRIC_LIMIT, decode
+from .layout import (COMPLETION_MALFORMED, COMPLETION_OK, FAIL, INVALID, MAX_CANDIDATES, MAX_CCES,
+                     MAX_RNTIS, PASS, UNDERRUN, Record, Status)
+from .rate_recovery import recover_fixed
+
+# header fault codes
+HEADER_NUM_CAND = 0x01
+HEADER_NUM_RNTI = 0x02
+HEADER_NUM_CCE = 0x03
+HEADER_RESULT_ADDR = 0x04
+
+# candidate check codes
+CHECK_LEVEL = 0x10
+CHECK_SIZE = 0x11
+CHECK_CCE_RANGE = 0x12
+CHECK_RNTI_MASK = 0x13
+CHECK_K_OVER_E = 0x14
+CHECK_FIFTH_SIZE = 0x15
+
+MAX_SIZES = 4
+PATH_METRIC_LIMIT = 65535
+
+
+def header_fault(desc):
+    if desc.num_cand == 0 or desc.num_cand > MAX_CANDIDATES:
+        return HEADER_NUM_CAND
+    if desc.num_rnti == 0 or desc.num_rnti > MAX_RNTIS:
+        return HEADER_NUM_RNTI
+    if desc.num_cce == 0 or desc.num_cce > MAX_CCES:
+        return HEADER_NUM_CCE
+    if desc.result_addr & 0x1F:
+        return HEADER_RESULT_ADDR
+    return 0
+
+
+def candidate_checks(desc):
+    codes = []
+    sizes = []
+    for entry in desc.candidates[: desc.num_cand]:
+        code = 0
+        if entry.al_log2 > 4:
+            code = CHECK_LEVEL
+        elif entry.dci_size == 0 or entry.dci_size > MAX_DCI_SIZE:
+            code = CHECK_SIZE
+        elif entry.first_cce + (1 << entry.al_log2) > desc.num_cce:
+            code = CHECK_CCE_RANGE
+        elif entry.rnti_mask == 0 or (entry.rnti_mask >> desc.num_rnti) != 0:
+            code = CHECK_RNTI_MASK
+        elif info_size(entry.dci_size) > rate_matched_size(entry.al_log2):
+            code = CHECK_K_OVER_E
+        elif entry.dci_size not in sizes:
+            if len(sizes) == MAX_SIZES:
+                code = CHECK_FIFTH_SIZE
+            else:
+                sizes.append(entry.dci_size)
+        codes.append(code)
+    return codes
+
+
+@dataclass
+class JobResult:
+    records: list = field(default_factory=list)
+    status: Status = None
+    decodes: int = 0
+
+
+def malformed_status(desc, fault, ring_index):
+    return Status(job_tag=desc.job_tag, completion=COMPLETION_MALFORMED, check_code=fault,
+                  check_index=0xFF, num_cand=0, cces_arrived=0, ring_index=ring_index)
+
+
+def select_member(result, member_mask, rnti_values, dci_size):
+    """Record fields of one member of a decode, from the final path order."""
+    record = Record(outcome=FAIL)
+    base = result.offset
+    if not result.early_end:
+        for position, mask in enumerate(result.alive):
+            if int(mask) & member_mask:
+                matched = int(mask) & member_mask
+                others = any(int(m) & member_mask for q, m in enumerate(result.alive) if q != position)
+                index = (matched & -matched).bit_length() - 1
+                record.outcome = PASS
+                record.rnti_index = index
+                record.rnti_value = rnti_values[index]
+                record.multiple_match = int(bin(matched).count("1") > 1 or others)
+                record.payload = result.payloads[position][:dci_size].copy()
+                record.metric = int(min(PATH_METRIC_LIMIT, base + result.metrics[position]))
+                if position == 0:
+                    if len(result.metrics) > 1:
+                        gap = result.metrics[1] - result.metrics[0]
+                        record.confidence = int(min(METRIC_LIMIT, gap))
+                    else:
+                        record.confidence = METRIC_LIMIT
+                return record
+    record.metric = int(min(PATH_METRIC_LIMIT, base + result.metrics[0]))
+    return record
+
+
+def candidate_values(values, entry):
+    start = CCE_VALUES * entry.first_cce
+    return values[start: start + rate_matched_size(entry.al_log2)]
+
+
+def decode_job(desc, values, cces_arrived, flags, ring_index):
+    """Records and status of an accepted job, given the values that arrived."""
+    codes = candidate_checks(desc)
+    records = [None] * desc.num_cand
+    groups = {}
+    for i, entry in enumerate(desc.candidates[: desc.num_cand]):
+        if codes[i]:
+            records[i] = Record(outcome=INVALID, check_code=codes[i])
+        elif entry.first_cce + (1 << entry.al_log2) > cces_arrived:
+            records[i] = Record(outcome=UNDERRUN)
+        else:
+            key = (entry.first_cce, entry.al_log2, entry.dci_size)
+            groups.setdefault(key, []).append(i)
+
+    rnti_values = list(desc.rnti)
+    for (first_cce, al_log2, dci_size), members in groups.items():
+        code = build_code(dci_size, al_log2)
+        union = 0
+        for i in members:
+            union |= desc.candidates[i].rnti_mask
+        soft = candidate_values(values, desc.candidates[members[0]])
+        result = decode(code, recover_fixed(code, soft), rnti_values, union)
+        for i in members:
+            records[i] = select_member(result, desc.candidates[i].rnti_mask, rnti_values, dci_size)
+
+    for i, entry in enumerate(desc.candidates[: desc.num_cand]):
+        records[i].dci_size = entry.dci_size
+        records[i].al_log2 = entry.al_log2
+
+    first_invalid = next((i for i, c in enumerate(codes) if c), None)
+    status = Status(job_tag=desc.job_tag, completion=COMPLETION_OK, flags=flags,
+                    check_code=codes[first_invalid] if first_invalid is not None else 0,
+                    check_index=first_invalid if first_invalid is not None else 0xFF,
+                    num_cand=desc.num_cand, cces_arrived=cces_arrived,
+                    passes=sum(1 for r in records if r.outcome == PASS), ring_index=ring_index)
+    return JobResult(records, status, len(groups))
+
+
+def soft_values_from_beats(beats_data, count):
+    """Sign-extended 6-bit lanes of the taken beats, the first count values."""
+    if not beats_data:
+        return np.zeros(0, dtype=np.int64)
+    raw = np.frombuffer(b"".join(beats_data), dtype=np.uint8).astype(np.int64) & 0x3F
+    raw = np.where(raw >= 32, raw - 64, raw)
+    return raw[:count]

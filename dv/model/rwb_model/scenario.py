@@ -1,0 +1,205 @@
+import numpy as np
+
+from .block import Beat, Block
+from .channel import Occasion, named_rng
+from .construct import CCE_VALUES, build_code, info_size, rate_matched_size
+from .layout import (DESCRIPTOR_BYTES, OUTCOME_NAMES, RECORD_BYTES, CandidateEntry, Descriptor, Record,
+                     Status)
+from .vectors import STATUS_CYCLES_MASK
+
+RING_BASE = 0x0010_0000
+RESULT_BASE = 0x0200_0000
+STATUS_BASE = 0x0300_0000
+POISON = bytes([0xA5] * 16)
+FULL_MASK = bytes([0xFF] * 16)
+
+DEFAULT_SETUP = {
+    "ring_base": RING_BASE, "ring_size": 4, "stream_timeout": 0, "osd_threshold": 0, "osd_floor": 0,
+    "irq_enable": 0xF, "tail": 0, "mem_latency_min": 2, "mem_latency_max": 24, "ar_stall": 20,
+    "aw_stall": 20, "w_stall": 20, "b_stall": 20, "r_stall": 20, "stream_stall": 20, "watchdog": 0,
+}
+
+
+class Scenario:
+    def __init__(self, name, seed):
+        self.name = name
+        self.seed = seed
+        self.setup = dict(DEFAULT_SETUP)
+        self.memory = {}
+        self.beats = []
+        self.events = []
+        self.areas = []
+        self.status_areas = set()
+        self.next_slot = 0
+        self.result_cursor = RESULT_BASE
+        self.status_cursor = STATUS_BASE
+        self.pending_gap = 0
+        self.junk_bits = True
+        self.sent = {}
+        self.notes = []
+        self.model = None
+        self.descriptor_count = 0
+
+    def rng(self, *names):
+        return named_rng(self.name, self.seed, *names)
+
+    # DESCRIPTORS
+    def descriptor(self, num_cce, entries, rntis, tag=None, result_addr=None, status_addr=None, **fields):
+        desc = Descriptor()
+        self.descriptor_count += 1
+        desc.job_tag = (0x1100 * self.descriptor_count) & 0xFFFF if tag is None else tag
+        desc.num_cce = num_cce
+        desc.candidates = [e if isinstance(e, CandidateEntry) else CandidateEntry(*e) for e in entries]
+        desc.num_cand = len(desc.candidates)
+        desc.num_rnti = len(rntis)
+        desc.rnti = list(rntis) + [0] * (8 - len(rntis))
+        for key, value in fields.items():
+            setattr(desc, key, value)
+        lines = max(1, min(desc.num_cand, 48)) * RECORD_BYTES // 16
+        if result_addr is None:
+            result_addr = self.result_cursor
+            self.result_cursor += 16 * lines + 64
+        if status_addr is None:
+            status_addr = self.status_cursor
+            self.status_cursor += 64
+        desc.result_addr = result_addr
+        desc.status_addr = status_addr
+        self._poison(result_addr & ~0xF, lines)
+        self._poison(status_addr & ~0xF, 2)
+        self.status_areas.add(status_addr & ~0xF)
+        return desc
+
+    def _poison(self, addr, lines):
+        addr &= (1 << 40) - 1
+        for i in range(lines):
+            line = addr + 16 * i
+            self.memory.setdefault(line, POISON)
+            if line not in self.areas:
+                self.areas.append(line)
+
+    def place(self, desc, slot=None):
+        slot = self.next_slot if slot is None else slot
+        image = desc.to_bytes()
+        base = self.setup["ring_base"] + DESCRIPTOR_BYTES * slot
+        for offset in range(0, DESCRIPTOR_BYTES, 16):
+            self.memory[base + offset] = image[offset: offset + 16]
+        self.next_slot = slot + 1
+        return slot
+
+    def descriptor_lines(self, desc, slot):
+        image = desc.to_bytes()
+        base = self.setup["ring_base"] + DESCRIPTOR_BYTES * slot
+        return [(base + offset, image[offset: offset + 16]) for offset in range(0, DESCRIPTOR_BYTES, 16)]
+
+    # STREAM
+    def occasion(self, num_cce, es_n0_db, *names):
+        return Occasion(num_cce, es_n0_db, self.rng("occasion", *names))
+
+    def send_dci(self, occasion, tag, first_cce, al_log2, dci_size, rnti, es_n0_db=None):
+        """Encode a random payload onto the occasion and remember it for the summary."""
+        payload = self.rng("payload", tag, first_cce, al_log2).integers(0, 2, dci_size).astype(np.uint8)
+        occasion.place_dci(first_cce, al_log2, payload, rnti, es_n0_db)
+        self.sent.setdefault(tag, []).append((first_cce, al_log2, dci_size, rnti, payload))
+        return payload
+
+    def beats_for(self, values, *names):
+        """Beats of an occasion; unused bits and lanes carry junk."""
+        rng = self.rng("lanes", *names)
+        count = len(values)
+        total = -(-count // 16)
+        raw = rng.integers(0, 256, 16 * total).astype(np.int64)
+        if not self.junk_bits:
+            raw[:] = 0
+        raw[:count] = (np.asarray(values) & 0x3F) | (raw[:count] & 0xC0)
+        data = raw.astype(np.uint8).tobytes()
+        beats = [Beat(0, 0, data[16 * i: 16 * i + 16]) for i in range(total)]
+        beats[0].tuser = 1
+        beats[-1].tlast = 1
+        return beats
+
+    def add_beats(self, beats):
+        for beat in beats:
+            if self.pending_gap:
+                beat.gap_before += self.pending_gap
+                self.pending_gap = 0
+            self.beats.append(beat)
+
+    def gap(self, cycles):
+        self.pending_gap += cycles
+
+    def add_occasion(self, occasion, *names):
+        beats = self.beats_for(occasion.values, *names)
+        self.add_beats(beats)
+        return beats
+
+    # BUILD
+    def run_model(self):
+        self.model = Block(self.setup, self.memory, self.beats, self.events).run()
+        return self.model
+
+    def expectations(self):
+        model = self.model
+        lines = []
+        for addr in sorted(self.areas):
+            if addr in model.written and model.written[addr] is None:
+                continue
+            data = model.memory.get(addr, POISON)
+            mask = STATUS_CYCLES_MASK if addr in self.status_areas else FULL_MASK
+            lines.append((addr, data, mask))
+        regs = [(offset, model.read_reg(offset), 0xFFFFFFFF) for offset in model.register_offsets()]
+        return lines, regs
+
+    def watchdog(self):
+        cycles = 20000 + sum(4 + b.gap_before for b in self.beats)
+        for entry in self.model.log:
+            cycles += 2000
+            for record in entry.records:
+                if record.outcome in (0, 1) and info_size(record.dci_size) <= rate_matched_size(record.al_log2):
+                    cycles += 8 * build_code(record.dci_size, record.al_log2).n_size
+        return 4 * cycles
+
+    def summary(self):
+        out = [f"# {self.name} seed {self.seed}"]
+        out.extend(f"# {note}" for note in self.notes)
+        for entry in self.model.log:
+            if entry.status is None:
+                out.append(f"index {entry.ring_index}: {entry.outcome}")
+                continue
+            status = entry.status
+            out.append(f"index {entry.ring_index} tag {status.job_tag:04x}: {entry.outcome} "
+                       f"flags {status.flags >> 24:02x} check {status.check_code:02x}@{status.check_index} "
+                       f"cces {status.cces_arrived} passes {status.passes}")
+            sent = {(f, a, s): (r, p) for f, a, s, r, p in self.sent.get(status.job_tag, [])}
+            for i, record in enumerate(entry.records):
+                entry_fields = entry.descriptor.candidates[i]
+                key = (entry_fields.first_cce, entry_fields.al_log2, entry_fields.dci_size)
+                level = f"{1 << key[1]:2d}" if key[1] <= 4 else f"2^{key[1]}"
+                text = (f"  cand {i:2d} cce {key[0]:3d} al {level} "
+                        f"size {key[2]:3d} mask {entry_fields.rnti_mask:02x}: "
+                        f"{OUTCOME_NAMES[record.outcome]:8s}")
+                if record.outcome == 1:
+                    text += f" rnti {record.rnti_index}:{record.rnti_value:04x}"
+                if record.outcome in (0, 1):
+                    text += f" metric {record.metric} conf {record.confidence}"
+                if record.multiple_match:
+                    text += " multiple"
+                if record.check_code:
+                    text += f" code {record.check_code:02x}"
+                if key in sent:
+                    rnti, payload = sent[key]
+                    good = record.outcome == 1 and record.rnti_value == rnti and np.array_equal(
+                        record.payload[: len(payload)], payload)
+                    listed = [r for r in range(8) if (entry_fields.rnti_mask >> r) & 1]
+                    if rnti not in [entry.descriptor.rnti[r] for r in listed]:
+                        text += f"  [sent to {rnti:04x}, not in the mask]"
+                    else:
+                        text += f"  [sent to {rnti:04x}: {'decoded' if good else 'LOST'}]"
+                out.append(text)
+        return "\n".join(out) + "\n"
+
+    def build(self):
+        self.run_model()
+        if not self.setup["watchdog"]:
+            self.setup["watchdog"] = self.watchdog()
+        lines, regs = self.expectations()
+        return self.setup, self.memory, self.beats, self.events, lines, regs

@@ -1,0 +1,109 @@
+import os
+
+from .block import Beat
+
+SETUP_KEYS = [
+    "ring_base", "ring_size", "stream_timeout", "osd_threshold", "osd_floor", "irq_enable", "tail",
+    "mem_latency_min", "mem_latency_max", "ar_stall", "aw_stall", "w_stall", "b_stall", "r_stall",
+    "stream_stall", "watchdog",
+]
+HEX_SETUP_KEYS = {"ring_base", "irq_enable"}
+STATUS_CYCLES_MASK = bytes([0xFF] * 12 + [0] * 4)
+
+
+def line_hex(data):
+    return bytes(data)[::-1].hex()
+
+
+def hex_line(text):
+    return bytes.fromhex(text.rjust(32, "0"))[::-1]
+
+
+def format_event(event):
+    name, args = event[0], event[1:]
+    if name in ("wait_beats", "wait_head", "wait_cycles", "tail"):
+        return f"{name} {args[0]}"
+    if name in ("write_reg", "read_reg"):
+        return f"{name} {args[0]:x} {args[1]:x}"
+    if name in ("read_error", "write_error"):
+        return f"{name} {args[0]:x}"
+    if name == "write_mem":
+        return f"write_mem {args[0]:x} {line_hex(args[1])}"
+    if name == "reset":
+        return "reset"
+    raise ValueError(f"unknown event {name}")
+
+
+def parse_event(fields):
+    name = fields[0]
+    if name in ("wait_beats", "wait_head", "wait_cycles", "tail"):
+        return (name, int(fields[1]))
+    if name in ("write_reg", "read_reg"):
+        return (name, int(fields[1], 16), int(fields[2], 16))
+    if name in ("read_error", "write_error"):
+        return (name, int(fields[1], 16))
+    if name == "write_mem":
+        return (name, int(fields[1], 16), hex_line(fields[2]))
+    if name == "reset":
+        return ("reset",)
+    raise ValueError(f"unknown event {name}")
+
+
+def _lines(path):
+    with open(path) as handle:
+        for raw in handle:
+            text = raw.split("#", 1)[0].strip()
+            if text:
+                yield text.split()
+
+
+def write_folder(out_dir, setup, memory, beats, events, expect_lines, expect_regs, summary=None):
+    os.makedirs(out_dir, exist_ok=True)
+    with open(os.path.join(out_dir, "setup.txt"), "w") as handle:
+        for key in SETUP_KEYS:
+            value = setup[key]
+            handle.write(f"{key} {value:x}\n" if key in HEX_SETUP_KEYS else f"{key} {value}\n")
+    with open(os.path.join(out_dir, "memory.hex"), "w") as handle:
+        for addr in sorted(memory):
+            handle.write(f"{addr:x} {line_hex(memory[addr])}\n")
+    with open(os.path.join(out_dir, "stream.hex"), "w") as handle:
+        for beat in beats:
+            if beat.gap_before:
+                handle.write(f"gap {beat.gap_before}\n")
+            handle.write(f"{beat.tuser:x} {beat.tlast:x} {line_hex(beat.data)}\n")
+    with open(os.path.join(out_dir, "events.txt"), "w") as handle:
+        for event in events:
+            handle.write(format_event(event) + "\n")
+    with open(os.path.join(out_dir, "expect.hex"), "w") as handle:
+        for addr, data, mask in expect_lines:
+            handle.write(f"{addr:x} {line_hex(data)} {line_hex(mask)}\n")
+    with open(os.path.join(out_dir, "expect_regs.txt"), "w") as handle:
+        for offset, value, mask in expect_regs:
+            handle.write(f"{offset:x} {value:x} {mask:x}\n")
+    if summary is not None:
+        with open(os.path.join(out_dir, "summary.txt"), "w") as handle:
+            handle.write(summary)
+
+
+def read_folder(in_dir):
+    setup = {}
+    for key, value in _lines(os.path.join(in_dir, "setup.txt")):
+        if key not in SETUP_KEYS:
+            raise ValueError(f"unknown setup key {key}")
+        setup[key] = int(value, 16) if key in HEX_SETUP_KEYS else int(value)
+    memory = {int(a, 16): hex_line(d) for a, d in _lines(os.path.join(in_dir, "memory.hex"))}
+    beats = []
+    gap = 0
+    for fields in _lines(os.path.join(in_dir, "stream.hex")):
+        if fields[0] == "gap":
+            gap += int(fields[1])
+            continue
+        beats.append(Beat(int(fields[0], 16), int(fields[1], 16), hex_line(fields[2]), gap))
+        gap = 0
+    events = []
+    events_path = os.path.join(in_dir, "events.txt")
+    if os.path.exists(events_path):
+        events = [parse_event(fields) for fields in _lines(events_path)]
+    expect = [(int(a, 16), hex_line(d), hex_line(m)) for a, d, m in _lines(os.path.join(in_dir, "expect.hex"))]
+    regs = [tuple(int(x, 16) for x in fields) for fields in _lines(os.path.join(in_dir, "expect_regs.txt"))]
+    return setup, memory, beats, events, expect, regs

@@ -1,0 +1,201 @@
+import numpy as np
+import pytest
+
+from rwb_model.block import Beat, Block, ScenarioError
+from rwb_model.job import candidate_checks, header_fault
+from rwb_model.layout import (FLAG_OVERRUN, FLAG_SYNC, FLAG_TIMEOUT, FLAG_UNDERRUN, INVALID, PASS,
+                              UNDERRUN, CandidateEntry, Descriptor, Record, Status)
+from rwb_model.scenario import Scenario
+from rwb_model.scenarios import SCENARIOS
+from rwb_model.vectors import read_folder, write_folder
+
+RING = 0x10000
+RESULT = 0x20000
+STATUS = 0x30000
+
+
+def descriptor(num_cce=2, entries=((0, 0, 40, 1),), **fields):
+    desc = Descriptor(job_tag=0x55AA, num_cce=num_cce, num_rnti=1, result_addr=RESULT, status_addr=STATUS)
+    desc.candidates = [CandidateEntry(*e) for e in entries]
+    desc.num_cand = len(desc.candidates)
+    desc.rnti[0] = 0x1234
+    for key, value in fields.items():
+        setattr(desc, key, value)
+    return desc
+
+
+def occasion_beats(num_cce, first=1, last=1):
+    count = -(-108 * num_cce // 16)
+    beats = [Beat(0, 0, bytes(16)) for _ in range(count)]
+    beats[0].tuser = first
+    beats[-1].tlast = last
+    return beats
+
+
+def run(descs, beats, events=(), timeout=0):
+    memory = {}
+    for slot, desc in enumerate(descs):
+        image = desc.to_bytes()
+        for offset in range(0, 256, 16):
+            memory[RING + 256 * slot + offset] = image[offset: offset + 16]
+    setup = dict(ring_base=RING, ring_size=4, stream_timeout=timeout, tail=len(descs))
+    return Block(setup, memory, beats, list(events)).run()
+
+
+def status_of(block, index=0):
+    return block.log[index].status
+
+
+def test_record_packing():
+    record = Record(outcome=PASS, payload=np.array([1, 0, 1] + [0] * 28 + [1], dtype=np.uint8),
+                    multiple_match=1, rnti_index=5, rnti_value=0xBEEF, metric=0x1234,
+                    confidence=0xABC, kept_index=0x2A, check_code=0x13, dci_size=32, al_log2=4)
+    image = record.to_bytes()
+    words = [int.from_bytes(image[4 * i: 4 * i + 4], "little") for i in range(8)]
+    assert words[0] == 0x80000005
+    assert words[5] == 0xBEEF0541
+    assert words[6] == 0x0ABC1234
+    assert words[7] == 0x0420132A
+    again = Record.from_bytes(image)
+    assert again.rnti_value == 0xBEEF and again.confidence == 0xABC and list(again.payload[:3]) == [1, 0, 1]
+
+
+def test_status_and_descriptor_packing():
+    status = Status(job_tag=0xCAFE, completion=1, flags=FLAG_SYNC | FLAG_OVERRUN, check_code=0x15,
+                    check_index=7, num_cand=48, cces_arrived=128, passes=3, ring_index=0x1FF)
+    words = [int.from_bytes(status.to_bytes()[4 * i: 4 * i + 4], "little") for i in range(8)]
+    assert words[:5] == [0x0C01CAFE, 0x80300715, 3, 0, 0x1FF] and words[5:] == [0, 0, 0]
+    desc = descriptor(num_cce=128, entries=((127, 0, 140, 0x80),), num_rnti=8, osd_enable=1,
+                      osd_rnti_mask=0x81, result_addr=0xFF_1234_5678_9AE0)
+    desc.rnti = list(range(0x1000, 0x1008))
+    again = Descriptor.from_bytes(desc.to_bytes())
+    assert again.result_addr == desc.result_addr and again.rnti == desc.rnti
+    assert again.candidates[0] == CandidateEntry(127, 0, 140, 0x80)
+    image = desc.to_bytes()
+    assert int.from_bytes(image[:4], 'little') == 0x018055AA
+    assert int.from_bytes(image[4:8], 'little') == 0x00810108
+    assert int.from_bytes(image[64:68], "little") == 0x808C007F
+
+
+def test_header_checks_in_order():
+    assert header_fault(descriptor()) == 0
+    assert header_fault(descriptor(num_cand=0)) == 1
+    assert header_fault(descriptor(num_cand=49, num_rnti=0)) == 1
+    assert header_fault(descriptor(num_rnti=9, num_cce=0)) == 2
+    assert header_fault(descriptor(num_cce=129)) == 3
+    assert header_fault(descriptor(result_addr=RESULT + 8)) == 4
+
+
+def test_candidate_checks():
+    entries = [(0, 5, 200, 0), (0, 0, 0, 1), (1, 1, 40, 1), (0, 0, 40, 2), (0, 0, 85, 1),
+               (0, 0, 84, 1), (0, 1, 10, 1), (0, 1, 20, 1), (0, 1, 30, 1), (0, 0, 40, 1), (0, 0, 84, 1)]
+    desc = descriptor(num_cce=2, entries=entries)
+    assert candidate_checks(desc) == [0x10, 0x11, 0x12, 0x13, 0x14, 0, 0, 0, 0, 0x15, 0]
+
+
+def test_beats_before_first_tuser_after_reset_set_no_flag():
+    beats = [Beat(0, 0, bytes(16))] + occasion_beats(2) + occasion_beats(2)
+    block = run([descriptor(), descriptor()], beats)
+    assert status_of(block, 0).flags == 0 and status_of(block, 0).cces_arrived == 2
+    assert status_of(block, 1).flags == 0
+
+
+def test_stray_beat_between_occasions_is_sync():
+    beats = occasion_beats(2) + [Beat(0, 1, bytes(16))] + occasion_beats(2)
+    block = run([descriptor(), descriptor()], beats)
+    assert status_of(block, 0).flags == 0 and status_of(block, 1).flags == FLAG_SYNC
+
+
+def test_early_tlast():
+    first = occasion_beats(2)[:8]
+    first[-1].tlast = 1
+    block = run([descriptor(entries=((0, 0, 40, 1), (1, 0, 40, 1))), descriptor()],
+                first + occasion_beats(2))
+    status = status_of(block)
+    assert status.flags == FLAG_UNDERRUN and status.cces_arrived == 1
+    assert [r.outcome for r in block.log[0].records][1] == UNDERRUN
+    assert status_of(block, 1).flags == 0
+
+
+def test_tuser_mid_occasion():
+    block = run([descriptor(), descriptor()], occasion_beats(2)[:5] + occasion_beats(2))
+    assert status_of(block).flags == FLAG_UNDERRUN | FLAG_SYNC and status_of(block).cces_arrived == 0
+    assert status_of(block, 1).flags == 0 and status_of(block, 1).cces_arrived == 2
+
+
+def test_missing_tlast():
+    extra = [Beat(0, 0, bytes(16)), Beat(0, 1, bytes(16))]
+    block = run([descriptor(), descriptor()], occasion_beats(2, last=0) + extra + occasion_beats(2))
+    assert status_of(block).flags == FLAG_OVERRUN and status_of(block, 1).flags == 0
+    block = run([descriptor(), descriptor()], occasion_beats(2, last=0) + occasion_beats(2))
+    assert status_of(block).flags == FLAG_OVERRUN and status_of(block, 1).flags == 0
+
+
+def test_timeout_only_after_first_beat():
+    late = occasion_beats(2)
+    late[0].gap_before = 50000
+    stalled = occasion_beats(2)
+    stalled[6].gap_before = 5000
+    block = run([descriptor(), descriptor(), descriptor()], late + stalled + stalled[3:] + occasion_beats(2),
+                timeout=1000)
+    assert status_of(block, 0).flags == 0
+    assert status_of(block, 1).flags == FLAG_UNDERRUN | FLAG_TIMEOUT
+    assert status_of(block, 1).cces_arrived == 0
+    assert status_of(block, 2).flags == 0
+
+
+def test_gap_near_timeout_is_refused():
+    beats = occasion_beats(2)
+    beats[3].gap_before = 1000
+    with pytest.raises(ScenarioError):
+        run([descriptor()], beats, timeout=1000)
+
+
+def test_malformed_drops_its_occasion_without_flags():
+    beats = [Beat(0, 0, bytes(16))] + occasion_beats(5) + occasion_beats(2)
+    block = run([descriptor(num_rnti=0), descriptor()], beats)
+    status = status_of(block)
+    assert status.completion == 1 and status.check_code == 2 and status.flags == 0
+    assert block.log[0].records == [] and status_of(block, 1).flags == 0
+    assert block.read_reg(0x04C) == 1 and block.read_reg(0x024) == 0x9
+
+
+def test_reset_drops_to_next_tuser():
+    beats = occasion_beats(2) + occasion_beats(2)
+    block = run([descriptor()], beats, events=[("wait_beats", 5), ("reset",)])
+    assert [entry.outcome for entry in block.log] == ["RESET", "OK"]
+    assert status_of(block, 1).flags == 0 and block.read_reg(0x040) == 1
+
+
+def test_invalid_records_and_status():
+    desc = descriptor(entries=((0, 0, 40, 1), (0, 0, 120, 1)))
+    block = run([desc], occasion_beats(2))
+    assert block.log[0].records[1].outcome == INVALID and block.log[0].records[1].check_code == 0x14
+    assert status_of(block).check_code == 0x14 and status_of(block).check_index == 1
+
+
+@pytest.mark.parametrize("name", sorted(set(SCENARIOS) - {"random_jobs", "perf_job"}))
+def test_scenario_builds(name):
+    s = Scenario(name, 1)
+    SCENARIOS[name](s)
+    s.build()
+
+
+@pytest.mark.parametrize("seed", [1, 2, 3, 4])
+def test_random_jobs_build(seed):
+    s = Scenario("random_jobs", seed)
+    SCENARIOS["random_jobs"](s)
+    s.build()
+
+
+def test_folder_round_trip(tmp_path):
+    s = Scenario("missing_tlast_extra", 3)
+    SCENARIOS["missing_tlast_extra"](s)
+    setup, memory, beats, events, lines, regs = s.build()
+    write_folder(tmp_path, setup, memory, beats, events, lines, regs)
+    setup2, memory2, beats2, events2, lines2, regs2 = read_folder(tmp_path)
+    block = Block(setup2, memory2, beats2, events2).run()
+    for addr, data, mask in lines2:
+        got = block.memory.get(addr, bytes(16))
+        assert all((a ^ b) & m == 0 for a, b, m in zip(got, data, mask))
+    assert [(o, block.read_reg(o), m) for o, _, m in regs2] == regs2
