@@ -50,10 +50,10 @@ class Case:
 
 def model_result(case):
     masks = np.array([rnti_mask_word(r) for r in case.rnti], dtype=np.int64)
-    metrics, alive, payloads, offset, early_end = list_decode(
+    metrics, alive, payloads, offset, early_end, order = list_decode(
         case.llr.astype(np.float64), case.n_log2, case.kind, case.index, case.rows,
         case.crc_offset, masks, case.union_mask, case.dci_size, False)
-    return DecodeResult(metrics, alive, payloads, offset, early_end)
+    return DecodeResult(metrics, alive, payloads, offset, early_end, order)
 
 
 def random_members(rng, union_mask):
