@@ -47,6 +47,20 @@ module tb_top;
   initial cycle = 0;
   always @(posedge clk) cycle <= cycle + 1;
 
+  // Bus span from the first descriptor request to the last write response,
+  // the job time of a single-job run
+  longint unsigned first_request_cycle;
+  longint unsigned last_response_cycle;
+  bit request_seen;
+  initial request_seen = 1'b0;
+  always @(posedge clk) begin
+    if (m_axi_arvalid && !request_seen) begin
+      request_seen <= 1'b1;
+      first_request_cycle <= cycle;
+    end
+    if (m_axi_bvalid && m_axi_bready) last_response_cycle <= cycle;
+  end
+
   // DUT
   logic [11:0] s_axil_awaddr;
   logic s_axil_awvalid;
@@ -330,7 +344,9 @@ module tb_top;
     string words[$];
     int line = 0;
     if (handle == 0) return;
-    while ($fgets(text, handle) != 0) begin
+    while ($fgets(
+        text, handle
+    ) != 0) begin
       bit hex_key;
       line++;
       split_words(text, words);
@@ -344,7 +360,7 @@ module tb_top;
     end
     $fclose(handle);
     foreach (setup_keys[i])
-      if (!setup.exists(setup_keys[i])) load_error(path, 0, {"missing setting ", setup_keys[i]});
+    if (!setup.exists(setup_keys[i])) load_error(path, 0, {"missing setting ", setup_keys[i]});
   endfunction
 
   function automatic void read_memory();
@@ -354,12 +370,19 @@ module tb_top;
     string words[$];
     int line = 0;
     if (handle == 0) return;
-    while ($fgets(text, handle) != 0) begin
+    while ($fgets(
+        text, handle
+    ) != 0) begin
       line++;
       split_words(text, words);
       if (words.size() == 0) continue;
-      if (words.size() != 2 || !is_hex(words[0], 16) || !is_hex(words[1]) ||
-          hex_value(words[0]) % 16 != 0)
+      if (words.size() != 2 || !is_hex(
+              words[0], 16
+          ) || !is_hex(
+              words[1]
+          ) || hex_value(
+              words[0]
+          ) % 16 != 0)
         load_error(path, line, $sformatf("bad line: %s", text));
       else u_mem.poke(longint'(hex_value(words[0])), hex_value(words[1]));
     end
@@ -373,7 +396,9 @@ module tb_top;
     string words[$];
     int line = 0;
     if (handle == 0) return;
-    while ($fgets(text, handle) != 0) begin
+    while ($fgets(
+        text, handle
+    ) != 0) begin
       step_t step;
       bit ok;
       line++;
@@ -391,7 +416,7 @@ module tb_top;
         "write_reg", "read_reg": begin
           ok = words.size() == 3 && is_hex(words[1], 3) && is_hex(words[2], 8);
           if (ok) begin
-            step.first = longint'(hex_value(words[1]));
+            step.first  = longint'(hex_value(words[1]));
             step.second = longint'(hex_value(words[2]));
           end
         end
@@ -403,7 +428,7 @@ module tb_top;
           ok = words.size() == 3 && is_hex(words[1], 16) && is_hex(words[2]);
           if (ok) begin
             step.first = longint'(hex_value(words[1]));
-            step.data = hex_value(words[2]);
+            step.data  = hex_value(words[2]);
           end
         end
         default: ok = 1'b0;
@@ -421,12 +446,20 @@ module tb_top;
     string words[$];
     int line = 0;
     if (handle == 0) return;
-    while ($fgets(text, handle) != 0) begin
+    while ($fgets(
+        text, handle
+    ) != 0) begin
       expect_line_t item;
       line++;
       split_words(text, words);
       if (words.size() == 0) continue;
-      if (words.size() != 3 || !is_hex(words[0], 16) || !is_hex(words[1]) || !is_hex(words[2])) begin
+      if (words.size() != 3 || !is_hex(
+              words[0], 16
+          ) || !is_hex(
+              words[1]
+          ) || !is_hex(
+              words[2]
+          )) begin
         load_error(path, line, $sformatf("bad line: %s", text));
         continue;
       end
@@ -445,18 +478,26 @@ module tb_top;
     string words[$];
     int line = 0;
     if (handle == 0) return;
-    while ($fgets(text, handle) != 0) begin
+    while ($fgets(
+        text, handle
+    ) != 0) begin
       expect_register_t item;
       line++;
       split_words(text, words);
       if (words.size() == 0) continue;
-      if (words.size() != 3 || !is_hex(words[0], 3) || !is_hex(words[1], 8) || !is_hex(words[2], 8)) begin
+      if (words.size() != 3 || !is_hex(
+              words[0], 3
+          ) || !is_hex(
+              words[1], 8
+          ) || !is_hex(
+              words[2], 8
+          )) begin
         load_error(path, line, $sformatf("bad line: %s", text));
         continue;
       end
       item.offset = 12'(hex_value(words[0]));
-      item.value = 32'(hex_value(words[1]));
-      item.mask = 32'(hex_value(words[2]));
+      item.value  = 32'(hex_value(words[1]));
+      item.mask   = 32'(hex_value(words[2]));
       expect_registers.push_back(item);
       if (item.offset == REG_RING_HEAD) begin
         expected_head = int'(item.value & item.mask);
@@ -523,14 +564,15 @@ module tb_top;
         job_checker.configure(ring_base_shadow, ring_size_shadow);
       end
       REG_IRQ_ENABLE: begin
-        irq_enable_shadow = value & 32'hF;
+        irq_enable_shadow  = value & 32'hF;
         irq_enable_changed = answer_cycle;
       end
       default: ;
     endcase
   endtask
 
-  task automatic reg_read(logic [11:0] offset, output logic [31:0] value, input bit immediate = 1'b0);
+  task automatic reg_read(logic [11:0] offset, output logic [31:0] value,
+                          input bit immediate = 1'b0);
     bit done;
     longint unsigned address_cycle;
     longint unsigned answer_cycle;
@@ -580,10 +622,14 @@ module tb_top;
       automatic bit seen = 1'b0;
       irq_checks_done++;
       for (longint unsigned c = item.from_cycle; c <= item.to_cycle; c++)
-        if (irq_history[12'(c)] == item.level) seen = 1'b1;
+      if (irq_history[12'(c)] == item.level) seen = 1'b1;
       if (!seen)
-        fail($sformatf("irq never %0d between cycles %0d and %0d, IRQ_STATUS & IRQ_ENABLE says so",
-                       item.level, item.from_cycle, item.to_cycle));
+        fail($sformatf(
+             "irq never %0d between cycles %0d and %0d, IRQ_STATUS & IRQ_ENABLE says so",
+             item.level,
+             item.from_cycle,
+             item.to_cycle
+             ));
     end
     if (rst_n && irq_enable_shadow == 0 && cycle > irq_enable_changed + 4 && irq !== 1'b0)
       fail($sformatf("irq is %b with IRQ_ENABLE 0", irq));
@@ -610,7 +656,9 @@ module tb_top;
   // BUS LOG
   task automatic drain_bus_log();
     bus_event_t item;
-    while (u_mem.pop_event(item)) begin
+    while (u_mem.pop_event(
+        item
+    )) begin
       case (item.kind)
         BUS_READ_ISSUE:
         job_checker.read_issue(item, u_mem.peek(item.address), u_mem.peek(item.address + 16));
@@ -636,7 +684,7 @@ module tb_top;
     drain_bus_log();
     rst_n = 1'b0;
     job_checker.reset();
-    irq_enable_shadow = '0;
+    irq_enable_shadow  = '0;
     irq_enable_changed = cycle;
     irq_checks.delete();
     repeat (cycles) @(negedge clk);
@@ -687,8 +735,13 @@ module tb_top;
         reg_read(12'(step.first), value);
         if (value !== 32'(step.second)) begin
           register_mismatches++;
-          fail($sformatf("events.txt:%0d: register %h read %h, expected %h", step.line,
-                         step.first, value, step.second));
+          fail($sformatf(
+               "events.txt:%0d: register %h read %h, expected %h",
+               step.line,
+               step.first,
+               value,
+               step.second
+               ));
         end
       end
       "read_error": u_mem.set_read_error(step.first);
@@ -725,8 +778,13 @@ module tb_top;
       if (((seen ^ expect_lines[i].data) & expect_lines[i].mask) != '0) begin
         memory_mismatches++;
         if (memory_mismatches <= MISMATCH_REPORTS)
-          fail($sformatf("memory %h is %h, expected %h under mask %h", expect_lines[i].address,
-                         seen, expect_lines[i].data, expect_lines[i].mask));
+          fail($sformatf(
+               "memory %h is %h, expected %h under mask %h",
+               expect_lines[i].address,
+               seen,
+               expect_lines[i].data,
+               expect_lines[i].mask
+               ));
       end
     end
     if (memory_mismatches > MISMATCH_REPORTS)
@@ -740,8 +798,13 @@ module tb_top;
       registers_compared++;
       if (((value ^ expect_registers[i].value) & expect_registers[i].mask) != '0) begin
         register_mismatches++;
-        fail($sformatf("register %h is %h, expected %h under mask %h", expect_registers[i].offset,
-                       value, expect_registers[i].value, expect_registers[i].mask));
+        fail($sformatf(
+             "register %h is %h, expected %h under mask %h",
+             expect_registers[i].offset,
+             value,
+             expect_registers[i].value,
+             expect_registers[i].mask
+             ));
       end
     end
     reg_read(REG_RING_HEAD, value);
@@ -752,7 +815,7 @@ module tb_top;
   task automatic report_job_cycles();
     foreach (job_checker.completed_jobs[i]) begin
       job_t job = job_checker.completed_jobs[i];
-      logic [31:0] cycles = u_mem.peek(job.status_address)[127:96];
+      logic [31:0] cycles = u_mem.peek(job.status_address) [127:96];
       if (!job.status_ok) continue;
       $display("job %0d tag %h took %0d cycles", job.index, job.tag, cycles);
       if (longint'(cycles) > longest_job) longest_job = longint'(cycles);
@@ -769,15 +832,16 @@ module tb_top;
     finished = 1'b1;
     if (u_stream.beats.size() != 0)
       $display("note: %0d stream beats were never taken", u_stream.beats.size());
-    $display("%s %s seed=%0d cycles=%0d %s %s %s", total_errors() == 0 ? "PASS" : "FAIL", test_name,
-             seed, cycle,
-             $sformatf("jobs=%0d records=%0d longest_job=%0d lines=%0d regs=%0d beats=%0d",
-                       job_checker.jobs_done, job_checker.records_done, longest_job,
-                       lines_compared, registers_compared, u_stream.taken),
-             $sformatf("irq_checks=%0d resets=%0d dropped=%0d release=%0d/%0d/%0d", irq_checks_done,
-                       resets_applied, u_mem.dropped, release_reads, release_beats, release_ready),
-             $sformatf("errors=%0d mem_diff=%0d reg_diff=%0d%s", total_errors(), memory_mismatches,
-                       register_mismatches, reason));
+    $display(
+        "%s %s seed=%0d cycles=%0d %s %s %s", total_errors() == 0 ? "PASS" : "FAIL", test_name,
+        seed, cycle, $sformatf("jobs=%0d records=%0d longest_job=%0d lines=%0d regs=%0d beats=%0d",
+                               job_checker.jobs_done, job_checker.records_done, longest_job,
+                               lines_compared, registers_compared, u_stream.taken),
+        $sformatf("irq_checks=%0d resets=%0d dropped=%0d release=%0d/%0d/%0d", irq_checks_done,
+                  resets_applied, u_mem.dropped, release_reads, release_beats, release_ready),
+        $sformatf("span=%0d errors=%0d mem_diff=%0d reg_diff=%0d%s",
+                  request_seen ? last_response_cycle - first_request_cycle : 0, total_errors(),
+                  memory_mismatches, register_mismatches, reason));
     if (total_errors() != 0) $fatal(1, "%s failed", test_name);
     $finish;
   endtask
@@ -785,8 +849,14 @@ module tb_top;
   // WATCHDOG
   task automatic watchdog(longint unsigned limit);
     while (cycle < limit) @(posedge clk);
-    fail($sformatf("watchdog: no end after %0d cycles, head %0d of %0d, %0d bus requests open, %0d beats taken",
-                   limit, job_checker.head, expected_head, u_mem.outstanding(), u_stream.taken));
+    fail($sformatf(
+         "watchdog: no end after %0d cycles, head %0d of %0d, %0d bus requests open, %0d beats taken",
+         limit,
+         job_checker.head,
+         expected_head,
+         u_mem.outstanding(),
+         u_stream.taken
+         ));
     finish_test(" reason=watchdog");
   endtask
 
@@ -804,10 +874,10 @@ module tb_top;
     if (!$value$plusargs("NAME=%s", test_name)) begin
       test_name = vector_dir;
       for (int i = vector_dir.len() - 1; i >= 0; i--)
-        if (vector_dir[i] == "/" && i < vector_dir.len() - 1) begin
-          test_name = vector_dir.substr(i + 1, vector_dir.len() - 1);
-          break;
-        end
+      if (vector_dir[i] == "/" && i < vector_dir.len() - 1) begin
+        test_name = vector_dir.substr(i + 1, vector_dir.len() - 1);
+        break;
+      end
     end
     if (!$value$plusargs("SEED=%d", seed)) seed = 0;
 
