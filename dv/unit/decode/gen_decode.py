@@ -157,6 +157,17 @@ def saturation_case(rng, name):
     return best[1]
 
 
+def rerank_case(rng, name):
+    """Information bits first and a long frozen tail, drawn until the frozen penalties after the
+    last split change the path order, so the final re-rank decides the selection."""
+    for _ in range(64):
+        case = random_code_case(rng, name, 6, 20.0, 25.0, info_fraction=0.4, first_info=True)
+        result = model_result(case)
+        if not result.early_end and any(int(q) != i for i, q in enumerate(result.order)):
+            return case
+    raise RuntimeError("no decode with a re-ranked tail was found")
+
+
 def pdcch_case(rng, name, dci_size, al_log2, es_n0_db, send=True, rnti=None, union_mask=None,
                members=None, zero_llr=False, needs=0, perf=0):
     """A DCI on PDCCH through the model's encoder, channel and rate recovery."""
@@ -194,6 +205,7 @@ def build_cases(seed, count):
     cases.append(pdcch_case(rng, "noise_one_rnti", 40, 4, -3.0, send=False, union_mask=0x01,
                             members=[0x01]))
     cases.append(saturation_case(rng, "metric_saturation"))
+    cases.append(rerank_case(rng, "rerank_frozen_tail"))
     twin = [int(r) for r in rng.integers(1, 1 << 16, MAX_RNTI)]
     twin[5] = twin[2]
     cases.append(pdcch_case(rng, "two_rnti_match", 24, 2, 4.0, rnti=twin, union_mask=0x24,
