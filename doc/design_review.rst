@@ -1,0 +1,174 @@
+Design review
+=============
+
+The plan was reviewed before design work by reading it against the
+requirements and working concrete cases through it. Each fault below was
+shown with a failing case and the plan was fixed. The last column names the
+test or run that covers the fix, or says why it is not covered yet.
+Scenario names refer to the top-level tests (``dv/tests/top_tests.txt``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 10 30 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - A noise-only candidate with one RNTI. CRC-inconsistent children were
+       ranked after consistent ones before the selection, so every CRC bit
+       became a frozen bit chosen on the fly and every noise candidate
+       passed.
+     - wrong result
+     - The CRC test is applied to the survivors after the selection. A
+       failing survivor is marked dead, and the candidate ends when every
+       path is dead.
+     - ``all_zero_cce``, the model's noise false-alarm self-test, and the
+       decode unit bench cases ``crc_kills_survivor`` and
+       ``noise_one_rnti``
+   * - R2
+     - Job A in write-back, job B decoding and job C fetched on A's parity.
+       C's outcomes overwrote result half 0 while A's writer still read it
+       under W backpressure.
+     - data corruption
+     - A job holds its bank and result half until its status write
+       response, and a descriptor is fetched only when both are free.
+     - ``three_short_jobs_wstall``
+   * - R3
+     - A timeout in mid-occasion, or a reset in mid-stream, left the tail of
+       occasion j to bind to job j+1, and every later job decoded the
+       previous occasion.
+     - wrong result
+     - ``tuser`` marks each occasion's first beat, and after a reset,
+       timeout or abort beats are dropped up to the next ``tuser`` beat.
+     - ``timeout_mid_occasion``, ``reset_mid_stream``
+   * - R4
+     - A descriptor read answered SLVERR, and a MALFORMED status was written
+       to a status address taken from undefined data. A misaligned status
+       address was written the same way.
+     - data corruption
+     - No status is written. The error and ring index are latched and the
+       engine halts on that descriptor.
+     - ``desc_read_error``, ``status_addr_misaligned``
+   * - R5
+     - Reset with a record burst waiting for B and descriptor beats in
+       flight. After release the stale responses were taken for new
+       traffic on the single ID.
+     - data corruption
+     - A block reset loses outstanding requests, and the integration resets
+       or drains those paths with the block. ``ENABLE`` and ``IDLE`` give a
+       quiet stop. The bus models drop outstanding requests on reset.
+     - ``reset_mid_stream`` with the first-cycle accesses after release
+   * - R6
+     - An AL1 candidate for an 88-bit DCI has K = 112 > E = 108 and made the
+       whole descriptor malformed, so a decodable DCI elsewhere in the job
+       was lost.
+     - wrong result
+     - Candidate-entry faults give only that candidate an INVALID record.
+     - ``invalid_mixed``
+   * - R7
+     - At AL1 the shortened positions at +127 entered the OSD total, so the
+       threshold was twice as loose as at AL4, and an all-zero candidate
+       passed with score 0 against total 0.
+     - target miss
+     - Score and total run over the E transmitted positions only, with a
+       programmable floor on the total.
+     - not yet covered, OSD is not built
+   * - R8
+     - Frozen leaves after the last split changed metrics with no selection,
+       so the best-ranked passing path was not the best-metric one and the
+       confidence came out negative.
+     - wrong result
+     - The paths are re-ranked by final metric before the CRC selection and
+       the confidence.
+     - the decode unit bench case ``rerank_frozen_tail``, whose frozen tail
+       reorders the paths, and every bench case, which compares metrics and
+       selection in re-rank order with the model. At the top level the
+       reorder was not seen in over 11,000 model decodes of PDCCH codes with
+       single-bit leaves
+   * - R9
+     - The OSD first pass did the product, pivot search and update of the
+       64x64 register in one cycle, about 3.3 ns.
+     - target miss
+     - The product is computed one cycle ahead and corrected with the pivot
+       taken meanwhile.
+     - not yet covered, OSD is not built
+   * - R10
+     - The OSD column engine needed all table rows every cycle from a
+       one-port SRAM, so an N = 512 attempt overran the budget.
+     - target miss
+     - A compact flop copy of the pair's table is loaded at the start of
+       each attempt.
+     - not yet covered, OSD is not built
+   * - R11
+     - The budget counted from activation and the job target from the
+       descriptor read, so OSD packed to the budget pushed the test job past
+       24,000 cycles.
+     - target miss
+     - The budget rule is restated (see S3) and the write-back reserve is
+       charged before each attempt.
+     - not yet covered, the budget is not built. ``make perf`` measures the
+       job end to end
+   * - R12
+     - The sorter's 512 x 9-bit table needs four writes per cycle, so it is
+       flops, and it is over the 4,096-bit limit.
+     - minor
+     - Split into two halves of 256 entries.
+     - not yet covered, the sorter is not built
+
+Further cases found by reading the plan and the requirements:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 10 30 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - With the dead flag in the selection key, an all-zero candidate with
+       one RNTI keeps four live paths at every CRC bit, because the live
+       parents' children outrank every dead child. Four paths pass and a
+       false DCI is reported. Noise behaves the same way.
+     - wrong result
+     - The key is (metric, parent rank, child bit). Dead paths compete on
+       metric alone, and the alive masks only decide the verdict and the
+       early end.
+     - ``all_zero_cce``, the model's all-zero self-test (every valid size
+       and level, eight RNTIs) and the decode unit bench case
+       ``all_zero_one_rnti``
+   * - S2
+     - The timeout expired before a late occasion's first beat. The block
+       then dropped up to the next ``tuser`` beat, which was the late
+       occasion itself, so it bound to the next descriptor and every later
+       job slipped by one.
+     - wrong result
+     - The timeout counts only after an occasion's first beat, so a late
+       occasion still binds to its own descriptor.
+     - ``late_occasion``
+   * - S3
+     - A prefetched job's OSD budget ran while it waited about 200,000
+       cycles for its occasion, so every OSD attempt was refused.
+     - target miss
+     - The budget counts from the later of the job's first beat and the
+       release of the decoder by the previous job (doc/decoder.rst, OSD).
+     - not yet covered, the budget is not built
+   * - S4
+     - The expected last beat came without ``tlast`` and the next beat was
+       the next occasion's ``tuser`` beat. Dropping up to ``tlast`` threw
+       that occasion away and shifted every later job by one.
+     - wrong result
+     - Dropping ends at a ``tlast`` beat or just before a ``tuser`` beat,
+       which starts the next occasion.
+     - ``missing_tlast``, ``missing_tlast_extra``
+   * - S5
+     - Two held jobs with 20 OSD-eligible pairs each need 40 table entries,
+       but the store had 20, so a retry could read another code's table.
+     - data corruption
+     - The store has 40 entries, 20 for each job parity (doc/decoder.rst,
+       OSD).
+     - not yet covered, OSD is not built
