@@ -343,6 +343,7 @@ module rwb_job_engine
 
   always_ff @(posedge clk) begin
     if (sched_load) begin
+      eng_sched_job.aborted       <= job_aborted_q[sched_parity_q];
       eng_sched_job.rnti          <= job_header_q[sched_parity_q].rnti;
       eng_sched_job.cycle_budget  <= job_header_q[sched_parity_q].cycle_budget;
       eng_sched_job.start_cycle   <= job_start_cycle_q[sched_parity_q];

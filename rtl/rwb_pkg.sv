@@ -206,6 +206,7 @@ package rwb_pkg;
 
   // ENGINE TO SCHEDULER
   typedef struct packed {
+    logic                          aborted;        // aborted before the hand-off
     logic [MaxRnti-1:0][RntiW-1:0] rnti;
     logic [31:0]                   cycle_budget;
     logic [CycleW-1:0]             start_cycle;

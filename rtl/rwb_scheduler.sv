@@ -292,12 +292,13 @@ module rwb_scheduler
     if (job_accept) job_rnti_q <= eng_sched_job.rnti;
   end
 
-  // An abort in the accept cycle counts for the job being accepted.
+  // An abort in the accept cycle counts for the job being accepted, and so does one that came
+  // before the hand-off.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       job_abort_q <= 1'b0;
     end else if (job_accept) begin
-      job_abort_q <= eng_sched_abort;
+      job_abort_q <= eng_sched_abort || eng_sched_job.aborted;
     end else if (eng_sched_abort && (sched_state_q != SCHED_IDLE)) begin
       job_abort_q <= 1'b1;
     end
@@ -713,10 +714,13 @@ module rwb_scheduler
     write_record_d  = '0;
     write_pass      = 1'b0;
     if (load_take && (load_invalid || load_underrun)) begin
-      write_valid_d             = 1'b1;
-      write_one_hot_d           = MaxCand'(1) << load_count_q;
-      write_index_d             = load_count_q;
-      write_record_d.outcome    = load_invalid ? OUTCOME_INVALID : OUTCOME_UNDERRUN;
+      write_valid_d   = 1'b1;
+      write_one_hot_d = MaxCand'(1) << load_count_q;
+      write_index_d   = load_count_q;
+      // Missing CCEs of an aborted job are the abort's doing, not the stream's.
+      if (load_invalid) write_record_d.outcome = OUTCOME_INVALID;
+      else if (job_abort_q) write_record_d.outcome = OUTCOME_ABORTED;
+      else write_record_d.outcome = OUTCOME_UNDERRUN;
       write_record_d.check_code = load_cand_q.check_code;
       write_record_d.dci_size   = load_cand_q.dci_size;
       write_record_d.al_log2    = load_cand_q.al_log2;
