@@ -27,6 +27,14 @@ a key says otherwise, and ``#`` starts a comment.
    ``watchdog`` (cycles). Unknown keys are an error. A ``tail`` of 0 posts
    nothing, so that events can arm errors before the first fetch.
 
+   Three keys are optional and written only by the tests that need them.
+   ``register_setup 0`` stops the testbench from writing the register
+   setup after the first reset and after a ``reset`` step, so that the
+   events can read reset values and write every register themselves.
+   ``abortable_jobs`` and ``aborted_jobs`` (hex, bit i for ring index i)
+   turn on the abort rules described below. A job in ``aborted_jobs`` must
+   end ABORTED, and ``aborted_jobs`` is a subset of ``abortable_jobs``.
+
 ``memory.hex``
    The memory image before the run: ``ADDR DATA`` per line, ADDR a 16-byte
    aligned byte address and DATA 32 digits (128 bits, byte 0 rightmost).
@@ -46,7 +54,11 @@ a key says otherwise, and ``#`` starts a comment.
    ``wait_head N``, ``wait_cycles N``, ``reset`` (assert ``rst_n`` for 4
    cycles with the bus models dropping their outstanding requests, then
    re-run the register setup), ``write_reg OFFSET VALUE``,
-   ``read_reg OFFSET VALUE`` (compare), ``read_error ADDR`` and
+   ``read_reg OFFSET VALUE`` (compare), ``write_strb OFFSET VALUE STROBE``
+   (a write with the 4-bit ``wstrb`` in hex), ``wait_stream N`` (until N
+   beats of ``stream.hex`` have been taken since the start of the run),
+   ``forbid_fetch`` and ``allow_fetch`` (a descriptor read issued between
+   the two fails the test), ``read_error ADDR`` and
    ``write_error ADDR`` (the memory answers SLVERR for the beat at that
    address from then on), ``tail N``, and ``write_mem ADDR DATA`` (the
    testbench writes one 16-byte line into the memory model, in the format of
@@ -65,6 +77,24 @@ a key says otherwise, and ``#`` starts a comment.
    The expected outcome of every job and candidate in readable form, with the
    DCIs that the scenario sent. The testbench does not read it.
 
+Aborted jobs
+------------
+
+Which candidates of an aborted job end ABORTED depends on timing, so the
+model cannot write their records. An abort test instead describes the run
+without the aborts, and the testbench checks the jobs in
+``abortable_jobs`` by rule. Each record of such a job must either equal the
+model's record or be ABORTED, with words 0 to 6 zero apart from the outcome
+(4) and word 7 holding only ``dci_size`` and ``al_log2`` from the
+descriptor. The status record must either equal the model's, with no ABORTED
+record in the job, or have completion ABORTED. An ABORTED status keeps the
+model's tag, flags, check code, check index and ``num_cand``, counts exactly
+the PASS records that were written, and may show fewer CCEs arrived than the
+model. ``CNT_PASSES`` is masked in ``expect_regs.txt`` for these tests, and
+the testbench compares it with the PASS records found in memory. Every other
+job is compared line by line as usual, so a job that follows an abort shows
+whether the stream was dropped up to the next ``tuser`` beat.
+
 The model predicts results from the order of beats and events alone. A
 scenario keeps every ``gap`` inside an occasion either below half of
 ``STREAM_TIMEOUT`` or above twice it, never resets while a job could be
@@ -76,4 +106,9 @@ A run ends when ``RING_HEAD`` equals the expected head in
 expires, which fails the test. Beyond the model's expectations the testbench
 checks on its own that no write falls outside the job's record and status
 areas, that the status record is written after the last record's response,
-that every burst stays within 4 KiB, and the AXI handshake rules.
+that every burst stays within 4 KiB, and the AXI handshake rules. The level
+of ``irq`` is checked against ``IRQ_STATUS & IRQ_ENABLE`` at every read of
+``IRQ_STATUS``. Every ready and valid output must be low in reset. For a
+``reset`` step this is checked from just after ``rst_n`` falls, and for the
+first reset from the second clock edge on, because a run from a random state
+may see no reset edge before that.

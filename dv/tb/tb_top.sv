@@ -26,9 +26,13 @@ module tb_top;
   localparam logic [11:0] REG_STREAM_TIMEOUT = 12'h02C;
   localparam logic [11:0] REG_OSD_THRESHOLD = 12'h034;
   localparam logic [11:0] REG_OSD_FLOOR = 12'h038;
+  localparam logic [11:0] REG_CNT_PASSES = 12'h048;
   localparam logic [31:0] BLOCK_ID = 32'h5257_4231;
   localparam logic [31:0] CTRL_ENABLE = 32'h1;
   localparam logic [31:0] STATUS_IDLE = 32'h1;
+  localparam logic [3:0] OUTCOME_PASS = 4'd1;
+  localparam logic [3:0] OUTCOME_ABORTED = 4'd4;
+  localparam logic [2:0] COMPLETION_ABORTED = 3'd2;
 
   logic clk;
   logic rst_n;
@@ -313,6 +317,7 @@ module tb_top;
       "stream_stall",
       "watchdog"
   };
+  string optional_keys[$] = '{"register_setup", "abortable_jobs", "aborted_jobs"};
   longint unsigned setup[string];
   step_t steps[$];
   expect_line_t expect_lines[$];
@@ -334,7 +339,12 @@ module tb_top;
 
   function automatic bit known_setting(string key);
     foreach (setup_keys[i]) if (setup_keys[i] == key) return 1'b1;
+    foreach (optional_keys[i]) if (optional_keys[i] == key) return 1'b1;
     return 1'b0;
+  endfunction
+
+  function automatic bit hex_setting(string key);
+    return key inside {"ring_base", "irq_enable", "abortable_jobs", "aborted_jobs"};
   endfunction
 
   function automatic void read_setup();
@@ -343,6 +353,9 @@ module tb_top;
     string text;
     string words[$];
     int line = 0;
+    setup["register_setup"] = 1;
+    setup["abortable_jobs"] = 0;
+    setup["aborted_jobs"] = 0;
     if (handle == 0) return;
     while ($fgets(
         text, handle
@@ -351,7 +364,7 @@ module tb_top;
       line++;
       split_words(text, words);
       if (words.size() == 0) continue;
-      hex_key = words[0] == "ring_base" || words[0] == "irq_enable";
+      hex_key = hex_setting(words[0]);
       if (words.size() != 2 || !known_setting(words[0]))
         load_error(path, line, $sformatf("unknown setting: %s", text));
       else if (hex_key ? !is_hex(words[1], 16) : !is_decimal(words[1]))
@@ -408,16 +421,24 @@ module tb_top;
       step.line = line;
       // Counts are decimal, as the model writes them; addresses and values are hex.
       case (words[0])
-        "wait_beats", "wait_head", "wait_cycles", "tail": begin
+        "wait_beats", "wait_head", "wait_cycles", "wait_stream", "tail": begin
           ok = words.size() == 2 && is_decimal(words[1]);
           if (ok) step.first = decimal_value(words[1]);
         end
-        "reset": ok = words.size() == 1;
+        "reset", "forbid_fetch", "allow_fetch": ok = words.size() == 1;
         "write_reg", "read_reg": begin
           ok = words.size() == 3 && is_hex(words[1], 3) && is_hex(words[2], 8);
           if (ok) begin
             step.first  = longint'(hex_value(words[1]));
             step.second = longint'(hex_value(words[2]));
+          end
+        end
+        "write_strb": begin
+          ok = words.size() == 4 && is_hex(words[1], 3) && is_hex(words[2], 8) && is_hex(words[3], 1);
+          if (ok) begin
+            step.first = longint'(hex_value(words[1]));
+            step.second = longint'(hex_value(words[2]));
+            step.data = hex_value(words[3]);
           end
         end
         "read_error", "write_error": begin
@@ -524,6 +545,7 @@ module tb_top;
   longint unsigned irq_enable_changed;
   longint unsigned ring_base_shadow;
   int unsigned ring_size_shadow;
+  logic [31:0] tail_shadow = '0;
 
   typedef struct {
     longint unsigned from_cycle;
@@ -533,38 +555,50 @@ module tb_top;
 
   irq_check_t irq_checks[$];
 
-  task automatic reg_write(logic [11:0] offset, logic [31:0] value);
+  function automatic logic [31:0] merge_lanes(logic [31:0] old_value, logic [31:0] value,
+                                              logic [3:0] strobe);
+    for (int lane = 0; lane < 4; lane++)
+    if (strobe[lane]) old_value[8*lane+:8] = value[8*lane+:8];
+    return old_value;
+  endfunction
+
+  // Address bits 1:0 are ignored by the block, so the shadows ignore them too.
+  task automatic reg_write(logic [11:0] offset, logic [31:0] value, logic [3:0] strobe = 4'hF);
     bit done;
     longint unsigned answer_cycle;
+    logic [11:0] register = offset & 12'hFFC;
 
     // The job_checker learns of a posting before the block can act on it.
-    case (offset)
-      REG_RING_TAIL: job_checker.post(int'(value[15:0]));
+    case (register)
+      REG_RING_TAIL: begin
+        tail_shadow = merge_lanes(tail_shadow, value, strobe);
+        job_checker.post(int'(tail_shadow[15:0]));
+      end
       REG_IRQ_ENABLE: irq_enable_changed = cycle + 1_000_000;
       default: ;
     endcase
 
-    u_axil.write(offset, value, 4'hF, done, answer_cycle);
+    u_axil.write(offset, value, strobe, done, answer_cycle);
     if (!done) begin
       fail($sformatf("register write %h = %h cut short by a reset", offset, value));
       return;
     end
 
-    case (offset)
+    case (register)
       REG_RING_BASE_LO: begin
-        ring_base_shadow[31:0] = value & 32'hFFFF_FF00;
+        ring_base_shadow[31:0] = merge_lanes(ring_base_shadow[31:0], value, strobe) & 32'hFFFF_FF00;
         job_checker.configure(ring_base_shadow, ring_size_shadow);
       end
       REG_RING_BASE_HI: begin
-        ring_base_shadow[63:32] = value;
+        ring_base_shadow[63:32] = merge_lanes(ring_base_shadow[63:32], value, strobe);
         job_checker.configure(ring_base_shadow, ring_size_shadow);
       end
       REG_RING_SIZE: begin
-        ring_size_shadow = int'(value[3:0]);
+        ring_size_shadow = int'(merge_lanes(32'(ring_size_shadow), value, strobe) & 32'hF);
         job_checker.configure(ring_base_shadow, ring_size_shadow);
       end
       REG_IRQ_ENABLE: begin
-        irq_enable_shadow  = value & 32'hF;
+        irq_enable_shadow  = merge_lanes(irq_enable_shadow, value, strobe) & 32'hF;
         irq_enable_changed = answer_cycle;
       end
       default: ;
@@ -582,7 +616,7 @@ module tb_top;
       return;
     end
     if ($isunknown(value)) fail($sformatf("register %h read %h", offset, value));
-    case (offset)
+    case (offset & 12'hFFC)
       REG_RING_HEAD: job_checker.head_read(int'(value[15:0]), answer_cycle);
       REG_IRQ_STATUS: begin
         if (value[0]) job_checker.job_done_read(answer_cycle);
@@ -653,6 +687,21 @@ module tb_top;
     end
   end
 
+  // A reset from the events starts from a known state, so the outputs must
+  // be low from the falling edge of rst_n on, with no edge skipped.
+  function automatic void check_outputs_quiet(string when);
+    logic [10:0] outputs = {s_axil_awready, s_axil_wready, s_axil_arready, s_axil_bvalid,
+                            s_axil_rvalid, s_axis_tready, m_axi_awvalid, m_axi_wvalid,
+                            m_axi_bready, m_axi_arvalid, m_axi_rready};
+    if (outputs !== '0)
+      fail($sformatf("ready and valid outputs %b %s, expected all low", outputs, when));
+  endfunction
+
+  // FETCH WINDOWS
+  bit fetch_forbidden;
+  longint unsigned fetch_forbidden_cycle;
+  int unsigned forbidden_fetches;
+
   // BUS LOG
   task automatic drain_bus_log();
     bus_event_t item;
@@ -660,8 +709,14 @@ module tb_top;
         item
     )) begin
       case (item.kind)
-        BUS_READ_ISSUE:
-        job_checker.read_issue(item, u_mem.peek(item.address), u_mem.peek(item.address + 16));
+        BUS_READ_ISSUE: begin
+          if (fetch_forbidden && item.issue_cycle > fetch_forbidden_cycle) begin
+            forbidden_fetches++;
+            fail($sformatf("descriptor read at %h issued in cycle %0d while fetching must stay stopped",
+                           item.address, item.issue_cycle));
+          end
+          job_checker.read_issue(item, u_mem.peek(item.address), u_mem.peek(item.address + 16));
+        end
         BUS_WRITE_ISSUE: job_checker.write_issue(item);
         default: job_checker.write_answer(item);
       endcase
@@ -687,7 +742,15 @@ module tb_top;
     irq_enable_shadow  = '0;
     irq_enable_changed = cycle;
     irq_checks.delete();
-    repeat (cycles) @(negedge clk);
+    ring_base_shadow = 0;
+    ring_size_shadow = 0;
+    tail_shadow = '0;
+    #0.1;
+    check_outputs_quiet("just after rst_n fell");
+    repeat (cycles) begin
+      @(negedge clk);
+      check_outputs_quiet($sformatf("in reset at cycle %0d", cycle));
+    end
     rst_n = 1'b1;
     resets_applied++;
 
@@ -726,11 +789,22 @@ module tb_top;
       end
       "wait_head": wait_head(int'(step.first));
       "wait_cycles": repeat (int'(step.first)) @(posedge clk);
+      "wait_stream": while (u_stream.taken < step.first) @(posedge clk);
       "reset": begin
         apply_reset(EVENT_RESET_CYCLES);
-        setup_registers();
+        if (setup["register_setup"] != 0) setup_registers();
       end
       "write_reg": reg_write(12'(step.first), 32'(step.second));
+      "write_strb": reg_write(12'(step.first), 32'(step.second), 4'(step.data));
+      "forbid_fetch": begin
+        drain_bus_log();
+        fetch_forbidden = 1'b1;
+        fetch_forbidden_cycle = cycle;
+      end
+      "allow_fetch": begin
+        drain_bus_log();
+        fetch_forbidden = 1'b0;
+      end
       "read_reg": begin
         reg_read(12'(step.first), value);
         if (value !== 32'(step.second)) begin
@@ -771,9 +845,149 @@ module tb_top;
     end
   endtask
 
+  // ABORT CHECKS
+  // Jobs listed in abortable_jobs are checked by rule, because which of
+  // their candidates end ABORTED depends on timing. The model's lines for
+  // them describe the run without the abort.
+  int expect_index[longint unsigned];
+  bit rule_lines[longint unsigned];
+  int unsigned aborted_records;
+  int unsigned aborted_jobs;
+
+  function automatic logic [31:0] memory_word(longint unsigned address);
+    logic [127:0] line = u_mem.peek(address);
+    return line[32*int'((address % 16) / 4)+:32];
+  endfunction
+
+  function automatic longint unsigned descriptor_address(int unsigned index);
+    return (setup["ring_base"] + 64'(DESCRIPTOR_BYTES) * index) & ADDRESS_MASK;
+  endfunction
+
+  function automatic job_t ring_job(int unsigned index);
+    longint unsigned address = descriptor_address(index);
+    return decode_descriptor(index, u_mem.peek(address), u_mem.peek(address + 16));
+  endfunction
+
+  function automatic bit expected_line(longint unsigned address, output expect_line_t item);
+    if (!expect_index.exists(address)) begin
+      fail($sformatf("no expected line at %h for an abortable job", address));
+      return 1'b0;
+    end
+    item = expect_lines[expect_index[address]];
+    return 1'b1;
+  endfunction
+
+  function automatic bit line_matches(expect_line_t item);
+    return ((u_mem.peek(item.address) ^ item.data) & item.mask) == '0;
+  endfunction
+
+  function automatic void mark_rule_lines();
+    foreach (expect_lines[i]) expect_index[expect_lines[i].address] = i;
+    for (int unsigned index = 0; index < 32; index++) begin
+      job_t job;
+      if (!setup["abortable_jobs"][index]) continue;
+      job = ring_job(index);
+      if (job.header_ok)
+        for (int unsigned line = 0; line < 2 * job.candidates; line++)
+        rule_lines[job.result_address+16*line] = 1'b1;
+      rule_lines[job.status_address] = 1'b1;
+      rule_lines[job.status_address+16] = 1'b1;
+    end
+  endfunction
+
+  // A record matches the model or is ABORTED with only its size and level kept.
+  function automatic void check_abortable_job(int unsigned index);
+    job_t job = ring_job(index);
+    bit must_abort = setup["aborted_jobs"][index];
+    int unsigned aborted = 0;
+    int unsigned passes = 0;
+    expect_line_t first;
+    expect_line_t second;
+    logic [127:0] status_first;
+    logic [127:0] status_second;
+    logic [31:0] expected_word;
+
+    for (int unsigned candidate = 0; candidate < job.candidates && job.header_ok; candidate++) begin
+      longint unsigned address = job.result_address + 64'(RECORD_BYTES) * candidate;
+      logic [31:0] entry = memory_word(descriptor_address(index) + 64 + 4 * candidate);
+      logic [127:0] aborted_second = {5'b0, entry[10:8], entry[23:16], 16'b0, 32'b0,
+                                      28'b0, OUTCOME_ABORTED, 32'b0};
+      if (!expected_line(address, first) || !expected_line(address + 16, second)) return;
+      if (line_matches(first) && line_matches(second)) begin
+        if (u_mem.peek(address + 16) [35:32] == OUTCOME_PASS) passes++;
+      end else if (u_mem.peek(address) == '0 && u_mem.peek(address + 16) == aborted_second) begin
+        aborted++;
+      end else begin
+        memory_mismatches++;
+        fail($sformatf(
+             "job %0d record %0d is %h %h, neither the model's %h %h nor ABORTED",
+             index,
+             candidate,
+             u_mem.peek(address + 16),
+             u_mem.peek(address),
+             second.data,
+             first.data
+             ));
+      end
+    end
+    aborted_records += aborted;
+
+    if (!expected_line(job.status_address, first) || !expected_line(job.status_address + 16, second))
+      return;
+    status_first  = u_mem.peek(job.status_address);
+    status_second = u_mem.peek(job.status_address + 16);
+    if (status_first[18:16] == COMPLETION_ABORTED) begin
+      aborted_jobs++;
+      expected_word = first.data[31:0];
+      expected_word[18:16] = COMPLETION_ABORTED;
+      if (status_first[31:0] !== expected_word || status_first[55:32] !== first.data[55:32] ||
+          status_first[63:56] > first.data[63:56] || status_first[71:64] != 8'(passes) ||
+          status_first[95:72] !== first.data[95:72] ||
+          ((status_second ^ second.data) & second.mask) != '0) begin
+        memory_mismatches++;
+        fail($sformatf(
+             "job %0d aborted status %h %h, expected %h %h with %0d passes and at most %0d CCEs",
+             index,
+             status_second,
+             status_first,
+             second.data,
+             first.data,
+             passes,
+             first.data[63:56]
+             ));
+      end
+    end else if (must_abort || aborted != 0 || !line_matches(first) || !line_matches(second)) begin
+      memory_mismatches++;
+      fail($sformatf("job %0d status %h %h with %0d ABORTED records, expected %s", index,
+                     status_second, status_first, aborted,
+                     must_abort ? "completion ABORTED" : "ABORTED or the model's status"));
+    end
+  endfunction
+
+  // CNT_PASSES is checked against the PASS records in memory.
+  task automatic check_pass_count();
+    logic [31:0] value;
+    int unsigned passes = 0;
+    foreach (job_checker.completed_jobs[i]) begin
+      job_t job = job_checker.completed_jobs[i];
+      if (!job.header_ok) continue;
+      for (int unsigned candidate = 0; candidate < job.candidates; candidate++)
+      if (memory_word(job.result_address + 64'(RECORD_BYTES) * candidate + 20) [3:0] == OUTCOME_PASS)
+        passes++;
+    end
+    reg_read(REG_CNT_PASSES, value);
+    registers_compared++;
+    if (value != passes) begin
+      register_mismatches++;
+      fail($sformatf("CNT_PASSES is %0d, %0d PASS records are in memory", value, passes));
+    end
+  endtask
+
   task automatic compare_memory();
+    if (setup["abortable_jobs"] != 0) mark_rule_lines();
     foreach (expect_lines[i]) begin
       logic [127:0] seen = u_mem.peek(expect_lines[i].address);
+      if (rule_lines.exists(expect_lines[i].address)) continue;
       lines_compared++;
       if (((seen ^ expect_lines[i].data) & expect_lines[i].mask) != '0) begin
         memory_mismatches++;
@@ -789,6 +1003,13 @@ module tb_top;
     end
     if (memory_mismatches > MISMATCH_REPORTS)
       $display("%0d more memory lines differ", memory_mismatches - MISMATCH_REPORTS);
+    for (int unsigned index = 0; index < 32; index++)
+    if (setup["abortable_jobs"][index]) check_abortable_job(index);
+    if (setup["abortable_jobs"] != 0) begin
+      check_pass_count();
+      $display("abortable jobs: %0d ended ABORTED, %0d records ABORTED", aborted_jobs,
+               aborted_records);
+    end
   endtask
 
   task automatic compare_registers();
@@ -816,7 +1037,7 @@ module tb_top;
     foreach (job_checker.completed_jobs[i]) begin
       job_t job = job_checker.completed_jobs[i];
       logic [31:0] cycles = u_mem.peek(job.status_address) [127:96];
-      if (!job.status_ok) continue;
+      if (!job.status_ok || cycles == 32'hA5A5_A5A5) continue;
       $display("job %0d tag %h took %0d cycles", job.index, job.tag, cycles);
       if (longint'(cycles) > longest_job) longest_job = longint'(cycles);
     end
@@ -917,7 +1138,7 @@ module tb_top;
       end
     join
 
-    setup_registers();
+    if (setup["register_setup"] != 0) setup_registers();
     foreach (steps[i]) run_step(steps[i]);
     wait_for_end();
     compare_memory();

@@ -107,6 +107,8 @@ class Block:
 
     def _apply_setup(self):
         s = self.setup
+        if not s.get("register_setup", 1):
+            return
         self.write_reg(REG_RING_BASE_LO, s.get("ring_base", 0) & 0xFFFFFFFF)
         self.write_reg(REG_RING_BASE_HI, s.get("ring_base", 0) >> 32)
         self.write_reg(REG_RING_SIZE, s.get("ring_size", 0))
@@ -118,9 +120,17 @@ class Block:
         self.write_reg(REG_RING_TAIL, s.get("tail", 0))
 
     # REGISTERS
-    def write_reg(self, offset, value):
+    def write_reg(self, offset, value, strobe=0xF):
         offset &= 0xFFC
         value &= 0xFFFFFFFF
+        if strobe & 0xF != 0xF:
+            lanes = sum(0xFF << (8 * lane) for lane in range(4) if (strobe >> lane) & 1)
+            if offset == REG_IRQ_STATUS:
+                value &= lanes
+            elif offset == REG_CTRL and not strobe & 1:
+                return
+            elif offset != REG_CTRL:
+                value = (self.read_reg(offset) & ~lanes) | (value & lanes)
         if offset == REG_CTRL:
             if value & 2:
                 self._abort()
@@ -394,7 +404,7 @@ class Block:
     def run(self):
         self._apply_setup()
         beats_base = 0
-        for event in self.events:
+        for number, event in enumerate(self.events):
             name, args = event[0], event[1:]
             if name == "wait_head":
                 self._run_until(head=args[0])
@@ -405,10 +415,15 @@ class Block:
                 if self.beat_limit is None:
                     raise ScenarioError("reset needs a wait_beats before it")
                 self._reset()
-            elif name in ("wait_cycles", "read_reg"):
+            elif name in ("wait_cycles", "wait_stream", "forbid_fetch", "allow_fetch"):
                 pass
+            elif name == "read_reg":
+                if args[1] is None:
+                    self.events[number] = (name, args[0], self.read_reg(args[0]))
             elif name == "write_reg":
                 self.write_reg(args[0], args[1])
+            elif name == "write_strb":
+                self.write_reg(args[0], args[1], args[2])
             elif name == "tail":
                 self.write_reg(REG_RING_TAIL, args[0])
             elif name == "read_error":

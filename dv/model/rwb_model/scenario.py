@@ -39,6 +39,11 @@ class Scenario:
         self.notes = []
         self.model = None
         self.descriptor_count = 0
+        self.register_masks = {}
+        # Abort and disable runs are modelled as the plain run they must agree with
+        self.model_setup = {}
+        self.model_beats = None
+        self.model_events = None
 
     def rng(self, *names):
         return named_rng(self.name, self.seed, *names)
@@ -134,7 +139,12 @@ class Scenario:
 
     # BUILD
     def run_model(self):
-        self.model = Block(self.setup, self.memory, self.beats, self.events).run()
+        setup = dict(self.setup, **self.model_setup)
+        beats = self.beats if self.model_beats is None else self.model_beats
+        events = self.events if self.model_events is None else self.model_events
+        self.model = Block(setup, self.memory, beats, events).run()
+        if self.model_events is None:
+            self.events = list(self.model.events)
         return self.model
 
     def expectations(self):
@@ -146,7 +156,8 @@ class Scenario:
             data = model.memory.get(addr, POISON)
             mask = STATUS_CYCLES_MASK if addr in self.status_areas else FULL_MASK
             lines.append((addr, data, mask))
-        regs = [(offset, model.read_reg(offset), 0xFFFFFFFF) for offset in model.register_offsets()]
+        regs = [(offset, model.read_reg(offset), self.register_masks.get(offset, 0xFFFFFFFF))
+                for offset in model.register_offsets()]
         return lines, regs
 
     def watchdog(self):

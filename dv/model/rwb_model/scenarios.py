@@ -1,9 +1,13 @@
 import numpy as np
 
+from .block import (COUNTERS, IRQ_ERROR, IRQ_MALFORMED, IRQ_STREAM, REG_CTRL, REG_ERROR, REG_ID,
+                    REG_IRQ_ENABLE, REG_IRQ_STATUS, REG_OSD_FLOOR, REG_OSD_THRESHOLD, REG_RING_BASE_HI,
+                    REG_RING_BASE_LO, REG_RING_HEAD, REG_RING_SIZE, REG_RING_TAIL, REG_STATUS,
+                    REG_STREAM_TIMEOUT)
 from .construct import CCE_VALUES, CRC, build_code
 from .decoder import decode
 from .job import candidate_values, select_member
-from .layout import PASS
+from .layout import PASS, RECORD_BYTES
 from .rate_recovery import recover_fixed
 
 SCENARIOS = {}
@@ -514,3 +518,209 @@ def random_jobs(s):
     s.setup["tail"] = jobs
     for key in ("ar_stall", "aw_stall", "w_stall", "b_stall", "r_stall", "stream_stall"):
         s.setup[key] = int(rng.integers(0, 60))
+
+
+# CONTROL AND ERRORS
+def read_regs(s, *offsets):
+    """Register reads whose values the model fills in at that point of the run."""
+    s.events.extend(("read_reg", offset, None) for offset in offsets)
+
+
+def cut_occasion(s, occasion, name, beat, gap):
+    """An occasion that stalls for gap cycles before the given beat."""
+    beats = s.beats_for(occasion.values, name)
+    beats[beat].gap_before = gap
+    s.add_beats(beats)
+    return beats
+
+
+@scenario
+def write_error(s):
+    rntis = rnti_list(s, 2)
+    entries = [(0, 2, 40, 3), (4, 1, 60, 3), (6, 0, 40, 1)]
+    descs = [simple_job(s, f"job{job}", 8, entries, rntis, [(0, job % 2), (1, 1 - job % 2)])[0]
+             for job in range(3)]
+    s.setup["tail"] = 1
+    s.events.append(("write_error", descs[0].result_addr + RECORD_BYTES))
+    s.events.append(("write_error", descs[1].status_addr))
+    for head in (1, 2):
+        s.events += [("wait_head", head), ("wait_cycles", 100), ("forbid_fetch",), ("tail", head + 1),
+                     ("wait_cycles", 600)]
+        read_regs(s, REG_STATUS, REG_CTRL, REG_ERROR, REG_IRQ_STATUS, REG_RING_HEAD)
+        s.events += [("write_reg", REG_IRQ_STATUS, IRQ_ERROR), ("allow_fetch",), ("write_reg", REG_CTRL, 1)]
+    s.notes.append("record 1 of job 0 and the status of job 1 are answered SLVERR, each halts the engine "
+                   "and the next job is posted while halted")
+
+
+@scenario
+def disable_idle(s):
+    rntis = rnti_list(s, 1)
+    entries = [(0, 2, 40, 1), (4, 1, 40, 1)]
+    for job in range(3):
+        simple_job(s, f"job{job}", 8, entries, rntis, [(job % 2, 0)])
+    s.beats[0].gap_before = 3000
+    s.setup["tail"] = 3
+    s.events += [
+        ("wait_cycles", 400), ("write_reg", REG_CTRL, 0), ("forbid_fetch",),
+        ("read_reg", REG_STATUS, 2 << 2), ("read_reg", REG_CTRL, 0),
+        ("wait_head", 2), ("wait_cycles", 400),
+        ("read_reg", REG_STATUS, 1), ("read_reg", REG_RING_HEAD, 2),
+        ("allow_fetch",), ("write_reg", REG_CTRL, 1),
+    ]
+    # the two jobs held when ENABLE is cleared still complete, which the model does not track
+    s.model_events = [("wait_head", 2), ("write_reg", REG_CTRL, 0), ("write_reg", REG_CTRL, 1)]
+    s.notes.append("ENABLE is cleared with jobs 0 and 1 held and waiting for their occasions, "
+                   "job 2 is fetched only after ENABLE is set again")
+
+
+@scenario
+def registers(s):
+    s.setup["register_setup"] = 0
+    rntis = rnti_list(s, 2)
+    entries = [(0, 2, 40, 1), (4, 1, 60, 3), (6, 0, 40, 2)]
+    simple_job(s, "clean", 8, entries, rntis, [(0, 0), (1, 1)], es_n0_db=4.0)
+    bad = s.descriptor(8, entries, rntis, num_rnti=9)
+    s.place(bad)
+    s.add_occasion(s.occasion(8, 4.0, "malformed"), "malformed")
+    short = s.descriptor(8, entries, rntis)
+    occasion = s.occasion(8, 4.0, "short")
+    s.send_dci(occasion, short.job_tag, 0, 2, 40, rntis[0])
+    s.place(short)
+    beats = s.beats_for(occasion.values, "short")[:30]
+    beats[-1].tlast = 1
+    s.add_beats(beats)
+
+    listed = [REG_ID, REG_CTRL, REG_STATUS, REG_RING_BASE_LO, REG_RING_BASE_HI, REG_RING_SIZE,
+              REG_RING_HEAD, REG_RING_TAIL, REG_IRQ_STATUS, REG_IRQ_ENABLE, REG_STREAM_TIMEOUT, REG_ERROR,
+              REG_OSD_THRESHOLD, REG_OSD_FLOOR] + list(COUNTERS.values())
+    unlisted = [0x00C, 0x03C, 0x05C, 0x060, 0x100, 0x7FC, 0xFFC]
+    read_write = [REG_RING_BASE_LO, REG_RING_BASE_HI, REG_RING_SIZE, REG_RING_TAIL, REG_IRQ_ENABLE,
+                  REG_STREAM_TIMEOUT, REG_OSD_THRESHOLD, REG_OSD_FLOOR]
+    read_only = [REG_ID, REG_STATUS, REG_RING_HEAD, REG_ERROR] + list(COUNTERS.values())
+
+    # reset values
+    read_regs(s, *listed, *unlisted, 0x002, 0x023)
+
+    # read-only and unlisted offsets
+    s.events += [("write_reg", offset, 0xFFFFFFFF) for offset in read_only + unlisted]
+    read_regs(s, *listed, *unlisted)
+
+    # read-write fields
+    for value in (0xFFFFFFFF, 0x5A5A5A5A, 0):
+        s.events += [("write_reg", offset, value) for offset in read_write]
+        read_regs(s, *read_write)
+
+    # byte strobes
+    s.events += [
+        ("write_strb", REG_OSD_THRESHOLD, 0x1234A5C3, 0x1), ("write_strb", REG_OSD_THRESHOLD, 0x12345678, 0x2),
+        ("write_strb", REG_OSD_FLOOR, 0xFFFFFFFF, 0x4), ("write_strb", REG_OSD_FLOOR, 0xFFFFFFFF, 0x0),
+        ("write_strb", REG_STREAM_TIMEOUT, 0xAABBCCDD, 0xA), ("write_strb", REG_RING_BASE_LO, 0x12345678, 0xC),
+        ("write_strb", REG_RING_BASE_HI, 0x0000BEAB, 0x1), ("write_strb", REG_RING_SIZE, 0x0505, 0x2),
+        ("write_strb", REG_IRQ_ENABLE, 0x0300, 0x2), ("write_strb", REG_IRQ_ENABLE, 0x0102, 0x1),
+        ("write_strb", REG_CTRL, 0x1, 0xE), ("write_reg", REG_CTRL, 0x2), ("write_reg", 0x037, 0x0BEE),
+    ]
+    read_regs(s, *read_write, REG_CTRL, 0x036)
+
+    # setup and three jobs: clean, MALFORMED, UNDERRUN
+    ring_base = s.setup["ring_base"]
+    s.events += [
+        ("write_reg", REG_RING_BASE_LO, ring_base & 0xFFFFFFFF), ("write_reg", REG_RING_BASE_HI, ring_base >> 32),
+        ("write_reg", REG_RING_SIZE, 4), ("write_reg", REG_STREAM_TIMEOUT, 0), ("write_reg", REG_OSD_THRESHOLD, 0),
+        ("write_reg", REG_OSD_FLOOR, 0), ("write_reg", REG_IRQ_ENABLE, 0), ("write_reg", REG_CTRL, 1),
+        ("tail", 3), ("wait_head", 3), ("wait_cycles", 50),
+    ]
+    read_regs(s, *COUNTERS.values(), REG_STATUS, REG_RING_HEAD, REG_CTRL, REG_IRQ_STATUS)
+
+    # interrupt line against IRQ_STATUS and IRQ_ENABLE, with W1C clears
+    for step in [("write_reg", REG_IRQ_ENABLE, IRQ_MALFORMED), ("write_reg", REG_IRQ_STATUS, 0),
+                 ("write_strb", REG_IRQ_STATUS, 0xF, 0x2), ("write_reg", REG_IRQ_STATUS, IRQ_MALFORMED),
+                 ("write_reg", 0x02A, IRQ_STREAM), ("write_reg", REG_IRQ_STATUS, 0xF)]:
+        s.events += [step, ("wait_cycles", 8)]
+        read_regs(s, REG_IRQ_STATUS, 0x029)
+    s.notes.append("register reset values, access types and strobes, then a clean, a MALFORMED and an "
+                   "UNDERRUN job for the counters and the interrupt line")
+
+
+def abort_jobs(s, names):
+    """Jobs for the abort runs; returns the beat count of each occasion."""
+    rntis = rnti_list(s, 3)
+    long_entries = [(0, 2, 40, 1), (4, 1, 60, 3), (16, 3, 60, 3), (40, 2, 40, 2), (60, 0, 24, 4)]
+    heavy_entries = ([(0, 4, 140, 7)] + [(8 * i, 3, 100, 3) for i in range(2)]
+                     + [(4 * i, 2, 60, 5) for i in range(4)] + [(2 * i, 1, 40, 6) for i in range(8)])
+    shapes = {"long": (64, long_entries), "heavy": (16, heavy_entries),
+              "last": (8, [(0, 2, 40, 1), (4, 1, 60, 2), (6, 0, 24, 4)])}
+    lengths = []
+    for job, kind in enumerate(names):
+        name = f"{kind}{job}"
+        num_cce, entries = shapes[kind]
+        desc = s.descriptor(num_cce, entries, rntis)
+        occasion = s.occasion(num_cce, 3.0, name)
+        for cand in range(0, len(entries), 2):
+            first, level, size, mask = entries[cand]
+            rnti = rntis[(mask & -mask).bit_length() - 1]
+            if level < 4 or cand == 0:
+                s.send_dci(occasion, desc.job_tag, first, level, size, rnti)
+        s.place(desc)
+        if kind == "long":
+            lengths.append(len(cut_occasion(s, occasion, name, 150, 3000)))
+        else:
+            lengths.append(len(s.add_occasion(occasion, name)))
+    # the model runs the jobs without the aborts, and the testbench accepts ABORTED where timing decides
+    s.model_setup = {"tail": len(names)}
+    s.model_events = []
+    s.register_masks[COUNTERS["passes"]] = 0
+    return lengths
+
+
+@scenario
+def abort(s):
+    lengths = abort_jobs(s, ["long", "heavy", "long", "last"])
+    s.setup["tail"] = 1
+    s.setup["abortable_jobs"] = 0x7
+    s.setup["aborted_jobs"] = 0x5
+    s.events += [
+        ("wait_stream", 60), ("write_reg", REG_CTRL, 3), ("wait_head", 1), ("read_reg", REG_CTRL, 1),
+        ("tail", 3), ("wait_stream", lengths[0] + lengths[1] + 20), ("write_reg", REG_CTRL, 3),
+        ("wait_head", 3), ("tail", 4),
+    ]
+    s.notes.append("abort in the stream of job 0, then with job 1 decoding and job 2 in its stream; "
+                   "job 3 follows the dropped beats")
+
+
+@scenario
+def abort_decoding(s):
+    lengths = abort_jobs(s, ["heavy", "last"])
+    s.setup["tail"] = 1
+    s.setup["abortable_jobs"] = 0x1
+    delay = [20, 3000, 3900, 1500, 4300][s.seed % 5]
+    s.events += [("wait_stream", lengths[0]), ("wait_cycles", delay), ("write_reg", REG_CTRL, 3),
+                 ("wait_head", 1), ("tail", 2)]
+    s.notes.append(f"abort {delay} cycles after the last beat of job 0, while it decodes or writes back; "
+                   "job 1 is posted afterwards")
+
+
+@scenario
+def reset_in_fetch(s):
+    rntis = rnti_list(s, 2)
+    entries = [(0, 2, 40, 3), (8, 3, 60, 3), (20, 1, 40, 1)]
+    descs = []
+    for job in range(2):
+        desc = s.descriptor(64, entries, rntis)
+        s.place(desc)
+        descs.append(desc)
+    runs = [(0, "first0"), (1, "cut1"), (0, "second0"), (1, "second1")]
+    for job, name in runs:
+        occasion = s.occasion(64, 4.0, name)
+        s.send_dci(occasion, descs[job].job_tag, 0, 2, 40, rntis[job])
+        s.send_dci(occasion, descs[job].job_tag, 8, 3, 60, rntis[1 - job])
+        if name == "cut1":
+            cut_occasion(s, occasion, name, 300, 5000)
+        else:
+            s.add_occasion(occasion, name)
+    s.setup["tail"] = 2
+    s.setup["mem_latency_min"] = s.setup["mem_latency_max"] = 8
+    s.setup["r_stall"] = 0
+    s.events += [("wait_cycles", 12), ("wait_beats", 0), ("reset",),
+                 ("wait_head", 1), ("wait_beats", 10), ("reset",)]
+    s.notes.append("a reset while descriptor 0 is read, then a reset in the occasion of job 1, "
+                   "after which both jobs run again on the next two occasions")

@@ -7,7 +7,8 @@ SETUP_KEYS = [
     "mem_latency_min", "mem_latency_max", "ar_stall", "aw_stall", "w_stall", "b_stall", "r_stall",
     "stream_stall", "watchdog",
 ]
-HEX_SETUP_KEYS = {"ring_base", "irq_enable"}
+OPTIONAL_SETUP_KEYS = ["register_setup", "abortable_jobs", "aborted_jobs"]
+HEX_SETUP_KEYS = {"ring_base", "irq_enable", "abortable_jobs", "aborted_jobs"}
 STATUS_CYCLES_MASK = bytes([0xFF] * 12 + [0] * 4)
 
 
@@ -21,31 +22,37 @@ def hex_line(text):
 
 def format_event(event):
     name, args = event[0], event[1:]
-    if name in ("wait_beats", "wait_head", "wait_cycles", "tail"):
+    if name in ("wait_beats", "wait_head", "wait_cycles", "wait_stream", "tail"):
         return f"{name} {args[0]}"
+    if name == "read_reg" and args[1] is None:
+        raise ValueError(f"read_reg {args[0]:x} has no expected value")
     if name in ("write_reg", "read_reg"):
         return f"{name} {args[0]:x} {args[1]:x}"
+    if name == "write_strb":
+        return f"write_strb {args[0]:x} {args[1]:x} {args[2]:x}"
     if name in ("read_error", "write_error"):
         return f"{name} {args[0]:x}"
     if name == "write_mem":
         return f"write_mem {args[0]:x} {line_hex(args[1])}"
-    if name == "reset":
-        return "reset"
+    if name in ("reset", "forbid_fetch", "allow_fetch"):
+        return name
     raise ValueError(f"unknown event {name}")
 
 
 def parse_event(fields):
     name = fields[0]
-    if name in ("wait_beats", "wait_head", "wait_cycles", "tail"):
+    if name in ("wait_beats", "wait_head", "wait_cycles", "wait_stream", "tail"):
         return (name, int(fields[1]))
     if name in ("write_reg", "read_reg"):
         return (name, int(fields[1], 16), int(fields[2], 16))
+    if name == "write_strb":
+        return (name, int(fields[1], 16), int(fields[2], 16), int(fields[3], 16))
     if name in ("read_error", "write_error"):
         return (name, int(fields[1], 16))
     if name == "write_mem":
         return (name, int(fields[1], 16), hex_line(fields[2]))
-    if name == "reset":
-        return ("reset",)
+    if name in ("reset", "forbid_fetch", "allow_fetch"):
+        return (name,)
     raise ValueError(f"unknown event {name}")
 
 
@@ -60,7 +67,7 @@ def _lines(path):
 def write_folder(out_dir, setup, memory, beats, events, expect_lines, expect_regs, summary=None):
     os.makedirs(out_dir, exist_ok=True)
     with open(os.path.join(out_dir, "setup.txt"), "w") as handle:
-        for key in SETUP_KEYS:
+        for key in SETUP_KEYS + [key for key in OPTIONAL_SETUP_KEYS if key in setup]:
             value = setup[key]
             handle.write(f"{key} {value:x}\n" if key in HEX_SETUP_KEYS else f"{key} {value}\n")
     with open(os.path.join(out_dir, "memory.hex"), "w") as handle:
@@ -88,7 +95,7 @@ def write_folder(out_dir, setup, memory, beats, events, expect_lines, expect_reg
 def read_folder(in_dir):
     setup = {}
     for key, value in _lines(os.path.join(in_dir, "setup.txt")):
-        if key not in SETUP_KEYS:
+        if key not in SETUP_KEYS + OPTIONAL_SETUP_KEYS:
             raise ValueError(f"unknown setup key {key}")
         setup[key] = int(value, 16) if key in HEX_SETUP_KEYS else int(value)
     memory = {int(a, 16): hex_line(d) for a, d in _lines(os.path.join(in_dir, "memory.hex"))}

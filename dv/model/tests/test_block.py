@@ -3,9 +3,9 @@ import pytest
 
 from rwb_model.block import Beat, Block, ScenarioError
 from rwb_model.job import candidate_checks, header_fault
-from rwb_model.layout import (FLAG_OVERRUN, FLAG_SYNC, FLAG_TIMEOUT, FLAG_UNDERRUN, INVALID, PASS,
-                              UNDERRUN, CandidateEntry, Descriptor, Record, Status)
-from rwb_model.scenario import Scenario
+from rwb_model.layout import (FLAG_OVERRUN, FLAG_SYNC, FLAG_TIMEOUT, FLAG_UNDERRUN, FLAG_WRITE_ERROR, INVALID,
+                              PASS, UNDERRUN, CandidateEntry, Descriptor, Record, Status)
+from rwb_model.scenario import DEFAULT_SETUP, Scenario
 from rwb_model.scenarios import SCENARIOS
 from rwb_model.vectors import read_folder, write_folder
 
@@ -172,6 +172,42 @@ def test_invalid_records_and_status():
     block = run([desc], occasion_beats(2))
     assert block.log[0].records[1].outcome == INVALID and block.log[0].records[1].check_code == 0x14
     assert status_of(block).check_code == 0x14 and status_of(block).check_index == 1
+
+
+def test_strobe_writes():
+    block = Block({"register_setup": 0}, {}, [], []).run()
+    block.write_reg(0x034, 0x1234A5C3, 0x1)
+    block.write_reg(0x034, 0x12345678, 0x2)
+    block.write_reg(0x02C, 0xAABBCCDD, 0xA)
+    block.write_reg(0x004, 0x1, 0xE)
+    assert block.read_reg(0x034) == 0x56C3 and block.read_reg(0x02C) == 0xCC00 and block.read_reg(0x004) == 0
+    block.irq_status = 0xD
+    block.write_reg(0x024, 0xF, 0x2)
+    assert block.read_reg(0x024) == 0xD
+    block.write_reg(0x027, 0x8)
+    assert block.read_reg(0x024) == 0x5
+
+
+def test_write_error_halts_after_the_status():
+    events = [("write_error", RESULT), ("wait_head", 1), ("read_reg", 0x008, None),
+              ("read_reg", 0x030, None), ("write_reg", 0x004, 1)]
+    second = descriptor(result_addr=RESULT + 0x100, status_addr=STATUS + 32)
+    block = run([descriptor(), second], occasion_beats(2) + occasion_beats(2),
+                events=events)
+    assert status_of(block).flags == FLAG_WRITE_ERROR and status_of(block, 1).flags == 0
+    assert block.events[2] == ("read_reg", 0x008, 3) and block.events[3] == ("read_reg", 0x030, 3)
+    assert block.read_reg(0x01C) == 2 and block.read_reg(0x040) == 2
+
+
+def test_optional_setup_keys_round_trip(tmp_path):
+    setup = dict(DEFAULT_SETUP, register_setup=0, abortable_jobs=0x7, aborted_jobs=0x5)
+    write_folder(tmp_path, setup, {}, [], [("write_strb", 0x34, 0x1234, 0x2), ("wait_stream", 60),
+                                           ("forbid_fetch",), ("allow_fetch",)], [], [])
+    setup2, _, _, events, _, _ = read_folder(tmp_path)
+    assert setup2 == setup
+    assert events == [("write_strb", 0x34, 0x1234, 0x2), ("wait_stream", 60), ("forbid_fetch",), ("allow_fetch",)]
+    with open(tmp_path / "setup.txt") as handle:
+        assert "abortable_jobs 7\n" in handle.read()
 
 
 @pytest.mark.parametrize("name", sorted(set(SCENARIOS) - {"random_jobs", "perf_job"}))
