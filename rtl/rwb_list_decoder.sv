@@ -57,51 +57,70 @@ module rwb_list_decoder
     endcase
   endfunction
 
-  // An input of -128 cannot come from rate recovery, and its magnitude is clamped so that the
-  // result stays within the symmetric range.
+  // The result is a or b, negated when the other input is negative, so both negations are formed
+  // beside the compare and none follows it. An input of -128 cannot come from rate recovery, and
+  // its negation is clamped so that the result stays within the symmetric range.
   function automatic logic [LlrW-1:0] pe_f(input logic [LlrW-1:0] a, input logic [LlrW-1:0] b);
+    logic [LlrW-1:0] negative_a;
+    logic [LlrW-1:0] negative_b;
     logic [LlrW-1:0] magnitude_a;
     logic [LlrW-1:0] magnitude_b;
-    logic [LlrW-1:0] magnitude;
+    negative_a  = (a == LlrW'(1 << (LlrW - 1))) ? LlrW'(LlrMax) : -a;
+    negative_b  = (b == LlrW'(1 << (LlrW - 1))) ? LlrW'(LlrMax) : -b;
     magnitude_a = a[LlrW-1] ? -a : a;
     magnitude_b = b[LlrW-1] ? -b : b;
-    magnitude   = (magnitude_a < magnitude_b) ? magnitude_a : magnitude_b;
-    if (magnitude > LlrW'(LlrMax)) magnitude = LlrW'(LlrMax);
-    return (a[LlrW-1] ^ b[LlrW-1]) ? -magnitude : magnitude;
+    if (magnitude_a < magnitude_b) return b[LlrW-1] ? negative_a : a;
+    return a[LlrW-1] ? negative_b : b;
   endfunction
 
-  function automatic logic [LlrW-1:0] pe_g(input logic [LlrW-1:0] a, input logic [LlrW-1:0] b,
-                                           input logic u);
-    logic signed [LlrW:0] sum;
-    sum = u ? ($signed({b[LlrW-1], b}) - $signed({a[LlrW-1], a})) :
-        ($signed({b[LlrW-1], b}) + $signed({a[LlrW-1], a}));
+  function automatic logic [LlrW-1:0] saturate(input logic signed [LlrW:0] sum);
     if (sum > (LlrW + 1)'(LlrMax)) return LlrW'(LlrMax);
     if (sum < -(LlrW + 1)'(LlrMax)) return -LlrW'(LlrMax);
     return sum[LlrW-1:0];
   endfunction
 
+  // Both results are formed and the partial sum picks one, because it settles last. The pick is
+  // an AND-OR so that synthesis does not share one adder between them and put u in front of it.
+  function automatic logic [LlrW-1:0] pe_g(input logic [LlrW-1:0] a, input logic [LlrW-1:0] b,
+                                           input logic u);
+    logic [LlrW-1:0] plus;
+    logic [LlrW-1:0] minus;
+    plus  = saturate($signed({b[LlrW-1], b}) + $signed({a[LlrW-1], a}));
+    minus = saturate($signed({b[LlrW-1], b}) - $signed({a[LlrW-1], a}));
+    return (minus & {LlrW{u}}) | (plus & {LlrW{!u}});
+  endfunction
+
   // The magnitude of a leaf LLR comes from a second adder run the other way, so no negation
   // follows the sum.
+  function automatic logic [LlrW:0] leaf_g(input logic [LlrW-1:0] a, input logic [LlrW-1:0] b,
+                                           input logic u);
+    logic [LlrW-1:0] magnitude;
+    logic signed [LlrW:0] forward;
+    logic signed [LlrW:0] backward;
+    forward = u ? ($signed({b[LlrW-1], b}) - $signed({a[LlrW-1], a})) :
+        ($signed({b[LlrW-1], b}) + $signed({a[LlrW-1], a}));
+    backward = u ? ($signed({a[LlrW-1], a}) - $signed({b[LlrW-1], b})) :
+        (-$signed({a[LlrW-1], a}) - $signed({b[LlrW-1], b}));
+    magnitude = forward[LlrW] ? backward[LlrW-1:0] : forward[LlrW-1:0];
+    if (forward > (LlrW + 1)'(LlrMax) || backward > (LlrW + 1)'(LlrMax)) begin
+      magnitude = LlrW'(LlrMax);
+    end
+    return {forward[LlrW], magnitude};
+  endfunction
+
+  // A g leaf is formed for both partial sums and picked late, as in pe_g.
   function automatic logic [LlrW:0] leaf_llr(input logic [LlrW-1:0] a, input logic [LlrW-1:0] b,
                                              input logic u, input logic g);
     logic [LlrW-1:0] magnitude_a;
     logic [LlrW-1:0] magnitude_b;
     logic [LlrW-1:0] magnitude;
-    logic signed [LlrW:0] forward;
-    logic signed [LlrW:0] backward;
+    logic [  LlrW:0] plus;
+    logic [  LlrW:0] minus;
     magnitude_a = a[LlrW-1] ? -a : a;
     magnitude_b = b[LlrW-1] ? -b : b;
-    forward = u ? ($signed({b[LlrW-1], b}) - $signed({a[LlrW-1], a})) :
-        ($signed({b[LlrW-1], b}) + $signed({a[LlrW-1], a}));
-    backward = u ? ($signed({a[LlrW-1], a}) - $signed({b[LlrW-1], b})) :
-        (-$signed({a[LlrW-1], a}) - $signed({b[LlrW-1], b}));
-    if (g) begin
-      magnitude = forward[LlrW] ? backward[LlrW-1:0] : forward[LlrW-1:0];
-      if (forward > (LlrW + 1)'(LlrMax) || backward > (LlrW + 1)'(LlrMax)) begin
-        magnitude = LlrW'(LlrMax);
-      end
-      return {forward[LlrW], magnitude};
-    end
+    plus = leaf_g(a, b, 1'b0);
+    minus = leaf_g(a, b, 1'b1);
+    if (g) return (minus & {(LlrW + 1) {u}}) | (plus & {(LlrW + 1) {!u}});
     magnitude = (magnitude_a < magnitude_b) ? magnitude_a : magnitude_b;
     if (magnitude > LlrW'(LlrMax)) magnitude = LlrW'(LlrMax);
     return {(a[LlrW-1] ^ b[LlrW-1]) && magnitude != '0, magnitude};
@@ -121,7 +140,7 @@ module rwb_list_decoder
   logic                                               op_valid_e;
   tree_op_t                                           op_e;
   logic                                               exec_e;
-  logic      [    NLog2W-1:0]                         parent_stage_e;
+  logic      [ SmallStages:0]                         parent_select_e;
   logic                                               leaf_wait_q;
   logic                                               frozen_pending_q;
   logic      [      PosW-1:0]                         leaf_position_q;
@@ -131,6 +150,10 @@ module rwb_list_decoder
   logic      [     Paths-1:0][  Paths-1:0]            update_source;
   logic      [     Paths-1:0]                         update_decision;
   logic      [  MaxNLog2-1:0]                         update_stage_onehot;
+  logic      [     BetaW-1:0]                         update_mask;
+  logic      [       Pes-1:0]                         update_chunk_mask;
+  logic      [     Paths-1:0]                         decision_q;
+  logic      [     Paths-1:0]                         decision_now;
 
   // PATH STATE
   logic      [     Paths-1:0][PtrStages:1][PathW-1:0] pointer_q;
@@ -138,8 +161,10 @@ module rwb_list_decoder
   logic      [     Paths-1:0][PtrStages:1][PathW-1:0] pointer_d;
   logic      [     Paths-1:0]                         pointer_en;
   logic      [     BetaW-1:0]                         beta_q              [Paths];
+  logic      [     BetaW-1:0]                         beta_zero           [Paths];
   logic      [     BetaW-1:0]                         beta_source         [Paths];
   logic      [     BetaW-1:0]                         beta_effective      [Paths];
+  logic      [       Pes-1:0]                         chunk_beta_zero     [Paths];
 
   // LLR STORAGE
   logic      [Lanes*LlrW-1:0]                         channel_group       [    2] [   ChanGroups];
@@ -160,6 +185,8 @@ module rwb_list_decoder
   llr_word_t                                          lane_upper          [Paths];
   llr_word_t                                          slot_lower_e        [Paths];
   llr_word_t                                          slot_upper_e        [Paths];
+  llr_word_t                                          source_lower_e      [Paths];
+  llr_word_t                                          source_upper_e      [Paths];
   logic      [     Paths-1:0][  Paths-1:0]            parent_pointer_e;
   llr_word_t                                          lane_lower          [Paths];
   logic      [       Pes-1:0]                         lane_beta           [Paths];
@@ -197,11 +224,13 @@ module rwb_list_decoder
   );
 
   // READ STAGE
-  // Banked stages are read one cycle ahead. A step that reads the banked stage written by the
-  // step now executing waits a cycle, because the bank would return the old word.
+  // Banked stages are read one cycle ahead. A step that reads the word written by the step now
+  // executing waits a cycle, because the bank would return the old word. The stages do not share
+  // words, so the address alone tells it, and in practice only a descent from stage 6 waits.
   assign read_stage_r = seq_ld_op.stage + 1'b1;
   assign read_from_bank_r = !seq_ld_op.root && (read_stage_r > NLog2W'(SmallStages));
-  assign read_hazard_r = read_from_bank_r && exec_e && (op_e.stage == read_stage_r);
+  assign read_hazard_r = read_from_bank_r && exec_e && (op_e.stage > NLog2W'(SmallStages)) &&
+      (bank_waddr == bank_raddr);
   assign seq_ld_op_ready = (!op_valid_e || exec_e) && !read_hazard_r && !lm_ld_stop_valid;
   assign bank_re = seq_ld_op_valid && seq_ld_op_ready && read_from_bank_r;
   assign bank_raddr = bank_base(read_stage_r) + BankAddrW'(seq_ld_op.chunk);
@@ -210,7 +239,19 @@ module rwb_list_decoder
   // A step after an information leaf waits here until the survivors are placed, and then runs
   // in the same cycle as the clone with the new pointers and partial sums bypassed to it.
   assign exec_e = op_valid_e && (!leaf_wait_q || lm_ld_clone_valid) && !lm_ld_stop_valid;
-  assign parent_stage_e = op_e.stage + 1'b1;
+
+  // The operand select by parent stage is decoded on entry to execute, because it fans out to
+  // every operand bit.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      parent_select_e <= '0;
+    end else if (seq_ld_op_valid && seq_ld_op_ready) begin
+      parent_select_e[0] <= read_stage_r > NLog2W'(SmallStages);
+      for (int unsigned stage = 1; stage <= SmallStages; stage++) begin
+        parent_select_e[stage] <= read_stage_r == NLog2W'(stage);
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -267,40 +308,95 @@ module rwb_list_decoder
     end
   end
 
-  for (genvar slot = 0; slot < Paths; slot++) begin : g_path_state
-    logic [MaxN/2-1:0] combined[MaxNLog2];
-
-    always_comb begin
-      beta_source[slot] = '0;
-      for (int unsigned source = 0; source < Paths; source++) begin
-        beta_source[slot] |= beta_q[source] & {BetaW{update_source[slot][source]}};
-      end
-    end
-
-    // COMBINE PARTIAL SUMS
-    assign combined[0] = {{(MaxN / 2 - 1) {1'b0}}, update_decision[slot]};
-    for (genvar stage = 0; stage < MaxNLog2 - 1; stage++) begin : g_combine
-      localparam int unsigned Width = 1 << stage;
-      localparam int unsigned Base = Width - 1;
-      if (2 * Width < MaxN / 2) begin : g_pad
-        assign combined[stage+1][MaxN/2-1:2*Width] = '0;
-      end
-      assign combined[stage+1][2*Width-1:Width] = combined[stage][Width-1:0];
-      assign combined[stage+1][Width-1:0] =
-          beta_source[slot][Base+:Width] ^ combined[stage][Width-1:0];
-    end
-
-    always_comb begin
-      beta_effective[slot] = beta_source[slot];
-      if (update_valid) begin
-        for (int unsigned stage = 0; stage < MaxNLog2; stage++) begin
-          if (update_stage_onehot[stage]) begin
-            for (int unsigned bit_index = 0; bit_index < (1 << stage); bit_index++) begin
-              beta_effective[slot][beta_base(stage)+bit_index] = combined[stage][bit_index];
-            end
+  // One chunk of partial sums at the child stage of a step
+  function automatic logic [Pes-1:0] beta_chunk(
+      input logic [BetaW-1:0] beta, input logic [NLog2W-1:0] stage, input logic [ChunkW-1:0] chunk);
+    logic [Pes-1:0] bits;
+    bits = '0;
+    for (int unsigned level = 0; level < MaxNLog2; level++) begin
+      if (stage == NLog2W'(level)) begin
+        if (level < PesLog2) begin
+          for (int unsigned bit_index = 0; bit_index < (1 << level); bit_index++) begin
+            bits[bit_index] = beta[beta_base(level)+bit_index];
+          end
+        end else begin
+          for (int unsigned bit_index = 0; bit_index < Pes; bit_index++) begin
+            bits[bit_index] = beta[beta_base(level)+Pes*int'(chunk)+bit_index];
           end
         end
       end
+    end
+    return bits;
+  endfunction
+
+  always_comb begin
+    update_mask = '0;
+    for (int unsigned stage = 0; stage < MaxNLog2; stage++) begin
+      if (update_stage_onehot[stage]) begin
+        for (int unsigned bit_index = 0; bit_index < (1 << stage); bit_index++) begin
+          update_mask[beta_base(stage)+bit_index] = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign update_chunk_mask = beta_chunk(update_mask, op_e.stage, op_e.chunk);
+
+  // The leaf decision flips every bit of the combined partial sums, so each source path is
+  // combined with bit 0 ahead of the clone select and the selected sums take the decision in one
+  // XOR. This keeps the XOR tree off the clone path. beta_zero always holds the last leaf's update,
+  // and once that update is stored, XOR with decision_q gives beta_q back, so the step operands
+  // need no select on update_valid.
+  for (genvar source = 0; source < Paths; source++) begin : g_path_combine
+    logic [MaxN/2-1:0] combined[MaxNLog2];
+
+    // COMBINE PARTIAL SUMS
+    // Bit i of the sums at stage t takes bit i mod 2**k of stage k for every k below t where bit
+    // k of i is 0. Each bit is written as one XOR reduction so that it becomes a tree, not the
+    // ripple of the stage-by-stage form.
+    always_comb begin
+      for (int unsigned stage = 0; stage < MaxNLog2; stage++) begin
+        combined[stage] = '0;
+        for (int unsigned bit_index = 0; bit_index < (1 << stage); bit_index++) begin
+          logic [MaxNLog2-1:0] terms;
+          terms = '0;
+          for (int unsigned below = 0; below < stage; below++) begin
+            if (!bit_index[below]) begin
+              terms[below] = beta_q[source][beta_base(below)+(bit_index%(1<<below))];
+            end
+          end
+          combined[stage][bit_index] = ^terms;
+        end
+      end
+    end
+
+    always_comb begin
+      beta_zero[source] = beta_q[source];
+      for (int unsigned stage = 0; stage < MaxNLog2; stage++) begin
+        if (update_stage_onehot[stage]) begin
+          for (int unsigned bit_index = 0; bit_index < (1 << stage); bit_index++) begin
+            beta_zero[source][beta_base(stage)+bit_index] = combined[stage][bit_index];
+          end
+        end
+      end
+    end
+
+    assign chunk_beta_zero[source] = beta_chunk(beta_zero[source], op_e.stage, op_e.chunk);
+  end
+
+  always_ff @(posedge clk) begin
+    if (update_valid) decision_q <= update_decision;
+  end
+
+  assign decision_now = update_valid ? update_decision : decision_q;
+
+  for (genvar slot = 0; slot < Paths; slot++) begin : g_path_state
+    always_comb begin
+      beta_source[slot] = '0;
+      for (int unsigned source = 0; source < Paths; source++) begin
+        beta_source[slot] |= beta_zero[source] & {BetaW{update_source[slot][source]}};
+      end
+      beta_effective[slot] = beta_source[slot] ^ (update_mask & {BetaW{update_decision[slot]}});
     end
 
     always_ff @(posedge clk) begin
@@ -444,12 +540,12 @@ module rwb_list_decoder
     always_comb begin
       slot_lower_e[slot] = '0;
       slot_upper_e[slot] = '0;
-      if (parent_stage_e > NLog2W'(SmallStages)) begin
+      if (parent_select_e[0]) begin
         slot_lower_e[slot] = bank_rdata[slot][0];
         slot_upper_e[slot] = bank_rdata[slot][1];
       end else begin
         for (int unsigned stage = 1; stage <= SmallStages; stage++) begin
-          if (parent_stage_e == NLog2W'(stage)) begin
+          if (parent_select_e[stage]) begin
             for (int unsigned value = 0; value < (1 << (stage - 1)); value++) begin
               slot_lower_e[slot][value] = small_word[slot][stage][value];
               slot_upper_e[slot][value] = small_word[slot][stage][value+(1<<(stage-1))];
@@ -479,19 +575,24 @@ module rwb_list_decoder
     end
   end
 
-  // LANES
-  for (genvar lane = 0; lane < Paths; lane++) begin : g_lane
-    logic [Paths-1:0] read_slot;
-
-    // The crossbar select is the last input to settle, so it picks among operands already
-    // chosen by stage.
+  // SOURCE OPERANDS
+  // Each path's operands are first taken at its own parent pointer, which settles early. The
+  // clone select then picks among them as the last step, so it passes through one crossbar only.
+  for (genvar source = 0; source < Paths; source++) begin : g_source
     always_comb begin
-      read_slot = '0;
-      for (int unsigned source = 0; source < Paths; source++) begin
-        read_slot |= parent_pointer_e[source] & {Paths{update_source[lane][source]}};
+      source_lower_e[source] = '0;
+      source_upper_e[source] = '0;
+      for (int unsigned parent = 0; parent < Paths; parent++) begin
+        source_lower_e[source] |=
+            slot_lower_e[parent] & {(Pes * LlrW) {parent_pointer_e[source][parent]}};
+        source_upper_e[source] |=
+            slot_upper_e[parent] & {(Pes * LlrW) {parent_pointer_e[source][parent]}};
       end
     end
+  end
 
+  // LANES
+  for (genvar lane = 0; lane < Paths; lane++) begin : g_lane
     always_comb begin
       lane_lower[lane] = '0;
       lane_upper[lane] = '0;
@@ -499,30 +600,21 @@ module rwb_list_decoder
         lane_lower[lane] = root_lower_e;
         lane_upper[lane] = root_upper_e;
       end else begin
-        for (int unsigned slot = 0; slot < Paths; slot++) begin
-          lane_lower[lane] |= slot_lower_e[slot] & {(Pes * LlrW) {read_slot[slot]}};
-          lane_upper[lane] |= slot_upper_e[slot] & {(Pes * LlrW) {read_slot[slot]}};
+        for (int unsigned source = 0; source < Paths; source++) begin
+          lane_lower[lane] |= source_lower_e[source] & {(Pes * LlrW) {update_source[lane][source]}};
+          lane_upper[lane] |= source_upper_e[source] & {(Pes * LlrW) {update_source[lane][source]}};
         end
       end
     end
 
-    // Partial sums of the left sibling, one chunk of the child stage
+    // Partial sums of the left sibling, one chunk of the child stage. Between placements the
+    // clone command is the identity, so the lane reads its own slot.
     always_comb begin
       lane_beta[lane] = '0;
-      for (int unsigned stage = 0; stage < MaxNLog2; stage++) begin
-        if (op_e.stage == NLog2W'(stage)) begin
-          if (stage < PesLog2) begin
-            for (int unsigned bit_index = 0; bit_index < (1 << stage); bit_index++) begin
-              lane_beta[lane][bit_index] = beta_effective[lane][beta_base(stage)+bit_index];
-            end
-          end else begin
-            for (int unsigned bit_index = 0; bit_index < Pes; bit_index++) begin
-              lane_beta[lane][bit_index] =
-                  beta_effective[lane][beta_base(stage)+Pes*int'(op_e.chunk)+bit_index];
-            end
-          end
-        end
+      for (int unsigned source = 0; source < Paths; source++) begin
+        lane_beta[lane] |= chunk_beta_zero[source] & {Pes{update_source[lane][source]}};
       end
+      lane_beta[lane] ^= update_chunk_mask & {Pes{decision_now[lane]}};
     end
 
     always_comb begin

@@ -68,7 +68,7 @@ module rwb_list_manager
   logic      [  Paths-1:0]                  hard;
   logic      [ ChildW-1:0][    MetricW-1:0] child_metric;
   logic      [ ChildW-1:0][     ChildW-1:0] ahead;
-  logic      [ ChildW-1:0][     CountW-1:0] child_rank;
+  logic      [ ChildW-1:0][     ChildW-1:0] ahead_valid;
 
   // SPLIT STAGE 1
   logic                                     valid_m2;
@@ -77,10 +77,11 @@ module rwb_list_manager
   logic                                     last_m2;
   logic      [ ChildW-1:0]                  child_valid_m2;
   logic      [ ChildW-1:0][    MetricW-1:0] child_metric_m2;
-  logic      [ ChildW-1:0][     CountW-1:0] child_rank_m2;
+  logic      [ ChildW-1:0][     ChildW-1:0] ahead_m2;
   logic      [  Paths-1:0]                  keep_bit_m2;
 
   // SPLIT STAGE 2
+  logic      [ ChildW-1:0][     CountW-1:0] child_rank;
   logic      [ ChildW-1:0]                  survive;
   logic      [MetricW-1:0]                  best_metric;
   logic      [  Paths-1:0]                  keep_bit;
@@ -100,6 +101,7 @@ module rwb_list_manager
   logic                                     last_m3;
   logic      [  Paths-1:0]                  active_m3;
   logic      [  Paths-1:0][ChildIndexW-1:0] place_child_m3;
+  logic      [ ChildW-1:0][      PathW-1:0] child_rank_m3;
   logic      [MetricW-1:0]                  best_metric_m3;
   logic      [  Paths-1:0][    MetricW-1:0] placed_metric;
   logic      [  Paths-1:0][      PathW-1:0] placed_rank;
@@ -151,18 +153,13 @@ module rwb_list_manager
   end
 
   // Children are ordered by (metric, parent rank, bit). Child 2s + b is the child with bit b of
-  // the path in slot s. A child's new rank is the number of valid children ahead of it.
+  // the path in slot s. Only the compares are made here, and the counts follow in stage 2.
   always_comb begin
     for (int unsigned later = 0; later < ChildW; later++) begin
       for (int unsigned earlier = 0; earlier < ChildW; earlier++) begin
         ahead[later][earlier] = ({child_metric[earlier], rank_q[earlier/2], 1'(earlier % 2)} <
                                  {child_metric[later], rank_q[later/2], 1'(later % 2)});
-      end
-    end
-    for (int unsigned child = 0; child < ChildW; child++) begin
-      child_rank[child] = '0;
-      for (int unsigned other = 0; other < ChildW; other++) begin
-        child_rank[child] += CountW'(active_q[other/2] && ahead[child][other]);
+        ahead_valid[later][earlier] = active_q[earlier/2] && ahead[later][earlier];
       end
     end
   end
@@ -182,7 +179,7 @@ module rwb_list_manager
       index_m2        <= ld_lm_leaf.index;
       last_m2         <= ld_lm_leaf.last;
       child_metric_m2 <= child_metric;
-      child_rank_m2   <= child_rank;
+      ahead_m2        <= ahead_valid;
       for (int unsigned child = 0; child < ChildW; child++) begin
         child_valid_m2[child] <= active_q[child/2];
       end
@@ -212,17 +209,22 @@ module rwb_list_manager
   assign dec_cc_row_req_slot = slot_q;
 
   // SPLIT STAGE 2
-  // The first eight children survive in their rank order.
+  // A child's new rank is the number of valid children ahead of it, and the first eight
+  // children survive in their rank order.
   always_comb begin
     for (int unsigned child = 0; child < ChildW; child++) begin
-      survive[child] = child_valid_m2[child] && (child_rank_m2[child] < CountW'(Paths));
+      child_rank[child] = '0;
+      for (int unsigned other = 0; other < ChildW; other++) begin
+        child_rank[child] += CountW'(ahead_m2[child][other]);
+      end
+      survive[child] = child_valid_m2[child] && (child_rank[child] < CountW'(Paths));
     end
   end
 
   always_comb begin
     best_metric = '0;
     for (int unsigned child = 0; child < ChildW; child++) begin
-      if (child_valid_m2[child] && child_rank_m2[child] == '0) begin
+      if (child_valid_m2[child] && ahead_m2[child] == '0) begin
         best_metric |= child_metric_m2[child];
       end
     end
@@ -307,6 +309,9 @@ module rwb_list_manager
     if (valid_m2) begin
       active_m3      <= place_active;
       place_child_m3 <= place_child;
+      for (int unsigned child = 0; child < ChildW; child++) begin
+        child_rank_m3[child] <= PathW'(child_rank[child]);
+      end
       best_metric_m3 <= best_metric;
       kind_m3        <= kind_m2;
       index_m3       <= index_m2;
@@ -316,12 +321,12 @@ module rwb_list_manager
 
   // METRICS AND RANKS
   // The placed metrics are renormalized to the new rank 0 in stage 3. The next split reads them
-  // a cycle later at the earliest, and the children's metrics and ranks hold until then.
+  // a cycle later at the earliest, and the children's metrics hold until then.
   always_comb begin
     for (int unsigned slot = 0; slot < Paths; slot++) begin
       placed_metric[slot] = active_m3[slot] ?
           child_metric_m2[place_child_m3[slot]] - best_metric_m3 : '0;
-      placed_rank[slot] = active_m3[slot] ? PathW'(child_rank_m2[place_child_m3[slot]]) : '0;
+      placed_rank[slot] = active_m3[slot] ? child_rank_m3[place_child_m3[slot]] : '0;
     end
   end
 

@@ -3,7 +3,8 @@ module rwb_list_decoder_chk
   import rwb_pkg::*;
 #(
     parameter int unsigned PtrStages = MaxNLog2 - 1,
-    parameter int unsigned BankAddrW = 3
+    parameter int unsigned BankAddrW = 3,
+    parameter int unsigned BetaW = MaxN - 1
 ) (
     input logic                                                clk,
     input logic                                                rst_n,
@@ -19,6 +20,7 @@ module rwb_list_decoder_chk
     input logic                                                exec_e,
     input logic                                                op_leaf_e,
     input logic                                                op_root_e,
+    input logic                                                op_g_e,
     input logic        [   NLog2W-1:0]                         op_stage_e,
     input logic        [   ChunkW-1:0]                         op_chunk_e,
     input logic                                                leaf_wait_q,
@@ -30,7 +32,9 @@ module rwb_list_decoder_chk
     input logic        [    Paths-1:0][        1:0]            bank_we,
     input logic        [BankAddrW-1:0]                         bank_waddr,
     input logic                                                bank_re,
-    input logic        [BankAddrW-1:0]                         bank_raddr
+    input logic        [BankAddrW-1:0]                         bank_raddr,
+    input logic        [    BetaW-1:0]                         beta_q            [Paths],
+    input logic        [      Pes-1:0]                         lane_beta         [Paths]
 );
 
   localparam int unsigned GenW = 16;
@@ -181,6 +185,34 @@ module rwb_list_decoder_chk
   a_pointer_range :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(pointer_q));
 
+  // PARTIAL SUMS
+  // Without an update a g step must read each slot's own stored sums, which the datapath rebuilds
+  // from the last leaf's combine and decision rather than reading them directly.
+  logic [Paths-1:0] beta_stored_ok;
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < Paths; lane++) begin
+      logic [Pes-1:0] stored;
+      int unsigned first;
+      stored = '0;
+      first  = 0;
+      for (int unsigned level = 0; level < MaxNLog2; level++) begin
+        if (op_stage_e == NLog2W'(level)) begin
+          first = (1 << level) - 1;
+          if (level >= $clog2(Pes)) first += Pes * int'(op_chunk_e);
+          for (int unsigned bit_index = 0; bit_index < Pes; bit_index++) begin
+            if (bit_index < (1 << level)) stored[bit_index] = beta_q[lane][first+bit_index];
+          end
+        end
+      end
+      beta_stored_ok[lane] = (lane_beta[lane] === stored);
+    end
+  end
+
+  a_beta_stored :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      exec_e && op_g_e && !update_valid |-> beta_stored_ok == '1);
+
 endmodule
 
 bind rwb_list_decoder rwb_list_decoder_chk u_rwb_list_decoder_chk (
@@ -198,6 +230,7 @@ bind rwb_list_decoder rwb_list_decoder_chk u_rwb_list_decoder_chk (
     .exec_e            (exec_e),
     .op_leaf_e         (op_e.leaf),
     .op_root_e         (op_e.root),
+    .op_g_e            (op_e.g),
     .op_stage_e        (op_e.stage),
     .op_chunk_e        (op_e.chunk),
     .leaf_wait_q       (leaf_wait_q),
@@ -209,5 +242,7 @@ bind rwb_list_decoder rwb_list_decoder_chk u_rwb_list_decoder_chk (
     .bank_we           (bank_we),
     .bank_waddr        (bank_waddr),
     .bank_re           (bank_re),
-    .bank_raddr        (bank_raddr)
+    .bank_raddr        (bank_raddr),
+    .beta_q            (beta_q),
+    .lane_beta         (lane_beta)
 );
