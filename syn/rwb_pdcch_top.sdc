@@ -1,5 +1,3 @@
-current_design rwb_pdcch_top
-
 # CLOCK
 set clock_period 2353
 set clock_port [get_ports clk]
@@ -16,5 +14,10 @@ set_output_delay -max $output_max -clock clk [all_outputs]
 set_output_delay -min 0 -clock clk [all_outputs]
 
 # RESET
-# rst_n only clears the two synchronizer flops and is released through them, so it is not timed.
-set_false_path -from [get_ports rst_n]
+# At the top rst_n only clears the two synchronizer flops and is released through them, so it is
+# not timed. A unit synthesized alone sees the synchronized reset on the same port, and its tree
+# is timed only after placement. The RAM wrappers have no reset port.
+set reset_port [get_ports -quiet rst_n]
+if {[llength $reset_port] > 0} {
+  set_false_path -from $reset_port
+}
