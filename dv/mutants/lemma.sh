@@ -1,0 +1,43 @@
+#!/usr/bin/env bash
+set -euo pipefail
+
+usage() {
+  echo "usage: $0 ROOT MODULE BIND_FILE WORK_DIR" >&2
+  exit 2
+}
+[[ $# -eq 4 ]] || usage
+
+root="$(cd "$1" && pwd)"
+module="$2"
+bind_file="$(cd "$(dirname "$3")" && pwd)/$(basename "$3")"
+mkdir -p "$4"
+work="$(cd "$4" && pwd)"
+lemma="$(cd "$(dirname "$0")" && pwd)/lemma/reset_unread.sv"
+
+command -v sby > /dev/null || { echo "error: sby is not on PATH" >&2; exit 3; }
+
+# The RAM models are black boxes, so the lemma holds for any read data.
+sed -e 's/\s*\(#\|\/\/\).*//' -e '/^\s*$/d' -e "s|^|${root}/|" \
+  "${root}/rtl/rwb_pdcch_top.f" "${root}/rtl/macros/fakeram_models.f" > "${work}/design.f"
+cat > "${work}/lemma.sby" << EOF
+[options]
+mode prove
+
+[engines]
+smtbmc
+
+[script]
+read_slang -f ${work}/design.f --top ${module} --blackboxed-module rwb_fakeram_model ${lemma} ${bind_file}
+hierarchy -top ${module}
+cutpoint -blackbox
+prep -top ${module}
+async2sync
+EOF
+
+if (cd "${work}" && sby -f lemma.sby > sby.log 2>&1) && grep -q "DONE (PASS" "${work}/sby.log"; then
+  echo "lemma: $(basename "${bind_file}" .sv) holds in ${module}"
+  exit 0
+fi
+tail -n 5 "${work}/sby.log"
+echo "lemma: $(basename "${bind_file}" .sv) not proved, see ${work}/sby.log"
+exit 1
