@@ -110,6 +110,17 @@ module tb_decode;
 
   always @(posedge clk) cycle <= cycle + 1;
 
+  // WATCHDOG
+  // A case that makes no progress for this long ends the run, so a hang anywhere in the bench
+  // fails by cycle count and not by wall time.
+  localparam int unsigned StallLimit = 50_000;
+  int unsigned progress_cycle;
+  always @(posedge clk) begin
+    if (cycle - progress_cycle > StallLimit) begin
+      $fatal(1, "watchdog: no case finished for %0d cycles", StallLimit);
+    end
+  end
+
   // CONSTRUCTION READ PORTS
   always @(posedge clk) begin
     cc_dec_map_valid <= dec_cc_map_req_valid;
@@ -478,6 +489,7 @@ module tb_decode;
     end
     if (case_failures == 0) passed_cases++;
     else failed_cases++;
+    progress_cycle = cycle;
     $display("case %0d %s: N=%0d A=%0d cycles=%0d %s", number, item.name, 1 << item.n_log2,
              item.dci_size, cycle - start, (case_failures == 0) ? "ok" : "FAILED");
     if (reset_midway && number + 1 < cases.size()) begin
