@@ -97,6 +97,22 @@ def two_jobs_held(s):
 
 
 @scenario
+def one_job_held(s):
+    # Each job waits alone behind a long stream gap, first on parity 0 and then on parity 1, so
+    # STATUS must read one job held and not idle both times.
+    rntis = rnti_list(s, 1)
+    entries = [(0, 2, 40, 1), (4, 1, 40, 1)]
+    simple_job(s, "job0", 8, entries, rntis, [(0, 0)])
+    s.gap(3000)
+    simple_job(s, "job1", 8, entries, rntis, [(1, 0)])
+    s.beats[0].gap_before = 3000
+    s.setup["tail"] = 1
+    s.events += [("wait_cycles", 400), ("read_reg", REG_STATUS, 1 << 2),
+                 ("wait_head", 1), ("tail", 2), ("wait_cycles", 400),
+                 ("read_reg", REG_STATUS, 1 << 2)]
+
+
+@scenario
 def three_short_jobs_wstall(s):
     rntis = rnti_list(s, 1)
     for job in range(3):
