@@ -21,34 +21,12 @@ read_list = $(shell sed -e 's/\s*\(#\|\/\/\).*//' -e '/^\s*$$/d' $(1) 2>/dev/nul
 MACRO_MODELS := $(call read_list,$(MACRO_LIST))
 MACRO_NAMES := $(filter-out rwb_%,$(basename $(notdir $(MACRO_MODELS))))
 
-ifneq ($(wildcard $(RTL_LIST)),)
 RTL_FILES := $(call read_list,$(RTL_LIST))
-else
-RTL_FILES := $(sort $(wildcard rtl/rwb_*_pkg.sv rtl/rwb_pkg.sv)) \
-	$(filter-out %_pkg.sv,$(sort $(wildcard rtl/rwb_*.sv)))
-endif
-RTL_OPTIONS := $(filter -% +%,$(RTL_FILES))
-RTL_SOURCES := $(filter-out -% +%,$(RTL_FILES))
-RTL_PRESENT := $(wildcard $(RTL_SOURCES))
-RTL_MISSING := $(filter-out $(RTL_PRESENT),$(RTL_SOURCES))
-
-ifneq ($(wildcard $(ASSERT_LIST)),)
+RTL_MISSING := $(filter-out $(wildcard $(RTL_FILES)),$(RTL_FILES))
 ASSERT_FILES := $(call read_list,$(ASSERT_LIST))
-else
-ASSERT_FILES := $(sort $(wildcard rtl/assert/*.sv))
-endif
-
-# The whole design is checked from its top once every listed file is present. Until then every
-# present module is checked as a top of its own, and the incomplete top is left out.
-ifeq ($(RTL_MISSING)$(if $(filter rtl/$(TOP).sv,$(RTL_PRESENT)),,none),)
 LINT_TOPS := $(TOP)
 LINT_FILES := $(RTL_FILES)
 LINT_CHECKERS := $(ASSERT_FILES)
-else
-LINT_FILES := $(RTL_OPTIONS) $(filter-out rtl/$(TOP).sv,$(RTL_PRESENT))
-LINT_TOPS := $(filter-out %_pkg,$(basename $(notdir $(filter %.sv %.v,$(LINT_FILES)))))
-LINT_CHECKERS := $(filter $(foreach top,$(LINT_TOPS),%/$(top)_chk.sv),$(ASSERT_FILES))
-endif
 
 # UNIT BENCHES
 # A unit bench is a folder dv/unit/NAME holding NAME.f with top tb_NAME. A file named verilator in
@@ -60,11 +38,13 @@ VERILATOR_SIM := verilator --binary --assert --timing --timescale 1ns/1ps \
 	--x-assign unique --x-initial unique -j 0
 
 include tools/tools.mk
+include tools/synth.mk
+include dv/mutants/mutants.mk
 
 require = for tool in $(1); do command -v $$tool >/dev/null || \
 	{ echo "error: $$tool is not on PATH" >&2; exit 1; }; done
 
-.PHONY: all lint lint-verilator lint-slang elab test test-model test-units test-top \
+.PHONY: all lint lint-verilator lint-slang elab test test-model test-units test-top perf accuracy \
 	$(addprefix unit-,$(UNITS))
 
 all: lint test elab
@@ -74,7 +54,7 @@ lint: lint-verilator lint-slang
 
 lint-verilator:
 	@$(call require,verilator)
-	@$(if $(RTL_MISSING),echo "lint: top left out until present: $(RTL_MISSING)")
+	@$(if $(RTL_MISSING),echo "error: missing design files: $(RTL_MISSING)" >&2; exit 1)
 	@for top in $(LINT_TOPS); do \
 	  echo "verilator lint $$top"; \
 	  verilator --lint-only -Wall $(LINT_WAIVERS) --top-module $$top \
@@ -93,7 +73,7 @@ lint-slang:
 # ELABORATION
 elab:
 	@$(call require,$(ELAB_TOOL))
-	@$(if $(RTL_MISSING),echo "elab: top left out until present: $(RTL_MISSING)")
+	@$(if $(RTL_MISSING),echo "error: missing design files: $(RTL_MISSING)" >&2; exit 1)
 	@for top in $(LINT_TOPS); do \
 	  echo "elab $$top"; \
 	  $(call elab_check,$$top,$(LINT_FILES)); \
@@ -105,13 +85,8 @@ test:
 	@$(MAKE) test-units
 	@$(MAKE) test-top
 
-# Exit code 5 means pytest found no tests, which is allowed while the model has none.
 test-model:
-	@if [ -d dv/model ]; then \
-	  status=0; $(PYTHON) -m pytest -p no:cacheprovider dv/model -q || status=$$?; \
-	  if [ $$status -eq 5 ]; then echo "test-model: no tests collected"; \
-	  elif [ $$status -ne 0 ]; then exit $$status; fi; \
-	fi
+	@$(PYTHON) -m pytest -p no:cacheprovider dv/model -q
 
 test-units: $(addprefix unit-,$(UNITS))
 
@@ -143,7 +118,15 @@ $(addprefix unit-,$(UNITS)): unit-%:
 
 # The top-level runner takes the simulator command from SIM_RUN and the seed from SEED.
 test-top:
-	@if [ -f dv/tests/run_top.sh ]; then \
-	  SIM_RUN="$(SIM_RUN)" SEED=$(SEED) BUILD=$(BUILD) COMPILE_ONLY=$(COMPILE_ONLY) \
-	    bash dv/tests/run_top.sh; \
-	fi
+	@SIM_RUN="$(SIM_RUN)" SEED=$(SEED) BUILD=$(BUILD) COMPILE_ONLY=$(COMPILE_ONLY) \
+	  bash dv/tests/run_top.sh
+
+# PERFORMANCE
+# Prints the candidate and job latency against their targets; a miss does not fail.
+perf:
+	@BUILD=$(BUILD) bash dv/tests/perf.sh
+
+# ACCURACY
+# Bit-exact against floating-point list decoding at 1% BLER, about 15 minutes on 8 cores.
+accuracy:
+	@$(PYTHON) dv/model/accuracy.py
