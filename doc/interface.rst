@@ -91,6 +91,14 @@ AXI4 transfer uses ID 0, ``AxSIZE`` = 4 (16 bytes) and INCR bursts of at most
 16 beats. No burst crosses a 4 KiB boundary. The master may have several write
 bursts outstanding, and a descriptor read is one 16-beat burst.
 
+The split of a job's records into bursts is fixed. The first burst starts at
+``result_addr``, and each burst takes 16 beats (eight records) or fewer where
+the job's last record or the next 4 KiB boundary comes first. The next burst
+starts where the previous one ended. Because ``result_addr`` is 32-byte
+aligned, no record is split between two bursts. The status record is one
+burst of two beats. The W beats of a burst are sent only after its AW
+handshake.
+
 The stream carries 6-bit two's complement soft values. Bits 7:6 of each byte
 are ignored. A positive value means bit 0. An occasion of ``num_cce`` CCEs is
 ``108*num_cce`` values in CCE order, 16 per beat, so it takes
@@ -105,6 +113,15 @@ The register window is 4 KiB on AXI4-Lite with 32-bit data. Writes honour
 ``wstrb`` byte by byte. Reads of unlisted offsets return 0, writes to them and
 to read-only registers are ignored, and every response is OKAY. The slave
 serves one read and one write at a time. Address bits 1:0 are ignored.
+
+AW and W may arrive in either order or in the same cycle. A write takes
+effect in the cycle after both have been accepted, so the register holds the
+new value from the following cycle, in which B also becomes valid. The read
+and write channels are independent. A read returns the register state of the
+cycle after its AR handshake. A read accepted in the same cycle as the later
+of a write's AW and W handshakes, or earlier, therefore returns the value
+before that write, and a read accepted in any later cycle returns the written
+value.
 
 .. list-table::
    :header-rows: 1
@@ -222,11 +239,19 @@ serves one read and one write at a time. Address bits 1:0 are ignored.
 
 Counters are 32 bits, wrap, and are cleared only by reset.
 
+``OSD_THRESHOLD`` and ``OSD_FLOOR`` keep and read back what is written but
+have no effect in this release, because OSD is not built (Decoder algorithm,
+section OSD, fast nodes and duplicate removal). ``CNT_OSD_ATTEMPTS`` and
+``CNT_OSD_PASSES`` stay 0.
+
 Ring indices run modulo ``2**RING_SIZE``, so the ring is empty when
 ``RING_HEAD`` equals ``RING_TAIL`` and software may post at most
 ``2**RING_SIZE - 1`` descriptors. Descriptor ``i`` sits at
-``ring_base + 256*i``. Software must not change ``RING_BASE_*`` or
-``RING_SIZE`` unless ``STATUS.IDLE`` is set and ``ENABLE`` is clear.
+``ring_base + 256*i``. ``RING_TAIL`` keeps and reads back all 16 bits
+written, but only its bits ``RING_SIZE-1:0`` are used, so a tail at or above
+``2**RING_SIZE`` acts as its value modulo ``2**RING_SIZE``.
+Software must not change ``RING_BASE_*`` or ``RING_SIZE`` unless
+``STATUS.IDLE`` is set and ``ENABLE`` is clear.
 
 ``ENABLE`` lets the engine fetch descriptors while ``RING_HEAD`` differs from
 ``RING_TAIL``. Clearing it stops further fetches, and jobs already held still
@@ -262,7 +287,9 @@ resumes at ``RING_HEAD``.
 Interrupt bits are set as follows. ``JOB_DONE`` is set for every job whose
 status record write has been answered, ``STREAM`` when that job's status has
 any stream flag, and ``MALFORMED`` when its completion code is MALFORMED.
-``ERROR`` is set with each halting error.
+``ERROR`` is set with each halting error. When a bit is set in the same cycle
+as a W1C write of that bit takes effect, the set wins and the bit stays 1, so
+no event is lost.
 
 Descriptor
 ----------
@@ -309,8 +336,13 @@ A descriptor is a 64-byte header followed by 48 four-byte candidate entries.
      - [15:0], [31:16]
      - ``rnti[0]`` to ``rnti[7]``, two per word, even index in the low half
 
-Words 3 and 12 to 15 are reserved and ignored. Address bits at and above
-``ADDR_W`` are ignored.
+Words 3 and 12 to 15 and the unlisted bits of word 1 are ignored. Address
+bits at and above ``ADDR_W`` are ignored.
+
+In this release ``osd_enable``, ``dup_enable``, ``osd_rnti_mask`` and
+``cycle_budget`` are accepted with any value and have no effect, because OSD
+and duplicate removal are not built (Decoder algorithm, section OSD, fast
+nodes and duplicate removal).
 
 .. list-table:: Candidate entry ``i`` (byte ``64 + 4*i``)
    :header-rows: 1
@@ -326,7 +358,10 @@ Words 3 and 12 to 15 are reserved and ignored. Address bits at and above
    * - [31:24]
      - ``rnti_mask``, bit r tests ``rnti[r]``
 
-Entries at and above ``num_cand`` are ignored.
+Bits 15:11 of an entry are ignored, and so are entries at and above
+``num_cand``. ``first_cce`` need not be a multiple of the aggregation level.
+A candidate covers CCEs ``first_cce`` to ``first_cce + 2**al_log2 - 1``, and
+the only check on its position is 0x12 below.
 
 Descriptor checks
 ~~~~~~~~~~~~~~~~~
@@ -492,9 +527,11 @@ Record ``i`` is written at ``result_addr + 32*i`` for every candidate
      - [26:24]
      - ``al_log2`` as in the descriptor
 
-Unlisted bits are 0. The RNTI, metric and confidence fields are 0 for
-INVALID, UNDERRUN and ABORTED records. A FAIL record carries the metric of the
-best path and confidence 0, and its RNTI fields and ``multiple_match`` are 0.
+Unlisted bits are 0. In this release ``osd``, ``duplicate``, ``osd_skipped``
+and the kept-candidate index are always 0. The RNTI, metric and confidence
+fields are 0 for INVALID, UNDERRUN and ABORTED records. A FAIL record carries
+the metric of the best path and confidence 0, and its RNTI fields and
+``multiple_match`` are 0.
 How the metric, confidence and multiple-match flag are formed is given in the
 decoder specification.
 
@@ -585,7 +622,8 @@ has received its write response.
      - [15:0]
      - ring index of the descriptor
 
-Words 5 to 7 are 0. The cycle count depends on bus timing and is the only
+Words 5 to 7 are 0, and in this release so are the OSD attempts, OSD passes
+and duplicates removed. The cycle count depends on bus timing and is the only
 field that a testbench cannot predict.
 
 Ordering
@@ -612,9 +650,19 @@ Ordering
   such job writes its status record with completion ABORTED (an aborted
   MALFORMED job keeps its header code and is not counted as MALFORMED). A
   job already in write-back completes as it was. A descriptor read in flight
-  is completed and bound first. ``ABORT`` does not clear ``ENABLE``, so
-  fetching goes on unless software clears it too. Which candidates are
-  ABORTED depends on timing.
+  is completed and bound first. Which candidates are ABORTED depends on
+  timing.
+- Every write of ``CTRL`` with ``wstrb[0]`` set also writes ``ENABLE``.
+  Software writes 0x3 to abort and keep fetching, and 0x2 to abort and stop
+  fetching. Like any write of ``ENABLE`` = 1, 0x3 also clears ``HALTED``.
+- With no job held (``STATUS.JOBS_HELD`` = 0), ``ABORT`` ends no job and
+  writes nothing. The stream is still dropped up to the next ``tuser`` beat,
+  so beats before the next occasion's first beat are dropped without setting
+  ``SYNC``. A descriptor posted after the write response of the abort is
+  fetched and decoded as usual. The exception is a write of 0x3 while
+  descriptors are posted but not fetched because ``ENABLE`` was clear. It
+  may fetch the first of them before the abort takes effect, and that job
+  then ends ABORTED.
 
 Reset
 -----
