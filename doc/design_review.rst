@@ -35,7 +35,7 @@ Scenario names refer to the top-level tests (``dv/tests/top_tests.txt``).
      - data corruption
      - A job holds its bank and result half until its status write
        response, and a descriptor is fetched only when both are free.
-     - ``three_short_jobs_wstall``
+     - ``three_short_jobs_wstall``, ``two_jobs_held`` and ``one_job_held``
    * - R3
      - A timeout in mid-occasion, or a reset in mid-stream, left the tail of
        occasion j to bind to job j+1, and every later job decoded the
@@ -60,7 +60,11 @@ Scenario names refer to the top-level tests (``dv/tests/top_tests.txt``).
      - A block reset loses outstanding requests, and the integration resets
        or drains those paths with the block. ``ENABLE`` and ``IDLE`` give a
        quiet stop. The bus models drop outstanding requests on reset.
-     - ``reset_mid_stream`` with the first-cycle accesses after release
+     - ``reset_in_fetch`` (a reset while a descriptor is read) and
+       ``reset_mid_stream``, each with a register read, a stream beat and
+       ready memory channels in the first cycle after release. A reset
+       while a record burst waits for B is not yet covered, because no
+       scenario places one there
    * - R6
      - An AL1 candidate for an 88-bit DCI has K = 112 > E = 108 and made the
        whole descriptor malformed, so a decodable DCI elsewhere in the job
@@ -85,9 +89,8 @@ Scenario names refer to the top-level tests (``dv/tests/top_tests.txt``).
        the confidence.
      - the decode unit bench case ``rerank_frozen_tail``, whose frozen tail
        reorders the paths, and every bench case, which compares metrics and
-       selection in re-rank order with the model. At the top level the
-       reorder was not seen in over 11,000 model decodes of PDCCH codes with
-       single-bit leaves
+       selection in re-rank order with the model. No top-level scenario is
+       built to reorder the paths
    * - R9
      - The OSD first pass did the product, pivot search and update of the
        64x64 register in one cycle, about 3.3 ns.
@@ -138,9 +141,10 @@ Further cases found by reading the plan and the requirements:
      - The key is (metric, parent rank, child bit). Dead paths compete on
        metric alone, and the alive masks only decide the verdict and the
        early end.
-     - ``all_zero_cce``, the model's all-zero self-test (every valid size
-       and level, eight RNTIs) and the decode unit bench case
-       ``all_zero_one_rnti``
+     - ``all_zero_cce``, the model's all-zero self-test (eight sizes from 1
+       to 140 bits at every level where K is no larger than E, each decoded
+       with eight random RNTIs, one RNTI per decode) and the decode unit
+       bench case ``all_zero_one_rnti``
    * - S2
      - The timeout expired before a late occasion's first beat. The block
        then dropped up to the next ``tuser`` beat, which was the late
@@ -155,7 +159,8 @@ Further cases found by reading the plan and the requirements:
        cycles for its occasion, so every OSD attempt was refused.
      - target miss
      - The budget counts from the later of the job's first beat and the
-       release of the decoder by the previous job (doc/decoder.rst, OSD).
+       release of the decoder by the previous job (Decoder algorithm,
+       section OSD, fast nodes and duplicate removal).
      - not yet covered, the budget is not built
    * - S4
      - The expected last beat came without ``tlast`` and the next beat was
@@ -169,6 +174,6 @@ Further cases found by reading the plan and the requirements:
      - Two held jobs with 20 OSD-eligible pairs each need 40 table entries,
        but the store had 20, so a retry could read another code's table.
      - data corruption
-     - The store has 40 entries, 20 for each job parity (doc/decoder.rst,
-       OSD).
+     - The store has 40 entries, 20 for each job parity (Decoder
+       algorithm, section OSD, fast nodes and duplicate removal).
      - not yet covered, OSD is not built

@@ -68,11 +68,12 @@ cost of the 8-bit saturation alone.
      - 121 / 27
      - 381 / 28
 
-At RMS 8 the saturation multiplies the AL16 errors by four, which a shorter
-run (``accuracy.py --quick --rms 8``) put at 0.6 dB, while RMS 5 costs about
-0.05 dB at AL1 against RMS 8. We chose RMS 5. A demapper that
-scales its output differently must be checked against this table, because
-the 8-bit LLR domain leaves little headroom at AL16.
+At RMS 8 the saturation multiplies the AL16 errors by four. A shorter run
+outside make, ``python3 dv/model/accuracy.py --quick --rms 8`` (30 errors or
+6,000 trials per point on a 0.5 dB grid), put the AL16 loss at RMS 8 at
+0.6 dB, while RMS 5 costs about 0.05 dB at AL1 against RMS 8. We chose
+RMS 5. A demapper that scales its output differently must be checked against
+this table, because the 8-bit LLR domain leaves little headroom at AL16.
 
 Fixed-point choices
 -------------------
@@ -125,11 +126,26 @@ Accuracy
 The table gives the Es/N0 at 1% block error rate for a 40-bit and a 60-bit
 DCI at AL1, AL4 and AL16 over AWGN with QPSK, with one RNTI. A block error is
 any outcome other than PASS with the transmitted payload. The figures were
-measured by ``make accuracy`` (``python3 dv/model/accuracy.py``) in 656 s on
-8 processes. Every point ran until each decoder had 100 block errors or
-30,000 trials, and the 1% crossing is interpolated in log BLER between the
-two grid points around it, 0.25 dB apart. The uncertainty of each crossing
-is about ±0.07 dB.
+measured by ``make accuracy``, which runs ``python3 dv/model/accuracy.py``
+with its defaults and prints its own run time with the table.
+
+The script first places a grid for each case. A coarse pass of seven points
+1 dB apart runs each point until every decoder has 20 block errors or the
+point has 1,000 trials. The grid is ten points 0.25 dB apart, starting four
+steps below the coarse crossing of the floating-point decoder. Each grid
+point then runs in chunks of 500 trials and stops at the first of these:
+
+- every decoder (float, min-sum float and bit-exact) has at least 100 block
+  errors;
+- the point has 40,000 trials;
+- the point has at least 4,000 trials and every decoder's block error rate
+  is at most 0.125%, an eighth of the target.
+
+A grid whose first point is already below 1%, or whose last point is still
+at or above it, for any decoder is extended by three points at that end,
+and the new points run by the same rule, in at most four rounds. The 1%
+crossing is interpolated in log BLER between the two grid points around it.
+The uncertainty of each crossing is about ±0.07 dB.
 
 .. list-table:: Es/N0 (dB) at 1% BLER, list size 8
    :header-rows: 1

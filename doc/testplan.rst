@@ -3,22 +3,37 @@ Test plan
 
 Every test is self-checking. Expected values come from the reference model
 or from the specification, and a test that cannot run fails. ``make test``
-runs all of the tests below with fixed seeds and assertions on, and each
-top-level run adds random stalls on every port unless the scenario turns
-them off.
+runs the model self-tests, the unit benches and the top-level scenarios
+below with fixed seeds and assertions on, and each top-level run adds random
+stalls on every port unless the scenario turns them off. The checks listed
+under Planned are not implemented yet.
 
 Model self-tests
 ----------------
 
 ``make test-model`` runs the model's pytest suite (``dv/model/tests``):
 
-- construction, rate matching and the CRC against py3gpp at every level and
-  on both sides of the puncturing and shortening switch;
-- the fixed-point and floating-point decoders against py3gpp's decoder at
-  high SNR, and the fixed-point decoder against a plain transcription of the
-  decoder specification, path by path;
-- encode and decode round trips, record and status packing;
-- the noise-only false-alarm check and the all-zero rule.
+- the RNTI-masked CRC against py3gpp's CRC encoder for 18 sizes from 1 to
+  140 bits;
+- at AL8 and AL16 only, where rate matching repeats, the information set
+  against py3gpp's reliability ranking, the encoder and rate matching
+  against py3gpp's, and the floating-point rate recovery against py3gpp's;
+- at every level, for each of those sizes with K no larger than E, the
+  polar transform against py3gpp's encoder, and a noise-free codeword
+  through our rate matching and recovery decoded by py3gpp's SC decoder with
+  our frozen set;
+- the floating-point and fixed-point decoders against py3gpp's list-8
+  decoder at an Es/N0 of 6 dB for four size and level pairs at AL8 and
+  AL16, three trials each;
+- the frozen set at every level against our own reliability-sequence rule,
+  and the puncturing and shortening switch at AL1 and AL2, without py3gpp;
+- the fixed-point decoder against a plain transcription of the decoder
+  specification, path by path, at AL1 and AL2;
+- encode and decode round trips at 12 dB, record, status and descriptor
+  packing, the descriptor checks and the stream binding rules of the block
+  model;
+- the noise-only false-alarm check (at most 2 passes in 2,000 candidates
+  with one RNTI) and the all-zero rule.
 
 Unit benches
 ------------
@@ -54,11 +69,20 @@ Top-level scenarios
 
    * - Scenario
      - Covers
-   * - ``smoke``, ``random_jobs``
-     - random jobs of 1 to 48 candidates over all five levels, up to four
-       DCI sizes and one to eight RNTIs, DCIs and noise, every record field
+   * - ``smoke``
+     - one fixed job of four 40-bit candidates at AL1 to AL8 on 16 CCEs with
+       one RNTI and one DCI
+   * - ``random_jobs``
+     - three random jobs per seed (seeds 1 to 5) over all five levels, up to
+       four DCI sizes and one to eight RNTIs, DCIs and noise, random ring
+       base and size and random stalls, every record field. A job has 1 to
+       12 candidates, and the first job at seed 4 has 1 to 48
    * - ``two_jobs_held``, ``ring_wrap``, ``three_short_jobs_wstall``
      - job ownership and ring order (R2)
+   * - ``one_job_held``
+     - one job held alone, first on parity 0 and then on parity 1, each
+       waiting behind a long stream gap, with ``STATUS`` read as one job
+       held and not idle both times
    * - ``desc_read_error``, ``status_addr_misaligned``
      - halting errors (R4)
    * - ``malformed_header``, ``invalid_mixed``
@@ -70,8 +94,12 @@ Top-level scenarios
    * - ``late_occasion``
      - an occasion that starts long after the timeout value (S2)
    * - ``reset_mid_stream``, ``reset_in_fetch``
-     - reset in mid-traffic, outstanding requests dropped, an access on each
-       port in the first cycle after release (R3, R5)
+     - a reset 20 beats into an occasion (``reset_mid_stream``), and a
+       reset while descriptor 0 is read and another in the occasion of job
+       1 (``reset_in_fetch``). Descriptor reads are the only requests that
+       can be outstanding at these resets, and the stream resynchronises at
+       the next ``tuser`` beat (R3, R5). No scenario resets while a record
+       or status write waits for its response
    * - ``all_zero_cce``
      - an all-zero CCE inside a candidate and as a whole AL1 candidate (R1,
        S1)
@@ -84,15 +112,38 @@ Top-level scenarios
    * - ``abort``, ``abort_decoding``
      - abort during the stream and during decoding, checked by properties
        because which candidates end ABORTED depends on timing
-   * - ``perf_candidate``, ``perf_job``
-     - the latency targets, also run by ``make perf``
+   * - ``perf_candidate``
+     - one N = 512, K = 164 candidate with no stalls. Its records are
+       compared as in any run, and its latency is not reported
+   * - ``perf_job``
+     - the test plan's job: 48 candidates of 40 and 60 bits over all five
+       levels on 128 CCEs, eight RNTIs tested on every candidate, three
+       DCIs, no stalls and a fixed memory latency of 16 cycles. Its
+       descriptor enables OSD with a budget of 24,000 cycles, which has no
+       effect in this release
 
 Runs marked ``random-init`` in ``dv/tests/top_tests.txt`` start the block
 from a random state, and runs marked ``verilator`` also run in the second
-simulator.
+simulator. In every run, after the first reset and after every ``reset``
+step, the testbench drives a register read, offers a stream beat where one
+is left, and holds the memory model's AR, AW and W readies high in the
+first cycle after release. The read must be served.
 
-Planned with the units that are not built
------------------------------------------
+The memory model checks every burst for ID 0, 16-byte beats, INCR, at most
+16 beats, no 4 KiB crossing and full strobes. It does not check the split of
+records into bursts.
+
+``make perf`` runs ``perf_job`` alone at the top level and reports its span
+from the first descriptor request to the last write response against the
+24,000-cycle target. It takes the candidate figure from the decode bench
+case ``perf_n512_k164`` (N = 512, K = 164), timed from the decoder's start
+to its verdict, against the 1,100-cycle target. A missed target is reported
+and does not fail.
+
+Planned
+-------
+
+With the units that are not built:
 
 - OSD: every accepted output satisfies all parity checks, the
   false-alarm rate per level on noise-only candidates (R7), an all-zero CCE
@@ -107,3 +158,19 @@ Planned with the units that are not built
 - Sorter: ties among reliabilities keep ascending index order, and its
   table elaborates as two halves (R12).
 - Fast nodes and duplicate removal, against the model's extended rules.
+
+For sign-off:
+
+- Formal proofs at small sizes of the requirements' invariants: eight
+  distinct live paths once the list fills with no pointer to a freed entry,
+  and exactly one result per candidate, with none lost or doubled (the OSD
+  parity invariant follows with OSD). Each property is also written as
+  concurrent SVA and run in the simulator.
+- Line and branch coverage of at least 90% of the RTL, every exclusion with
+  a reason, and cover points for the rows of this plan.
+- Layout of the block at 425 MHz to every net routed with no router DRC
+  violation and no negative setup or hold slack at the slow and fast
+  corners.
+- Equivalence of each routed netlist with its RTL.
+- A gate-level run, in which the synthesized netlist passes one top-level
+  test and, started from X, leaves reset with every control output known.
