@@ -116,9 +116,9 @@ $(addprefix unit-,$(UNITS)): unit-%:
 	  fi; \
 	fi
 
-# The top-level runner takes the simulator command from SIM_RUN and the seed from SEED.
+# The top-level runner takes its batch wrapper from SIM_BATCH and each test's seed from the list.
 test-top:
-	@SIM_RUN="$(SIM_RUN)" SEED=$(SEED) BUILD=$(BUILD) COMPILE_ONLY=$(COMPILE_ONLY) \
+	@SIM_BATCH="$(SIM_BATCH)" BUILD=$(BUILD) COMPILE_ONLY=$(COMPILE_ONLY) \
 	  bash dv/tests/run_top.sh
 
 # PERFORMANCE

@@ -1,6 +1,4 @@
 #!/usr/bin/env bash
-# Prints the two latency figures against their targets. A miss is reported
-# but does not fail; a run that fails or prints no figure does.
 set -euo pipefail
 
 cd "$(dirname "$0")/../.."
