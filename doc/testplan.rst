@@ -112,6 +112,13 @@ Top-level scenarios
    * - ``abort``, ``abort_decoding``
      - abort during the stream and during decoding, checked by properties
        because which candidates end ABORTED depends on timing
+   * - ``abort_idle``
+     - abort with no job held, while enabled and while disabled with a
+       descriptor posted, each followed by stray beats (one with ``tlast``)
+       that must be dropped up to the next ``tuser`` beat without ``SYNC``
+   * - ``tail_high_bits``
+     - ``RING_TAIL`` written with bits above ``RING_SIZE``, including a
+       byte-lane write, with the head wrapping and the empty ring holding
    * - ``perf_candidate``
      - one N = 512, K = 164 candidate with no stalls. Its records are
        compared as in any run, and its latency is not reported

@@ -23,6 +23,7 @@ CASES = [(0, 40), (0, 60), (2, 40), (2, 60), (4, 40), (4, 60)]
 GUESS_DB = {0: 4.0, 2: -3.0, 4: -9.0}
 RNTI = 0x4A5B
 TARGET_BLER = 0.01
+MAX_WIDENINGS = 4
 
 
 def run_chunk(task):
@@ -108,6 +109,39 @@ def measure(pool, points, rms, min_errors, max_trials, chunk_trials):
                 totals[point][1][name] += errors[name]
 
 
+def widen(grids, totals, step):
+    """Extend by three points each grid that misses the target in any mode; True if one grew."""
+    grown = False
+    for (al_log2, size), grid in grids.items():
+        for name in MODES:
+            blers = [totals[(al_log2, size, snr)][1][name] / totals[(al_log2, size, snr)][0] for snr in grid]
+            if blers[0] < TARGET_BLER:
+                grid[:0] = [round(grid[0] - (i + 1) * step, 2) for i in range(3)][::-1]
+            elif blers[-1] >= TARGET_BLER:
+                grid.extend([round(grid[-1] + (i + 1) * step, 2) for i in range(3)])
+            else:
+                continue
+            grown = True
+            break
+    return grown
+
+
+def measure_grids(grids, measure_points, step):
+    """Totals of every grid point, after at most MAX_WIDENINGS widenings, each one measured."""
+    totals = {}
+    for widening in range(MAX_WIDENINGS + 1):
+        points = [(a, s, snr) for (a, s), grid in grids.items() for snr in grid if (a, s, snr) not in totals]
+        if points:
+            totals.update(measure_points(points))
+        missing = [point for point in points if point not in totals]
+        if missing:
+            text = ", ".join(f"AL{1 << a} A={s} {snr:.2f} dB" for a, s, snr in missing)
+            raise RuntimeError(f"grid points never measured: {text}")
+        if widening == MAX_WIDENINGS or not widen(grids, totals, step):
+            break
+    return totals
+
+
 def crossing(snrs, blers):
     """Es/N0 where log BLER crosses the target, by linear interpolation."""
     pairs = [(s, b) for s, b in zip(snrs, blers)]
@@ -159,25 +193,9 @@ def main():
             low = np.floor(centre / args.step) * args.step - 4 * args.step
             grids[(al_log2, size)] = [round(low + i * args.step, 2) for i in range(10)]
 
-        totals = {}
-        for _ in range(4):
-            points = [(a, s, snr) for (a, s), grid in grids.items() for snr in grid
-                      if (a, s, snr) not in totals]
-            if not points:
-                break
-            totals.update(measure(pool, points, args.rms, args.min_errors, args.max_trials, 500))
-            # widen a grid that misses the target in any mode
-            for (al_log2, size), grid in grids.items():
-                for name in MODES:
-                    blers = [totals[(al_log2, size, snr)][1][name] / totals[(al_log2, size, snr)][0]
-                             for snr in grid]
-                    if blers[0] < TARGET_BLER:
-                        grid[:0] = [round(grid[0] - (i + 1) * args.step, 2) for i in range(3)][::-1]
-                    elif blers[-1] >= TARGET_BLER:
-                        grid.extend(round(grid[-1] + (i + 1) * args.step, 2) for i in range(3))
-                    else:
-                        continue
-                    break
+        totals = measure_grids(
+            grids, lambda points: measure(pool, points, args.rms, args.min_errors, args.max_trials, 500),
+            args.step)
 
     rows = []
     detail = []

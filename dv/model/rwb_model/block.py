@@ -102,6 +102,7 @@ class Block:
         self.osd_floor = 0
         self.counters = {name: 0 for name in COUNTERS}
         self.drop_mode = "to_tuser"
+        self.fetch_opened = False
         self.confirmed_jobs = 0
         self.completed_jobs = 0
 
@@ -133,7 +134,7 @@ class Block:
                 value = (self.read_reg(offset) & ~lanes) | (value & lanes)
         if offset == REG_CTRL:
             if value & 2:
-                self._abort()
+                self._abort(value & 1)
             if value & 1:
                 self.enable = 1
                 self.halted = 0
@@ -158,6 +159,8 @@ class Block:
             self.osd_threshold = value & 0xFFFF
         elif offset == REG_OSD_FLOOR:
             self.osd_floor = value & 0xFFFFF
+        if self.enable and self._has_posted_job():
+            self.fetch_opened = True
 
     def read_reg(self, offset):
         offset &= 0xFFC
@@ -186,9 +189,14 @@ class Block:
                 REG_RING_HEAD, REG_RING_TAIL, REG_IRQ_STATUS, REG_IRQ_ENABLE, REG_STREAM_TIMEOUT,
                 REG_ERROR, REG_OSD_THRESHOLD, REG_OSD_FLOOR] + list(COUNTERS.values()) + [0x0FC]
 
-    def _abort(self):
+    def _abort(self, enable_too):
+        # Posted descriptors that ENABLE never let the engine see are not held.
         if self._has_posted_job():
-            raise ScenarioError("abort with jobs held depends on timing")
+            if self.fetch_opened:
+                raise ScenarioError("abort with jobs held depends on timing")
+            if enable_too:
+                raise ScenarioError("a write of 0x3 may fetch a posted descriptor before the abort")
+        self.drop_mode = "to_tuser"
 
     def _halt(self, code, ring_index):
         if not self.irq_status & IRQ_ERROR:
@@ -218,7 +226,7 @@ class Block:
         return 1 << self.ring_size
 
     def _has_posted_job(self):
-        return self.head != self.tail
+        return self.head != self.tail % self._ring_entries()
 
     def _next_beat(self):
         if self.beat_limit is not None and self.beats_taken >= self.beat_limit:
@@ -380,6 +388,8 @@ class Block:
             except _Blocked:
                 self.position, self.beats_taken, self.drop_mode = saved
                 break
+        if not self._has_posted_job():
+            self.fetch_opened = False
         if head is not None and self.head != head:
             raise ScenarioError(f"head never reaches {head}, stops at {self.head}")
 

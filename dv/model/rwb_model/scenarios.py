@@ -148,6 +148,41 @@ def ring_wrap(s):
     s.events.append(("tail", 2))
 
 
+
+@scenario
+def tail_high_bits(s):
+    s.setup["ring_size"] = 2
+    rntis = rnti_list(s, 2)
+    descs = []
+    for job in range(6):
+        entries = [(0, 2, 40, 1 << (job % 2)), (4, 1, 24, 3), (6, 0, 20, 2)]
+        desc = s.descriptor(8, entries, rntis)
+        occasion = s.occasion(8, 4.0, f"job{job}")
+        s.send_dci(occasion, desc.job_tag, 0, 2, 40, rntis[job % 2])
+        s.add_occasion(occasion, f"job{job}")
+        descs.append(desc)
+    for job in range(3):
+        s.place(descs[job], slot=job)
+    s.setup["tail"] = 0xFFF7
+    s.events.append(("wait_head", 3))
+    read_regs(s, REG_RING_TAIL, REG_RING_HEAD)
+
+    # tails equal to the head in bits 1:0
+    s.events += [("forbid_fetch",), ("write_reg", REG_RING_TAIL, 0xA5A5_0007),
+                 ("write_strb", REG_RING_TAIL, 0x5A00, 0x2), ("wait_cycles", 600)]
+    read_regs(s, REG_RING_TAIL, REG_RING_HEAD, REG_STATUS)
+    s.events.append(("allow_fetch",))
+
+    # three more jobs, the head wraps from 3 to 2
+    for job in range(3, 6):
+        for addr, data in s.descriptor_lines(descs[job], job % 4):
+            s.events.append(("write_mem", addr, data))
+    s.events += [("write_reg", REG_RING_TAIL, 0x8000_FFF6), ("wait_head", 2)]
+    read_regs(s, REG_RING_TAIL, REG_RING_HEAD)
+    s.notes.append("RING_SIZE 2: tail 0xfff7 posts jobs 0 to 2, tails 0x0007 and 0x5a07 leave the ring "
+                   "empty, tail 0xfff6 posts jobs 3 to 5 at slots 3, 0 and 1")
+
+
 # DESCRIPTOR ERRORS
 @scenario
 def desc_read_error(s):
@@ -216,7 +251,7 @@ def invalid_mixed(s):
         (10, 0, 20, 4),      # valid
         (11, 0, 60, 1),      # valid, fourth size
         (12, 0, 30, 1),      # 0x15 fifth size
-        (6, 3, 60, 6),       # 0x12 AL8 from CCE 6
+        (6, 3, 60, 6),       # valid, AL8 from CCE 6, not aligned
         (12, 1, 20, 2),      # valid
         (4, 7, 141, 0),      # 0x10 wins over the other faults
     ]
@@ -713,6 +748,44 @@ def abort_decoding(s):
                  ("wait_head", 1), ("tail", 2)]
     s.notes.append(f"abort {delay} cycles after the last beat of job 0, while it decodes or writes back; "
                    "job 1 is posted afterwards")
+
+
+
+@scenario
+def abort_idle(s):
+    rntis = rnti_list(s, 2)
+    entries = [(0, 2, 40, 1), (4, 1, 60, 3), (6, 0, 24, 2)]
+    for job in range(3):
+        desc = s.descriptor(8, entries, rntis)
+        occasion = s.occasion(8, 4.0, f"job{job}")
+        s.send_dci(occasion, desc.job_tag, 0, 2, 40, rntis[0])
+        s.send_dci(occasion, desc.job_tag, 4, 1, 60, rntis[1])
+        s.place(desc)
+        s.add_occasion(occasion, f"job{job}")
+        if job < 2:
+            # a tlast among the stray beats must not end the drop
+            stray = s.beats_for(np.zeros(48, dtype=np.int64), "stray", job)
+            stray[0].tuser = 0
+            stray[1].tlast = 1
+            stray[2].tlast = 0
+            s.add_beats(stray)
+    s.setup["tail"] = 1
+
+    # abort and keep fetching
+    s.events += [("wait_head", 1), ("wait_cycles", 50)]
+    read_regs(s, REG_STATUS)
+    s.events += [("write_reg", REG_CTRL, 3)]
+    read_regs(s, REG_CTRL)
+    s.events += [("tail", 2), ("wait_head", 2), ("wait_cycles", 50)]
+    read_regs(s, REG_IRQ_STATUS, COUNTERS["stream_errors"])
+
+    # abort and stop with a descriptor posted while ENABLE is clear
+    s.events += [("write_reg", REG_CTRL, 0), ("forbid_fetch",), ("tail", 3), ("wait_cycles", 300),
+                 ("write_reg", REG_CTRL, 2)]
+    read_regs(s, REG_CTRL, REG_STATUS, REG_RING_HEAD)
+    s.events += [("allow_fetch",), ("write_reg", REG_CTRL, 1)]
+    s.notes.append("aborts with no job held, each followed by three beats without tuser, one of them "
+                   "with tlast; jobs 1 and 2 must see no SYNC")
 
 
 @scenario

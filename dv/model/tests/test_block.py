@@ -32,13 +32,14 @@ def occasion_beats(num_cce, first=1, last=1):
     return beats
 
 
-def run(descs, beats, events=(), timeout=0):
+def run(descs, beats, events=(), timeout=0, tail=None):
     memory = {}
     for slot, desc in enumerate(descs):
         image = desc.to_bytes()
         for offset in range(0, 256, 16):
             memory[RING + 256 * slot + offset] = image[offset: offset + 16]
-    setup = dict(ring_base=RING, ring_size=4, stream_timeout=timeout, tail=len(descs))
+    tail = len(descs) if tail is None else tail
+    setup = dict(ring_base=RING, ring_size=4, stream_timeout=timeout, tail=tail)
     return Block(setup, memory, beats, list(events)).run()
 
 
@@ -166,6 +167,73 @@ def test_reset_drops_to_next_tuser():
     assert [entry.outcome for entry in block.log] == ["RESET", "OK"]
     assert status_of(block, 1).flags == 0 and block.read_reg(0x040) == 1
 
+
+
+def test_tail_uses_only_ring_size_bits():
+    descs = [descriptor(job_tag=0x100 + slot, status_addr=STATUS + 32 * slot) for slot in range(2)]
+    memory = {}
+    for slot, desc in enumerate(descs):
+        image = desc.to_bytes()
+        for offset in range(0, 256, 16):
+            memory[RING + 256 * slot + offset] = image[offset: offset + 16]
+    setup = dict(ring_base=RING, ring_size=1, tail=0xFFFD)
+    events = [("wait_head", 1), ("read_reg", 0x020, None),
+              ("tail", 0x0007), ("read_reg", 0x01C, None),
+              ("tail", 0x8001_2346), ("wait_head", 0), ("read_reg", 0x020, None),
+              ("tail", 0x0005), ("wait_head", 1)]
+    beats = occasion_beats(2) + occasion_beats(2) + occasion_beats(2)
+    block = Block(setup, memory, beats, events).run()
+    assert [(entry.ring_index, entry.status.job_tag) for entry in block.log] == [
+        (0, 0x100), (1, 0x101), (0, 0x100)]
+    assert block.events[1] == ("read_reg", 0x020, 0xFFFD)
+    assert block.events[3] == ("read_reg", 0x01C, 1)
+    assert block.events[6] == ("read_reg", 0x020, 0x2346)
+    assert block.read_reg(0x01C) == 1 and block.read_reg(0x020) == 0x0005
+
+
+def test_tail_equal_to_head_modulo_ring_is_empty():
+    setup = dict(ring_base=RING, ring_size=2, tail=0x0004)
+    block = Block(setup, {}, occasion_beats(2), []).run()
+    assert block.log == [] and block.read_reg(0x020) == 4 and block.read_reg(0x01C) == 0
+
+
+def abort_idle_beats():
+    stray = [Beat(0, 0, bytes(16)), Beat(0, 1, bytes(16)), Beat(0, 0, bytes(16))]
+    return occasion_beats(2) + stray + occasion_beats(2)
+
+
+def test_abort_with_no_job_held_drops_to_tuser():
+    second = descriptor(status_addr=STATUS + 32)
+    events = [("tail", 1), ("wait_head", 1), ("write_reg", 0x004, 3), ("tail", 2)]
+    block = run([descriptor(), second], abort_idle_beats(), events=events, tail=0)
+    assert status_of(block, 0).flags == 0 and status_of(block, 1).flags == 0
+    assert status_of(block, 1).cces_arrived == 2 and block.read_reg(0x004) == 1
+    assert block.read_reg(0x050) == 0
+
+    # same stream without the abort
+    block = run([descriptor(), second], abort_idle_beats(), events=events[:2] + events[3:], tail=0)
+    assert status_of(block, 1).flags == FLAG_SYNC
+
+
+def test_abort_and_stop_with_descriptor_posted_while_disabled():
+    second = descriptor(status_addr=STATUS + 32)
+    events = [("tail", 1), ("wait_head", 1), ("write_reg", 0x004, 0), ("tail", 2),
+              ("write_reg", 0x004, 2), ("read_reg", 0x004, None), ("write_reg", 0x004, 1)]
+    block = run([descriptor(), second], abort_idle_beats(), events=events, tail=0)
+    assert block.events[5] == ("read_reg", 0x004, 0)
+    assert status_of(block, 1).flags == 0 and block.read_reg(0x01C) == 2
+
+
+def test_abort_that_may_meet_a_job_is_refused():
+    second = descriptor(status_addr=STATUS + 32)
+    with pytest.raises(ScenarioError):
+        run([descriptor(), second], abort_idle_beats(), events=[("write_reg", 0x004, 3)], tail=1)
+    events = [("tail", 1), ("wait_head", 1), ("write_reg", 0x004, 0), ("tail", 2), ("write_reg", 0x004, 3)]
+    with pytest.raises(ScenarioError):
+        run([descriptor(), second], abort_idle_beats(), events=events, tail=0)
+    events = [("tail", 2), ("wait_head", 1), ("write_reg", 0x004, 0), ("write_reg", 0x004, 2)]
+    with pytest.raises(ScenarioError):
+        run([descriptor(), second], abort_idle_beats(), events=events, tail=0)
 
 def test_invalid_records_and_status():
     desc = descriptor(entries=((0, 0, 40, 1), (0, 0, 120, 1)))
