@@ -51,7 +51,10 @@ a key says otherwise, and ``#`` starts a comment.
 ``events.txt``
    Optional scenario steps, one per line, run in order by the testbench:
    ``wait_beats N`` (until N beats have been taken since the last step),
-   ``wait_head N``, ``wait_cycles N``, ``reset`` (assert ``rst_n`` for 4
+   ``wait_head N``, ``wait_cycles N``, ``wait_writes N`` (until N writes are
+   open in the memory model), ``wait_answers N`` (until N writes have all
+   their data and wait only for B), ``wait_reads N`` (until N reads are
+   open), ``reset`` (assert ``rst_n`` for 4
    cycles with the bus models dropping their outstanding requests, then
    re-run the register setup), ``write_reg OFFSET VALUE``,
    ``read_reg OFFSET VALUE`` (compare), ``write_strb OFFSET VALUE STROBE``
@@ -99,7 +102,14 @@ The model predicts results from the order of beats and events alone. A
 scenario keeps every ``gap`` inside an occasion either below half of
 ``STREAM_TIMEOUT`` or above twice it, never resets while a job could be
 completing, and posts a tail only after the errors and memory writes that the
-fetch must see. The model refuses to write a folder that breaks these rules.
+fetch must see. The one exception is a reset during write-back, placed by
+``wait_writes`` and ``wait_answers`` on the first job to write its records.
+That job's record and status lines are left out of ``expect.hex``, and every
+later job is compared in full. At each ``reset`` step the testbench prints
+the writes and reads open in the memory model and fails the test when fewer
+are open than the preceding wait steps asked for, so a reset that misses its
+window cannot pass. The model refuses to write a folder that breaks these
+rules.
 
 A run ends when ``RING_HEAD`` equals the expected head in
 ``expect_regs.txt`` and ``STATUS.IDLE`` is set, or when the watchdog
@@ -111,4 +121,9 @@ of ``irq`` is checked against ``IRQ_STATUS & IRQ_ENABLE`` at every read of
 ``IRQ_STATUS``. Every ready and valid output must be low in reset. For a
 ``reset`` step this is checked from just after ``rst_n`` falls, and for the
 first reset from the second clock edge on, because a run from a random state
-may see no reset edge before that.
+may see no reset edge before that. In the first cycle after every release
+the testbench drives a register read, holds the memory model's AR, AW and W
+readies high and offers a stream beat where one is due, and the test fails
+if any of these is missing. After a reset the memory model fails the test on
+a B or R beat for a request from before the reset, and on a W beat that comes
+before its AW.

@@ -3,7 +3,7 @@ module rwb_axi_mem_bfm
   import rwb_bfm_pkg::*;
 #(
     parameter int ADDR_W = 40,
-    parameter int ID_W = 4
+    parameter int ID_W   = 4
 ) (
     input logic            clk,
     input logic            rst_n,
@@ -36,12 +36,12 @@ module rwb_axi_mem_bfm
     input  logic              arvalid,
     output logic              arready,
 
-    output logic [  ID_W-1:0] rid,
-    output logic [     127:0] rdata,
-    output logic [       1:0] rresp,
-    output logic              rlast,
-    output logic              rvalid,
-    input  logic              rready
+    output logic [ID_W-1:0] rid,
+    output logic [   127:0] rdata,
+    output logic [     1:0] rresp,
+    output logic            rlast,
+    output logic            rvalid,
+    input  logic            rready
 );
 
   // SETTINGS
@@ -54,6 +54,7 @@ module rwb_axi_mem_bfm
   int unsigned r_stall = 0;
   int unsigned max_outstanding = 8;  // per direction
   bit quiet_violations = 0;  // count protocol faults without $error
+  bit w_after_aw = 0;  // a W beat must be valid only after its burst's AW handshake
 
   // STATE
   typedef struct {
@@ -61,6 +62,7 @@ module rwb_axi_mem_bfm
     int unsigned     beats;
     int unsigned     serial;
     longint unsigned issue_cycle;
+    longint unsigned accept_cycle;
     longint unsigned ready_cycle;
     logic [1:0]      response;
   } burst_t;
@@ -83,6 +85,7 @@ module rwb_axi_mem_bfm
   bus_event_t events[$];
   int unsigned read_beat;
   int unsigned serial_next;
+  int unsigned reset_serial;  // first serial issued after the last reset
 
   int unsigned violations;
   longint unsigned reads_done;
@@ -134,6 +137,20 @@ module rwb_axi_mem_bfm
     return read_queue.size() + write_queue.size() + answer_queue.size();
   endfunction
 
+  // Bursts whose address was taken and whose response was not yet given
+  function automatic int unsigned writes_open();
+    return write_queue.size() + answer_queue.size();
+  endfunction
+
+  // Writes with every data beat in, waiting only for their response
+  function automatic int unsigned answers_open();
+    return answer_queue.size();
+  endfunction
+
+  function automatic int unsigned reads_open();
+    return read_queue.size();
+  endfunction
+
   function automatic void violation(string message);
     violations++;
     if (quiet_violations) $display("[%0d] mem: expected violation: %s", cycle, message);
@@ -151,14 +168,16 @@ module rwb_axi_mem_bfm
   endfunction
 
   function automatic void check_burst(string channel, logic [ID_W-1:0] id,
-                                      logic [ADDR_W-1:0] address, logic [7:0] len,
-                                      logic [2:0] size, logic [1:0] burst);
+                                      logic [ADDR_W-1:0] address, logic [7:0] len, logic [2:0] size,
+                                      logic [1:0] burst);
     longint unsigned offset = longint'(address) & 64'hFFF;
     if (id != '0) violation($sformatf("%s id %0d, expected 0", channel, id));
     if (size != 3'd4) violation($sformatf("%s size %0d, expected 4", channel, size));
-    if (burst != BURST_INCR) violation($sformatf("%s burst type %0d, expected INCR", channel, burst));
+    if (burst != BURST_INCR)
+      violation($sformatf("%s burst type %0d, expected INCR", channel, burst));
     if (len > 8'd15) violation($sformatf("%s len %0d over 16 beats", channel, len));
-    if (address[3:0] != '0) violation($sformatf("%s address %h not 16-byte aligned", channel, address));
+    if (address[3:0] != '0)
+      violation($sformatf("%s address %h not 16-byte aligned", channel, address));
     if (offset + 16 * (longint'(len) + 1) > 4096)
       violation($sformatf("%s burst at %h of %0d beats crosses 4 KiB", channel, address, len + 1));
   endfunction
@@ -184,10 +203,16 @@ module rwb_axi_mem_bfm
         beat_t item = write_beats.pop_front();
         longint unsigned line = line_of(burst.address + 16 * beat);
         if (item.strobe != '1)
-          violation($sformatf("write at %h beat %0d strobe %h not full", burst.address, beat, item.strobe));
+          violation($sformatf(
+                    "write at %h beat %0d strobe %h not full", burst.address, beat, item.strobe));
         if (item.last != (beat == burst.beats - 1))
-          violation($sformatf("write at %h beat %0d of %0d has wlast %0b", burst.address, beat,
-                              burst.beats, item.last));
+          violation($sformatf(
+                    "write at %h beat %0d of %0d has wlast %0b",
+                    burst.address,
+                    beat,
+                    burst.beats,
+                    item.last
+                    ));
         if (write_error_lines.exists(line)) burst.response = RESP_SLVERR;
         else lines[line] = item.data;
       end
@@ -228,6 +253,27 @@ module rwb_axi_mem_bfm
     w_held = {wdata, wstrb, wlast};
   endfunction
 
+  // A W beat belongs to the queued burst that still lacks beats. Bursts and
+  // beats are dropped at a reset, so a beat left over from a burst issued
+  // before the reset finds no owner.
+  function automatic void check_write_owner(beat_t item);
+    int unsigned position = write_beats.size();
+    foreach (write_queue[i]) begin
+      if (position < write_queue[i].beats) begin
+        if (item.valid_cycle <= write_queue[i].accept_cycle)
+          violation($sformatf(
+                    "W beat from cycle %0d before the AW of %h taken in cycle %0d",
+                    item.valid_cycle,
+                    write_queue[i].address,
+                    write_queue[i].accept_cycle
+                    ));
+        return;
+      end
+      position -= write_queue[i].beats;
+    end
+    violation($sformatf("W beat from cycle %0d has no AW taken before it", item.valid_cycle));
+  endfunction
+
   // HANDSHAKES
   function automatic void take_handshakes();
     if (wvalid && wready) begin
@@ -236,6 +282,7 @@ module rwb_axi_mem_bfm
       item.strobe = wstrb;
       item.last = wlast;
       item.valid_cycle = w_valid_cycle;
+      if (w_after_aw) check_write_owner(item);
       write_beats.push_back(item);
     end
 
@@ -246,6 +293,7 @@ module rwb_axi_mem_bfm
       burst.beats = int'(arlen) + 1;
       burst.serial = serial_next++;
       burst.issue_cycle = ar_valid_cycle;
+      burst.accept_cycle = cycle;
       burst.ready_cycle = cycle + latency();
       burst.response = RESP_OKAY;
       log_event(BUS_READ_ISSUE, burst);
@@ -260,6 +308,7 @@ module rwb_axi_mem_bfm
       burst.beats = int'(awlen) + 1;
       burst.serial = serial_next++;
       burst.issue_cycle = aw_valid_cycle;
+      burst.accept_cycle = cycle;
       burst.response = RESP_OKAY;
       foreach (write_queue[i]) beats_ahead += write_queue[i].beats;
       if (write_beats.size() > beats_ahead) begin
@@ -272,18 +321,32 @@ module rwb_axi_mem_bfm
       write_queue.push_back(burst);
     end
 
+    // Responses come only from the queues, which a reset empties. These
+    // checks keep that true if the answering logic changes.
     if (bvalid && bready) begin
-      burst_t burst = answer_queue.pop_front();
-      log_event(BUS_WRITE_ANSWER, burst);
-      writes_done++;
+      if (answer_queue.size() == 0) begin
+        violation("B taken with no write waiting for its response");
+      end else begin
+        burst_t burst = answer_queue.pop_front();
+        if (burst.serial < reset_serial)
+          violation($sformatf("B for the write at %h from before the reset", burst.address));
+        log_event(BUS_WRITE_ANSWER, burst);
+        writes_done++;
+      end
     end
 
     if (rvalid && rready) begin
-      read_beat++;
-      if (read_beat == read_queue[0].beats) begin
-        void'(read_queue.pop_front());
-        read_beat = 0;
-        reads_done++;
+      if (read_queue.size() == 0) begin
+        violation("R beat taken with no read open");
+      end else begin
+        if (read_queue[0].serial < reset_serial)
+          violation($sformatf("R for the read at %h from before the reset", read_queue[0].address));
+        read_beat++;
+        if (read_beat == read_queue[0].beats) begin
+          void'(read_queue.pop_front());
+          read_beat = 0;
+          reads_done++;
+        end
       end
     end
   endfunction
@@ -296,7 +359,7 @@ module rwb_axi_mem_bfm
 
     arready <= read_ready && (first_cycle || !draw(ar_stall));
     awready <= write_ready && (first_cycle || !draw(aw_stall));
-    wready <= beats_ready && (first_cycle || !draw(w_stall));
+    wready  <= beats_ready && (first_cycle || !draw(w_stall));
     if (first_cycle && read_ready && write_ready && beats_ready) release_ready_cycles++;
 
     if (!(bvalid && !bready)) begin
@@ -335,10 +398,10 @@ module rwb_axi_mem_bfm
     write_queue.delete();
     answer_queue.delete();
     write_beats.delete();
-    read_beat = 0;
+    read_beat  = 0;
     ar_waiting = 1'b0;
     aw_waiting = 1'b0;
-    w_waiting = 1'b0;
+    w_waiting  = 1'b0;
   endfunction
 
   initial begin
@@ -360,12 +423,13 @@ module rwb_axi_mem_bfm
       reset_seen = 1'b1;
       dropped += longint'(outstanding());
       drop_all();
-      first_cycle = 1'b1;
+      reset_serial = serial_next;
+      first_cycle  = 1'b1;
       arready <= 1'b0;
       awready <= 1'b0;
-      wready <= 1'b0;
-      bvalid <= 1'b0;
-      rvalid <= 1'b0;
+      wready  <= 1'b0;
+      bvalid  <= 1'b0;
+      rvalid  <= 1'b0;
     end else if (reset_seen) begin
       check_channels();
       take_handshakes();

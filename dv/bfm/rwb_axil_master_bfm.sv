@@ -50,22 +50,22 @@ module rwb_axil_master_bfm
 
   function automatic void clear_outputs();
     awvalid <= 1'b0;
-    wvalid <= 1'b0;
-    bready <= 1'b0;
+    wvalid  <= 1'b0;
+    bready  <= 1'b0;
     arvalid <= 1'b0;
-    rready <= 1'b0;
+    rready  <= 1'b0;
   endfunction
 
   initial begin
-    awaddr = '0;
+    awaddr  = '0;
     awvalid = 1'b0;
-    wdata = '0;
-    wstrb = '0;
-    wvalid = 1'b0;
-    bready = 1'b0;
-    araddr = '0;
+    wdata   = '0;
+    wstrb   = '0;
+    wvalid  = 1'b0;
+    bready  = 1'b0;
+    araddr  = '0;
     arvalid = 1'b0;
-    rready = 1'b0;
+    rready  = 1'b0;
   end
 
   task automatic acquire();
@@ -85,7 +85,7 @@ module rwb_axil_master_bfm
   task automatic abort_access();
     clear_outputs();
     write_open = 1'b0;
-    read_open = 1'b0;
+    read_open  = 1'b0;
     aborted++;
     busy = 1'b0;
   endtask
@@ -110,8 +110,8 @@ module rwb_axil_master_bfm
     // Address and data may be offered a few cycles apart, in either order.
     write_open = 1'b1;
     awaddr <= address;
-    wdata <= data;
-    wstrb <= strobe;
+    wdata  <= data;
+    wstrb  <= strobe;
     if (!immediate && draw(stall)) begin
       if (draw(50)) address_wait = $urandom_range(1, 3);
       else data_wait = $urandom_range(1, 3);
@@ -155,9 +155,9 @@ module rwb_axil_master_bfm
     busy = 1'b0;
   endtask
 
-  task automatic read(input logic [ADDR_W-1:0] address, output logic [31:0] data,
-                      output bit done, output longint unsigned ar_cycle,
-                      output longint unsigned r_cycle, input bit immediate = 1'b0);
+  task automatic read(input logic [ADDR_W-1:0] address, output logic [31:0] data, output bit done,
+                      output longint unsigned ar_cycle, output longint unsigned r_cycle,
+                      input bit immediate = 1'b0);
     acquire();
     data = '0;
     done = 1'b0;
@@ -170,7 +170,7 @@ module rwb_axil_master_bfm
     end
 
     read_open = 1'b1;
-    araddr <= address;
+    araddr  <= address;
     arvalid <= 1'b1;
     forever begin
       @(posedge clk or negedge rst_n);
@@ -183,7 +183,7 @@ module rwb_axil_master_bfm
     ar_cycle = cycle;
     arvalid <= 1'b0;
 
-    rready <= !draw(stall);
+    rready  <= !draw(stall);
     forever begin
       @(posedge clk or negedge rst_n);
       if (!rst_n) begin

@@ -17,7 +17,7 @@ module rwb_axis_source_bfm
   bit running;
 
   typedef struct {
-    int unsigned  gap;  // idle cycles before the beat
+    int unsigned  gap;   // idle cycles before the beat
     logic         user;
     logic         last;
     logic [127:0] data;
@@ -44,7 +44,9 @@ module rwb_axis_source_bfm
       return 1'b1;
     end
     if (words.size() != 3 || !(words[0] inside {"0", "1"}) || !(words[1] inside {"0", "1"}) ||
-        !is_hex(words[2]))
+        !is_hex(
+            words[2]
+        ))
       return 1'b0;
     push_beat(words[0] == "1", words[1] == "1", hex_value(words[2]));
     return 1'b1;
@@ -52,7 +54,7 @@ module rwb_axis_source_bfm
 
   function automatic void push_beat(logic user, logic last, logic [127:0] data);
     beat_t item;
-    item.gap = gap_pending;
+    item.gap  = gap_pending;
     item.user = user;
     item.last = last;
     item.data = data;
@@ -71,7 +73,9 @@ module rwb_axis_source_bfm
       parse_errors++;
       return -1;
     end
-    while ($fgets(text, handle) != 0) begin
+    while ($fgets(
+        text, handle
+    ) != 0) begin
       line_number++;
       if (!add_line(text)) begin
         $error("stream: %s:%0d cannot be read: %s", path, line_number, text);
@@ -86,11 +90,17 @@ module rwb_axis_source_bfm
     return beats.size() == 0;
   endfunction
 
+  // A beat will be offered in the first cycle after a release
+  function automatic bit offer_due();
+    if (!running || beats.size() == 0) return 1'b0;
+    return wait_loaded ? wait_left == 0 : beats[0].gap == 0;
+  endfunction
+
   initial begin
     tvalid = 1'b0;
-    tdata = '0;
-    tlast = 1'b0;
-    tuser = 1'b0;
+    tdata  = '0;
+    tlast  = 1'b0;
+    tuser  = 1'b0;
   end
 
   // DRIVE
@@ -111,7 +121,7 @@ module rwb_axis_source_bfm
         automatic bit offer = 1'b0;
         if (running && beats.size() > 0) begin
           if (!wait_loaded) begin
-            wait_left = beats[0].gap;
+            wait_left   = beats[0].gap;
             wait_loaded = 1'b1;
           end
           if (wait_left > 0) wait_left--;

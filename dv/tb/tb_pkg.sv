@@ -13,8 +13,8 @@ package tb_pkg;
 
   typedef struct {
     int unsigned     index;
-    bit              header_ok;  // accepted header, one record per candidate
-    bit              status_ok;  // aligned status address, a status record follows
+    bit              header_ok;       // accepted header, one record per candidate
+    bit              status_ok;       // aligned status address, a status record follows
     longint unsigned result_address;
     longint unsigned status_address;
     int unsigned     candidates;
@@ -122,8 +122,9 @@ package tb_pkg;
     function string area_note(longint unsigned address);
       int unsigned next = (head + 1) % ring_entries;
       if (posted() > 1 && fetched.exists(next)) begin
-        if (fetched[next].header_ok && in_area(address, fetched[next].result_address,
-                                                64'(RECORD_BYTES * fetched[next].candidates)))
+        if (fetched[next].header_ok && in_area(
+                address, fetched[next].result_address, 64'(RECORD_BYTES * fetched[next].candidates)
+            ))
           return $sformatf(", a record of job %0d before job %0d completed", next, head);
         if (in_area(address, fetched[next].status_address, 64'(RECORD_BYTES)))
           return $sformatf(", the status of job %0d before job %0d completed", next, head);
@@ -138,8 +139,12 @@ package tb_pkg;
       int unsigned index;
       descriptor_reads++;
       if (int'(item.beats) != DESCRIPTOR_BEATS)
-        fail($sformatf("descriptor read at %h of %0d beats, expected %0d", item.address,
-                       item.beats, DESCRIPTOR_BEATS));
+        fail($sformatf(
+             "descriptor read at %h of %0d beats, expected %0d",
+             item.address,
+             item.beats,
+             DESCRIPTOR_BEATS
+             ));
       if (offset % 64'(DESCRIPTOR_BYTES) != 0 || entry >= 64'(ring_entries)) begin
         fail($sformatf("read at %h is not a ring entry", item.address));
         return;
@@ -148,8 +153,12 @@ package tb_pkg;
       if (distance(head, index) >= posted())
         fail($sformatf("descriptor %0d read while head %0d tail %0d", index, head, tail));
       else if (distance(head, index) >= 2)
-        fail($sformatf("descriptor %0d read while jobs %0d and %0d are held", index, head,
-                       (head + 1) % ring_entries));
+        fail($sformatf(
+             "descriptor %0d read while jobs %0d and %0d are held",
+             index,
+             head,
+             (head + 1) % ring_entries
+             ));
       fetched[index] = decode_descriptor(index, words_0_3, words_4_7);
     endfunction
 
@@ -169,14 +178,18 @@ package tb_pkg;
 
       for (int beat = 0; beat < item.beats; beat++) begin
         longint unsigned address = longint'(item.address) + 16 * beat;
-        if (job.header_ok && in_area(address, job.result_address, 64'(RECORD_BYTES * job.candidates))) begin
+        if (job.header_ok && in_area(
+                address, job.result_address, 64'(RECORD_BYTES * job.candidates)
+            )) begin
           int unsigned index = int'((address - job.result_address) / 16);
           record_beats++;
           if (status_issued)
-            fail($sformatf("job %0d record %0d written after its status was issued", head, index / 2));
+            fail($sformatf("job %0d record %0d written after its status was issued", head, index / 2
+                 ));
           if (beat_writes.exists(index)) begin
             beat_writes[index]++;
-            fail($sformatf("job %0d record %0d line %0d written twice", head, index / 2, index % 2));
+            fail($sformatf("job %0d record %0d line %0d written twice", head, index / 2, index % 2
+                 ));
           end else begin
             beat_writes[index] = 1;
           end
@@ -185,8 +198,14 @@ package tb_pkg;
         end else begin
           stray_beats++;
           if (stray_beats == 1)
-            fail($sformatf("job %0d wrote %h outside its record and status areas%s", head,
-                           address, area_note(address)));
+            fail($sformatf(
+                 "job %0d wrote %h outside its record and status areas%s",
+                 head,
+                 address,
+                 area_note(
+                     address
+                 )
+                 ));
         end
       end
 
@@ -200,14 +219,26 @@ package tb_pkg;
       if (role == ROLE_STATUS && !status_issued) begin
         status_issued = 1'b1;
         if (records_open != 0)
-          fail($sformatf("job %0d status issued at cycle %0d with %0d record bursts unanswered",
-                         head, item.issue_cycle, records_open));
+          fail($sformatf(
+               "job %0d status issued at cycle %0d with %0d record bursts unanswered",
+               head,
+               item.issue_cycle,
+               records_open
+               ));
         else if (last_record_answer >= item.issue_cycle && beat_writes.size() != 0)
-          fail($sformatf("job %0d status issued at cycle %0d, last record answered at %0d", head,
-                         item.issue_cycle, last_record_answer));
+          fail($sformatf(
+               "job %0d status issued at cycle %0d, last record answered at %0d",
+               head,
+               item.issue_cycle,
+               last_record_answer
+               ));
         if (job.header_ok && beat_writes.size() != 2 * job.candidates)
-          fail($sformatf("job %0d status issued with %0d of %0d record lines written", head,
-                         beat_writes.size(), 2 * job.candidates));
+          fail($sformatf(
+               "job %0d status issued with %0d of %0d record lines written",
+               head,
+               beat_writes.size(),
+               2 * job.candidates
+               ));
       end
     endfunction
 
@@ -246,23 +277,30 @@ package tb_pkg;
           return;
         end
       end
-      fail($sformatf("RING_HEAD read %0d at cycle %0d, but %0d status records were answered",
-                     value, answer_cycle, completions.size()));
+      fail($sformatf(
+           "RING_HEAD read %0d at cycle %0d, but %0d status records were answered",
+           value,
+           answer_cycle,
+           completions.size()
+           ));
     endfunction
 
     function void job_done_read(longint unsigned answer_cycle);
       if (completions.size() == 0 || completions[0] >= answer_cycle)
-        fail($sformatf("IRQ_STATUS.JOB_DONE read set at cycle %0d before any status answer",
-                       answer_cycle));
+        fail($sformatf(
+             "IRQ_STATUS.JOB_DONE read set at cycle %0d before any status answer", answer_cycle));
     endfunction
 
     function void final_check(int unsigned ring_head);
       if (ring_head != head)
-        fail($sformatf("RING_HEAD is %0d at the end, %0d jobs completed on the bus", ring_head,
-                       completions.size()));
+        fail($sformatf(
+             "RING_HEAD is %0d at the end, %0d jobs completed on the bus",
+             ring_head,
+             completions.size()
+             ));
       if (beat_writes.size() != 0 || status_issued)
-        fail($sformatf("job %0d wrote %0d record lines and never completed", head,
-                       beat_writes.size()));
+        fail($sformatf(
+             "job %0d wrote %0d record lines and never completed", head, beat_writes.size()));
       if (roles.size() != 0) fail($sformatf("%0d writes never answered", roles.size()));
     endfunction
 

@@ -265,6 +265,10 @@ module tb_top;
   int unsigned lines_compared;
   int unsigned registers_compared;
   int unsigned resets_applied;
+  int unsigned writes_wanted;  // open writes a wait_writes step asked for at the next reset
+  int unsigned answers_wanted;
+  int unsigned reads_wanted;
+  int unsigned writes_cut;  // writes open at event resets
   int unsigned release_reads;
   int unsigned release_beats;
   int unsigned release_ready;
@@ -355,7 +359,7 @@ module tb_top;
     int line = 0;
     setup["register_setup"] = 1;
     setup["abortable_jobs"] = 0;
-    setup["aborted_jobs"] = 0;
+    setup["aborted_jobs"]   = 0;
     if (handle == 0) return;
     while ($fgets(
         text, handle
@@ -421,7 +425,8 @@ module tb_top;
       step.line = line;
       // Counts are decimal, as the model writes them; addresses and values are hex.
       case (words[0])
-        "wait_beats", "wait_head", "wait_cycles", "wait_stream", "tail": begin
+        "wait_beats", "wait_head", "wait_cycles", "wait_stream", "wait_writes", "wait_answers",
+        "wait_reads", "tail": begin
           ok = words.size() == 2 && is_decimal(words[1]);
           if (ok) step.first = decimal_value(words[1]);
         end
@@ -434,11 +439,12 @@ module tb_top;
           end
         end
         "write_strb": begin
-          ok = words.size() == 4 && is_hex(words[1], 3) && is_hex(words[2], 8) && is_hex(words[3], 1);
+          ok = words.size() == 4 && is_hex(words[1], 3) && is_hex(words[2], 8) &&
+              is_hex(words[3], 1);
           if (ok) begin
-            step.first = longint'(hex_value(words[1]));
+            step.first  = longint'(hex_value(words[1]));
             step.second = longint'(hex_value(words[2]));
-            step.data = hex_value(words[3]);
+            step.data   = hex_value(words[3]);
           end
         end
         "read_error", "write_error": begin
@@ -557,8 +563,7 @@ module tb_top;
 
   function automatic logic [31:0] merge_lanes(logic [31:0] old_value, logic [31:0] value,
                                               logic [3:0] strobe);
-    for (int lane = 0; lane < 4; lane++)
-    if (strobe[lane]) old_value[8*lane+:8] = value[8*lane+:8];
+    for (int lane = 0; lane < 4; lane++) if (strobe[lane]) old_value[8*lane+:8] = value[8*lane+:8];
     return old_value;
   endfunction
 
@@ -690,9 +695,19 @@ module tb_top;
   // A reset from the events starts from a known state, so the outputs must
   // be low from the falling edge of rst_n on, with no edge skipped.
   function automatic void check_outputs_quiet(string when);
-    logic [10:0] outputs = {s_axil_awready, s_axil_wready, s_axil_arready, s_axil_bvalid,
-                            s_axil_rvalid, s_axis_tready, m_axi_awvalid, m_axi_wvalid,
-                            m_axi_bready, m_axi_arvalid, m_axi_rready};
+    logic [10:0] outputs = {
+      s_axil_awready,
+      s_axil_wready,
+      s_axil_arready,
+      s_axil_bvalid,
+      s_axil_rvalid,
+      s_axis_tready,
+      m_axi_awvalid,
+      m_axi_wvalid,
+      m_axi_bready,
+      m_axi_arvalid,
+      m_axi_rready
+    };
     if (outputs !== '0)
       fail($sformatf("ready and valid outputs %b %s, expected all low", outputs, when));
   endfunction
@@ -712,8 +727,11 @@ module tb_top;
         BUS_READ_ISSUE: begin
           if (fetch_forbidden && item.issue_cycle > fetch_forbidden_cycle) begin
             forbidden_fetches++;
-            fail($sformatf("descriptor read at %h issued in cycle %0d while fetching must stay stopped",
-                           item.address, item.issue_cycle));
+            fail($sformatf(
+                 "descriptor read at %h issued in cycle %0d while fetching must stay stopped",
+                 item.address,
+                 item.issue_cycle
+                 ));
           end
           job_checker.read_issue(item, u_mem.peek(item.address), u_mem.peek(item.address + 16));
         end
@@ -734,9 +752,34 @@ module tb_top;
     longint unsigned reads_before = u_axil.reads_done;
     longint unsigned offers_before = u_stream.release_offers;
     longint unsigned ready_before = u_mem.release_ready_cycles;
+    int unsigned writes_open;
+    int unsigned answers_open;
+    int unsigned reads_open;
+    bit read_driven = 1'b0;
+    bit offer_due;
 
     @(negedge clk);
     drain_bus_log();
+    writes_open  = u_mem.writes_open();
+    answers_open = u_mem.answers_open();
+    reads_open   = u_mem.reads_open();
+    writes_cut += writes_open;
+    $display(
+        "[%0d] reset: %0d writes open (%0d with all data in), %0d reads open (%0d beats given)",
+        cycle, writes_open, answers_open, reads_open, reads_open != 0 ? u_mem.read_beat : 0);
+    if (writes_open < writes_wanted || answers_open < answers_wanted || reads_open < reads_wanted)
+      fail($sformatf(
+           "reset missed its window: writes, answers, reads open %0d %0d %0d, wanted %0d %0d %0d",
+           writes_open,
+           answers_open,
+           reads_open,
+           writes_wanted,
+           answers_wanted,
+           reads_wanted
+           ));
+    writes_wanted = 0;
+    answers_wanted = 0;
+    reads_wanted = 0;
     rst_n = 1'b0;
     job_checker.reset();
     irq_enable_shadow  = '0;
@@ -751,6 +794,7 @@ module tb_top;
       @(negedge clk);
       check_outputs_quiet($sformatf("in reset at cycle %0d", cycle));
     end
+    offer_due = u_stream.offer_due();
     rst_n = 1'b1;
     resets_applied++;
 
@@ -762,15 +806,32 @@ module tb_top;
       begin
         @(posedge clk);
         @(negedge clk);
-        if (s_axil_arvalid) release_reads++;
+        read_driven = s_axil_arvalid;
       end
     join
+
+    // First cycle after release
+    if (read_driven) release_reads++;
+    else fail("no register read was driven in the first cycle after release");
     if (u_stream.release_offers != offers_before) release_beats++;
+    else if (offer_due) fail("no stream beat was offered in the first cycle after release");
     if (u_mem.release_ready_cycles != ready_before) release_ready++;
+    else fail("the memory channels were not ready in the first cycle after release");
     if (u_axil.reads_done == reads_before) fail("the register read after reset was not served");
   endtask
 
   // STEPS
+  // The memory model changes only at clock edges. Its state is sampled just
+  // after an edge, so a reset step that follows falls before the next edge
+  // and meets the state that was seen.
+  task automatic wait_memory();
+    do begin
+      @(posedge clk);
+      #0.1;
+    end while (u_mem.writes_open() < writes_wanted || u_mem.answers_open() < answers_wanted ||
+               u_mem.reads_open() < reads_wanted);
+  endtask
+
   task automatic wait_head(int unsigned index);
     logic [31:0] value;
     forever begin
@@ -790,6 +851,18 @@ module tb_top;
       "wait_head": wait_head(int'(step.first));
       "wait_cycles": repeat (int'(step.first)) @(posedge clk);
       "wait_stream": while (u_stream.taken < step.first) @(posedge clk);
+      "wait_writes": begin
+        writes_wanted = int'(step.first);
+        wait_memory();
+      end
+      "wait_answers": begin
+        answers_wanted = int'(step.first);
+        wait_memory();
+      end
+      "wait_reads": begin
+        reads_wanted = int'(step.first);
+        wait_memory();
+      end
       "reset": begin
         apply_reset(EVENT_RESET_CYCLES);
         if (setup["register_setup"] != 0) setup_registers();
@@ -856,7 +929,7 @@ module tb_top;
 
   function automatic logic [31:0] memory_word(longint unsigned address);
     logic [127:0] line = u_mem.peek(address);
-    return line[32*int'((address % 16) / 4)+:32];
+    return line[32*int'((address%16)/4)+:32];
   endfunction
 
   function automatic longint unsigned descriptor_address(int unsigned index);
@@ -910,8 +983,9 @@ module tb_top;
     for (int unsigned candidate = 0; candidate < job.candidates && job.header_ok; candidate++) begin
       longint unsigned address = job.result_address + 64'(RECORD_BYTES) * candidate;
       logic [31:0] entry = memory_word(descriptor_address(index) + 64 + 4 * candidate);
-      logic [127:0] aborted_second = {5'b0, entry[10:8], entry[23:16], 16'b0, 32'b0,
-                                      28'b0, OUTCOME_ABORTED, 32'b0};
+      logic [127:0] aborted_second = {
+        5'b0, entry[10:8], entry[23:16], 16'b0, 32'b0, 28'b0, OUTCOME_ABORTED, 32'b0
+      };
       if (!expected_line(address, first) || !expected_line(address + 16, second)) return;
       if (line_matches(first) && line_matches(second)) begin
         if (u_mem.peek(address + 16) [35:32] == OUTCOME_PASS) passes++;
@@ -923,8 +997,12 @@ module tb_top;
              "job %0d record %0d is %h %h, neither the model's %h %h nor ABORTED",
              index,
              candidate,
-             u_mem.peek(address + 16),
-             u_mem.peek(address),
+             u_mem.peek(
+                 address + 16
+             ),
+             u_mem.peek(
+                 address
+             ),
              second.data,
              first.data
              ));
@@ -932,7 +1010,11 @@ module tb_top;
     end
     aborted_records += aborted;
 
-    if (!expected_line(job.status_address, first) || !expected_line(job.status_address + 16, second))
+    if (!expected_line(
+            job.status_address, first
+        ) || !expected_line(
+            job.status_address + 16, second
+        ))
       return;
     status_first  = u_mem.peek(job.status_address);
     status_second = u_mem.peek(job.status_address + 16);
@@ -958,9 +1040,14 @@ module tb_top;
       end
     end else if (must_abort || aborted != 0 || !line_matches(first) || !line_matches(second)) begin
       memory_mismatches++;
-      fail($sformatf("job %0d status %h %h with %0d ABORTED records, expected %s", index,
-                     status_second, status_first, aborted,
-                     must_abort ? "completion ABORTED" : "ABORTED or the model's status"));
+      fail($sformatf(
+           "job %0d status %h %h with %0d ABORTED records, expected %s",
+           index,
+           status_second,
+           status_first,
+           aborted,
+           must_abort ? "completion ABORTED" : "ABORTED or the model's status"
+           ));
     end
   endfunction
 
@@ -972,7 +1059,9 @@ module tb_top;
       job_t job = job_checker.completed_jobs[i];
       if (!job.header_ok) continue;
       for (int unsigned candidate = 0; candidate < job.candidates; candidate++)
-      if (memory_word(job.result_address + 64'(RECORD_BYTES) * candidate + 20) [3:0] == OUTCOME_PASS)
+      if (memory_word(
+              job.result_address + 64'(RECORD_BYTES) * candidate + 20
+          ) [3:0] == OUTCOME_PASS)
         passes++;
     end
     reg_read(REG_CNT_PASSES, value);
@@ -1004,7 +1093,7 @@ module tb_top;
     if (memory_mismatches > MISMATCH_REPORTS)
       $display("%0d more memory lines differ", memory_mismatches - MISMATCH_REPORTS);
     for (int unsigned index = 0; index < 32; index++)
-    if (setup["abortable_jobs"][index]) check_abortable_job(index);
+      if (setup["abortable_jobs"][index]) check_abortable_job(index);
     if (setup["abortable_jobs"] != 0) begin
       check_pass_count();
       $display("abortable jobs: %0d ended ABORTED, %0d records ABORTED", aborted_jobs,
@@ -1053,16 +1142,17 @@ module tb_top;
     finished = 1'b1;
     if (u_stream.beats.size() != 0)
       $display("note: %0d stream beats were never taken", u_stream.beats.size());
-    $display(
-        "%s %s seed=%0d cycles=%0d %s %s %s", total_errors() == 0 ? "PASS" : "FAIL", test_name,
-        seed, cycle, $sformatf("jobs=%0d records=%0d longest_job=%0d lines=%0d regs=%0d beats=%0d",
-                               job_checker.jobs_done, job_checker.records_done, longest_job,
-                               lines_compared, registers_compared, u_stream.taken),
-        $sformatf("irq_checks=%0d resets=%0d dropped=%0d release=%0d/%0d/%0d", irq_checks_done,
-                  resets_applied, u_mem.dropped, release_reads, release_beats, release_ready),
-        $sformatf("span=%0d errors=%0d mem_diff=%0d reg_diff=%0d%s",
-                  request_seen ? last_response_cycle - first_request_cycle : 0, total_errors(),
-                  memory_mismatches, register_mismatches, reason));
+    $display("%s %s seed=%0d cycles=%0d %s %s %s", total_errors() == 0 ? "PASS" : "FAIL",
+             test_name, seed, cycle,
+             $sformatf("jobs=%0d records=%0d longest_job=%0d lines=%0d regs=%0d beats=%0d",
+                       job_checker.jobs_done, job_checker.records_done, longest_job,
+                       lines_compared, registers_compared, u_stream.taken),
+             $sformatf("irq_checks=%0d resets=%0d dropped=%0d writes_cut=%0d release=%0d/%0d/%0d",
+                       irq_checks_done, resets_applied, u_mem.dropped, writes_cut, release_reads,
+                       release_beats, release_ready),
+             $sformatf("span=%0d errors=%0d mem_diff=%0d reg_diff=%0d%s",
+                       request_seen ? last_response_cycle - first_request_cycle : 0,
+                       total_errors(), memory_mismatches, register_mismatches, reason));
     if (total_errors() != 0) $fatal(1, "%s failed", test_name);
     $finish;
   endtask
@@ -1115,6 +1205,7 @@ module tb_top;
     u_mem.w_stall = int'(setup["w_stall"]);
     u_mem.b_stall = int'(setup["b_stall"]);
     u_mem.r_stall = int'(setup["r_stall"]);
+    u_mem.w_after_aw = 1'b1;
     u_stream.stall = int'(setup["stream_stall"]);
     u_axil.stall = 20;
     job_checker.reset();

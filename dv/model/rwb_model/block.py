@@ -69,6 +69,18 @@ class _ResetPoint(Exception):
     pass
 
 
+def record_bursts(result_addr, records):
+    """(address, beats) of each record burst, cut at the last record and at 4 KiB lines."""
+    bursts = []
+    address = result_addr
+    end = result_addr + RECORD_BYTES * records
+    while address < end:
+        beats = min(16, (end - address) // 16, (0x1000 - (address & 0xFFF)) // 16)
+        bursts.append((address, beats))
+        address += 16 * beats
+    return bursts
+
+
 class Block:
     def __init__(self, setup, memory, beats, events, addr_width=40):
         self.setup = dict(setup)
@@ -84,6 +96,8 @@ class Block:
         self.position = 0
         self.beats_taken = 0
         self.beat_limit = None
+        self.writes_point = None  # writes open at the next reset, which cuts a job in write-back
+        self.reads_point = 0
         self._reset_state()
 
     # STATE
@@ -228,6 +242,9 @@ class Block:
     def _has_posted_job(self):
         return self.head != self.tail % self._ring_entries()
 
+    def _posted_jobs(self):
+        return (self.tail - self.head) % self._ring_entries()
+
     def _next_beat(self):
         if self.beat_limit is not None and self.beats_taken >= self.beat_limit:
             raise _ResetPoint()
@@ -353,6 +370,9 @@ class Block:
             result_records = result.records
             status = result.status
 
+        if self.writes_point is not None:
+            self._cut_in_writeback(index, desc, result_records, status)
+
         # write-back
         write_error = False
         for i, record in enumerate(result_records):
@@ -393,7 +413,30 @@ class Block:
         if head is not None and self.head != head:
             raise ScenarioError(f"head never reaches {head}, stops at {self.head}")
 
+    def _cut_in_writeback(self, index, desc, records, status):
+        """Reset point with the job's writes in flight. Whatever it wrote is undefined."""
+        result_addr = desc.result_addr & self.addr_mask
+        status_addr = desc.status_addr & self.addr_mask
+        bursts = len(record_bursts(result_addr, len(records)))
+        if self.writes_point > max(bursts, 1):
+            raise ScenarioError(f"job {index} writes {bursts} record bursts, so {self.writes_point} "
+                                "writes are never open together")
+        others = self._posted_jobs() - 1
+        if others and not self.reads_point:
+            raise ScenarioError("a job posted during write-back may take its occasion before the "
+                                "reset, so a wait_reads must hold the reset inside its read")
+        if self.reads_point and not others:
+            raise ScenarioError("wait_reads with no further job posted to fetch")
+        for offset in range(0, RECORD_BYTES * len(records), 16):
+            self.written[(result_addr + offset) & self.addr_mask] = None
+        for offset in range(0, RECORD_BYTES, 16):
+            self.written[(status_addr + offset) & self.addr_mask] = None
+        self.log.append(JobLog(index, desc, "CUT_IN_WRITEBACK", records, status))
+        raise _ResetPoint()
+
     def _reset(self):
+        if self.beat_limit is None and self.writes_point is None:
+            raise ScenarioError("reset needs a wait_beats or wait_writes before it")
         try:
             while True:
                 if not (self.enable and self._has_posted_job()):
@@ -406,6 +449,8 @@ class Block:
         except _Blocked:
             raise ScenarioError("stream ends before the reset point")
         self.beat_limit = None
+        self.writes_point = None
+        self.reads_point = 0
         self.log.append(JobLog(self.head, None, "RESET"))
         self._reset_state()
         self._apply_setup()
@@ -417,13 +462,33 @@ class Block:
         for number, event in enumerate(self.events):
             name, args = event[0], event[1:]
             if name == "wait_head":
+                if self.writes_point is not None:
+                    raise ScenarioError("wait_head between wait_writes and its reset")
                 self._run_until(head=args[0])
                 self.confirmed_jobs = self.completed_jobs
             elif name == "wait_beats":
+                if self.writes_point is not None:
+                    raise ScenarioError("wait_beats between wait_writes and its reset")
                 self.beat_limit = beats_base + args[0]
+            elif name == "wait_writes":
+                if self.beat_limit is not None or self.writes_point is not None:
+                    raise ScenarioError("a second reset point before the reset")
+                if args[0] < 1:
+                    raise ScenarioError("wait_writes needs at least one write")
+                if not (self.enable and self._posted_jobs() == 1):
+                    raise ScenarioError("wait_writes needs exactly one job posted, the one to cut")
+                self.writes_point = args[0]
+            elif name == "wait_answers":
+                if self.writes_point is None:
+                    raise ScenarioError("wait_answers holds only a reset in write-back")
+                self.writes_point = max(self.writes_point, args[0])
+            elif name == "wait_reads":
+                if self.writes_point is None:
+                    raise ScenarioError("wait_reads holds only a reset in write-back")
+                if args[0] != 1:
+                    raise ScenarioError("one descriptor read at most is open during write-back")
+                self.reads_point = args[0]
             elif name == "reset":
-                if self.beat_limit is None:
-                    raise ScenarioError("reset needs a wait_beats before it")
                 self._reset()
             elif name in ("wait_cycles", "wait_stream", "forbid_fetch", "allow_fetch"):
                 pass
@@ -445,6 +510,8 @@ class Block:
             else:
                 raise ValueError(f"unknown event {name}")
             beats_base = self.beats_taken
+        if self.writes_point is not None:
+            raise ScenarioError("wait_writes with no reset after it")
         self._run_until()
         if self._has_posted_job() and self.enable:
             raise ScenarioError(f"job at ring index {self.head} never completes")

@@ -511,6 +511,23 @@ def perf_job(s):
     s.setup["osd_floor"] = 64
 
 
+@scenario
+def records_cross_4k(s):
+    # Job 0 starts five records below a 4 KiB boundary, so its first burst is cut there. Job 1
+    # ends exactly on one, and job 2 starts on one.
+    rntis = rnti_list(s, 2)
+    entries = [(2 * i, 1, 40, 3) for i in range(20)]
+    page = 0x05_0000_0000
+    for job, result_addr in enumerate((page + 0x1000 - 5 * RECORD_BYTES,
+                                       page + 0x3000 - 20 * RECORD_BYTES, page + 0x5000)):
+        desc = s.descriptor(40, entries, rntis, result_addr=result_addr)
+        occasion = s.occasion(40, 3.0, f"job{job}")
+        s.send_dci(occasion, desc.job_tag, 4 * job, 1, 40, rntis[job % 2])
+        s.place(desc)
+        s.add_occasion(occasion, f"job{job}")
+    s.setup["tail"] = 3
+
+
 # RANDOM
 LEVEL_SNR_DB = {0: 4.0, 1: 1.0, 2: -2.0, 3: -5.0, 4: -8.0}
 
@@ -813,3 +830,39 @@ def reset_in_fetch(s):
                  ("wait_head", 1), ("wait_beats", 10), ("reset",)]
     s.notes.append("a reset while descriptor 0 is read, then a reset in the occasion of job 1, "
                    "after which both jobs run again on the next two occasions")
+
+
+@scenario
+def reset_in_writeback(s):
+    rntis = rnti_list(s, 2)
+    cut_entries = [(cce, 0, 20, 1 + cce % 3) for cce in range(16)] + [(cce, 1, 20, 3) for cce in range(0, 16, 2)]
+    cut = s.descriptor(16, cut_entries, rntis)
+    cut_occasion = s.occasion(16, 4.0, "cut")
+    for first, al_log2, rnti in ((0, 1, 0), (5, 0, 1), (9, 0, 0), (12, 1, 1)):
+        s.send_dci(cut_occasion, cut.job_tag, first, al_log2, 20, rntis[rnti])
+    s.place(cut, slot=0)
+    s.add_occasion(cut_occasion, "cut")
+
+    # slot 1 is read during the cut write-back and again after the reset, slot 0 then gets a new job
+    after = s.descriptor(8, [(0, 2, 40, 3), (4, 1, 60, 3), (6, 0, 24, 2)], rntis)
+    after_occasion = s.occasion(8, 4.0, "after")
+    s.send_dci(after_occasion, after.job_tag, 0, 2, 40, rntis[1])
+    s.send_dci(after_occasion, after.job_tag, 4, 1, 60, rntis[0])
+    s.add_occasion(after_occasion, "after")
+    fetched = s.descriptor(8, [(0, 3, 60, 1), (0, 1, 40, 2), (4, 0, 24, 3)], rntis)
+    fetched_occasion = s.occasion(8, 4.0, "fetched")
+    s.send_dci(fetched_occasion, fetched.job_tag, 0, 3, 60, rntis[0])
+    s.place(fetched, slot=1)
+    s.add_occasion(fetched_occasion, "fetched")
+
+    # B and R are held back hardest, so that a record burst with all its data in still waits for B
+    # while descriptor 1 is read
+    s.setup.update(tail=0, mem_latency_min=16, mem_latency_max=16, ar_stall=20, aw_stall=50, w_stall=70,
+                   b_stall=90, r_stall=90)
+    s.events += [("tail", 1), ("wait_writes", 1), ("tail", 2), ("wait_reads", 1), ("wait_answers", 1),
+                 ("reset",)]
+    s.events += [("write_mem", addr, data) for addr, data in s.descriptor_lines(after, 0)]
+    s.events.append(("tail", 2))
+    s.notes.append("reset while descriptor 1 is read and a record burst of job 0 waits for B; job 0's "
+                   "records and status are not compared, and after the reset a new descriptor in slot 0 "
+                   "and descriptor 1 run on the next two occasions")

@@ -10,6 +10,8 @@ SETUP_KEYS = [
 OPTIONAL_SETUP_KEYS = ["register_setup", "abortable_jobs", "aborted_jobs"]
 HEX_SETUP_KEYS = {"ring_base", "irq_enable", "abortable_jobs", "aborted_jobs"}
 STATUS_CYCLES_MASK = bytes([0xFF] * 12 + [0] * 4)
+COUNT_EVENTS = ("wait_beats", "wait_head", "wait_cycles", "wait_stream", "wait_writes", "wait_answers",
+                "wait_reads", "tail")
 
 
 def line_hex(data):
@@ -22,7 +24,7 @@ def hex_line(text):
 
 def format_event(event):
     name, args = event[0], event[1:]
-    if name in ("wait_beats", "wait_head", "wait_cycles", "wait_stream", "tail"):
+    if name in COUNT_EVENTS:
         return f"{name} {args[0]}"
     if name == "read_reg" and args[1] is None:
         raise ValueError(f"read_reg {args[0]:x} has no expected value")
@@ -41,7 +43,7 @@ def format_event(event):
 
 def parse_event(fields):
     name = fields[0]
-    if name in ("wait_beats", "wait_head", "wait_cycles", "wait_stream", "tail"):
+    if name in COUNT_EVENTS:
         return (name, int(fields[1]))
     if name in ("write_reg", "read_reg"):
         return (name, int(fields[1], 16), int(fields[2], 16))

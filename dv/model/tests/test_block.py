@@ -1,11 +1,11 @@
 import numpy as np
 import pytest
 
-from rwb_model.block import Beat, Block, ScenarioError
+from rwb_model.block import Beat, Block, ScenarioError, record_bursts
 from rwb_model.job import candidate_checks, header_fault
 from rwb_model.layout import (FLAG_OVERRUN, FLAG_SYNC, FLAG_TIMEOUT, FLAG_UNDERRUN, FLAG_WRITE_ERROR, INVALID,
                               PASS, UNDERRUN, CandidateEntry, Descriptor, Record, Status)
-from rwb_model.scenario import DEFAULT_SETUP, Scenario
+from rwb_model.scenario import DEFAULT_SETUP, RESULT_BASE, STATUS_BASE, Scenario
 from rwb_model.scenarios import SCENARIOS
 from rwb_model.vectors import read_folder, write_folder
 
@@ -166,6 +166,78 @@ def test_reset_drops_to_next_tuser():
     block = run([descriptor()], beats, events=[("wait_beats", 5), ("reset",)])
     assert [entry.outcome for entry in block.log] == ["RESET", "OK"]
     assert status_of(block, 1).flags == 0 and block.read_reg(0x040) == 1
+
+
+# RESET IN WRITE-BACK
+def writeback_jobs():
+    cut = descriptor(entries=((0, 0, 40, 1), (1, 0, 40, 1)))
+    fetched = descriptor(job_tag=0x0102, result_addr=RESULT + 0x100, status_addr=STATUS + 32)
+    after = descriptor(job_tag=0x0201, result_addr=RESULT + 0x200, status_addr=STATUS + 64)
+    image = after.to_bytes()
+    rewrite = [("write_mem", RING + offset, image[offset: offset + 16]) for offset in range(0, 256, 16)]
+    return cut, fetched, rewrite
+
+
+def writeback_run(events, descs=None):
+    cut, fetched, _ = writeback_jobs()
+    beats = occasion_beats(2) + occasion_beats(2) + occasion_beats(2)
+    return run(descs or [cut, fetched], beats, events=events, tail=0)
+
+
+def test_reset_in_writeback_leaves_the_cut_job_undefined():
+    _, _, rewrite = writeback_jobs()
+    events = [("tail", 1), ("wait_writes", 1), ("tail", 2), ("wait_reads", 1), ("wait_answers", 1),
+              ("reset",)] + rewrite + [("tail", 2)]
+    block = writeback_run(events)
+    assert [entry.outcome for entry in block.log] == ["CUT_IN_WRITEBACK", "RESET", "OK", "OK"]
+    assert [status_of(block, i).job_tag for i in (2, 3)] == [0x0201, 0x0102]
+    assert status_of(block, 2).flags == 0 and status_of(block, 2).cces_arrived == 2
+    cut_lines = [RESULT + 16 * i for i in range(4)] + [STATUS, STATUS + 16]
+    assert all(block.written[line] is None and line not in block.memory for line in cut_lines)
+    assert block.written[RESULT + 0x200] is not None and block.written[STATUS + 32] is not None
+    assert block.read_reg(0x01C) == 2 and block.read_reg(0x040) == 2 and block.read_reg(0x044) == 2
+
+
+def test_reset_in_writeback_scenario_compares_only_later_jobs():
+    s = Scenario("reset_in_writeback", 1)
+    SCENARIOS["reset_in_writeback"](s)
+    _, _, _, events, lines, _ = s.build()
+    compared = {addr for addr, _, _ in lines}
+    cut_lines = {RESULT_BASE + 16 * i for i in range(48)} | {STATUS_BASE, STATUS_BASE + 16}
+    assert not compared & cut_lines and len(compared) == 16
+    assert events.index(("wait_answers", 1)) < events.index(("reset",))
+
+
+@pytest.mark.parametrize("events", [
+    [("tail", 2), ("wait_writes", 1), ("reset",)],
+    [("tail", 1), ("wait_writes", 2), ("reset",)],
+    [("tail", 1), ("wait_writes", 1), ("wait_answers", 2), ("reset",)],
+    [("tail", 1), ("wait_answers", 1), ("reset",)],
+    [("tail", 1), ("wait_writes", 1), ("tail", 2), ("reset",)],
+    [("tail", 1), ("wait_writes", 1), ("wait_reads", 1), ("reset",)],
+    [("tail", 1), ("wait_writes", 1), ("tail", 2), ("wait_reads", 2), ("reset",)],
+    [("tail", 1), ("wait_writes", 1), ("wait_head", 1), ("reset",)],
+    [("tail", 1), ("wait_writes", 1), ("wait_beats", 5), ("reset",)],
+    [("tail", 1), ("wait_beats", 5), ("wait_writes", 1), ("reset",)],
+    [("tail", 1), ("wait_writes", 1)],
+    [("tail", 1), ("reset",)],
+    [("wait_writes", 1), ("tail", 1), ("reset",)],
+])
+def test_reset_in_writeback_timing_dependent_runs_are_refused(events):
+    with pytest.raises(ScenarioError):
+        writeback_run(events)
+
+
+def test_record_bursts_split_at_the_last_record_and_4_kib():
+    assert record_bursts(0x2000, 9) == [(0x2000, 16), (0x2100, 2)]
+    assert record_bursts(0x2FC0, 10) == [(0x2FC0, 4), (0x3000, 16)]
+    assert record_bursts(0x2000, 0) == []
+
+
+def test_writeback_steps_round_trip(tmp_path):
+    events = [("wait_writes", 2), ("wait_answers", 1), ("wait_reads", 1), ("reset",)]
+    write_folder(tmp_path, DEFAULT_SETUP, {}, [], events, [], [])
+    assert read_folder(tmp_path)[3] == events
 
 
 
