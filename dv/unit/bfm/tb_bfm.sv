@@ -116,10 +116,10 @@ module tb_bfm;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       l_awready <= 1'b0;
-      l_wready <= 1'b0;
-      l_bvalid <= 1'b0;
+      l_wready  <= 1'b0;
+      l_bvalid  <= 1'b0;
       l_arready <= 1'b0;
-      l_rvalid <= 1'b0;
+      l_rvalid  <= 1'b0;
       lite_aw_have = 1'b0;
       lite_w_have = 1'b0;
       lite_ar_have = 1'b0;
@@ -137,8 +137,8 @@ module tb_bfm;
         lite_aw_address = l_awaddr;
       end
       if (l_wvalid && l_wready) begin
-        lite_w_have = 1'b1;
-        lite_w_data = l_wdata;
+        lite_w_have   = 1'b1;
+        lite_w_data   = l_wdata;
         lite_w_strobe = l_wstrb;
       end
       if (l_arvalid && l_arready) begin
@@ -149,12 +149,12 @@ module tb_bfm;
       if (!b_busy) begin
         if (lite_aw_have && lite_w_have && !lite_hold && draw(60)) begin
           for (int i = 0; i < 4; i++)
-            if (lite_w_strobe[i] && lite_aw_address != LITE_ERROR_ADDRESS)
-              registers[register_index(lite_aw_address)][8*i+:8] = lite_w_data[8*i+:8];
+          if (lite_w_strobe[i] && lite_aw_address != LITE_ERROR_ADDRESS)
+            registers[register_index(lite_aw_address)][8*i+:8] = lite_w_data[8*i+:8];
           l_bvalid <= 1'b1;
-          l_bresp <= lite_aw_address == LITE_ERROR_ADDRESS ? RESP_SLVERR : RESP_OKAY;
+          l_bresp  <= lite_aw_address == LITE_ERROR_ADDRESS ? RESP_SLVERR : RESP_OKAY;
           lite_aw_have = 1'b0;
-          lite_w_have = 1'b0;
+          lite_w_have  = 1'b0;
         end else begin
           l_bvalid <= 1'b0;
         end
@@ -162,8 +162,8 @@ module tb_bfm;
       if (!r_busy) begin
         if (lite_ar_have && !lite_hold && draw(60)) begin
           l_rvalid <= 1'b1;
-          l_rdata <= registers[register_index(lite_ar_address)];
-          l_rresp <= lite_ar_address == LITE_ERROR_ADDRESS ? RESP_SLVERR : RESP_OKAY;
+          l_rdata  <= registers[register_index(lite_ar_address)];
+          l_rresp  <= lite_ar_address == LITE_ERROR_ADDRESS ? RESP_SLVERR : RESP_OKAY;
           lite_ar_have = 1'b0;
         end else begin
           l_rvalid <= 1'b0;
@@ -171,7 +171,7 @@ module tb_bfm;
       end
 
       l_awready <= !lite_aw_have && !lite_hold && draw(60);
-      l_wready <= !lite_w_have && !lite_hold && draw(60);
+      l_wready  <= !lite_w_have && !lite_hold && draw(60);
       l_arready <= !lite_ar_have && !lite_hold && draw(60);
     end
   end
@@ -200,7 +200,7 @@ module tb_bfm;
       address = 12'(4 * index);
       if (address == LITE_ERROR_ADDRESS) continue;
       if (draw(50)) begin
-        value = $urandom;
+        value  = $urandom;
         strobe = 4'($urandom_range(1, 15));
         u_axil.write(address, value, strobe, done, stamp);
         if (!done) fail("register write did not finish");
@@ -222,7 +222,7 @@ module tb_bfm;
     if (u_axil.violations != violations + 2) fail("SLVERR on AXI-Lite was not flagged twice");
 
     // Reset during an access, then a read in the first cycle after release
-    aborted = u_axil.aborted;
+    aborted   = u_axil.aborted;
     lite_hold = 1'b1;
     fork
       u_axil.read(12'h004, data, done, stamp, read_stamp);
@@ -244,7 +244,8 @@ module tb_bfm;
     join
     if (!done || data !== shadow[2]) fail("first read after reset failed");
     if (lite_model_errors != 0) fail("register model saw AR dropped or changed");
-    judge("axil master", errors == start_errors && u_axil.reads_done > 100 && u_axil.writes_done > 100);
+    judge("axil master",
+          errors == start_errors && u_axil.reads_done > 100 && u_axil.writes_done > 100);
   endtask
 
   // AXI4-STREAM SOURCE AND CHECKER
@@ -290,8 +291,12 @@ module tb_bfm;
         fail("stream beat dropped or changed before tready");
       if (s_tvalid && !stream_waiting) begin
         if (stream_expect.size() > 0 && stream_idle < stream_expect[0].gap)
-          fail($sformatf("beat %0d came after %0d idle cycles, gap is %0d", stream_taken,
-                         stream_idle, stream_expect[0].gap));
+          fail($sformatf(
+               "beat %0d came after %0d idle cycles, gap is %0d",
+               stream_taken,
+               stream_idle,
+               stream_expect[0].gap
+               ));
       end
       if (s_tvalid) stream_offered_cycles++;
       if (s_tvalid && s_tready) begin
@@ -340,18 +345,19 @@ module tb_bfm;
           gap += 2;
         end
       end
-      item.gap = gap;
+      item.gap  = gap;
       item.user = i % 20 == 0;
       item.last = i % 20 == 19;
       item.data = {$urandom, $urandom, $urandom, $urandom};
-      parse_ok &= u_stream.add_line($sformatf("%0d %0d %032h # beat %0d", item.user, item.last,
-                                              item.data, i));
+      parse_ok &= u_stream.add_line(
+          $sformatf("%0d %0d %032h # beat %0d", item.user, item.last, item.data, i)
+      );
       stream_expect.push_back(item);
       gap = 0;
     end
     if (!parse_ok) fail("stream parser accepted a bad line or refused a good one");
 
-    u_stream.stall = 30;
+    u_stream.stall   = 30;
     u_stream.running = 1'b1;
     while (stream_taken != STREAM_RESET_AT) @(posedge clk);
 
@@ -369,8 +375,10 @@ module tb_bfm;
 
     while (!u_stream.done()) @(posedge clk);
     repeat (4) @(posedge clk);
-    if (stream_expect.size() != 0) fail($sformatf("%0d stream beats never arrived", stream_expect.size()));
-    judge("stream source", errors == start_errors && stream_taken == STREAM_BEATS &&
+    if (stream_expect.size() != 0)
+      fail($sformatf("%0d stream beats never arrived", stream_expect.size()));
+    judge("stream source",
+          errors == start_errors && stream_taken == STREAM_BEATS &&
           u_stream.taken == longint'(STREAM_BEATS));
   endtask
 
@@ -483,10 +491,10 @@ module tb_bfm;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       m_awvalid <= 1'b0;
-      m_wvalid <= 1'b0;
+      m_wvalid  <= 1'b0;
       m_arvalid <= 1'b0;
-      m_bready <= 1'b0;
-      m_rready <= 1'b0;
+      m_bready  <= 1'b0;
+      m_rready  <= 1'b0;
       aw_queue.delete();
       ar_queue.delete();
       w_queue.delete();
@@ -494,7 +502,7 @@ module tb_bfm;
       r_expect.delete();
       ar_stamps.delete();
       writes_open = 0;
-      reads_open = 0;
+      reads_open  = 0;
     end else begin
       // AW
       if (aw_glitch != 0) begin
@@ -526,9 +534,9 @@ module tb_bfm;
       if (!(m_wvalid && !m_wready)) begin
         if (w_queue.size() > 0 && !draw(master_stall)) begin
           m_wvalid <= 1'b1;
-          m_wdata <= w_queue[0].data;
-          m_wstrb <= w_queue[0].strobe;
-          m_wlast <= w_queue[0].last;
+          m_wdata  <= w_queue[0].data;
+          m_wstrb  <= w_queue[0].strobe;
+          m_wlast  <= w_queue[0].last;
         end else begin
           m_wvalid <= 1'b0;
         end
@@ -577,10 +585,12 @@ module tb_bfm;
             automatic longint unsigned stamp = ar_stamps.pop_front();
             if (cycle - stamp < longint'(u_mem.latency_min) + 1) read_latency_low++;
             if (exact_latency != 0 && cycle - stamp != longint'(exact_latency) + 1)
-              fail($sformatf("read answered after %0d cycles, expected %0d", cycle - stamp - 1,
-                             exact_latency));
+              fail($sformatf(
+                   "read answered after %0d cycles, expected %0d", cycle - stamp - 1, exact_latency
+                   ));
           end
-          if (m_rresp != item.response) fail($sformatf("rresp %0d, expected %0d", m_rresp, item.response));
+          if (m_rresp != item.response)
+            fail($sformatf("rresp %0d, expected %0d", m_rresp, item.response));
           else if (item.response == RESP_OKAY && m_rdata != item.data)
             fail($sformatf("read data %h, expected %h", m_rdata, item.data));
           if (m_rlast != item.last) fail("rlast on the wrong beat");
@@ -598,17 +608,17 @@ module tb_bfm;
     return shadow.exists(address) ? shadow[address] : '0;
   endfunction
 
-  task automatic issue_write(longint unsigned address, int unsigned beats, logic [1:0] response = RESP_OKAY,
-                             logic [15:0] strobe = '1, logic [2:0] size = 3'd4,
-                             logic [ID_W-1:0] id = '0);
+  task automatic issue_write(longint unsigned address, int unsigned beats,
+                             logic [1:0] response = RESP_OKAY, logic [15:0] strobe = '1,
+                             logic [2:0] size = 3'd4, logic [ID_W-1:0] id = '0);
     request_t request;
     while (writes_open >= 6) @(posedge clk);
     for (int b = 0; b < beats; b++) begin
       write_beat_t item;
       longint unsigned line = address + 16 * b;
-      item.data = {$urandom, $urandom, $urandom, $urandom};
+      item.data   = {$urandom, $urandom, $urandom, $urandom};
       item.strobe = strobe;
-      item.last = b == beats - 1;
+      item.last   = b == beats - 1;
       w_queue.push_back(item);
       if (!u_mem.write_error_lines.exists(line)) shadow[line] = item.data;
     end
@@ -649,7 +659,8 @@ module tb_bfm;
 
   function automatic longint unsigned random_burst_address(int unsigned beats);
     longint unsigned address;
-    do address = 64'h4000_0000 + 16 * longint'($urandom_range(int'(MEM_WINDOW / 16) - 1));
+    do
+    address = 64'h4000_0000 + 16 * longint'($urandom_range(int'(MEM_WINDOW / 16) - 1));
     while ((address & 64'hFFF) + 16 * beats > 4096);
     return address;
   endfunction
@@ -693,7 +704,8 @@ module tb_bfm;
       reads_issued++;
     end
     wait_quiet();
-    if (read_latency_low != 0) fail($sformatf("%0d reads answered under the minimum latency", read_latency_low));
+    if (read_latency_low != 0)
+      fail($sformatf("%0d reads answered under the minimum latency", read_latency_low));
 
     // Exact latency without backpressure
     master_stall = 0;
@@ -711,7 +723,7 @@ module tb_bfm;
       wait_quiet();
     end
     exact_latency = 0;
-    master_stall = 25;
+    master_stall  = 25;
 
     // Error injection
     u_mem.set_write_error(64'h5000_2010);
@@ -727,7 +739,9 @@ module tb_bfm;
     if (u_mem.peek(64'h5000_2010) != '0) fail("a write answered SLVERR was stored");
 
     // Bus log
-    while (u_mem.pop_event(item)) begin
+    while (u_mem.pop_event(
+        item
+    )) begin
       if (item.issue_cycle > item.cycle) fail("logged issue cycle after the event");
       case (item.kind)
         BUS_READ_ISSUE: counted_reads++;
@@ -736,21 +750,27 @@ module tb_bfm;
       endcase
     end
     if (counted_reads != reads_issued || counted_writes != writes_issued || counted_answers != writes_issued)
-      fail($sformatf("bus log holds %0d reads, %0d writes, %0d answers, expected %0d, %0d, %0d",
-                     counted_reads, counted_writes, counted_answers, reads_issued, writes_issued,
-                     writes_issued));
+      fail($sformatf(
+           "bus log holds %0d reads, %0d writes, %0d answers, expected %0d, %0d, %0d",
+           counted_reads,
+           counted_writes,
+           counted_answers,
+           reads_issued,
+           writes_issued,
+           writes_issued
+           ));
 
     // Reset with requests in flight, then the first cycle after release
     u_mem.latency_min = 20;
     u_mem.latency_max = 30;
     for (int n = 0; n < 3; n++) begin
       issue_write(addresses[n], 1);
-      issue_read(addresses[n + 10], 1);
+      issue_read(addresses[n+10], 1);
     end
     while (aw_queue.size() != 0 || ar_queue.size() != 0 || w_queue.size() != 0) @(posedge clk);
     repeat (3) @(posedge clk);
     released = u_mem.release_ready_cycles;
-    dropped = u_mem.dropped;
+    dropped  = u_mem.dropped;
     pulse_reset(4);
     @(posedge clk);
     @(negedge clk);
@@ -784,7 +804,8 @@ module tb_bfm;
     if (u_mem.violations != violations + 5)
       fail($sformatf("memory flagged %0d of 5 protocol faults", u_mem.violations - violations));
 
-    judge("memory", errors == start_errors && master_errors == 0 && u_mem.reads_done >= 80 &&
+    judge("memory",
+          errors == start_errors && master_errors == 0 && u_mem.reads_done >= 80 &&
           u_mem.writes_done >= 80);
   endtask
 
@@ -829,7 +850,8 @@ module tb_bfm;
     jobs.post(5);
 
     // Clean job: two records, then the status after their answer
-    jobs.read_issue(bus_item(BUS_READ_ISSUE, 1, 64'h1000, 16, 10, 10), job_words_0_3(), job_words_4_7(0));
+    jobs.read_issue(bus_item(BUS_READ_ISSUE, 1, 64'h1000, 16, 10, 10), job_words_0_3(),
+                    job_words_4_7(0));
     jobs.write_issue(bus_item(BUS_WRITE_ISSUE, 2, 64'h8000, 4, 100, 101));
     jobs.head_read(0, 102);
     jobs.write_answer(bus_item(BUS_WRITE_ANSWER, 2, 64'h8000, 4, 100, 120));
@@ -839,15 +861,19 @@ module tb_bfm;
     check_faults(jobs, expected, "a clean job");
 
     // Head shown before the status answer
-    jobs.read_issue(bus_item(BUS_READ_ISSUE, 4, 64'h1100, 16, 140, 140), job_words_0_3(), job_words_4_7(1));
+    jobs.read_issue(bus_item(BUS_READ_ISSUE, 4, 64'h1100, 16, 140, 140), job_words_0_3(),
+                    job_words_4_7(1));
     jobs.head_read(2, 150);
     expected += 1;
     check_faults(jobs, expected, "an early head");
 
     // Third fetch while two jobs are held, and a fetch past the tail
-    jobs.read_issue(bus_item(BUS_READ_ISSUE, 5, 64'h1200, 16, 150, 150), job_words_0_3(), job_words_4_7(2));
-    jobs.read_issue(bus_item(BUS_READ_ISSUE, 6, 64'h1300, 16, 151, 151), job_words_0_3(), job_words_4_7(3));
-    jobs.read_issue(bus_item(BUS_READ_ISSUE, 14, 64'h1600, 16, 152, 152), job_words_0_3(), job_words_4_7(6));
+    jobs.read_issue(bus_item(BUS_READ_ISSUE, 5, 64'h1200, 16, 150, 150), job_words_0_3(),
+                    job_words_4_7(2));
+    jobs.read_issue(bus_item(BUS_READ_ISSUE, 6, 64'h1300, 16, 151, 151), job_words_0_3(),
+                    job_words_4_7(3));
+    jobs.read_issue(bus_item(BUS_READ_ISSUE, 14, 64'h1600, 16, 152, 152), job_words_0_3(),
+                    job_words_4_7(6));
     expected += 2;
     check_faults(jobs, expected, "fetches beyond the window");
 
