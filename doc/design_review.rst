@@ -60,11 +60,12 @@ Scenario names refer to the top-level tests (``dv/tests/top_tests.txt``).
      - A block reset loses outstanding requests, and the integration resets
        or drains those paths with the block. ``ENABLE`` and ``IDLE`` give a
        quiet stop. The bus models drop outstanding requests on reset.
-     - ``reset_in_fetch`` (a reset while a descriptor is read) and
+     - ``reset_in_writeback`` (three record writes open, one waiting only
+       for B, and a descriptor read in flight), ``reset_in_fetch`` and
        ``reset_mid_stream``, each with a register read, a stream beat and
-       ready memory channels in the first cycle after release. A reset
-       while a record burst waits for B is not yet covered, because no
-       scenario places one there
+       ready memory channels in the first cycle after release. The memory
+       model fails a test on any response to a request from before the
+       reset
    * - R6
      - An AL1 candidate for an 88-bit DCI has K = 112 > E = 108 and made the
        whole descriptor malformed, so a decodable DCI elsewhere in the job

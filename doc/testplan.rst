@@ -98,8 +98,12 @@ Top-level scenarios
        reset while descriptor 0 is read and another in the occasion of job
        1 (``reset_in_fetch``). Descriptor reads are the only requests that
        can be outstanding at these resets, and the stream resynchronises at
-       the next ``tuser`` beat (R3, R5). No scenario resets while a record
-       or status write waits for its response
+       the next ``tuser`` beat (R3, R5)
+   * - ``reset_in_writeback``
+     - a reset while job 0 writes its records under heavy B and W
+       backpressure, with three writes open, one of them waiting only for
+       B, and a descriptor read in flight. The next jobs must complete
+       exactly, and no response from before the reset may be taken (R5)
    * - ``all_zero_cce``
      - an all-zero CCE inside a candidate and as a whole AL1 candidate (R1,
        S1)
@@ -112,6 +116,10 @@ Top-level scenarios
    * - ``abort``, ``abort_decoding``
      - abort during the stream and during decoding, checked by properties
        because which candidates end ABORTED depends on timing
+   * - ``records_cross_4k``
+     - three jobs of 20 records that start five records below a 4 KiB
+       boundary, end exactly on one, and start on one, so the record bursts
+       are cut at the boundary
    * - ``abort_idle``
      - abort with no job held, while enabled and while disabled with a
        descriptor posted, each followed by stray beats (one with ``tlast``)
