@@ -127,7 +127,8 @@ The table gives the Es/N0 at 1% block error rate for a 40-bit and a 60-bit
 DCI at AL1, AL4 and AL16 over AWGN with QPSK, with one RNTI. A block error is
 any outcome other than PASS with the transmitted payload. The figures were
 measured by ``make accuracy``, which runs ``python3 dv/model/accuracy.py``
-with its defaults and prints its own run time with the table.
+with its defaults and prints its own run time with the table. The last run
+took 1,709 s on 8 processes, with other jobs sharing the machine.
 
 The script first places a grid for each case. A coarse pass of seven points
 1 dB apart runs each point until every decoder has 20 block errors or the
