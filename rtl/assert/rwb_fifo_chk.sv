@@ -23,6 +23,39 @@ module rwb_fifo_chk #(
   assign in_push = in_valid && in_ready;
   assign out_pop = out_valid && out_ready;
 
+  // CONTENTS MODEL
+  // Entry 0 is the oldest. The model holds DEPTH entries, a few flops at the sizes in use.
+  logic [      WIDTH-1:0] model_q       [DEPTH];
+  logic [      WIDTH-1:0] model_next    [DEPTH];
+  logic [COUNT_WIDTH-1:0] model_count_q;
+  logic [COUNT_WIDTH-1:0] model_tail;
+
+  assign model_tail = model_count_q - COUNT_WIDTH'(out_pop);
+
+  always_comb begin
+    model_next = model_q;
+    if (out_pop) begin
+      for (int unsigned entry = 0; entry + 1 < DEPTH; entry++) begin
+        model_next[entry] = model_q[entry+1];
+      end
+    end
+    for (int unsigned entry = 0; entry < DEPTH; entry++) begin
+      if (in_push && model_tail == COUNT_WIDTH'(entry)) model_next[entry] = in_data;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      model_count_q <= '0;
+    end else begin
+      model_count_q <= model_count_q + COUNT_WIDTH'(in_push) - COUNT_WIDTH'(out_pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_push || out_pop) model_q <= model_next;
+  end
+
   // RESET
   // The first sample is left out, because a simulator that starts in two states with the reset
   // already low sees no reset edge before the first clock.
@@ -49,6 +82,10 @@ module rwb_fifo_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) out_valid && !out_ready |=> $stable(
       out_data
   ));
+
+  a_out_data_order :
+  assert property (@(posedge clk) disable iff (!rst_n) out_pop |-> model_count_q != '0 &&
+      out_data == model_q[0]);
 
   a_out_data_known :
   assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> !$isunknown(out_data));
