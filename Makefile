@@ -45,7 +45,7 @@ require = for tool in $(1); do command -v $$tool >/dev/null || \
 	{ echo "error: $$tool is not on PATH" >&2; exit 1; }; done
 
 .PHONY: all lint lint-verilator lint-slang elab test test-model test-units test-top perf accuracy \
-	$(addprefix unit-,$(UNITS))
+	formal $(addprefix unit-,$(UNITS))
 
 all: lint test elab
 
@@ -126,7 +126,13 @@ test-top:
 perf:
 	@BUILD=$(BUILD) bash dv/tests/perf.sh
 
+# FORMAL
+# Proofs of the library, register and result writer properties, about 20 seconds.
+formal:
+	@$(call require,sby yosys)
+	@BUILD=$(BUILD) bash dv/formal/run.sh
+
 # ACCURACY
-# Bit-exact against floating-point list decoding at 1% BLER, about 15 minutes on 8 cores.
+# Bit-exact against floating-point list decoding at 1% BLER, about half an hour on 8 cores.
 accuracy:
 	@$(PYTHON) dv/model/accuracy.py

@@ -1,0 +1,135 @@
+#!/usr/bin/env bash
+set -euo pipefail
+
+root="$(cd "$(dirname "$0")/../.." && pwd)"
+here="${root}/dv/formal"
+mkdir -p "${BUILD:-build}/formal"
+build="$(cd "${BUILD:-build}/formal" && pwd)"
+timeout_s="${FORMAL_TIMEOUT:-300}"
+parallel="${FORMAL_JOBS:-2}"
+only="${FORMAL_ONLY:-}"
+
+for tool in sby yosys yosys-abc yosys-smtbmc yices-smt2; do
+  command -v "${tool}" > /dev/null || { echo "error: ${tool} is not on PATH" >&2; exit 1; }
+done
+
+# PROOF TABLE
+# name | top | parameters | design files | formal files | prove engine, with the induction depth
+# for smtbmc | cover depth
+start="rwb_formal_start.sv"
+fifo="${start} rwb_stream_order.sv rwb_fifo_props.sv rwb_fifo_inv.sv rwb_fifo_bind.sv"
+table="\
+fifo_d2|rwb_fifo|WIDTH=8 DEPTH=2|rwb_fifo.sv|${fifo}|abc pdr|8
+fifo_d4|rwb_fifo|WIDTH=8 DEPTH=4|rwb_fifo.sv|${fifo}|abc pdr|10
+fifo_d5|rwb_fifo|WIDTH=8 DEPTH=5|rwb_fifo.sv|${fifo}|abc pdr|12
+skid_buffer|rwb_skid_buffer|WIDTH=8|rwb_skid_buffer.sv|\
+${start} rwb_stream_order.sv rwb_skid_buffer_props.sv|abc pdr|8
+reset_sync|rwb_reset_sync||rwb_reset_sync.sv|${start} rwb_reset_sync_props.sv|abc pdr|8
+regs|rwb_regs||rwb_pkg.sv rwb_regs.sv|${start} rwb_regs_props.sv|abc pdr|10
+result_writer|rwb_result_writer||rwb_pkg.sv rwb_fifo.sv rwb_result_writer.sv|\
+${start} rwb_fifo_props.sv rwb_fifo_inv.sv rwb_result_writer_props.sv \
+rwb_result_writer_env.sv|smtbmc yices 4|24"
+
+# ONE PROOF
+# Leaves one line per task in the proof folder: name, task, engine, verdict, seconds, detail.
+run_proof() {
+  local name="$1" top="$2" parameters="$3" design="$4" extras="$5" prover="$6" cover_depth="$7"
+  local work="${build}/${name}"
+  local sources=() options=() induction="" file parameter
+  rm -rf "${work}"
+  mkdir -p "${work}"
+
+  for file in ${design}; do sources+=("${root}/rtl/${file}"); done
+  for file in ${extras}; do sources+=("${here}/${file}"); done
+
+  for parameter in ${parameters}; do options+=(-G "${parameter}"); done
+  if [[ "${prover}" =~ ^(smtbmc\ [a-z]+)\ ([0-9]+)$ ]]; then
+    prover="${BASH_REMATCH[1]}"
+    induction="${BASH_REMATCH[2]}"
+  fi
+
+  cat > "${work}/${name}.sby" << SBY
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+${induction:+prove: depth ${induction}}
+cover: mode cover
+cover: depth ${cover_depth}
+timeout ${timeout_s}
+
+[engines]
+prove: ${prover}
+cover: smtbmc yices
+
+[script]
+read_slang --no-implicit-memories --top ${top} ${options[*]} ${sources[*]}
+prep -top ${top}
+async2sync
+SBY
+
+  : > "${work}/result"
+  local task engine begin end verdict detail
+  for task in prove cover; do
+    engine="${prover}${induction:+ k=${induction}}"
+    [[ "${task}" == cover ]] && engine="smtbmc bmc ${cover_depth}"
+    begin="$(date +%s.%N)"
+    (cd "${work}" && sby -f "${name}.sby" "${task}" > "${task}.log" 2>&1) || true
+    end="$(date +%s.%N)"
+    verdict="$(sed -n 's/.*DONE (\([A-Z]*\).*/\1/p' "${work}/${task}.log" | tail -n 1)"
+    detail=""
+    case "${verdict}" in
+      PASS) ;;
+      FAIL)
+        detail="$(grep -o -E '(Assert failed in|Unreached cover statement at) .*' \
+          "${work}/${task}.log" | sed 's/.*: //' | sort -u | tr '\n' ' ' || true)"
+        ;;
+      UNKNOWN | TIMEOUT)
+        detail="$(grep -o -E 'Assert failed in .*' "${work}/${task}.log" | sed 's/.*: //' |
+          sort -u | tr '\n' ' ' || true)"
+        detail="${verdict,,}${detail:+, induction fails on ${detail}}"
+        verdict=UNDECIDED
+        ;;
+      *)
+        detail="sby ${verdict:-gave no verdict}, see ${work}/${task}.log"
+        verdict=FAIL
+        ;;
+    esac
+    printf '%s|%s|%s|%s|%s|%s\n' "${name}" "${task}" "${engine}" "${verdict}" \
+      "$(awk -v begin="${begin}" -v end="${end}" 'BEGIN { printf "%.1f", end - begin }')" \
+      "${detail}" >> "${work}/result"
+  done
+}
+
+# RUN
+begin="$(date +%s)"
+names=()
+while IFS='|' read -r name top parameters design extras prover cover_depth; do
+  [[ -z "${only}" || " ${only} " == *" ${name} "* ]] || continue
+  while (($(jobs -rp | wc -l) >= parallel)); do wait -n || true; done
+  run_proof "${name}" "${top}" "${parameters}" "${design}" "${extras}" "${prover}" \
+    "${cover_depth}" &
+  names+=("${name}")
+done <<< "${table}"
+wait || true
+
+# REPORT
+failed=0
+[[ ${#names[@]} -gt 0 ]] || { echo "error: no proof matches '${only}'" >&2; exit 1; }
+printf '%-14s %-6s %-20s %-10s %8s\n' proof task engine verdict seconds
+for name in "${names[@]}"; do
+  if [[ ! -s "${build}/${name}/result" ]]; then
+    printf '%-14s %-6s %-20s %-10s %8s  %s\n' "${name}" - - FAIL - "no result"
+    failed=1
+    continue
+  fi
+  while IFS='|' read -r proof task engine verdict seconds detail; do
+    printf '%-14s %-6s %-20s %-10s %8s  %s\n' "${proof}" "${task}" "${engine}" "${verdict}" \
+      "${seconds}" "${detail}" | sed 's/ *$//'
+    [[ "${verdict}" == PASS ]] || failed=1
+  done < "${build}/${name}/result"
+done
+echo "formal: $(($(date +%s) - begin)) s wall, work in ${build}"
+exit "${failed}"

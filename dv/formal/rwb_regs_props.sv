@@ -1,0 +1,148 @@
+// Formal form of the rwb_regs_chk properties, under the same labels, with reachability.
+module rwb_regs_props
+  import rwb_pkg::*;
+(
+    input logic            clk,
+    input logic            rst_n,
+    input logic            s_axil_awready,
+    input logic            s_axil_wready,
+    input logic [     1:0] s_axil_bresp,
+    input logic            s_axil_bvalid,
+    input logic            s_axil_bready,
+    input logic            s_axil_arready,
+    input logic [    31:0] s_axil_rdata,
+    input logic [     1:0] s_axil_rresp,
+    input logic            s_axil_rvalid,
+    input logic            s_axil_rready,
+    input logic            regs_eng_abort,
+    input logic            regs_eng_enable_set,
+    input logic            eng_regs_error_valid,
+    input logic            enable_q,
+    input logic            halted_q,
+    input logic [IrqW-1:0] irq_status_q,
+    input logic [IrqW-1:0] irq_enable_q,
+    input logic            irq
+);
+
+  // HISTORY
+  // A property that spans two cycles is checked only if rst_n was high in both, as disable iff
+  // drops the attempt otherwise.
+  logic        past_rst_n_q;
+  logic        past_b_stalled_q;
+  logic        past_r_stalled_q;
+  logic [31:0] past_rdata_q;
+  logic        past_error_valid_q;
+  logic        past_enable_set_q;
+  logic        past_abort_q;
+  logic        past_irq_pending_q;
+  logic        running;
+
+  always_ff @(posedge clk) begin
+    past_rst_n_q       <= rst_n;
+    past_b_stalled_q   <= s_axil_bvalid && !s_axil_bready;
+    past_r_stalled_q   <= s_axil_rvalid && !s_axil_rready;
+    past_rdata_q       <= s_axil_rdata;
+    past_error_valid_q <= eng_regs_error_valid;
+    past_enable_set_q  <= regs_eng_enable_set;
+    past_abort_q       <= regs_eng_abort;
+    past_irq_pending_q <= |(irq_status_q & irq_enable_q);
+  end
+
+  assign running = rst_n && past_rst_n_q;
+
+  // RESET
+  always_comb begin
+    if (!rst_n) begin
+      a_quiet_in_reset :
+      assert (!s_axil_awready && !s_axil_wready && !s_axil_arready && !s_axil_bvalid &&
+          !s_axil_rvalid && !regs_eng_abort && !regs_eng_enable_set && !irq);
+    end
+  end
+
+  // WRITE RESPONSE
+  always_comb begin
+    if (running && past_b_stalled_q) begin
+      a_bvalid_held : assert (s_axil_bvalid);
+    end
+    if (rst_n && s_axil_bvalid) begin
+      a_bresp_okay : assert (s_axil_bresp == 2'b00);
+      a_one_write : assert (!s_axil_awready && !s_axil_wready);
+    end
+  end
+
+  // READ RESPONSE
+  always_comb begin
+    if (running && past_r_stalled_q) begin
+      a_rvalid_held : assert (s_axil_rvalid && s_axil_rdata == past_rdata_q);
+    end
+    if (rst_n && s_axil_rvalid) begin
+      a_rresp_okay : assert (s_axil_rresp == 2'b00);
+      a_one_read : assert (!s_axil_arready);
+    end
+  end
+
+  // CONTROL
+  always_comb begin
+    if (running && past_error_valid_q) begin
+      a_halt_clears_enable : assert (!enable_q && halted_q);
+    end
+    if (running && past_enable_set_q) begin
+      a_enable_set_pulse : assert (!regs_eng_enable_set);
+    end
+    if (running && past_abort_q) begin
+      a_abort_pulse : assert (!regs_eng_abort);
+    end
+    if (rst_n && regs_eng_enable_set) begin
+      a_enable_set_enables : assert (enable_q && !halted_q);
+    end
+  end
+
+  // INTERRUPT
+  always_comb begin
+    if (running) begin
+      a_irq_level : assert (irq == past_irq_pending_q);
+    end
+  end
+
+  // REACHABILITY
+  always_comb begin
+    if (rst_n) begin
+      c_write_done : cover (s_axil_bvalid && s_axil_bready);
+      c_write_held : cover (s_axil_bvalid && !s_axil_bready);
+      c_read_done : cover (s_axil_rvalid && s_axil_rready);
+      c_enable : cover (regs_eng_enable_set);
+      c_abort : cover (regs_eng_abort);
+      c_halted : cover (halted_q);
+      c_irq : cover (irq);
+    end
+  end
+
+endmodule
+
+bind rwb_regs rwb_formal_start u_formal_start (
+    .clk  (clk),
+    .rst_n(rst_n)
+);
+
+bind rwb_regs rwb_regs_props u_regs_props (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .s_axil_awready      (s_axil_awready),
+    .s_axil_wready       (s_axil_wready),
+    .s_axil_bresp        (s_axil_bresp),
+    .s_axil_bvalid       (s_axil_bvalid),
+    .s_axil_bready       (s_axil_bready),
+    .s_axil_arready      (s_axil_arready),
+    .s_axil_rdata        (s_axil_rdata),
+    .s_axil_rresp        (s_axil_rresp),
+    .s_axil_rvalid       (s_axil_rvalid),
+    .s_axil_rready       (s_axil_rready),
+    .regs_eng_abort      (regs_eng_abort),
+    .regs_eng_enable_set (regs_eng_enable_set),
+    .eng_regs_error_valid(eng_regs_error_valid),
+    .enable_q            (enable_q),
+    .halted_q            (halted_q),
+    .irq_status_q        (irq_status_q),
+    .irq_enable_q        (irq_enable_q),
+    .irq                 (irq)
+);
