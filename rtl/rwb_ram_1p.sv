@@ -19,6 +19,8 @@ module rwb_ram_1p #(
   localparam int unsigned FLOP_LIMIT_BITS = 4096;
   localparam int unsigned MACRO_COUNT = 8;
 
+  // These run only at elaboration, so simulation can never count them.
+  // verilator coverage_off
   function automatic int unsigned macro_depth(int unsigned index);
     case (index)
       0: return 2048;
@@ -75,6 +77,7 @@ module rwb_ram_1p #(
     end
     return best;
   endfunction
+  // verilator coverage_on
 
   if (ADDR_WIDTH < $unsigned($clog2(DEPTH))) begin : g_bad_addr_width
     $error("rwb_ram_1p: ADDR_WIDTH %0d is too narrow for DEPTH %0d", ADDR_WIDTH, DEPTH);
