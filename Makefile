@@ -45,7 +45,7 @@ require = for tool in $(1); do command -v $$tool >/dev/null || \
 	{ echo "error: $$tool is not on PATH" >&2; exit 1; }; done
 
 .PHONY: all lint lint-verilator lint-slang elab test test-model test-units test-top perf accuracy \
-	formal $(addprefix unit-,$(UNITS))
+	coverage formal $(addprefix unit-,$(UNITS))
 
 all: lint test elab
 
@@ -125,6 +125,11 @@ test-top:
 # Prints the candidate and job latency against their targets; a miss does not fail.
 perf:
 	@BUILD=$(BUILD) bash dv/tests/perf.sh
+
+# COVERAGE
+# Line and branch coverage of rtl/ in Verilator, over the top-level list and the unit benches.
+coverage:
+	@SEED=$(SEED) bash dv/coverage/run.sh $(BUILD)
 
 # FORMAL
 # Proofs of the library, register and result writer properties, about 20 seconds.

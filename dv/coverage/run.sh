@@ -1,0 +1,211 @@
+#!/usr/bin/env bash
+set -euo pipefail
+
+cd "$(dirname "$0")/../.."
+
+BUILD=${1:-${BUILD:-build}}
+OUT=$BUILD/coverage
+JOBS=${JOBS:-3}
+SEED=${SEED:-1}
+SIM_TIMEOUT=${SIM_TIMEOUT:-900}
+TEST_LIST=${TEST_LIST:-dv/tests/top_tests.txt}
+KNOWN_LIST=${KNOWN_LIST:-dv/tests/known_failing.txt}
+UNITS=${UNITS:-construct decode soft_buffer lib bfm}
+DESIGN_LIST=rtl/rwb_pdcch_top.f
+TOP_LIST=dv/tb/tb_top.f
+CONFIG=dv/coverage/coverage.vlt
+
+VERILATOR_COVERAGE_BUILD=(verilator --binary --assert --timing --timescale 1ns/1ps
+  --x-assign unique --x-initial unique --coverage-line -j "$JOBS" "$CONFIG")
+
+fail() {
+  echo "coverage: $*" >&2
+  exit 1
+}
+
+start=$SECONDS
+
+# SETUP
+for tool in verilator verilator_coverage python3 timeout xargs; do
+  command -v "$tool" > /dev/null || fail "$tool is not on PATH"
+done
+for file in "$TEST_LIST" "$DESIGN_LIST" "$TOP_LIST" "$CONFIG" dv/coverage/summary.py dv/model/gen_vectors.py; do
+  [ -f "$file" ] || fail "$file is missing"
+done
+for unit in $UNITS; do
+  [ -f "dv/unit/$unit/$unit.f" ] || fail "dv/unit/$unit/$unit.f is missing"
+done
+[[ "$JOBS" =~ ^[1-9][0-9]*$ ]] || fail "JOBS must be a positive number, not $JOBS"
+
+rm -rf "$OUT"
+mkdir -p "$OUT/top" "$OUT/unit" "$OUT/data"
+
+# TEST LIST
+# The list is read as the top-level runner reads it. Every test runs here,
+# whether or not it carries the verilator flag, and known failures are left out.
+declare -A known
+if [ -f "$KNOWN_LIST" ]; then
+  while read -r scenario seed reason; do
+    case "$scenario" in '' | '#'*) continue ;; esac
+    [[ "$seed" =~ ^[0-9]+$ && -n "$reason" ]] || fail "cannot read $KNOWN_LIST: $scenario $seed $reason"
+    known[${scenario}_$seed]=1
+  done < "$KNOWN_LIST"
+fi
+
+tests=()
+: > "$OUT/top/jobs.txt"
+while read -r scenario seed flags; do
+  case "$scenario" in '' | '#'*) continue ;; esac
+  [[ "$seed" =~ ^[0-9]+$ ]] || fail "cannot read $TEST_LIST: $scenario $seed $flags"
+  reset=0
+  for flag in $flags; do
+    case "$flag" in
+      verilator) ;;
+      random-init) reset=2 ;;
+      *) fail "unknown flag $flag in $TEST_LIST" ;;
+    esac
+  done
+  name=${scenario}_$seed
+  if [ -n "${known[$name]:-}" ]; then
+    echo "coverage: $name left out, listed in $KNOWN_LIST"
+    continue
+  fi
+  tests+=("$name")
+  echo "$scenario $seed $reset" >> "$OUT/top/jobs.txt"
+done < "$TEST_LIST"
+[ "${#tests[@]}" -gt 0 ] || fail "$TEST_LIST holds no test to run"
+echo "coverage: ${#tests[@]} top-level tests and units $UNITS, $JOBS jobs"
+
+# VECTORS
+generate() {
+  local out=$1 scenario=$2 seed=$3
+  python3 dv/model/gen_vectors.py --scenario "$scenario" --seed "$seed" \
+    --out "$out/top/${scenario}_$seed" > "$out/top/${scenario}_$seed.gen.log" 2>&1 ||
+    echo "generator failed" >> "$out/top/${scenario}_$seed.gen.log"
+}
+export -f generate
+xargs -P "$JOBS" -L 1 bash -c 'generate "$0" "$1" "$2"' "$OUT" < "$OUT/top/jobs.txt"
+
+# BUILDS
+build() {
+  local list=$1 top=$2 folder=$3
+  shift 3
+  if ! "${VERILATOR_COVERAGE_BUILD[@]}" "$@" --top-module "$top" -f "$list" -Mdir "$folder/obj" \
+    > "$folder/build.log" 2>&1; then
+    tail -n 40 "$folder/build.log" >&2
+    fail "$top does not build, see $folder/build.log"
+  fi
+}
+
+echo "coverage: building tb_top"
+build "$TOP_LIST" tb_top "$OUT/top"
+for unit in $UNITS; do
+  echo "coverage: building tb_$unit"
+  mkdir -p "$OUT/unit/$unit"
+  options=()
+  if [ -f "dv/unit/$unit/verilator" ]; then read -r -d '' -a options < "dv/unit/$unit/verilator" || true; fi
+  build "dv/unit/$unit/$unit.f" "tb_$unit" "$OUT/unit/$unit" "${options[@]}"
+done
+
+# TOP-LEVEL RUNS
+# The error limit lets a failing run reach its result line, so the log is
+# searched for errors as well, because the simulator then exits 0.
+run_top() {
+  local out=$1 scenario=$2 seed=$3 reset=$4 rc=0
+  local name=${scenario}_$seed
+  timeout "$SIM_TIMEOUT" "$out/top/obj/Vtb_top" +VEC="$out/top/$name" +SEED="$seed" +NAME="$name" \
+    +verilator+seed+"$seed" +verilator+rand+reset+"$reset" +verilator+error+limit+1000 \
+    +verilator+coverage+file+"$out/data/top_$name.dat" > "$out/top/$name.log" 2>&1 || rc=$?
+  echo "$rc" > "$out/top/$name.rc"
+}
+export -f run_top
+export SIM_TIMEOUT
+
+echo "coverage: running the top-level tests"
+xargs -P "$JOBS" -L 1 bash -c 'run_top "$0" "$1" "$2" "$3"' "$OUT" < "$OUT/top/jobs.txt"
+
+# UNIT RUNS
+# The vector generators of construct and decode are pointed into this build folder.
+run_unit() {
+  local out=$1 unit=$2 seed=$3 rc=0
+  local folder=$out/unit/$unit
+  local arguments=()
+  case "$unit" in
+    construct) arguments=(+vectors="$folder/vectors" +vector_seed="$seed") ;;
+    decode) arguments=(+vectors="$folder/decode_vectors.txt" +seed="$seed") ;;
+  esac
+  timeout "$SIM_TIMEOUT" "$folder/obj/Vtb_$unit" "${arguments[@]}" +verilator+seed+"$seed" \
+    +verilator+rand+reset+2 +verilator+coverage+file+"$out/data/unit_$unit.dat" \
+    > "$folder/sim.log" 2>&1 || rc=$?
+  echo "$rc" > "$folder/sim.rc"
+}
+export -f run_unit
+
+echo "coverage: running the unit benches"
+printf "%s $SEED\n" $UNITS > "$OUT/unit/jobs.txt"
+xargs -P "$JOBS" -L 1 bash -c 'run_unit "$0" "$1" "$2"' "$OUT" < "$OUT/unit/jobs.txt"
+
+# RESULTS
+# A top-level test passes with exactly one PASS line, exit 0 and no error
+# message. A unit bench passes with exit 0, no error message and a count line
+# with no failure.
+failed=0
+for name in "${tests[@]}"; do
+  log=$OUT/top/$name.log
+  rc=$(cat "$OUT/top/$name.rc" 2> /dev/null || echo missing)
+  if grep -q "generator failed" "$OUT/top/$name.gen.log" 2> /dev/null; then
+    detail="vector generation failed, see $OUT/top/$name.gen.log"
+  elif [ "$rc" != 0 ]; then
+    detail="exit $rc, see $log"
+  elif grep -q '%Error' "$log"; then
+    detail="error message, see $log"
+  elif [ "$(grep -cE "^PASS $name " "$log")" != 1 ] || grep -qE "^FAIL $name " "$log"; then
+    detail="no PASS line, see $log"
+  elif [ ! -s "$OUT/data/top_$name.dat" ]; then
+    detail="no coverage data"
+  else
+    echo "PASS top $name"
+    continue
+  fi
+  failed=$((failed + 1))
+  echo "FAIL top $name: $detail"
+done
+
+for unit in $UNITS; do
+  log=$OUT/unit/$unit/sim.log
+  rc=$(cat "$OUT/unit/$unit/sim.rc" 2> /dev/null || echo missing)
+  counts=$(grep -E '^[0-9]+ passed, [0-9]+ failed' "$log" | tail -n 1 || true)
+  if [ "$rc" != 0 ]; then
+    detail="exit $rc, see $log"
+  elif grep -q '%Error' "$log"; then
+    detail="error message, see $log"
+  elif ! [[ "$counts" =~ ^[1-9][0-9]*\ passed,\ 0\ failed ]]; then
+    detail="no passing count line, see $log"
+  elif [ ! -s "$OUT/data/unit_$unit.dat" ]; then
+    detail="no coverage data"
+  else
+    echo "PASS unit $unit: $counts"
+    continue
+  fi
+  failed=$((failed + 1))
+  echo "FAIL unit $unit: $detail"
+done
+
+[ "$failed" -eq 0 ] || fail "$failed runs failed, no summary written"
+
+# MERGE AND REPORT
+# verilator_coverage reads the source by the paths in the data, so it runs
+# from the repository root. A minimum of 1 marks exactly the points never hit.
+verilator_coverage --write "$OUT/coverage.dat" "$OUT"/data/*.dat > "$OUT/merge.log" 2>&1 ||
+  { cat "$OUT/merge.log" >&2; fail "merge failed"; }
+verilator_coverage --annotate "$OUT/annotated" --annotate-all --annotate-min 1 --annotate-points \
+  "$OUT/coverage.dat" > "$OUT/annotate.log" 2>&1 ||
+  { cat "$OUT/annotate.log" >&2; fail "annotation failed"; }
+python3 dv/coverage/summary.py "$OUT/coverage.dat" "$DESIGN_LIST" --misses "$OUT/misses.txt" \
+  > "$OUT/summary.tmp" ||
+  fail "cannot make the summary from $OUT/coverage.dat"
+mv "$OUT/summary.tmp" "$OUT/summary.txt"
+
+cat "$OUT/summary.txt"
+echo "coverage: ${#tests[@]} top-level tests and ${UNITS// /, } passed in $((SECONDS - start)) s"
+echo "coverage: summary in $OUT/summary.txt, points never hit in $OUT/misses.txt, annotated source in $OUT/annotated"
