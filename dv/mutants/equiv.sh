@@ -12,25 +12,19 @@ gate_root="$(cd "$2" && pwd)"
 module="$3"
 mkdir -p "$4"
 work="$(cd "$4" && pwd)"
+jobs="${EQUIV_JOBS:-2}"
+timeout_s="${EQUIV_TIMEOUT:-600}"
 
-for tool in yosys yosys-abc; do
+for tool in yosys eqy sby yosys-abc; do
   command -v "${tool}" > /dev/null || { echo "error: ${tool} is not on PATH" >&2; exit 3; }
 done
-
-run_yosys() {
-  local name="$1"
-  if ! yosys -q -l "${work}/${name}.log" "${work}/${name}.ys" > /dev/null 2>&1; then
-    tail -n 20 "${work}/${name}.log"
-    echo "equiv: ${name} failed, see ${work}/${name}.log"
-    exit 1
-  fi
-}
+# ABC hangs on a long TMPDIR.
+export TMPDIR=/tmp
 
 # READ
 # Each side is read from its own tree with the shipped file lists and flattened, with the
-# register file models in place so that both sides hold the same memories. The SRAM model
-# checks for unknowns, which the frontend rejects, so it is a black box. Each side then gets
-# its own free read data, which can only make a proof fail.
+# register file models in place and their arrays mapped to flops. The SRAM model checks for
+# unknowns, which the frontend rejects, so it stays a black box cell on both sides.
 for side in gold gate; do
   root="${gold_root}"
   [[ "${side}" == gate ]] && root="${gate_root}"
@@ -39,47 +33,76 @@ for side in gold gate; do
   cat > "${work}/${side}.ys" << EOF
 read_slang -f ${work}/${side}.f --top ${module} --blackboxed-module rwb_fakeram_model
 hierarchy -top ${module}
-cutpoint -blackbox
 proc
 flatten
-rename ${module} ${side}
-write_rtlil ${work}/${side}.il
-EOF
-  run_yosys "${side}"
-done
-
-# MITER
-# Both sides start from the same all-zero state, and every input is free, reset included.
-# Undriven bits become zero on both sides alike.
-cat > "${work}/miter.ys" << EOF
-read_rtlil ${work}/gold.il
-read_rtlil ${work}/gate.il
-chformal -remove
 memory -nomap
 memory_map
 opt_clean
-miter -equiv -flatten gold gate miter
-hierarchy -top miter
-async2sync
-techmap
-opt -fast
-setundef -undriven -zero
-setundef -init -zero
-opt -fast
-dffunmap
-opt_clean
-aigmap
-write_aiger -zinit ${work}/miter.aig
+chformal -remove
+write_rtlil ${work}/${side}.il
 EOF
-run_yosys miter
+  if ! yosys -q -l "${work}/${side}.log" "${work}/${side}.ys" > /dev/null 2>&1; then
+    tail -n 20 "${work}/${side}.log"
+    echo "equiv: reading ${side} failed, see ${work}/${side}.log"
+    exit 1
+  fi
+done
+
+# MATCH
+# eqy pairs nets by name and bit index. A net whose shape differs between the sides, such as
+# an array with another number of entries, would pair unrelated bits, so it is left unpaired
+# and proved inside the partitions that read it.
+shapes() {
+  awk -v top="${module}" '$1 == "module" { inside = (substr($2, 2) == top) }
+    inside && $1 == "wire" && $NF ~ /^\\/ {
+    shape = ""
+    for (i = 2; i < NF; i++) {
+      if ($i == "input" || $i == "output" || $i == "inout") { i++; continue }
+      shape = shape " " $i
+    }
+    print substr($NF, 2) "\t" shape
+  }' "$1" | LC_ALL=C sort
+}
+shapes "${work}/gold.il" > "${work}/gold.shapes"
+shapes "${work}/gate.il" > "${work}/gate.shapes"
+LC_ALL=C join -t $'\t' "${work}/gold.shapes" "${work}/gate.shapes" |
+  awk -F'\t' '$2 != $3 { print $1 }' > "${work}/unmatched.txt"
+
+# CONFIG
+# Every partition is proved by PDR, which is unbounded. eqy's sat strategy is not used: with
+# its flags, a partition that holds a register has no initial state, so its base case passes
+# whatever the logic. A hint file for the unit adds rules for faults that need a larger
+# partition.
+hints="${gold_root}/dv/mutants/equiv/${module}.eqy"
+{
+  echo "[gold]"
+  echo "read_rtlil ${work}/gold.il"
+  echo "[gate]"
+  echo "read_rtlil ${work}/gate.il"
+  echo "[match ${module}]"
+  while read -r name; do
+    pattern="$(sed 's/[^A-Za-z0-9_]/\\&/g' <<< "${name}")"
+    echo "gold-nomatch ${pattern}"
+    echo "gate-nomatch ${pattern}"
+  done < "${work}/unmatched.txt"
+  if [[ -f "${hints}" ]]; then
+    cat "${hints}"
+  fi
+  # One partition a net rather than a bit, for fewer runs
+  echo "[collect ${module}]"
+  echo "join *"
+  echo "[strategy pdr]"
+  echo "use sby"
+  echo "engine abc pdr"
+  echo "timeout ${timeout_s}"
+} > "${work}/equiv.eqy"
 
 # PROOF
-(cd "${work}" && yosys-abc -c "read_aiger miter.aig; print_stats; dprove") > "${work}/abc.log" 2>&1 \
-  || true
-if grep -q "Networks are equivalent" "${work}/abc.log"; then
+(cd "${work}" && eqy -f -j "${jobs}" -d eqy equiv.eqy) > "${work}/eqy.log" 2>&1 || true
+if [[ -f "${work}/eqy/PASS" ]] && grep -q "DONE (PASS" "${work}/eqy.log"; then
   echo "equiv: ${module} equivalent"
   exit 0
 fi
-tail -n 5 "${work}/abc.log"
-echo "equiv: ${module} not proved equivalent, see ${work}/abc.log"
+grep -E "Failed to prove|ERROR|DONE" "${work}/eqy.log" | tail -n 10 || true
+echo "equiv: ${module} not proved equivalent, see ${work}/eqy.log"
 exit 1
