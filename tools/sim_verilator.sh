@@ -8,9 +8,16 @@ usage() {
 
 command -v verilator > /dev/null || { echo "error: verilator is not on PATH" >&2; exit 3; }
 
+# VERILATOR_COVERAGE names a configuration file and turns on line coverage. Each run then
+# leaves its data in OUTDIR/NAME.dat.
+coverage=()
+if [ -n "${VERILATOR_COVERAGE:-}" ]; then
+  coverage=(--coverage-line "$VERILATOR_COVERAGE")
+fi
+
 build() {
   verilator --binary --assert --timing --timescale 1ns/1ps --x-assign unique --x-initial unique \
-    -j "$4" --top-module "$2" -f "$1" -Mdir "$3"
+    "${coverage[@]}" -j "$4" --top-module "$2" -f "$1" -Mdir "$3"
 }
 
 if [ "${1:-}" = --compile ]; then
@@ -46,9 +53,10 @@ fi
 run_one() {
   local outdir=$1 top=$2 name=$3 seed=$4 init=$5
   shift 5
-  local reset=0 rc=0
+  local reset=0 rc=0 data=()
   [ "$init" = - ] || reset=2
-  timeout "${SIM_TIMEOUT:-900}" "$outdir/obj/V$top" "$@" +verilator+seed+"$seed" \
+  [ -z "${VERILATOR_COVERAGE:-}" ] || data=(+verilator+coverage+file+"$outdir/$name.dat")
+  timeout "${SIM_TIMEOUT:-900}" "$outdir/obj/V$top" "$@" "${data[@]}" +verilator+seed+"$seed" \
     +verilator+rand+reset+"$reset" +verilator+error+limit+1000 > "$outdir/$name.log" 2>&1 || rc=$?
   if [ "$rc" -eq 0 ] && grep -q '%Error' "$outdir/$name.log"; then rc=1; fi
   echo "$rc" > "$outdir/$name.rc"
