@@ -10,16 +10,17 @@ tests and seeds of ``make test``, in Verilator instead of the simulator.
 What runs
 ---------
 
-- Every line of ``dv/tests/top_tests.txt`` that is not listed in
-  ``dv/tests/known_failing.txt``, with the seed from the list and from a random
-  start state where the line says ``random-init``. Every test runs in
-  Verilator here, whether or not it carries the ``verilator`` flag.
+- Every line of ``dv/tests/top_tests.txt``, through the top-level runner of
+  ``make test``, with the seed from the list and from a random start state
+  where the line says ``random-init``. Every test runs in Verilator alone
+  here, whether or not it carries the ``verilator`` flag. A test listed in
+  ``dv/tests/known_failing.txt`` runs, but its data is not merged.
 - The unit benches ``construct``, ``decode``, ``soft_buffer``, ``lib`` and
   ``bfm`` with seed 1, each with the options in its own ``verilator`` file.
 
-A run counts only when it passes by the same rules as ``make test``: exactly
-one ``PASS`` line and exit 0 for a top-level test, and exit 0 with a
-``N passed, 0 failed`` line for a unit bench. Any failure, a missing tool or
+A run counts only when it passes by the rules of ``make test`` and leaves its
+data. The top-level runner judges the top-level tests, and a unit bench must
+exit 0 with a ``N passed, 0 failed`` line. Any failure, a missing tool or
 data that cannot be read fails the target, and no summary is written.
 ``JOBS`` (default 3), ``TEST_LIST`` and ``UNITS`` can be set to run a subset.
 
@@ -39,8 +40,10 @@ The run writes into ``BUILD/coverage``:
        ``%000000``
    * - ``coverage.dat``
      - The merged data of all runs
+   * - ``top.log``
+     - The verdicts of the top-level runner
    * - ``top/``, ``unit/``
-     - Builds, vectors and logs of each run
+     - Builds, vectors, logs and data of each run
 
 Points
 ------

@@ -12,7 +12,6 @@ TEST_LIST=${TEST_LIST:-dv/tests/top_tests.txt}
 KNOWN_LIST=${KNOWN_LIST:-dv/tests/known_failing.txt}
 UNITS=${UNITS:-construct decode soft_buffer lib bfm}
 DESIGN_LIST=rtl/rwb_pdcch_top.f
-TOP_LIST=dv/tb/tb_top.f
 CONFIG=dv/coverage/coverage.vlt
 
 VERILATOR_COVERAGE_BUILD=(verilator --binary --assert --timing --timescale 1ns/1ps
@@ -29,7 +28,7 @@ start=$SECONDS
 for tool in verilator verilator_coverage python3 timeout xargs; do
   command -v "$tool" > /dev/null || fail "$tool is not on PATH"
 done
-for file in "$TEST_LIST" "$DESIGN_LIST" "$TOP_LIST" "$CONFIG" dv/coverage/summary.py dv/model/gen_vectors.py; do
+for file in "$TEST_LIST" "$DESIGN_LIST" "$CONFIG" dv/coverage/summary.py dv/tests/run_top.sh; do
   [ -f "$file" ] || fail "$file is missing"
 done
 for unit in $UNITS; do
@@ -38,53 +37,25 @@ done
 [[ "$JOBS" =~ ^[1-9][0-9]*$ ]] || fail "JOBS must be a positive number, not $JOBS"
 
 rm -rf "$OUT"
-mkdir -p "$OUT/top" "$OUT/unit" "$OUT/data"
+mkdir -p "$OUT/unit" "$OUT/data"
 
-# TEST LIST
-# The list is read as the top-level runner reads it. Every test runs here,
-# whether or not it carries the verilator flag, and known failures are left out.
-declare -A known
-if [ -f "$KNOWN_LIST" ]; then
-  while read -r scenario seed reason; do
-    case "$scenario" in '' | '#'*) continue ;; esac
-    [[ "$seed" =~ ^[0-9]+$ && -n "$reason" ]] || fail "cannot read $KNOWN_LIST: $scenario $seed $reason"
-    known[${scenario}_$seed]=1
-  done < "$KNOWN_LIST"
+# TOP-LEVEL RUNS
+# The top-level runner takes every test of the list in Verilator alone, by the
+# rules of make test for verdicts and known failures. Only passing tests count.
+echo "coverage: running the top-level tests, $JOBS jobs"
+if ! SIM_BATCH=tools/sim_verilator.sh SECOND_SIMULATOR='' VERILATOR_COVERAGE=$CONFIG \
+  TEST_LIST=$TEST_LIST KNOWN_LIST=$KNOWN_LIST BUILD=$OUT JOBS=$JOBS SIM_TIMEOUT=$SIM_TIMEOUT \
+  bash dv/tests/run_top.sh > "$OUT/top.log" 2>&1; then
+  grep -E '^FAIL ' "$OUT/top.log" >&2 || tail -n 20 "$OUT/top.log" >&2
+  fail "top-level tests failed, see $OUT/top.log"
 fi
-
-tests=()
-: > "$OUT/top/jobs.txt"
-while read -r scenario seed flags; do
-  case "$scenario" in '' | '#'*) continue ;; esac
-  [[ "$seed" =~ ^[0-9]+$ ]] || fail "cannot read $TEST_LIST: $scenario $seed $flags"
-  reset=0
-  for flag in $flags; do
-    case "$flag" in
-      verilator) ;;
-      random-init) reset=2 ;;
-      *) fail "unknown flag $flag in $TEST_LIST" ;;
-    esac
-  done
-  name=${scenario}_$seed
-  if [ -n "${known[$name]:-}" ]; then
-    echo "coverage: $name left out, listed in $KNOWN_LIST"
-    continue
-  fi
-  tests+=("$name")
-  echo "$scenario $seed $reset" >> "$OUT/top/jobs.txt"
-done < "$TEST_LIST"
-[ "${#tests[@]}" -gt 0 ] || fail "$TEST_LIST holds no test to run"
-echo "coverage: ${#tests[@]} top-level tests and units $UNITS, $JOBS jobs"
-
-# VECTORS
-generate() {
-  local out=$1 scenario=$2 seed=$3
-  python3 dv/model/gen_vectors.py --scenario "$scenario" --seed "$seed" \
-    --out "$out/top/${scenario}_$seed" > "$out/top/${scenario}_$seed.gen.log" 2>&1 ||
-    echo "generator failed" >> "$out/top/${scenario}_$seed.gen.log"
-}
-export -f generate
-xargs -P "$JOBS" -L 1 bash -c 'generate "$0" "$1" "$2"' "$OUT" < "$OUT/top/jobs.txt"
+mapfile -t tests < <(sed -n 's/^PASS sim PASS \([^ ]*\) .*/\1/p' "$OUT/top.log")
+[ "${#tests[@]}" -gt 0 ] || fail "no top-level test passed, see $OUT/top.log"
+data=()
+for name in "${tests[@]}"; do
+  [ -s "$OUT/top/sim/$name.dat" ] || fail "no coverage data for $name"
+  data+=("$OUT/top/sim/$name.dat")
+done
 
 # BUILDS
 build() {
@@ -97,8 +68,6 @@ build() {
   fi
 }
 
-echo "coverage: building tb_top"
-build "$TOP_LIST" tb_top "$OUT/top"
 for unit in $UNITS; do
   echo "coverage: building tb_$unit"
   mkdir -p "$OUT/unit/$unit"
@@ -106,23 +75,6 @@ for unit in $UNITS; do
   if [ -f "dv/unit/$unit/verilator" ]; then read -r -d '' -a options < "dv/unit/$unit/verilator" || true; fi
   build "dv/unit/$unit/$unit.f" "tb_$unit" "$OUT/unit/$unit" "${options[@]}"
 done
-
-# TOP-LEVEL RUNS
-# The error limit lets a failing run reach its result line, so the log is
-# searched for errors as well, because the simulator then exits 0.
-run_top() {
-  local out=$1 scenario=$2 seed=$3 reset=$4 rc=0
-  local name=${scenario}_$seed
-  timeout "$SIM_TIMEOUT" "$out/top/obj/Vtb_top" +VEC="$out/top/$name" +SEED="$seed" +NAME="$name" \
-    +verilator+seed+"$seed" +verilator+rand+reset+"$reset" +verilator+error+limit+1000 \
-    +verilator+coverage+file+"$out/data/top_$name.dat" > "$out/top/$name.log" 2>&1 || rc=$?
-  echo "$rc" > "$out/top/$name.rc"
-}
-export -f run_top
-export SIM_TIMEOUT
-
-echo "coverage: running the top-level tests"
-xargs -P "$JOBS" -L 1 bash -c 'run_top "$0" "$1" "$2" "$3"' "$OUT" < "$OUT/top/jobs.txt"
 
 # UNIT RUNS
 # The vector generators of construct and decode are pointed into this build folder.
@@ -140,37 +92,16 @@ run_unit() {
   echo "$rc" > "$folder/sim.rc"
 }
 export -f run_unit
+export SIM_TIMEOUT
 
 echo "coverage: running the unit benches"
 printf "%s $SEED\n" $UNITS > "$OUT/unit/jobs.txt"
 xargs -P "$JOBS" -L 1 bash -c 'run_unit "$0" "$1" "$2"' "$OUT" < "$OUT/unit/jobs.txt"
 
 # RESULTS
-# A top-level test passes with exactly one PASS line, exit 0 and no error
-# message. A unit bench passes with exit 0, no error message and a count line
-# with no failure.
+# A unit bench passes with exit 0, no error message and a count line with no
+# failure.
 failed=0
-for name in "${tests[@]}"; do
-  log=$OUT/top/$name.log
-  rc=$(cat "$OUT/top/$name.rc" 2> /dev/null || echo missing)
-  if grep -q "generator failed" "$OUT/top/$name.gen.log" 2> /dev/null; then
-    detail="vector generation failed, see $OUT/top/$name.gen.log"
-  elif [ "$rc" != 0 ]; then
-    detail="exit $rc, see $log"
-  elif grep -q '%Error' "$log"; then
-    detail="error message, see $log"
-  elif [ "$(grep -cE "^PASS $name " "$log")" != 1 ] || grep -qE "^FAIL $name " "$log"; then
-    detail="no PASS line, see $log"
-  elif [ ! -s "$OUT/data/top_$name.dat" ]; then
-    detail="no coverage data"
-  else
-    echo "PASS top $name"
-    continue
-  fi
-  failed=$((failed + 1))
-  echo "FAIL top $name: $detail"
-done
-
 for unit in $UNITS; do
   log=$OUT/unit/$unit/sim.log
   rc=$(cat "$OUT/unit/$unit/sim.rc" 2> /dev/null || echo missing)
@@ -185,6 +116,7 @@ for unit in $UNITS; do
     detail="no coverage data"
   else
     echo "PASS unit $unit: $counts"
+    data+=("$OUT/data/unit_$unit.dat")
     continue
   fi
   failed=$((failed + 1))
@@ -196,7 +128,7 @@ done
 # MERGE AND REPORT
 # verilator_coverage reads the source by the paths in the data, so it runs
 # from the repository root. A minimum of 1 marks exactly the points never hit.
-verilator_coverage --write "$OUT/coverage.dat" "$OUT"/data/*.dat > "$OUT/merge.log" 2>&1 ||
+verilator_coverage --write "$OUT/coverage.dat" "${data[@]}" > "$OUT/merge.log" 2>&1 ||
   { cat "$OUT/merge.log" >&2; fail "merge failed"; }
 verilator_coverage --annotate "$OUT/annotated" --annotate-all --annotate-min 1 --annotate-points \
   "$OUT/coverage.dat" > "$OUT/annotate.log" 2>&1 ||

@@ -11,7 +11,8 @@ KNOWN_LIST=${KNOWN_LIST:-dv/tests/known_failing.txt}
 FILE_LIST=${FILE_LIST:-dv/tb/tb_top.f}
 TOP=tb_top
 DUT=rwb_pdcch_top
-SECOND_SIMULATOR=tools/sim_verilator.sh
+# An empty SECOND_SIMULATOR runs every test in the first one alone.
+SECOND_SIMULATOR=${SECOND_SIMULATOR-tools/sim_verilator.sh}
 
 fail_setup() {
   echo "run_top: $*" >&2
@@ -24,15 +25,17 @@ SIMULATOR=${SIM_BATCH:-$(sed -n 's/^SIM_BATCH[[:space:]]*:\?=[[:space:]]*//p' to
 
 command -v python3 > /dev/null || fail_setup "python3 is not on PATH"
 [ -x "$SIMULATOR" ] || fail_setup "$SIMULATOR is missing"
-[ -x "$SECOND_SIMULATOR" ] || fail_setup "$SECOND_SIMULATOR is missing"
+[ -z "$SECOND_SIMULATOR" ] || [ -x "$SECOND_SIMULATOR" ] || fail_setup "$SECOND_SIMULATOR is missing"
 mkdir -p "$OUT"
 
 # COMPILE ONLY
 if [ -n "${COMPILE_ONLY:-}" ]; then
   "$SIMULATOR" --compile "$FILE_LIST" "$TOP"
-  "$SECOND_SIMULATOR" --compile "$FILE_LIST" "$TOP" "$OUT/verilator/obj" > "$OUT/verilator_build.log" 2>&1 ||
-    { tail -n 40 "$OUT/verilator_build.log"; exit 1; }
-  echo "run_top: testbench compiles in both simulators"
+  if [ -n "$SECOND_SIMULATOR" ]; then
+    "$SECOND_SIMULATOR" --compile "$FILE_LIST" "$TOP" "$OUT/verilator/obj" > "$OUT/verilator_build.log" 2>&1 ||
+      { tail -n 40 "$OUT/verilator_build.log"; exit 1; }
+  fi
+  echo "run_top: testbench compiles"
   exit 0
 fi
 
@@ -60,7 +63,7 @@ while read -r scenario seed flags; do
   second=0
   for flag in $flags; do
     case "$flag" in
-      verilator) second=1 ;;
+      verilator) [ -z "$SECOND_SIMULATOR" ] || second=1 ;;
       random-init) init=$DUT ;;
       *) fail_setup "unknown flag $flag in $TEST_LIST" ;;
     esac
