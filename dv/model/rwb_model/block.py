@@ -240,7 +240,7 @@ class Block:
         return 1 << self.ring_size
 
     def _has_posted_job(self):
-        return self.head != self.tail % self._ring_entries()
+        return self._posted_jobs() != 0
 
     def _posted_jobs(self):
         return (self.tail - self.head) % self._ring_entries()
