@@ -106,7 +106,38 @@ channel LLRs and the leaves are the positions 0 to N-1 in ascending order.
 - The hard decision of an LLR α is ``h(α) = 1`` when ``α < 0``, else 0, so a
   zero LLR decides 0.
 
-Every leaf is a single bit in this release.
+Node program
+------------
+
+Construction cuts the tree into fast nodes. Starting at the root, a node of
+size ``m = 2**s`` covering positions ``first`` to ``first + m - 1`` is
+classified by the first rule that holds, where padding and pre-frozen
+positions count as frozen:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Type
+     - Positions
+     - Sizes
+   * - RATE0
+     - all frozen
+     - 1 to N
+   * - RATE1
+     - all information
+     - 1 to 32
+   * - REP
+     - only the last position is information
+     - 2 to 32
+   * - SPC
+     - only the first position is frozen
+     - 4 to 32
+
+A node that matches no rule is split into its two children, left first. The
+node program lists the fast nodes in ascending ``first``. A RATE1 node of
+size 1 is a single-bit information leaf and a RATE0 node of size 1 is a
+frozen leaf. Over every (A, AL) pair that the descriptor allows the program
+has at most 50 nodes (140 bits at AL8), so it is held in 64 entries.
 
 List decoding
 -------------
@@ -116,50 +147,80 @@ a 12-bit metric, an 8-bit alive mask of RNTI indices, a 24-bit syndrome, its
 decided payload bits and its partial sums. A decode starts with one path of
 metric 0, syndrome 0 and the decode's union RNTI mask as its alive mask. The
 decode also keeps ``seen``, the 24-bit set of CRC bits decided so far, and a
-20-bit accumulated offset, both starting at 0.
+20-bit accumulated offset, both starting at 0. The list size is ``L = 8``.
 
-All metric additions saturate at 4,095: ``m + d`` means ``min(4095, m + d)``.
-The penalty of deciding bit b at a leaf with LLR α is ``|α|`` when
-``b != h(α)`` and 0 otherwise.
+All metric additions saturate at 4,095: ``m + d`` means ``min(4095, m + d)``,
+where d is never negative. The nodes are decoded in program order. For a
+node of size m every path computes its node LLRs ``α_0`` to ``α_(m-1)`` by
+the tree rules above, its hard decisions ``h_i = h(α_i)`` and its order
+``σ``, the node's indices sorted by ``(|α_i|, i)`` in ascending order, so
+``σ_0`` is the least reliable position and ties go to the lower index. Both
+are found once per node and a child inherits them with its parent's LLRs.
 
-**Frozen leaf.** Every path decides 0 and adds the penalty of 0. There is no
-selection and no renormalization.
-
-**Information leaf.** Every path of rank r offers two children, b = 0 and
-b = 1, each with metric ``m + penalty(b)``. Each child has the key
-``(metric, r, b)``, and the children are sorted by key in ascending order.
-The first ``min(2L, 8)`` children survive, where L is the number of paths
-before the leaf, and their sorted order is the new rank order. Each survivor
-inherits its parent's state and then applies its bit:
-
-- PAYLOAD k: the payload bit k is set to b, and ``r_k`` is XORed into the
-  syndrome when b = 1.
-- CRC t: bit t of the syndrome is XORed with b, and bit t is added to
-  ``seen`` (once for the decode).
-
-Then, for every survivor, each RNTI r of its alive mask stays alive only when
-``(s ^ offset ^ mask_r) & seen == 0``. Because the interleaver places every
-CRC bit after the payload bits it depends on, the test is exact at every
-leaf. A survivor whose alive mask is empty is dead. It keeps its place in the
-list and its children compete on metric alone, as every other child does.
-The dead state is never part of the selection key: ranking dead children last
-would turn each CRC bit into a frozen bit chosen on the fly and let noise
-pass the CRC.
-
-Finally the metrics are renormalized: the metric of the new rank 0, which is
+**Split.** A split gives every path of rank r two children, c = 0 and c = 1,
+with metrics ``m + d_0`` and ``m + d_1`` from the node rules below. Each
+child has the key ``(metric, r, c)``, and the children are sorted by key in
+ascending order. The first ``min(2P, 8)`` children survive, where P is the
+number of paths before the split, and their sorted order is the new rank
+order. Each survivor inherits its parent's state and applies its choice.
+Then the metrics are renormalized: the metric of the new rank 0, which is
 the lowest, is subtracted from every survivor and added to the accumulated
-offset, which saturates at 2\ :sup:`20` - 1.
+offset, which saturates at 2\ :sup:`20` - 1. The dead state is never part of
+the key. Ranking dead children last would turn each CRC bit into a frozen
+bit chosen on the fly and let noise pass the CRC.
 
-**Early end.** When every path is dead after an information leaf, the decode
-ends at once. Every member gets FAIL.
+**RATE0.** Every path adds ``sum of |α_i| over α_i < 0`` and decides
+``x_i = 0``. There is no split and no renormalization. The hardware adds one
+chunk of 32 values at a time, which gives the same saturated sum.
+
+**REP.** One split. Child c decides ``x_i = c`` for every i, with
+``d_0 = sum of |α_i| over α_i < 0`` and ``d_1 = sum of |α_i| over α_i >= 0``.
+
+**RATE1.** Every path starts from ``x_i = h_i``. Then ``min(L - 1, m)``
+splits follow, the t-th on position ``σ_t`` of each path. Child 0 keeps
+``x_(σ_t)`` with ``d_0 = 0``, and child 1 flips it with
+``d_1 = |α_(σ_t)|``. A RATE1 node of size 1 is therefore exactly a
+single-bit information leaf: child c decides ``h XOR c``, and its penalty
+``|α|`` applies when the decided bit differs from ``h(α)``.
+
+**SPC.** Every path starts from ``x_i = h_i``. When the parity of the
+``h_i`` is odd, the path adds ``|α_(σ_0)|`` and flips ``x_(σ_0)``. Then
+``min(L, m) - 1`` splits follow on ``σ_1``, ``σ_2`` and so on, so that
+``min(L, m)`` positions are examined in all with the least reliable one
+carrying the parity. Child 0 keeps both bits with ``d_0 = 0``. Child 1 flips
+``x_(σ_t)`` and ``x_(σ_0)`` together, with ``d_1 = |α_(σ_t)| - |α_(σ_0)|``
+when ``x_(σ_0)`` differs from ``h_(σ_0)`` before the split and
+``d_1 = |α_(σ_t)| + |α_(σ_0)|`` when it equals it. Because ``σ`` is sorted,
+``d_1`` is never negative.
+
+**Node end.** The node's partial sums are ``β_i = x_i``, and they enter the
+tree as before. Its u bits are the polar transform of the decided bits,
+``u = x * G_m``, with ``u_i`` at position ``first + i``. Frozen positions
+inside REP and SPC nodes get ``u = 0`` by construction. For every
+information position of the node, in any order:
+
+- PAYLOAD k: the payload bit k is set to ``u``, and ``r_k`` is XORed into
+  the syndrome when ``u = 1``.
+- CRC t: bit t of the syndrome is XORed with ``u``, and bit t is added to
+  ``seen``.
+
+Then, for every path, each RNTI r of its alive mask stays alive only when
+``(s ^ offset ^ mask_r) & seen == 0``. Because the interleaver places every
+CRC bit after the payload bits it depends on, the test is exact at the end of
+every node, and the CRC bits inside one node are tested together. A path
+whose alive mask is empty is dead. It keeps its place in the list and its
+children compete on metric alone, as every other child does.
+
+**Early end.** When every path is dead at the end of a node that has
+information bits, the decode ends at once. Every member gets FAIL.
 
 Selection and check
 -------------------
 
-After the last leaf, frozen leaves may have changed metrics with no
-selection, so the paths are re-ranked by ``(metric, rank)`` in ascending
-order. Positions below refer to this order. At an early end the order is the
-rank order at that point.
+After the last node, RATE0 nodes may have changed metrics with no split, so
+the paths are re-ranked by ``(metric, rank)`` in ascending order. Positions
+below refer to this order. At an early end the order is the rank order at
+that point.
 
 A decode serves one or more candidates (members) with the same first CCE,
 level and DCI size, each with its own RNTI mask ``M``. The decode's mask is
@@ -193,15 +254,106 @@ Scheduling rules that affect records
   pair's first appearance in candidate order, and within a pair by the
   lowest member index. The order changes timing only.
 
-OSD, fast nodes and duplicate removal
--------------------------------------
+OSD
+---
 
-These are not built in this release, and the rules below are fixed for them
-ahead of the RTL.
+A decode is eligible for OSD when ``osd_enable`` is set, ``A <= 56``, and at
+least one member failed list decoding with ``M & osd_rnti_mask != 0``. The
+attempt's RNTIs are the union of ``M & osd_rnti_mask`` over the failed
+members, taken in ascending index. Members that passed list decoding keep
+their records.
 
-- The OSD budget counts from the later of the job's first stream beat and the
-  cycle the previous job releases the decoder, so a prefetched job waiting
-  for its occasion does not spend its budget. The reserve charged before an
-  attempt includes the write-back of every record and the status record.
-- The OSD table store has 40 entries, 20 for each job parity, because two
-  held jobs can each have 20 eligible pairs.
+**Message and code.** The message has ``M_b = A + 8`` bits: the payload
+``a_0`` to ``a_(A-1)`` at message bits 0 to A-1, and the CRC bits ``p_16`` to
+``p_23`` at message bits A to A+7. The CRC bits ``p_0`` to ``p_15`` follow
+from the payload: ``p_t = XOR over k of (a_k * r_k[t]) XOR offset[t] XOR
+mask_r[t]``. Every information position i therefore has a message row
+``g_i`` (M_b bits) and, per RNTI, a constant ``q_i``:
+
+- PAYLOAD k: ``g_i`` has only bit k set, ``q_i = 0``.
+- CRC t, t < 16: ``g_i`` has bit k set for every k with ``r_k[t] = 1``, and
+  ``q_i = offset[t] XOR mask_r[t]``.
+- CRC t, t >= 16: ``g_i`` has only bit ``A + t - 16`` set, ``q_i = 0``.
+- FROZEN: ``g_i = 0``, ``q_i = 0``.
+
+Generator column j is ``G_j = XOR of g_i over every i with (i & j) == j``,
+and its constant is ``Q_j = XOR of q_i`` over the same i. A message ``m``
+gives the code bit ``x_j = parity(m & G_j) XOR Q_j``.
+
+**Reliabilities.** The attempt uses the channel LLRs ``λ_j`` of rate
+recovery. The hard decision is ``y_j = h(λ_j)`` and the reliability is
+``w_j = |λ_j|``, 0 to 127. A position j is transmitted when a rate-matched
+output maps onto it: every j for repetition, ``j = J(k)`` with ``k >= N - E``
+for puncturing and with ``k < E`` for shortening. ``T`` is the set of
+transmitted positions.
+
+**Sort.** The positions 0 to N-1 are ordered by ``w_j`` in descending order,
+ties by ascending j.
+
+**Basis.** A 64 x 64 transform ``R`` starts as the identity, and every row is
+unpivoted. The columns are taken in sorted order. For column j, ``v = R *
+G_j``. When v has a 1 in an unpivoted row, the lowest such row p becomes the
+pivot of j: every other row p' with ``v[p'] = 1`` gets ``R[p'] ^= R[p]``, row
+p is marked pivoted, and ``b_p = j``. Otherwise j is a non-basis column. The
+pass stops after ``M_b`` pivots, and every column not yet taken is non-basis.
+The code always has ``M_b`` pivots, because the message rows are independent.
+
+**Scores.** For each attempt RNTI r, in ascending index, with the constants
+``Q_j`` of r: let ``y'_j = y_j XOR Q_j`` and ``z_p = y'_(b_p)``. The order-0
+message is ``m_0 = XOR of R[p] over z_p = 1``, and flipping pivot p gives
+``m_p = m_0 XOR R[p]``. For every non-basis column j, with ``v_j = R *
+G_j`` and ``d_j = parity(z & v_j) XOR y'_j``:
+
+- ``score_0 = sum of w_j * d_j`` over non-basis j in T.
+- ``score_p = sum of w_j * (d_j XOR v_j[p])`` over non-basis j in T, plus
+  ``w_(b_p)`` when ``b_p`` is in T, for p = 0 to ``M_b - 1``.
+- ``total = sum of w_j`` over j in T.
+
+The lowest score wins, ties to order 0 and then to the lowest p. The winning
+message gives the payload and the free bits ``m[A+t-16]``. The candidate
+passes for r when the free bits equal ``p_16`` to ``p_23`` of the payload's
+CRC for r, ``score * 65536 <= OSD_THRESHOLD * total`` and ``total >=
+OSD_FLOOR``.
+
+**Result.** Each failed member whose mask meets ``osd_rnti_mask`` takes, among
+the attempt RNTIs in ``M & osd_rnti_mask`` that passed, the one with the
+lowest score, ties to the lower index. Its record becomes PASS with the
+``osd`` flag, the OSD payload, that RNTI, the winning score as the path
+metric (saturated at 65,535) and confidence 0, and ``multiple_match`` is set
+when another RNTI of its mask also passed. A member with no passing RNTI
+keeps its FAIL record. Every attempt adds 1 to the status record's OSD
+attempts and every member that passes by OSD adds 1 to its OSD passes.
+
+**Budget.** The job's cycle budget counts from the later of its first
+accepted stream beat and the cycle the previous job left the scheduler.
+Eligible decodes queue in the order their list decodes end, and one attempt
+runs at a time. When the OSD is free, the decode at the head of the queue is
+taken. Its attempt of R RNTIs on a code of length N starts when ``elapsed +
+256 + 2N + R * (N + 64) + 512 <= cycle_budget``, where the last term is the
+reserve for the job's write-back and one descriptor fetch. Otherwise it is
+skipped at once, and each of its eligible failed members gets the
+``osd_skipped`` flag on its FAIL record. A budget of 0 skips every attempt.
+List decoding is never cut by the budget.
+
+Which attempts fit depends on timing, so the model gives both records of
+every eligible decode, attempted and skipped, and the testbench accepts
+either for each decode. A budget of 0, and a budget that fits every
+attempt of the job, give exact records.
+
+The table store keeps 40 entries, 20 for each job parity, so two held jobs
+with 20 eligible pairs each never share one.
+
+Duplicate removal
+-----------------
+
+With ``dup_enable`` set, two PASS records (list or OSD) are duplicates when
+they have the same ``dci_size``, the same matched RNTI index and the same
+payload, different ``al_log2``, and overlapping CCE ranges
+``[first_cce, first_cce + 2**al_log2)``. The kept one of a pair is a list
+pass before an OSD pass, then the higher confidence, then the lower index.
+The other record gets the ``duplicate`` flag and ``kept_index``, keeps its
+payload and outcome, and counts once in the status record's duplicates.
+Every record is compared with every other, so a record can be removed by
+any kept one, and its ``kept_index`` names the lowest index among the
+records that beat it. Records are written after the job's last outcome is
+final.

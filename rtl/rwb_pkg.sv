@@ -374,6 +374,25 @@ package rwb_pkg;
   localparam int unsigned ChunkW = 3;
   localparam int unsigned ChildW = 2 * Paths;
 
+  // NODE PROGRAM
+  localparam int unsigned MaxNodes = 64;  // 50 at most over every allowed pair
+  localparam int unsigned NodeIndexW = 6;
+  localparam int unsigned MaxFastLog2 = 5;  // RATE1, REP and SPC up to 32 positions
+
+  typedef enum logic [1:0] {
+    NODE_RATE0 = 2'd0,
+    NODE_RATE1 = 2'd1,
+    NODE_REP   = 2'd2,
+    NODE_SPC   = 2'd3
+  } node_kind_e;
+
+  typedef struct packed {
+    node_kind_e        kind;
+    logic [NLog2W-1:0] size_log2;
+    logic [PosW-1:0]   first;
+    logic              last;
+  } node_entry_t;
+
   // One tree node to decode, a single-bit leaf today
   typedef struct packed {
     pos_kind_e         kind;
@@ -407,6 +426,15 @@ package rwb_pkg;
     logic [Paths-1:0][Paths-1:0] source;
     logic [Paths-1:0]            decision;
   } clone_cmd_t;
+
+  // OSD
+  localparam int unsigned OsdMaxA = 56;
+  localparam int unsigned OsdMsgW = 64;
+  localparam int unsigned OsdCrcRows = 16;
+  localparam int unsigned OsdFreeBits = 8;
+  localparam int unsigned OsdEntries = 40;  // 20 for each job parity
+  localparam int unsigned MagW = 7;
+  localparam int unsigned ScoreW = 17;
 
   // CODE CONSTRUCTION ROMS
   typedef enum logic [1:0] {
