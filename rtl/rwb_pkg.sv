@@ -433,8 +433,40 @@ package rwb_pkg;
   localparam int unsigned OsdCrcRows = 16;
   localparam int unsigned OsdFreeBits = 8;
   localparam int unsigned OsdEntries = 40;  // 20 for each job parity
+  localparam int unsigned OsdMaxK = OsdMaxA + CrcW;
+  localparam int unsigned OsdEntryW = 6;
   localparam int unsigned MagW = 7;
   localparam int unsigned ScoreW = 17;
+
+  // One pair's OSD table, written by construction into the store
+  typedef struct packed {
+    logic [OsdCrcRows-1:0][OsdMaxA-1:0] crc_rows;   // row t holds bit t of every r_k
+    pos_entry_t [OsdMaxK-1:0]           info_kind;  // by information position, ascending
+    logic [OsdMaxK-1:0][PosW-1:0]       info_pos;
+    code_params_t                       params;
+  } osd_table_t;
+
+  typedef struct packed {
+    logic [OsdEntryW-1:0] entry;
+    logic                 parity;
+  } osd_table_wr_t;
+
+  // One attempt, handed to the OSD once its LLRs are in the OSD buffer
+  typedef struct packed {
+    logic [19:0]                   floor;
+    logic [15:0]                   threshold;
+    logic [MaxRnti-1:0][RntiW-1:0] rnti;
+    logic [MaxRnti-1:0]            rnti_mask;  // attempt RNTIs
+    logic [OsdEntryW-1:0]          entry;
+  } osd_start_t;
+
+  // Outcome of one attempt RNTI, in ascending index, then done
+  typedef struct packed {
+    logic [OsdMaxA-1:0]    payload;
+    logic [ScoreW-1:0]     score;
+    logic [RntiIndexW-1:0] rnti_index;
+    logic                  pass;
+  } osd_rnti_result_t;
 
   // CODE CONSTRUCTION ROMS
   typedef enum logic [1:0] {
