@@ -88,6 +88,7 @@ module rwb_code_construct
   logic                 state_en;
   logic           [1:0] params_step_q;
   construct_req_t       req_q;
+  logic                 osd_dest_unused;
   logic                 req_accept;
   logic                 walk_done;
   logic                 perm_done;
@@ -764,5 +765,8 @@ module rwb_code_construct
       cc_sched_done.params.al_log2    <= req_q.al_log2;
     end
   end
+
+  // The OSD table destination has no reader yet
+  assign osd_dest_unused = ^{req_q.osd_parity, req_q.osd_entry, req_q.osd_write};
 
 endmodule

@@ -41,6 +41,7 @@ package rwb_pkg;
   localparam int unsigned CrcW = 24;
   localparam int unsigned PayloadW = 160;
   localparam int unsigned SlotW = 1;
+  localparam int unsigned OsdEntryW = 6;  // OSD table store entry of one parity
 
   // DECODER
   localparam int unsigned LlrW = 8;
@@ -299,9 +300,12 @@ package rwb_pkg;
   } code_params_t;
 
   typedef struct packed {
-    logic [AlW-1:0]   al_log2;
-    logic [SizeW-1:0] dci_size;
-    logic [SlotW-1:0] slot;
+    logic                 osd_parity;  // OSD table destination
+    logic [OsdEntryW-1:0] osd_entry;
+    logic                 osd_write;   // eligible pair of an OSD job
+    logic [AlW-1:0]       al_log2;
+    logic [SizeW-1:0]     dci_size;
+    logic [SlotW-1:0]     slot;
   } construct_req_t;
 
   typedef struct packed {
@@ -313,6 +317,14 @@ package rwb_pkg;
     pos_kind_e  kind;
     logic [7:0] index;
   } pos_entry_t;
+
+  // Position with its CRC contribution: r_k for payload bit k, bit t for CRC bit t, 0 when frozen
+  localparam int unsigned PosLanes = 4;
+
+  typedef struct packed {
+    logic [CrcW-1:0] row;
+    pos_entry_t      entry;
+  } pos_row_t;
 
   // SOFT BUFFER GATHER AND RATE RECOVERY
   typedef struct packed {
@@ -434,7 +446,6 @@ package rwb_pkg;
   localparam int unsigned OsdFreeBits = 8;
   localparam int unsigned OsdEntries = 40;  // 20 for each job parity
   localparam int unsigned OsdMaxK = OsdMaxA + CrcW;
-  localparam int unsigned OsdEntryW = 6;
   localparam int unsigned MagW = 7;
   localparam int unsigned ScoreW = 17;
 

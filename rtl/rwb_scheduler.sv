@@ -428,6 +428,9 @@ module rwb_scheduler
   always_ff @(posedge clk) begin
     if (pair_key_valid_q) begin
       sched_cc_req <= '{
+          osd_parity: 1'b0,
+          osd_entry: '0,
+          osd_write: 1'b0,
           al_log2: pair_key_q.al_log2,
           dci_size: pair_key_q.dci_size,
           slot: pair_slot_q
