@@ -53,10 +53,14 @@ Ports
      - in, in, out
      - 128, 1, 1
      - soft values, lane i in ``tdata[8i+5:8i]``
-   * - ``s_axis_tlast``, ``s_axis_tuser``
-     - in, in
-     - 1, 1
-     - last and first beat of an occasion
+   * - ``s_axis_tlast``
+     - in
+     - 1
+     - last beat of an occasion
+   * - ``s_axis_tuser``
+     - in
+     - 9
+     - [0] first beat of an occasion, [8:1] occasion number on that beat
    * - ``m_axi_awid``, ``m_axi_awaddr``, ``m_axi_awlen``, ``m_axi_awsize``,
        ``m_axi_awburst``, ``m_axi_awvalid``, ``m_axi_awready``
      - out (ready in)
@@ -103,8 +107,9 @@ The stream carries 6-bit two's complement soft values. Bits 7:6 of each byte
 are ignored. A positive value means bit 0. An occasion of ``num_cce`` CCEs is
 ``108*num_cce`` values in CCE order, 16 per beat, so it takes
 ``ceil(108*num_cce/16)`` beats and the last beat may carry 4, 8 or 12 valid
-lanes (the low lanes). ``tuser`` is set on the first beat of an occasion and
-``tlast`` on its last beat.
+lanes (the low lanes). ``tuser[0]`` is set on the first beat of an occasion
+and ``tlast`` on its last beat. On the first beat ``tuser[8:1]`` carries the
+occasion's 8-bit sequence number, and on other beats it is ignored.
 
 Registers
 ---------
@@ -326,6 +331,9 @@ A descriptor is a 64-byte header followed by 48 four-byte candidate entries.
    * - 2
      - [31:0]
      - ``cycle_budget``
+   * - 3
+     - [7:0]
+     - ``occasion``, number of the occasion this job expects
    * - 4, 5
      - [63:0]
      - ``result_addr``, 32-byte aligned
@@ -336,7 +344,7 @@ A descriptor is a 64-byte header followed by 48 four-byte candidate entries.
      - [15:0], [31:16]
      - ``rnti[0]`` to ``rnti[7]``, two per word, even index in the low half
 
-Words 3 and 12 to 15 and the unlisted bits of word 1 are ignored. Address
+Words 12 to 15 and the unlisted bits of words 1 and 3 are ignored. Address
 bits at and above ``ADDR_W`` are ignored.
 
 In this release ``osd_enable``, ``dup_enable``, ``osd_rnti_mask`` and
@@ -419,13 +427,42 @@ checks 0x10 to 0x14, so the first four sizes seen are accepted.
 Stream binding
 --------------
 
-Occasions are bound to descriptors in ring order. A descriptor is bound once
-it has been fetched and its header checked, whether it is MALFORMED or not.
-With no bound descriptor waiting for its occasion, ``tready`` is low.
+Occasions are bound to descriptors by occasion number. A descriptor is bound
+once it has been fetched and its header checked, whether it is MALFORMED or
+not, and bound descriptors wait for their occasions in ring order. With no
+bound descriptor waiting for its occasion, ``tready`` is low.
 
-While a bound descriptor waits for its first beat, a beat without ``tuser`` is
-discarded and sets the job's ``SYNC`` flag. A ``tuser`` beat starts the
-occasion. The occasion then ends in one of these ways:
+A beat with ``tuser[0]`` set is a first beat. A first beat that arrives while
+a descriptor waits is compared with that descriptor's ``occasion`` field,
+with ``d = (tuser[8:1] - occasion) mod 256``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``d``
+     - Meaning
+     - Effect
+   * - 0
+     - the waiting job's occasion
+     - the occasion starts
+   * - 1 to 127
+     - ahead, the waiting job's occasion was never sent
+     - the waiting job ends with the ``UNDERRUN`` flag and 0 CCEs arrived.
+       The beat is kept and compared in the same way with the next bound
+       descriptor, and ``tready`` stays low until that comparison
+   * - 128 to 255
+     - behind, the occasion of a job that has already ended
+     - the beat is dropped, and so is the rest of its occasion, up to and
+       including a ``tlast`` beat or up to the next first beat, which is
+       compared in turn
+
+With every occasion number and every ``occasion`` field 0, each first beat
+matches and occasions bind in ring order. Numbers wrap, so 0 is one ahead of
+255. MALFORMED jobs are compared in the same way.
+
+While a bound descriptor waits for its first beat, a beat that is not a first
+beat is discarded and sets the job's ``SYNC`` flag. Once the occasion has
+started it ends in one of these ways:
 
 .. list-table::
    :header-rows: 1
@@ -439,36 +476,37 @@ occasion. The occasion then ends in one of these ways:
    * - ``tlast`` before the expected last beat
      - ``UNDERRUN`` flag
      - as above
-   * - ``tuser`` on a beat after the first
-     - ``UNDERRUN`` and ``SYNC`` flags. That beat is not taken and becomes
-       the first beat of the next occasion
+   * - first beat after the first
+     - ``UNDERRUN`` and ``SYNC`` flags. That beat is not taken and is compared
+       with the next bound descriptor
      - as above
    * - expected last beat without ``tlast``
      - ``OVERRUN`` flag, the occasion is complete at that beat
-     - beats are dropped up to and including a ``tlast`` beat, or up to a
-       ``tuser`` beat, which is kept as the next occasion's first beat
+     - beats are dropped up to and including a ``tlast`` beat, or up to the
+       next first beat, which is kept and compared
    * - no beat for ``STREAM_TIMEOUT`` cycles after the first beat
      - ``UNDERRUN`` and ``TIMEOUT`` flags
-     - beats are dropped up to the next ``tuser`` beat, which is kept
+     - beats are dropped up to the next first beat, which is kept and compared
 
 The timeout counts only after an occasion's first beat, so a late occasion is
-never bound to the next descriptor. It fires in the ``STREAM_TIMEOUT``-th
+still bound to its own descriptor. It fires in the ``STREAM_TIMEOUT``-th
 consecutive cycle without a beat, so a gap of ``STREAM_TIMEOUT - 1`` cycles
 passes and a gap of ``STREAM_TIMEOUT`` ends the occasion. ``tready`` stays
-high while an occasion runs. A job whose occasion never starts waits
-until software aborts it or resets the block. For a MALFORMED job the
-occasion ends at ``tlast``, at a ``tuser`` beat or at the timeout, with no
-length check, and its status record shows no stream flags and 0 CCEs
-arrived.
+high while an occasion runs. A job whose occasion never comes ends at the
+first beat of a later occasion, and with none it waits until software aborts
+it or resets the block. For a MALFORMED job the occasion ends at ``tlast``,
+at a first beat or at the timeout, with no length check, and its status
+record shows no stream flags and 0 CCEs arrived.
 
 A CCE has arrived when all 108 of its values have been taken. After an early
 end, candidates whose CCEs all arrived are decoded and the others get
-UNDERRUN records. After a reset, beats are dropped up to the next ``tuser``
-beat. An abort ends the occasion of every held job with no flag, and beats
-are then dropped up to the next ``tuser`` beat.
-Beats dropped after a reset, a timeout, an abort or an overrun belong to no
-job and set no flag. ``SYNC`` is set only for a beat that a waiting
-descriptor discards.
+UNDERRUN records. After a reset, beats are dropped up to the next first beat.
+An abort ends the occasion of every held job with no flag, and beats are then
+dropped up to the next first beat. A first beat kept from before the abort
+is compared with the next bound descriptor.
+Beats dropped after a reset, a timeout, an abort or an overrun, and the beats
+of a behind occasion, belong to no job and set no flag. ``SYNC`` is set only
+for a beat that a waiting descriptor discards.
 
 Result record
 -------------
@@ -656,8 +694,8 @@ Ordering
   Software writes 0x3 to abort and keep fetching, and 0x2 to abort and stop
   fetching. Like any write of ``ENABLE`` = 1, 0x3 also clears ``HALTED``.
 - With no job held (``STATUS.JOBS_HELD`` = 0), ``ABORT`` ends no job and
-  writes nothing. The stream is still dropped up to the next ``tuser`` beat,
-  so beats before the next occasion's first beat are dropped without setting
+  writes nothing. The stream is still dropped up to the next first beat, so
+  beats before the next occasion's first beat are dropped without setting
   ``SYNC``. A descriptor posted after the write response of the abort is
   fetched and decoded as usual. The exception is a write of 0x3 while
   descriptors are posted but not fetched because ``ENABLE`` was clear. It
@@ -677,4 +715,4 @@ Requests outstanding on ``m_axi`` or ``s_axil`` when reset is asserted are lost
 with the block's state. A response that arrives after the release for a
 request made before it would be taken for new traffic on the single ID, so
 the integration must reset or drain those paths together with the block.
-After a reset the stream is dropped up to the next ``tuser`` beat.
+After a reset the stream is dropped up to the next first beat.

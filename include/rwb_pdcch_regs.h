@@ -79,7 +79,7 @@ struct rwb_desc_header {
   uint32_t word0;          /* job_tag, num_cce, num_cand */
   uint32_t word1;          /* num_rnti, osd_enable, dup_enable, osd_rnti_mask */
   uint32_t cycle_budget;
-  uint32_t reserved3;
+  uint32_t word3;          /* occasion */
   uint64_t result_addr;
   uint64_t status_addr;
   uint16_t rnti[8];
@@ -104,6 +104,9 @@ struct rwb_desc {
 #define RWB_DESC_DUP_ENABLE            (1u << 9)
 #define RWB_DESC_OSD_RNTI_MASK_SHIFT   16
 #define RWB_DESC_OSD_RNTI_MASK_MASK    (0xFFu << RWB_DESC_OSD_RNTI_MASK_SHIFT)
+
+#define RWB_DESC_OCCASION_SHIFT        0
+#define RWB_DESC_OCCASION_MASK         (0xFFu << RWB_DESC_OCCASION_SHIFT)
 
 #define RWB_CAND_FIRST_CCE_SHIFT       0
 #define RWB_CAND_FIRST_CCE_MASK        (0xFFu << RWB_CAND_FIRST_CCE_SHIFT)
