@@ -50,6 +50,7 @@ package tb_pkg;
 
     int unsigned errors;
     bit quiet_violations;  // count faults without $error
+    bit check_split;  // hold record and status bursts to the fixed split
     int unsigned ring_entries = 1;
     longint unsigned ring_base;
     int unsigned head;  // oldest job whose status has not been answered
@@ -66,6 +67,8 @@ package tb_pkg;
     int unsigned status_beats_answered;
     role_e roles[int unsigned];
     int unsigned role_beats[int unsigned];
+    bit record_burst_seen;
+    longint unsigned next_record_address;  // where the next record burst must start
 
     // Totals over the run
     job_t completed_jobs[$];
@@ -96,6 +99,7 @@ package tb_pkg;
       last_record_answer = 0;
       status_issued = 1'b0;
       status_beats_answered = 0;
+      record_burst_seen = 1'b0;
     endfunction
 
     function void configure(longint unsigned base, int unsigned size_log2);
@@ -162,6 +166,48 @@ package tb_pkg;
       fetched[index] = decode_descriptor(index, words_0_3, words_4_7);
     endfunction
 
+    // BURST SPLIT
+    // Record bursts follow one another from result_addr, each 16 beats or
+    // fewer where the last record or a 4 KiB boundary comes first.
+    function int unsigned record_burst_beats(job_t job, longint unsigned address);
+      longint unsigned area_end = job.result_address + 64'(RECORD_BYTES * job.candidates);
+      longint unsigned to_end = (area_end - address) / 16;
+      longint unsigned to_page = (64'h1000 - (address & 64'hFFF)) / 16;
+      longint unsigned beats = 16;
+      if (to_end < beats) beats = to_end;
+      if (to_page < beats) beats = to_page;
+      return int'(beats);
+    endfunction
+
+    function void check_record_split(job_t job, bus_event_t item);
+      int unsigned beats;
+      if (!record_burst_seen) next_record_address = job.result_address;
+      record_burst_seen = 1'b1;
+      beats = record_burst_beats(job, next_record_address);
+      if (longint'(item.address) != next_record_address || int'(item.beats) != beats)
+        fail($sformatf(
+             "job %0d record burst at %h of %0d beats, expected %h of %0d beats",
+             head,
+             item.address,
+             item.beats,
+             next_record_address,
+             beats
+             ));
+      next_record_address = longint'(item.address) + 16 * longint'(item.beats);
+    endfunction
+
+    function void check_status_split(job_t job, bus_event_t item);
+      if (longint'(item.address) != job.status_address || int'(item.beats) != RECORD_BYTES / 16)
+        fail($sformatf(
+             "job %0d status burst at %h of %0d beats, expected %h of %0d beats",
+             head,
+             item.address,
+             item.beats,
+             job.status_address,
+             RECORD_BYTES / 16
+             ));
+    endfunction
+
     function void write_issue(bus_event_t item);
       job_t job;
       int unsigned record_beats = 0;
@@ -214,6 +260,8 @@ package tb_pkg;
       role = status_beats != 0 ? ROLE_STATUS : record_beats != 0 ? ROLE_RECORD : ROLE_STRAY;
       roles[item.serial] = role;
       role_beats[item.serial] = status_beats;
+      if (check_split && role == ROLE_RECORD) check_record_split(job, item);
+      if (check_split && role == ROLE_STATUS) check_status_split(job, item);
 
       if (role == ROLE_RECORD) records_open++;
       if (role == ROLE_STATUS && !status_issued) begin

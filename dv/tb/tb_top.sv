@@ -146,7 +146,7 @@ module tb_top;
       .s_axis_tvalid (s_axis_tvalid),
       .s_axis_tready (s_axis_tready),
       .s_axis_tlast  (s_axis_tlast),
-      .s_axis_tuser  (s_axis_tuser),
+      .s_axis_tuser  ({8'd0, s_axis_tuser}),
       .m_axi_awid    (m_axi_awid),
       .m_axi_awaddr  (m_axi_awaddr),
       .m_axi_awlen   (m_axi_awlen),
@@ -1209,6 +1209,7 @@ module tb_top;
     u_stream.stall = int'(setup["stream_stall"]);
     u_axil.stall = 20;
     job_checker.reset();
+    job_checker.check_split = 1'b1;
 
     // The stream is offered from the first cycle after the release.
     u_stream.running = 1'b1;
