@@ -4,6 +4,7 @@ import numpy as np
 
 from .construct import CCE_VALUES, MAX_DCI_SIZE, build_code, info_size, rate_matched_size
 from .decoder import METRIC_LIMIT, decode
+from .duplicates import remove_duplicates
 from .layout import (COMPLETION_MALFORMED, COMPLETION_OK, FAIL, INVALID, MAX_CANDIDATES, MAX_CCES,
                      MAX_RNTIS, PASS, UNDERRUN, Record, Status)
 from .rate_recovery import recover_fixed
@@ -141,6 +142,8 @@ def decode_job(desc, values, cces_arrived, flags, ring_index):
                     check_index=first_invalid if first_invalid is not None else 0xFF,
                     num_cand=desc.num_cand, cces_arrived=cces_arrived,
                     passes=sum(1 for r in records if r.outcome == PASS), ring_index=ring_index)
+    if desc.dup_enable:
+        status.duplicates = remove_duplicates(records, desc.candidates[: desc.num_cand])
     return JobResult(records, status, len(groups))
 
 

@@ -179,7 +179,7 @@ class Scenario:
             status = entry.status
             out.append(f"index {entry.ring_index} tag {status.job_tag:04x}: {entry.outcome} "
                        f"flags {status.flags >> 24:02x} check {status.check_code:02x}@{status.check_index} "
-                       f"cces {status.cces_arrived} passes {status.passes}")
+                       f"cces {status.cces_arrived} passes {status.passes} duplicates {status.duplicates}")
             sent = {(f, a, s): (r, p) for f, a, s, r, p in self.sent.get(status.job_tag, [])}
             for i, record in enumerate(entry.records):
                 entry_fields = entry.descriptor.candidates[i]
@@ -194,6 +194,8 @@ class Scenario:
                     text += f" metric {record.metric} conf {record.confidence}"
                 if record.multiple_match:
                     text += " multiple"
+                if record.duplicate:
+                    text += f" duplicate of {record.kept_index}"
                 if record.check_code:
                     text += f" code {record.check_code:02x}"
                 if key in sent:

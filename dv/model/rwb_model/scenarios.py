@@ -7,7 +7,10 @@ from .block import (COUNTERS, IRQ_ERROR, IRQ_MALFORMED, IRQ_STREAM, REG_CTRL, RE
 from .construct import CCE_VALUES, CRC, build_code
 from .decoder import decode
 from .job import candidate_values, select_member
-from .layout import PASS, RECORD_BYTES
+from .channel import SOFT_MAX, SOFT_MIN, quantize, transmit
+from .encode import encode_dci
+from .layout import DESCRIPTOR_BYTES, PASS, RECORD_BYTES, Descriptor
+from .scenario import Scenario
 from .rate_recovery import recover_fixed
 
 SCENARIOS = {}
@@ -474,6 +477,115 @@ def merged(s):
     s.add_occasion(occasion, "job0")
     s.setup["tail"] = 1
     s.notes.append("candidates 0 to 4 and 5, 7, 8 form two decodes, each member with its own mask")
+
+
+# DUPLICATE REMOVAL
+def dup_members(s, desc, values, members):
+    """Records of the given candidates, each decoded alone."""
+    return [decode_members(values, desc, [i])[1][0] for i in members]
+
+
+def superpose(occasion, first_cce, bits, es_n0_db, rng):
+    """Add a second codeword onto CCEs that already carry one, so that both can decode."""
+    start = CCE_VALUES * first_cce
+    extra = quantize(transmit(bits, es_n0_db, rng), es_n0_db)
+    occasion.values[start: start + bits.size] = np.clip(
+        occasion.values[start: start + bits.size] + extra, SOFT_MIN, SOFT_MAX)
+
+
+def dup_payload(s, name, attempt, size):
+    return s.rng("payload", name, attempt).integers(0, 2, size).astype(np.uint8)
+
+
+@scenario
+def dup_al8_al16(s):
+    # An AL16 codeword of 40 bits repeats its N = 512 mother code, so its first eight CCEs are the
+    # AL8 codeword of the same DCI. The draw is chosen so that AL16 wins on confidence.
+    rntis = rnti_list(s, 2)
+    entries = [(0, 3, 40, 1), (0, 3, 40, 3), (0, 4, 40, 1), (0, 2, 40, 1), (16, 3, 40, 2),
+               (16, 4, 40, 2)]
+    desc = s.descriptor(32, entries, rntis, dup_enable=1)
+    for attempt in range(200):
+        occasion = s.occasion(32, 2.0, "job0", attempt)
+        payload = dup_payload(s, "job0", attempt, 40)
+        occasion.place_dci(0, 4, payload, rntis[0], -2.0)
+        records = dup_members(s, desc, occasion.values, [0, 2])
+        if all(r.outcome == PASS for r in records) and records[0].confidence < records[1].confidence:
+            break
+    else:
+        raise RuntimeError("dup_al8_al16: no draw decodes at both levels")
+    s.sent.setdefault(desc.job_tag, []).append((0, 4, 40, rntis[0], payload))
+    s.place(desc)
+    s.add_occasion(occasion, "job0")
+    s.setup["tail"] = 1
+    s.notes.append("one DCI at AL16 on CCE 0, found again by the two AL8 candidates on CCE 0 "
+                   "(one decode of two members), which are not duplicates of each other")
+
+
+@scenario
+def dup_three_levels(s):
+    # The AL4 codeword of the same DCI is added onto CCEs 4 to 7 of the AL16 codeword, so that
+    # all three levels decode it. Confidence rises with the level, so the AL4 record is beaten by
+    # two records and names the AL8 one, itself a duplicate.
+    rntis = rnti_list(s, 1)
+    entries = [(4, 2, 40, 1), (0, 3, 40, 1), (0, 4, 40, 1), (8, 2, 40, 1)]
+    desc = s.descriptor(16, entries, rntis, dup_enable=1)
+    for attempt in range(200):
+        occasion = s.occasion(16, 2.0, "job0", attempt)
+        payload = dup_payload(s, "job0", attempt, 40)
+        occasion.place_dci(0, 4, payload, rntis[0], -2.0)
+        superpose(occasion, 4, encode_dci(payload, rntis[0], 2), -2.0, s.rng("al4", attempt))
+        records = dup_members(s, desc, occasion.values, [0, 1, 2])
+        confidences = [r.confidence for r in records]
+        if all(r.outcome == PASS for r in records) and confidences[0] < confidences[1] < confidences[2]:
+            break
+    else:
+        raise RuntimeError("dup_three_levels: no draw decodes at all three levels")
+    s.sent.setdefault(desc.job_tag, []).append((0, 4, 40, rntis[0], payload))
+    s.place(desc)
+    s.add_occasion(occasion, "job0")
+    s.setup["tail"] = 1
+    s.notes.append("one DCI found at AL4 on CCE 4, AL8 on CCE 0 and AL16 on CCE 0, with "
+                   "confidence rising with the level")
+
+
+@scenario
+def dup_equal_confidence(s):
+    # With the second half of an AL16 candidate all zero, it recovers exactly the LLRs of the
+    # AL8 candidate on the same first CCE, so both records tie on confidence.
+    rntis = rnti_list(s, 1)
+    entries = [(0, 4, 40, 1), (0, 3, 40, 1), (16, 3, 40, 1), (16, 4, 40, 1)]
+    desc = s.descriptor(32, entries, rntis, dup_enable=1)
+    occasion = s.occasion(32, 4.0, "job0")
+    for first in (0, 16):
+        s.send_dci(occasion, desc.job_tag, first, 4, 40, rntis[0])
+        for cce in range(first + 8, first + 16):
+            occasion.set_cce(cce, np.zeros(CCE_VALUES, dtype=np.int64))
+    records = dup_members(s, desc, occasion.values, range(4))
+    if not (all(r.outcome == PASS for r in records) and records[0].confidence == records[1].confidence):
+        raise RuntimeError("dup_equal_confidence: the pairs do not tie")
+    s.place(desc)
+    s.add_occasion(occasion, "job0")
+    s.setup["tail"] = 1
+    s.notes.append("two pairs of AL16 and AL8 passes on CCEs 0 and 16 with equal confidence, the "
+                   "lower index is kept in each")
+
+
+@scenario
+def dup_disabled(s):
+    # The three previous occasions again, each under a descriptor with dup_enable clear.
+    for name in ("dup_al8_al16", "dup_three_levels", "dup_equal_confidence"):
+        part = Scenario(name, s.seed)
+        SCENARIOS[name](part)
+        desc = Descriptor.from_bytes(b"".join(
+            part.memory[part.setup["ring_base"] + offset] for offset in range(0, DESCRIPTOR_BYTES, 16)))
+        entries = desc.candidates[: desc.num_cand]
+        mine = s.descriptor(desc.num_cce, entries, desc.rnti[: desc.num_rnti], dup_enable=0)
+        s.place(mine)
+        s.add_beats(part.beats)
+        s.sent.setdefault(mine.job_tag, []).extend(part.sent[desc.job_tag])
+    s.setup["tail"] = 3
+    s.notes.append("the duplicate scenarios' occasions with dup_enable 0, so no record is flagged")
 
 
 # PERFORMANCE
