@@ -316,6 +316,7 @@ module rwb_job_engine
 
   always_ff @(posedge clk) begin
     if (fetch_accept) begin
+      eng_sbuf_bind.occasion  <= job_header_q[fetch_parity_q].occasion;
       eng_sbuf_bind.malformed <= check_done.header_code != CheckNone;
       eng_sbuf_bind.num_cce   <= job_header_q[fetch_parity_q].num_cce;
       eng_sbuf_bind.bank      <= fetch_parity_q;
@@ -522,6 +523,7 @@ module rwb_job_engine
         job_header_q[p].dup_enable    <= check_beat_data[41];
         job_header_q[p].osd_rnti_mask <= check_beat_data[55:48];
         job_header_q[p].cycle_budget  <= check_beat_data[95:64];
+        job_header_q[p].occasion      <= check_beat_data[103:96];
       end
       if (address_beat) begin
         job_header_q[p].result_addr <= HostAddrW'(check_beat_data[ADDR_W-1:0]);

@@ -32,7 +32,7 @@ module rwb_pdcch_top
     input  logic         s_axis_tvalid,
     output logic         s_axis_tready,
     input  logic         s_axis_tlast,
-    input  logic         s_axis_tuser,
+    input  logic [  8:0] s_axis_tuser,
 
     // MEMORY
     output logic [  ID_W-1:0] m_axi_awid,

@@ -24,6 +24,7 @@ package rwb_pkg;
   localparam int unsigned SoftWords = 864;
   localparam int unsigned SoftAddrW = 10;
   localparam int unsigned TimeoutW = 24;
+  localparam int unsigned OccasionW = 8;
 
   // CODE
   localparam int unsigned MaxA = 140;
@@ -166,6 +167,7 @@ package rwb_pkg;
     logic [MaxRnti-1:0][RntiW-1:0] rnti;
     logic [HostAddrW-1:0]          status_addr;
     logic [HostAddrW-1:0]          result_addr;
+    logic [OccasionW-1:0]          occasion;
     logic [31:0]                   cycle_budget;
     logic [7:0]                    osd_rnti_mask;
     logic                          dup_enable;
@@ -194,9 +196,10 @@ package rwb_pkg;
 
   // ENGINE TO SOFT BUFFER
   typedef struct packed {
-    logic            malformed;
-    logic [CceW-1:0] num_cce;
-    logic            bank;
+    logic [OccasionW-1:0] occasion;
+    logic                 malformed;
+    logic [CceW-1:0]      num_cce;
+    logic                 bank;
   } bind_t;
 
   typedef struct packed {

@@ -9,12 +9,12 @@ module rwb_soft_buffer
     input cfg_t regs_cfg,
 
     // STREAM
-    input  logic [127:0] s_axis_tdata,
+    input  logic [      127:0] s_axis_tdata,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic         s_axis_tvalid,
-    output logic         s_axis_tready,
-    input  logic         s_axis_tlast,
-    input  logic         s_axis_tuser,
+    input  logic               s_axis_tvalid,
+    output logic               s_axis_tready,
+    input  logic               s_axis_tlast,
+    input  logic [OccasionW:0] s_axis_tuser,
 
     // JOB ENGINE
     input  logic         eng_sbuf_bind_valid,
@@ -65,8 +65,13 @@ module rwb_soft_buffer
   logic                                         beat_first;
   logic                                         beat_last;
   logic          [SoftWordW-1:0]                beat_data;
+  logic          [OccasionW-1:0]                beat_number;
+  logic          [OccasionW-1:0]                occasion_distance;
+  logic                                         beat_opening;
   logic                                         beat_split;
   logic                                         beat_start;
+  logic                                         beat_ahead;
+  logic                                         beat_behind;
   logic                                         beat_discard;
   logic                                         beat_take;
   logic                                         beat_expected_last;
@@ -88,6 +93,7 @@ module rwb_soft_buffer
   logic                                         pending_valid_d;
   logic          [SoftWordW-1:0]                pending_data_q;
   logic                                         pending_last_q;
+  logic          [OccasionW-1:0]                pending_number_q;
   logic                                         pending_load;
   logic                                         abort_keep;
 
@@ -136,27 +142,37 @@ module rwb_soft_buffer
     assign port_data[lane*SoftW+:SoftW] = s_axis_tdata[lane*8+:SoftW];
   end
 
-  // A kept tuser beat waits in the pending register until a bind that is not aborted is at the
+  // A kept first beat waits in the pending register until a bind that is not aborted is at the
   // head, and it takes priority because the port is not ready meanwhile.
   assign port_beat = s_axis_tvalid && s_axis_tready;
   assign pending_use = pending_valid_q && head_valid_q && !head_q.aborted && !eng_sbuf_abort;
   assign beat_valid = pending_use || (port_beat && !eng_sbuf_abort);
-  assign beat_first = pending_use || s_axis_tuser;
+  assign beat_first = pending_use || s_axis_tuser[0];
   assign beat_last = pending_use ? pending_last_q : s_axis_tlast;
   assign beat_data = pending_use ? pending_data_q : port_data;
 
   assign head_malformed = head_q.job.malformed;
   assign beat_split = beat_valid && running_q && beat_first;
-  assign beat_start = beat_valid && !running_q && beat_first;
   assign beat_discard = beat_valid && !running_q && !beat_first;
+
+  // OCCASION NUMBER
+  // A first beat is compared with the waiting bind modulo 256. Behind drops that occasion, and
+  // ahead ends the waiting bind and keeps the beat for the next one.
+  assign beat_number = pending_use ? pending_number_q : s_axis_tuser[OccasionW:1];
+  assign occasion_distance = beat_number - head_q.job.occasion;
+  assign beat_opening = beat_valid && !running_q && beat_first;
+  assign beat_start = beat_opening && (occasion_distance == '0);
+  assign beat_behind = beat_opening && occasion_distance[OccasionW-1];
+  assign beat_ahead = beat_opening && !occasion_distance[OccasionW-1] && (occasion_distance != '0);
+
   assign beat_take = beat_start || (beat_valid && running_q && !beat_first);
   assign beat_expected_last = !head_malformed && (beat_count_q == head_q.last_beat);
 
-  // A tuser beat in the abort cycle is kept only when no held bind owns it, so the next
-  // occasion still finds its first beat.
-  assign abort_keep = eng_sbuf_abort && port_beat && running_q && s_axis_tuser &&
+  // A first beat in the abort cycle is kept only when no held bind owns it, so the next
+  // occasion still finds it.
+  assign abort_keep = eng_sbuf_abort && port_beat && running_q && s_axis_tuser[0] &&
       !next_valid_q && !bind_push;
-  assign pending_load = beat_split || abort_keep;
+  assign pending_load = beat_split || abort_keep || (beat_ahead && !pending_use);
 
   // CCE COUNT
   assign phase_sum = phase_q + PhaseW'(Lanes);
@@ -171,8 +187,8 @@ module rwb_soft_buffer
       (idle_count_q >= timeout_limit_q);
   assign end_abort = eng_sbuf_abort && head_valid_q;
   assign end_aborted = head_valid_q && head_q.aborted && !eng_sbuf_abort;
-  assign head_end = beat_split || end_complete || end_early || end_timeout || end_abort ||
-      end_aborted;
+  assign head_end = beat_split || beat_ahead || end_complete || end_early || end_timeout ||
+      end_abort || end_aborted;
 
   always_comb begin
     end_flags = '0;
@@ -185,6 +201,7 @@ module rwb_soft_buffer
       end_flags.underrun = beat_split || end_early || end_timeout;
       end_flags.timeout  = end_timeout;
       end_flags.overrun  = end_complete && !beat_last;
+      if (beat_ahead) end_flags.underrun = 1'b1;
     end
     if (head_malformed) end_cce = '0;
   end
@@ -235,7 +252,7 @@ module rwb_soft_buffer
 
   // HANDSHAKE READIES
   // Both readies are flops, so neither depends on this cycle's inputs at the port.
-  assign pending_valid_d = (pending_valid_q && !pending_use) || pending_load;
+  assign pending_valid_d = (pending_valid_q && !(pending_use && !beat_ahead)) || pending_load;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -278,8 +295,8 @@ module rwb_soft_buffer
   end
 
   // DROP MODES
-  // After a reset, a timeout or an abort the stream is dropped up to a tuser beat. After an
-  // overrun it is dropped up to a tlast beat, or up to a tuser beat, which is kept.
+  // After a reset, a timeout or an abort the stream is dropped up to a first beat. After an
+  // overrun or a behind first beat it is dropped up to a tlast beat, or up to a first beat.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       drop_to_tuser_q <= 1'b1;
@@ -290,6 +307,9 @@ module rwb_soft_buffer
     end else if (end_complete && !beat_last) begin
       drop_to_tuser_q <= 1'b0;
       drop_to_tlast_q <= 1'b1;
+    end else if (beat_behind) begin
+      drop_to_tuser_q <= 1'b0;
+      drop_to_tlast_q <= !beat_last;
     end else if (beat_start) begin
       drop_to_tuser_q <= 1'b0;
       drop_to_tlast_q <= 1'b0;
@@ -309,8 +329,9 @@ module rwb_soft_buffer
 
   always_ff @(posedge clk) begin
     if (pending_load) begin
-      pending_data_q <= port_data;
-      pending_last_q <= s_axis_tlast;
+      pending_data_q   <= port_data;
+      pending_last_q   <= s_axis_tlast;
+      pending_number_q <= s_axis_tuser[OccasionW:1];
     end
   end
 

@@ -2,34 +2,43 @@
 module rwb_soft_buffer_chk
   import rwb_pkg::*;
 (
-    input logic        clk,
-    input logic        rst_n,
-    input logic        s_axis_tvalid,
-    input logic        s_axis_tready,
-    input logic        eng_sbuf_bind_valid,
-    input logic        eng_sbuf_bind_ready,
-    input bind_t       eng_sbuf_bind,
-    input logic        sbuf_eng_done_valid,
-    input logic        sched_sbuf_gather_valid,
-    input logic        sched_sbuf_gather_ready,
-    input gather_req_t sched_sbuf_gather,
-    input logic        head_valid_q,
-    input logic        head_bank,
-    input logic        next_valid_q,
-    input logic        next_bank,
-    input logic        running_q,
-    input logic        pending_valid_q,
-    input logic        write_valid_q,
-    input logic        write_bank_q,
-    input logic        gather_read_en,
-    input logic        gather_read_bank
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic                        s_axis_tvalid,
+    input logic                        s_axis_tready,
+    input logic                        eng_sbuf_bind_valid,
+    input logic                        eng_sbuf_bind_ready,
+    input bind_t                       eng_sbuf_bind,
+    input logic                        sbuf_eng_done_valid,
+    input logic                        sched_sbuf_gather_valid,
+    input logic                        sched_sbuf_gather_ready,
+    input gather_req_t                 sched_sbuf_gather,
+    input logic                        head_valid_q,
+    input logic                        head_bank,
+    input logic                        next_valid_q,
+    input logic                        next_bank,
+    input logic                        running_q,
+    input logic                        pending_valid_q,
+    input logic                        beat_start,
+    input logic                        beat_ahead,
+    input logic                        beat_behind,
+    input logic                        beat_take,
+    input logic                        head_end,
+    input logic        [OccasionW-1:0] beat_number,
+    input logic        [OccasionW-1:0] head_occasion,
+    input logic                        write_valid_q,
+    input logic                        write_bank_q,
+    input logic                        gather_read_en,
+    input logic                        gather_read_bank
 );
 
-  logic bind_push;
-  logic gather_accept;
+  logic                 bind_push;
+  logic                 gather_accept;
+  logic [OccasionW-1:0] distance;
 
   assign bind_push     = eng_sbuf_bind_valid && eng_sbuf_bind_ready;
   assign gather_accept = sched_sbuf_gather_valid && sched_sbuf_gather_ready;
+  assign distance      = beat_number - head_occasion;
 
   // RESET
   a_quiet_in_reset :
@@ -55,6 +64,27 @@ module rwb_soft_buffer_chk
   a_beat_known :
   assert property (@(posedge clk) disable iff (!rst_n) s_axis_tready |-> !$isunknown(
       s_axis_tvalid
+  ));
+
+  // OCCASION NUMBERS
+  a_start_matches :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_take && !running_q |->
+      beat_start && beat_number == head_occasion);
+
+  a_ahead_ends_head :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_ahead |->
+      head_end && !beat_take && distance inside {[8'd1 : 8'd127]});
+
+  a_ahead_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_ahead |=> pending_valid_q);
+
+  a_behind_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_behind |->
+      !head_end && !beat_take && distance[OccasionW-1]);
+
+  a_one_verdict :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {beat_start, beat_ahead, beat_behind}
   ));
 
   // BINDS
@@ -114,6 +144,13 @@ bind rwb_soft_buffer rwb_soft_buffer_chk u_rwb_soft_buffer_chk (
     .next_bank              (next_q.job.bank),
     .running_q              (running_q),
     .pending_valid_q        (pending_valid_q),
+    .beat_start             (beat_start),
+    .beat_ahead             (beat_ahead),
+    .beat_behind            (beat_behind),
+    .beat_take              (beat_take),
+    .head_end               (head_end),
+    .beat_number            (beat_number),
+    .head_occasion          (head_q.job.occasion),
     .write_valid_q          (write_valid_q),
     .write_bank_q           (write_bank_q),
     .gather_read_en         (gather_read_en),

@@ -8,22 +8,25 @@ module tb_soft_buffer;
   localparam int unsigned ErrorLimit = 50;
 
   typedef struct {
-    bit           tuser;
-    bit           tlast;
-    logic [127:0] data;
-    int unsigned  gap;
-    bit           abort;  // abort in the cycle this beat is first offered
+    bit                   tuser;
+    bit                   tlast;
+    logic [OccasionW-1:0] number;  // occasion number on a first beat, noise on the others
+    logic [127:0]         data;
+    int unsigned          gap;
+    bit                   abort;   // abort in the cycle this beat is first offered
   } beat_t;
 
   typedef struct {
     int unsigned num_cce;
     bit          malformed;
+    int unsigned occasion;
   } job_t;
 
   typedef struct {
     int unsigned num_cce;
     bit          malformed;
     bit          bank;
+    int unsigned occasion;
   } held_t;
 
   typedef struct {
@@ -55,7 +58,7 @@ module tb_soft_buffer;
   logic                         s_axis_tvalid;
   logic                         s_axis_tready;
   logic                         s_axis_tlast;
-  logic                         s_axis_tuser;
+  logic         [  OccasionW:0] s_axis_tuser;
   logic                         eng_sbuf_bind_valid;
   logic                         eng_sbuf_bind_ready;
   bind_t                        eng_sbuf_bind;
@@ -161,20 +164,21 @@ module tb_soft_buffer;
 
   function automatic void add_beats(input int unsigned count, input bit first_user,
                                     input bit last_at_end, input int unsigned gap_index = '1,
-                                    input int unsigned gap = 0);
+                                    input int unsigned gap = 0, input int unsigned number = 0);
     beat_t beat;
     for (int unsigned index = 0; index < count; index++) begin
       beat.tuser = first_user && (index == 0);
       beat.tlast = last_at_end && (index == count - 1);
-      beat.data  = random_data();
-      beat.gap   = (index == gap_index) ? gap : 0;
+      beat.number = beat.tuser ? OccasionW'(number) : OccasionW'($urandom());
+      beat.data = random_data();
+      beat.gap = (index == gap_index) ? gap : 0;
       beat.abort = 1'b0;
       plan.push_back(beat);
     end
   endfunction
 
-  function automatic void add_occasion(input int unsigned num_cce);
-    add_beats(occasion_beats(num_cce), 1'b1, 1'b1);
+  function automatic void add_occasion(input int unsigned num_cce, input int unsigned number = 0);
+    add_beats(occasion_beats(num_cce), 1'b1, 1'b1, '1, 0, number);
   endfunction
 
   logic engine_abort;
@@ -186,7 +190,7 @@ module tb_soft_buffer;
     source_abort  = 1'b0;
     s_axis_tvalid = 1'b0;
     s_axis_tdata  = '0;
-    s_axis_tuser  = 1'b0;
+    s_axis_tuser  = '0;
     s_axis_tlast  = 1'b0;
     gap_loaded    = 1'b0;
     source_beats  = 0;
@@ -210,7 +214,7 @@ module tb_soft_buffer;
       end else if (plan.size() > 0 && $urandom_range(99) >= stream_stall) begin
         s_axis_tvalid <= 1'b1;
         s_axis_tdata  <= plan[0].data;
-        s_axis_tuser  <= plan[0].tuser;
+        s_axis_tuser  <= {plan[0].number, plan[0].tuser};
         s_axis_tlast  <= plan[0].tlast;
         source_abort  <= plan[0].abort && rst_n;
       end
@@ -261,6 +265,7 @@ module tb_soft_buffer;
           eng_sbuf_bind.malformed <= jobs[0].malformed;
           eng_sbuf_bind.num_cce <= CceW'(jobs[0].num_cce);
           eng_sbuf_bind.bank <= parity;
+          eng_sbuf_bind.occasion <= OccasionW'(jobs[0].occasion);
           void'(jobs.pop_front());
           engine_abort <= 1'b1;
           abort_with_bind = 1'b0;
@@ -274,6 +279,7 @@ module tb_soft_buffer;
           eng_sbuf_bind.malformed <= jobs[0].malformed;
           eng_sbuf_bind.num_cce <= CceW'(jobs[0].num_cce);
           eng_sbuf_bind.bank <= parity;
+          eng_sbuf_bind.occasion <= OccasionW'(jobs[0].occasion);
           void'(jobs.pop_front());
         end
       end
@@ -293,6 +299,7 @@ module tb_soft_buffer;
   drop_e                   model_drop;
   bit                      model_kept;
   bit                      model_kept_last;
+  int unsigned             model_kept_number;
   logic        [    127:0] model_kept_data;
   int unsigned             model_idle;
   bit                      model_avail;
@@ -332,9 +339,19 @@ module tb_soft_buffer;
     model_idle = 0;
   endfunction
 
-  function automatic void model_beat(input bit tuser, input bit tlast, input logic [127:0] data);
+  function automatic void model_keep(input bit tlast, input logic [127:0] data,
+                                     input int unsigned number);
+    model_kept = 1'b1;
+    model_kept_last = tlast;
+    model_kept_data = data;
+    model_kept_number = number;
+  endfunction
+
+  function automatic void model_beat(input bit tuser, input bit tlast, input logic [127:0] data,
+                                     input int unsigned number);
     held_t       head;
     int unsigned expected;
+    int unsigned distance;
     head = model_binds[0];
     if (!model_started) begin
       if (!tuser) begin
@@ -342,13 +359,21 @@ module tb_soft_buffer;
         if (model_drop == DROP_TO_TLAST && tlast) model_drop = DROP_NONE;
         return;
       end
+      distance = (number - head.occasion) % 256;
+      if (distance >= 128) begin
+        model_drop = tlast ? DROP_NONE : DROP_TO_TLAST;
+        return;
+      end
+      if (distance != 0) begin
+        model_end(make_flags(1'b1, 1'b0, 1'b0, 1'b0), 0);
+        model_keep(tlast, data, number);
+        return;
+      end
       model_started = 1'b1;
       model_drop = DROP_NONE;
     end else if (tuser) begin
       model_end(make_flags(1'b1, 1'b0, 1'b0, 1'b1), cces_in(model_beats));
-      model_kept = 1'b1;
-      model_kept_last = tlast;
-      model_kept_data = data;
+      model_keep(tlast, data, number);
       return;
     end
 
@@ -389,6 +414,7 @@ module tb_soft_buffer;
       pushed.num_cce = int'(eng_sbuf_bind.num_cce);
       pushed.malformed = eng_sbuf_bind.malformed;
       pushed.bank = eng_sbuf_bind.bank;
+      pushed.occasion = int'(eng_sbuf_bind.occasion);
 
       if (s_axis_tready && !model_avail) fail("tready high with no bind waiting");
       if (!s_axis_tready && model_avail && model_avail_previous) begin
@@ -396,7 +422,8 @@ module tb_soft_buffer;
       end
 
       if (eng_sbuf_abort) begin
-        keep = port_beat && model_started && s_axis_tuser && model_binds.size() == 1 && !bind_push;
+        keep = port_beat && model_started && s_axis_tuser[0] && model_binds.size() == 1 &&
+            !bind_push;
         for (int index = 0; index < model_binds.size(); index++) begin
           done.bank = model_binds[index].bank;
           done.flags = '0;
@@ -416,18 +443,16 @@ module tb_soft_buffer;
         model_sync = 1'b0;
         model_idle = 0;
         model_drop = DROP_TO_TUSER;
-        if (keep) begin
-          model_kept = 1'b1;
-          model_kept_last = s_axis_tlast;
-          model_kept_data = s_axis_tdata;
-        end
+        if (keep) model_keep(s_axis_tlast, s_axis_tdata, int'(s_axis_tuser[OccasionW:1]));
       end else begin
         if (model_kept && model_binds.size() > 0) begin
           model_kept = 1'b0;
-          model_beat(1'b1, model_kept_last, model_kept_data);
+          model_beat(1'b1, model_kept_last, model_kept_data, model_kept_number);
         end else if (port_beat) begin
           if (model_binds.size() == 0) fail("beat taken with no bind");
-          else model_beat(s_axis_tuser, s_axis_tlast, s_axis_tdata);
+          else
+            model_beat(s_axis_tuser[0], s_axis_tlast, s_axis_tdata,
+                       int'(s_axis_tuser[OccasionW:1]));
         end else if (model_started && timeout_cycles != 0) begin
           model_idle++;
           if (model_idle >= timeout_cycles) begin
@@ -635,10 +660,12 @@ module tb_soft_buffer;
     end
   endtask
 
-  task automatic add_job(input int unsigned num_cce, input bit malformed = 1'b0);
+  task automatic add_job(input int unsigned num_cce, input bit malformed = 1'b0,
+                         input int unsigned occasion = 0);
     job_t job;
     job.num_cce   = num_cce;
     job.malformed = malformed;
+    job.occasion  = occasion;
     jobs.push_back(job);
   endtask
 
@@ -820,6 +847,192 @@ module tb_soft_buffer;
     wait_settled();
     judge("missing tlast gives OVERRUN, dropped to tuser", errors == start_errors && log_matches(
           expected));
+
+    // The next occasion's first beat follows the missing tlast directly.
+    start_errors = errors;
+    clear_log();
+    expected.delete();
+    add_job(4, 1'b0, 20);
+    add_job(3, 1'b0, 21);
+    add_beats(occasion_beats(4), 1'b1, 1'b0, '1, 0, 20);
+    add_occasion(3, 21);
+    add_job(2, 1'b0, 22);
+    add_occasion(2, 22);
+    expected.push_back(done_of(make_flags(1'b0, 1'b0, 1'b1, 1'b0), 4));
+    expected.push_back(done_of(FlagsNone, 3));
+    expected.push_back(done_of(FlagsNone, 2));
+    wait_settled();
+    judge("missing tlast followed by the next first beat", errors == start_errors && log_matches(
+          expected));
+  endtask
+
+  // OCCASION NUMBERS
+  task automatic run_numbers();
+    int unsigned start_errors;
+    int unsigned taken;
+    done_t       expected     [$];
+    localparam stream_flags_t Underrun = 4'b0001;
+
+    // Equal numbers away from zero.
+    resync();
+    start_errors = errors;
+    add_job(3, 1'b0, 77);
+    add_occasion(3, 77);
+    add_job(5, 1'b0, 78);
+    add_occasion(5, 78);
+    expected.push_back(done_of(FlagsNone, 3));
+    expected.push_back(done_of(FlagsNone, 5));
+    wait_settled();
+    judge("equal numbers bind", errors == start_errors && log_matches(expected));
+
+    // Ahead: the waiting job's occasion was skipped.
+    start_errors = errors;
+    clear_log();
+    expected.delete();
+    add_job(4, 1'b0, 10);
+    add_job(2, 1'b0, 11);
+    add_occasion(2, 11);
+    expected.push_back(done_of(make_flags(1'b1, 1'b0, 1'b0, 1'b0), 0));
+    expected.push_back(done_of(FlagsNone, 2));
+    wait_settled();
+    judge("ahead ends the waiting job as UNDERRUN", errors == start_errors && log_matches(expected
+          ));
+
+    // Behind: a stale occasion with its tlast, then the expected one.
+    start_errors = errors;
+    clear_log();
+    expected.delete();
+    add_job(3, 1'b0, 40);
+    add_occasion(6, 39);
+    add_occasion(3, 40);
+    expected.push_back(done_of(FlagsNone, 3));
+    wait_settled();
+    judge("behind is dropped to its tlast", errors == start_errors && log_matches(expected));
+
+    // Behind with no tlast, cut by the expected first beat.
+    start_errors = errors;
+    clear_log();
+    expected.delete();
+    add_job(2, 1'b0, 41);
+    add_beats(9, 1'b1, 1'b0, '1, 0, 1);
+    add_occasion(2, 41);
+    expected.push_back(done_of(FlagsNone, 2));
+    wait_settled();
+    judge("behind followed by equal", errors == start_errors && log_matches(expected));
+
+    // Junk after a dropped behind occasion sets SYNC again.
+    start_errors = errors;
+    clear_log();
+    expected.delete();
+    add_job(2, 1'b0, 42);
+    add_beats(4, 1'b1, 1'b1, '1, 0, 41);
+    add_beats(2, 1'b0, 1'b0);
+    add_occasion(2, 42);
+    expected.push_back(done_of(make_flags(1'b0, 1'b0, 1'b0, 1'b1), 2));
+    wait_settled();
+    judge("beats after a behind tlast set SYNC", errors == start_errors && log_matches(expected));
+
+    // Wrap at 255 and 0, and both ends of the window.
+    start_errors = errors;
+    clear_log();
+    expected.delete();
+    add_job(2, 1'b0, 255);
+    add_job(1, 1'b0, 0);
+    add_occasion(1, 0);
+    add_job(2, 1'b0, 1);
+    add_occasion(3, 0);
+    add_occasion(3, 129);
+    add_occasion(2, 1);
+    add_job(1, 1'b0, 127);
+    add_job(3, 1'b0, 254);
+    add_occasion(3, 254);
+    expected.push_back(done_of(make_flags(1'b1, 1'b0, 1'b0, 1'b0), 0));
+    expected.push_back(done_of(FlagsNone, 1));
+    expected.push_back(done_of(FlagsNone, 2));
+    expected.push_back(done_of(make_flags(1'b1, 1'b0, 1'b0, 1'b0), 0));
+    expected.push_back(done_of(FlagsNone, 3));
+    wait_settled();
+    judge("numbers wrap at 255 and the window is 128", errors == start_errors && log_matches(
+          expected));
+
+    // Ahead with no second job bound: the beat waits with tready low until one is.
+    start_errors = errors;
+    clear_log();
+    expected.delete();
+    add_job(4, 1'b0, 60);
+    add_occasion(2, 62);
+    wait_dones(dones_seen + 1);
+    taken = source_beats;
+    repeat (40) @(posedge clk);
+    if (s_axis_tready) fail("tready high while an ahead beat waits");
+    if (source_beats != taken) fail("beats taken while an ahead beat waits");
+    add_job(2, 1'b0, 61);
+    add_job(2, 1'b0, 62);
+    expected.push_back(done_of(make_flags(1'b1, 1'b0, 1'b0, 1'b0), 0));
+    expected.push_back(done_of(make_flags(1'b1, 1'b0, 1'b0, 1'b0), 0));
+    expected.push_back(done_of(FlagsNone, 2));
+    wait_settled();
+    judge("ahead with no job bound, bound later", errors == start_errors && log_matches(expected));
+
+    // A first beat inside an occasion ends it, and is then compared with the next job.
+    start_errors = errors;
+    clear_log();
+    expected.delete();
+    add_job(8, 1'b0, 90);
+    add_job(3, 1'b0, 91);
+    add_beats(20, 1'b1, 1'b0, '1, 0, 90);
+    add_occasion(3, 92);
+    add_job(3, 1'b0, 92);
+    expected.push_back(done_of(make_flags(1'b1, 1'b0, 1'b0, 1'b1), cces_in(20)));
+    expected.push_back(done_of(make_flags(1'b1, 1'b0, 1'b0, 1'b0), 0));
+    expected.push_back(done_of(FlagsNone, 3));
+    wait_settled();
+    judge("split beat compared with the next job", errors == start_errors && log_matches(expected));
+
+    // SYNC from junk before an ahead beat stays with the ended job.
+    start_errors = errors;
+    clear_log();
+    expected.delete();
+    add_job(2, 1'b0, 100);
+    add_beats(3, 1'b0, 1'b0);
+    add_occasion(1, 101);
+    add_job(1, 1'b0, 101);
+    expected.push_back(done_of(make_flags(1'b1, 1'b0, 1'b0, 1'b1), 0));
+    expected.push_back(done_of(FlagsNone, 1));
+    wait_settled();
+    judge("SYNC kept on a job ended by an ahead beat", errors == start_errors && log_matches(
+          expected));
+
+    // MALFORMED jobs are compared the same way and report no flags.
+    start_errors = errors;
+    clear_log();
+    expected.delete();
+    add_job(5, 1'b1, 120);
+    add_job(5, 1'b1, 121);
+    add_beats(4, 1'b1, 1'b1, '1, 0, 119);
+    add_beats(4, 1'b1, 1'b1, '1, 0, 121);
+    add_job(2, 1'b0, 122);
+    add_occasion(2, 122);
+    expected.push_back(done_of(FlagsNone, 0));
+    expected.push_back(done_of(FlagsNone, 0));
+    expected.push_back(done_of(FlagsNone, 2));
+    wait_settled();
+    judge("MALFORMED jobs bind by number", errors == start_errors && log_matches(expected));
+
+    // An abort keeps an ahead beat that waits for a job.
+    start_errors = errors;
+    clear_log();
+    expected.delete();
+    add_job(3, 1'b0, 130);
+    add_occasion(2, 131);
+    wait_dones(dones_seen + 1);
+    repeat (5) @(posedge clk);
+    abort();
+    add_job(2, 1'b0, 131);
+    expected.push_back(done_of(make_flags(1'b1, 1'b0, 1'b0, 1'b0), 0));
+    expected.push_back(done_of(FlagsNone, 2));
+    wait_settled();
+    judge("abort keeps an ahead beat", errors == start_errors && log_matches(expected));
   endtask
 
   task automatic run_timeout();
@@ -1080,14 +1293,20 @@ module tb_soft_buffer;
           (stall != 0 || rr_gaps == start_gaps));
   endtask
 
-  task automatic run_random(input int unsigned count, input int unsigned resets, input string name);
+  // With numbered set, jobs expect consecutive occasion numbers through the wrap at 255, some
+  // occasions are skipped and stale ones are sent in between.
+  task automatic run_random(input int unsigned count, input int unsigned resets, input string name,
+                            input bit numbered = 1'b0);
     int unsigned start_errors;
     int unsigned start_dones;
     int unsigned kind;
     int unsigned num_cce;
     int unsigned beats;
     int unsigned cut;
+    int unsigned number;
+    int unsigned filler;
     bit          malformed;
+    number = numbered ? 200 : 0;
     start_errors = errors;
     start_dones = dones_seen;
     timeout_cycles = 40;
@@ -1098,28 +1317,35 @@ module tb_soft_buffer;
     for (int unsigned job = 0; job < count; job++) begin
       num_cce   = ($urandom_range(3) == 0) ? 128 : $urandom_range(1, 24);
       malformed = ($urandom_range(9) == 0);
-      add_job(malformed ? $urandom_range(255) : num_cce, malformed);
+      add_job(malformed ? $urandom_range(255) : num_cce, malformed, number % 256);
       beats = occasion_beats(num_cce);
       cut   = $urandom_range(1, beats - 1);
-      kind  = $urandom_range(11);
+      kind  = $urandom_range(numbered ? 13 : 11);
       case (kind)
-        0: add_beats(cut, 1'b1, 1'b1);
-        1: add_beats(cut, 1'b1, 1'b0);
+        0: add_beats(cut, 1'b1, 1'b1, '1, 0, number);
+        1: add_beats(cut, 1'b1, 1'b0, '1, 0, number);
         2: begin
-          add_beats(beats, 1'b1, 1'b0);
+          add_beats(beats, 1'b1, 1'b0, '1, 0, number);
           add_beats($urandom_range(1, 6), 1'b0, 1'b1);
         end
         3: begin
-          add_beats(beats, 1'b1, 1'b0);
+          add_beats(beats, 1'b1, 1'b0, '1, 0, number);
           add_beats($urandom_range(0, 4), 1'b0, 1'b0);
         end
         4: begin
           add_beats($urandom_range(1, 3), 1'b0, 1'($urandom_range(1)));
-          add_beats(beats, 1'b1, 1'b1);
+          add_beats(beats, 1'b1, 1'b1, '1, 0, number);
         end
-        5: add_beats(beats, 1'b1, 1'b1, cut, 45);
-        default: add_beats(beats, 1'b1, 1'b1);
+        5: add_beats(beats, 1'b1, 1'b1, cut, 45, number);
+        12: ;
+        13: begin
+          add_beats($urandom_range(1, 12), 1'b1, 1'($urandom_range(1)), '1, 0,
+                    number - $urandom_range(1, 128));
+          add_beats(beats, 1'b1, 1'b1, '1, 0, number);
+        end
+        default: add_beats(beats, 1'b1, 1'b1, '1, 0, number);
       endcase
+      if (numbered) number++;
       if ($urandom_range(19) == 0) begin
         while (jobs.size() > 1) @(posedge clk);
         repeat ($urandom_range(1, 200)) @(posedge clk);
@@ -1135,8 +1361,13 @@ module tb_soft_buffer;
 
     // Occasions left without a job get one of their own, and binds left without an occasion
     // are aborted.
-    while (plan.size() > 0) begin
-      if (jobs.size() == 0 && binds_made == dones_seen && !eng_sbuf_bind_valid) add_job(128);
+    while (plan.size() > 0 || model_kept) begin
+      if (jobs.size() == 0 && binds_made == dones_seen && !eng_sbuf_bind_valid) begin
+        filler = number % 256;
+        if (model_kept) filler = model_kept_number;
+        else if (plan.size() > 0 && plan[0].tuser) filler = int'(plan[0].number);
+        add_job(128, 1'b0, filler);
+      end
       @(posedge clk);
     end
     repeat (200) @(posedge clk);
@@ -1172,6 +1403,7 @@ module tb_soft_buffer;
     run_early_tlast();
     run_tuser_inside();
     run_overrun();
+    run_numbers();
     run_timeout();
     run_sync();
     run_no_bind();
@@ -1183,6 +1415,7 @@ module tb_soft_buffer;
     rr_stall = 20;
     run_random(150, 0, "random occasions, stalls and aborts");
     run_random(150, 4, "random occasions with resets");
+    run_random(200, 2, "random numbered occasions, skips and stale ones", 1'b1);
 
     $display("cycles %0d, gather beats %0d, dones %0d, errors %0d", cycle, rr_beats, dones_seen,
              errors);
