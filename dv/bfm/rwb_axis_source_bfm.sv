@@ -10,7 +10,7 @@ module rwb_axis_source_bfm
     output logic         tvalid,
     input  logic         tready,
     output logic         tlast,
-    output logic         tuser
+    output logic [  8:0] tuser
 );
 
   int unsigned stall = 0;  // percent of cycles a beat is held back
@@ -18,7 +18,7 @@ module rwb_axis_source_bfm
 
   typedef struct {
     int unsigned  gap;   // idle cycles before the beat
-    logic         user;
+    logic [8:0]   user;  // first-beat flag in bit 0, occasion number above it
     logic         last;
     logic [127:0] data;
   } beat_t;
@@ -43,16 +43,19 @@ module rwb_axis_source_bfm
       gap_pending += int'(decimal_value(words[1]));
       return 1'b1;
     end
-    if (words.size() != 3 || !(words[0] inside {"0", "1"}) || !(words[1] inside {"0", "1"}) ||
-        !is_hex(
+    if (words.size() != 3 || !is_hex(
+            words[0], 3
+        ) || hex_value(
+            words[0]
+        ) > 128'h1FF || !(words[1] inside {"0", "1"}) || !is_hex(
             words[2]
         ))
       return 1'b0;
-    push_beat(words[0] == "1", words[1] == "1", hex_value(words[2]));
+    push_beat(9'(hex_value(words[0])), words[1] == "1", hex_value(words[2]));
     return 1'b1;
   endfunction
 
-  function automatic void push_beat(logic user, logic last, logic [127:0] data);
+  function automatic void push_beat(logic [8:0] user, logic last, logic [127:0] data);
     beat_t item;
     item.gap  = gap_pending;
     item.user = user;
@@ -100,7 +103,7 @@ module rwb_axis_source_bfm
     tvalid = 1'b0;
     tdata  = '0;
     tlast  = 1'b0;
-    tuser  = 1'b0;
+    tuser  = '0;
   end
 
   // DRIVE

@@ -87,7 +87,7 @@ module tb_top;
   logic s_axis_tvalid;
   logic s_axis_tready;
   logic s_axis_tlast;
-  logic s_axis_tuser;
+  logic [8:0] s_axis_tuser;
   logic [ID_W-1:0] m_axi_awid;
   logic [ADDR_W-1:0] m_axi_awaddr;
   logic [7:0] m_axi_awlen;

@@ -44,12 +44,16 @@ class ScenarioError(Exception):
     """The scenario's outcome would depend on timing."""
 
 
+OCCASION_NUMBERS = 256
+
+
 @dataclass
 class Beat:
-    tuser: int
+    tuser: int  # first beat of an occasion
     tlast: int
     data: bytes
     gap_before: int = 0
+    number: int = 0  # occasion number, read only on a first beat
 
 
 @dataclass
@@ -280,22 +284,35 @@ class Block:
             if self.drop_mode == "to_tlast_or_tuser" and beat.tlast:
                 self.drop_mode = None
 
-    def _wait_first_beat(self, flag_sync):
+    def _wait_first_beat(self, flag_sync, occasion):
+        """Flags of the wait, and whether the job's own occasion starts; an ahead beat stays."""
         flags = 0
         while True:
             self._drop()
             beat = self._next_beat()
             if beat is None:
                 raise _Blocked()
-            if beat.tuser:
-                return flags
-            self._take()
-            if flag_sync:
-                flags |= FLAG_SYNC
+            if not beat.tuser:
+                self._take()
+                if flag_sync:
+                    flags |= FLAG_SYNC
+                continue
+            distance = (beat.number - occasion) % OCCASION_NUMBERS
+            if distance == 0:
+                return flags, True
+            if distance < OCCASION_NUMBERS // 2:
+                return flags, False
 
-    def _receive(self, num_cce):
+            # behind: its occasion is dropped to its tlast or the next first beat
+            self._take()
+            if not beat.tlast:
+                self.drop_mode = "to_tlast_or_tuser"
+
+    def _receive(self, num_cce, occasion):
         """Take one occasion; returns (flags, beat data, values taken)."""
-        flags = self._wait_first_beat(True)
+        flags, started = self._wait_first_beat(True, occasion)
+        if not started:
+            return flags | FLAG_UNDERRUN, [], 0
         expected_values = CCE_VALUES * num_cce
         expected_beats = -(-expected_values // 16)
         data = []
@@ -321,8 +338,9 @@ class Block:
             if beat.tlast:
                 return flags | FLAG_UNDERRUN, data, len(data) * 16
 
-    def _receive_malformed(self):
-        self._wait_first_beat(False)
+    def _receive_malformed(self, occasion):
+        if not self._wait_first_beat(False, occasion)[1]:
+            return
         count = 0
         while True:
             beat = self._next_beat()
@@ -359,11 +377,11 @@ class Block:
 
         fault = header_fault(desc)
         if fault:
-            self._receive_malformed()
+            self._receive_malformed(desc.occasion)
             result_records = []
             status = malformed_status(desc, fault, index)
         else:
-            flags, data, count = self._receive(desc.num_cce)
+            flags, data, count = self._receive(desc.num_cce, desc.occasion)
             values = soft_values_from_beats(data, count)
             cces_arrived = min(count // CCE_VALUES, desc.num_cce)
             result = decode_job(desc, values, cces_arrived, flags, index)

@@ -56,6 +56,7 @@ class Descriptor:
     dup_enable: int = 0
     osd_rnti_mask: int = 0
     cycle_budget: int = 0
+    occasion: int = 0
     result_addr: int = 0
     status_addr: int = 0
     rnti: list = field(default_factory=lambda: [0] * MAX_RNTIS)
@@ -68,6 +69,7 @@ class Descriptor:
         words[1] = ((self.num_rnti & 0xF) | ((self.osd_enable & 1) << 8) | ((self.dup_enable & 1) << 9)
                     | ((self.osd_rnti_mask & 0xFF) << 16))
         words[2] = self.cycle_budget & 0xFFFFFFFF
+        words[3] = self.occasion & 0xFF
         words[4] = self.result_addr & 0xFFFFFFFF
         words[5] = (self.result_addr >> 32) & 0xFFFFFFFF
         words[6] = self.status_addr & 0xFFFFFFFF
@@ -92,6 +94,7 @@ class Descriptor:
         desc.dup_enable = (words[1] >> 9) & 1
         desc.osd_rnti_mask = (words[1] >> 16) & 0xFF
         desc.cycle_budget = words[2]
+        desc.occasion = words[3] & 0xFF
         desc.result_addr = words[4] | (words[5] << 32)
         desc.status_addr = words[6] | (words[7] << 32)
         desc.rnti = [(words[8 + r // 2] >> (16 * (r % 2))) & 0xFFFF for r in range(MAX_RNTIS)]

@@ -107,8 +107,8 @@ class Scenario:
         self.sent.setdefault(tag, []).append((first_cce, al_log2, dci_size, rnti, payload))
         return payload
 
-    def beats_for(self, values, *names):
-        """Beats of an occasion; unused bits and lanes carry junk."""
+    def beats_for(self, values, *names, number=0):
+        """Beats of an occasion; unused bits and lanes, and tuser[8:1] after the first beat, carry junk."""
         rng = self.rng("lanes", *names)
         count = len(values)
         total = -(-count // 16)
@@ -117,8 +117,10 @@ class Scenario:
             raw[:] = 0
         raw[:count] = (np.asarray(values) & 0x3F) | (raw[:count] & 0xC0)
         data = raw.astype(np.uint8).tobytes()
-        beats = [Beat(0, 0, data[16 * i: 16 * i + 16]) for i in range(total)]
+        junk = self.rng("tuser", *names).integers(0, 256, total) if self.junk_bits else np.zeros(total)
+        beats = [Beat(0, 0, data[16 * i: 16 * i + 16], number=int(junk[i])) for i in range(total)]
         beats[0].tuser = 1
+        beats[0].number = number
         beats[-1].tlast = 1
         return beats
 
@@ -132,8 +134,8 @@ class Scenario:
     def gap(self, cycles):
         self.pending_gap += cycles
 
-    def add_occasion(self, occasion, *names):
-        beats = self.beats_for(occasion.values, *names)
+    def add_occasion(self, occasion, *names, number=0):
+        beats = self.beats_for(occasion.values, *names, number=number)
         self.add_beats(beats)
         return beats
 
@@ -177,7 +179,8 @@ class Scenario:
                 out.append(f"index {entry.ring_index}: {entry.outcome}")
                 continue
             status = entry.status
-            out.append(f"index {entry.ring_index} tag {status.job_tag:04x}: {entry.outcome} "
+            out.append(f"index {entry.ring_index} tag {status.job_tag:04x} "
+                       f"occasion {entry.descriptor.occasion}: {entry.outcome} "
                        f"flags {status.flags >> 24:02x} check {status.check_code:02x}@{status.check_index} "
                        f"cces {status.cces_arrived} passes {status.passes} duplicates {status.duplicates}")
             sent = {(f, a, s): (r, p) for f, a, s, r, p in self.sent.get(status.job_tag, [])}

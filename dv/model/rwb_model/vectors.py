@@ -14,6 +14,11 @@ COUNT_EVENTS = ("wait_beats", "wait_head", "wait_cycles", "wait_stream", "wait_w
                 "wait_reads", "tail")
 
 
+def beat_tuser(beat):
+    """The 9-bit tuser: the first-beat flag in bit 0 and the occasion number above it."""
+    return ((beat.number & 0xFF) << 1) | (beat.tuser & 1)
+
+
 def line_hex(data):
     return bytes(data)[::-1].hex()
 
@@ -79,7 +84,7 @@ def write_folder(out_dir, setup, memory, beats, events, expect_lines, expect_reg
         for beat in beats:
             if beat.gap_before:
                 handle.write(f"gap {beat.gap_before}\n")
-            handle.write(f"{beat.tuser:x} {beat.tlast:x} {line_hex(beat.data)}\n")
+            handle.write(f"{beat_tuser(beat):x} {beat.tlast:x} {line_hex(beat.data)}\n")
     with open(os.path.join(out_dir, "events.txt"), "w") as handle:
         for event in events:
             handle.write(format_event(event) + "\n")
@@ -107,7 +112,8 @@ def read_folder(in_dir):
         if fields[0] == "gap":
             gap += int(fields[1])
             continue
-        beats.append(Beat(int(fields[0], 16), int(fields[1], 16), hex_line(fields[2]), gap))
+        tuser = int(fields[0], 16)
+        beats.append(Beat(tuser & 1, int(fields[1], 16), hex_line(fields[2]), gap, tuser >> 1))
         gap = 0
     events = []
     events_path = os.path.join(in_dir, "events.txt")

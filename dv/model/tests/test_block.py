@@ -375,3 +375,58 @@ def test_folder_round_trip(tmp_path):
         got = block.memory.get(addr, bytes(16))
         assert all((a ^ b) & m == 0 for a, b, m in zip(got, data, mask))
     assert [(o, block.read_reg(o), m) for o, _, m in regs2] == regs2
+
+
+# OCCASION NUMBERS
+def numbered(number, num_cce=2, last=1):
+    beats = occasion_beats(num_cce, last=last)
+    beats[0].number = number
+    for beat in beats[1:]:
+        beat.number = 0xA5
+    return beats
+
+
+def test_occasion_number_ahead_ends_the_waiting_job():
+    descs = [descriptor(occasion=7), descriptor(occasion=8), descriptor(occasion=9, num_rnti=0),
+             descriptor(occasion=10)]
+    block = run(descs, numbered(7) + numbered(10))
+    assert status_of(block, 0).flags == 0
+    assert status_of(block, 1).flags == FLAG_UNDERRUN and status_of(block, 1).cces_arrived == 0
+    assert [r.outcome for r in block.log[1].records] == [UNDERRUN]
+    assert status_of(block, 2).completion == 1 and status_of(block, 2).flags == 0
+    assert status_of(block, 3).flags == 0 and status_of(block, 3).cces_arrived == 2
+
+
+def test_occasion_number_behind_is_dropped_without_flags():
+    stale = numbered(3, last=0)[:4]
+    beats = numbered(4) + numbered(4) + stale + numbered(5) + numbered(134)[:1] + numbered(6)
+    block = run([descriptor(occasion=n) for n in (4, 5, 6)], beats)
+    assert [status_of(block, i).flags for i in range(3)] == [0, 0, 0]
+    assert [status_of(block, i).cces_arrived for i in range(3)] == [2, 2, 2]
+
+
+def test_occasion_numbers_wrap_and_split_at_128():
+    block = run([descriptor(occasion=255), descriptor(occasion=0)], numbered(255) + numbered(0))
+    assert [status_of(block, i).flags for i in range(2)] == [0, 0]
+    block = run([descriptor(occasion=10), descriptor(occasion=137)], numbered(137))
+    assert status_of(block, 0).flags == FLAG_UNDERRUN and status_of(block, 1).cces_arrived == 2
+    block = run([descriptor(occasion=10)], numbered(138) + numbered(10))
+    assert status_of(block, 0).flags == 0 and status_of(block, 0).cces_arrived == 2
+
+
+def test_first_beat_after_a_timeout_is_compared():
+    first = numbered(1)
+    first[5].gap_before = 5000
+    block = run([descriptor(occasion=1), descriptor(occasion=2)], first + numbered(1) + numbered(2),
+                timeout=1000)
+    assert status_of(block, 0).flags == FLAG_UNDERRUN | FLAG_TIMEOUT
+    assert status_of(block, 1).flags == 0 and status_of(block, 1).cces_arrived == 2
+
+
+def test_stream_file_carries_the_number(tmp_path):
+    beats = numbered(0x5A)
+    write_folder(tmp_path, DEFAULT_SETUP, {}, beats, [], [], [])
+    with open(tmp_path / "stream.hex") as handle:
+        assert handle.readline().startswith("b5 0 ")
+    again = read_folder(tmp_path)[2]
+    assert again[0].tuser == 1 and again[0].number == 0x5A and again[1].tuser == 0

@@ -253,7 +253,7 @@ module tb_bfm;
   logic s_tvalid;
   logic s_tready;
   logic s_tlast;
-  logic s_tuser;
+  logic [8:0] s_tuser;
 
   rwb_axis_source_bfm u_stream (
       .clk   (clk),
@@ -268,7 +268,7 @@ module tb_bfm;
 
   typedef struct {
     int unsigned  gap;
-    logic         user;
+    logic [8:0]   user;
     logic         last;
     logic [127:0] data;
   } expect_beat_t;
@@ -279,7 +279,7 @@ module tb_bfm;
   int unsigned stream_offered_cycles;
   int unsigned stream_wait_cycles;
   bit stream_waiting;
-  logic [129:0] stream_held;
+  logic [137:0] stream_held;
   int unsigned sink_ready_percent = 70;
 
   always @(posedge clk or negedge rst_n) begin
@@ -328,7 +328,7 @@ module tb_bfm;
     // Parser
     parse_ok &= u_stream.add_line("# comment line");
     parse_ok &= u_stream.add_line("   ");
-    parse_ok &= !u_stream.add_line("2 0 00");
+    parse_ok &= !u_stream.add_line("200 0 00");
     parse_ok &= !u_stream.add_line("1 0");
     parse_ok &= !u_stream.add_line("gap");
     parse_ok &= !u_stream.add_line("1 1 0 extra");
@@ -346,11 +346,11 @@ module tb_bfm;
         end
       end
       item.gap  = gap;
-      item.user = i % 20 == 0;
+      item.user = {8'($urandom), i % 20 == 0};
       item.last = i % 20 == 19;
       item.data = {$urandom, $urandom, $urandom, $urandom};
       parse_ok &= u_stream.add_line(
-          $sformatf("%0d %0d %032h # beat %0d", item.user, item.last, item.data, i)
+          $sformatf("%0h %0d %032h # beat %0d", item.user, item.last, item.data, i)
       );
       stream_expect.push_back(item);
       gap = 0;
