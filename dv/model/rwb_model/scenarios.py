@@ -1,6 +1,6 @@
 import numpy as np
 
-from .block import (COUNTERS, IRQ_ERROR, IRQ_MALFORMED, IRQ_STREAM, REG_CTRL, REG_ERROR, REG_ID,
+from .block import (COUNTERS, Beat, IRQ_ERROR, IRQ_MALFORMED, IRQ_STREAM, REG_CTRL, REG_ERROR, REG_ID,
                     REG_IRQ_ENABLE, REG_IRQ_STATUS, REG_OSD_FLOOR, REG_OSD_THRESHOLD, REG_RING_BASE_HI,
                     REG_RING_BASE_LO, REG_RING_HEAD, REG_RING_SIZE, REG_RING_TAIL, REG_STATUS,
                     REG_STREAM_TIMEOUT)
@@ -270,18 +270,18 @@ def invalid_mixed(s):
 
 
 # STREAM BINDING
-def stream_pair(s, first_change, timeout=0):
+def stream_pair(s, first_change, timeout=0, numbers=(0, 0)):
     """Two jobs of 6 CCEs; the first occasion is changed by first_change(beats)."""
     rntis = rnti_list(s, 2)
     entries = [(0, 1, 40, 1), (2, 1, 40, 2), (4, 0, 24, 3), (5, 0, 40, 1)]
     descs = []
     for job in range(2):
-        desc = s.descriptor(6, entries, rntis)
+        desc = s.descriptor(6, entries, rntis, occasion=numbers[job])
         occasion = s.occasion(6, 4.0, f"job{job}")
         s.send_dci(occasion, desc.job_tag, 0, 1, 40, rntis[0])
         s.send_dci(occasion, desc.job_tag, 4, 0, 24, rntis[1], 6.0)
         s.place(desc)
-        beats = s.beats_for(occasion.values, f"job{job}")
+        beats = s.beats_for(occasion.values, f"job{job}", number=numbers[job])
         if job == 0:
             beats = first_change(beats)
         s.add_beats(beats)
@@ -369,6 +369,115 @@ def reset_mid_stream(s):
     s.events.append(("reset",))
     s.notes.append("reset after 20 of the 54 beats of the first occasion, whose rest is dropped; "
                    "after the reset descriptors 0 and 1 take the next two occasions")
+
+
+# OCCASION NUMBERS
+NUMBERED_ENTRIES = [(0, 1, 40, 1), (2, 1, 40, 2), (4, 0, 24, 3), (5, 0, 40, 1)]
+
+
+def numbered_job(s, name, number, malformed=False):
+    """A job of 6 CCEs expecting occasion number; returns its descriptor and occasion."""
+    rntis = rnti_list(s, 2)
+    desc = s.descriptor(6, NUMBERED_ENTRIES, rntis, occasion=number)
+    occasion = s.occasion(6, 4.0, name)
+    s.send_dci(occasion, desc.job_tag, 0, 1, 40, rntis[0])
+    s.send_dci(occasion, desc.job_tag, 4, 0, 24, rntis[1], 6.0)
+    if malformed:
+        desc.num_rnti = 0
+    s.place(desc)
+    return desc, occasion
+
+
+def numbered_beats(s, occasion, name, number):
+    return s.beats_for(occasion.values, name, number=number)
+
+
+@scenario
+def occasion_wrap(s):
+    # Running numbers through 255 to 0, with junk in tuser[8:1] of every other beat
+    for job, number in enumerate((253, 254, 255, 0, 1)):
+        _, occasion = numbered_job(s, f"job{job}", number)
+        s.add_occasion(occasion, f"job{job}", number=number)
+    s.setup["tail"] = 5
+
+
+@scenario
+def occasion_skipped(s):
+    # Occasions 11 and 12 are never sent, so the first beat of 13 is ahead of jobs 11 and 12
+    # (MALFORMED). Job 20 meets 147, 127 ahead, and job 147 decodes it.
+    numbers = [10, 11, 12, 13, 20, 147]
+    occasions = {}
+    for job, number in enumerate(numbers):
+        _, occasions[number] = numbered_job(s, f"job{job}", number, malformed=number == 12)
+    s.add_beats(numbered_beats(s, occasions[10], "job0", 10))
+    s.add_beats([Beat(0, 0, bytes(16), number=11)])
+    for job, number in ((3, 13), (5, 147)):
+        s.add_beats(numbered_beats(s, occasions[number], f"job{job}", number))
+    s.setup["tail"] = len(numbers)
+    s.notes.append("jobs 11, 12 and 20 end at the first beat of a later occasion, job 11 after a "
+                   "stray beat that sets SYNC")
+
+
+@scenario
+def occasion_behind(s):
+    # Stale occasions are dropped: a repeat of 5 before 6 (to its tlast), 4 without tlast right
+    # before 7 (to the first beat of 7), 136 before 8 (128 behind) and 2 before the MALFORMED 9.
+    numbers = [5, 6, 7, 8, 9, 10]
+    occasions = {}
+    for job, number in enumerate(numbers):
+        _, occasions[number] = numbered_job(s, f"job{job}", number, malformed=number == 9)
+    stale = s.occasion(6, 4.0, "stale").values
+
+    def stale_beats(name, number, length, last=True):
+        beats = s.beats_for(stale, name, number=number)[:length]
+        beats[-1].tlast = int(last)
+        return beats
+
+    s.add_beats(numbered_beats(s, occasions[5], "job0", 5))
+    s.add_beats(numbered_beats(s, occasions[5], "repeat5", 5))
+    s.add_beats(numbered_beats(s, occasions[6], "job1", 6))
+    s.add_beats(stale_beats("stale4", 4, 12, last=False))
+    s.add_beats(numbered_beats(s, occasions[7], "job2", 7))
+    s.add_beats(stale_beats("stale136", 136, 1))
+    s.add_beats(numbered_beats(s, occasions[8], "job3", 8))
+    s.add_beats(stale_beats("stale2", 2, 5))
+    s.add_beats(numbered_beats(s, occasions[9], "job4", 9))
+    s.add_beats(numbered_beats(s, occasions[10], "job5", 10))
+    s.setup["tail"] = len(numbers)
+    s.notes.append("every job decodes its own occasion, the stale ones set no flag")
+
+
+@scenario
+def occasion_late_after_timeout(s):
+    # Two jobs are held and occasion 0 times out. A resent occasion 0 then meets job 1 and is
+    # dropped, and occasion 1 comes long after the timeout value and still binds to job 1.
+    numbers = [0, 1, 2]
+    occasions = {}
+    for job, number in enumerate(numbers):
+        _, occasions[number] = numbered_job(s, f"job{job}", number)
+    first = numbered_beats(s, occasions[0], "job0", 0)
+    first[30].gap_before = 20000
+    s.add_beats(first)
+    resent = numbered_beats(s, occasions[0], "resent0", 0)
+    resent[0].gap_before = 3000
+    s.add_beats(resent)
+    late = numbered_beats(s, occasions[1], "job1", 1)
+    late[0].gap_before = 30000
+    s.add_beats(late)
+    s.add_beats(numbered_beats(s, occasions[2], "job2", 2))
+    s.setup["tail"] = len(numbers)
+    s.setup["stream_timeout"] = 2000
+    s.notes.append("occasion 0 stalls 20000 cycles before beat 30 with a timeout of 2000, its rest "
+                   "and a resent copy are dropped, occasion 1 starts 30000 cycles late")
+
+
+@scenario
+def missing_tlast_numbered(s):
+    def change(beats):
+        beats[-1].tlast = 0
+        return beats
+    stream_pair(s, change, numbers=(41, 42))
+    s.notes.append("occasion 41 has no tlast and the first beat of 42 follows it directly")
 
 
 # DECODER CORNERS
@@ -644,7 +753,7 @@ def records_cross_4k(s):
 LEVEL_SNR_DB = {0: 4.0, 1: 1.0, 2: -2.0, 3: -5.0, 4: -8.0}
 
 
-def random_job(s, job, max_candidates):
+def random_job(s, job, max_candidates, number=0):
     rng = s.rng("job", job)
     num_rnti = int(rng.integers(1, 9))
     rntis = rnti_list(s, num_rnti, job)
@@ -665,7 +774,7 @@ def random_job(s, job, max_candidates):
             first = span * int(rng.integers(0, num_cce // span))
         mask = int(rng.integers(1, 1 << num_rnti))
         entries.append((first, level, size, mask))
-    desc = s.descriptor(num_cce, entries, rntis)
+    desc = s.descriptor(num_cce, entries, rntis, occasion=number)
     if rng.random() < 0.3:
         desc.result_addr |= int(rng.integers(1, 1 << 24)) << 40
     occasion = s.occasion(num_cce, float(rng.uniform(-6, 6)), f"job{job}")
@@ -683,7 +792,7 @@ def random_job(s, job, max_candidates):
         s.send_dci(occasion, desc.job_tag, first, level, size, rnti, snr)
         used[first: first + span] = True
     s.place(desc)
-    s.add_occasion(occasion, f"job{job}")
+    s.add_occasion(occasion, f"job{job}", number=number)
     s.gap(int(rng.integers(0, 200)))
 
 
@@ -693,8 +802,9 @@ def random_jobs(s):
     s.setup["ring_base"] = int(rng.integers(0, 1 << 32)) << 8
     s.setup["ring_size"] = int(rng.integers(2, 16))
     jobs = 3
+    first_number = int(s.rng("occasion").integers(0, 256))
     for job in range(jobs):
-        random_job(s, job, 48 if (job == 0 and s.seed % 4 == 0) else 12)
+        random_job(s, job, 48 if (job == 0 and s.seed % 4 == 0) else 12, (first_number + job) % 256)
     s.setup["tail"] = jobs
     for key in ("ar_stall", "aw_stall", "w_stall", "b_stall", "r_stall", "stream_stall"):
         s.setup[key] = int(rng.integers(0, 60))
