@@ -32,6 +32,13 @@ Model self-tests
 - encode and decode round trips at 12 dB, record, status and descriptor
   packing, the descriptor checks and the stream binding rules of the block
   model;
+- the occasion-number comparison: an ahead number ending the waiting job and
+  a MALFORMED one, behind occasions dropped to their ``tlast`` or to the next
+  first beat, the wrap from 255 to 0, the split between 127 and 128, and a
+  first beat kept after a timeout;
+- the duplicate-removal rule on record pairs: confidence, index and OSD
+  order, the lowest winning index, and pairs that differ in level, CCE
+  range, size, payload, RNTI or outcome;
 - the noise-only false-alarm check (at most 2 passes in 2,000 candidates
   with one RNTI) and the all-zero rule.
 
@@ -76,7 +83,8 @@ Top-level scenarios
      - three random jobs per seed (seeds 1 to 5) over all five levels, up to
        four DCI sizes and one to eight RNTIs, DCIs and noise, random ring
        base and size and random stalls, every record field. A job has 1 to
-       12 candidates, and the first job at seed 4 has 1 to 48
+       12 candidates, and the first job at seed 4 has 1 to 48. The jobs
+       carry running occasion numbers from a random start
    * - ``two_jobs_held``, ``ring_wrap``, ``three_short_jobs_wstall``
      - job ownership and ring order (R2)
    * - ``one_job_held``
@@ -91,6 +99,24 @@ Top-level scenarios
      - UNDERRUN and resynchronisation (R3)
    * - ``missing_tlast``, ``missing_tlast_extra``
      - OVERRUN, and the next occasion kept with its own descriptor (S4)
+   * - ``missing_tlast_numbered``
+     - occasion 41 without ``tlast`` directly followed by the first beat of
+       42, each decoded by its own descriptor
+   * - ``occasion_wrap``
+     - five jobs numbered 253 to 1, with junk in ``tuser[8:1]`` of every
+       beat but the first
+   * - ``occasion_skipped``
+     - ahead numbers: jobs 11 and 12 (MALFORMED) end at the first beat of
+       13, job 11 after a stray beat (``UNDERRUN`` and ``SYNC``), and job 20
+       ends at 147, which is 127 ahead
+   * - ``occasion_behind``
+     - behind numbers: a repeated occasion dropped to its ``tlast``, one
+       without ``tlast`` dropped to the next first beat, one 128 behind, and
+       one before a MALFORMED job, all without flags
+   * - ``occasion_late_after_timeout``
+     - two jobs held with the timeout on: occasion 0 times out, its rest and
+       a resent copy are dropped, and occasion 1 arrives 30,000 cycles late
+       and is still decoded by job 1
    * - ``late_occasion``
      - an occasion that starts long after the timeout value (S2)
    * - ``reset_mid_stream``, ``reset_in_fetch``
@@ -120,6 +146,20 @@ Top-level scenarios
      - three jobs of 20 records that start five records below a 4 KiB
        boundary, end exactly on one, and start on one, so the record bursts
        are cut at the boundary
+   * - ``dup_al8_al16``
+     - one DCI sent at AL16 and found again by two AL8 candidates on the
+       same first CCE, which form one decode and are not duplicates of each
+       other. AL16 has the higher confidence and is kept
+   * - ``dup_three_levels``
+     - one DCI found at AL4, AL8 and AL16 on overlapping CCEs with rising
+       confidence, so the AL4 record names the AL8 record, itself a
+       duplicate
+   * - ``dup_equal_confidence``
+     - two AL8 and AL16 pairs whose LLRs are equal, so the lower index is
+       kept in each
+   * - ``dup_disabled``
+     - the occasions of the three runs above under ``dup_enable`` = 0, with
+       no record flagged
    * - ``abort_idle``
      - abort with no job held, while enabled and while disabled with a
        descriptor posted, each followed by stray beats (one with ``tlast``)
@@ -145,8 +185,12 @@ is left, and holds the memory model's AR, AW and W readies high in the
 first cycle after release. The read must be served.
 
 The memory model checks every burst for ID 0, 16-byte beats, INCR, at most
-16 beats, no 4 KiB crossing and full strobes. It does not check the split of
-records into bursts.
+16 beats, no 4 KiB crossing and full strobes. The testbench checks the split
+of every job's records into bursts and that its status record is one burst
+of two beats at ``status_addr``.
+
+The duplicate scenarios other than ``dup_disabled`` fail until duplicate
+removal is built, and are listed in ``dv/tests/known_failing.txt``.
 
 ``make perf`` runs ``perf_job`` alone at the top level and reports its span
 from the first descriptor request to the last write response against the
@@ -172,7 +216,7 @@ With the units that are not built:
   retry reads its own code's table (S5).
 - Sorter: ties among reliabilities keep ascending index order, and its
   table elaborates as two halves (R12).
-- Fast nodes and duplicate removal, against the model's extended rules.
+- Fast nodes, against the model's extended rules.
 
 For sign-off:
 

@@ -42,7 +42,9 @@ a key says otherwise, and ``#`` starts a comment.
    is filled with the byte 0xA5, so a record that is never written shows up.
 
 ``stream.hex``
-   One beat per line: ``TUSER TLAST DATA``. A line ``gap N`` (N decimal)
+   One beat per line: ``TUSER TLAST DATA``, where TUSER is the 9-bit
+   ``tuser`` (bit 0 marks a first beat, bits 8:1 carry its occasion
+   number and are random on other beats). A line ``gap N`` (N decimal)
    holds the stream idle for N cycles before the next beat, on top of the
    random stalls. Bits 7:6 of each lane and the lanes past the end of an
    occasion carry random values, which the block must ignore. The source
@@ -116,7 +118,9 @@ A run ends when ``RING_HEAD`` equals the expected head in
 expires, which fails the test. Beyond the model's expectations the testbench
 checks on its own that no write falls outside the job's record and status
 areas, that the status record is written after the last record's response,
-that every burst stays within 4 KiB, and the AXI handshake rules. The level
+that every burst stays within 4 KiB, that the records are split into bursts
+as the interface fixes it and the status record is one two-beat burst, and
+the AXI handshake rules. The level
 of ``irq`` is checked against ``IRQ_STATUS & IRQ_ENABLE`` at every read of
 ``IRQ_STATUS``. Every ready and valid output must be low in reset. For a
 ``reset`` step this is checked from just after ``rst_n`` falls, and for the
