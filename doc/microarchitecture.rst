@@ -136,3 +136,40 @@ decodes. The channel buffer has two halves, so the next candidate's values
 are gathered and recovered while the current candidate decodes. A decode
 starts when its slot and half are both ready, and the half is free again at
 ``dec_sched_done``.
+
+OSD table store
+---------------
+
+``rwb_osd_table_store`` keeps the OSD tables (``osd_table_t``) of the pairs
+that construction builds for OSD. It has 40 entries, 20 for each job parity,
+so two held jobs never share one. An entry is 10 words of 256 bits in one
+single-port SRAM. Word ``i`` holds bits ``256*i`` to ``256*i+255`` of the
+packed table, and the unused top of word 9 is 0. Entry ``e`` of parity ``p``
+starts at word ``10*(20*p + e)``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Interface
+     - Kind
+     - Rule
+   * - ``cc_otab_wr`` with ``cc_otab_wr_dest``
+     - valid/ready
+     - one table into (entry, parity), entry 0 to 19. The words are written
+       from the port while valid is held, and ready comes with the last word
+   * - ``osd_otab_req``
+     - valid/ready
+     - reads the table of (entry, parity). Ready follows the grant by one
+       cycle
+   * - ``otab_osd_word``
+     - pulse
+     - words 0 to 9 of the requested table on consecutive cycles, with
+       ``otab_osd_word_index``. Word 0 comes in the cycle after the request
+       is taken
+
+A write and a read never overlap. When both wait, the side that did not go
+last goes first, so each waits for at most one operation of the other (21
+cycles). A read accepted after a write's handshake sees the new table, and a
+write accepted after a read's last word does not change it. The store keeps
+its SRAM through a reset, but a write cut by a reset leaves its entry
+undefined.

@@ -17,3 +17,4 @@ rtl/assert/rwb_soft_buffer_chk.sv
 rtl/assert/rwb_soft_gather_chk.sv
 rtl/assert/rwb_result_buffer_chk.sv
 rtl/assert/rwb_result_writer_chk.sv
+rtl/assert/rwb_osd_table_store_chk.sv

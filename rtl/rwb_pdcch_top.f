@@ -21,3 +21,4 @@ rtl/rwb_pdcch_top.sv
 rtl/rwb_desc_check.sv
 rtl/rwb_node_sequencer.sv
 rtl/rwb_soft_gather.sv
+rtl/rwb_osd_table_store.sv

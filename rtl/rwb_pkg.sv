@@ -448,6 +448,7 @@ package rwb_pkg;
   localparam int unsigned OsdCrcRows = 16;
   localparam int unsigned OsdFreeBits = 8;
   localparam int unsigned OsdEntries = 40;  // 20 for each job parity
+  localparam int unsigned OsdTableWordW = 256;  // word of the OSD table store
   localparam int unsigned OsdMaxK = OsdMaxA + CrcW;
   localparam int unsigned MagW = 7;
   localparam int unsigned ScoreW = 17;
