@@ -35,8 +35,9 @@ result-buffer half.
    and candidates, keeps the header and the checked candidate table
    (``cand_entry_t``) for that parity, and binds the job to the soft buffer
    (``eng_sbuf_bind``).
-2. The soft buffer receives the occasion into the bank and reports
-   ``sbuf_eng_done`` with the flags and the number of CCEs that arrived.
+2. The soft buffer receives the occasion into the bank. It reports
+   ``sbuf_eng_first`` when the occasion starts, and ``sbuf_eng_done`` with
+   the flags and the number of CCEs that arrived when it ends.
 3. An accepted job goes to the scheduler (``eng_sched_job``) once its stream
    is done and the previous job has left the scheduler. The scheduler reads
    candidate entries through ``sched_eng_cand_req`` (data one cycle later),
@@ -62,6 +63,10 @@ Unit interfaces
      - valid/ready
      - binds the next occasion to a bank, in ring order. The soft buffer
        takes a bind only for a bank it does not hold
+   * - ``sbuf_eng_first``
+     - pulse
+     - once per bind, in the cycle after the occasion's first beat started
+       it, or with ``sbuf_eng_done`` when the bind ended with no beat
    * - ``sbuf_eng_done``
      - pulse
      - once per bind, after the occasion ended by any rule of the stream
@@ -126,6 +131,26 @@ The scheduler and the writer never use the same result half at once, because
 a half belongs to one job from fetch to status response and the job is
 either in the scheduler or in write-back. The result buffer checks this with
 an assertion.
+
+Cycle budget
+------------
+
+The engine keeps a free-running 32-bit cycle counter and hands the
+scheduler two values of it in ``job_ctx_t``:
+
+- ``start_cycle``, the cycle in which the descriptor's read request is
+  issued. The status record's cycle count runs from it.
+- ``first_beat_cycle``, the cycle in which the soft buffer started the job's
+  occasion with its first beat. The engine takes it from ``sbuf_eng_first``,
+  one cycle less than the counter at the pulse.
+
+The scheduler counts the job's OSD budget from the later of
+``first_beat_cycle`` and the cycle the previous job left it (Decoder
+algorithm, section OSD). A first beat that waited in the soft buffer, after
+it ended the previous occasion or a skipped job, counts from the cycle it
+left the buffer, not the cycle it crossed the port. A job that ended with no
+first beat (a skipped occasion or an abort) takes the cycle its stream
+ended.
 
 Overlap
 -------

@@ -51,6 +51,8 @@ module rwb_job_engine
     output logic         eng_sbuf_abort,
     input  logic         sbuf_eng_done_valid,
     input  stream_done_t sbuf_eng_done,
+    input  logic         sbuf_eng_first_valid,
+    input  logic         sbuf_eng_first_bank,
 
     // SCHEDULER
     output logic                    eng_sched_job_valid,
@@ -116,6 +118,7 @@ module rwb_job_engine
   logic          [           7:0] job_check_index_q[2];
   logic          [RingIndexW-1:0] job_ring_index_q [2];
   logic          [    CycleW-1:0] job_start_cycle_q[2];
+  logic          [    CycleW-1:0] job_first_cycle_q[2];
   logic          [      CceW-1:0] job_cce_arrived_q[2];
   stream_flags_t                  job_flags_q      [2];
   job_result_t                    job_result_q     [2];
@@ -344,16 +347,17 @@ module rwb_job_engine
 
   always_ff @(posedge clk) begin
     if (sched_load) begin
-      eng_sched_job.aborted       <= job_aborted_q[sched_parity_q];
-      eng_sched_job.rnti          <= job_header_q[sched_parity_q].rnti;
-      eng_sched_job.cycle_budget  <= job_header_q[sched_parity_q].cycle_budget;
-      eng_sched_job.start_cycle   <= job_start_cycle_q[sched_parity_q];
-      eng_sched_job.osd_rnti_mask <= job_header_q[sched_parity_q].osd_rnti_mask;
-      eng_sched_job.dup_enable    <= job_header_q[sched_parity_q].dup_enable;
-      eng_sched_job.osd_enable    <= job_header_q[sched_parity_q].osd_enable;
-      eng_sched_job.cce_arrived   <= job_cce_arrived_q[sched_parity_q];
-      eng_sched_job.num_cand      <= CandW'(job_header_q[sched_parity_q].num_cand);
-      eng_sched_job.parity        <= sched_parity_q;
+      eng_sched_job.aborted          <= job_aborted_q[sched_parity_q];
+      eng_sched_job.rnti             <= job_header_q[sched_parity_q].rnti;
+      eng_sched_job.cycle_budget     <= job_header_q[sched_parity_q].cycle_budget;
+      eng_sched_job.start_cycle      <= job_start_cycle_q[sched_parity_q];
+      eng_sched_job.first_beat_cycle <= job_first_cycle_q[sched_parity_q];
+      eng_sched_job.osd_rnti_mask    <= job_header_q[sched_parity_q].osd_rnti_mask;
+      eng_sched_job.dup_enable       <= job_header_q[sched_parity_q].dup_enable;
+      eng_sched_job.osd_enable       <= job_header_q[sched_parity_q].osd_enable;
+      eng_sched_job.cce_arrived      <= job_cce_arrived_q[sched_parity_q];
+      eng_sched_job.num_cand         <= CandW'(job_header_q[sched_parity_q].num_cand);
+      eng_sched_job.parity           <= sched_parity_q;
     end
   end
 
@@ -541,6 +545,14 @@ module rwb_job_engine
           job_check_code_q[p]  <= check_done.cand_code;
           job_check_index_q[p] <= check_done.cand_index;
         end
+      end
+    end
+
+    // The report comes one cycle after the beat, so the count is taken back by one.
+    always_ff @(posedge clk) begin
+      if ((job_state_q[p] == JOB_STREAM) && sbuf_eng_first_valid &&
+          (sbuf_eng_first_bank == 1'(p))) begin
+        job_first_cycle_q[p] <= eng_wr_cycle - CycleW'(1);
       end
     end
 

@@ -90,6 +90,8 @@ module rwb_pdcch_top
   logic                                         eng_sbuf_abort;
   logic                                         sbuf_eng_done_valid;
   stream_done_t                                 sbuf_eng_done;
+  logic                                         sbuf_eng_first_valid;
+  logic                                         sbuf_eng_first_bank;
 
   // ENGINE AND SCHEDULER
   logic                                         eng_sched_job_valid;
@@ -244,6 +246,8 @@ module rwb_pdcch_top
       .eng_sbuf_abort           (eng_sbuf_abort),
       .sbuf_eng_done_valid      (sbuf_eng_done_valid),
       .sbuf_eng_done            (sbuf_eng_done),
+      .sbuf_eng_first_valid     (sbuf_eng_first_valid),
+      .sbuf_eng_first_bank      (sbuf_eng_first_bank),
       .eng_sched_job_valid      (eng_sched_job_valid),
       .eng_sched_job_ready      (eng_sched_job_ready),
       .eng_sched_job            (eng_sched_job),
@@ -278,6 +282,8 @@ module rwb_pdcch_top
       .eng_sbuf_abort         (eng_sbuf_abort),
       .sbuf_eng_done_valid    (sbuf_eng_done_valid),
       .sbuf_eng_done          (sbuf_eng_done),
+      .sbuf_eng_first_valid   (sbuf_eng_first_valid),
+      .sbuf_eng_first_bank    (sbuf_eng_first_bank),
       .sched_sbuf_gather_valid(sched_sbuf_gather_valid),
       .sched_sbuf_gather_ready(sched_sbuf_gather_ready),
       .sched_sbuf_gather      (sched_sbuf_gather),

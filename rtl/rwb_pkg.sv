@@ -210,10 +210,11 @@ package rwb_pkg;
 
   // ENGINE TO SCHEDULER
   typedef struct packed {
-    logic                          aborted;        // aborted before the hand-off
+    logic                          aborted;           // aborted before the hand-off
     logic [MaxRnti-1:0][RntiW-1:0] rnti;
     logic [31:0]                   cycle_budget;
     logic [CycleW-1:0]             start_cycle;
+    logic [CycleW-1:0]             first_beat_cycle;  // cycle of the occasion's first beat
     logic [7:0]                    osd_rnti_mask;
     logic                          dup_enable;
     logic                          osd_enable;

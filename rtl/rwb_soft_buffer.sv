@@ -23,6 +23,8 @@ module rwb_soft_buffer
     input  logic         eng_sbuf_abort,
     output logic         sbuf_eng_done_valid,
     output stream_done_t sbuf_eng_done,
+    output logic         sbuf_eng_first_valid,
+    output logic         sbuf_eng_first_bank,
 
     // GATHER
     input  logic                        sched_sbuf_gather_valid,
@@ -373,6 +375,24 @@ module rwb_soft_buffer
       sbuf_eng_done.flags       <= end_flags;
       sbuf_eng_done.cce_arrived <= end_cce;
     end
+  end
+
+  // FIRST BEAT REPORT
+  // One pulse per bind, at its first beat, or at its end when it never started.
+  logic first_report;
+
+  assign first_report = beat_start || (head_end && !running_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sbuf_eng_first_valid <= 1'b0;
+    end else begin
+      sbuf_eng_first_valid <= first_report;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (first_report) sbuf_eng_first_bank <= head_q.job.bank;
   end
 
   // BANK WRITE

@@ -29,6 +29,8 @@ module rwb_job_engine_chk
     input logic                           eng_sbuf_abort,
     input logic                           sbuf_eng_done_valid,
     input logic                           sbuf_eng_done_bank,
+    input logic                           sbuf_eng_first_valid,
+    input logic                           sbuf_eng_first_bank,
     input logic                           eng_sched_job_valid,
     input logic                           eng_sched_job_ready,
     input job_ctx_t                       eng_sched_job,
@@ -57,11 +59,13 @@ module rwb_job_engine_chk
     input logic                           fetch_idle
 );
 
-  logic [1:0] owned_sched;
-  logic [1:0] owned_write;
-  logic [1:0] streaming;
-  logic [1:0] held;
-  logic       head_parity_q;
+  logic [       1:0] owned_sched;
+  logic [       1:0] owned_write;
+  logic [       1:0] streaming;
+  logic [       1:0] held;
+  logic              head_parity_q;
+  logic [       1:0] first_seen_q;
+  logic [CycleW-1:0] first_beat_wait;
 
   assign streaming   = {job_state_1 == JOB_STREAM, job_state_0 == JOB_STREAM};
   assign owned_sched = {job_state_1 == JOB_SCHED, job_state_0 == JOB_SCHED};
@@ -73,6 +77,19 @@ module rwb_job_engine_chk
       head_parity_q <= 1'b0;
     end else if (wr_eng_done_valid) begin
       head_parity_q <= !head_parity_q;
+    end
+  end
+
+  assign first_beat_wait = eng_sched_job.first_beat_cycle - eng_sched_job.start_cycle;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_seen_q <= '0;
+    end else begin
+      for (int p = 0; p < 2; p++) begin
+        if (sbuf_eng_done_valid && sbuf_eng_done_bank == 1'(p)) first_seen_q[p] <= 1'b0;
+        else if (sbuf_eng_first_valid && sbuf_eng_first_bank == 1'(p)) first_seen_q[p] <= 1'b1;
+      end
     end
   end
 
@@ -158,6 +175,19 @@ module rwb_job_engine_chk
   assert property (@(posedge clk) disable iff (!rst_n) sbuf_eng_done_valid |->
       streaming[sbuf_eng_done_bank]);
 
+  a_first_beat_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) sbuf_eng_first_valid |->
+      streaming[sbuf_eng_first_bank] && !first_seen_q[sbuf_eng_first_bank]);
+
+  a_first_beat_before_done :
+  assert property (@(posedge clk) disable iff (!rst_n) sbuf_eng_done_valid |->
+      first_seen_q[sbuf_eng_done_bank] ||
+      (sbuf_eng_first_valid && sbuf_eng_first_bank == sbuf_eng_done_bank));
+
+  a_first_beat_after_fetch :
+  assert property (@(posedge clk) disable iff (!rst_n) eng_sched_job_valid |->
+      !first_beat_wait[CycleW-1]);
+
   a_sched_done_owned :
   assert property (@(posedge clk) disable iff (!rst_n) sched_eng_done_valid |->
       owned_sched[sched_eng_done_parity]);
@@ -242,6 +272,8 @@ bind rwb_job_engine rwb_job_engine_chk #(
     .eng_sbuf_abort           (eng_sbuf_abort),
     .sbuf_eng_done_valid      (sbuf_eng_done_valid),
     .sbuf_eng_done_bank       (sbuf_eng_done.bank),
+    .sbuf_eng_first_valid     (sbuf_eng_first_valid),
+    .sbuf_eng_first_bank      (sbuf_eng_first_bank),
     .eng_sched_job_valid      (eng_sched_job_valid),
     .eng_sched_job_ready      (eng_sched_job_ready),
     .eng_sched_job            (eng_sched_job),

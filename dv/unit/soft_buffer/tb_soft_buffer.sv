@@ -36,6 +36,12 @@ module tb_soft_buffer;
   } done_t;
 
   typedef struct {
+    bit          bank;
+    bit          timed;  // start from a port beat, so the report cycle is known
+    int unsigned cycle;
+  } first_t;
+
+  typedef struct {
     logic [SoftWordW-1:0] data;
     bit                   last;
   } rr_beat_t;
@@ -65,6 +71,8 @@ module tb_soft_buffer;
   logic                         eng_sbuf_abort;
   logic                         sbuf_eng_done_valid;
   stream_done_t                 sbuf_eng_done;
+  logic                         sbuf_eng_first_valid;
+  logic                         sbuf_eng_first_bank;
   logic                         sched_sbuf_gather_valid;
   logic                         sched_sbuf_gather_ready;
   gather_req_t                  sched_sbuf_gather;
@@ -89,6 +97,8 @@ module tb_soft_buffer;
       .eng_sbuf_abort         (eng_sbuf_abort),
       .sbuf_eng_done_valid    (sbuf_eng_done_valid),
       .sbuf_eng_done          (sbuf_eng_done),
+      .sbuf_eng_first_valid   (sbuf_eng_first_valid),
+      .sbuf_eng_first_bank    (sbuf_eng_first_bank),
       .sched_sbuf_gather_valid(sched_sbuf_gather_valid),
       .sched_sbuf_gather_ready(sched_sbuf_gather_ready),
       .sched_sbuf_gather      (sched_sbuf_gather),
@@ -305,11 +315,13 @@ module tb_soft_buffer;
   bit                      model_avail;
   bit                      model_avail_previous;
   done_t                   model_expected       [$];
+  first_t                  first_expected       [$];
   logic        [SoftW-1:0] model_bank           [2] [MaxValues];
 
   function automatic void model_reset();
     model_binds.delete();
     model_expected.delete();
+    first_expected.delete();
     model_started = 1'b0;
     model_beats = 0;
     model_sync = 1'b0;
@@ -320,8 +332,17 @@ module tb_soft_buffer;
     model_avail_previous = 1'b0;
   endfunction
 
+  function automatic void expect_first(input bit bank, input bit timed);
+    first_t first;
+    first.bank  = bank;
+    first.timed = timed;
+    first.cycle = cycle + 1;
+    first_expected.push_back(first);
+  endfunction
+
   function automatic void model_end(input stream_flags_t flags, input int unsigned cce);
     done_t done;
+    if (!model_started) expect_first(model_binds[0].bank, 1'b0);
     done.bank  = model_binds[0].bank;
     done.flags = flags;
     done.cce   = cce;
@@ -348,7 +369,7 @@ module tb_soft_buffer;
   endfunction
 
   function automatic void model_beat(input bit tuser, input bit tlast, input logic [127:0] data,
-                                     input int unsigned number);
+                                     input int unsigned number, input bit kept = 1'b0);
     held_t       head;
     int unsigned expected;
     int unsigned distance;
@@ -369,6 +390,7 @@ module tb_soft_buffer;
         model_keep(tlast, data, number);
         return;
       end
+      expect_first(head.bank, !kept);
       model_started = 1'b1;
       model_drop = DROP_NONE;
     end else if (tuser) begin
@@ -425,6 +447,7 @@ module tb_soft_buffer;
         keep = port_beat && model_started && s_axis_tuser[0] && model_binds.size() == 1 &&
             !bind_push;
         for (int index = 0; index < model_binds.size(); index++) begin
+          if (index != 0 || !model_started) expect_first(model_binds[index].bank, 1'b0);
           done.bank = model_binds[index].bank;
           done.flags = '0;
           done.cce = (index == 0 && model_started && !model_binds[0].malformed) ?
@@ -432,6 +455,7 @@ module tb_soft_buffer;
           model_expected.push_back(done);
         end
         if (bind_push) begin
+          expect_first(pushed.bank, 1'b0);
           done.bank  = pushed.bank;
           done.flags = '0;
           done.cce   = 0;
@@ -447,7 +471,7 @@ module tb_soft_buffer;
       end else begin
         if (model_kept && model_binds.size() > 0) begin
           model_kept = 1'b0;
-          model_beat(1'b1, model_kept_last, model_kept_data, model_kept_number);
+          model_beat(1'b1, model_kept_last, model_kept_data, model_kept_number, 1'b1);
         end else if (port_beat) begin
           if (model_binds.size() == 0) fail("beat taken with no bind");
           else
@@ -508,6 +532,31 @@ module tb_soft_buffer;
         gather_job.bank = expected.bank;
         gather_job.cce  = expected.cce;
         gather_jobs.push_back(gather_job);
+      end
+    end
+  end
+
+  // FIRST BEAT CHECK
+  int unsigned firsts_seen;
+
+  initial firsts_seen = 0;
+
+  always @(posedge clk) begin
+    first_t expected;
+    if (rst_n && sbuf_eng_first_valid) begin
+      firsts_seen++;
+      if (first_expected.size() == 0) begin
+        fail("first-beat report with none expected");
+      end else begin
+        expected = first_expected.pop_front();
+        if (sbuf_eng_first_bank != expected.bank || (expected.timed && cycle != expected.cycle)) begin
+          fail($sformatf(
+               "first-beat report bank %0d, model bank %0d at cycle %0d",
+               sbuf_eng_first_bank,
+               expected.bank,
+               expected.timed ? expected.cycle : cycle
+               ));
+        end
       end
     end
   end
@@ -1377,6 +1426,7 @@ module tb_soft_buffer;
     end
     wait_settled();
     if (model_expected.size() != 0) fail("model expects more dones");
+    if (first_expected.size() != 0) fail("model expects more first-beat reports");
     timeout_cycles = 0;
     judge(name, errors == start_errors && dones_seen - start_dones >= count / 2);
   endtask
@@ -1417,8 +1467,8 @@ module tb_soft_buffer;
     run_random(150, 4, "random occasions with resets");
     run_random(200, 2, "random numbered occasions, skips and stale ones", 1'b1);
 
-    $display("cycles %0d, gather beats %0d, dones %0d, errors %0d", cycle, rr_beats, dones_seen,
-             errors);
+    $display("cycles %0d, gather beats %0d, dones %0d, first-beat reports %0d, errors %0d", cycle,
+             rr_beats, dones_seen, firsts_seen, errors);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0 || errors != 0) $fatal(1, "tb_soft_buffer: %0d checks failed", failed);
     $finish;
