@@ -146,7 +146,7 @@ module tb_top;
       .s_axis_tvalid (s_axis_tvalid),
       .s_axis_tready (s_axis_tready),
       .s_axis_tlast  (s_axis_tlast),
-      .s_axis_tuser  ({8'd0, s_axis_tuser}),
+      .s_axis_tuser  (s_axis_tuser),
       .m_axi_awid    (m_axi_awid),
       .m_axi_awaddr  (m_axi_awaddr),
       .m_axi_awlen   (m_axi_awlen),
