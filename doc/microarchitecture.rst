@@ -104,10 +104,16 @@ Unit interfaces
    * - ``sched_rr_req`` / ``rr_sched_done``
      - valid/ready, pulse
      - recovers the E values arriving on ``sbuf_rr`` into a channel-buffer
-       half. Done follows the last LLR write
+       half, or into the OSD buffer when ``osd`` is set. Done follows the
+       last LLR write
    * - ``rr_dec_llr``
      - write, always taken
      - 16 channel LLRs at positions ``16*addr`` to ``16*addr+15`` of a half
+   * - ``rr_osd_llr``
+     - write, always taken
+     - the same words for a request with ``osd`` set, which writes nothing
+       on ``rr_dec_llr``. The scheduler sets ``osd`` to 0 until the OSD is
+       built
    * - ``sched_dec_start``
      - valid/ready
      - one decode from a channel half and a construction slot. Ready only

@@ -136,6 +136,12 @@ module rwb_pdcch_top
   logic                                         rr_dec_llr_half;
   logic            [LlrWordAddrW-1:0]           rr_dec_llr_addr;
   logic            [       Lanes-1:0][LlrW-1:0] rr_dec_llr_data;
+  // The OSD destination has no reader until the OSD is built.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                         rr_osd_llr_valid;
+  logic            [LlrWordAddrW-1:0]           rr_osd_llr_addr;
+  logic            [       Lanes-1:0][LlrW-1:0] rr_osd_llr_data;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // DECODE PATH
   logic                                         dec_cc_map_req_valid;
@@ -369,6 +375,9 @@ module rwb_pdcch_top
       .rr_dec_llr_half    (rr_dec_llr_half),
       .rr_dec_llr_addr    (rr_dec_llr_addr),
       .rr_dec_llr_data    (rr_dec_llr_data),
+      .rr_osd_llr_valid   (rr_osd_llr_valid),
+      .rr_osd_llr_addr    (rr_osd_llr_addr),
+      .rr_osd_llr_data    (rr_osd_llr_data),
       .rr_sched_done_valid(rr_sched_done_valid),
       .rr_sched_done_half (rr_sched_done_half)
   );

@@ -338,6 +338,7 @@ package rwb_pkg;
   } gather_req_t;
 
   typedef struct packed {
+    logic              osd;      // LLRs to the OSD buffer instead of a channel half
     rm_mode_e          rm_mode;
     logic [NLog2W-1:0] n_log2;
     logic [EW-1:0]     e;

@@ -21,6 +21,9 @@ module rwb_rate_recovery
     output logic                              rr_dec_llr_half,
     output logic [LlrWordAddrW-1:0]           rr_dec_llr_addr,
     output logic [       Lanes-1:0][LlrW-1:0] rr_dec_llr_data,
+    output logic                              rr_osd_llr_valid,
+    output logic [LlrWordAddrW-1:0]           rr_osd_llr_addr,
+    output logic [       Lanes-1:0][LlrW-1:0] rr_osd_llr_data,
     output logic                              rr_sched_done_valid,
     output logic                              rr_sched_done_half
 );
@@ -355,14 +358,20 @@ module rwb_rate_recovery
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rr_dec_llr_valid    <= 1'b0;
+      rr_osd_llr_valid    <= 1'b0;
       out_last_q          <= 1'b0;
       rr_sched_done_valid <= 1'b0;
     end else begin
-      rr_dec_llr_valid    <= read_valid_r1 && read_word_end_r1;
+      rr_dec_llr_valid    <= read_valid_r1 && read_word_end_r1 && !req_q.osd;
+      rr_osd_llr_valid    <= read_valid_r1 && read_word_end_r1 && req_q.osd;
       out_last_q          <= read_last_r1;
       rr_sched_done_valid <= out_last_q;
     end
   end
+
+  // The OSD buffer takes the same words, so both ports share the address and data flops.
+  assign rr_osd_llr_addr = rr_dec_llr_addr;
+  assign rr_osd_llr_data = rr_dec_llr_data;
 
   always_ff @(posedge clk) begin
     if (read_valid_r1) begin

@@ -546,6 +546,7 @@ module rwb_scheduler
           bank: job_parity_q
       };
       sched_rr_req <= '{
+          osd: 1'b0,
           rm_mode: slot_params_q[dispatch_slot_q].rm_mode,
           n_log2: slot_params_q[dispatch_slot_q].n_log2,
           e: slot_params_q[dispatch_slot_q].e,

@@ -16,6 +16,8 @@ module rwb_rate_recovery_chk
     input logic                            rr_dec_llr_valid,
     input logic                            rr_dec_llr_half,
     input logic         [LlrWordAddrW-1:0] rr_dec_llr_addr,
+    input logic                            rr_osd_llr_valid,
+    input logic         [LlrWordAddrW-1:0] rr_osd_llr_addr,
     input logic                            rr_sched_done_valid,
     input logic                            rr_sched_done_half,
     input logic                            load_re,
@@ -32,6 +34,7 @@ module rwb_rate_recovery_chk
   logic [    EW-1:0] req_e_q;
   logic [NLog2W-1:0] req_n_log2_q;
   logic              req_half_q;
+  logic              req_osd_q;
   logic [       7:0] beats_q;
   logic [       7:0] beats_expected;
   logic [       5:0] writes_q;
@@ -50,6 +53,7 @@ module rwb_rate_recovery_chk
       req_e_q      <= '0;
       req_n_log2_q <= '0;
       req_half_q   <= 1'b0;
+      req_osd_q    <= 1'b0;
       beats_q      <= '0;
       writes_q     <= '0;
       drain_age_q  <= '0;
@@ -60,6 +64,7 @@ module rwb_rate_recovery_chk
         req_e_q      <= sched_rr_req.e;
         req_n_log2_q <= sched_rr_req.n_log2;
         req_half_q   <= sched_rr_req.half;
+        req_osd_q    <= sched_rr_req.osd;
         beats_q      <= '0;
         writes_q     <= '0;
         drain_age_q  <= '0;
@@ -70,7 +75,7 @@ module rwb_rate_recovery_chk
         beats_q <= beats_q + 8'd1;
         if (sbuf_rr_last) loaded_q <= 1'b1;
       end
-      if (rr_dec_llr_valid) writes_q <= writes_q + 6'd1;
+      if (rr_dec_llr_valid || rr_osd_llr_valid) writes_q <= writes_q + 6'd1;
       if (loaded_q && active_q) drain_age_q <= drain_age_q + 7'd1;
     end
   end
@@ -80,7 +85,7 @@ module rwb_rate_recovery_chk
   // already low sees no reset edge before the first clock.
   a_quiet_in_reset :
   assert property (@(posedge clk) 1'b1 ##1 !rst_n |-> !sched_rr_req_ready && !sbuf_rr_ready &&
-      !rr_dec_llr_valid && !rr_sched_done_valid);
+      !rr_dec_llr_valid && !rr_osd_llr_valid && !rr_sched_done_valid);
 
   a_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
@@ -90,6 +95,7 @@ module rwb_rate_recovery_chk
         sbuf_rr_valid,
         sbuf_rr_ready,
         rr_dec_llr_valid,
+        rr_osd_llr_valid,
         rr_sched_done_valid
       }
   ));
@@ -130,6 +136,14 @@ module rwb_rate_recovery_chk
       && (rr_dec_llr_addr == LlrWordAddrW'(writes_q)) && (writes_q < writes_expected) &&
       (rr_dec_llr_half == req_half_q));
 
+  a_osd_writes_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n) rr_osd_llr_valid |-> active_q && loaded_q
+      && (rr_osd_llr_addr == LlrWordAddrW'(writes_q)) && (writes_q < writes_expected));
+
+  a_one_destination :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!rr_dec_llr_valid || !req_osd_q) && (!rr_osd_llr_valid || req_osd_q));
+
   a_done_after_writes :
   assert property (@(posedge clk) disable iff (!rst_n) rr_sched_done_valid |-> active_q &&
       (writes_q == writes_expected) && (rr_sched_done_half == req_half_q));
@@ -162,6 +176,8 @@ bind rwb_rate_recovery rwb_rate_recovery_chk u_rwb_rate_recovery_chk (
     .rr_dec_llr_valid   (rr_dec_llr_valid),
     .rr_dec_llr_half    (rr_dec_llr_half),
     .rr_dec_llr_addr    (rr_dec_llr_addr),
+    .rr_osd_llr_valid   (rr_osd_llr_valid),
+    .rr_osd_llr_addr    (rr_osd_llr_addr),
     .rr_sched_done_valid(rr_sched_done_valid),
     .rr_sched_done_half (rr_sched_done_half),
     .load_re            (load_re),

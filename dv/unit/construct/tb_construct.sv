@@ -55,6 +55,9 @@ module tb_construct;
   logic rr_dec_llr_half;
   logic [LlrWordAddrW-1:0] rr_dec_llr_addr;
   logic [Lanes-1:0][LlrW-1:0] rr_dec_llr_data;
+  logic rr_osd_llr_valid;
+  logic [LlrWordAddrW-1:0] rr_osd_llr_addr;
+  logic [Lanes-1:0][LlrW-1:0] rr_osd_llr_data;
   logic rr_sched_done_valid;
   logic rr_sched_done_half;
 
@@ -92,6 +95,9 @@ module tb_construct;
       .rr_dec_llr_half    (rr_dec_llr_half),
       .rr_dec_llr_addr    (rr_dec_llr_addr),
       .rr_dec_llr_data    (rr_dec_llr_data),
+      .rr_osd_llr_valid   (rr_osd_llr_valid),
+      .rr_osd_llr_addr    (rr_osd_llr_addr),
+      .rr_osd_llr_data    (rr_osd_llr_data),
       .rr_sched_done_valid(rr_sched_done_valid),
       .rr_sched_done_half (rr_sched_done_half)
   );
@@ -355,14 +361,21 @@ module tb_construct;
   int unsigned llr_errors;
   bit llr_half;
   bit llr_done;
+  bit llr_osd;  // every other recovery goes to the OSD port
+
+  initial llr_osd = 1'b1;
 
   always @(posedge clk) begin
-    if (rst_n && rr_dec_llr_valid) begin
-      if (llr_expected.size() == 0 || llr_done) begin
+    if (rst_n && (rr_dec_llr_valid || rr_osd_llr_valid)) begin
+      if (llr_expected.size() == 0 || llr_done || rr_osd_llr_valid != llr_osd ||
+          rr_dec_llr_valid == llr_osd) begin
         llr_errors++;
-      end else if (rr_dec_llr_addr != LlrWordAddrW'(llr_writes) ||
-                   rr_dec_llr_half != llr_half ||
-                   rr_dec_llr_data !== llr_expected.pop_front()) begin
+      end else if (llr_osd && (rr_osd_llr_addr != LlrWordAddrW'(llr_writes) ||
+                               rr_osd_llr_data !== llr_expected.pop_front())) begin
+        llr_errors++;
+      end else if (!llr_osd && (rr_dec_llr_addr != LlrWordAddrW'(llr_writes) ||
+                                rr_dec_llr_half != llr_half ||
+                                rr_dec_llr_data !== llr_expected.pop_front())) begin
         llr_errors++;
       end
       llr_writes++;
@@ -383,10 +396,12 @@ module tb_construct;
     llr_writes = 0;
     llr_done = 1'b0;
     llr_half = vector.half[0];
+    llr_osd = !llr_osd;
     foreach (vector.words[index]) llr_expected.push_back(vector.words[index]);
 
     sched_rr_req_valid <= 1'b1;
     sched_rr_req <= '{
+        osd: llr_osd,
         rm_mode: rm_mode_e'(vector.rm_mode),
         n_log2: NLog2W'(vector.n_log2),
         e: EW'(vector.e),
@@ -477,6 +492,7 @@ module tb_construct;
     };
     sched_rr_req_valid <= 1'b1;
     sched_rr_req <= '{
+        osd: 1'b0,
         rm_mode: rm_mode_e'(recover_vector_cut.rm_mode),
         n_log2: NLog2W'(recover_vector_cut.n_log2),
         e: EW'(recover_vector_cut.e),
