@@ -117,6 +117,9 @@ Top-level scenarios
      - two jobs held with the timeout on: occasion 0 times out, its rest and
        a resent copy are dropped, and occasion 1 arrives 30,000 cycles late
        and is still decoded by job 1
+   * - ``occasion_kept_over_abort``
+     - the first beat of occasion 2 ends job 1, waits through an abort with
+       no job held, and is decoded by job 2, posted after the abort
    * - ``late_occasion``
      - an occasion that starts long after the timeout value (S2)
    * - ``reset_mid_stream``, ``reset_in_fetch``

@@ -472,6 +472,22 @@ def occasion_late_after_timeout(s):
 
 
 @scenario
+def occasion_kept_over_abort(s):
+    # The first beat of occasion 2 ends job 1 and is kept with no job held. An abort follows,
+    # and job 2, posted afterwards, must still take it.
+    occasions = {}
+    for job in range(3):
+        _, occasions[job] = numbered_job(s, f"job{job}", job)
+    for job in (0, 2):
+        s.add_occasion(occasions[job], f"job{job}", number=job)
+    s.setup["tail"] = 2
+    s.events += [("wait_head", 2), ("wait_cycles", 100), ("write_reg", REG_CTRL, 3),
+                 ("wait_cycles", 100), ("tail", 3)]
+    s.notes.append("job 1 ends UNDERRUN at the first beat of occasion 2, which waits through an "
+                   "abort with no job held and is decoded by job 2")
+
+
+@scenario
 def missing_tlast_numbered(s):
     def change(beats):
         beats[-1].tlast = 0
