@@ -93,6 +93,8 @@ module rwb_soft_buffer
   logic                                         drop_to_tlast_q;
   logic                                         pending_valid_q;
   logic                                         pending_valid_d;
+  logic                                         pending_hold;
+  logic                                         head_ready_next;
   logic          [SoftWordW-1:0]                pending_data_q;
   logic                                         pending_last_q;
   logic          [OccasionW-1:0]                pending_number_q;
@@ -106,6 +108,7 @@ module rwb_soft_buffer
   logic                                         end_abort;
   logic                                         end_aborted;
   logic                                         head_end;
+  logic                                         stream_end;
   stream_flags_t                                end_flags;
   logic          [     CceW-1:0]                end_cce;
 
@@ -145,10 +148,11 @@ module rwb_soft_buffer
   end
 
   // A kept first beat waits in the pending register until a bind that is not aborted is at the
-  // head, and it takes priority because the port is not ready meanwhile.
+  // head, and it takes priority because the port is not ready meanwhile. The beat terms leave
+  // out the abort, which is applied where they update state, to keep it off the long paths.
   assign port_beat = s_axis_tvalid && s_axis_tready;
-  assign pending_use = pending_valid_q && head_valid_q && !head_q.aborted && !eng_sbuf_abort;
-  assign beat_valid = pending_use || (port_beat && !eng_sbuf_abort);
+  assign pending_use = pending_valid_q && head_valid_q && !head_q.aborted;
+  assign beat_valid = pending_use || port_beat;
   assign beat_first = pending_use || s_axis_tuser[0];
   assign beat_last = pending_use ? pending_last_q : s_axis_tlast;
   assign beat_data = pending_use ? pending_data_q : port_data;
@@ -174,7 +178,7 @@ module rwb_soft_buffer
   // occasion still finds it.
   assign abort_keep = eng_sbuf_abort && port_beat && running_q && s_axis_tuser[0] &&
       !next_valid_q && !bind_push;
-  assign pending_load = beat_split || abort_keep || (beat_ahead && !pending_use);
+  assign pending_load = eng_sbuf_abort ? abort_keep : beat_split || (beat_ahead && !pending_use);
 
   // CCE COUNT
   assign phase_sum = phase_q + PhaseW'(Lanes);
@@ -185,12 +189,13 @@ module rwb_soft_buffer
   // OCCASION END
   assign end_complete = beat_take && beat_expected_last;
   assign end_early = beat_take && !beat_expected_last && beat_last;
-  assign end_timeout = running_q && !beat_valid && !eng_sbuf_abort && timeout_enable_q &&
+  assign end_timeout = running_q && !beat_valid && timeout_enable_q &&
       (idle_count_q >= timeout_limit_q);
   assign end_abort = eng_sbuf_abort && head_valid_q;
-  assign end_aborted = head_valid_q && head_q.aborted && !eng_sbuf_abort;
-  assign head_end = beat_split || beat_ahead || end_complete || end_early || end_timeout ||
-      end_abort || end_aborted;
+  assign end_aborted = head_valid_q && head_q.aborted;
+  assign stream_end = beat_split || beat_ahead || end_complete || end_early || end_timeout ||
+      end_aborted;
+  assign head_end = end_abort || (stream_end && !eng_sbuf_abort);
 
   always_comb begin
     end_flags = '0;
@@ -254,14 +259,22 @@ module rwb_soft_buffer
 
   // HANDSHAKE READIES
   // Both readies are flops, so neither depends on this cycle's inputs at the port.
-  assign pending_valid_d = (pending_valid_q && !(pending_use && !beat_ahead)) || pending_load;
+  assign pending_valid_d = (pending_valid_q && !(pending_use && !beat_ahead && !eng_sbuf_abort)) ||
+      pending_load;
+
+  // The ready is built as if there were no abort and then cleared by it, which gives the same
+  // value because an abort marks every bind that the next cycle could hold.
+  assign pending_hold = (pending_valid_q && !(pending_use && !beat_ahead)) || beat_split ||
+      (beat_ahead && !pending_use);
+  assign head_ready_next = stream_end ? (next_valid_q ? !next_q.aborted : bind_push) :
+      (head_valid_q ? !head_q.aborted : bind_push);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s_axis_tready       <= 1'b0;
       eng_sbuf_bind_ready <= 1'b0;
     end else begin
-      s_axis_tready       <= head_valid_d && !head_d.aborted && !pending_valid_d;
+      s_axis_tready       <= !eng_sbuf_abort && head_ready_next && !pending_hold;
       eng_sbuf_bind_ready <= !next_valid_d;
     end
   end
@@ -400,7 +413,7 @@ module rwb_soft_buffer
     if (!rst_n) begin
       write_valid_q <= 1'b0;
     end else begin
-      write_valid_q <= beat_take && !head_malformed;
+      write_valid_q <= beat_take && !head_malformed && !eng_sbuf_abort;
     end
   end
 

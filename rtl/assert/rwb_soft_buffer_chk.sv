@@ -24,6 +24,10 @@ module rwb_soft_buffer_chk
     input logic                        beat_behind,
     input logic                        beat_take,
     input logic                        head_end,
+    input logic                        eng_sbuf_abort,
+    input logic                        head_valid_d,
+    input logic                        head_aborted_d,
+    input logic                        pending_valid_d,
     input logic        [OccasionW-1:0] beat_number,
     input logic        [OccasionW-1:0] head_occasion,
     input logic                        write_valid_q,
@@ -51,6 +55,11 @@ module rwb_soft_buffer_chk
   ));
 
   // STREAM
+  a_ready_from_next_state :
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 ##1 1'b1 |-> s_axis_tready == $past(
+      head_valid_d && !head_aborted_d && !pending_valid_d
+  ));
+
   a_ready_needs_bind :
   assert property (@(posedge clk) disable iff (!rst_n) s_axis_tready |-> head_valid_q);
 
@@ -76,10 +85,11 @@ module rwb_soft_buffer_chk
       head_end && !beat_take && distance inside {[8'd1 : 8'd127]});
 
   a_ahead_kept :
-  assert property (@(posedge clk) disable iff (!rst_n) beat_ahead |=> pending_valid_q);
+  assert property (@(posedge clk) disable iff (!rst_n) beat_ahead && !eng_sbuf_abort |=>
+      pending_valid_q);
 
   a_behind_dropped :
-  assert property (@(posedge clk) disable iff (!rst_n) beat_behind |->
+  assert property (@(posedge clk) disable iff (!rst_n) beat_behind && !eng_sbuf_abort |->
       !head_end && !beat_take && distance[OccasionW-1]);
 
   a_one_verdict :
@@ -149,6 +159,10 @@ bind rwb_soft_buffer rwb_soft_buffer_chk u_rwb_soft_buffer_chk (
     .beat_behind            (beat_behind),
     .beat_take              (beat_take),
     .head_end               (head_end),
+    .eng_sbuf_abort         (eng_sbuf_abort),
+    .head_valid_d           (head_valid_d),
+    .head_aborted_d         (head_d.aborted),
+    .pending_valid_d        (pending_valid_d),
     .beat_number            (beat_number),
     .head_occasion          (head_q.job.occasion),
     .write_valid_q          (write_valid_q),
