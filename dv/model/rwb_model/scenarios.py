@@ -394,7 +394,7 @@ def numbered_beats(s, occasion, name, number):
 
 @scenario
 def occasion_wrap(s):
-    # Running numbers through 255 to 0, with junk in tuser[8:1] of every other beat
+    # Running numbers through 255 to 0, with junk in tuser[8:1] after each first beat
     for job, number in enumerate((253, 254, 255, 0, 1)):
         _, occasion = numbered_job(s, f"job{job}", number)
         s.add_occasion(occasion, f"job{job}", number=number)
