@@ -906,6 +906,57 @@ module tb_bfm;
     judge("job checker", errors == start_errors && jobs.jobs_done == 3);
   endtask
 
+  // Record bursts must follow the fixed split, and the status must be one
+  // burst of two beats.
+  task automatic test_burst_split();
+    tb_pkg::tb_job_checker jobs = new();
+    int unsigned start_errors = errors;
+    int unsigned expected = 0;
+    logic [127:0] page_job = {32'h0, 32'h0000_A000, 32'h0, 32'h0000_7FE0};
+
+    jobs.quiet_violations = 1'b1;
+    jobs.check_split = 1'b1;
+    jobs.reset();
+    jobs.configure(64'h1000, 3);
+    jobs.post(3);
+
+    // Clean job: both records in one burst
+    jobs.read_issue(bus_item(BUS_READ_ISSUE, 1, 64'h1000, 16, 10, 10), job_words_0_3(),
+                    job_words_4_7(0));
+    jobs.write_issue(bus_item(BUS_WRITE_ISSUE, 2, 64'h8000, 4, 100, 101));
+    jobs.write_answer(bus_item(BUS_WRITE_ANSWER, 2, 64'h8000, 4, 100, 120));
+    jobs.write_issue(bus_item(BUS_WRITE_ISSUE, 3, 64'h9000, 2, 121, 122));
+    jobs.write_answer(bus_item(BUS_WRITE_ANSWER, 3, 64'h9000, 2, 121, 130));
+    check_faults(jobs, expected, "a clean split");
+
+    // Records cut short, then the status as two single beats
+    jobs.read_issue(bus_item(BUS_READ_ISSUE, 4, 64'h1100, 16, 140, 140), job_words_0_3(),
+                    job_words_4_7(1));
+    jobs.write_issue(bus_item(BUS_WRITE_ISSUE, 5, 64'h8100, 2, 150, 150));
+    jobs.write_issue(bus_item(BUS_WRITE_ISSUE, 6, 64'h8120, 2, 151, 151));
+    jobs.write_answer(bus_item(BUS_WRITE_ANSWER, 5, 64'h8100, 2, 150, 160));
+    jobs.write_answer(bus_item(BUS_WRITE_ANSWER, 6, 64'h8120, 2, 151, 161));
+    jobs.write_issue(bus_item(BUS_WRITE_ISSUE, 7, 64'h9100, 1, 162, 162));
+    jobs.write_issue(bus_item(BUS_WRITE_ISSUE, 8, 64'h9110, 1, 163, 163));
+    jobs.write_answer(bus_item(BUS_WRITE_ANSWER, 7, 64'h9100, 1, 162, 170));
+    jobs.write_answer(bus_item(BUS_WRITE_ANSWER, 8, 64'h9110, 1, 163, 171));
+    expected += 3;
+    check_faults(jobs, expected, "a short record burst and a split status");
+
+    // Records at 7FE0 must be cut at the 4 KiB boundary
+    jobs.read_issue(bus_item(BUS_READ_ISSUE, 9, 64'h1200, 16, 180, 180), job_words_0_3(), page_job);
+    jobs.write_issue(bus_item(BUS_WRITE_ISSUE, 10, 64'h7FE0, 4, 190, 190));
+    jobs.write_answer(bus_item(BUS_WRITE_ANSWER, 10, 64'h7FE0, 4, 190, 200));
+    jobs.write_issue(bus_item(BUS_WRITE_ISSUE, 11, 64'hA000, 2, 201, 201));
+    jobs.write_answer(bus_item(BUS_WRITE_ANSWER, 11, 64'hA000, 2, 201, 210));
+    expected += 1;
+    check_faults(jobs, expected, "a record burst across 4 KiB");
+    jobs.final_check(3);
+    check_faults(jobs, expected, "the end of the split run");
+
+    judge("burst split", errors == start_errors && jobs.jobs_done == 3);
+  endtask
+
   // MAIN
   initial begin
     rst_n = 1'b0;
@@ -916,6 +967,7 @@ module tb_bfm;
     test_stream();
     test_memory();
     test_job_checker();
+    test_burst_split();
 
     $display("axil %0d reads %0d writes, stream %0d beats, memory %0d reads %0d writes",
              u_axil.reads_done, u_axil.writes_done, stream_taken, u_mem.reads_done,
