@@ -65,8 +65,8 @@ Unit benches
    * - ``dv/unit/lib``
      - FIFO, skid buffer and RAM wrappers under random backpressure
    * - ``dv/unit/bfm``
-     - the bus models and the testbench's own checks, including cases that
-       must fail
+     - the bus models and the testbench's own checks, the burst split
+       included, with cases that must fail
 
 Top-level scenarios
 -------------------
