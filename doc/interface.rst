@@ -447,9 +447,10 @@ with ``d = (tuser[8:1] - occasion) mod 256``:
      - the occasion starts
    * - 1 to 127
      - ahead, the waiting job's occasion was never sent
-     - the waiting job ends with the ``UNDERRUN`` flag and 0 CCEs arrived.
-       The beat is kept and compared in the same way with the next bound
-       descriptor, and ``tready`` stays low until that comparison
+     - the waiting job ends with the ``UNDERRUN`` flag (none if MALFORMED)
+       and 0 CCEs arrived. The beat is kept and compared in the same way
+       with the next bound descriptor, and ``tready`` stays low until that
+       comparison
    * - 128 to 255
      - behind, the occasion of a job that has already ended
      - the beat is dropped, and so is the rest of its occasion, up to and
