@@ -35,8 +35,9 @@ result-buffer half.
    and candidates, keeps the header and the checked candidate table
    (``cand_entry_t``) for that parity, and binds the job to the soft buffer
    (``eng_sbuf_bind``).
-2. The soft buffer receives the occasion into the bank and reports
-   ``sbuf_eng_done`` with the flags and the number of CCEs that arrived.
+2. The soft buffer receives the occasion into the bank. It reports
+   ``sbuf_eng_first`` when the occasion starts, and ``sbuf_eng_done`` with
+   the flags and the number of CCEs that arrived when it ends.
 3. An accepted job goes to the scheduler (``eng_sched_job``) once its stream
    is done and the previous job has left the scheduler. The scheduler reads
    candidate entries through ``sched_eng_cand_req`` (data one cycle later),
@@ -62,6 +63,10 @@ Unit interfaces
      - valid/ready
      - binds the next occasion to a bank, in ring order. The soft buffer
        takes a bind only for a bank it does not hold
+   * - ``sbuf_eng_first``
+     - pulse
+     - once per bind, in the cycle after the occasion's first beat started
+       it, or with ``sbuf_eng_done`` when the bind ended with no beat
    * - ``sbuf_eng_done``
      - pulse
      - once per bind, after the occasion ended by any rule of the stream
@@ -99,10 +104,16 @@ Unit interfaces
    * - ``sched_rr_req`` / ``rr_sched_done``
      - valid/ready, pulse
      - recovers the E values arriving on ``sbuf_rr`` into a channel-buffer
-       half. Done follows the last LLR write
+       half, or into the OSD buffer when ``osd`` is set. Done follows the
+       last LLR write
    * - ``rr_dec_llr``
      - write, always taken
      - 16 channel LLRs at positions ``16*addr`` to ``16*addr+15`` of a half
+   * - ``rr_osd_llr``
+     - write, always taken
+     - the same words for a request with ``osd`` set, which writes nothing
+       on ``rr_dec_llr``. The scheduler sets ``osd`` to 0 until the OSD is
+       built
    * - ``sched_dec_start``
      - valid/ready
      - one decode from a channel half and a construction slot. Ready only
@@ -127,6 +138,26 @@ a half belongs to one job from fetch to status response and the job is
 either in the scheduler or in write-back. The result buffer checks this with
 an assertion.
 
+Cycle budget
+------------
+
+The engine keeps a free-running 32-bit cycle counter and hands the
+scheduler two values of it in ``job_ctx_t``:
+
+- ``start_cycle``, the cycle in which the descriptor's read request is
+  issued. The status record's cycle count runs from it.
+- ``first_beat_cycle``, the cycle in which the soft buffer started the job's
+  occasion with its first beat. The engine takes it from ``sbuf_eng_first``,
+  one cycle less than the counter at the pulse.
+
+The scheduler counts the job's OSD budget from the later of
+``first_beat_cycle`` and the cycle the previous job left it (Decoder
+algorithm, section OSD). A first beat that waited in the soft buffer, after
+it ended the previous occasion or a skipped job, counts from the cycle it
+left the buffer, not the cycle it crossed the port. A job that ended with no
+first beat (a skipped occasion or an abort) takes the cycle its stream
+ended.
+
 Overlap
 -------
 
@@ -136,3 +167,40 @@ decodes. The channel buffer has two halves, so the next candidate's values
 are gathered and recovered while the current candidate decodes. A decode
 starts when its slot and half are both ready, and the half is free again at
 ``dec_sched_done``.
+
+OSD table store
+---------------
+
+``rwb_osd_table_store`` keeps the OSD tables (``osd_table_t``) of the pairs
+that construction builds for OSD. It has 40 entries, 20 for each job parity,
+so two held jobs never share one. An entry is 10 words of 256 bits in one
+single-port SRAM. Word ``i`` holds bits ``256*i`` to ``256*i+255`` of the
+packed table, and the unused top of word 9 is 0. Entry ``e`` of parity ``p``
+starts at word ``10*(20*p + e)``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Interface
+     - Kind
+     - Rule
+   * - ``cc_otab_wr`` with ``cc_otab_wr_dest``
+     - valid/ready
+     - one table into (entry, parity), entry 0 to 19. The words are written
+       from the port while valid is held, and ready comes with the last word
+   * - ``osd_otab_req``
+     - valid/ready
+     - reads the table of (entry, parity). Ready follows the grant by one
+       cycle
+   * - ``otab_osd_word``
+     - pulse
+     - words 0 to 9 of the requested table on consecutive cycles, with
+       ``otab_osd_word_index``. Word 0 comes in the cycle after the request
+       is taken
+
+A write and a read never overlap. When both wait, the side that did not go
+last goes first, so each waits for at most one operation of the other (21
+cycles). A read accepted after a write's handshake sees the new table, and a
+write accepted after a read's last word does not change it. The store keeps
+its SRAM through a reset, but a write cut by a reset leaves its entry
+undefined.

@@ -32,7 +32,7 @@ module rwb_pdcch_top
     input  logic         s_axis_tvalid,
     output logic         s_axis_tready,
     input  logic         s_axis_tlast,
-    input  logic         s_axis_tuser,
+    input  logic [  8:0] s_axis_tuser,
 
     // MEMORY
     output logic [  ID_W-1:0] m_axi_awid,
@@ -90,6 +90,8 @@ module rwb_pdcch_top
   logic                                         eng_sbuf_abort;
   logic                                         sbuf_eng_done_valid;
   stream_done_t                                 sbuf_eng_done;
+  logic                                         sbuf_eng_first_valid;
+  logic                                         sbuf_eng_first_bank;
 
   // ENGINE AND SCHEDULER
   logic                                         eng_sched_job_valid;
@@ -134,6 +136,12 @@ module rwb_pdcch_top
   logic                                         rr_dec_llr_half;
   logic            [LlrWordAddrW-1:0]           rr_dec_llr_addr;
   logic            [       Lanes-1:0][LlrW-1:0] rr_dec_llr_data;
+  // The OSD destination has no reader until the OSD is built.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                         rr_osd_llr_valid;
+  logic            [LlrWordAddrW-1:0]           rr_osd_llr_addr;
+  logic            [       Lanes-1:0][LlrW-1:0] rr_osd_llr_data;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // DECODE PATH
   logic                                         dec_cc_map_req_valid;
@@ -244,6 +252,8 @@ module rwb_pdcch_top
       .eng_sbuf_abort           (eng_sbuf_abort),
       .sbuf_eng_done_valid      (sbuf_eng_done_valid),
       .sbuf_eng_done            (sbuf_eng_done),
+      .sbuf_eng_first_valid     (sbuf_eng_first_valid),
+      .sbuf_eng_first_bank      (sbuf_eng_first_bank),
       .eng_sched_job_valid      (eng_sched_job_valid),
       .eng_sched_job_ready      (eng_sched_job_ready),
       .eng_sched_job            (eng_sched_job),
@@ -278,6 +288,8 @@ module rwb_pdcch_top
       .eng_sbuf_abort         (eng_sbuf_abort),
       .sbuf_eng_done_valid    (sbuf_eng_done_valid),
       .sbuf_eng_done          (sbuf_eng_done),
+      .sbuf_eng_first_valid   (sbuf_eng_first_valid),
+      .sbuf_eng_first_bank    (sbuf_eng_first_bank),
       .sched_sbuf_gather_valid(sched_sbuf_gather_valid),
       .sched_sbuf_gather_ready(sched_sbuf_gather_ready),
       .sched_sbuf_gather      (sched_sbuf_gather),
@@ -363,6 +375,9 @@ module rwb_pdcch_top
       .rr_dec_llr_half    (rr_dec_llr_half),
       .rr_dec_llr_addr    (rr_dec_llr_addr),
       .rr_dec_llr_data    (rr_dec_llr_data),
+      .rr_osd_llr_valid   (rr_osd_llr_valid),
+      .rr_osd_llr_addr    (rr_osd_llr_addr),
+      .rr_osd_llr_data    (rr_osd_llr_data),
       .rr_sched_done_valid(rr_sched_done_valid),
       .rr_sched_done_half (rr_sched_done_half)
   );

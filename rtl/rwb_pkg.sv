@@ -24,6 +24,7 @@ package rwb_pkg;
   localparam int unsigned SoftWords = 864;
   localparam int unsigned SoftAddrW = 10;
   localparam int unsigned TimeoutW = 24;
+  localparam int unsigned OccasionW = 8;
 
   // CODE
   localparam int unsigned MaxA = 140;
@@ -166,6 +167,7 @@ package rwb_pkg;
     logic [MaxRnti-1:0][RntiW-1:0] rnti;
     logic [HostAddrW-1:0]          status_addr;
     logic [HostAddrW-1:0]          result_addr;
+    logic [OccasionW-1:0]          occasion;
     logic [31:0]                   cycle_budget;
     logic [7:0]                    osd_rnti_mask;
     logic                          dup_enable;
@@ -194,9 +196,10 @@ package rwb_pkg;
 
   // ENGINE TO SOFT BUFFER
   typedef struct packed {
-    logic            malformed;
-    logic [CceW-1:0] num_cce;
-    logic            bank;
+    logic [OccasionW-1:0] occasion;
+    logic                 malformed;
+    logic [CceW-1:0]      num_cce;
+    logic                 bank;
   } bind_t;
 
   typedef struct packed {
@@ -207,10 +210,11 @@ package rwb_pkg;
 
   // ENGINE TO SCHEDULER
   typedef struct packed {
-    logic                          aborted;        // aborted before the hand-off
+    logic                          aborted;           // aborted before the hand-off
     logic [MaxRnti-1:0][RntiW-1:0] rnti;
     logic [31:0]                   cycle_budget;
     logic [CycleW-1:0]             start_cycle;
+    logic [CycleW-1:0]             first_beat_cycle;  // cycle of the occasion's first beat
     logic [7:0]                    osd_rnti_mask;
     logic                          dup_enable;
     logic                          osd_enable;
@@ -334,6 +338,7 @@ package rwb_pkg;
   } gather_req_t;
 
   typedef struct packed {
+    logic              osd;      // LLRs to the OSD buffer instead of a channel half
     rm_mode_e          rm_mode;
     logic [NLog2W-1:0] n_log2;
     logic [EW-1:0]     e;
@@ -445,6 +450,7 @@ package rwb_pkg;
   localparam int unsigned OsdCrcRows = 16;
   localparam int unsigned OsdFreeBits = 8;
   localparam int unsigned OsdEntries = 40;  // 20 for each job parity
+  localparam int unsigned OsdTableWordW = 256;  // word of the OSD table store
   localparam int unsigned OsdMaxK = OsdMaxA + CrcW;
   localparam int unsigned MagW = 7;
   localparam int unsigned ScoreW = 17;

@@ -9,12 +9,12 @@ module rwb_soft_buffer
     input cfg_t regs_cfg,
 
     // STREAM
-    input  logic [127:0] s_axis_tdata,
+    input  logic [      127:0] s_axis_tdata,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic         s_axis_tvalid,
-    output logic         s_axis_tready,
-    input  logic         s_axis_tlast,
-    input  logic         s_axis_tuser,
+    input  logic               s_axis_tvalid,
+    output logic               s_axis_tready,
+    input  logic               s_axis_tlast,
+    input  logic [OccasionW:0] s_axis_tuser,
 
     // JOB ENGINE
     input  logic         eng_sbuf_bind_valid,
@@ -23,6 +23,8 @@ module rwb_soft_buffer
     input  logic         eng_sbuf_abort,
     output logic         sbuf_eng_done_valid,
     output stream_done_t sbuf_eng_done,
+    output logic         sbuf_eng_first_valid,
+    output logic         sbuf_eng_first_bank,
 
     // GATHER
     input  logic                        sched_sbuf_gather_valid,
@@ -65,8 +67,13 @@ module rwb_soft_buffer
   logic                                         beat_first;
   logic                                         beat_last;
   logic          [SoftWordW-1:0]                beat_data;
+  logic          [OccasionW-1:0]                beat_number;
+  logic          [OccasionW-1:0]                occasion_distance;
+  logic                                         beat_opening;
   logic                                         beat_split;
   logic                                         beat_start;
+  logic                                         beat_ahead;
+  logic                                         beat_behind;
   logic                                         beat_discard;
   logic                                         beat_take;
   logic                                         beat_expected_last;
@@ -86,8 +93,11 @@ module rwb_soft_buffer
   logic                                         drop_to_tlast_q;
   logic                                         pending_valid_q;
   logic                                         pending_valid_d;
+  logic                                         pending_hold;
+  logic                                         head_ready_next;
   logic          [SoftWordW-1:0]                pending_data_q;
   logic                                         pending_last_q;
+  logic          [OccasionW-1:0]                pending_number_q;
   logic                                         pending_load;
   logic                                         abort_keep;
 
@@ -98,6 +108,7 @@ module rwb_soft_buffer
   logic                                         end_abort;
   logic                                         end_aborted;
   logic                                         head_end;
+  logic                                         stream_end;
   stream_flags_t                                end_flags;
   logic          [     CceW-1:0]                end_cce;
 
@@ -136,27 +147,38 @@ module rwb_soft_buffer
     assign port_data[lane*SoftW+:SoftW] = s_axis_tdata[lane*8+:SoftW];
   end
 
-  // A kept tuser beat waits in the pending register until a bind that is not aborted is at the
-  // head, and it takes priority because the port is not ready meanwhile.
+  // A kept first beat waits in the pending register until a bind that is not aborted is at the
+  // head, and it takes priority because the port is not ready meanwhile. The beat terms leave
+  // out the abort, which is applied where they update state, to keep it off the long paths.
   assign port_beat = s_axis_tvalid && s_axis_tready;
-  assign pending_use = pending_valid_q && head_valid_q && !head_q.aborted && !eng_sbuf_abort;
-  assign beat_valid = pending_use || (port_beat && !eng_sbuf_abort);
-  assign beat_first = pending_use || s_axis_tuser;
+  assign pending_use = pending_valid_q && head_valid_q && !head_q.aborted;
+  assign beat_valid = pending_use || port_beat;
+  assign beat_first = pending_use || s_axis_tuser[0];
   assign beat_last = pending_use ? pending_last_q : s_axis_tlast;
   assign beat_data = pending_use ? pending_data_q : port_data;
 
   assign head_malformed = head_q.job.malformed;
   assign beat_split = beat_valid && running_q && beat_first;
-  assign beat_start = beat_valid && !running_q && beat_first;
   assign beat_discard = beat_valid && !running_q && !beat_first;
+
+  // OCCASION NUMBER
+  // A first beat is compared with the waiting bind modulo 256. Behind drops that occasion, and
+  // ahead ends the waiting bind and keeps the beat for the next one.
+  assign beat_number = pending_use ? pending_number_q : s_axis_tuser[OccasionW:1];
+  assign occasion_distance = beat_number - head_q.job.occasion;
+  assign beat_opening = beat_valid && !running_q && beat_first;
+  assign beat_start = beat_opening && (occasion_distance == '0);
+  assign beat_behind = beat_opening && occasion_distance[OccasionW-1];
+  assign beat_ahead = beat_opening && !occasion_distance[OccasionW-1] && (occasion_distance != '0);
+
   assign beat_take = beat_start || (beat_valid && running_q && !beat_first);
   assign beat_expected_last = !head_malformed && (beat_count_q == head_q.last_beat);
 
-  // A tuser beat in the abort cycle is kept only when no held bind owns it, so the next
-  // occasion still finds its first beat.
-  assign abort_keep = eng_sbuf_abort && port_beat && running_q && s_axis_tuser &&
+  // A first beat in the abort cycle is kept only when no held bind owns it, so the next
+  // occasion still finds it.
+  assign abort_keep = eng_sbuf_abort && port_beat && running_q && s_axis_tuser[0] &&
       !next_valid_q && !bind_push;
-  assign pending_load = beat_split || abort_keep;
+  assign pending_load = eng_sbuf_abort ? abort_keep : beat_split || (beat_ahead && !pending_use);
 
   // CCE COUNT
   assign phase_sum = phase_q + PhaseW'(Lanes);
@@ -167,12 +189,13 @@ module rwb_soft_buffer
   // OCCASION END
   assign end_complete = beat_take && beat_expected_last;
   assign end_early = beat_take && !beat_expected_last && beat_last;
-  assign end_timeout = running_q && !beat_valid && !eng_sbuf_abort && timeout_enable_q &&
+  assign end_timeout = running_q && !beat_valid && timeout_enable_q &&
       (idle_count_q >= timeout_limit_q);
   assign end_abort = eng_sbuf_abort && head_valid_q;
-  assign end_aborted = head_valid_q && head_q.aborted && !eng_sbuf_abort;
-  assign head_end = beat_split || end_complete || end_early || end_timeout || end_abort ||
+  assign end_aborted = head_valid_q && head_q.aborted;
+  assign stream_end = beat_split || beat_ahead || end_complete || end_early || end_timeout ||
       end_aborted;
+  assign head_end = end_abort || (stream_end && !eng_sbuf_abort);
 
   always_comb begin
     end_flags = '0;
@@ -185,6 +208,7 @@ module rwb_soft_buffer
       end_flags.underrun = beat_split || end_early || end_timeout;
       end_flags.timeout  = end_timeout;
       end_flags.overrun  = end_complete && !beat_last;
+      if (beat_ahead) end_flags.underrun = 1'b1;
     end
     if (head_malformed) end_cce = '0;
   end
@@ -235,14 +259,22 @@ module rwb_soft_buffer
 
   // HANDSHAKE READIES
   // Both readies are flops, so neither depends on this cycle's inputs at the port.
-  assign pending_valid_d = (pending_valid_q && !pending_use) || pending_load;
+  assign pending_valid_d = (pending_valid_q && !(pending_use && !beat_ahead && !eng_sbuf_abort)) ||
+      pending_load;
+
+  // The ready is built as if there were no abort and then cleared by it, which gives the same
+  // value because an abort marks every bind that the next cycle could hold.
+  assign pending_hold = (pending_valid_q && !(pending_use && !beat_ahead)) || beat_split ||
+      (beat_ahead && !pending_use);
+  assign head_ready_next = stream_end ? (next_valid_q ? !next_q.aborted : bind_push) :
+      (head_valid_q ? !head_q.aborted : bind_push);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s_axis_tready       <= 1'b0;
       eng_sbuf_bind_ready <= 1'b0;
     end else begin
-      s_axis_tready       <= head_valid_d && !head_d.aborted && !pending_valid_d;
+      s_axis_tready       <= !eng_sbuf_abort && head_ready_next && !pending_hold;
       eng_sbuf_bind_ready <= !next_valid_d;
     end
   end
@@ -278,8 +310,8 @@ module rwb_soft_buffer
   end
 
   // DROP MODES
-  // After a reset, a timeout or an abort the stream is dropped up to a tuser beat. After an
-  // overrun it is dropped up to a tlast beat, or up to a tuser beat, which is kept.
+  // After a reset, a timeout or an abort the stream is dropped up to a first beat. After an
+  // overrun or a behind first beat it is dropped up to a tlast beat, or up to a first beat.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       drop_to_tuser_q <= 1'b1;
@@ -290,6 +322,9 @@ module rwb_soft_buffer
     end else if (end_complete && !beat_last) begin
       drop_to_tuser_q <= 1'b0;
       drop_to_tlast_q <= 1'b1;
+    end else if (beat_behind) begin
+      drop_to_tuser_q <= 1'b0;
+      drop_to_tlast_q <= !beat_last;
     end else if (beat_start) begin
       drop_to_tuser_q <= 1'b0;
       drop_to_tlast_q <= 1'b0;
@@ -309,8 +344,9 @@ module rwb_soft_buffer
 
   always_ff @(posedge clk) begin
     if (pending_load) begin
-      pending_data_q <= port_data;
-      pending_last_q <= s_axis_tlast;
+      pending_data_q   <= port_data;
+      pending_last_q   <= s_axis_tlast;
+      pending_number_q <= s_axis_tuser[OccasionW:1];
     end
   end
 
@@ -354,12 +390,30 @@ module rwb_soft_buffer
     end
   end
 
+  // FIRST BEAT REPORT
+  // One pulse per bind, at its first beat, or at its end when it never started.
+  logic first_report;
+
+  assign first_report = beat_start || (head_end && !running_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sbuf_eng_first_valid <= 1'b0;
+    end else begin
+      sbuf_eng_first_valid <= first_report;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (first_report) sbuf_eng_first_bank <= head_q.job.bank;
+  end
+
   // BANK WRITE
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       write_valid_q <= 1'b0;
     end else begin
-      write_valid_q <= beat_take && !head_malformed;
+      write_valid_q <= beat_take && !head_malformed && !eng_sbuf_abort;
     end
   end
 

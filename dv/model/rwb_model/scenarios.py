@@ -1,13 +1,16 @@
 import numpy as np
 
-from .block import (COUNTERS, IRQ_ERROR, IRQ_MALFORMED, IRQ_STREAM, REG_CTRL, REG_ERROR, REG_ID,
+from .block import (COUNTERS, Beat, IRQ_ERROR, IRQ_MALFORMED, IRQ_STREAM, REG_CTRL, REG_ERROR, REG_ID,
                     REG_IRQ_ENABLE, REG_IRQ_STATUS, REG_OSD_FLOOR, REG_OSD_THRESHOLD, REG_RING_BASE_HI,
                     REG_RING_BASE_LO, REG_RING_HEAD, REG_RING_SIZE, REG_RING_TAIL, REG_STATUS,
                     REG_STREAM_TIMEOUT)
 from .construct import CCE_VALUES, CRC, build_code
 from .decoder import decode
 from .job import candidate_values, select_member
-from .layout import PASS, RECORD_BYTES
+from .channel import SOFT_MAX, SOFT_MIN, quantize, transmit
+from .encode import encode_dci
+from .layout import DESCRIPTOR_BYTES, PASS, RECORD_BYTES, Descriptor
+from .scenario import Scenario
 from .rate_recovery import recover_fixed
 
 SCENARIOS = {}
@@ -267,18 +270,18 @@ def invalid_mixed(s):
 
 
 # STREAM BINDING
-def stream_pair(s, first_change, timeout=0):
+def stream_pair(s, first_change, timeout=0, numbers=(0, 0)):
     """Two jobs of 6 CCEs; the first occasion is changed by first_change(beats)."""
     rntis = rnti_list(s, 2)
     entries = [(0, 1, 40, 1), (2, 1, 40, 2), (4, 0, 24, 3), (5, 0, 40, 1)]
     descs = []
     for job in range(2):
-        desc = s.descriptor(6, entries, rntis)
+        desc = s.descriptor(6, entries, rntis, occasion=numbers[job])
         occasion = s.occasion(6, 4.0, f"job{job}")
         s.send_dci(occasion, desc.job_tag, 0, 1, 40, rntis[0])
         s.send_dci(occasion, desc.job_tag, 4, 0, 24, rntis[1], 6.0)
         s.place(desc)
-        beats = s.beats_for(occasion.values, f"job{job}")
+        beats = s.beats_for(occasion.values, f"job{job}", number=numbers[job])
         if job == 0:
             beats = first_change(beats)
         s.add_beats(beats)
@@ -366,6 +369,131 @@ def reset_mid_stream(s):
     s.events.append(("reset",))
     s.notes.append("reset after 20 of the 54 beats of the first occasion, whose rest is dropped; "
                    "after the reset descriptors 0 and 1 take the next two occasions")
+
+
+# OCCASION NUMBERS
+NUMBERED_ENTRIES = [(0, 1, 40, 1), (2, 1, 40, 2), (4, 0, 24, 3), (5, 0, 40, 1)]
+
+
+def numbered_job(s, name, number, malformed=False):
+    """A job of 6 CCEs expecting occasion number; returns its descriptor and occasion."""
+    rntis = rnti_list(s, 2)
+    desc = s.descriptor(6, NUMBERED_ENTRIES, rntis, occasion=number)
+    occasion = s.occasion(6, 4.0, name)
+    s.send_dci(occasion, desc.job_tag, 0, 1, 40, rntis[0])
+    s.send_dci(occasion, desc.job_tag, 4, 0, 24, rntis[1], 6.0)
+    if malformed:
+        desc.num_rnti = 0
+    s.place(desc)
+    return desc, occasion
+
+
+def numbered_beats(s, occasion, name, number):
+    return s.beats_for(occasion.values, name, number=number)
+
+
+@scenario
+def occasion_wrap(s):
+    # Running numbers through 255 to 0, with junk in tuser[8:1] after each first beat
+    for job, number in enumerate((253, 254, 255, 0, 1)):
+        _, occasion = numbered_job(s, f"job{job}", number)
+        s.add_occasion(occasion, f"job{job}", number=number)
+    s.setup["tail"] = 5
+
+
+@scenario
+def occasion_skipped(s):
+    # Occasions 11 and 12 are never sent, so the first beat of 13 is ahead of jobs 11 and 12
+    # (MALFORMED). Job 20 meets 147, 127 ahead, and job 147 decodes it.
+    numbers = [10, 11, 12, 13, 20, 147]
+    occasions = {}
+    for job, number in enumerate(numbers):
+        _, occasions[number] = numbered_job(s, f"job{job}", number, malformed=number == 12)
+    s.add_beats(numbered_beats(s, occasions[10], "job0", 10))
+    s.add_beats([Beat(0, 0, bytes(16), number=11)])
+    for job, number in ((3, 13), (5, 147)):
+        s.add_beats(numbered_beats(s, occasions[number], f"job{job}", number))
+    s.setup["tail"] = len(numbers)
+    s.notes.append("jobs 11, 12 and 20 end at the first beat of a later occasion, job 11 after a "
+                   "stray beat that sets SYNC")
+
+
+@scenario
+def occasion_behind(s):
+    # Stale occasions are dropped: a repeat of 5 before 6 (to its tlast), 4 without tlast right
+    # before 7 (to the first beat of 7), 136 before 8 (128 behind) and 2 before the MALFORMED 9.
+    numbers = [5, 6, 7, 8, 9, 10]
+    occasions = {}
+    for job, number in enumerate(numbers):
+        _, occasions[number] = numbered_job(s, f"job{job}", number, malformed=number == 9)
+    stale = s.occasion(6, 4.0, "stale").values
+
+    def stale_beats(name, number, length, last=True):
+        beats = s.beats_for(stale, name, number=number)[:length]
+        beats[-1].tlast = int(last)
+        return beats
+
+    s.add_beats(numbered_beats(s, occasions[5], "job0", 5))
+    s.add_beats(numbered_beats(s, occasions[5], "repeat5", 5))
+    s.add_beats(numbered_beats(s, occasions[6], "job1", 6))
+    s.add_beats(stale_beats("stale4", 4, 12, last=False))
+    s.add_beats(numbered_beats(s, occasions[7], "job2", 7))
+    s.add_beats(stale_beats("stale136", 136, 1))
+    s.add_beats(numbered_beats(s, occasions[8], "job3", 8))
+    s.add_beats(stale_beats("stale2", 2, 5))
+    s.add_beats(numbered_beats(s, occasions[9], "job4", 9))
+    s.add_beats(numbered_beats(s, occasions[10], "job5", 10))
+    s.setup["tail"] = len(numbers)
+    s.notes.append("every job decodes its own occasion, the stale ones set no flag")
+
+
+@scenario
+def occasion_late_after_timeout(s):
+    # Two jobs are held and occasion 0 times out. A resent occasion 0 then meets job 1 and is
+    # dropped, and occasion 1 comes long after the timeout value and still binds to job 1.
+    numbers = [0, 1, 2]
+    occasions = {}
+    for job, number in enumerate(numbers):
+        _, occasions[number] = numbered_job(s, f"job{job}", number)
+    first = numbered_beats(s, occasions[0], "job0", 0)
+    first[30].gap_before = 20000
+    s.add_beats(first)
+    resent = numbered_beats(s, occasions[0], "resent0", 0)
+    resent[0].gap_before = 3000
+    s.add_beats(resent)
+    late = numbered_beats(s, occasions[1], "job1", 1)
+    late[0].gap_before = 30000
+    s.add_beats(late)
+    s.add_beats(numbered_beats(s, occasions[2], "job2", 2))
+    s.setup["tail"] = len(numbers)
+    s.setup["stream_timeout"] = 2000
+    s.notes.append("occasion 0 stalls 20000 cycles before beat 30 with a timeout of 2000, its rest "
+                   "and a resent copy are dropped, occasion 1 starts 30000 cycles late")
+
+
+@scenario
+def occasion_kept_over_abort(s):
+    # The first beat of occasion 2 ends job 1 and is kept with no job held. An abort follows,
+    # and job 2, posted afterwards, must still take it.
+    occasions = {}
+    for job in range(3):
+        _, occasions[job] = numbered_job(s, f"job{job}", job)
+    for job in (0, 2):
+        s.add_occasion(occasions[job], f"job{job}", number=job)
+    s.setup["tail"] = 2
+    s.events += [("wait_head", 2), ("wait_cycles", 100), ("write_reg", REG_CTRL, 3),
+                 ("wait_cycles", 100), ("tail", 3)]
+    s.notes.append("job 1 ends UNDERRUN at the first beat of occasion 2, which waits through an "
+                   "abort with no job held and is decoded by job 2")
+
+
+@scenario
+def missing_tlast_numbered(s):
+    def change(beats):
+        beats[-1].tlast = 0
+        return beats
+    stream_pair(s, change, numbers=(41, 42))
+    s.notes.append("occasion 41 has no tlast and the first beat of 42 follows it directly")
 
 
 # DECODER CORNERS
@@ -476,6 +604,115 @@ def merged(s):
     s.notes.append("candidates 0 to 4 and 5, 7, 8 form two decodes, each member with its own mask")
 
 
+# DUPLICATE REMOVAL
+def dup_members(s, desc, values, members):
+    """Records of the given candidates, each decoded alone."""
+    return [decode_members(values, desc, [i])[1][0] for i in members]
+
+
+def superpose(occasion, first_cce, bits, es_n0_db, rng):
+    """Add a second codeword onto CCEs that already carry one, so that both can decode."""
+    start = CCE_VALUES * first_cce
+    extra = quantize(transmit(bits, es_n0_db, rng), es_n0_db)
+    occasion.values[start: start + bits.size] = np.clip(
+        occasion.values[start: start + bits.size] + extra, SOFT_MIN, SOFT_MAX)
+
+
+def dup_payload(s, name, attempt, size):
+    return s.rng("payload", name, attempt).integers(0, 2, size).astype(np.uint8)
+
+
+@scenario
+def dup_al8_al16(s):
+    # An AL16 codeword of 40 bits repeats its N = 512 mother code, so its first eight CCEs are the
+    # AL8 codeword of the same DCI. The draw is chosen so that AL16 wins on confidence.
+    rntis = rnti_list(s, 2)
+    entries = [(0, 3, 40, 1), (0, 3, 40, 3), (0, 4, 40, 1), (0, 2, 40, 1), (16, 3, 40, 2),
+               (16, 4, 40, 2)]
+    desc = s.descriptor(32, entries, rntis, dup_enable=1)
+    for attempt in range(200):
+        occasion = s.occasion(32, 2.0, "job0", attempt)
+        payload = dup_payload(s, "job0", attempt, 40)
+        occasion.place_dci(0, 4, payload, rntis[0], -2.0)
+        records = dup_members(s, desc, occasion.values, [0, 2])
+        if all(r.outcome == PASS for r in records) and records[0].confidence < records[1].confidence:
+            break
+    else:
+        raise RuntimeError("dup_al8_al16: no draw decodes at both levels")
+    s.sent.setdefault(desc.job_tag, []).append((0, 4, 40, rntis[0], payload))
+    s.place(desc)
+    s.add_occasion(occasion, "job0")
+    s.setup["tail"] = 1
+    s.notes.append("one DCI at AL16 on CCE 0, found again by the two AL8 candidates on CCE 0 "
+                   "(one decode of two members), which are not duplicates of each other")
+
+
+@scenario
+def dup_three_levels(s):
+    # The AL4 codeword of the same DCI is added onto CCEs 4 to 7 of the AL16 codeword, so that
+    # all three levels decode it. Confidence rises with the level, so the AL4 record is beaten by
+    # two records and names the AL8 one, itself a duplicate.
+    rntis = rnti_list(s, 1)
+    entries = [(4, 2, 40, 1), (0, 3, 40, 1), (0, 4, 40, 1), (8, 2, 40, 1)]
+    desc = s.descriptor(16, entries, rntis, dup_enable=1)
+    for attempt in range(200):
+        occasion = s.occasion(16, 2.0, "job0", attempt)
+        payload = dup_payload(s, "job0", attempt, 40)
+        occasion.place_dci(0, 4, payload, rntis[0], -2.0)
+        superpose(occasion, 4, encode_dci(payload, rntis[0], 2), -2.0, s.rng("al4", attempt))
+        records = dup_members(s, desc, occasion.values, [0, 1, 2])
+        confidences = [r.confidence for r in records]
+        if all(r.outcome == PASS for r in records) and confidences[0] < confidences[1] < confidences[2]:
+            break
+    else:
+        raise RuntimeError("dup_three_levels: no draw decodes at all three levels")
+    s.sent.setdefault(desc.job_tag, []).append((0, 4, 40, rntis[0], payload))
+    s.place(desc)
+    s.add_occasion(occasion, "job0")
+    s.setup["tail"] = 1
+    s.notes.append("one DCI found at AL4 on CCE 4, AL8 on CCE 0 and AL16 on CCE 0, with "
+                   "confidence rising with the level")
+
+
+@scenario
+def dup_equal_confidence(s):
+    # With the second half of an AL16 candidate all zero, it recovers exactly the LLRs of the
+    # AL8 candidate on the same first CCE, so both records tie on confidence.
+    rntis = rnti_list(s, 1)
+    entries = [(0, 4, 40, 1), (0, 3, 40, 1), (16, 3, 40, 1), (16, 4, 40, 1)]
+    desc = s.descriptor(32, entries, rntis, dup_enable=1)
+    occasion = s.occasion(32, 4.0, "job0")
+    for first in (0, 16):
+        s.send_dci(occasion, desc.job_tag, first, 4, 40, rntis[0])
+        for cce in range(first + 8, first + 16):
+            occasion.set_cce(cce, np.zeros(CCE_VALUES, dtype=np.int64))
+    records = dup_members(s, desc, occasion.values, range(4))
+    if not (all(r.outcome == PASS for r in records) and records[0].confidence == records[1].confidence):
+        raise RuntimeError("dup_equal_confidence: the pairs do not tie")
+    s.place(desc)
+    s.add_occasion(occasion, "job0")
+    s.setup["tail"] = 1
+    s.notes.append("two pairs of AL16 and AL8 passes on CCEs 0 and 16 with equal confidence, the "
+                   "lower index is kept in each")
+
+
+@scenario
+def dup_disabled(s):
+    # The three previous occasions again, each under a descriptor with dup_enable clear.
+    for name in ("dup_al8_al16", "dup_three_levels", "dup_equal_confidence"):
+        part = Scenario(name, s.seed)
+        SCENARIOS[name](part)
+        desc = Descriptor.from_bytes(b"".join(
+            part.memory[part.setup["ring_base"] + offset] for offset in range(0, DESCRIPTOR_BYTES, 16)))
+        entries = desc.candidates[: desc.num_cand]
+        mine = s.descriptor(desc.num_cce, entries, desc.rnti[: desc.num_rnti], dup_enable=0)
+        s.place(mine)
+        s.add_beats(part.beats)
+        s.sent.setdefault(mine.job_tag, []).extend(part.sent[desc.job_tag])
+    s.setup["tail"] = 3
+    s.notes.append("the duplicate scenarios' occasions with dup_enable 0, so no record is flagged")
+
+
 # PERFORMANCE
 @scenario
 def perf_candidate(s):
@@ -532,7 +769,7 @@ def records_cross_4k(s):
 LEVEL_SNR_DB = {0: 4.0, 1: 1.0, 2: -2.0, 3: -5.0, 4: -8.0}
 
 
-def random_job(s, job, max_candidates):
+def random_job(s, job, max_candidates, number=0):
     rng = s.rng("job", job)
     num_rnti = int(rng.integers(1, 9))
     rntis = rnti_list(s, num_rnti, job)
@@ -553,7 +790,7 @@ def random_job(s, job, max_candidates):
             first = span * int(rng.integers(0, num_cce // span))
         mask = int(rng.integers(1, 1 << num_rnti))
         entries.append((first, level, size, mask))
-    desc = s.descriptor(num_cce, entries, rntis)
+    desc = s.descriptor(num_cce, entries, rntis, occasion=number)
     if rng.random() < 0.3:
         desc.result_addr |= int(rng.integers(1, 1 << 24)) << 40
     occasion = s.occasion(num_cce, float(rng.uniform(-6, 6)), f"job{job}")
@@ -571,7 +808,7 @@ def random_job(s, job, max_candidates):
         s.send_dci(occasion, desc.job_tag, first, level, size, rnti, snr)
         used[first: first + span] = True
     s.place(desc)
-    s.add_occasion(occasion, f"job{job}")
+    s.add_occasion(occasion, f"job{job}", number=number)
     s.gap(int(rng.integers(0, 200)))
 
 
@@ -581,8 +818,9 @@ def random_jobs(s):
     s.setup["ring_base"] = int(rng.integers(0, 1 << 32)) << 8
     s.setup["ring_size"] = int(rng.integers(2, 16))
     jobs = 3
+    first_number = int(s.rng("occasion").integers(0, 256))
     for job in range(jobs):
-        random_job(s, job, 48 if (job == 0 and s.seed % 4 == 0) else 12)
+        random_job(s, job, 48 if (job == 0 and s.seed % 4 == 0) else 12, (first_number + job) % 256)
     s.setup["tail"] = jobs
     for key in ("ar_stall", "aw_stall", "w_stall", "b_stall", "r_stall", "stream_stall"):
         s.setup[key] = int(rng.integers(0, 60))
