@@ -12,17 +12,23 @@ module rwb_code_construct
     output logic            cc_sched_done_valid,
     output construct_done_t cc_sched_done,
 
+    // OSD TABLE
+    output logic          cc_otab_wr_valid,
+    input  logic          cc_otab_wr_ready,
+    output osd_table_wr_t cc_otab_wr_dest,
+    output osd_table_t    cc_otab_wr,
+
     // DECODER READ PORTS
-    input  logic                   dec_cc_map_req_valid,
-    input  logic       [SlotW-1:0] dec_cc_map_req_slot,
-    input  logic       [ PosW-1:0] dec_cc_map_req_pos,
-    output logic                   cc_dec_map_valid,
-    output pos_entry_t             cc_dec_map,
-    input  logic                   dec_cc_row_req_valid,
-    input  logic       [SlotW-1:0] dec_cc_row_req_slot,
-    input  logic       [   KW-1:0] dec_cc_row_req_index,
-    output logic                   cc_dec_row_valid,
-    output logic       [ CrcW-1:0] cc_dec_row
+    input  logic                         dec_cc_node_req_valid,
+    input  logic        [     SlotW-1:0] dec_cc_node_req_slot,
+    input  logic        [NodeIndexW-1:0] dec_cc_node_req_index,
+    output logic                         cc_dec_node_valid,
+    output node_entry_t                  cc_dec_node,
+    input  logic                         dec_cc_pos_req_valid,
+    input  logic        [     SlotW-1:0] dec_cc_pos_req_slot,
+    input  logic        [      PosW-3:0] dec_cc_pos_req_word,
+    output logic                         cc_dec_pos_valid,
+    output pos_row_t    [  PosLanes-1:0] cc_dec_pos
 );
 
   localparam int unsigned Slots = 2 ** SlotW;
@@ -33,9 +39,12 @@ module rwb_code_construct
   localparam int unsigned PermPairW = 7;
   localparam int unsigned PermDepth = MaxK / 2;
   localparam int unsigned PermAddrW = $clog2(PermDepth);
-  localparam int unsigned MapDepth = MaxN / 2;
-  localparam int unsigned MapAddrW = $clog2(MapDepth);
+  localparam int unsigned MapAddrW = PosW - 1;  // pair of positions
+  localparam int unsigned WordDepth = MaxN / PosLanes;
+  localparam int unsigned WordAddrW = $clog2(WordDepth);
+  localparam int unsigned WordW = PosLanes * $bits(pos_entry_t);
   localparam int unsigned RowAddrW = $clog2(MaxA);
+  localparam int unsigned DistanceW = 8;
   localparam int unsigned MinPadded = 12;
   localparam int unsigned LongW = 15;  // 9 * E and 8 * E
 
@@ -48,7 +57,9 @@ module rwb_code_construct
     BUILD_PARAMS = 3'd1,
     BUILD_WALK   = 3'd2,
     BUILD_SCAN   = 3'd3,
-    BUILD_FINISH = 3'd4
+    BUILD_NODES  = 3'd4,
+    BUILD_FINISH = 3'd5,
+    BUILD_TABLE  = 3'd6
   } build_state_e;
 
   // HELPERS
@@ -88,7 +99,6 @@ module rwb_code_construct
   logic                 state_en;
   logic           [1:0] params_step_q;
   construct_req_t       req_q;
-  logic                 osd_dest_unused;
   logic                 req_accept;
   logic                 walk_done;
   logic                 perm_done;
@@ -96,12 +106,19 @@ module rwb_code_construct
   logic                 rows_done;
   logic                 walk_start;
   logic                 scan_start;
+  logic                 nodes_start;
+  logic                 nodes_done;
+  logic                 table_offer;
+  logic                 table_taken;
   logic                 build_finish;
 
-  assign req_accept   = sched_cc_req_valid && sched_cc_req_ready;
-  assign walk_start   = (state_q == BUILD_PARAMS) && (params_step_q == 2'd3);
-  assign scan_start   = (state_q == BUILD_WALK) && walk_done && perm_done;
-  assign build_finish = (state_q == BUILD_FINISH) && rows_done;
+  assign req_accept = sched_cc_req_valid && sched_cc_req_ready;
+  assign walk_start = (state_q == BUILD_PARAMS) && (params_step_q == 2'd3);
+  assign scan_start = (state_q == BUILD_WALK) && walk_done && perm_done;
+  assign nodes_start = (state_q == BUILD_SCAN) && scan_done;
+  assign table_offer = (state_q == BUILD_FINISH) && rows_done && req_q.osd_write;
+  assign table_taken = cc_otab_wr_valid && cc_otab_wr_ready;
+  assign build_finish = ((state_q == BUILD_FINISH) && rows_done && !req_q.osd_write) || table_taken;
 
   always_comb begin
     state_d = state_q;
@@ -109,8 +126,16 @@ module rwb_code_construct
       BUILD_IDLE:   if (req_accept) state_d = BUILD_PARAMS;
       BUILD_PARAMS: if (walk_start) state_d = BUILD_WALK;
       BUILD_WALK:   if (scan_start) state_d = BUILD_SCAN;
-      BUILD_SCAN:   if (scan_done) state_d = BUILD_FINISH;
-      BUILD_FINISH: if (build_finish) state_d = BUILD_IDLE;
+      BUILD_SCAN:   if (nodes_start) state_d = BUILD_NODES;
+      BUILD_NODES:  if (nodes_done) state_d = BUILD_FINISH;
+      BUILD_FINISH: begin
+        if (table_offer) begin
+          state_d = BUILD_TABLE;
+        end else if (build_finish) begin
+          state_d = BUILD_IDLE;
+        end
+      end
+      BUILD_TABLE:  if (table_taken) state_d = BUILD_IDLE;
       default:      state_d = BUILD_IDLE;
     endcase
   end
@@ -623,18 +648,40 @@ module rwb_code_construct
 
   assign scan_done = !scan_issue_q && !scan_valid_s1;
 
+  // CLASSIFIER FEED
+  // Padding positions leave the scan as FROZEN, so the classifier counts them as frozen.
+  logic [1:0] class_bits_s1;
+
+  assign class_bits_s1 = {
+    scan_entry_odd_s1.kind != POS_FROZEN, scan_entry_even_s1.kind != POS_FROZEN
+  };
+
+  rwb_node_classify u_node_classify (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .cc_node_class_valid  (scan_valid_s1),
+      .cc_node_class        (class_bits_s1),
+      .cc_node_start_valid  (nodes_start),
+      .cc_node_start_slot   (req_q.slot),
+      .cc_node_start_n_log2 (n_log2_q),
+      .node_cc_done_valid   (nodes_done),
+      .dec_cc_node_req_valid(dec_cc_node_req_valid),
+      .dec_cc_node_req_slot (dec_cc_node_req_slot),
+      .dec_cc_node_req_index(dec_cc_node_req_index),
+      .cc_dec_node_valid    (cc_dec_node_valid),
+      .cc_dec_node          (cc_dec_node)
+  );
+
   // CRC ROWS AND OFFSET
-  // Row k is x^(24 + A' - 1 - k) mod g, so the rows are written from k = A' - 1 down, one
+  // Row k is x^(24 + A' - 1 - k) mod g, so the rows are formed from k = A' - 1 down, one
   // multiply by x apart. The offset starts from the preset CRC and takes one step per row.
   logic                rows_active_q;
   logic [RowAddrW-1:0] rows_index_q;
   logic [    CrcW-1:0] rows_word_q;
   logic [    CrcW-1:0] offset_word_q;
-  logic                rows_we;
   logic                rows_en;
 
   assign rows_en = walk_start || rows_active_q;
-  assign rows_we = rows_active_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -658,90 +705,197 @@ module rwb_code_construct
 
   assign rows_done = !rows_active_q;
 
+  // CODE PARAMETERS
+  code_params_t params;
+
+  assign params = '{
+          crc_offset: bit_reverse(offset_word_q),
+          rm_mode: rm_mode_q,
+          n_log2: n_log2_q,
+          e: e_q,
+          k: k_q,
+          a_padded: a_padded_q,
+          dci_size: req_q.dci_size,
+          al_log2: req_q.al_log2
+      };
+
+  // OSD TABLE
+  // The information positions arrive in ascending order from the scan, and the CRC rows shift in
+  // from k = A' - 1 down, so row k lands on bit k after A' steps.
+  osd_table_t            table_q;
+  logic                  table_clear;
+  logic                  table_rows_shift;
+  logic       [CrcW-1:0] table_row;
+  logic                  table_row_payload;
+  logic       [  KW-1:0] scan_count_s1;
+  logic       [PosW-1:0] info_first_pos_s1;
+  pos_entry_t            info_first_entry_s1;
+  logic                  info_first_we;
+  logic                  info_second_we;
+
+  always_ff @(posedge clk) begin
+    if (scan_issue_q) scan_count_s1 <= scan_count_q;
+  end
+
+  assign table_clear = params_size_en && req_q.osd_write;
+  assign table_rows_shift = rows_active_q && req_q.osd_write;
+  assign table_row = bit_reverse(rows_word_q);
+  assign table_row_payload = (rows_index_q < RowAddrW'(req_q.dci_size));
+
+  assign info_first_pos_s1 = {scan_pair_s1, !scan_info_s1[0]};
+  assign info_first_entry_s1 = scan_info_s1[0] ? scan_entry_even_s1 : scan_entry_odd_s1;
+  assign info_first_we = scan_valid_s1 && req_q.osd_write && (|scan_info_s1) &&
+      (scan_count_s1 < KW'(OsdMaxK));
+  assign info_second_we = scan_valid_s1 && req_q.osd_write && (&scan_info_s1) &&
+      (scan_count_s1 + KW'(1) < KW'(OsdMaxK));
+
+  always_ff @(posedge clk) begin
+    if (table_clear) begin
+      table_q.crc_rows <= '0;
+    end else if (table_rows_shift) begin
+      for (int unsigned row = 0; row < OsdCrcRows; row++) begin
+        table_q.crc_rows[row] <= {
+          table_q.crc_rows[row][OsdMaxA-2:0], table_row[row] && table_row_payload
+        };
+      end
+    end
+  end
+
+  for (genvar entry = 0; entry < OsdMaxK; entry++) begin : g_table_entry
+    logic first_hit;
+    logic second_hit;
+
+    assign first_hit  = info_first_we && (scan_count_s1 == KW'(entry));
+    assign second_hit = info_second_we && (scan_count_s1 + KW'(1) == KW'(entry));
+
+    always_ff @(posedge clk) begin
+      if (table_clear) begin
+        table_q.info_pos[entry]  <= '0;
+        table_q.info_kind[entry] <= '{kind: POS_FROZEN, index: '0};
+      end else if (first_hit) begin
+        table_q.info_pos[entry]  <= info_first_pos_s1;
+        table_q.info_kind[entry] <= info_first_entry_s1;
+      end else if (second_hit) begin
+        table_q.info_pos[entry]  <= {scan_pair_s1, 1'b1};
+        table_q.info_kind[entry] <= scan_entry_odd_s1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (table_offer) table_q.params <= params;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cc_otab_wr_valid <= 1'b0;
+    end else if (table_offer || table_taken) begin
+      cc_otab_wr_valid <= table_offer;
+    end
+  end
+
+  assign cc_otab_wr = table_q;
+  assign cc_otab_wr_dest = '{entry: req_q.osd_entry, parity: req_q.osd_parity};
+
+  // POSITION WORDS
+  // Two pairs make one word of four positions, lane 0 lowest.
+  logic [          1:0][$bits(pos_entry_t)-1:0] word_low_q;
+  logic                                         word_we;
+  logic [    WordW-1:0]                         word_wdata;
+  logic [WordAddrW-1:0]                         word_waddr;
+
+  always_ff @(posedge clk) begin
+    if (scan_valid_s1 && !scan_pair_s1[0]) word_low_q <= {scan_entry_odd_s1, scan_entry_even_s1};
+  end
+
+  assign word_we    = scan_valid_s1 && scan_pair_s1[0];
+  assign word_waddr = WordAddrW'(scan_pair_s1 >> 1);
+  assign word_wdata = {scan_entry_odd_s1, scan_entry_even_s1, word_low_q};
+
   // SLOT STORAGE
-  logic [Slots-1:0][     1:0]                         map_re;
-  logic [Slots-1:0][     1:0][$bits(pos_entry_t)-1:0] map_rdata;
-  logic [Slots-1:0]                                   row_re;
-  logic [Slots-1:0][CrcW-1:0]                         row_rdata;
-  logic [SlotW-1:0]                                   map_slot_q;
-  logic                                               map_parity_q;
-  logic [SlotW-1:0]                                   row_slot_q;
+  logic [Slots-1:0]            pos_re;
+  logic [Slots-1:0][WordW-1:0] pos_rdata;
+  logic [Slots-1:0][SizeW-1:0] slot_a_padded_q;
 
   for (genvar slot = 0; slot < Slots; slot++) begin : g_slot
     logic slot_write;
 
-    assign slot_write = (req_q.slot == SlotW'(slot));
-    assign map_re[slot][0] = dec_cc_map_req_valid && (dec_cc_map_req_slot == SlotW'(slot)) &&
-        !dec_cc_map_req_pos[0];
-    assign map_re[slot][1] = dec_cc_map_req_valid && (dec_cc_map_req_slot == SlotW'(slot)) &&
-        dec_cc_map_req_pos[0];
-    assign row_re[slot] = dec_cc_row_req_valid && (dec_cc_row_req_slot == SlotW'(slot));
+    assign slot_write   = (req_q.slot == SlotW'(slot));
+    assign pos_re[slot] = dec_cc_pos_req_valid && (dec_cc_pos_req_slot == SlotW'(slot));
+
+    always_ff @(posedge clk) begin
+      if (walk_start && slot_write) slot_a_padded_q[slot] <= a_padded_q;
+    end
 
     rwb_ram_1r1w #(
-        .DEPTH(MapDepth),
-        .WIDTH($bits(pos_entry_t))
-    ) u_map_even (
+        .DEPTH(WordDepth),
+        .WIDTH(WordW)
+    ) u_positions (
         .clk  (clk),
-        .we   (scan_valid_s1 && slot_write),
-        .waddr(scan_pair_s1),
-        .wdata(scan_entry_even_s1),
-        .re   (map_re[slot][0]),
-        .raddr(dec_cc_map_req_pos[PosW-1:1]),
-        .rdata(map_rdata[slot][0])
-    );
-
-    rwb_ram_1r1w #(
-        .DEPTH(MapDepth),
-        .WIDTH($bits(pos_entry_t))
-    ) u_map_odd (
-        .clk  (clk),
-        .we   (scan_valid_s1 && slot_write),
-        .waddr(scan_pair_s1),
-        .wdata(scan_entry_odd_s1),
-        .re   (map_re[slot][1]),
-        .raddr(dec_cc_map_req_pos[PosW-1:1]),
-        .rdata(map_rdata[slot][1])
-    );
-
-    rwb_ram_1r1w #(
-        .DEPTH(MaxA),
-        .WIDTH(CrcW)
-    ) u_rows (
-        .clk  (clk),
-        .we   (rows_we && slot_write),
-        .waddr(rows_index_q),
-        .wdata(bit_reverse(rows_word_q)),
-        .re   (row_re[slot]),
-        .raddr(dec_cc_row_req_index),
-        .rdata(row_rdata[slot])
+        .we   (word_we && slot_write),
+        .waddr(word_waddr),
+        .wdata(word_wdata),
+        .re   (pos_re[slot]),
+        .raddr(dec_cc_pos_req_word),
+        .rdata(pos_rdata[slot])
     );
   end
 
-  // READ PORTS
-  // The outputs are the table read registers behind a small slot and parity mux.
+  // POSITION PORT
+  // The word leaves the slot RAM in the first cycle, and each payload lane looks its row up in
+  // the second. Row k of the slot's A' is entry A' - 1 - k of the row table.
+  logic                                     pos_valid_p1;
+  logic       [   SlotW-1:0]                pos_slot_p1;
+  pos_entry_t [PosLanes-1:0]                pos_lane_p1;
+  logic       [   SizeW-1:0]                pos_a_padded_p1;
+  logic       [PosLanes-1:0][DistanceW-1:0] pos_distance_p1;
+  logic       [PosLanes-1:0][     CrcW-1:0] pos_payload_row_p1;
+  pos_row_t   [PosLanes-1:0]                pos_row_p1;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cc_dec_map_valid <= 1'b0;
-      cc_dec_row_valid <= 1'b0;
+      pos_valid_p1     <= 1'b0;
+      cc_dec_pos_valid <= 1'b0;
     end else begin
-      cc_dec_map_valid <= dec_cc_map_req_valid;
-      cc_dec_row_valid <= dec_cc_row_req_valid;
+      pos_valid_p1     <= dec_cc_pos_req_valid;
+      cc_dec_pos_valid <= pos_valid_p1;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (dec_cc_map_req_valid) begin
-      map_slot_q   <= dec_cc_map_req_slot;
-      map_parity_q <= dec_cc_map_req_pos[0];
+    if (dec_cc_pos_req_valid) pos_slot_p1 <= dec_cc_pos_req_slot;
+  end
+
+  assign pos_lane_p1 = pos_rdata[pos_slot_p1];
+  assign pos_a_padded_p1 = slot_a_padded_q[pos_slot_p1];
+
+  for (genvar lane = 0; lane < PosLanes; lane++) begin : g_pos_lane
+    assign pos_distance_p1[lane] = DistanceW'(pos_a_padded_p1 - SizeW'(1) -
+                                              SizeW'(pos_lane_p1[lane].index));
+
+    always_comb begin
+      pos_row_p1[lane].entry = pos_lane_p1[lane];
+      unique case (pos_lane_p1[lane].kind)
+        POS_PAYLOAD: pos_row_p1[lane].row = pos_payload_row_p1[lane];
+        POS_CRC:     pos_row_p1[lane].row = CrcW'(1) << pos_lane_p1[lane].index[4:0];
+        default:     pos_row_p1[lane].row = '0;
+      endcase
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (dec_cc_row_req_valid) row_slot_q <= dec_cc_row_req_slot;
-  end
+  rwb_construct_rom #(
+      .TABLE      (ROM_CRC_ROW),
+      .PORTS      (PosLanes),
+      .WIDTH      (CrcW),
+      .INDEX_WIDTH(DistanceW)
+  ) u_row_rom (
+      .index(pos_distance_p1),
+      .value(pos_payload_row_p1)
+  );
 
-  assign cc_dec_map = pos_entry_t'(map_rdata[map_slot_q][map_parity_q]);
-  assign cc_dec_row = row_rdata[row_slot_q];
+  always_ff @(posedge clk) begin
+    if (pos_valid_p1) cc_dec_pos <= pos_row_p1;
+  end
 
   // DONE
   always_ff @(posedge clk or negedge rst_n) begin
@@ -754,19 +908,9 @@ module rwb_code_construct
 
   always_ff @(posedge clk) begin
     if (build_finish) begin
-      cc_sched_done.slot              <= req_q.slot;
-      cc_sched_done.params.crc_offset <= bit_reverse(offset_word_q);
-      cc_sched_done.params.rm_mode    <= rm_mode_q;
-      cc_sched_done.params.n_log2     <= n_log2_q;
-      cc_sched_done.params.e          <= e_q;
-      cc_sched_done.params.k          <= k_q;
-      cc_sched_done.params.a_padded   <= a_padded_q;
-      cc_sched_done.params.dci_size   <= req_q.dci_size;
-      cc_sched_done.params.al_log2    <= req_q.al_log2;
+      cc_sched_done.slot   <= req_q.slot;
+      cc_sched_done.params <= params;
     end
   end
-
-  // The OSD table destination has no reader yet
-  assign osd_dest_unused = ^{req_q.osd_parity, req_q.osd_entry, req_q.osd_write};
 
 endmodule

@@ -4,9 +4,10 @@ module rwb_construct_rom
 #(
     parameter construct_rom_e TABLE = ROM_RELIABILITY,
     parameter int unsigned    PORTS = 1,
-    parameter int unsigned    WIDTH = 10
+    parameter int unsigned    WIDTH = 10,
+    parameter int unsigned    INDEX_WIDTH = WIDTH
 ) (
-    input  logic [PORTS-1:0][WIDTH-1:0] index,
+    input  logic [PORTS-1:0][INDEX_WIDTH-1:0] index,
     output logic [PORTS-1:0][WIDTH-1:0] value
 );
 
@@ -1252,27 +1253,182 @@ module rwb_construct_rom
     endcase
   endfunction
 
+  // CRC ROWS
+  // Entry d is r_k for k = A' - 1 - d, with p_t at bit t.
+  function automatic logic [23:0] crc_row(input logic [7:0] distance);
+    case (distance)
+      8'd0:    return 24'he88d4d;
+      8'd1:    return 24'h9ccbeb;
+      8'd2:    return 24'ha6e8b8;
+      8'd3:    return 24'h53745c;
+      8'd4:    return 24'h29ba2e;
+      8'd5:    return 24'h14dd17;
+      8'd6:    return 24'he2e3c6;
+      8'd7:    return 24'h7171e3;
+      8'd8:    return 24'hd035bc;
+      8'd9:    return 24'h681ade;
+      8'd10:   return 24'h340d6f;
+      8'd11:   return 24'hf28bfa;
+      8'd12:   return 24'h7945fd;
+      8'd13:   return 24'hd42fb3;
+      8'd14:   return 24'h829a94;
+      8'd15:   return 24'h414d4a;
+      8'd16:   return 24'h20a6a5;
+      8'd17:   return 24'hf8de1f;
+      8'd18:   return 24'h94e242;
+      8'd19:   return 24'h4a7121;
+      8'd20:   return 24'hcdb5dd;
+      8'd21:   return 24'h8e57a3;
+      8'd22:   return 24'hafa69c;
+      8'd23:   return 24'h57d34e;
+      8'd24:   return 24'h2be9a7;
+      8'd25:   return 24'hfd799e;
+      8'd26:   return 24'h7ebccf;
+      8'd27:   return 24'hd7d32a;
+      8'd28:   return 24'h6be995;
+      8'd29:   return 24'hdd7987;
+      8'd30:   return 24'h86318e;
+      8'd31:   return 24'h4318c7;
+      8'd32:   return 24'hc9012e;
+      8'd33:   return 24'h648097;
+      8'd34:   return 24'hdacd06;
+      8'd35:   return 24'h6d6683;
+      8'd36:   return 24'hde3e0c;
+      8'd37:   return 24'h6f1f06;
+      8'd38:   return 24'h378f83;
+      8'd39:   return 24'hf34a8c;
+      8'd40:   return 24'h79a546;
+      8'd41:   return 24'h3cd2a3;
+      8'd42:   return 24'hf6e41c;
+      8'd43:   return 24'h7b720e;
+      8'd44:   return 24'h3db907;
+      8'd45:   return 24'hf651ce;
+      8'd46:   return 24'h7b28e7;
+      8'd47:   return 24'hd5193e;
+      8'd48:   return 24'h6a8c9f;
+      8'd49:   return 24'hddcb02;
+      8'd50:   return 24'h6ee581;
+      8'd51:   return 24'hdfff8d;
+      8'd52:   return 24'h87728b;
+      8'd53:   return 24'hab3408;
+      8'd54:   return 24'h559a04;
+      8'd55:   return 24'h2acd02;
+      8'd56:   return 24'h156681;
+      8'd57:   return 24'he23e0d;
+      8'd58:   return 24'h99924b;
+      8'd59:   return 24'ha44468;
+      8'd60:   return 24'h522234;
+      8'd61:   return 24'h29111a;
+      8'd62:   return 24'h14888d;
+      8'd63:   return 24'he2c90b;
+      8'd64:   return 24'h99e9c8;
+      8'd65:   return 24'h4cf4e4;
+      8'd66:   return 24'h267a72;
+      8'd67:   return 24'h133d39;
+      8'd68:   return 24'he113d1;
+      8'd69:   return 24'h9804a5;
+      8'd70:   return 24'ha48f1f;
+      8'd71:   return 24'hbacac2;
+      8'd72:   return 24'h5d6561;
+      8'd73:   return 24'hc63ffd;
+      8'd74:   return 24'h8b92b3;
+      8'd75:   return 24'had4414;
+      8'd76:   return 24'h56a20a;
+      8'd77:   return 24'h2b5105;
+      8'd78:   return 24'hfd25cf;
+      8'd79:   return 24'h961faa;
+      8'd80:   return 24'h4b0fd5;
+      8'd81:   return 24'hcd0aa7;
+      8'd82:   return 24'h8e081e;
+      8'd83:   return 24'h47040f;
+      8'd84:   return 24'hcb0f4a;
+      8'd85:   return 24'h6587a5;
+      8'd86:   return 24'hda4e9f;
+      8'd87:   return 24'h85aa02;
+      8'd88:   return 24'h42d501;
+      8'd89:   return 24'hc9e7cd;
+      8'd90:   return 24'h8c7eab;
+      8'd91:   return 24'haeb218;
+      8'd92:   return 24'h57590c;
+      8'd93:   return 24'h2bac86;
+      8'd94:   return 24'h15d643;
+      8'd95:   return 24'he2666c;
+      8'd96:   return 24'h713336;
+      8'd97:   return 24'h38999b;
+      8'd98:   return 24'hf4c180;
+      8'd99:   return 24'h7a60c0;
+      8'd100:  return 24'h3d3060;
+      8'd101:  return 24'h1e9830;
+      8'd102:  return 24'h0f4c18;
+      8'd103:  return 24'h07a60c;
+      8'd104:  return 24'h03d306;
+      8'd105:  return 24'h01e983;
+      8'd106:  return 24'he8798c;
+      8'd107:  return 24'h743cc6;
+      8'd108:  return 24'h3a1e63;
+      8'd109:  return 24'hf5827c;
+      8'd110:  return 24'h7ac13e;
+      8'd111:  return 24'h3d609f;
+      8'd112:  return 24'hf63d02;
+      8'd113:  return 24'h7b1e81;
+      8'd114:  return 24'hd5020d;
+      8'd115:  return 24'h820c4b;
+      8'd116:  return 24'ha98b68;
+      8'd117:  return 24'h54c5b4;
+      8'd118:  return 24'h2a62da;
+      8'd119:  return 24'h15316d;
+      8'd120:  return 24'he215fb;
+      8'd121:  return 24'h9987b0;
+      8'd122:  return 24'h4cc3d8;
+      8'd123:  return 24'h2661ec;
+      8'd124:  return 24'h1330f6;
+      8'd125:  return 24'h09987b;
+      8'd126:  return 24'hec4170;
+      8'd127:  return 24'h7620b8;
+      8'd128:  return 24'h3b105c;
+      8'd129:  return 24'h1d882e;
+      8'd130:  return 24'h0ec417;
+      8'd131:  return 24'hefef46;
+      8'd132:  return 24'h77f7a3;
+      8'd133:  return 24'hd3769c;
+      8'd134:  return 24'h69bb4e;
+      8'd135:  return 24'h34dda7;
+      8'd136:  return 24'hf2e39e;
+      8'd137:  return 24'h7971cf;
+      8'd138:  return 24'hd435aa;
+      8'd139:  return 24'h6a1ad5;
+      default: return '0;
+    endcase
+  endfunction
+
   // LOOKUP
   if (TABLE == ROM_RELIABILITY) begin : g_reliability
-    if (WIDTH != 10) begin : g_bad_width
-      $error("rwb_construct_rom: ROM_RELIABILITY needs WIDTH 10");
+    if (WIDTH != 10 || INDEX_WIDTH != 10) begin : g_bad_width
+      $error("rwb_construct_rom: ROM_RELIABILITY needs WIDTH 10 and INDEX_WIDTH 10");
     end
     for (genvar port = 0; port < PORTS; port++) begin : g_port
       assign value[port] = WIDTH'(reliability(10'(index[port])));
     end
   end else if (TABLE == ROM_INTERLEAVER) begin : g_interleaver
-    if (WIDTH != 8) begin : g_bad_width
-      $error("rwb_construct_rom: ROM_INTERLEAVER needs WIDTH 8");
+    if (WIDTH != 8 || INDEX_WIDTH != 8) begin : g_bad_width
+      $error("rwb_construct_rom: ROM_INTERLEAVER needs WIDTH 8 and INDEX_WIDTH 8");
     end
     for (genvar port = 0; port < PORTS; port++) begin : g_port
       assign value[port] = WIDTH'(interleaver(8'(index[port])));
     end
   end else if (TABLE == ROM_SUBBLOCK_INVERSE) begin : g_subblock_inverse
-    if (WIDTH != 5) begin : g_bad_width
-      $error("rwb_construct_rom: ROM_SUBBLOCK_INVERSE needs WIDTH 5");
+    if (WIDTH != 5 || INDEX_WIDTH != 5) begin : g_bad_width
+      $error("rwb_construct_rom: ROM_SUBBLOCK_INVERSE needs WIDTH 5 and INDEX_WIDTH 5");
     end
     for (genvar port = 0; port < PORTS; port++) begin : g_port
       assign value[port] = WIDTH'(subblock_inverse(5'(index[port])));
+    end
+  end else if (TABLE == ROM_CRC_ROW) begin : g_crc_row
+    if (WIDTH != 24 || INDEX_WIDTH != 8) begin : g_bad_width
+      $error("rwb_construct_rom: ROM_CRC_ROW needs WIDTH 24 and INDEX_WIDTH 8");
+    end
+    for (genvar port = 0; port < PORTS; port++) begin : g_port
+      assign value[port] = WIDTH'(crc_row(8'(index[port])));
     end
   end
 

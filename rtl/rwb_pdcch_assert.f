@@ -5,6 +5,7 @@ rtl/assert/rwb_reset_sync_chk.sv
 rtl/assert/rwb_ram_1p_chk.sv
 rtl/assert/rwb_ram_1r1w_chk.sv
 rtl/assert/rwb_code_construct_chk.sv
+rtl/assert/rwb_node_classify_chk.sv
 rtl/assert/rwb_rate_recovery_chk.sv
 rtl/assert/rwb_regs_chk.sv
 rtl/assert/rwb_desc_check_chk.sv

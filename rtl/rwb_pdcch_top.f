@@ -9,6 +9,7 @@ rtl/rwb_job_engine.sv
 rtl/rwb_soft_buffer.sv
 rtl/rwb_scheduler.sv
 rtl/rwb_construct_rom.sv
+rtl/rwb_node_classify.sv
 rtl/rwb_code_construct.sv
 rtl/rwb_rate_recovery.sv
 rtl/rwb_list_decoder.sv

@@ -483,7 +483,8 @@ package rwb_pkg;
   typedef enum logic [1:0] {
     ROM_RELIABILITY      = 2'd0,
     ROM_INTERLEAVER      = 2'd1,
-    ROM_SUBBLOCK_INVERSE = 2'd2
+    ROM_SUBBLOCK_INVERSE = 2'd2,
+    ROM_CRC_ROW          = 2'd3
   } construct_rom_e;
 
 endpackage

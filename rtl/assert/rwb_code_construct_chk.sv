@@ -11,13 +11,16 @@ module rwb_code_construct_chk
     input construct_req_t              sched_cc_req,
     input logic                        cc_sched_done_valid,
     input construct_done_t             cc_sched_done,
-    input logic                        dec_cc_map_req_valid,
-    input logic            [SlotW-1:0] dec_cc_map_req_slot,
-    input logic                        cc_dec_map_valid,
-    input logic                        dec_cc_row_req_valid,
-    input logic            [SlotW-1:0] dec_cc_row_req_slot,
-    input logic            [   KW-1:0] dec_cc_row_req_index,
-    input logic                        cc_dec_row_valid,
+    input logic                        cc_otab_wr_valid,
+    input logic                        cc_otab_wr_ready,
+    input osd_table_wr_t               cc_otab_wr_dest,
+    input osd_table_t                  cc_otab_wr,
+    input logic                        dec_cc_node_req_valid,
+    input logic            [SlotW-1:0] dec_cc_node_req_slot,
+    input logic                        cc_dec_node_valid,
+    input logic                        dec_cc_pos_req_valid,
+    input logic            [SlotW-1:0] dec_cc_pos_req_slot,
+    input logic                        cc_dec_pos_valid,
     input logic                        build_finish,
     input logic            [   KW-1:0] k_q,
     input logic            [   EW-1:0] e_q,
@@ -27,27 +30,37 @@ module rwb_code_construct_chk
 );
 
   logic             req_accept;
+  logic             table_taken;
   logic             building_q;
   logic [SlotW-1:0] building_slot_q;
+  logic             building_table_q;
+  logic             table_taken_q;
   logic [     10:0] build_age_q;
 
-  assign req_accept = sched_cc_req_valid && sched_cc_req_ready;
+  assign req_accept  = sched_cc_req_valid && sched_cc_req_ready;
+  assign table_taken = cc_otab_wr_valid && cc_otab_wr_ready;
 
+  // The build bound leaves out the cycles that the table waits for the store.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      building_q      <= 1'b0;
-      building_slot_q <= '0;
-      build_age_q     <= '0;
+      building_q       <= 1'b0;
+      building_slot_q  <= '0;
+      building_table_q <= 1'b0;
+      table_taken_q    <= 1'b0;
+      build_age_q      <= '0;
     end else begin
       if (req_accept) begin
-        building_q      <= 1'b1;
-        building_slot_q <= sched_cc_req.slot;
-        build_age_q     <= '0;
+        building_q       <= 1'b1;
+        building_slot_q  <= sched_cc_req.slot;
+        building_table_q <= sched_cc_req.osd_write;
+        table_taken_q    <= 1'b0;
+        build_age_q      <= '0;
       end else if (cc_sched_done_valid) begin
         building_q <= 1'b0;
-      end else if (building_q) begin
+      end else if (building_q && !cc_otab_wr_valid) begin
         build_age_q <= build_age_q + 11'd1;
       end
+      if (table_taken) table_taken_q <= 1'b1;
     end
   end
 
@@ -56,7 +69,7 @@ module rwb_code_construct_chk
   // already low sees no reset edge before the first clock.
   a_quiet_in_reset :
   assert property (@(posedge clk) 1'b1 ##1 !rst_n |-> !sched_cc_req_ready && !cc_sched_done_valid
-      && !cc_dec_map_valid && !cc_dec_row_valid);
+      && !cc_dec_node_valid && !cc_dec_pos_valid && !cc_otab_wr_valid);
 
   a_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
@@ -64,10 +77,12 @@ module rwb_code_construct_chk
         sched_cc_req_valid,
         sched_cc_req_ready,
         cc_sched_done_valid,
-        dec_cc_map_req_valid,
-        cc_dec_map_valid,
-        dec_cc_row_req_valid,
-        cc_dec_row_valid
+        cc_otab_wr_valid,
+        cc_otab_wr_ready,
+        dec_cc_node_req_valid,
+        cc_dec_node_valid,
+        dec_cc_pos_req_valid,
+        cc_dec_pos_valid
       }
   ));
 
@@ -81,7 +96,8 @@ module rwb_code_construct_chk
   a_req_legal :
   assert property (@(posedge clk) disable iff (!rst_n) sched_cc_req_valid |->
       (sched_cc_req.al_log2 <= AlW'(MaxAlLog2)) && (sched_cc_req.dci_size != '0) &&
-      (sched_cc_req.dci_size <= SizeW'(MaxA)));
+      (sched_cc_req.dci_size <= SizeW'(MaxA)) &&
+      (!sched_cc_req.osd_write || (sched_cc_req.dci_size <= SizeW'(OsdMaxA))));
 
   // The next request may be taken in the cycle that reports the previous build.
   a_one_build :
@@ -117,46 +133,68 @@ module rwb_code_construct_chk
   a_interleaver_compacted :
   assert property (@(posedge clk) disable iff (!rst_n) build_finish |-> perm_count_q == k_q);
 
+  // OSD TABLE
+  a_table_held :
+  assert property (@(posedge clk) disable iff (!rst_n) cc_otab_wr_valid && !cc_otab_wr_ready |=>
+      cc_otab_wr_valid && $stable(
+      cc_otab_wr
+  ) && $stable(
+      cc_otab_wr_dest
+  ));
+
+  a_table_for_build :
+  assert property (@(posedge clk) disable iff (!rst_n) cc_otab_wr_valid |-> building_q &&
+      building_table_q && !table_taken_q);
+
+  a_table_before_done :
+  assert property (@(posedge clk) disable iff (!rst_n) cc_sched_done_valid |->
+      (table_taken_q == building_table_q) && !cc_otab_wr_valid);
+
+  a_table_known :
+  assert property (@(posedge clk) disable iff (!rst_n) cc_otab_wr_valid |-> !$isunknown(
+      {cc_otab_wr, cc_otab_wr_dest}
+  ));
+
   // READ PORTS
-  a_map_read_slot_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) dec_cc_map_req_valid && building_q |->
-      dec_cc_map_req_slot != building_slot_q);
+  a_node_read_slot_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) dec_cc_node_req_valid && building_q |->
+      dec_cc_node_req_slot != building_slot_q);
 
-  a_row_read_slot_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) dec_cc_row_req_valid && building_q |->
-      dec_cc_row_req_slot != building_slot_q);
+  a_pos_read_slot_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) dec_cc_pos_req_valid && building_q |->
+      dec_cc_pos_req_slot != building_slot_q);
 
-  a_row_index_range :
-  assert property (@(posedge clk) disable iff (!rst_n) dec_cc_row_req_valid |->
-      dec_cc_row_req_index < KW'(MaxA));
+  a_node_answer :
+  assert property (@(posedge clk) disable iff (!rst_n) dec_cc_node_req_valid |=> cc_dec_node_valid);
 
-  a_map_answer :
-  assert property (@(posedge clk) disable iff (!rst_n) dec_cc_map_req_valid |=> cc_dec_map_valid);
-
-  a_row_answer :
-  assert property (@(posedge clk) disable iff (!rst_n) dec_cc_row_req_valid |=> cc_dec_row_valid);
+  a_pos_answer :
+  assert property (@(posedge clk) disable iff (!rst_n) dec_cc_pos_req_valid |-> ##2
+      cc_dec_pos_valid);
 
 endmodule
 
 bind rwb_code_construct rwb_code_construct_chk u_rwb_code_construct_chk (
-    .clk                 (clk),
-    .rst_n               (rst_n),
-    .sched_cc_req_valid  (sched_cc_req_valid),
-    .sched_cc_req_ready  (sched_cc_req_ready),
-    .sched_cc_req        (sched_cc_req),
-    .cc_sched_done_valid (cc_sched_done_valid),
-    .cc_sched_done       (cc_sched_done),
-    .dec_cc_map_req_valid(dec_cc_map_req_valid),
-    .dec_cc_map_req_slot (dec_cc_map_req_slot),
-    .cc_dec_map_valid    (cc_dec_map_valid),
-    .dec_cc_row_req_valid(dec_cc_row_req_valid),
-    .dec_cc_row_req_slot (dec_cc_row_req_slot),
-    .dec_cc_row_req_index(dec_cc_row_req_index),
-    .cc_dec_row_valid    (cc_dec_row_valid),
-    .build_finish        (build_finish),
-    .k_q                 (k_q),
-    .e_q                 (e_q),
-    .walk_remaining_q    (walk_remaining_q),
-    .scan_count_q        (scan_count_q),
-    .perm_count_q        (perm_count_q)
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .sched_cc_req_valid   (sched_cc_req_valid),
+    .sched_cc_req_ready   (sched_cc_req_ready),
+    .sched_cc_req         (sched_cc_req),
+    .cc_sched_done_valid  (cc_sched_done_valid),
+    .cc_sched_done        (cc_sched_done),
+    .cc_otab_wr_valid     (cc_otab_wr_valid),
+    .cc_otab_wr_ready     (cc_otab_wr_ready),
+    .cc_otab_wr_dest      (cc_otab_wr_dest),
+    .cc_otab_wr           (cc_otab_wr),
+    .dec_cc_node_req_valid(dec_cc_node_req_valid),
+    .dec_cc_node_req_slot (dec_cc_node_req_slot),
+    .cc_dec_node_valid    (cc_dec_node_valid),
+    .dec_cc_pos_req_valid (dec_cc_pos_req_valid),
+    .dec_cc_pos_req_slot  (dec_cc_pos_req_slot),
+    .cc_dec_pos_valid     (cc_dec_pos_valid),
+    .build_finish         (build_finish),
+    .k_q                  (k_q),
+    .e_q                  (e_q),
+    .walk_remaining_q     (walk_remaining_q),
+    .scan_count_q         (scan_count_q),
+    .perm_count_q         (perm_count_q)
 );

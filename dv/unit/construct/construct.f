@@ -5,9 +5,11 @@ rtl/macros/fakeregfile_128x64.sv
 rtl/macros/fakeregfile_64x64.sv
 rtl/macros/fakeregfile_32x46.sv
 rtl/rwb_construct_rom.sv
+rtl/rwb_node_classify.sv
 rtl/rwb_code_construct.sv
 rtl/rwb_rate_recovery.sv
 rtl/assert/rwb_ram_1r1w_chk.sv
 rtl/assert/rwb_code_construct_chk.sv
+rtl/assert/rwb_node_classify_chk.sv
 rtl/assert/rwb_rate_recovery_chk.sv
 dv/unit/construct/tb_construct.sv

@@ -3,11 +3,17 @@
 import argparse
 import importlib
 import math
+import os
 import pathlib
+import sys
 
 import numpy as np
 import py3gpp
 from py3gpp import helper
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "model"))
+from rwb_model.construct import FROZEN, build_code  # noqa: E402
+from rwb_model.nodes import node_program_for  # noqa: E402
 
 VALUES_PER_CCE = 108
 CRC_BITS = 24
@@ -15,6 +21,8 @@ LLR_MAX = 127
 LANES = 16
 SOFT_BITS = 6
 MODES = {"repetition": 0, "puncture": 1, "shorten": 2}
+OSD_MAX_A = 56
+OSD_CRC_ROWS = 16
 
 # Every level, both sides of each puncturing/shortening switch, the smallest padded DCI, K = E
 # at AL1, and the longest DCI at every level that takes it.
@@ -220,16 +228,36 @@ def random_pairs(rng):
     return pairs
 
 
+# The node program and the OSD table come from the reference model, the rest from py3gpp above.
+def osd_table(dci_size, al_log2):
+    code = build_code(dci_size, al_log2)
+    entries = [(int(position), int(code.kind[position]),
+                int(code.index[position]) if code.kind[position] != FROZEN else 0)
+               for position in code.info_positions]
+    crc_rows = []
+    for t in range(OSD_CRC_ROWS):
+        crc_rows.append(sum(((int(code.payload_rows[k]) >> t) & 1) << k for k in range(dci_size)))
+    return entries, crc_rows
+
+
 def write_construct(path, rng):
     cases = CONSTRUCT_CASES + random_pairs(rng)
     lines = [str(len(cases))]
     for dci_size, al_log2 in cases:
         params, entry_map, rows = construct(dci_size, al_log2, rng)
         a_padded, k_size, e_size, n_log2, mode, offset = params
+        osd_write = int(dci_size <= OSD_MAX_A)
         lines.append(f"{dci_size} {al_log2} {a_padded} {k_size} {e_size} {n_log2} {mode} "
-                     f"{offset:06x}")
+                     f"{offset:06x} {osd_write}")
         lines += [f"{kind} {index}" for kind, index in entry_map]
         lines += [f"{row:06x}" for row in rows]
+        program = node_program_for(dci_size, al_log2)
+        lines.append(str(len(program)))
+        lines += [f"{node.kind} {node.size_log2} {node.first}" for node in program]
+        if osd_write:
+            entries, crc_rows = osd_table(dci_size, al_log2)
+            lines += [f"{position} {kind} {index}" for position, kind, index in entries]
+            lines += [f"{row:014x}" for row in crc_rows]
     path.write_text("\n".join(lines) + "\n")
 
 

@@ -7,6 +7,7 @@ module tb_construct;
   localparam int unsigned BUILD_LIMIT = 1000;  // one decode takes longer
   localparam int unsigned RESET_AT = 60;
   localparam int unsigned EntryW = $bits(pos_entry_t);
+  localparam int unsigned READY_PERCENT = 40;
   localparam int unsigned WordW = Lanes * LlrW;
 
   // CLOCK AND RESET
@@ -33,16 +34,20 @@ module tb_construct;
   construct_req_t sched_cc_req;
   logic cc_sched_done_valid;
   construct_done_t cc_sched_done;
-  logic dec_cc_map_req_valid;
-  logic [SlotW-1:0] dec_cc_map_req_slot;
-  logic [PosW-1:0] dec_cc_map_req_pos;
-  logic cc_dec_map_valid;
-  pos_entry_t cc_dec_map;
-  logic dec_cc_row_req_valid;
-  logic [SlotW-1:0] dec_cc_row_req_slot;
-  logic [KW-1:0] dec_cc_row_req_index;
-  logic cc_dec_row_valid;
-  logic [CrcW-1:0] cc_dec_row;
+  logic cc_otab_wr_valid;
+  logic cc_otab_wr_ready;
+  osd_table_wr_t cc_otab_wr_dest;
+  osd_table_t cc_otab_wr;
+  logic dec_cc_node_req_valid;
+  logic [SlotW-1:0] dec_cc_node_req_slot;
+  logic [NodeIndexW-1:0] dec_cc_node_req_index;
+  logic cc_dec_node_valid;
+  node_entry_t cc_dec_node;
+  logic dec_cc_pos_req_valid;
+  logic [SlotW-1:0] dec_cc_pos_req_slot;
+  logic [PosW-3:0] dec_cc_pos_req_word;
+  logic cc_dec_pos_valid;
+  pos_row_t [PosLanes-1:0] cc_dec_pos;
 
   logic sched_rr_req_valid;
   logic sched_rr_req_ready;
@@ -59,23 +64,27 @@ module tb_construct;
   logic rr_sched_done_half;
 
   rwb_code_construct u_code_construct (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .sched_cc_req_valid  (sched_cc_req_valid),
-      .sched_cc_req_ready  (sched_cc_req_ready),
-      .sched_cc_req        (sched_cc_req),
-      .cc_sched_done_valid (cc_sched_done_valid),
-      .cc_sched_done       (cc_sched_done),
-      .dec_cc_map_req_valid(dec_cc_map_req_valid),
-      .dec_cc_map_req_slot (dec_cc_map_req_slot),
-      .dec_cc_map_req_pos  (dec_cc_map_req_pos),
-      .cc_dec_map_valid    (cc_dec_map_valid),
-      .cc_dec_map          (cc_dec_map),
-      .dec_cc_row_req_valid(dec_cc_row_req_valid),
-      .dec_cc_row_req_slot (dec_cc_row_req_slot),
-      .dec_cc_row_req_index(dec_cc_row_req_index),
-      .cc_dec_row_valid    (cc_dec_row_valid),
-      .cc_dec_row          (cc_dec_row)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .sched_cc_req_valid   (sched_cc_req_valid),
+      .sched_cc_req_ready   (sched_cc_req_ready),
+      .sched_cc_req         (sched_cc_req),
+      .cc_sched_done_valid  (cc_sched_done_valid),
+      .cc_sched_done        (cc_sched_done),
+      .cc_otab_wr_valid     (cc_otab_wr_valid),
+      .cc_otab_wr_ready     (cc_otab_wr_ready),
+      .cc_otab_wr_dest      (cc_otab_wr_dest),
+      .cc_otab_wr           (cc_otab_wr),
+      .dec_cc_node_req_valid(dec_cc_node_req_valid),
+      .dec_cc_node_req_slot (dec_cc_node_req_slot),
+      .dec_cc_node_req_index(dec_cc_node_req_index),
+      .cc_dec_node_valid    (cc_dec_node_valid),
+      .cc_dec_node          (cc_dec_node),
+      .dec_cc_pos_req_valid (dec_cc_pos_req_valid),
+      .dec_cc_pos_req_slot  (dec_cc_pos_req_slot),
+      .dec_cc_pos_req_word  (dec_cc_pos_req_word),
+      .cc_dec_pos_valid     (cc_dec_pos_valid),
+      .cc_dec_pos           (cc_dec_pos)
   );
 
   rwb_rate_recovery u_rate_recovery (
@@ -106,8 +115,13 @@ module tb_construct;
     int n_log2;
     int rm_mode;
     logic [CrcW-1:0] offset;
+    bit osd_write;
     logic [EntryW-1:0] map[$];
     logic [CrcW-1:0] rows[$];
+    node_entry_t nodes[$];
+    logic [PosW-1:0] table_pos[$];
+    logic [EntryW-1:0] table_kind[$];
+    logic [OsdCrcRows-1:0][OsdMaxA-1:0] table_rows;
   endclass
 
   class recover_vector;
@@ -134,6 +148,7 @@ module tb_construct;
     int kind;
     int index;
     int status;
+    int nodes;
 
     if (!$value$plusargs("vectors=%s", folder)) folder = "build/unit/construct/vectors";
     if (!$value$plusargs("python=%s", python)) python = "python3";
@@ -149,7 +164,7 @@ module tb_construct;
       construct_vector vector = new();
       status = $fscanf(
           fd,
-          "%d %d %d %d %d %d %d %h",
+          "%d %d %d %d %d %d %d %h %d",
           vector.dci_size,
           vector.al_log2,
           vector.a_padded,
@@ -157,8 +172,10 @@ module tb_construct;
           vector.e,
           vector.n_log2,
           vector.rm_mode,
-          vector.offset
+          vector.offset,
+          vector.osd_write
       );
+      if (status != 9) $fatal(1, "tb_construct: bad case header in construct.txt");
       repeat (1 << vector.n_log2) begin
         status = $fscanf(fd, "%d %d", kind, index);
         vector.map.push_back({2'(kind), 8'(index)});
@@ -167,6 +184,31 @@ module tb_construct;
         logic [CrcW-1:0] row;
         status = $fscanf(fd, "%h", row);
         vector.rows.push_back(row);
+      end
+      status = $fscanf(fd, "%d", nodes);
+      if (status != 1 || nodes < 1 || nodes > MaxNodes) $fatal(1, "tb_construct: bad node count");
+      for (int node = 0; node < nodes; node++) begin
+        int size_log2;
+        int first;
+        status = $fscanf(fd, "%d %d %d", kind, size_log2, first);
+        if (status != 3) $fatal(1, "tb_construct: bad node line");
+        vector.nodes.push_back('{kind: node_kind_e'(kind), size_log2: NLog2W'(size_log2),
+                               first: PosW'(first), last: (node == nodes - 1)});
+      end
+      if (vector.osd_write) begin
+        repeat (vector.k) begin
+          int position;
+          status = $fscanf(fd, "%d %d %d", position, kind, index);
+          if (status != 3) $fatal(1, "tb_construct: bad OSD table line");
+          vector.table_pos.push_back(PosW'(position));
+          vector.table_kind.push_back({2'(kind), 8'(index)});
+        end
+        for (int row = 0; row < OsdCrcRows; row++) begin
+          logic [OsdMaxA-1:0] bits;
+          status = $fscanf(fd, "%h", bits);
+          if (status != 1) $fatal(1, "tb_construct: bad OSD row line");
+          vector.table_rows[row] = bits;
+        end
       end
       construct_cases.push_back(vector);
     end
@@ -220,26 +262,82 @@ module tb_construct;
   endtask
 
   // READ PORT MONITORS
-  // Each request pushes its expected answer, and the answer must arrive in the next cycle.
-  logic [EntryW-1:0] map_expected[$];
-  logic [CrcW-1:0] row_expected[$];
-  int unsigned map_errors;
-  int unsigned row_errors;
+  // Each request pushes its expected answer. The node answer must come one cycle after the
+  // request and the position answer two, so each valid is compared with a delayed request.
+  node_entry_t node_expected[$];
+  pos_row_t [PosLanes-1:0] pos_expected[$];
+  logic node_req_d1;
+  logic pos_req_d1;
+  logic pos_req_d2;
+  int unsigned node_errors;
+  int unsigned pos_errors;
 
   always @(posedge clk) begin
-    if (rst_n && cc_dec_map_valid) begin
-      if (map_expected.size() == 0) begin
-        map_errors++;
-      end else if (EntryW'(cc_dec_map) !== map_expected.pop_front()) begin
-        map_errors++;
+    if (!rst_n) begin
+      node_req_d1 <= 1'b0;
+      pos_req_d1  <= 1'b0;
+      pos_req_d2  <= 1'b0;
+    end else begin
+      node_req_d1 <= dec_cc_node_req_valid;
+      pos_req_d1  <= dec_cc_pos_req_valid;
+      pos_req_d2  <= pos_req_d1;
+      if (cc_dec_node_valid !== node_req_d1) node_errors++;
+      if (cc_dec_pos_valid !== pos_req_d2) pos_errors++;
+      if (cc_dec_node_valid) begin
+        if (node_expected.size() == 0) begin
+          node_errors++;
+        end else if (cc_dec_node !== node_expected.pop_front()) begin
+          node_errors++;
+        end
+      end
+      if (cc_dec_pos_valid) begin
+        if (pos_expected.size() == 0) begin
+          pos_errors++;
+        end else if (cc_dec_pos !== pos_expected.pop_front()) begin
+          pos_errors++;
+        end
       end
     end
-    if (rst_n && cc_dec_row_valid) begin
-      if (row_expected.size() == 0) begin
-        row_errors++;
-      end else if (cc_dec_row !== row_expected.pop_front()) begin
-        row_errors++;
+  end
+
+  // OSD TABLE MONITOR
+  // Ready is random, and a table must be taken once, before its build reports done.
+  construct_vector table_vector;
+  osd_table_wr_t table_dest;
+  bit table_taken;
+  int unsigned table_errors;
+
+  function automatic bit params_match(input code_params_t params, input construct_vector vector);
+    return (params.dci_size == SizeW'(vector.dci_size)) &&
+        (params.al_log2 == AlW'(vector.al_log2)) &&
+        (params.a_padded == SizeW'(vector.a_padded)) && (params.k == KW'(vector.k)) &&
+        (params.e == EW'(vector.e)) && (params.n_log2 == NLog2W'(vector.n_log2)) &&
+        (params.rm_mode == rm_mode_e'(vector.rm_mode)) && (params.crc_offset == vector.offset);
+  endfunction
+
+  function automatic bit table_matches(input osd_table_t table_got, input construct_vector vector);
+    bit ok;
+    ok = params_match(table_got.params, vector) && (table_got.crc_rows == vector.table_rows);
+    for (int entry = 0; entry < OsdMaxK; entry++) begin
+      if (entry < vector.k) begin
+        ok = ok && (table_got.info_pos[entry] == vector.table_pos[entry]) &&
+            (EntryW'(table_got.info_kind[entry]) == vector.table_kind[entry]);
+      end else begin
+        ok = ok && (table_got.info_pos[entry] == '0) && (table_got.info_kind[entry] == '0);
       end
+    end
+    return ok;
+  endfunction
+
+  always @(posedge clk) begin
+    cc_otab_wr_ready <= ($urandom_range(99) < READY_PERCENT);
+    if (rst_n && cc_otab_wr_valid && cc_otab_wr_ready) begin
+      if (table_vector == null || table_taken) begin
+        table_errors++;
+      end else if (!table_matches(cc_otab_wr, table_vector) || cc_otab_wr_dest !== table_dest) begin
+        table_errors++;
+      end
+      table_taken = 1'b1;
     end
   end
 
@@ -248,9 +346,17 @@ module tb_construct;
 
   task automatic build(input construct_vector vector, input int slot, output bit ok);
     longint unsigned start;
+    int unsigned table_errors_before;
 
+    table_errors_before = table_errors;
+    table_vector = vector.osd_write ? vector : null;
+    table_dest = '{entry: OsdEntryW'($urandom_range(OsdEntries / 2 - 1)), parity: 1'($urandom)};
+    table_taken = 1'b0;
     sched_cc_req_valid <= 1'b1;
     sched_cc_req <= '{
+        osd_parity: table_dest.parity,
+        osd_entry: table_dest.entry,
+        osd_write: vector.osd_write,
         al_log2: AlW'(vector.al_log2),
         dci_size: SizeW'(vector.dci_size),
         slot: SlotW'(slot)
@@ -261,62 +367,73 @@ module tb_construct;
     do @(posedge clk); while (!cc_sched_done_valid);
     build_cycles.push_back(int'(cycle - start));
 
-    ok = (cc_sched_done.slot == SlotW'(slot)) &&
-        (cc_sched_done.params.dci_size == SizeW'(vector.dci_size)) &&
-        (cc_sched_done.params.al_log2 == AlW'(vector.al_log2)) &&
-        (cc_sched_done.params.a_padded == SizeW'(vector.a_padded)) &&
-        (cc_sched_done.params.k == KW'(vector.k)) && (cc_sched_done.params.e == EW'(vector.e)) &&
-        (cc_sched_done.params.n_log2 == NLog2W'(vector.n_log2)) &&
-        (cc_sched_done.params.rm_mode == rm_mode_e'(vector.rm_mode)) &&
-        (cc_sched_done.params.crc_offset == vector.offset);
+    ok = (cc_sched_done.slot == SlotW'(slot)) && params_match(cc_sched_done.params, vector) &&
+        (table_taken == vector.osd_write) && (table_errors == table_errors_before);
     @(posedge clk);
     ok = ok && !cc_sched_done_valid;
+    table_vector = null;
   endtask
+
+  function automatic pos_row_t [PosLanes-1:0] expected_word(input construct_vector vector,
+                                                            input int word);
+    pos_row_t [PosLanes-1:0] lanes;
+    for (int lane = 0; lane < PosLanes; lane++) begin
+      pos_entry_t entry;
+      entry = pos_entry_t'(vector.map[PosLanes*word+lane]);
+      lanes[lane].entry = entry;
+      unique case (entry.kind)
+        POS_PAYLOAD: lanes[lane].row = vector.rows[entry.index];
+        POS_CRC: lanes[lane].row = CrcW'(1) << entry.index;
+        default: lanes[lane].row = '0;
+      endcase
+    end
+    return lanes;
+  endfunction
 
   task automatic read_slot(input construct_vector vector, input int slot, input bit stalls,
                            output bit ok);
-    int unsigned map_errors_before;
-    int unsigned row_errors_before;
+    int unsigned node_errors_before;
+    int unsigned pos_errors_before;
 
-    map_errors_before = map_errors;
-    row_errors_before = row_errors;
+    node_errors_before = node_errors;
+    pos_errors_before  = pos_errors;
     fork
       begin
-        for (int position = 0; position < vector.map.size(); position++) begin
+        for (int word = 0; word < vector.map.size() / PosLanes; word++) begin
           while (stalls && ($urandom_range(
               99
           ) < STALL_PERCENT)) begin
-            dec_cc_map_req_valid <= 1'b0;
+            dec_cc_pos_req_valid <= 1'b0;
             @(posedge clk);
           end
-          dec_cc_map_req_valid <= 1'b1;
-          dec_cc_map_req_slot  <= SlotW'(slot);
-          dec_cc_map_req_pos   <= PosW'(position);
-          map_expected.push_back(vector.map[position]);
+          dec_cc_pos_req_valid <= 1'b1;
+          dec_cc_pos_req_slot  <= SlotW'(slot);
+          dec_cc_pos_req_word  <= (PosW - 2)'(word);
+          pos_expected.push_back(expected_word(vector, word));
           @(posedge clk);
         end
-        dec_cc_map_req_valid <= 1'b0;
+        dec_cc_pos_req_valid <= 1'b0;
       end
       begin
-        for (int index = 0; index < vector.rows.size(); index++) begin
+        for (int index = 0; index < vector.nodes.size(); index++) begin
           while (stalls && ($urandom_range(
               99
           ) < STALL_PERCENT)) begin
-            dec_cc_row_req_valid <= 1'b0;
+            dec_cc_node_req_valid <= 1'b0;
             @(posedge clk);
           end
-          dec_cc_row_req_valid <= 1'b1;
-          dec_cc_row_req_slot  <= SlotW'(slot);
-          dec_cc_row_req_index <= KW'(index);
-          row_expected.push_back(vector.rows[index]);
+          dec_cc_node_req_valid <= 1'b1;
+          dec_cc_node_req_slot  <= SlotW'(slot);
+          dec_cc_node_req_index <= NodeIndexW'(index);
+          node_expected.push_back(vector.nodes[index]);
           @(posedge clk);
         end
-        dec_cc_row_req_valid <= 1'b0;
+        dec_cc_node_req_valid <= 1'b0;
       end
     join
-    repeat (2) @(posedge clk);
-    ok = (map_errors == map_errors_before) && (row_errors == row_errors_before) &&
-        (map_expected.size() == 0) && (row_expected.size() == 0);
+    repeat (3) @(posedge clk);
+    ok = (node_errors == node_errors_before) && (pos_errors == pos_errors_before) &&
+        (node_expected.size() == 0) && (pos_expected.size() == 0);
   endtask
 
   task automatic check_construction();
@@ -473,7 +590,8 @@ module tb_construct;
     sched_cc_req <= '{
         al_log2: AlW'(build_vector.al_log2),
         dci_size: SizeW'(build_vector.dci_size),
-        slot: '0
+        osd_write: build_vector.osd_write,
+        default: '0
     };
     sched_rr_req_valid <= 1'b1;
     sched_rr_req <= '{
@@ -501,15 +619,15 @@ module tb_construct;
     sched_cc_req_valid <= 1'b0;
     sched_rr_req_valid <= 1'b0;
     sbuf_rr_valid <= 1'b0;
-    map_expected.delete();
-    row_expected.delete();
+    node_expected.delete();
+    pos_expected.delete();
     llr_expected.delete();
     quiet = 1'b1;
     repeat (3) begin
       @(posedge clk);
       quiet = quiet && !sched_cc_req_ready && !sched_rr_req_ready && !sbuf_rr_ready &&
           !cc_sched_done_valid && !rr_sched_done_valid && !rr_dec_llr_valid &&
-          !cc_dec_map_valid && !cc_dec_row_valid;
+          !cc_dec_node_valid && !cc_dec_pos_valid && !cc_otab_wr_valid;
     end
     judge("readies and valids low in reset", quiet);
     #0.6 rst_n = 1'b1;
@@ -533,12 +651,13 @@ module tb_construct;
     #0.1 rst_n = 1'b0;
     sched_cc_req_valid = 1'b0;
     sched_cc_req = '0;
-    dec_cc_map_req_valid = 1'b0;
-    dec_cc_map_req_slot = '0;
-    dec_cc_map_req_pos = '0;
-    dec_cc_row_req_valid = 1'b0;
-    dec_cc_row_req_slot = '0;
-    dec_cc_row_req_index = '0;
+    dec_cc_node_req_valid = 1'b0;
+    dec_cc_node_req_slot = '0;
+    dec_cc_node_req_index = '0;
+    dec_cc_pos_req_valid = 1'b0;
+    dec_cc_pos_req_slot = '0;
+    dec_cc_pos_req_word = '0;
+    cc_otab_wr_ready = 1'b0;
     sched_rr_req_valid = 1'b0;
     sched_rr_req = '0;
     sbuf_rr_valid = 1'b0;
@@ -546,8 +665,9 @@ module tb_construct;
     sbuf_rr_last = 1'b0;
     passed = 0;
     failed = 0;
-    map_errors = 0;
-    row_errors = 0;
+    node_errors = 0;
+    pos_errors = 0;
+    table_errors = 0;
     llr_errors = 0;
 
     load_vectors();
