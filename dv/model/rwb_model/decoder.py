@@ -11,15 +11,16 @@ METRIC_LIMIT = 4095
 OFFSET_LIMIT = (1 << 20) - 1
 SHORTENED_FLOAT = 1.0e6
 
-# arithmetic of list_decode
-FIXED = 0      # bit-exact: 8-bit LLRs, min-sum, 12-bit metrics
+# ARITHMETIC MODES
+BIT_FIXED = 0  # bit-level list_decode with 8-bit LLRs, min-sum and 12-bit metrics
 EXACT = 1      # double precision, exact f and metric
 MIN_SUM = 2    # double precision, min-sum f and |LLR| penalties, no saturation
+FIXED = 3      # fast nodes, bit-exact to the block
 
 
 @njit(cache=True, inline="always")
 def _saturate(value, mode):
-    if mode != FIXED:
+    if mode != BIT_FIXED:
         return value
     if value > LLR_LIMIT:
         return float(LLR_LIMIT)
@@ -55,7 +56,7 @@ def _penalty(llr, bit, mode):
 
 @njit(cache=True, inline="always")
 def _add_metric(metric, delta, mode):
-    if mode != FIXED:
+    if mode != BIT_FIXED:
         return metric + delta
     return min(float(METRIC_LIMIT), metric + delta)
 
@@ -193,7 +194,7 @@ def list_decode(channel, n_log2, kind, index, payload_rows, crc_offset,
         lowest = metric[0]
         for q in range(paths):
             metric[q] -= lowest
-        if mode != FIXED:
+        if mode != BIT_FIXED:
             offset += lowest
         else:
             offset = min(float(OFFSET_LIMIT), offset + lowest)
@@ -248,12 +249,21 @@ class DecodeResult:
 
 
 def decode(code, channel, rnti_values, union_mask, exact=False, mode=None):
+    from .fast_decoder import code_program_arrays, fast_list_decode
+
     if mode is None:
         mode = EXACT if exact else FIXED
     masks = np.array([_rnti_mask(r) for r in rnti_values], dtype=np.int64)
-    metrics, alive, payloads, offset, early_end, order = list_decode(
-        np.asarray(channel, dtype=np.float64), code.n_log2, code.kind, code.index,
-        code.payload_rows, code.crc_offset, masks, union_mask, code.dci_size, mode)
+    if mode == FIXED:
+        node_kind, node_size_log2, node_first = code_program_arrays(code)
+        metrics, alive, payloads, offset, early_end, order = fast_list_decode(
+            np.asarray(channel, dtype=np.int64), code.n_log2, code.kind, code.index,
+            code.payload_rows, code.crc_offset, masks, union_mask, code.dci_size, node_kind,
+            node_size_log2, node_first)
+    else:
+        metrics, alive, payloads, offset, early_end, order = list_decode(
+            np.asarray(channel, dtype=np.float64), code.n_log2, code.kind, code.index,
+            code.payload_rows, code.crc_offset, masks, union_mask, code.dci_size, mode)
     return DecodeResult(metrics, alive, payloads, offset, early_end, order)
 
 

@@ -6,7 +6,7 @@ import pytest
 
 from rwb_model.channel import channel_llr, named_rng, noise_only, quantize, transmit
 from rwb_model.construct import build_code, info_size, rate_matched_size
-from rwb_model.decoder import decode
+from rwb_model.decoder import BIT_FIXED, decode
 from rwb_model.encode import crc_attached, encode_dci
 from rwb_model.job import select_member
 from rwb_model.layout import FAIL, PASS
@@ -61,7 +61,8 @@ def test_against_py3gpp_decoder(size, al_log2):
 
 @pytest.mark.parametrize("size,al_log2", [(40, 0), (24, 0), (12, 0), (60, 1), (20, 1)])
 def test_matches_plain_transcription(size, al_log2):
-    """Low SNR, several RNTIs: every path's metric, mask and payload agree."""
+    """The bit-level decoder at low SNR with several RNTIs: every path's metric, mask and payload
+    agree."""
     rng = named_rng("transcription", size, al_log2)
     code = build_code(size, al_log2)
     rntis = [int(x) for x in rng.integers(0, 1 << 16, 4)]
@@ -69,7 +70,7 @@ def test_matches_plain_transcription(size, al_log2):
         snr = [-1.0, 1.0, 3.0, 8.0][trial]
         _, received = received_candidate(size, al_log2, rntis[trial], snr, rng)
         llr = recover_fixed(code, quantize(received, snr))
-        fast = decode(code, llr, rntis, 0xF)
+        fast = decode(code, llr, rntis, 0xF, mode=BIT_FIXED)
         paths, offset, early = reference_decode(code, llr, rntis, 0xF)
         assert fast.early_end == early and fast.offset == offset
         assert fast.metrics.tolist() == [p["metric"] for p in paths]
