@@ -17,7 +17,7 @@ crosses a unit boundary. Payload types are the structs of ``rwb_pkg``.
                  │  └── rwb_scheduler ──> rwb_rate_recovery
                  │        │   │   │            │ 16 LLRs/cycle
                  │        │   │   v            v
-                 │        │   │ rwb_code_construct ──map, rows──> rwb_decode_path
+                 │        │   │ rwb_code_construct ──nodes, positions──> rwb_decode_path
                  │        │   └──────────── start, members ──────────^
                  │        v
                  │   rwb_result_buffer
@@ -90,12 +90,31 @@ Unit interfaces
      - valid/ready, pulse
      - builds the pair (size, level) into a slot. The slot must not be in use
        by the decoder
-   * - ``dec_cc_map_req`` / ``cc_dec_map``
+   * - ``dec_cc_node_req`` / ``cc_dec_node``
      - read port
-     - per-position entry of (slot, position) one cycle later
-   * - ``dec_cc_row_req`` / ``cc_dec_row``
+     - node program entry of (slot, index) one cycle later. Entries are in
+       ascending ``first``, and ``last`` marks the final node
+   * - ``dec_cc_pos_req`` / ``cc_dec_pos``
+     - read port, two cycles
+     - positions 4w to 4w+3 of (slot, word w) two cycles later, lane i
+       holding position 4w+i with its entry and row (``r_k`` for PAYLOAD k,
+       bit t for CRC t, 0 for FROZEN). One request per cycle
+   * - ``cc_otab_wr``
+     - valid/ready
+     - the pair's OSD table for the store entry ``cc_otab_wr_dest``, only for
+       a request with ``osd_write``. ``cc_sched_done`` follows once it is
+       taken
+   * - ``osd_sort_start`` / ``sort_osd_done``
+     - pulse, pulse
+     - a start clears the sorter and takes N, abandoning any sort in
+       progress. Done follows once the whole rank table is readable
+   * - ``osd_sort_mag``
+     - valid/ready
+     - magnitudes of positions 4b to 4b+3 in beat b, N/4 beats. No beat may
+       be offered in the cycle of the start pulse
+   * - ``osd_sort_rank_req`` / ``sort_osd_rank_pos``
      - read port
-     - CRC contribution row ``r_k`` of (slot, k) one cycle later
+     - the position of rank r one cycle later, rank 0 the most reliable
    * - ``sched_rr_req`` / ``rr_sched_done``
      - valid/ready, pulse
      - recovers the E values arriving on ``sbuf_rr`` into a channel-buffer
@@ -136,3 +155,51 @@ decodes. The channel buffer has two halves, so the next candidate's values
 are gathered and recovered while the current candidate decodes. A decode
 starts when its slot and half are both ready, and the half is free again at
 ``dec_sched_done``.
+
+Code construction
+-----------------
+
+A build runs in the following steps, one after the other except where noted:
+
+- The code parameters take 4 cycles.
+- The reliability walk reads 8 entries of the sequence per cycle, most
+  reliable first, and marks positions until K are found. The input
+  interleaver is compacted for K in 82 cycles at the same time, and the CRC
+  rows and offset are formed one row per cycle.
+- The scan takes 2 positions per cycle in ascending order, so N/2 cycles. It
+  writes the position words of the slot, the information positions of the
+  OSD table, and the class bits of the node program.
+- The node program takes one cycle per node. At each step the largest
+  aligned node that starts at the cursor and matches a rule is taken, which
+  gives the same program as the top-down split of the decoder algorithm.
+- A request with ``osd_write`` then offers its table and waits for it to be
+  taken.
+
+A pair with N = 512 and K = 164 builds in about 400 cycles before its table
+is offered. The position port reads the slot's word in the first cycle and
+looks up ``r_k`` in a table of ``x^(24+d) mod g`` with ``d = A' - 1 - k`` in
+the second, so no CRC rows are stored per slot.
+
+Reliability sort
+----------------
+
+The sorter is a stable counting sort over the 128 magnitude values. One array
+of 128 counters serves three passes:
+
+- In the input pass each beat is registered and adds to each bin the number
+  of its four lanes that hit it. The beat is also kept in a 512-entry
+  magnitude store. The pass takes N/4 cycles at full rate, and 2 more before
+  the prefix pass.
+- In the prefix pass the eight highest bins take their start ranks in
+  descending order each cycle, and the array rotates by eight. The pass
+  takes 16 cycles.
+- In the placement pass the stored beats are read again in position order. A
+  lane takes the next free rank of its bin plus the number of lower lanes of
+  the same beat with the same magnitude, so equal magnitudes keep ascending
+  position. The pass takes N/4 cycles, and the last ranks are written 4
+  cycles later.
+
+With no stalls, done comes N/2 + 22 cycles after the start pulse (278 cycles
+for N = 512). The rank table holds 9-bit positions in two halves of 256
+entries in flops, because every placement cycle writes four entries.
+
