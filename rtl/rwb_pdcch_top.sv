@@ -125,6 +125,11 @@ module rwb_pdcch_top
   construct_req_t                               sched_cc_req;
   logic                                         cc_sched_done_valid;
   construct_done_t                              cc_sched_done;
+  logic                                         cc_otab_wr_valid;
+  logic                                         cc_otab_wr_ready;
+  osd_table_wr_t                                cc_otab_wr_dest;
+  osd_table_t                                   cc_otab_wr;
+  logic                                         otab_unused;
   logic                                         sched_rr_req_valid;
   logic                                         sched_rr_req_ready;
   recover_req_t                                 sched_rr_req;
@@ -136,16 +141,16 @@ module rwb_pdcch_top
   logic            [       Lanes-1:0][LlrW-1:0] rr_dec_llr_data;
 
   // DECODE PATH
-  logic                                         dec_cc_map_req_valid;
-  logic            [       SlotW-1:0]           dec_cc_map_req_slot;
-  logic            [        PosW-1:0]           dec_cc_map_req_pos;
-  logic                                         cc_dec_map_valid;
-  pos_entry_t                                   cc_dec_map;
-  logic                                         dec_cc_row_req_valid;
-  logic            [       SlotW-1:0]           dec_cc_row_req_slot;
-  logic            [          KW-1:0]           dec_cc_row_req_index;
-  logic                                         cc_dec_row_valid;
-  logic            [        CrcW-1:0]           cc_dec_row;
+  logic                                         dec_cc_node_req_valid;
+  logic            [       SlotW-1:0]           dec_cc_node_req_slot;
+  logic            [  NodeIndexW-1:0]           dec_cc_node_req_index;
+  logic                                         cc_dec_node_valid;
+  node_entry_t                                  cc_dec_node;
+  logic                                         dec_cc_pos_req_valid;
+  logic            [       SlotW-1:0]           dec_cc_pos_req_slot;
+  logic            [        PosW-3:0]           dec_cc_pos_req_word;
+  logic                                         cc_dec_pos_valid;
+  pos_row_t        [    PosLanes-1:0]           cc_dec_pos;
   logic                                         sched_dec_start_valid;
   logic                                         sched_dec_start_ready;
   decode_req_t                                  sched_dec_start;
@@ -330,24 +335,33 @@ module rwb_pdcch_top
   );
 
   rwb_code_construct u_code_construct (
-      .clk                 (clk),
-      .rst_n               (rst_sync_n),
-      .sched_cc_req_valid  (sched_cc_req_valid),
-      .sched_cc_req_ready  (sched_cc_req_ready),
-      .sched_cc_req        (sched_cc_req),
-      .cc_sched_done_valid (cc_sched_done_valid),
-      .cc_sched_done       (cc_sched_done),
-      .dec_cc_map_req_valid(dec_cc_map_req_valid),
-      .dec_cc_map_req_slot (dec_cc_map_req_slot),
-      .dec_cc_map_req_pos  (dec_cc_map_req_pos),
-      .cc_dec_map_valid    (cc_dec_map_valid),
-      .cc_dec_map          (cc_dec_map),
-      .dec_cc_row_req_valid(dec_cc_row_req_valid),
-      .dec_cc_row_req_slot (dec_cc_row_req_slot),
-      .dec_cc_row_req_index(dec_cc_row_req_index),
-      .cc_dec_row_valid    (cc_dec_row_valid),
-      .cc_dec_row          (cc_dec_row)
+      .clk                  (clk),
+      .rst_n                (rst_sync_n),
+      .sched_cc_req_valid   (sched_cc_req_valid),
+      .sched_cc_req_ready   (sched_cc_req_ready),
+      .sched_cc_req         (sched_cc_req),
+      .cc_sched_done_valid  (cc_sched_done_valid),
+      .cc_sched_done        (cc_sched_done),
+      .cc_otab_wr_valid     (cc_otab_wr_valid),
+      .cc_otab_wr_ready     (cc_otab_wr_ready),
+      .cc_otab_wr_dest      (cc_otab_wr_dest),
+      .cc_otab_wr           (cc_otab_wr),
+      .dec_cc_node_req_valid(dec_cc_node_req_valid),
+      .dec_cc_node_req_slot (dec_cc_node_req_slot),
+      .dec_cc_node_req_index(dec_cc_node_req_index),
+      .cc_dec_node_valid    (cc_dec_node_valid),
+      .cc_dec_node          (cc_dec_node),
+      .dec_cc_pos_req_valid (dec_cc_pos_req_valid),
+      .dec_cc_pos_req_slot  (dec_cc_pos_req_slot),
+      .dec_cc_pos_req_word  (dec_cc_pos_req_word),
+      .cc_dec_pos_valid     (cc_dec_pos_valid),
+      .cc_dec_pos           (cc_dec_pos)
   );
+
+  // The OSD table store is not in this build, and no request sets osd_write, so a table is
+  // taken at once if one is ever offered.
+  assign cc_otab_wr_ready = 1'b1;
+  assign otab_unused = ^{cc_otab_wr_valid, cc_otab_wr_dest, cc_otab_wr};
 
   rwb_rate_recovery u_rate_recovery (
       .clk                (clk),
@@ -374,16 +388,16 @@ module rwb_pdcch_top
       .rr_dec_llr_half       (rr_dec_llr_half),
       .rr_dec_llr_addr       (rr_dec_llr_addr),
       .rr_dec_llr_data       (rr_dec_llr_data),
-      .dec_cc_map_req_valid  (dec_cc_map_req_valid),
-      .dec_cc_map_req_slot   (dec_cc_map_req_slot),
-      .dec_cc_map_req_pos    (dec_cc_map_req_pos),
-      .cc_dec_map_valid      (cc_dec_map_valid),
-      .cc_dec_map            (cc_dec_map),
-      .dec_cc_row_req_valid  (dec_cc_row_req_valid),
-      .dec_cc_row_req_slot   (dec_cc_row_req_slot),
-      .dec_cc_row_req_index  (dec_cc_row_req_index),
-      .cc_dec_row_valid      (cc_dec_row_valid),
-      .cc_dec_row            (cc_dec_row),
+      .dec_cc_node_req_valid (dec_cc_node_req_valid),
+      .dec_cc_node_req_slot  (dec_cc_node_req_slot),
+      .dec_cc_node_req_index (dec_cc_node_req_index),
+      .cc_dec_node_valid     (cc_dec_node_valid),
+      .cc_dec_node           (cc_dec_node),
+      .dec_cc_pos_req_valid  (dec_cc_pos_req_valid),
+      .dec_cc_pos_req_slot   (dec_cc_pos_req_slot),
+      .dec_cc_pos_req_word   (dec_cc_pos_req_word),
+      .cc_dec_pos_valid      (cc_dec_pos_valid),
+      .cc_dec_pos            (cc_dec_pos),
       .sched_dec_start_valid (sched_dec_start_valid),
       .sched_dec_start_ready (sched_dec_start_ready),
       .sched_dec_start       (sched_dec_start),
