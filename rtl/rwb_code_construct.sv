@@ -31,7 +31,6 @@ module rwb_code_construct
     output pos_row_t    [  PosLanes-1:0] cc_dec_pos
 );
 
-  localparam int unsigned Slots = 2 ** SlotW;
   localparam int unsigned WalkLanes = 8;
   localparam int unsigned WalkRowW = 7;  // 1024 entries, 8 a row
   localparam int unsigned EntryW = 10;
@@ -40,11 +39,7 @@ module rwb_code_construct
   localparam int unsigned PermDepth = MaxK / 2;
   localparam int unsigned PermAddrW = $clog2(PermDepth);
   localparam int unsigned MapAddrW = PosW - 1;  // pair of positions
-  localparam int unsigned WordDepth = MaxN / PosLanes;
-  localparam int unsigned WordAddrW = $clog2(WordDepth);
-  localparam int unsigned WordW = PosLanes * $bits(pos_entry_t);
   localparam int unsigned RowAddrW = $clog2(MaxA);
-  localparam int unsigned DistanceW = 8;
   localparam int unsigned MinPadded = 12;
   localparam int unsigned LongW = 15;  // 9 * E and 8 * E
 
@@ -720,182 +715,61 @@ module rwb_code_construct
       };
 
   // OSD TABLE
-  // The information positions arrive in ascending order from the scan, and the CRC rows shift in
-  // from k = A' - 1 down, so row k lands on bit k after A' steps.
-  osd_table_t            table_q;
-  logic                  table_clear;
-  logic                  table_rows_shift;
-  logic       [CrcW-1:0] table_row;
-  logic                  table_row_payload;
-  logic       [  KW-1:0] scan_count_s1;
-  logic       [PosW-1:0] info_first_pos_s1;
-  pos_entry_t            info_first_entry_s1;
-  logic                  info_first_we;
-  logic                  info_second_we;
+  logic [        KW-1:0] scan_count_s1;
+  logic [OsdCrcRows-1:0] table_row;
 
   always_ff @(posedge clk) begin
     if (scan_issue_q) scan_count_s1 <= scan_count_q;
   end
 
-  assign table_clear = params_size_en && req_q.osd_write;
-  assign table_rows_shift = rows_active_q && req_q.osd_write;
-  assign table_row = bit_reverse(rows_word_q);
-  assign table_row_payload = (rows_index_q < RowAddrW'(req_q.dci_size));
+  assign table_row = OsdCrcRows'(bit_reverse(
+      rows_word_q
+  )) & {OsdCrcRows{rows_index_q < RowAddrW'(req_q.dci_size)}};
 
-  assign info_first_pos_s1 = {scan_pair_s1, !scan_info_s1[0]};
-  assign info_first_entry_s1 = scan_info_s1[0] ? scan_entry_even_s1 : scan_entry_odd_s1;
-  assign info_first_we = scan_valid_s1 && req_q.osd_write && (|scan_info_s1) &&
-      (scan_count_s1 < KW'(OsdMaxK));
-  assign info_second_we = scan_valid_s1 && req_q.osd_write && (&scan_info_s1) &&
-      (scan_count_s1 + KW'(1) < KW'(OsdMaxK));
-
-  always_ff @(posedge clk) begin
-    if (table_clear) begin
-      table_q.crc_rows <= '0;
-    end else if (table_rows_shift) begin
-      for (int unsigned row = 0; row < OsdCrcRows; row++) begin
-        table_q.crc_rows[row] <= {
-          table_q.crc_rows[row][OsdMaxA-2:0], table_row[row] && table_row_payload
-        };
-      end
-    end
-  end
-
-  for (genvar entry = 0; entry < OsdMaxK; entry++) begin : g_table_entry
-    logic first_hit;
-    logic second_hit;
-
-    assign first_hit  = info_first_we && (scan_count_s1 == KW'(entry));
-    assign second_hit = info_second_we && (scan_count_s1 + KW'(1) == KW'(entry));
-
-    always_ff @(posedge clk) begin
-      if (table_clear) begin
-        table_q.info_pos[entry]  <= '0;
-        table_q.info_kind[entry] <= '{kind: POS_FROZEN, index: '0};
-      end else if (first_hit) begin
-        table_q.info_pos[entry]  <= info_first_pos_s1;
-        table_q.info_kind[entry] <= info_first_entry_s1;
-      end else if (second_hit) begin
-        table_q.info_pos[entry]  <= {scan_pair_s1, 1'b1};
-        table_q.info_kind[entry] <= scan_entry_odd_s1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (table_offer) table_q.params <= params;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cc_otab_wr_valid <= 1'b0;
-    end else if (table_offer || table_taken) begin
-      cc_otab_wr_valid <= table_offer;
-    end
-  end
-
-  assign cc_otab_wr = table_q;
-  assign cc_otab_wr_dest = '{entry: req_q.osd_entry, parity: req_q.osd_parity};
+  rwb_osd_table_build u_osd_table_build (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .cc_table_clear       (params_size_en && req_q.osd_write),
+      .cc_table_row_valid   (rows_active_q && req_q.osd_write),
+      .cc_table_row         (table_row),
+      .cc_table_info_valid  (scan_valid_s1 && req_q.osd_write),
+      .cc_table_info_count  (scan_count_s1),
+      .cc_table_info_pair   (scan_pair_s1),
+      .cc_table_info        (scan_info_s1),
+      .cc_table_info_entry  ({scan_entry_odd_s1, scan_entry_even_s1}),
+      .cc_table_offer_valid (table_offer),
+      .cc_table_offer_params(params),
+      .cc_table_offer_dest  ('{entry: req_q.osd_entry, parity: req_q.osd_parity}),
+      .cc_otab_wr_valid     (cc_otab_wr_valid),
+      .cc_otab_wr_ready     (cc_otab_wr_ready),
+      .cc_otab_wr_dest      (cc_otab_wr_dest),
+      .cc_otab_wr           (cc_otab_wr)
+  );
 
   // POSITION WORDS
   // Two pairs make one word of four positions, lane 0 lowest.
-  logic [          1:0][$bits(pos_entry_t)-1:0] word_low_q;
-  logic                                         word_we;
-  logic [    WordW-1:0]                         word_wdata;
-  logic [WordAddrW-1:0]                         word_waddr;
+  pos_entry_t [1:0] word_low_q;
 
   always_ff @(posedge clk) begin
     if (scan_valid_s1 && !scan_pair_s1[0]) word_low_q <= {scan_entry_odd_s1, scan_entry_even_s1};
   end
 
-  assign word_we    = scan_valid_s1 && scan_pair_s1[0];
-  assign word_waddr = WordAddrW'(scan_pair_s1 >> 1);
-  assign word_wdata = {scan_entry_odd_s1, scan_entry_even_s1, word_low_q};
-
-  // SLOT STORAGE
-  logic [Slots-1:0]            pos_re;
-  logic [Slots-1:0][WordW-1:0] pos_rdata;
-  logic [Slots-1:0][SizeW-1:0] slot_a_padded_q;
-
-  for (genvar slot = 0; slot < Slots; slot++) begin : g_slot
-    logic slot_write;
-
-    assign slot_write   = (req_q.slot == SlotW'(slot));
-    assign pos_re[slot] = dec_cc_pos_req_valid && (dec_cc_pos_req_slot == SlotW'(slot));
-
-    always_ff @(posedge clk) begin
-      if (walk_start && slot_write) slot_a_padded_q[slot] <= a_padded_q;
-    end
-
-    rwb_ram_1r1w #(
-        .DEPTH(WordDepth),
-        .WIDTH(WordW)
-    ) u_positions (
-        .clk  (clk),
-        .we   (word_we && slot_write),
-        .waddr(word_waddr),
-        .wdata(word_wdata),
-        .re   (pos_re[slot]),
-        .raddr(dec_cc_pos_req_word),
-        .rdata(pos_rdata[slot])
-    );
-  end
-
-  // POSITION PORT
-  // The word leaves the slot RAM in the first cycle, and each payload lane looks its row up in
-  // the second. Row k of the slot's A' is entry A' - 1 - k of the row table.
-  logic                                     pos_valid_p1;
-  logic       [   SlotW-1:0]                pos_slot_p1;
-  pos_entry_t [PosLanes-1:0]                pos_lane_p1;
-  logic       [   SizeW-1:0]                pos_a_padded_p1;
-  logic       [PosLanes-1:0][DistanceW-1:0] pos_distance_p1;
-  logic       [PosLanes-1:0][     CrcW-1:0] pos_payload_row_p1;
-  pos_row_t   [PosLanes-1:0]                pos_row_p1;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pos_valid_p1     <= 1'b0;
-      cc_dec_pos_valid <= 1'b0;
-    end else begin
-      pos_valid_p1     <= dec_cc_pos_req_valid;
-      cc_dec_pos_valid <= pos_valid_p1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (dec_cc_pos_req_valid) pos_slot_p1 <= dec_cc_pos_req_slot;
-  end
-
-  assign pos_lane_p1 = pos_rdata[pos_slot_p1];
-  assign pos_a_padded_p1 = slot_a_padded_q[pos_slot_p1];
-
-  for (genvar lane = 0; lane < PosLanes; lane++) begin : g_pos_lane
-    assign pos_distance_p1[lane] = DistanceW'(pos_a_padded_p1 - SizeW'(1) -
-                                              SizeW'(pos_lane_p1[lane].index));
-
-    always_comb begin
-      pos_row_p1[lane].entry = pos_lane_p1[lane];
-      unique case (pos_lane_p1[lane].kind)
-        POS_PAYLOAD: pos_row_p1[lane].row = pos_payload_row_p1[lane];
-        POS_CRC:     pos_row_p1[lane].row = CrcW'(1) << pos_lane_p1[lane].index[4:0];
-        default:     pos_row_p1[lane].row = '0;
-      endcase
-    end
-  end
-
-  rwb_construct_rom #(
-      .TABLE      (ROM_CRC_ROW),
-      .PORTS      (PosLanes),
-      .WIDTH      (CrcW),
-      .INDEX_WIDTH(DistanceW)
-  ) u_row_rom (
-      .index(pos_distance_p1),
-      .value(pos_payload_row_p1)
+  rwb_position_store u_position_store (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .scan_store_wr_valid      (scan_valid_s1 && scan_pair_s1[0]),
+      .scan_store_wr_slot       (req_q.slot),
+      .scan_store_wr_word       (scan_pair_s1[MapAddrW-1:1]),
+      .scan_store_wr_data       ({scan_entry_odd_s1, scan_entry_even_s1, word_low_q}),
+      .scan_store_a_padded_valid(walk_start),
+      .scan_store_a_padded_slot (req_q.slot),
+      .scan_store_a_padded      (a_padded_q),
+      .dec_cc_pos_req_valid     (dec_cc_pos_req_valid),
+      .dec_cc_pos_req_slot      (dec_cc_pos_req_slot),
+      .dec_cc_pos_req_word      (dec_cc_pos_req_word),
+      .cc_dec_pos_valid         (cc_dec_pos_valid),
+      .cc_dec_pos               (cc_dec_pos)
   );
-
-  always_ff @(posedge clk) begin
-    if (pos_valid_p1) cc_dec_pos <= pos_row_p1;
-  end
 
   // DONE
   always_ff @(posedge clk or negedge rst_n) begin

@@ -10,6 +10,8 @@ rtl/rwb_soft_buffer.sv
 rtl/rwb_scheduler.sv
 rtl/rwb_construct_rom.sv
 rtl/rwb_node_classify.sv
+rtl/rwb_position_store.sv
+rtl/rwb_osd_table_build.sv
 rtl/rwb_code_construct.sv
 rtl/rwb_rate_recovery.sv
 rtl/rwb_list_decoder.sv

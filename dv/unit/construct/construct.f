@@ -6,6 +6,8 @@ rtl/macros/fakeregfile_64x64.sv
 rtl/macros/fakeregfile_32x46.sv
 rtl/rwb_construct_rom.sv
 rtl/rwb_node_classify.sv
+rtl/rwb_position_store.sv
+rtl/rwb_osd_table_build.sv
 rtl/rwb_code_construct.sv
 rtl/rwb_rate_recovery.sv
 rtl/assert/rwb_ram_1r1w_chk.sv
