@@ -12,16 +12,16 @@ module rwb_decode_path
     input logic [       Lanes-1:0][LlrW-1:0] rr_dec_llr_data,
 
     // CONSTRUCTION
-    output logic                   dec_cc_map_req_valid,
-    output logic       [SlotW-1:0] dec_cc_map_req_slot,
-    output logic       [ PosW-1:0] dec_cc_map_req_pos,
-    input  logic                   cc_dec_map_valid,
-    input  pos_entry_t             cc_dec_map,
-    output logic                   dec_cc_row_req_valid,
-    output logic       [SlotW-1:0] dec_cc_row_req_slot,
-    output logic       [   KW-1:0] dec_cc_row_req_index,
-    input  logic                   cc_dec_row_valid,
-    input  logic       [ CrcW-1:0] cc_dec_row,
+    output logic                         dec_cc_node_req_valid,
+    output logic        [     SlotW-1:0] dec_cc_node_req_slot,
+    output logic        [NodeIndexW-1:0] dec_cc_node_req_index,
+    input  logic                         cc_dec_node_valid,
+    input  node_entry_t                  cc_dec_node,
+    output logic                         dec_cc_pos_req_valid,
+    output logic        [     SlotW-1:0] dec_cc_pos_req_slot,
+    output logic        [    PosW-2-1:0] dec_cc_pos_req_word,
+    input  logic                         cc_dec_pos_valid,
+    input  pos_row_t    [  PosLanes-1:0] cc_dec_pos,
 
     // SCHEDULER
     input  logic                         sched_dec_start_valid,
@@ -37,8 +37,8 @@ module rwb_decode_path
 
   logic                                    crc_list_start_valid;
   decode_req_t                             crc_list_start;
-  logic                                    ld_lm_leaf_valid;
-  leaf_event_t                             ld_lm_leaf;
+  logic                                    ld_lm_node_valid;
+  leaf_event_t                             ld_lm_node;
   logic                                    lm_ld_clone_valid;
   clone_cmd_t                              lm_ld_clone;
   logic                                    lm_ld_stop_valid;
@@ -52,26 +52,26 @@ module rwb_decode_path
   logic        [OffsetW-1:0]               lm_crc_offset;
 
   rwb_list_decoder u_list_decoder (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .rr_dec_llr_valid    (rr_dec_llr_valid),
-      .rr_dec_llr_half     (rr_dec_llr_half),
-      .rr_dec_llr_addr     (rr_dec_llr_addr),
-      .rr_dec_llr_data     (rr_dec_llr_data),
-      .dec_cc_map_req_valid(dec_cc_map_req_valid),
-      .dec_cc_map_req_slot (dec_cc_map_req_slot),
-      .dec_cc_map_req_pos  (dec_cc_map_req_pos),
-      .cc_dec_map_valid    (cc_dec_map_valid),
-      .cc_dec_map          (cc_dec_map),
-      .crc_ld_start_valid  (crc_list_start_valid),
-      .crc_ld_start_n_log2 (crc_list_start.params.n_log2),
-      .crc_ld_start_slot   (crc_list_start.slot),
-      .crc_ld_start_half   (crc_list_start.half),
-      .lm_ld_stop_valid    (lm_ld_stop_valid),
-      .ld_lm_leaf_valid    (ld_lm_leaf_valid),
-      .ld_lm_leaf          (ld_lm_leaf),
-      .lm_ld_clone_valid   (lm_ld_clone_valid),
-      .lm_ld_clone         (lm_ld_clone)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .rr_dec_llr_valid     (rr_dec_llr_valid),
+      .rr_dec_llr_half      (rr_dec_llr_half),
+      .rr_dec_llr_addr      (rr_dec_llr_addr),
+      .rr_dec_llr_data      (rr_dec_llr_data),
+      .dec_cc_node_req_valid(dec_cc_node_req_valid),
+      .dec_cc_node_req_slot (dec_cc_node_req_slot),
+      .dec_cc_node_req_index(dec_cc_node_req_index),
+      .cc_dec_node_valid    (cc_dec_node_valid),
+      .cc_dec_node          (cc_dec_node),
+      .crc_ld_start_valid   (crc_list_start_valid),
+      .crc_ld_start_n_log2  (crc_list_start.params.n_log2),
+      .crc_ld_start_slot    (crc_list_start.slot),
+      .crc_ld_start_half    (crc_list_start.half),
+      .lm_ld_stop_valid     (lm_ld_stop_valid),
+      .ld_lm_node_valid     (ld_lm_node_valid),
+      .ld_lm_node           (ld_lm_node),
+      .lm_ld_clone_valid    (lm_ld_clone_valid),
+      .lm_ld_clone          (lm_ld_clone)
   );
 
   rwb_list_manager u_list_manager (
@@ -82,16 +82,16 @@ module rwb_decode_path
       .crc_lm_start_mask   (crc_list_start.union_mask),
       .crc_lm_start_rnti   (crc_list_start.rnti),
       .crc_lm_start_offset (crc_list_start.params.crc_offset),
-      .ld_lm_leaf_valid    (ld_lm_leaf_valid),
-      .ld_lm_leaf          (ld_lm_leaf),
+      .ld_lm_node_valid    (ld_lm_node_valid),
+      .ld_lm_node          (ld_lm_node),
       .lm_ld_clone_valid   (lm_ld_clone_valid),
       .lm_ld_clone         (lm_ld_clone),
       .lm_ld_stop_valid    (lm_ld_stop_valid),
-      .dec_cc_row_req_valid(dec_cc_row_req_valid),
-      .dec_cc_row_req_slot (dec_cc_row_req_slot),
-      .dec_cc_row_req_index(dec_cc_row_req_index),
-      .cc_dec_row_valid    (cc_dec_row_valid),
-      .cc_dec_row          (cc_dec_row),
+      .dec_cc_pos_req_valid(dec_cc_pos_req_valid),
+      .dec_cc_pos_req_slot (dec_cc_pos_req_slot),
+      .dec_cc_pos_req_word (dec_cc_pos_req_word),
+      .cc_dec_pos_valid    (cc_dec_pos_valid),
+      .cc_dec_pos          (cc_dec_pos),
       .lm_crc_final_valid  (lm_crc_final_valid),
       .lm_crc_final_early  (lm_crc_final_early),
       .lm_crc_metric       (lm_crc_metric),

@@ -11,12 +11,12 @@ module rwb_list_decoder
     input logic [LlrWordAddrW-1:0]           rr_dec_llr_addr,
     input logic [       Lanes-1:0][LlrW-1:0] rr_dec_llr_data,
 
-    // CONSTRUCTION MAP
-    output logic                   dec_cc_map_req_valid,
-    output logic       [SlotW-1:0] dec_cc_map_req_slot,
-    output logic       [ PosW-1:0] dec_cc_map_req_pos,
-    input  logic                   cc_dec_map_valid,
-    input  pos_entry_t             cc_dec_map,
+    // NODE PROGRAM
+    output logic                         dec_cc_node_req_valid,
+    output logic        [     SlotW-1:0] dec_cc_node_req_slot,
+    output logic        [NodeIndexW-1:0] dec_cc_node_req_index,
+    input  logic                         cc_dec_node_valid,
+    input  node_entry_t                  cc_dec_node,
 
     // CONTROL
     input logic              crc_ld_start_valid,
@@ -26,8 +26,8 @@ module rwb_list_decoder
     input logic              lm_ld_stop_valid,
 
     // LIST MANAGER
-    output logic        ld_lm_leaf_valid,
-    output leaf_event_t ld_lm_leaf,
+    output logic        ld_lm_node_valid,
+    output leaf_event_t ld_lm_node,
     input  logic        lm_ld_clone_valid,
     input  clone_cmd_t  lm_ld_clone
 );
@@ -90,42 +90,6 @@ module rwb_list_decoder
     return (minus & {LlrW{u}}) | (plus & {LlrW{!u}});
   endfunction
 
-  // The magnitude of a leaf LLR comes from a second adder run the other way, so no negation
-  // follows the sum.
-  function automatic logic [LlrW:0] leaf_g(input logic [LlrW-1:0] a, input logic [LlrW-1:0] b,
-                                           input logic u);
-    logic [LlrW-1:0] magnitude;
-    logic signed [LlrW:0] forward;
-    logic signed [LlrW:0] backward;
-    forward = u ? ($signed({b[LlrW-1], b}) - $signed({a[LlrW-1], a})) :
-        ($signed({b[LlrW-1], b}) + $signed({a[LlrW-1], a}));
-    backward = u ? ($signed({a[LlrW-1], a}) - $signed({b[LlrW-1], b})) :
-        (-$signed({a[LlrW-1], a}) - $signed({b[LlrW-1], b}));
-    magnitude = forward[LlrW] ? backward[LlrW-1:0] : forward[LlrW-1:0];
-    if (forward > (LlrW + 1)'(LlrMax) || backward > (LlrW + 1)'(LlrMax)) begin
-      magnitude = LlrW'(LlrMax);
-    end
-    return {forward[LlrW], magnitude};
-  endfunction
-
-  // A g leaf is formed for both partial sums and picked late, as in pe_g.
-  function automatic logic [LlrW:0] leaf_llr(input logic [LlrW-1:0] a, input logic [LlrW-1:0] b,
-                                             input logic u, input logic g);
-    logic [LlrW-1:0] magnitude_a;
-    logic [LlrW-1:0] magnitude_b;
-    logic [LlrW-1:0] magnitude;
-    logic [  LlrW:0] plus;
-    logic [  LlrW:0] minus;
-    magnitude_a = a[LlrW-1] ? -a : a;
-    magnitude_b = b[LlrW-1] ? -b : b;
-    plus = leaf_g(a, b, 1'b0);
-    minus = leaf_g(a, b, 1'b1);
-    if (g) return (minus & {(LlrW + 1) {u}}) | (plus & {(LlrW + 1) {!u}});
-    magnitude = (magnitude_a < magnitude_b) ? magnitude_a : magnitude_b;
-    if (magnitude > LlrW'(LlrMax)) magnitude = LlrW'(LlrMax);
-    return {(a[LlrW-1] ^ b[LlrW-1]) && magnitude != '0, magnitude};
-  endfunction
-
   // DECODE SETTINGS
   logic      [    NLog2W-1:0]                         n_log2_q;
   logic                                               half_q;
@@ -143,17 +107,20 @@ module rwb_list_decoder
   logic      [ SmallStages:0]                         parent_select_e;
   logic                                               leaf_wait_q;
   logic                                               frozen_pending_q;
-  logic      [      PosW-1:0]                         leaf_position_q;
+  logic                                               node_end_e;
+  logic      [      PosW-1:0]                         node_first_q;
+  logic      [    NLog2W-1:0]                         node_size_q;
 
   // LEAF UPDATE
   logic                                               update_valid;
   logic      [     Paths-1:0][  Paths-1:0]            update_source;
-  logic      [     Paths-1:0]                         update_decision;
+  logic      [     Paths-1:0][    Pes-1:0]            update_decision;
   logic      [  MaxNLog2-1:0]                         update_stage_onehot;
+  logic      [  MaxNLog2-1:0]                         update_stage_used;
   logic      [     BetaW-1:0]                         update_mask;
   logic      [       Pes-1:0]                         update_chunk_mask;
-  logic      [     Paths-1:0]                         decision_q;
-  logic      [     Paths-1:0]                         decision_now;
+  logic      [     Paths-1:0][    Pes-1:0]            decision_q;
+  logic      [     Paths-1:0][    Pes-1:0]            decision_now;
 
   // PATH STATE
   logic      [     Paths-1:0][PtrStages:1][PathW-1:0] pointer_q;
@@ -207,20 +174,20 @@ module rwb_list_decoder
 
   // NODE SEQUENCER
   rwb_node_sequencer u_node_sequencer (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .ld_seq_start_valid  (crc_ld_start_valid),
-      .ld_seq_start_n_log2 (crc_ld_start_n_log2),
-      .ld_seq_start_slot   (crc_ld_start_slot),
-      .ld_seq_flush_valid  (lm_ld_stop_valid),
-      .dec_cc_map_req_valid(dec_cc_map_req_valid),
-      .dec_cc_map_req_slot (dec_cc_map_req_slot),
-      .dec_cc_map_req_pos  (dec_cc_map_req_pos),
-      .cc_dec_map_valid    (cc_dec_map_valid),
-      .cc_dec_map          (cc_dec_map),
-      .seq_ld_op_valid     (seq_ld_op_valid),
-      .seq_ld_op_ready     (seq_ld_op_ready),
-      .seq_ld_op           (seq_ld_op)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .ld_seq_start_valid   (crc_ld_start_valid),
+      .ld_seq_start_n_log2  (crc_ld_start_n_log2),
+      .ld_seq_start_slot    (crc_ld_start_slot),
+      .ld_seq_flush_valid   (lm_ld_stop_valid),
+      .dec_cc_node_req_valid(dec_cc_node_req_valid),
+      .dec_cc_node_req_slot (dec_cc_node_req_slot),
+      .dec_cc_node_req_index(dec_cc_node_req_index),
+      .cc_dec_node_valid    (cc_dec_node_valid),
+      .cc_dec_node          (cc_dec_node),
+      .seq_ld_op_valid      (seq_ld_op_valid),
+      .seq_ld_op_ready      (seq_ld_op_ready),
+      .seq_ld_op            (seq_ld_op)
   );
 
   // READ STAGE
@@ -236,7 +203,7 @@ module rwb_list_decoder
   assign bank_raddr = bank_base(read_stage_r) + BankAddrW'(seq_ld_op.chunk);
 
   // EXECUTE STAGE
-  // A step after an information leaf waits here until the survivors are placed, and then runs
+  // A step after an information node waits here until the survivors are placed, and then runs
   // in the same cycle as the clone with the new pointers and partial sums bypassed to it.
   assign exec_e = op_valid_e && (!leaf_wait_q || lm_ld_clone_valid) && !lm_ld_stop_valid;
 
@@ -267,6 +234,8 @@ module rwb_list_decoder
     if (seq_ld_op_valid && seq_ld_op_ready) op_e <= seq_ld_op;
   end
 
+  assign node_end_e = exec_e && op_e.leaf && op_e.last_chunk;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       leaf_wait_q      <= 1'b0;
@@ -275,35 +244,39 @@ module rwb_list_decoder
       leaf_wait_q      <= 1'b0;
       frozen_pending_q <= 1'b0;
     end else begin
-      leaf_wait_q      <= (exec_e && op_e.leaf && op_e.node.kind != POS_FROZEN) ||
+      leaf_wait_q      <= (node_end_e && op_e.node.kind != NODE_RATE0) ||
           (leaf_wait_q && !lm_ld_clone_valid);
-      frozen_pending_q <= exec_e && op_e.leaf && op_e.node.kind == POS_FROZEN;
+      frozen_pending_q <= node_end_e && op_e.node.kind == NODE_RATE0;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      leaf_position_q <= '0;
-    end else if (exec_e && op_e.leaf) begin
-      leaf_position_q <= op_e.node.first;
+      node_first_q <= '0;
+      node_size_q  <= '0;
+    end else if (node_end_e) begin
+      node_first_q <= op_e.node.first;
+      node_size_q  <= op_e.node.size_log2;
     end
   end
 
-  // LEAF UPDATE
-  // Every leaf updates the partial sums in the cycle after it, a frozen leaf with bit 0 in place
-  // and an information leaf with the survivors' sources and bits.
+  // NODE UPDATE
+  // Every node updates the partial sums in the cycle after it, a RATE0 node with zeros in place
+  // and an information node with the survivors' sources and bits.
   assign update_valid = frozen_pending_q || lm_ld_clone_valid;
 
   assign update_source = lm_ld_clone.source;
   assign update_decision = lm_ld_clone.decision;
 
-  // The leaf completes every node it is the last leaf of, up to the first stage where its path
-  // turned left, and that stage takes the combined partial sums.
+  // The node completes every node it is the last part of, up to the first stage where its path
+  // turned left, and that stage takes the combined partial sums. Stages below the node's own
+  // hold sums of earlier nodes and take no part.
   always_comb begin
     for (int unsigned stage = 0; stage < MaxNLog2; stage++) begin
-      update_stage_onehot[stage] = !leaf_position_q[stage];
+      update_stage_used[stage]   = (NLog2W'(stage) >= node_size_q);
+      update_stage_onehot[stage] = update_stage_used[stage] && !node_first_q[stage];
       for (int unsigned below = 0; below < stage; below++) begin
-        update_stage_onehot[stage] &= leaf_position_q[below];
+        if (NLog2W'(below) >= node_size_q) update_stage_onehot[stage] &= node_first_q[below];
       end
     end
   end
@@ -342,11 +315,11 @@ module rwb_list_decoder
 
   assign update_chunk_mask = beta_chunk(update_mask, op_e.stage, op_e.chunk);
 
-  // The leaf decision flips every bit of the combined partial sums, so each source path is
-  // combined with bit 0 ahead of the clone select and the selected sums take the decision in one
-  // XOR. This keeps the XOR tree off the clone path. beta_zero always holds the last leaf's update,
-  // and once that update is stored, XOR with decision_q gives beta_q back, so the step operands
-  // need no select on update_valid.
+  // The node's bits enter every bit of the combined partial sums, repeated with the node's period,
+  // so each source path is combined with zero bits ahead of the clone select and the selected
+  // sums take the decision in one XOR. This keeps the XOR tree off the clone path. beta_zero
+  // always holds the last node's update, and once that update is stored, XOR with decision_q
+  // gives beta_q back, so the step operands need no select on update_valid.
   for (genvar source = 0; source < Paths; source++) begin : g_path_combine
     logic [MaxN/2-1:0] combined[MaxNLog2];
 
@@ -361,7 +334,7 @@ module rwb_list_decoder
           logic [MaxNLog2-1:0] terms;
           terms = '0;
           for (int unsigned below = 0; below < stage; below++) begin
-            if (!bit_index[below]) begin
+            if (!bit_index[below] && update_stage_used[below]) begin
               terms[below] = beta_q[source][beta_base(below)+(bit_index%(1<<below))];
             end
           end
@@ -388,6 +361,17 @@ module rwb_list_decoder
     if (update_valid) decision_q <= update_decision;
   end
 
+  // Decided bits spread over every stage, bit i of a stage taking bit i mod 32
+  function automatic logic [BetaW-1:0] spread(input logic [Pes-1:0] bits);
+    logic [BetaW-1:0] wide;
+    for (int unsigned stage = 0; stage < MaxNLog2; stage++) begin
+      for (int unsigned bit_index = 0; bit_index < (1 << stage); bit_index++) begin
+        wide[beta_base(stage)+bit_index] = bits[bit_index%Pes];
+      end
+    end
+    return wide;
+  endfunction
+
   assign decision_now = update_valid ? update_decision : decision_q;
 
   for (genvar slot = 0; slot < Paths; slot++) begin : g_path_state
@@ -396,7 +380,7 @@ module rwb_list_decoder
       for (int unsigned source = 0; source < Paths; source++) begin
         beta_source[slot] |= beta_zero[source] & {BetaW{update_source[slot][source]}};
       end
-      beta_effective[slot] = beta_source[slot] ^ (update_mask & {BetaW{update_decision[slot]}});
+      beta_effective[slot] = beta_source[slot] ^ (update_mask & spread(update_decision[slot]));
     end
 
     always_ff @(posedge clk) begin
@@ -614,7 +598,7 @@ module rwb_list_decoder
       for (int unsigned source = 0; source < Paths; source++) begin
         lane_beta[lane] |= chunk_beta_zero[source] & {Pes{update_source[lane][source]}};
       end
-      lane_beta[lane] ^= update_chunk_mask & {Pes{decision_now[lane]}};
+      lane_beta[lane] ^= update_chunk_mask & decision_now[lane];
     end
 
     always_comb begin
@@ -626,24 +610,23 @@ module rwb_list_decoder
     end
   end
 
-  // LEAF EVENT
+  // NODE EVENT
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ld_lm_leaf_valid <= 1'b0;
+      ld_lm_node_valid <= 1'b0;
     end else begin
-      ld_lm_leaf_valid <= exec_e && op_e.leaf;
+      ld_lm_node_valid <= exec_e && op_e.leaf;
     end
   end
 
   always_ff @(posedge clk) begin
     if (exec_e && op_e.leaf) begin
-      ld_lm_leaf.kind  <= op_e.node.kind;
-      ld_lm_leaf.index <= op_e.node.index;
-      ld_lm_leaf.last  <= op_e.node.last;
-      for (int unsigned lane = 0; lane < Paths; lane++) begin
-        {ld_lm_leaf.hard[lane], ld_lm_leaf.magnitude[lane]} <=
-            leaf_llr(lane_lower[lane][0], lane_upper[lane][0], lane_beta[lane][0], op_e.g);
-      end
+      ld_lm_node.kind       <= op_e.node.kind;
+      ld_lm_node.size_log2  <= op_e.node.size_log2;
+      ld_lm_node.first      <= op_e.node.first;
+      ld_lm_node.last       <= op_e.node.last;
+      ld_lm_node.last_chunk <= op_e.last_chunk;
+      for (int unsigned lane = 0; lane < Paths; lane++) ld_lm_node.llr[lane] <= lane_out[lane];
     end
   end
 

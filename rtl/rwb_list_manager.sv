@@ -1,4 +1,4 @@
-// Path metrics, survivor selection and placement, syndromes and RNTI alive masks of the list.
+// Path metrics, node splits and survivor placement, syndromes and RNTI alive masks of the list.
 module rwb_list_manager
   import rwb_pkg::*;
 (
@@ -13,18 +13,18 @@ module rwb_list_manager
     input logic [   CrcW-1:0]            crc_lm_start_offset,
 
     // LIST DECODER
-    input  logic        ld_lm_leaf_valid,
-    input  leaf_event_t ld_lm_leaf,
+    input  logic        ld_lm_node_valid,
+    input  leaf_event_t ld_lm_node,
     output logic        lm_ld_clone_valid,
     output clone_cmd_t  lm_ld_clone,
     output logic        lm_ld_stop_valid,
 
-    // CONSTRUCTION ROWS
-    output logic             dec_cc_row_req_valid,
-    output logic [SlotW-1:0] dec_cc_row_req_slot,
-    output logic [   KW-1:0] dec_cc_row_req_index,
-    input  logic             cc_dec_row_valid,
-    input  logic [ CrcW-1:0] cc_dec_row,
+    // CONSTRUCTION POSITIONS
+    output logic                    dec_cc_pos_req_valid,
+    output logic     [   SlotW-1:0] dec_cc_pos_req_slot,
+    output logic     [  PosW-2-1:0] dec_cc_pos_req_word,
+    input  logic                    cc_dec_pos_valid,
+    input  pos_row_t [PosLanes-1:0] cc_dec_pos,
 
     // FINAL LIST
     output logic                             lm_crc_final_valid,
@@ -39,81 +39,170 @@ module rwb_list_manager
 
   localparam int unsigned CountW = $clog2(ChildW + 1);
   localparam int unsigned ChildIndexW = $clog2(ChildW);
+  localparam int unsigned WordW = PosW - 2;
+  localparam int unsigned WordCountW = 4;
+  localparam int unsigned LaneW = $clog2(Pes);
+  localparam int unsigned PenaltyW = MagW + 1;
 
   function automatic logic [MetricW-1:0] metric_add(input logic [MetricW-1:0] metric,
-                                                    input logic [LlrW-1:0] penalty);
+                                                    input logic [MetricW-1:0] penalty);
     logic [MetricW:0] sum;
-    sum = {1'b0, metric} + (MetricW + 1)'(penalty);
+    sum = {1'b0, metric} + {1'b0, penalty};
     return sum[MetricW] ? MetricW'(MetricMax) : sum[MetricW-1:0];
   endfunction
 
-  // DECODE STATE
-  logic                                     busy_q;
-  logic      [  SlotW-1:0]                  slot_q;
-  logic      [   CrcW-1:0]                  seen_q;
-  logic      [MaxRnti-1:0][       CrcW-1:0] target_q;
-  logic      [  Paths-1:0][    MetricW-1:0] metric_q;
-  logic      [  Paths-1:0][      PathW-1:0] rank_q;
-  logic      [  Paths-1:0]                  active_q;
-  logic      [  Paths-1:0][       CrcW-1:0] syndrome_q;
-  logic      [  Paths-1:0][    MaxRnti-1:0] alive_q;
-  logic      [  Paths-1:0][   PayloadW-1:0] payload_q;
-  logic      [OffsetW-1:0]                  offset_q;
+  // Lanes below the node size, the rest zero
+  function automatic logic [Pes-1:0] size_mask(input logic [NLog2W-1:0] size_log2);
+    logic [Pes-1:0] mask;
+    for (int unsigned lane = 0; lane < Pes; lane++) mask[lane] = (lane < (1 << size_log2));
+    return mask;
+  endfunction
 
-  // LEAF INPUT
-  logic                                     leaf_take;
-  logic                                     frozen_take;
-  logic                                     split_take;
-  logic      [  Paths-1:0][       LlrW-1:0] magnitude;
-  logic      [  Paths-1:0]                  hard;
-  logic      [ ChildW-1:0][    MetricW-1:0] child_metric;
-  logic      [ ChildW-1:0][     ChildW-1:0] ahead;
-  logic      [ ChildW-1:0][     ChildW-1:0] ahead_valid;
+  // Bits repeated with the node's period across the 32 lanes
+  function automatic logic [Pes-1:0] repeat_bits(input logic [Pes-1:0] bits,
+                                                 input logic [NLog2W-1:0] size_log2);
+    logic [Pes-1:0] wide;
+    for (int unsigned lane = 0; lane < Pes; lane++) begin
+      wide[lane] = bits[lane&((1<<size_log2)-1)];
+    end
+    return wide;
+  endfunction
+
+  // u = x G_m, with x zero above the node size
+  function automatic logic [Pes-1:0] polar_transform(input logic [Pes-1:0] bits);
+    logic [Pes-1:0] value;
+    value = bits;
+    for (int unsigned level = 0; level < LaneW; level++) begin
+      for (int unsigned lane = 0; lane < Pes; lane++) begin
+        if (!lane[level]) value[lane] = value[lane] ^ value[lane+(1<<level)];
+      end
+    end
+    return value;
+  endfunction
+
+  // DECODE STATE
+  logic                                                   busy_q;
+  logic       [     SlotW-1:0]                            slot_q;
+  logic       [      CrcW-1:0]                            seen_q;
+  logic       [   MaxRnti-1:0][       CrcW-1:0]           target_q;
+  logic       [     Paths-1:0][    MetricW-1:0]           metric_q;
+  logic       [     Paths-1:0][      PathW-1:0]           rank_q;
+  logic       [     Paths-1:0]                            active_q;
+  logic       [     Paths-1:0][       CrcW-1:0]           syndrome_q;
+  logic       [     Paths-1:0][    MaxRnti-1:0]           alive_q;
+  logic       [     Paths-1:0][   PayloadW-1:0]           payload_q;
+  logic       [   OffsetW-1:0]                            offset_q;
+
+  // NODE PREPARATION
+  logic                                                   prep_lm_valid;
+  node_kind_e                                             prep_lm_kind;
+  logic       [    NLog2W-1:0]                            prep_lm_size_log2;
+  logic                                                   prep_lm_last;
+  logic                                                   prep_lm_last_chunk;
+  logic       [     Paths-1:0][        Pes-1:0]           prep_lm_hard;
+  logic       [     Paths-1:0]                            prep_lm_parity;
+  logic       [     Paths-1:0][    MetricW-1:0]           prep_lm_negative_sum;
+  logic       [     Paths-1:0][    MetricW-1:0]           prep_lm_positive_sum;
+  logic       [     Paths-1:0][      Paths-1:0][MagW-1:0] prep_lm_sorted_magnitude;
+  logic       [     Paths-1:0][      Paths-1:0][ Pes-1:0] prep_lm_sorted_onehot;
+  logic                                                   prep_take;
+  logic                                                   rate0_take;
+  logic                                                   node_start;
+
+  // NODE STATE, BY NODE-START SLOT
+  node_kind_e                                             kind_q;
+  logic       [    NLog2W-1:0]                            size_log2_q;
+  logic                                                   last_q;
+  logic       [     Paths-1:0][    MetricW-1:0]           negative_sum_q;
+  logic       [     Paths-1:0][    MetricW-1:0]           positive_sum_q;
+  logic       [     Paths-1:0][      Paths-1:0][MagW-1:0] sorted_magnitude_q;
+  logic       [     Paths-1:0][      Paths-1:0][ Pes-1:0] sorted_onehot_q;
+
+  // PATH STATE WITHIN A NODE
+  logic       [     Paths-1:0][      PathW-1:0]           origin_q;
+  logic       [     Paths-1:0][        Pes-1:0]           bits_q;
+  logic       [     Paths-1:0]                            parity_flip_q;
+  logic       [     PathW-1:0]                            split_q;
+  logic       [     PathW-1:0]                            split_last_q;
+  logic                                                   split_go_q;
+  logic                                                   end_pending_q;
 
   // SPLIT STAGE 1
-  logic                                     valid_m2;
-  pos_kind_e                                kind_m2;
-  logic      [        7:0]                  index_m2;
-  logic                                     last_m2;
-  logic      [ ChildW-1:0]                  child_valid_m2;
-  logic      [ ChildW-1:0][    MetricW-1:0] child_metric_m2;
-  logic      [ ChildW-1:0][     ChildW-1:0] ahead_m2;
-  logic      [  Paths-1:0]                  keep_bit_m2;
+  logic       [     Paths-1:0][   PenaltyW-1:0]           penalty_keep;
+  logic       [     Paths-1:0][   PenaltyW-1:0]           penalty_flip;
+  logic       [     Paths-1:0][    MetricW-1:0]           sum_keep;
+  logic       [     Paths-1:0][    MetricW-1:0]           sum_flip;
+  logic       [     Paths-1:0][        Pes-1:0]           flip_bits;
+  logic       [    ChildW-1:0][    MetricW-1:0]           child_metric;
+  logic       [    ChildW-1:0][     ChildW-1:0]           ahead;
+  logic       [    ChildW-1:0][     ChildW-1:0]           ahead_valid;
 
   // SPLIT STAGE 2
-  logic      [ ChildW-1:0][     CountW-1:0] child_rank;
-  logic      [ ChildW-1:0]                  survive;
-  logic      [MetricW-1:0]                  best_metric;
-  logic      [  Paths-1:0]                  keep_bit;
-  logic      [  Paths-1:0]                  keep;
-  logic      [  Paths-1:0]                  extra;
-  logic      [  Paths-1:0][      Paths-1:0] free_index;
-  logic      [  Paths-1:0][      Paths-1:0] extra_index;
-  logic      [  Paths-1:0][      Paths-1:0] place_source;
-  logic      [  Paths-1:0]                  place_decision;
-  logic      [  Paths-1:0]                  place_active;
-  logic      [  Paths-1:0][ChildIndexW-1:0] place_child;
+  logic                                                   valid_m2;
+  logic       [    ChildW-1:0]                            child_valid_m2;
+  logic       [    ChildW-1:0][    MetricW-1:0]           child_metric_m2;
+  logic       [    ChildW-1:0][     ChildW-1:0]           ahead_m2;
+  logic       [     Paths-1:0]                            keep_bit_m2;
+  logic       [     Paths-1:0][        Pes-1:0]           flip_bits_m2;
+  logic       [    ChildW-1:0][     CountW-1:0]           child_rank;
+  logic       [    ChildW-1:0]                            survive;
+  logic       [   MetricW-1:0]                            best_metric;
+  logic       [     Paths-1:0]                            keep;
+  logic       [     Paths-1:0]                            extra;
+  logic       [     Paths-1:0][      Paths-1:0]           free_index;
+  logic       [     Paths-1:0][      Paths-1:0]           extra_index;
+  logic       [     Paths-1:0][      Paths-1:0]           place_source;
+  logic       [     Paths-1:0]                            place_decision;
+  logic       [     Paths-1:0]                            place_active;
+  logic       [     Paths-1:0][ChildIndexW-1:0]           place_child;
 
   // SPLIT STAGE 3
-  logic                                     valid_m3;
-  pos_kind_e                                kind_m3;
-  logic      [        7:0]                  index_m3;
-  logic                                     last_m3;
-  logic      [  Paths-1:0]                  active_m3;
-  logic      [  Paths-1:0][ChildIndexW-1:0] place_child_m3;
-  logic      [ ChildW-1:0][      PathW-1:0] child_rank_m3;
-  logic      [MetricW-1:0]                  best_metric_m3;
-  logic      [  Paths-1:0][    MetricW-1:0] placed_metric;
-  logic      [  Paths-1:0][      PathW-1:0] placed_rank;
-  logic      [  OffsetW:0]                  offset_sum;
-  logic      [   CrcW-1:0]                  delta_m3;
-  logic      [   CrcW-1:0]                  seen_next;
-  logic      [  Paths-1:0][       CrcW-1:0] syndrome_source;
-  logic      [  Paths-1:0][    MaxRnti-1:0] alive_source;
-  logic      [  Paths-1:0][       CrcW-1:0] syndrome_next;
-  logic      [  Paths-1:0][    MaxRnti-1:0] alive_next;
-  logic      [  Paths-1:0][   PayloadW-1:0] payload_next;
-  logic                                     all_dead;
+  logic                                                   valid_m3;
+  logic       [     Paths-1:0][      Paths-1:0]           source_m3;
+  logic       [     Paths-1:0]                            decision_m3;
+  logic       [     Paths-1:0]                            active_m3;
+  logic       [     Paths-1:0][ChildIndexW-1:0]           place_child_m3;
+  logic       [    ChildW-1:0][      PathW-1:0]           child_rank_m3;
+  logic       [     Paths-1:0][        Pes-1:0]           flip_bits_m3;
+  logic       [   MetricW-1:0]                            best_metric_m3;
+  logic       [     Paths-1:0][    MetricW-1:0]           placed_metric;
+  logic       [     Paths-1:0][      PathW-1:0]           placed_rank;
+  logic       [     Paths-1:0][      PathW-1:0]           placed_origin;
+  logic       [     Paths-1:0][        Pes-1:0]           placed_bits;
+  logic       [     Paths-1:0]                            placed_parity_flip;
+  logic       [     OffsetW:0]                            offset_sum;
+
+  // NODE END
+  logic                                                   node_end;
+  logic       [     Paths-1:0][        Pes-1:0]           u_q;
+  logic                                                   last_end_q;
+
+  // POSITION ROWS
+  logic       [     WordW-1:0]                            fetch_word_q;
+  logic       [WordCountW-1:0]                            fetch_count_q;
+  logic       [WordCountW-1:0]                            rows_pending_q;
+  logic       [     WordW-1:0]                            request_word_q;
+  logic       [     WordW-1:0]                            answer_word_q;
+  logic                                                   answer_expected_q;
+  logic       [      PosW-1:0]                            node_first_q;
+  logic       [    NLog2W-1:0]                            node_size_log2_q;
+  pos_row_t   [       Pes-1:0]                            row_q;
+  logic       [       Pes-1:0]                            row_valid_q;
+  logic       [       Pes-1:0][       CrcW-1:0]           lane_row;
+  logic       [       Pes-1:0]                            lane_payload;
+  logic       [       Pes-1:0]                            lane_crc;
+
+  // NODE END UPDATE
+  logic       [      CrcW-1:0]                            seen_next;
+  logic       [     Paths-1:0][       CrcW-1:0]           delta;
+  logic       [     Paths-1:0][       CrcW-1:0]           syndrome_source;
+  logic       [     Paths-1:0][    MaxRnti-1:0]           alive_source;
+  logic       [     Paths-1:0][       CrcW-1:0]           syndrome_next;
+  logic       [     Paths-1:0][    MaxRnti-1:0]           alive_next;
+  logic       [     Paths-1:0][   PayloadW-1:0]           payload_next;
+  logic       [      MaxA-1:0]                            payload_hit;
+  logic       [      MaxA-1:0][        Pes-1:0]           payload_lane;
+  logic                                                   all_dead;
 
   // START
   always_ff @(posedge clk or negedge rst_n) begin
@@ -138,22 +227,104 @@ module rwb_list_manager
     end
   end
 
-  // LEAF INPUT
-  assign leaf_take   = ld_lm_leaf_valid && busy_q;
-  assign frozen_take = leaf_take && ld_lm_leaf.kind == POS_FROZEN;
-  assign split_take  = leaf_take && ld_lm_leaf.kind != POS_FROZEN;
+  // NODE PREPARATION
+  rwb_node_prep u_node_prep (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .flush_valid             (crc_lm_start_valid || !busy_q),
+      .ld_prep_node_valid      (ld_lm_node_valid && busy_q),
+      .ld_prep_node_kind       (ld_lm_node.kind),
+      .ld_prep_node_size_log2  (ld_lm_node.size_log2),
+      .ld_prep_node_last       (ld_lm_node.last),
+      .ld_prep_node_last_chunk (ld_lm_node.last_chunk),
+      .ld_prep_node_llr        (ld_lm_node.llr),
+      .prep_lm_valid           (prep_lm_valid),
+      .prep_lm_kind            (prep_lm_kind),
+      .prep_lm_size_log2       (prep_lm_size_log2),
+      .prep_lm_last            (prep_lm_last),
+      .prep_lm_last_chunk      (prep_lm_last_chunk),
+      .prep_lm_hard            (prep_lm_hard),
+      .prep_lm_parity          (prep_lm_parity),
+      .prep_lm_negative_sum    (prep_lm_negative_sum),
+      .prep_lm_positive_sum    (prep_lm_positive_sum),
+      .prep_lm_sorted_magnitude(prep_lm_sorted_magnitude),
+      .prep_lm_sorted_onehot   (prep_lm_sorted_onehot)
+  );
 
-  always_comb begin
-    for (int unsigned slot = 0; slot < Paths; slot++) begin
-      hard[slot] = ld_lm_leaf.hard[slot];
-      magnitude[slot] = ld_lm_leaf.magnitude[slot];
-      child_metric[2*slot] = metric_add(metric_q[slot], hard[slot] ? magnitude[slot] : '0);
-      child_metric[2*slot+1] = metric_add(metric_q[slot], hard[slot] ? '0 : magnitude[slot]);
+  assign prep_take  = prep_lm_valid && busy_q;
+  assign rate0_take = prep_take && prep_lm_kind == NODE_RATE0;
+  assign node_start = prep_take && prep_lm_kind != NODE_RATE0;
+
+  always_ff @(posedge clk) begin
+    if (node_start) begin
+      kind_q             <= prep_lm_kind;
+      size_log2_q        <= prep_lm_size_log2;
+      last_q             <= prep_lm_last;
+      negative_sum_q     <= prep_lm_negative_sum;
+      positive_sum_q     <= prep_lm_positive_sum;
+      sorted_magnitude_q <= prep_lm_sorted_magnitude;
+      sorted_onehot_q    <= prep_lm_sorted_onehot;
     end
   end
 
-  // Children are ordered by (metric, parent rank, bit). Child 2s + b is the child with bit b of
-  // the path in slot s. Only the compares are made here, and the counts follow in stage 2.
+  // SPLIT COUNT
+  // RATE1 splits on order positions 0 to min(L-1, m) - 1 and SPC on 1 to min(L, m) - 1. REP
+  // splits once.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      split_q      <= '0;
+      split_last_q <= '0;
+    end else if (node_start) begin
+      split_q <= (prep_lm_kind == NODE_SPC) ? PathW'(1) : '0;
+      case (prep_lm_kind)
+        NODE_RATE1:
+        split_last_q <= (prep_lm_size_log2 >= NLog2W'(3)) ? PathW'(Paths - 2) :
+            PathW'((1 << prep_lm_size_log2) - 1);
+        NODE_SPC:
+        split_last_q <= (prep_lm_size_log2 >= NLog2W'(3)) ? PathW'(Paths - 1) :
+            PathW'((1 << prep_lm_size_log2) - 1);
+        default: split_last_q <= '0;
+      endcase
+    end else if (valid_m3) begin
+      split_q <= split_q + 1'b1;
+    end
+  end
+
+  // SPLIT STAGE 1
+  // A clone inherits the order and magnitudes of its node-start slot, so each parent reads its
+  // penalties through its origin.
+  always_comb begin
+    for (int unsigned slot = 0; slot < Paths; slot++) begin
+      logic [MagW-1:0] magnitude_split;
+      logic [MagW-1:0] magnitude_first;
+      magnitude_split = sorted_magnitude_q[origin_q[slot]][split_q];
+      magnitude_first = sorted_magnitude_q[origin_q[slot]][0];
+      penalty_keep[slot] = '0;
+      penalty_flip[slot] = PenaltyW'(magnitude_split);
+      sum_keep[slot] = '0;
+      sum_flip[slot] = '0;
+      flip_bits[slot] = sorted_onehot_q[origin_q[slot]][split_q];
+      if (kind_q == NODE_SPC) begin
+        penalty_flip[slot] = parity_flip_q[slot] ?
+            PenaltyW'(magnitude_split) - PenaltyW'(magnitude_first) :
+            PenaltyW'(magnitude_split) + PenaltyW'(magnitude_first);
+        flip_bits[slot] = sorted_onehot_q[origin_q[slot]][split_q] |
+            sorted_onehot_q[origin_q[slot]][0];
+      end
+      sum_keep[slot] = MetricW'(penalty_keep[slot]);
+      sum_flip[slot] = MetricW'(penalty_flip[slot]);
+      if (kind_q == NODE_REP) begin
+        sum_keep[slot]  = negative_sum_q[origin_q[slot]];
+        sum_flip[slot]  = positive_sum_q[origin_q[slot]];
+        flip_bits[slot] = size_mask(size_log2_q);
+      end
+      child_metric[2*slot]   = metric_add(metric_q[slot], sum_keep[slot]);
+      child_metric[2*slot+1] = metric_add(metric_q[slot], sum_flip[slot]);
+    end
+  end
+
+  // Children are ordered by (metric, parent rank, child). Child 2s + c is child c of the path in
+  // slot s. Only the compares are made here, and the counts follow in stage 2.
   always_comb begin
     for (int unsigned later = 0; later < ChildW; later++) begin
       for (int unsigned earlier = 0; earlier < ChildW; earlier++) begin
@@ -164,22 +335,19 @@ module rwb_list_manager
     end
   end
 
-  // SPLIT STAGE 1 REGISTERS
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_m2 <= 1'b0;
     end else begin
-      valid_m2 <= split_take;
+      valid_m2 <= split_go_q && busy_q;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (split_take) begin
-      kind_m2         <= ld_lm_leaf.kind;
-      index_m2        <= ld_lm_leaf.index;
-      last_m2         <= ld_lm_leaf.last;
+    if (split_go_q) begin
       child_metric_m2 <= child_metric;
       ahead_m2        <= ahead_valid;
+      flip_bits_m2    <= flip_bits;
       for (int unsigned child = 0; child < ChildW; child++) begin
         child_valid_m2[child] <= active_q[child/2];
       end
@@ -188,25 +356,6 @@ module rwb_list_manager
       end
     end
   end
-
-  // ROW REQUEST
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      dec_cc_row_req_valid <= 1'b0;
-    end else begin
-      dec_cc_row_req_valid <= split_take && ld_lm_leaf.kind == POS_PAYLOAD;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      dec_cc_row_req_index <= '0;
-    end else if (split_take) begin
-      dec_cc_row_req_index <= KW'(ld_lm_leaf.index);
-    end
-  end
-
-  assign dec_cc_row_req_slot = slot_q;
 
   // SPLIT STAGE 2
   // A child's new rank is the number of valid children ahead of it, and the first eight
@@ -230,13 +379,12 @@ module rwb_list_manager
     end
   end
 
-  // The hard-decision child of a path is always ahead of its sibling, so it keeps the parent's
-  // slot. A surviving sibling takes the next free slot in slot order.
+  // The child ahead of its sibling keeps the parent's slot. A surviving sibling takes the next
+  // free slot in slot order.
   always_comb begin
     for (int unsigned slot = 0; slot < Paths; slot++) begin
-      keep_bit[slot] = keep_bit_m2[slot];
-      keep[slot] = survive[2*slot+keep_bit[slot]];
-      extra[slot] = survive[2*slot+!keep_bit[slot]];
+      keep[slot]  = survive[2*slot+keep_bit_m2[slot]];
+      extra[slot] = survive[2*slot+!keep_bit_m2[slot]];
     end
   end
 
@@ -262,76 +410,70 @@ module rwb_list_manager
       place_active[slot]   = 1'b0;
       place_child[slot]    = '0;
       if (keep[slot]) begin
-        place_decision[slot] = keep_bit[slot];
+        place_decision[slot] = keep_bit_m2[slot];
         place_active[slot]   = 1'b1;
-        place_child[slot]    = {PathW'(slot), keep_bit[slot]};
+        place_child[slot]    = {PathW'(slot), keep_bit_m2[slot]};
       end else begin
         for (int unsigned parent = 0; parent < Paths; parent++) begin
           if (extra[parent] && (extra_index[parent] & free_index[slot]) != '0) begin
             place_source[slot]   = Paths'(1) << parent;
-            place_decision[slot] = !keep_bit[parent];
+            place_decision[slot] = !keep_bit_m2[parent];
             place_active[slot]   = 1'b1;
-            place_child[slot]    = {PathW'(parent), !keep_bit[parent]};
+            place_child[slot]    = {PathW'(parent), !keep_bit_m2[parent]};
           end
         end
       end
     end
   end
 
-  // SPLIT STAGE 2 REGISTERS
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lm_ld_clone_valid <= 1'b0;
-      valid_m3          <= 1'b0;
+      valid_m3 <= 1'b0;
     end else begin
-      lm_ld_clone_valid <= valid_m2;
-      valid_m3          <= valid_m2;
-    end
-  end
-
-  // Between placements the command reads as every slot from itself with bit 0, which the
-  // datapath relies on to keep the clone select off its operand path.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int unsigned slot = 0; slot < Paths; slot++) begin
-        lm_ld_clone.source[slot] <= Paths'(1) << slot;
-      end
-      lm_ld_clone.decision <= '0;
-    end else if (valid_m2 || lm_ld_clone_valid) begin
-      for (int unsigned slot = 0; slot < Paths; slot++) begin
-        lm_ld_clone.source[slot] <= valid_m2 ? place_source[slot] : Paths'(1) << slot;
-      end
-      lm_ld_clone.decision <= valid_m2 ? place_decision : '0;
+      valid_m3 <= valid_m2 && busy_q;
     end
   end
 
   always_ff @(posedge clk) begin
     if (valid_m2) begin
+      source_m3      <= place_source;
+      decision_m3    <= place_decision;
       active_m3      <= place_active;
       place_child_m3 <= place_child;
+      flip_bits_m3   <= flip_bits_m2;
       for (int unsigned child = 0; child < ChildW; child++) begin
         child_rank_m3[child] <= PathW'(child_rank[child]);
       end
       best_metric_m3 <= best_metric;
-      kind_m3        <= kind_m2;
-      index_m3       <= index_m2;
-      last_m3        <= last_m2;
     end
   end
 
-  // METRICS AND RANKS
-  // The placed metrics are renormalized to the new rank 0 in stage 3. The next split reads them
-  // a cycle later at the earliest, and the children's metrics hold until then.
+  // SPLIT STAGE 3
+  // The placed metrics are renormalized to the new rank 0, and each survivor takes its parent's
+  // node state with its choice applied.
   always_comb begin
     for (int unsigned slot = 0; slot < Paths; slot++) begin
       placed_metric[slot] = active_m3[slot] ?
           child_metric_m2[place_child_m3[slot]] - best_metric_m3 : '0;
       placed_rank[slot] = active_m3[slot] ? child_rank_m3[place_child_m3[slot]] : '0;
+      placed_origin[slot] = '0;
+      placed_bits[slot] = '0;
+      placed_parity_flip[slot] = 1'b0;
+      for (int unsigned source = 0; source < Paths; source++) begin
+        if (source_m3[slot][source]) begin
+          placed_origin[slot] = origin_q[source];
+          placed_bits[slot] = bits_q[source] ^ (flip_bits_m3[source] & {Pes{decision_m3[slot]}});
+          placed_parity_flip[slot] = parity_flip_q[source] ^ decision_m3[slot];
+          if (kind_q == NODE_REP)
+            placed_bits[slot] = flip_bits_m3[source] & {Pes{decision_m3[slot]}};
+        end
+      end
     end
   end
 
   assign offset_sum = {1'b0, offset_q} + (OffsetW + 1)'(best_metric_m3);
 
+  // METRICS AND RANKS
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       metric_q <= '0;
@@ -348,23 +490,223 @@ module rwb_list_manager
       rank_q   <= placed_rank;
       active_q <= active_m3;
       offset_q <= offset_sum[OffsetW] ? {OffsetW{1'b1}} : offset_sum[OffsetW-1:0];
-    end else if (frozen_take) begin
+    end else if (rate0_take) begin
       for (int unsigned slot = 0; slot < Paths; slot++) begin
-        metric_q[slot] <= metric_add(metric_q[slot], hard[slot] ? magnitude[slot] : '0);
+        metric_q[slot] <= metric_add(metric_q[slot], prep_lm_negative_sum[slot]);
+      end
+    end else if (node_start && prep_lm_kind == NODE_SPC) begin
+      for (int unsigned slot = 0; slot < Paths; slot++) begin
+        if (prep_lm_parity[slot]) begin
+          metric_q[slot] <= metric_add(metric_q[slot], MetricW'(prep_lm_sorted_magnitude[slot][0]));
+        end
       end
     end
   end
 
-  // SPLIT STAGE 3
-  // The syndrome and alive masks trail the selection by a cycle, because only the metrics feed
-  // the next split, and the row read arrives in this cycle.
-  assign delta_m3 = (kind_m3 == POS_PAYLOAD) ? (cc_dec_row & {CrcW{cc_dec_row_valid}}) :
-      CrcW'(1) << index_m3[4:0];
-  assign seen_next = (kind_m3 == POS_CRC) ? (seen_q | (CrcW'(1) << index_m3[4:0])) : seen_q;
+  // NODE PATH STATE
+  // RATE1 and SPC paths start from the hard decisions, an odd SPC path with its least reliable
+  // bit flipped.
+  always_ff @(posedge clk) begin
+    if (node_start) begin
+      for (int unsigned slot = 0; slot < Paths; slot++) begin
+        origin_q[slot] <= PathW'(slot);
+        bits_q[slot] <= prep_lm_hard[slot];
+        parity_flip_q[slot] <= 1'b0;
+        if (prep_lm_kind == NODE_SPC && prep_lm_parity[slot]) begin
+          bits_q[slot] <= prep_lm_hard[slot] ^ prep_lm_sorted_onehot[slot][0];
+          parity_flip_q[slot] <= 1'b1;
+        end
+      end
+    end else if (valid_m3) begin
+      origin_q      <= placed_origin;
+      bits_q        <= placed_bits;
+      parity_flip_q <= placed_parity_flip;
+    end
+  end
+
+  // SPLIT LOOP
+  // The next split reads the placed metrics in the cycle after stage 3.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      split_go_q    <= 1'b0;
+      end_pending_q <= 1'b0;
+    end else if (crc_lm_start_valid || !busy_q) begin
+      split_go_q    <= 1'b0;
+      end_pending_q <= 1'b0;
+    end else begin
+      split_go_q <= node_start || (valid_m3 && split_q != split_last_q);
+      end_pending_q <= (valid_m3 && split_q == split_last_q) || (end_pending_q && !node_end);
+    end
+  end
+
+  // NODE END
+  // The node ends once its rows are in. The datapath takes every slot's source and bits with
+  // the clone, and the syndromes follow a cycle later from the registered u bits.
+  assign node_end = end_pending_q && rows_pending_q == '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lm_ld_clone_valid <= 1'b0;
+    end else begin
+      lm_ld_clone_valid <= node_end && busy_q;
+    end
+  end
+
+  // Between placements the command reads as every slot from itself with zero bits, which the
+  // datapath relies on to keep the clone select off its operand path.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned slot = 0; slot < Paths; slot++) begin
+        lm_ld_clone.source[slot] <= Paths'(1) << slot;
+      end
+      lm_ld_clone.decision <= '0;
+    end else if (node_end || lm_ld_clone_valid) begin
+      for (int unsigned slot = 0; slot < Paths; slot++) begin
+        lm_ld_clone.source[slot]   <= Paths'(1) << slot;
+        lm_ld_clone.decision[slot] <= '0;
+        if (node_end && active_q[slot]) begin
+          lm_ld_clone.source[slot]   <= Paths'(1) << origin_q[slot];
+          lm_ld_clone.decision[slot] <= repeat_bits(bits_q[slot], size_log2_q);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (node_end) begin
+      last_end_q <= last_q;
+      for (int unsigned slot = 0; slot < Paths; slot++) begin
+        u_q[slot] <= polar_transform(bits_q[slot] & size_mask(size_log2_q));
+      end
+    end
+  end
+
+  // POSITION ROWS
+  // A node's rows are read as its LLRs arrive, which is well ahead of its last split. A REP node
+  // reads only the word of its last position.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fetch_word_q <= '0;
+      fetch_count_q <= '0;
+      node_first_q <= '0;
+      node_size_log2_q <= '0;
+    end else if (crc_lm_start_valid || !busy_q) begin
+      fetch_count_q <= '0;
+    end else if (ld_lm_node_valid && ld_lm_node.kind != NODE_RATE0) begin
+      node_first_q     <= ld_lm_node.first;
+      node_size_log2_q <= ld_lm_node.size_log2;
+      if (ld_lm_node.kind == NODE_REP) begin
+        fetch_word_q  <= WordW'((ld_lm_node.first + PosW'((1 << ld_lm_node.size_log2) - 1)) >> 2);
+        fetch_count_q <= WordCountW'(1);
+      end else begin
+        fetch_word_q <= WordW'(ld_lm_node.first >> 2);
+        fetch_count_q <= (ld_lm_node.size_log2 > NLog2W'(2)) ?
+            WordCountW'(1 << (ld_lm_node.size_log2 - NLog2W'(2))) : WordCountW'(1);
+      end
+    end else if (fetch_count_q != '0) begin
+      fetch_word_q  <= fetch_word_q + 1'b1;
+      fetch_count_q <= fetch_count_q - 1'b1;
+    end
+  end
+
+  assign dec_cc_pos_req_slot = slot_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dec_cc_pos_req_valid <= 1'b0;
+      dec_cc_pos_req_word  <= '0;
+      answer_expected_q    <= 1'b0;
+      answer_word_q        <= '0;
+      request_word_q       <= '0;
+    end else begin
+      dec_cc_pos_req_valid <= fetch_count_q != '0 && busy_q && !crc_lm_start_valid;
+      answer_expected_q    <= dec_cc_pos_req_valid;
+      if (fetch_count_q != '0) dec_cc_pos_req_word <= fetch_word_q;
+      if (dec_cc_pos_req_valid) request_word_q <= dec_cc_pos_req_word;
+      if (answer_expected_q) answer_word_q <= request_word_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rows_pending_q <= '0;
+    end else if (crc_lm_start_valid) begin
+      rows_pending_q <= '0;
+    end else if (ld_lm_node_valid && busy_q && ld_lm_node.kind != NODE_RATE0) begin
+      rows_pending_q <= (ld_lm_node.kind == NODE_REP || ld_lm_node.size_log2 <= NLog2W'(2)) ?
+          WordCountW'(1) : WordCountW'(1 << (ld_lm_node.size_log2 - NLog2W'(2)));
+    end else if (cc_dec_pos_valid && rows_pending_q != '0) begin
+      rows_pending_q <= rows_pending_q - 1'b1;
+    end
+  end
+
+  // Lane j of the node is position first + j. Lanes that were not read count as frozen.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_valid_q <= '0;
+    end else if (ld_lm_node_valid && ld_lm_node.kind != NODE_RATE0) begin
+      row_valid_q <= '0;
+    end else if (cc_dec_pos_valid) begin
+      for (int unsigned lane = 0; lane < PosLanes; lane++) begin
+        logic [PosW-1:0] position;
+        logic [PosW-1:0] node_lane;
+        position  = {answer_word_q, 2'(lane)};
+        node_lane = position - node_first_q;
+        if (position >= node_first_q && node_lane < PosW'(1 << node_size_log2_q)) begin
+          row_valid_q[node_lane[LaneW-1:0]] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cc_dec_pos_valid) begin
+      for (int unsigned lane = 0; lane < PosLanes; lane++) begin
+        logic [PosW-1:0] position;
+        logic [PosW-1:0] node_lane;
+        position  = {answer_word_q, 2'(lane)};
+        node_lane = position - node_first_q;
+        if (position >= node_first_q && node_lane < PosW'(1 << node_size_log2_q)) begin
+          row_q[node_lane[LaneW-1:0]] <= cc_dec_pos[lane];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < Pes; lane++) begin
+      lane_row[lane]     = row_valid_q[lane] ? row_q[lane].row : '0;
+      lane_payload[lane] = row_valid_q[lane] && row_q[lane].entry.kind == POS_PAYLOAD;
+      lane_crc[lane]     = row_valid_q[lane] && row_q[lane].entry.kind == POS_CRC;
+    end
+  end
+
+  // NODE END UPDATE
+  // Every information bit of the node enters the syndrome at once, then the alive masks are
+  // tested against every CRC bit decided so far.
+  always_comb begin
+    seen_next = seen_q;
+    for (int unsigned lane = 0; lane < Pes; lane++) begin
+      if (lane_crc[lane]) seen_next = seen_next | lane_row[lane];
+    end
+  end
+
+  always_comb begin
+    for (int unsigned k = 0; k < MaxA; k++) begin
+      for (int unsigned lane = 0; lane < Pes; lane++) begin
+        payload_lane[k][lane] = lane_payload[lane] && row_q[lane].entry.index == 8'(k);
+      end
+      payload_hit[k] = payload_lane[k] != '0;
+    end
+  end
 
   always_comb begin
     all_dead = 1'b1;
     for (int unsigned slot = 0; slot < Paths; slot++) begin
+      delta[slot] = '0;
+      for (int unsigned lane = 0; lane < Pes; lane++) begin
+        if (u_q[slot][lane]) delta[slot] = delta[slot] ^ lane_row[lane];
+      end
       syndrome_source[slot] = '0;
       payload_next[slot]    = '0;
       alive_source[slot]    = '0;
@@ -375,11 +717,13 @@ module rwb_list_manager
           alive_source[slot] |= alive_q[source];
         end
       end
-      syndrome_next[slot] = syndrome_source[slot] ^ (lm_ld_clone.decision[slot] ? delta_m3 : '0);
-      if (kind_m3 == POS_PAYLOAD) payload_next[slot][index_m3] = lm_ld_clone.decision[slot];
+      syndrome_next[slot] = syndrome_source[slot] ^ delta[slot];
+      for (int unsigned k = 0; k < MaxA; k++) begin
+        if (payload_hit[k]) payload_next[slot][k] = (payload_lane[k] & u_q[slot]) != '0;
+      end
       for (int unsigned rnti = 0; rnti < MaxRnti; rnti++) begin
         alive_next[slot][rnti] = alive_source[slot][rnti] &&
-            active_m3[slot] &&
+            active_q[slot] &&
             (((syndrome_next[slot] ^ target_q[rnti]) & seen_next) == '0);
       end
       if (alive_next[slot] != '0) all_dead = 1'b0;
@@ -389,7 +733,7 @@ module rwb_list_manager
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       seen_q <= '0;
-    end else if (crc_lm_start_valid || valid_m3) begin
+    end else if (crc_lm_start_valid || lm_ld_clone_valid) begin
       seen_q <= crc_lm_start_valid ? '0 : seen_next;
     end
   end
@@ -398,7 +742,7 @@ module rwb_list_manager
     if (crc_lm_start_valid) begin
       syndrome_q <= '0;
       payload_q  <= '0;
-    end else if (valid_m3) begin
+    end else if (lm_ld_clone_valid) begin
       syndrome_q <= syndrome_next;
       payload_q  <= payload_next;
     end
@@ -410,13 +754,13 @@ module rwb_list_manager
     end else if (crc_lm_start_valid) begin
       alive_q    <= '0;
       alive_q[0] <= crc_lm_start_mask;
-    end else if (valid_m3) begin
+    end else if (lm_ld_clone_valid) begin
       alive_q <= alive_next;
     end
   end
 
   // END OF DECODE
-  // Every path dead ends the decode at once, and later leaves are dropped.
+  // Every path dead at a node end ends the decode at once, and later nodes are dropped.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       busy_q             <= 1'b0;
@@ -424,16 +768,17 @@ module rwb_list_manager
       lm_crc_final_valid <= 1'b0;
       lm_crc_final_early <= 1'b0;
     end else begin
-      lm_ld_stop_valid <= valid_m3 && all_dead && busy_q;
-      lm_crc_final_valid <= busy_q && ((frozen_take && ld_lm_leaf.last) ||
-                                       (valid_m3 && (all_dead || last_m3)));
+      lm_ld_stop_valid <= lm_ld_clone_valid && all_dead && busy_q;
+      lm_crc_final_valid <= busy_q && ((rate0_take && prep_lm_last && prep_lm_last_chunk) ||
+                                       (lm_ld_clone_valid && (all_dead || last_end_q)));
       if (crc_lm_start_valid) begin
         busy_q             <= 1'b1;
         lm_crc_final_early <= 1'b0;
-      end else if (busy_q && valid_m3 && all_dead) begin
+      end else if (busy_q && lm_ld_clone_valid && all_dead) begin
         busy_q             <= 1'b0;
         lm_crc_final_early <= 1'b1;
-      end else if ((frozen_take && ld_lm_leaf.last) || (valid_m3 && last_m3)) begin
+      end else if ((rate0_take && prep_lm_last && prep_lm_last_chunk) ||
+                   (lm_ld_clone_valid && last_end_q)) begin
         busy_q <= 1'b0;
       end
     end

@@ -1,4 +1,4 @@
-// Walks the decoding tree node by node and issues one lockstep f or g step per cycle.
+// Reads the node program and walks the decoding tree to each node with lockstep f and g steps.
 module rwb_node_sequencer
   import rwb_pkg::*;
 (
@@ -11,12 +11,12 @@ module rwb_node_sequencer
     input logic [ SlotW-1:0] ld_seq_start_slot,
     input logic              ld_seq_flush_valid,
 
-    // CONSTRUCTION MAP
-    output logic                   dec_cc_map_req_valid,
-    output logic       [SlotW-1:0] dec_cc_map_req_slot,
-    output logic       [ PosW-1:0] dec_cc_map_req_pos,
-    input  logic                   cc_dec_map_valid,
-    input  pos_entry_t             cc_dec_map,
+    // NODE PROGRAM
+    output logic                         dec_cc_node_req_valid,
+    output logic        [     SlotW-1:0] dec_cc_node_req_slot,
+    output logic        [NodeIndexW-1:0] dec_cc_node_req_index,
+    input  logic                         cc_dec_node_valid,
+    input  node_entry_t                  cc_dec_node,
 
     // STEP OUTPUT
     output logic     seq_ld_op_valid,
@@ -30,20 +30,17 @@ module rwb_node_sequencer
   localparam int unsigned QueueCountW = 3;
 
   logic       [     NLog2W-1:0] n_log2_q;
-  logic       [         PosW:0] n_last_pos;
 
-  // MAP PREFETCH STATE
+  // PROGRAM FETCH STATE
   logic                         fetch_busy_q;
-  logic       [         PosW:0] fetch_pos_q;
+  logic       [ NodeIndexW-1:0] fetch_index_q;
   logic                         fetch_issue;
-  logic       [     NLog2W-1:0] request_entry_stage_q;
-  logic                         map_pending_q;
-  logic       [       PosW-1:0] map_pos_q;
-  logic       [     NLog2W-1:0] map_entry_stage_q;
-  logic       [     NLog2W-1:0] fetch_entry_stage;
+  logic                         node_pending_q;
+  logic                         program_done_q;
+  logic       [     NLog2W-1:0] answer_entry_stage;
 
   // NODE QUEUE
-  node_desc_t                   queue_q               [QueueDepth];
+  node_desc_t                   queue_q            [QueueDepth];
   logic       [QueueIndexW-1:0] queue_head_q;
   logic       [QueueIndexW-1:0] queue_tail_q;
   logic       [QueueCountW-1:0] queue_count_q;
@@ -61,7 +58,6 @@ module rwb_node_sequencer
   tree_op_t                     next_op;
   logic                         next_valid;
   logic                         next_take;
-  logic                         next_last_chunk;
   logic       [     ChunkW-1:0] next_chunk_max;
 
   // Trailing zeros of a nonzero position, which is the stage where its path turns right.
@@ -74,8 +70,6 @@ module rwb_node_sequencer
     return count;
   endfunction
 
-  assign n_last_pos = (PosW + 1)'((1 << n_log2_q) - 1);
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       n_log2_q <= NLog2W'(MinNLog2);
@@ -86,83 +80,80 @@ module rwb_node_sequencer
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      dec_cc_map_req_slot <= '0;
+      dec_cc_node_req_slot <= '0;
     end else if (ld_seq_start_valid) begin
-      dec_cc_map_req_slot <= ld_seq_start_slot;
+      dec_cc_node_req_slot <= ld_seq_start_slot;
     end
   end
 
-  // MAP PREFETCH
+  // PROGRAM FETCH
   // A request leaves on a registered port and its entry returns a cycle after that, so two can
-  // be in flight. Requests stop once those and the queue could fill it.
-  assign fetch_issue = fetch_busy_q && !ld_seq_flush_valid &&
-      (queue_count_q + QueueCountW'(dec_cc_map_req_valid) + QueueCountW'(map_pending_q) <
+  // be in flight. Requests run ahead of the last entry, and answers after it are dropped.
+  assign fetch_issue = fetch_busy_q && !program_done_q && !ld_seq_flush_valid &&
+      (queue_count_q + QueueCountW'(dec_cc_node_req_valid) + QueueCountW'(node_pending_q) <
        QueueCountW'(QueueDepth));
-  assign fetch_entry_stage = (fetch_pos_q == '0) ? n_log2_q - 1'b1 : trailing_zeros(
-      fetch_pos_q[PosW-1:0]
-  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fetch_busy_q <= 1'b0;
     end else if (ld_seq_start_valid || ld_seq_flush_valid || fetch_issue) begin
-      fetch_busy_q <= ld_seq_start_valid || (!ld_seq_flush_valid && fetch_pos_q != n_last_pos);
+      fetch_busy_q <= ld_seq_start_valid ||
+          (!ld_seq_flush_valid && fetch_index_q != NodeIndexW'(MaxNodes - 1));
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fetch_pos_q <= '0;
+      fetch_index_q <= '0;
     end else if (ld_seq_start_valid || fetch_issue) begin
-      fetch_pos_q <= ld_seq_start_valid ? '0 : fetch_pos_q + 1'b1;
+      fetch_index_q <= ld_seq_start_valid ? '0 : fetch_index_q + 1'b1;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      dec_cc_map_req_valid <= 1'b0;
-      map_pending_q        <= 1'b0;
+      dec_cc_node_req_valid <= 1'b0;
+      node_pending_q        <= 1'b0;
     end else if (ld_seq_start_valid || ld_seq_flush_valid) begin
-      dec_cc_map_req_valid <= 1'b0;
-      map_pending_q        <= 1'b0;
+      dec_cc_node_req_valid <= 1'b0;
+      node_pending_q        <= 1'b0;
     end else begin
-      dec_cc_map_req_valid <= fetch_issue;
-      map_pending_q        <= dec_cc_map_req_valid;
+      dec_cc_node_req_valid <= fetch_issue;
+      node_pending_q        <= dec_cc_node_req_valid;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      dec_cc_map_req_pos    <= '0;
-      request_entry_stage_q <= '0;
+      dec_cc_node_req_index <= '0;
     end else if (fetch_issue) begin
-      dec_cc_map_req_pos    <= fetch_pos_q[PosW-1:0];
-      request_entry_stage_q <= fetch_entry_stage;
+      dec_cc_node_req_index <= fetch_index_q;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      map_pos_q         <= '0;
-      map_entry_stage_q <= '0;
-    end else if (dec_cc_map_req_valid) begin
-      map_pos_q         <= dec_cc_map_req_pos;
-      map_entry_stage_q <= request_entry_stage_q;
+      program_done_q <= 1'b0;
+    end else if (ld_seq_start_valid || queue_push) begin
+      program_done_q <= !ld_seq_start_valid && cc_dec_node.last;
     end
   end
 
   // NODE QUEUE
-  assign queue_push = map_pending_q && cc_dec_map_valid && !ld_seq_flush_valid &&
-      !ld_seq_start_valid;
+  assign queue_push = node_pending_q && cc_dec_node_valid && !program_done_q &&
+      !ld_seq_flush_valid && !ld_seq_start_valid;
+
+  assign answer_entry_stage = (cc_dec_node.first == '0) ? n_log2_q - 1'b1 : trailing_zeros(
+      cc_dec_node.first
+  );
 
   always_comb begin
     queue_push_desc             = '0;
-    queue_push_desc.kind        = cc_dec_map.kind;
-    queue_push_desc.index       = cc_dec_map.index;
-    queue_push_desc.size_log2   = '0;
-    queue_push_desc.first       = map_pos_q;
-    queue_push_desc.entry_stage = map_entry_stage_q;
-    queue_push_desc.last        = ({1'b0, map_pos_q} == n_last_pos);
+    queue_push_desc.kind        = cc_dec_node.kind;
+    queue_push_desc.size_log2   = cc_dec_node.size_log2;
+    queue_push_desc.first       = cc_dec_node.first;
+    queue_push_desc.entry_stage = answer_entry_stage;
+    queue_push_desc.last        = cc_dec_node.last;
   end
 
   assign queue_head_desc = queue_q[queue_head_q];
@@ -189,7 +180,7 @@ module rwb_node_sequencer
 
   // STEP GENERATOR
   // A node starts with g at its entry stage, or f at the top stage for position 0, and descends
-  // with f to its own size. A node of size one fuses its decision into the last step.
+  // with f to its own stage. The steps that write its own stage carry its LLRs out.
   always_comb begin
     next_op = '0;
     if (node_open_q) begin
@@ -203,8 +194,9 @@ module rwb_node_sequencer
       next_op.chunk = '0;
       next_op.node  = queue_head_desc;
     end
-    next_op.leaf = (next_op.stage == next_op.node.size_log2);
-    next_op.root = (next_op.stage + 1'b1 == n_log2_q);
+    next_op.leaf       = (next_op.stage == next_op.node.size_log2);
+    next_op.root       = (next_op.stage + 1'b1 == n_log2_q);
+    next_op.last_chunk = (next_op.chunk == next_chunk_max);
   end
 
   assign next_valid = node_open_q || (queue_count_q != '0);
@@ -213,21 +205,20 @@ module rwb_node_sequencer
   assign queue_pop = next_take && !node_open_q;
   assign next_chunk_max = (next_op.stage > NLog2W'(PesLog2)) ?
       ChunkW'((1 << (next_op.stage - NLog2W'(PesLog2))) - 1) : '0;
-  assign next_last_chunk = (next_op.chunk == next_chunk_max);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       node_open_q <= 1'b0;
     end else if (ld_seq_start_valid || ld_seq_flush_valid || next_take) begin
       node_open_q <= !ld_seq_start_valid && !ld_seq_flush_valid &&
-          !(next_last_chunk && next_op.leaf);
+          !(next_op.last_chunk && next_op.leaf);
     end
   end
 
   always_ff @(posedge clk) begin
     if (next_take) begin
       node_q <= next_op.node;
-      if (!next_last_chunk) begin
+      if (!next_op.last_chunk) begin
         step_stage_q <= next_op.stage;
         step_chunk_q <= next_op.chunk + 1'b1;
         step_g_q     <= next_op.g;

@@ -405,10 +405,9 @@ package rwb_pkg;
     logic              last;
   } node_entry_t;
 
-  // One tree node to decode, a single-bit leaf today
+  // One fast node to decode, as the sequencer walks toward it
   typedef struct packed {
-    pos_kind_e         kind;
-    logic [7:0]        index;
+    node_kind_e        kind;
     logic [NLog2W-1:0] size_log2;
     logic [PosW-1:0]   first;
     logic [NLog2W-1:0] entry_stage;  // stage of the first f or g toward the node
@@ -419,24 +418,28 @@ package rwb_pkg;
   typedef struct packed {
     logic              g;
     logic              root;
-    logic              leaf;
-    logic [NLog2W-1:0] stage;  // child stage written
+    logic              leaf;        // writes the node's own stage
+    logic              last_chunk;
+    logic [NLog2W-1:0] stage;       // child stage written
     logic [ChunkW-1:0] chunk;
     node_desc_t        node;
   } tree_op_t;
 
+  // Node LLRs of every path, one chunk of 32 values
   typedef struct packed {
-    pos_kind_e                  kind;
-    logic [7:0]                 index;
-    logic                       last;
-    logic [Paths-1:0]           hard;       // leaf LLR below zero
-    logic [Paths-1:0][LlrW-1:0] magnitude;
+    node_kind_e                           kind;
+    logic [NLog2W-1:0]                    size_log2;
+    logic [PosW-1:0]                      first;
+    logic                                 last;        // final node of the program
+    logic                                 last_chunk;
+    logic [Paths-1:0][Pes-1:0][LlrW-1:0]  llr;
   } leaf_event_t;
 
-  // Survivor placement after a split, one entry per physical slot, its source slot one-hot
+  // Node end: each slot takes the state of its source slot and its decided bits, repeated with
+  // the node's period across 32 bits
   typedef struct packed {
     logic [Paths-1:0][Paths-1:0] source;
-    logic [Paths-1:0]            decision;
+    logic [Paths-1:0][Pes-1:0]   decision;
   } clone_cmd_t;
 
   // OSD

@@ -12,8 +12,8 @@ module rwb_list_decoder_chk
     input logic                                                lm_ld_stop_valid,
     input logic                                                lm_ld_clone_valid,
     input clone_cmd_t                                          lm_ld_clone,
-    input logic                                                ld_lm_leaf_valid,
-    input leaf_event_t                                         ld_lm_leaf,
+    input logic                                                ld_lm_node_valid,
+    input leaf_event_t                                         ld_lm_node,
     input logic                                                seq_ld_op_valid,
     input logic                                                seq_ld_op_ready,
     input tree_op_t                                            seq_ld_op,
@@ -57,10 +57,10 @@ module rwb_list_decoder_chk
 
   // RESET
   a_quiet_in_reset :
-  assert property (@(posedge clk) 1'b1 ##1 !rst_n |-> !ld_lm_leaf_valid);
+  assert property (@(posedge clk) 1'b1 ##1 !rst_n |-> !ld_lm_node_valid);
 
   // CLONE COMMANDS
-  // A placement arrives only while a step waits on an information leaf, and reads as the
+  // A placement arrives only while a step waits on an information node, and reads as the
   // identity between placements.
   a_clone_when_waiting :
   assert property (@(posedge clk) disable iff (!rst_n) lm_ld_clone_valid |-> leaf_wait_q);
@@ -102,9 +102,9 @@ module rwb_list_decoder_chk
   a_exec_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(exec_e));
 
-  a_leaf_known :
-  assert property (@(posedge clk) disable iff (!rst_n) ld_lm_leaf_valid |-> !$isunknown(
-      ld_lm_leaf
+  a_node_known :
+  assert property (@(posedge clk) disable iff (!rst_n) ld_lm_node_valid |-> !$isunknown(
+      ld_lm_node
   ));
 
   // A bank read must never meet a write of the same word, because the bank returns old data.
@@ -116,8 +116,11 @@ module rwb_list_decoder_chk
   // Every stage write takes a new stamp. A shadow pointer carries the slot and stamp of the data
   // it was set to, and is copied with them on a clone. A lane must read through the same slot,
   // and that slot's stage must still hold the stamped data, so no shared stage is overwritten
-  // while a pointer still needs it.
+  // while a pointer still needs it. A node's own stage is stamped too, although no pointer is
+  // moved to it, so a later read of it through an older pointer fails.
+  logic writes_node_stage;
   assign writes_stage = exec_e && !op_leaf_e && op_chunk_e == '0;
+  assign writes_node_stage = exec_e && op_leaf_e && op_chunk_e == '0;
   assign parent_stage = op_stage_e + 1'b1;
 
   always_comb begin
@@ -146,9 +149,12 @@ module rwb_list_decoder_chk
     end else begin
       shadow_slot_q <= shadow_slot_source;
       shadow_gen_q  <= shadow_gen_source;
-      if (writes_stage) stamp_q <= stamp_q + 1'b1;
+      if (writes_stage || writes_node_stage) stamp_q <= stamp_q + 1'b1;
       for (int unsigned slot = 0; slot < Paths; slot++) begin
         for (int unsigned stage = 1; stage <= PtrStages; stage++) begin
+          if (writes_node_stage && op_stage_e == NLog2W'(stage)) begin
+            written_gen_q[slot][stage] <= stamp_q;
+          end
           if (writes_stage && op_stage_e == NLog2W'(stage)) begin
             written_gen_q[slot][stage] <= stamp_q;
             shadow_slot_q[slot][stage] <= PathW'(slot);
@@ -222,8 +228,8 @@ bind rwb_list_decoder rwb_list_decoder_chk u_rwb_list_decoder_chk (
     .lm_ld_stop_valid  (lm_ld_stop_valid),
     .lm_ld_clone_valid (lm_ld_clone_valid),
     .lm_ld_clone       (lm_ld_clone),
-    .ld_lm_leaf_valid  (ld_lm_leaf_valid),
-    .ld_lm_leaf        (ld_lm_leaf),
+    .ld_lm_node_valid  (ld_lm_node_valid),
+    .ld_lm_node        (ld_lm_node),
     .seq_ld_op_valid   (seq_ld_op_valid),
     .seq_ld_op_ready   (seq_ld_op_ready),
     .seq_ld_op         (seq_ld_op),

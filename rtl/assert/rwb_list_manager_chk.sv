@@ -1,29 +1,34 @@
-// Split timing, placement and list invariants for rwb_list_manager.
+// Split timing, placement, position port and list invariants for rwb_list_manager.
 module rwb_list_manager_chk
   import rwb_pkg::*;
 (
-    input logic                               clk,
-    input logic                               rst_n,
-    input logic                               crc_lm_start_valid,
-    input logic                               ld_lm_leaf_valid,
-    input logic                               busy_q,
-    input logic                               valid_m2,
-    input logic                               valid_m3,
-    input pos_kind_e                          kind_m3,
-    input logic                               frozen_take,
-    input logic                               lm_ld_clone_valid,
-    input logic                               lm_ld_stop_valid,
-    input logic                               dec_cc_row_req_valid,
-    input logic                               cc_dec_row_valid,
-    input logic      [ CrcW-1:0]              cc_dec_row,
-    input logic      [Paths-1:0][  Paths-1:0] place_source,
-    input logic      [Paths-1:0]              place_active,
-    input logic      [Paths-1:0]              active_q,
-    input logic      [Paths-1:0][  PathW-1:0] rank_q,
-    input logic      [Paths-1:0][MetricW-1:0] metric_q,
-    input logic      [Paths-1:0][MaxRnti-1:0] alive_q,
-    input logic                               lm_crc_final_valid,
-    input logic                               lm_crc_final_early
+    input logic                                 clk,
+    input logic                                 rst_n,
+    input logic                                 crc_lm_start_valid,
+    input logic                                 ld_lm_node_valid,
+    input logic                                 busy_q,
+    input logic                                 prep_lm_valid,
+    input logic                                 split_go_q,
+    input logic                                 valid_m2,
+    input logic                                 valid_m3,
+    input logic                                 end_pending_q,
+    input logic                                 node_end,
+    input logic                                 node_start,
+    input logic                                 rate0_take,
+    input logic     [         3:0]              rows_pending_q,
+    input logic                                 lm_ld_clone_valid,
+    input logic                                 lm_ld_stop_valid,
+    input logic                                 dec_cc_pos_req_valid,
+    input logic                                 cc_dec_pos_valid,
+    input pos_row_t [PosLanes-1:0]              cc_dec_pos,
+    input logic     [   Paths-1:0][  Paths-1:0] place_source,
+    input logic     [   Paths-1:0]              place_active,
+    input logic     [   Paths-1:0]              active_q,
+    input logic     [   Paths-1:0][  PathW-1:0] rank_q,
+    input logic     [   Paths-1:0][MetricW-1:0] metric_q,
+    input logic     [   Paths-1:0][MaxRnti-1:0] alive_q,
+    input logic                                 lm_crc_final_valid,
+    input logic                                 lm_crc_final_early
 );
 
   logic [  Paths-1:0] rank_seen;
@@ -35,6 +40,7 @@ module rwb_list_manager_chk
   logic               source_twice;
   logic               decode_open_q;
   logic [MaxRnti-1:0] alive_idle;
+  logic               split_busy;
 
   always_comb begin
     rank_seen         = '0;
@@ -61,26 +67,46 @@ module rwb_list_manager_chk
     rank_expect = Paths'((1 << active_count) - 1);
   end
 
+  assign split_busy = split_go_q || valid_m2 || valid_m3 || end_pending_q;
+
   // SPLIT TIMING
-  // The datapath waits on every information leaf, so no leaf reaches a split in flight.
-  a_no_leaf_during_split :
-  assert property (@(posedge clk) disable iff (!rst_n) valid_m2 || valid_m3 |-> !ld_lm_leaf_valid);
+  // The datapath waits on every information node, so no node reaches a split in flight, and
+  // one split runs at a time.
+  a_no_node_during_split :
+  assert property (@(posedge clk) disable iff (!rst_n) split_busy |-> !ld_lm_node_valid &&
+      !prep_lm_valid);
 
-  a_frozen_apart :
-  assert property (@(posedge clk) disable iff (!rst_n) !(frozen_take && valid_m3));
-
-  a_clone_with_stage3 :
-  assert property (@(posedge clk) disable iff (!rst_n) lm_ld_clone_valid == valid_m3);
-
-  // ROWS
-  a_row_on_time :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      dec_cc_row_req_valid |=> cc_dec_row_valid && valid_m3 && kind_m3 == POS_PAYLOAD);
-
-  a_row_known :
-  assert property (@(posedge clk) disable iff (!rst_n) cc_dec_row_valid |-> !$isunknown(
-      cc_dec_row
+  a_one_split :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {split_go_q, valid_m2, valid_m3, end_pending_q}
   ));
+
+  a_rate0_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rate0_take |-> !valid_m3 && !lm_ld_clone_valid && !node_start);
+
+  a_clone_after_end :
+  assert property (@(posedge clk) disable iff (!rst_n) node_end && busy_q |=> lm_ld_clone_valid);
+
+  // The split loop takes three cycles.
+  a_split_loop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      split_go_q && busy_q |=> valid_m2 ##1 valid_m3 ##1 (split_go_q || end_pending_q || !busy_q));
+
+  // POSITIONS
+  // Rows answer two cycles after the request, and a node's rows are always in before its last
+  // split ends.
+  a_rows_on_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dec_cc_pos_req_valid && !crc_lm_start_valid |=> ##1 cc_dec_pos_valid);
+
+  a_rows_known :
+  assert property (@(posedge clk) disable iff (!rst_n) cc_dec_pos_valid |-> !$isunknown(
+      cc_dec_pos
+  ));
+
+  a_rows_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n) end_pending_q |-> rows_pending_q == '0);
 
   // PLACEMENT
   a_place_from_live :
@@ -136,17 +162,22 @@ bind rwb_list_manager rwb_list_manager_chk u_rwb_list_manager_chk (
     .clk                 (clk),
     .rst_n               (rst_n),
     .crc_lm_start_valid  (crc_lm_start_valid),
-    .ld_lm_leaf_valid    (ld_lm_leaf_valid),
+    .ld_lm_node_valid    (ld_lm_node_valid),
     .busy_q              (busy_q),
+    .prep_lm_valid       (prep_lm_valid),
+    .split_go_q          (split_go_q),
     .valid_m2            (valid_m2),
     .valid_m3            (valid_m3),
-    .kind_m3             (kind_m3),
-    .frozen_take         (frozen_take),
+    .end_pending_q       (end_pending_q),
+    .node_end            (node_end),
+    .node_start          (node_start),
+    .rate0_take          (rate0_take),
+    .rows_pending_q      (rows_pending_q),
     .lm_ld_clone_valid   (lm_ld_clone_valid),
     .lm_ld_stop_valid    (lm_ld_stop_valid),
-    .dec_cc_row_req_valid(dec_cc_row_req_valid),
-    .cc_dec_row_valid    (cc_dec_row_valid),
-    .cc_dec_row          (cc_dec_row),
+    .dec_cc_pos_req_valid(dec_cc_pos_req_valid),
+    .cc_dec_pos_valid    (cc_dec_pos_valid),
+    .cc_dec_pos          (cc_dec_pos),
     .place_source        (place_source),
     .place_active        (place_active),
     .active_q            (active_q),

@@ -1,6 +1,7 @@
 rtl/rwb_pkg.sv
 rtl/rwb_ram_1r1w.sv
 rtl/rwb_node_sequencer.sv
+rtl/rwb_node_prep.sv
 rtl/rwb_list_decoder.sv
 rtl/rwb_list_manager.sv
 rtl/rwb_crc_check.sv

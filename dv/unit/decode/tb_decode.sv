@@ -18,6 +18,7 @@ module tb_decode;
     logic [MaxRnti-1:0] union_mask;
     logic [RntiW-1:0] rnti[MaxRnti];
     pos_entry_t map[$];
+    node_entry_t nodes[$];
     logic [CrcW-1:0] rows[$];
     logic [LlrW-1:0] llr[$];
     int early;
@@ -37,16 +38,18 @@ module tb_decode;
   logic                                        rr_dec_llr_half;
   logic           [LlrWordAddrW-1:0]           rr_dec_llr_addr;
   logic           [       Lanes-1:0][LlrW-1:0] rr_dec_llr_data;
-  logic                                        dec_cc_map_req_valid;
-  logic           [       SlotW-1:0]           dec_cc_map_req_slot;
-  logic           [        PosW-1:0]           dec_cc_map_req_pos;
-  logic                                        cc_dec_map_valid;
-  pos_entry_t                                  cc_dec_map;
-  logic                                        dec_cc_row_req_valid;
-  logic           [       SlotW-1:0]           dec_cc_row_req_slot;
-  logic           [          KW-1:0]           dec_cc_row_req_index;
-  logic                                        cc_dec_row_valid;
-  logic           [        CrcW-1:0]           cc_dec_row;
+  logic                                        dec_cc_node_req_valid;
+  logic           [       SlotW-1:0]           dec_cc_node_req_slot;
+  logic           [  NodeIndexW-1:0]           dec_cc_node_req_index;
+  logic                                        cc_dec_node_valid;
+  node_entry_t                                 cc_dec_node;
+  logic                                        dec_cc_pos_req_valid;
+  logic           [       SlotW-1:0]           dec_cc_pos_req_slot;
+  logic           [      PosW-2-1:0]           dec_cc_pos_req_word;
+  logic                                        pos_valid_d1;
+  pos_row_t       [    PosLanes-1:0]           pos_row_d1;
+  logic                                        cc_dec_pos_valid;
+  pos_row_t       [    PosLanes-1:0]           cc_dec_pos;
   logic                                        sched_dec_start_valid;
   logic                                        sched_dec_start_ready;
   decode_req_t                                 sched_dec_start;
@@ -59,8 +62,9 @@ module tb_decode;
 
   // BENCH STATE
   decode_case                                  cases                  [$];
-  pos_entry_t                                  slot_map               [2] [MaxN];
-  logic           [        CrcW-1:0]           slot_rows              [2] [ 256];
+  pos_entry_t                                  slot_map               [2] [    MaxN];
+  logic           [        CrcW-1:0]           slot_rows              [2] [     256];
+  node_entry_t                                 slot_nodes             [2] [MaxNodes];
   member_result_t                              result_queue           [$];
   string                                       result_names           [$];
   int unsigned                                 cycle;
@@ -72,6 +76,9 @@ module tb_decode;
   int unsigned                                 reuse_count;
   int unsigned                                 kill_count;
   int unsigned                                 early_count;
+  int unsigned                                 split_count;
+  int unsigned                                 split_cycles;
+  int unsigned                                 derived_count;
   string                                       vector_path;
 
   rwb_decode_path u_dut (
@@ -81,16 +88,16 @@ module tb_decode;
       .rr_dec_llr_half       (rr_dec_llr_half),
       .rr_dec_llr_addr       (rr_dec_llr_addr),
       .rr_dec_llr_data       (rr_dec_llr_data),
-      .dec_cc_map_req_valid  (dec_cc_map_req_valid),
-      .dec_cc_map_req_slot   (dec_cc_map_req_slot),
-      .dec_cc_map_req_pos    (dec_cc_map_req_pos),
-      .cc_dec_map_valid      (cc_dec_map_valid),
-      .cc_dec_map            (cc_dec_map),
-      .dec_cc_row_req_valid  (dec_cc_row_req_valid),
-      .dec_cc_row_req_slot   (dec_cc_row_req_slot),
-      .dec_cc_row_req_index  (dec_cc_row_req_index),
-      .cc_dec_row_valid      (cc_dec_row_valid),
-      .cc_dec_row            (cc_dec_row),
+      .dec_cc_node_req_valid (dec_cc_node_req_valid),
+      .dec_cc_node_req_slot  (dec_cc_node_req_slot),
+      .dec_cc_node_req_index (dec_cc_node_req_index),
+      .cc_dec_node_valid     (cc_dec_node_valid),
+      .cc_dec_node           (cc_dec_node),
+      .dec_cc_pos_req_valid  (dec_cc_pos_req_valid),
+      .dec_cc_pos_req_slot   (dec_cc_pos_req_slot),
+      .dec_cc_pos_req_word   (dec_cc_pos_req_word),
+      .cc_dec_pos_valid      (cc_dec_pos_valid),
+      .cc_dec_pos            (cc_dec_pos),
       .sched_dec_start_valid (sched_dec_start_valid),
       .sched_dec_start_ready (sched_dec_start_ready),
       .sched_dec_start       (sched_dec_start),
@@ -122,12 +129,30 @@ module tb_decode;
   end
 
   // CONSTRUCTION READ PORTS
+  // The node port answers a cycle after the request and the position port two cycles after.
+  // Indices past the program read as zero entries, as construction's table does.
+  function automatic pos_row_t position_row(int slot, int position);
+    pos_row_t row;
+    row.entry = slot_map[slot][position];
+    case (row.entry.kind)
+      POS_PAYLOAD: row.row = slot_rows[slot][row.entry.index];
+      POS_CRC: row.row = CrcW'(1) << row.entry.index[4:0];
+      default: row.row = '0;
+    endcase
+    return row;
+  endfunction
+
   always @(posedge clk) begin
-    cc_dec_map_valid <= dec_cc_map_req_valid;
-    cc_dec_row_valid <= dec_cc_row_req_valid;
-    cc_dec_map       <= dec_cc_map_req_valid ? slot_map[dec_cc_map_req_slot][dec_cc_map_req_pos] :
-        pos_entry_t'('x);
-    cc_dec_row <= dec_cc_row_req_valid ? slot_rows[dec_cc_row_req_slot][dec_cc_row_req_index] : 'x;
+    cc_dec_node_valid <= dec_cc_node_req_valid;
+    cc_dec_node <= dec_cc_node_req_valid ? slot_nodes[dec_cc_node_req_slot][dec_cc_node_req_index] :
+        node_entry_t'('x);
+    pos_valid_d1 <= dec_cc_pos_req_valid;
+    for (int lane = 0; lane < PosLanes; lane++) begin
+      pos_row_d1[lane] <= dec_cc_pos_req_valid ?
+          position_row(int'(dec_cc_pos_req_slot), PosLanes * int'(dec_cc_pos_req_word) + lane) : 'x;
+    end
+    cc_dec_pos_valid <= pos_valid_d1;
+    cc_dec_pos       <= pos_row_d1;
   end
 
   // COVERAGE COUNTERS
@@ -143,9 +168,9 @@ module tb_decode;
         end
       end
     end
-    if (rst_n && u_dut.u_list_manager.valid_m3 && !u_dut.u_list_manager.all_dead) begin
+    if (rst_n && u_dut.u_list_manager.lm_ld_clone_valid && !u_dut.u_list_manager.all_dead) begin
       for (int slot = 0; slot < Paths; slot++) begin
-        if (u_dut.u_list_manager.active_m3[slot] &&
+        if (u_dut.u_list_manager.active_q[slot] &&
             u_dut.u_list_manager.alive_next[slot] == '0 &&
             u_dut.u_list_manager.alive_source[slot] != '0) begin
           kill_count <= kill_count + 1;
@@ -154,6 +179,22 @@ module tb_decode;
     end
     if (rst_n && u_dut.lm_crc_final_valid && u_dut.lm_crc_final_early) begin
       early_count <= early_count + 1;
+    end
+  end
+
+  // SPLIT LOOP
+  // Cycles from one split's launch to the next one of the same node
+  int unsigned last_split_cycle;
+  bit          node_first_split;
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_list_manager.node_start) node_first_split <= 1'b1;
+    if (rst_n && u_dut.u_list_manager.split_go_q) begin
+      if (!node_first_split) begin
+        split_count  <= split_count + 1;
+        split_cycles <= split_cycles + (cycle - last_split_cycle);
+      end
+      node_first_split <= 1'b0;
+      last_split_cycle <= cycle;
     end
   end
 
@@ -246,6 +287,25 @@ module tb_decode;
         item.map.push_back(entry);
       end
       values = $fscanf(fd, " %s %d", word, count);
+      if (word == "nodes") begin
+        for (int node = 0; node < count; node++) begin
+          node_entry_t entry;
+          int size_log2;
+          int first;
+          values = $fscanf(fd, " %d %d %d", kind, size_log2, first);
+          if (values != 3) $fatal(1, "vector file: short nodes line in %s", item.name);
+          entry.kind      = node_kind_e'(kind);
+          entry.size_log2 = NLog2W'(size_log2);
+          entry.first     = PosW'(first);
+          entry.last      = (node == count - 1);
+          item.nodes.push_back(entry);
+        end
+        values = $fscanf(fd, " %s %d", word, count);
+      end else begin
+        derive_nodes(item);
+        derived_count++;
+      end
+      if (word != "rows") $fatal(1, "vector file: expected rows in %s, found %s", item.name, word);
       for (int k = 0; k < count; k++) begin
         values = $fscanf(fd, " %h", value);
         item.rows.push_back(CrcW'(value));
@@ -299,6 +359,57 @@ module tb_decode;
     $fclose(fd);
   endtask
 
+  // NODE PROGRAM OF AN OLDER VECTOR FILE
+  // A file without a nodes line gets its program from the map by the rules of the node program.
+  function automatic node_kind_e classify(decode_case item, int first, int size_log2,
+                                          output bit matched);
+    int size;
+    int info;
+    bit first_frozen;
+    bit only_last;
+    size = 1 << size_log2;
+    info = 0;
+    only_last = 1'b1;
+    for (int position = first; position < first + size; position++) begin
+      if (item.map[position].kind != POS_FROZEN) begin
+        info++;
+        if (position != first + size - 1) only_last = 1'b0;
+      end
+    end
+    first_frozen = (item.map[first].kind == POS_FROZEN);
+    matched = 1'b1;
+    if (info == 0) return NODE_RATE0;
+    if (size_log2 <= MaxFastLog2) begin
+      if (info == size) return NODE_RATE1;
+      if (size_log2 >= 1 && only_last) return NODE_REP;
+      if (size_log2 >= 2 && first_frozen && info == size - 1) return NODE_SPC;
+    end
+    matched = 1'b0;
+    return NODE_RATE0;
+  endfunction
+
+  function automatic void derive_walk(decode_case item, int first, int size_log2);
+    bit matched;
+    node_kind_e kind;
+    kind = classify(item, first, size_log2, matched);
+    if (matched) begin
+      node_entry_t entry;
+      entry.kind      = kind;
+      entry.size_log2 = NLog2W'(size_log2);
+      entry.first     = PosW'(first);
+      entry.last      = 1'b0;
+      item.nodes.push_back(entry);
+    end else begin
+      derive_walk(item, first, size_log2 - 1);
+      derive_walk(item, first + (1 << (size_log2 - 1)), size_log2 - 1);
+    end
+  endfunction
+
+  function automatic void derive_nodes(decode_case item);
+    derive_walk(item, 0, item.n_log2);
+    item.nodes[item.nodes.size()-1].last = 1'b1;
+  endfunction
+
   // CHANNEL AND CONSTRUCTION LOADING
   task automatic write_channel(decode_case item, logic half);
     int words;
@@ -327,6 +438,10 @@ module tb_decode;
       slot_map[slot][position] = item.map[position];
     end
     for (int k = 0; k < 256; k++) slot_rows[slot][k] = (k < item.rows.size()) ? item.rows[k] : 'x;
+    if (item.nodes.size() > MaxNodes) $fatal(1, "%s: %0d nodes", item.name, item.nodes.size());
+    for (int node = 0; node < MaxNodes; node++) begin
+      slot_nodes[slot][node] = (node < item.nodes.size()) ? item.nodes[node] : '0;
+    end
   endfunction
 
   // ONE DECODE
@@ -479,7 +594,13 @@ module tb_decode;
     join
 
     if (!timed_out) begin
-      if (item.perf != 0) $display("PERF candidate_cycles=%0d", cycle - start);
+      if (item.perf != 0) begin
+        $display("PERF case=%s n=%0d a=%0d nodes=%0d cycles=%0d", item.name, 1 << item.n_log2,
+                 item.dci_size, item.nodes.size(), cycle - start);
+        if (item.n_log2 == MaxNLog2 && item.dci_size == MaxA) begin
+          $display("PERF candidate_cycles=%0d", cycle - start);
+        end
+      end
       @(posedge clk);
       check_final(item);
       query_members(item);
@@ -523,6 +644,9 @@ module tb_decode;
     reuse_count            = 0;
     kill_count             = 0;
     early_count            = 0;
+    split_count            = 0;
+    split_cycles           = 0;
+    derived_count          = 0;
     rr_dec_llr_valid       = 1'b0;
     rr_dec_llr_half        = 1'b0;
     rr_dec_llr_addr        = '0;
@@ -546,7 +670,8 @@ module tb_decode;
       end
     end
     read_cases(vector_path);
-    $display("tb_decode: %0d cases from %s", cases.size(), vector_path);
+    $display("tb_decode: %0d cases from %s, %0d with a derived node program", cases.size(),
+             vector_path, derived_count);
 
     repeat (4) @(posedge clk);
     #0.3 rst_n = 1'b1;
@@ -559,6 +684,10 @@ module tb_decode;
     end
 
     repeat (10) @(posedge clk);
+    if (split_count != 0) begin
+      $display("PERF split_cycles=%0d.%02d over %0d splits", split_cycles / split_count,
+               (100 * split_cycles / split_count) % 100, split_count);
+    end
     if (failures != 0) $error("tb_decode: %0d mismatches", failures);
     $display("%0d passed, %0d failed", passed_cases, failed_cases);
     $finish;
