@@ -10,10 +10,14 @@ import numpy as np
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "model"))
 
 from rwb_model.channel import named_rng, quantize, transmit  # noqa: E402
-from rwb_model.construct import CRC, FROZEN, PAYLOAD, build_code  # noqa: E402
+from rwb_model.construct import (CRC, FROZEN, PAYLOAD, build_code, info_size,  # noqa: E402
+                                 rate_matched_size)
 from rwb_model.crc import rnti_mask_word  # noqa: E402
-from rwb_model.decoder import DecodeResult, list_decode  # noqa: E402
+from rwb_model.decoder import DecodeResult  # noqa: E402
 from rwb_model.encode import encode_dci, polar_transform  # noqa: E402
+from rwb_model.fast_decoder import fast_list_decode, program_arrays  # noqa: E402
+from rwb_model.nodes import (MAX_NODES, RATE0, RATE1, REP, SPC,  # noqa: E402
+                             node_program_of_mask)
 from rwb_model.job import select_member  # noqa: E402
 from rwb_model.layout import PASS  # noqa: E402
 from rwb_model.rate_recovery import recover_fixed  # noqa: E402
@@ -50,10 +54,15 @@ class Case:
 
 def model_result(case):
     masks = np.array([rnti_mask_word(r) for r in case.rnti], dtype=np.int64)
-    metrics, alive, payloads, offset, early_end, order = list_decode(
-        case.llr.astype(np.float64), case.n_log2, case.kind, case.index, case.rows,
-        case.crc_offset, masks, case.union_mask, case.dci_size, False)
+    node_kind, node_size_log2, node_first = program_arrays(case.kind)
+    metrics, alive, payloads, offset, early_end, order = fast_list_decode(
+        case.llr, case.n_log2, case.kind, case.index, case.rows, case.crc_offset, masks,
+        case.union_mask, case.dci_size, node_kind, node_size_log2, node_first)
     return DecodeResult(metrics, alive, payloads, offset, early_end, order)
+
+
+def program_of(case):
+    return node_program_of_mask(case.kind != FROZEN)
 
 
 def random_members(rng, union_mask):
@@ -107,9 +116,27 @@ def random_code_case(rng, name, n_log2, amplitude, sigma, info_fraction=None, se
     if first_info:
         positions = np.arange(info_count)
     else:
+        # The program store holds MAX_NODES entries, which real codes never exceed but a random
+        # information set can. The most reliable positions are taken and a few are swapped with
+        # the next ones, fewer after each set that does not fit.
         order = reliability_sequence(n_size)
-        pool = order[-min(n_size, info_count + info_count // 3):]
-        positions = np.sort(rng.choice(pool, info_count, replace=False))
+        pool = order[-min(n_size, info_count + info_count // 4 + 1):]
+        best = order[-info_count:]
+        for attempt in range(64):
+            chosen = set(int(p) for p in best)
+            spare = [int(p) for p in pool if int(p) not in chosen]
+            for _ in range(int(rng.integers(0, max(1, 8 - attempt // 8)))):
+                if not spare:
+                    break
+                chosen.remove(int(rng.choice(sorted(chosen))))
+                chosen.add(spare.pop(int(rng.integers(len(spare)))))
+            positions = np.array(sorted(chosen), dtype=np.int64)
+            information = np.zeros(n_size, dtype=bool)
+            information[positions] = True
+            if len(node_program_of_mask(information)) <= MAX_NODES:
+                break
+        else:
+            raise RuntimeError(f"{name}: no information set fits {MAX_NODES} nodes")
     # Payload bits come before the CRC bits, as the interleaver places them, so a clean codeword
     # keeps a live path. The early-end case puts the CRC bits first instead.
     payload_carriers = [(PAYLOAD, int(k)) for k in rng.permutation(dci_size)]
@@ -186,6 +213,98 @@ def pdcch_case(rng, name, dci_size, al_log2, es_n0_db, send=True, rnti=None, uni
                 code.crc_offset, rnti, union_mask, llr, members, needs, perf)
 
 
+def tile_mask(tiles):
+    """Information mask of (node kind, size) tiles laid end to end."""
+    parts = []
+    for kind, size in tiles:
+        tile = np.zeros(size, dtype=bool)
+        if kind == RATE1:
+            tile[:] = True
+        elif kind == REP:
+            tile[-1] = True
+        elif kind == SPC:
+            tile[1:] = True
+        parts.append(tile)
+    return np.concatenate(parts)
+
+
+def tiled_case(rng, name, tiles, crc_bits, amplitude, sigma, want, union_mask=0x01, needs=0,
+               live=False):
+    """A code laid out from node tiles. The last crc_bits information positions carry CRC bits and
+    the others carry the payload, so a CRC bit can be placed inside a chosen node. The program must
+    hold every (kind, size_log2) of want. With live set, channels are drawn until one decodes to
+    the end with a path alive."""
+    for _ in range(32):
+        case = tiled_draw(rng, name, tiles, crc_bits, amplitude, sigma, want, union_mask, needs)
+        result = model_result(case)
+        if not live or (not result.early_end and any(int(a) for a in result.alive)):
+            return case
+    raise RuntimeError(f"{name}: no channel kept a path alive")
+
+
+def tiled_draw(rng, name, tiles, crc_bits, amplitude, sigma, want, union_mask, needs):
+    information = tile_mask(tiles)
+    n_size = information.size
+    n_log2 = n_size.bit_length() - 1
+    positions = np.flatnonzero(information)
+    dci_size = positions.size - crc_bits
+    kind = np.zeros(n_size, dtype=np.int8)
+    index = np.zeros(n_size, dtype=np.int16)
+    kind[positions[:dci_size]] = PAYLOAD
+    index[positions[:dci_size]] = rng.permutation(dci_size)
+    kind[positions[dci_size:]] = CRC
+    index[positions[dci_size:]] = rng.choice(24, crc_bits, replace=False)
+    rows = rng.integers(0, 1 << 24, dci_size)
+    crc_offset = int(rng.integers(0, 1 << 24))
+    rnti = [int(r) for r in rng.integers(0, 1 << 16, MAX_RNTI)]
+    sender = int(rng.choice([r for r in range(MAX_RNTI) if (union_mask >> r) & 1]))
+    llr = codeword_llr(rng, kind, index, rows, crc_offset, rnti[sender], dci_size, n_log2,
+                       amplitude, sigma)
+    case = Case(name, n_log2, dci_size, kind, index, rows, crc_offset, rnti, union_mask, llr,
+                random_members(rng, union_mask), needs)
+    program = [(node.kind, node.size_log2) for node in program_of(case)]
+    missing = [node for node in want if node not in program]
+    if missing:
+        raise RuntimeError(f"{name}: no node {missing} in the program")
+    return case
+
+
+def spc_parity_case(rng, name, odd):
+    """RATE0 and SPC halves of a 64-bit code with ten CRC bits in the SPC node. The SPC node sees
+    sat(a + b) of the two channel halves, so one position set weakly wrong in both halves makes its
+    hard decisions odd."""
+    case = tiled_case(rng, name, [(RATE0, 32), (SPC, 32)], 10, 40.0, 6.0, [(SPC, 5)],
+                      union_mask=0x03)
+    left = case.llr[:32]
+    right = case.llr[32:]
+    if odd:
+        position = int(rng.integers(1, 32))
+        sign = 1 if right[position] + left[position] >= 0 else -1
+        left[position] = -3 * sign
+        right[position] = -3 * sign
+    node_llr = np.clip(left + right, -LLR_LIMIT, LLR_LIMIT)
+    if int(np.count_nonzero(node_llr < 0)) % 2 != int(odd):
+        raise RuntimeError(f"{name}: SPC hard decisions have the wrong parity")
+    return case
+
+
+def perf_cases(rng):
+    """One timed case per candidate type of the test plan's job, DCI sizes 40 and 60 at every
+    level. Levels that share N and K still differ in their frozen sets, so each level is kept."""
+    cases = []
+    for dci_size in (40, 60):
+        for al_log2 in range(5):
+            code = build_code(dci_size, al_log2)
+            name = f"perf_n{code.n_size}_k{code.k_size}_al{1 << al_log2}"
+            cases.append(pdcch_case(rng, name, dci_size, al_log2, 2.0, perf=1))
+    return cases
+
+
+def allowed_pairs():
+    return [(size, al_log2) for al_log2 in range(5) for size in range(1, 141)
+            if info_size(size) <= rate_matched_size(al_log2)]
+
+
 def build_cases(seed, count):
     rng = named_rng("decode", seed)
     cases = []
@@ -215,11 +334,31 @@ def build_cases(seed, count):
         cases.append(random_code_case(rng, f"size_n{1 << n_log2}_saturating", n_log2, 120.0,
                                       90.0))
 
+    # FAST NODES
+    cases.append(tiled_case(rng, "smallest_nodes",
+                            [(RATE0, 4), (REP, 2), (RATE1, 1), (RATE0, 1), (SPC, 4), (RATE0, 4),
+                             (SPC, 4), (REP, 4), (RATE1, 8)], 6, 30.0, 12.0,
+                            [(RATE0, 0), (RATE1, 0), (REP, 1), (SPC, 2)], live=True))
+    cases.append(tiled_case(rng, "largest_nodes_crc_in_rate1",
+                            [(RATE0, 32), (REP, 32), (SPC, 32), (RATE1, 32)], 12, 30.0, 20.0,
+                            [(RATE0, 5), (REP, 5), (SPC, 5), (RATE1, 5)], live=True))
+    cases.append(pdcch_case(rng, "largest_rate0_smallest_dci", 1, 4, -2.0, union_mask=0x03,
+                            members=[0x01, 0x02, 0x03]))
+    cases.append(spc_parity_case(rng, "crc_in_spc_even", False))
+    cases.append(spc_parity_case(rng, "crc_in_spc_odd", True))
+    cases.append(tiled_case(rng, "rate1_splits_exceed_list", [(RATE0, 16), (SPC, 16), (RATE1, 32)],
+                            16, 20.0, 16.0, [(SPC, 4), (RATE1, 5)], union_mask=0x0F, live=True))
+    cases.append(pdcch_case(rng, "noise_eight_rnti", 60, 1, -3.0, send=False, union_mask=0xFF,
+                            members=[0xFF, 0x01, 0x80, 0x3C]))
+    cases.append(pdcch_case(rng, "all_zero_eight_rnti", 140, 4, 0.0, union_mask=0xFF,
+                            members=[0xFF, 0x10], zero_llr=True))
+    cases.extend(perf_cases(rng))
+
     # RANDOM
-    sizes = [(12, 0), (20, 1), (40, 1), (40, 2), (60, 2), (100, 3), (140, 2), (70, 4), (1, 0)]
+    pairs = allowed_pairs()
     for number in range(count):
         if number % 2:
-            dci_size, al_log2 = sizes[int(rng.integers(len(sizes)))]
+            dci_size, al_log2 = pairs[int(rng.integers(len(pairs)))]
             es_n0_db = float(rng.uniform(-4.0, 4.0))
             cases.append(pdcch_case(rng, f"pdcch_{number}", dci_size, al_log2, es_n0_db,
                                     send=rng.random() < 0.8))
@@ -233,6 +372,11 @@ def build_cases(seed, count):
 
 
 def write_case(out, case):
+    """One case of the vector file. After the map line comes the node program, a line
+    "nodes COUNT" and COUNT lines "KIND SIZE_LOG2 FIRST" (kind 0 RATE0, 1 RATE1, 2 REP, 3 SPC) in
+    ascending first. The case line ends with needs and perf. A case with perf 1 is timed from the
+    decoder's start to its verdict and the bench prints "PERF case=NAME cycles=...", with NAME the
+    case name (perf_n512_k164, and perf_nN_kK_alL for the test plan's job)."""
     result = model_result(case)
     n_size = 1 << case.n_log2
     out.write(f"case {case.name} {case.n_log2} {case.dci_size} {case.crc_offset:x} "
@@ -240,6 +384,10 @@ def write_case(out, case):
     out.write("rnti " + " ".join(f"{r:x}" for r in case.rnti) + "\n")
     out.write("map " + " ".join(f"{int(case.kind[p])} {int(case.index[p])}"
                                 for p in range(n_size)) + "\n")
+    program = program_of(case)
+    out.write(f"nodes {len(program)}\n")
+    for node in program:
+        out.write(f"{node.kind} {node.size_log2} {node.first}\n")
     out.write(f"rows {len(case.rows)} " + " ".join(f"{int(r):x}" for r in case.rows) + "\n")
     out.write("llr " + " ".join(f"{int(v) & 0xFF:x}" for v in case.llr) + "\n")
     paths = len(result.metrics)
