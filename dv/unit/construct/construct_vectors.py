@@ -240,8 +240,14 @@ def osd_table(dci_size, al_log2):
     return entries, crc_rows
 
 
+def every_pair():
+    return [(dci_size, al_log2) for al_log2 in range(5) for dci_size in range(1, 141)
+            if max(dci_size, 12) + CRC_BITS <= VALUES_PER_CCE << al_log2]
+
+
+# Every allowed pair is built after the named cases, because a build is short.
 def write_construct(path, rng):
-    cases = CONSTRUCT_CASES + random_pairs(rng)
+    cases = CONSTRUCT_CASES + every_pair()
     lines = [str(len(cases))]
     for dci_size, al_log2 in cases:
         params, entry_map, rows = construct(dci_size, al_log2, rng)

@@ -4,6 +4,7 @@ module tb_construct;
 
   localparam int unsigned STALL_PERCENT = 30;
   localparam int unsigned WATCHDOG_CYCLES = 200000;
+  localparam int unsigned CASE_CYCLES = 2000;
   localparam int unsigned BUILD_LIMIT = 1000;  // one decode takes longer
   localparam int unsigned RESET_AT = 60;
   localparam int unsigned EntryW = $bits(pos_entry_t);
@@ -22,9 +23,13 @@ module tb_construct;
 
   always @(posedge clk) cycle <= cycle + 1;
 
+  // The watchdog grows with the number of pairs, because every pair is built and read once.
+  bit vectors_loaded;
+
   initial begin
     cycle = 0;
-    repeat (WATCHDOG_CYCLES) @(posedge clk);
+    wait (vectors_loaded);
+    repeat (WATCHDOG_CYCLES + CASE_CYCLES * construct_cases.size()) @(posedge clk);
     $fatal(1, "tb_construct: watchdog expired");
   end
 
@@ -671,6 +676,7 @@ module tb_construct;
     llr_errors = 0;
 
     load_vectors();
+    vectors_loaded = 1'b1;
     repeat (4) @(posedge clk);
     #0.3 rst_n = 1'b1;
 
