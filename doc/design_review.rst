@@ -120,7 +120,7 @@ Scenario names refer to the top-level tests (``dv/tests/top_tests.txt``).
        flops, and it is over the 4,096-bit limit.
      - minor
      - Split into two halves of 256 entries.
-     - not yet covered, the sorter is not built
+     - ``dv/unit/sort``, and synthesis of ``rwb_reliability_sort`` alone
 
 Further cases found by reading the plan and the requirements:
 

@@ -51,7 +51,16 @@ Unit benches
        tail, reset in mid-decode. Prints the candidate latency
    * - ``dv/unit/construct``
      - construction and rate recovery at every level, the puncturing and
-       shortening switch, the smallest padded DCI, K = E
+       shortening switch, the smallest padded DCI, K = E. Every allowed
+       pair is built and read back while the other slot builds: its
+       parameters, its node program against the model, every position word
+       with its CRC rows, and for A <= 56 its OSD table under random ready.
+       A reset cuts a build
+   * - ``dv/unit/sort``
+     - the reliability sorter against a stable sort at N = 32 to 512, with
+       all magnitudes equal, all zero or all 127 and with three-level ties.
+       Four positions per cycle, random input and read stalls, a new start
+       in mid-input and in mid-placement, reset in mid-sort
    * - ``dv/unit/soft_buffer``
      - every row of the stream binding table, abort, reset in mid-stream,
        gather at every CCE offset and level
@@ -170,8 +179,6 @@ With the units that are not built:
   budget 24,000 (R11).
 - OSD table store: two held jobs with 20 eligible pairs each, so every
   retry reads its own code's table (S5).
-- Sorter: ties among reliabilities keep ascending index order, and its
-  table elaborates as two halves (R12).
 - Fast nodes and duplicate removal, against the model's extended rules.
 
 For sign-off:
