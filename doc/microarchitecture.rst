@@ -175,6 +175,10 @@ A build runs in the following steps, one after the other except where noted:
 - A request with ``osd_write`` then offers its table and waits for it to be
   taken.
 
+The OSD table lists the K information positions in ascending order, each
+with its entry, so a padding position appears as FROZEN. Entries past K are
+FROZEN at position 0, and bits A and above of every CRC row are 0.
+
 A pair with N = 512 and K = 164 builds in about 400 cycles before its table
 is offered. The position port reads the slot's word in the first cycle and
 looks up ``r_k`` in a table of ``x^(24+d) mod g`` with ``d = A' - 1 - k`` in
