@@ -8,6 +8,7 @@ rtl/rwb_crc_check.sv
 rtl/rwb_decode_path.sv
 rtl/assert/rwb_ram_1r1w_chk.sv
 rtl/assert/rwb_node_sequencer_chk.sv
+rtl/assert/rwb_node_prep_chk.sv
 rtl/assert/rwb_list_decoder_chk.sv
 rtl/assert/rwb_list_manager_chk.sv
 rtl/assert/rwb_crc_check_chk.sv
