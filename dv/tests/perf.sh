@@ -8,12 +8,18 @@ OUT=$BUILD/perf
 mkdir -p "$OUT"
 
 # CANDIDATE
-# The decode bench times one N=512, K=164 candidate from the decoder's start
-# to its verdict.
+# The decode bench times each perf case from the decoder's start to its
+# verdict. The N=512, K=164 candidate is held to the latency target, and the
+# test plan's (N, K) pairs and the split loop are printed beside it.
 make --no-print-directory unit-decode BUILD="$OUT" > "$OUT/decode.log" 2>&1 ||
   { tail -n 20 "$OUT/decode.log"; echo "perf: decode bench failed" >&2; exit 1; }
-candidate=$(grep -ho 'PERF candidate_cycles=[0-9]*' "$OUT"/unit/decode/sim.log | head -n 1 | cut -d= -f2)
-[ -n "$candidate" ] || { echo "perf: no candidate figure in $OUT/unit/decode/sim.log" >&2; exit 1; }
+log=$OUT/unit/decode/sim.log
+candidate=$(grep -ho 'PERF candidate_cycles=[0-9]*' "$log" | head -n 1 | cut -d= -f2)
+[ -n "$candidate" ] || { echo "perf: no candidate figure in $log" >&2; exit 1; }
+split=$(grep -ho 'PERF split_cycles=[0-9.]*' "$log" | head -n 1 | cut -d= -f2)
+[ -n "$split" ] || { echo "perf: no split loop figure in $log" >&2; exit 1; }
+grep -q 'PERF case=perf_n[0-9]*_k[0-9]*_al' "$log" ||
+  { echo "perf: no test plan decode figures in $log" >&2; exit 1; }
 
 # JOB
 # The test plan's job runs alone, so the span from the descriptor request to
@@ -31,3 +37,9 @@ report() {
 }
 report "candidate N=512 K=164, start to verdict" "$candidate" 1100
 report "test plan job, descriptor request to status" "$job" 24000
+printf '%-44s %7s cycles\n' "split loop, per split" "$split"
+grep -ho 'PERF case=perf_n[0-9]*_k[0-9]*_al[0-9]* .*' "$log" |
+  sed -E 's/.*case=perf_n[0-9]+_k[0-9]+_al([0-9]+) n=([0-9]+) k=([0-9]+) nodes=([0-9]+) cycles=([0-9]+)/\2 \3 \1 \4 \5/' |
+  while read -r n k al nodes cycles; do
+    printf '%-44s %7d cycles\n' "decode N=$n K=$k AL$al, $nodes nodes" "$cycles"
+  done

@@ -595,8 +595,9 @@ module tb_decode;
 
     if (!timed_out) begin
       if (item.perf != 0) begin
-        $display("PERF case=%s n=%0d a=%0d nodes=%0d cycles=%0d", item.name, 1 << item.n_log2,
-                 item.dci_size, item.nodes.size(), cycle - start);
+        $display("PERF case=%s n=%0d k=%0d nodes=%0d cycles=%0d", item.name, 1 << item.n_log2,
+                 ((item.dci_size > 12) ? item.dci_size : 12) + CrcW, item.nodes.size(),
+                 cycle - start);
         if (item.n_log2 == MaxNLog2 && item.dci_size == MaxA) begin
           $display("PERF candidate_cycles=%0d", cycle - start);
         end
