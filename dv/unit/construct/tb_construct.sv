@@ -308,6 +308,7 @@ module tb_construct;
   // OSD TABLE MONITOR
   // Ready is random, and a table must be taken once, before its build reports done.
   construct_vector table_vector;
+  bit hold_ready;
   osd_table_wr_t table_dest;
   bit table_taken;
   int unsigned table_errors;
@@ -335,7 +336,7 @@ module tb_construct;
   endfunction
 
   always @(posedge clk) begin
-    cc_otab_wr_ready <= ($urandom_range(99) < READY_PERCENT);
+    cc_otab_wr_ready <= !hold_ready && ($urandom_range(99) < READY_PERCENT);
     if (rst_n && cc_otab_wr_valid && cc_otab_wr_ready) begin
       if (table_vector == null || table_taken) begin
         table_errors++;
@@ -648,6 +649,64 @@ module tb_construct;
     judge("recovery after reset", recover_ok);
   endtask
 
+  // RESET WITH A TABLE WAITING
+  // The store holds ready low, so the build waits with its table offered when the reset comes.
+  // The table must drop in reset and no done may follow, and the next build must run in full.
+  task automatic check_reset_table();
+    construct_vector table_case;
+    bit quiet;
+    bit build_ok;
+    bit read_ok;
+    int unsigned waited;
+
+    table_case = null;
+    foreach (construct_cases[number]) begin
+      if (construct_cases[number].osd_write &&
+          (table_case == null || construct_cases[number].k > table_case.k)) begin
+        table_case = construct_cases[number];
+      end
+    end
+    if (table_case == null) $fatal(1, "tb_construct: no pair with an OSD table");
+
+    hold_ready   = 1'b1;
+    table_vector = table_case;
+    table_taken  = 1'b0;
+    sched_cc_req_valid <= 1'b1;
+    sched_cc_req <= '{
+        al_log2: AlW'(table_case.al_log2),
+        dci_size: SizeW'(table_case.dci_size),
+        osd_write: 1'b1,
+        default: '0
+    };
+    do @(posedge clk); while (!sched_cc_req_ready);
+    sched_cc_req_valid <= 1'b0;
+    waited = 0;
+    while (!cc_otab_wr_valid && waited < BUILD_LIMIT) begin
+      @(posedge clk);
+      waited++;
+    end
+    quiet = cc_otab_wr_valid;
+    repeat (5) begin
+      @(posedge clk);
+      quiet = quiet && cc_otab_wr_valid && !cc_sched_done_valid;
+    end
+    judge("table held while the store is not ready", quiet);
+
+    #0.4 rst_n = 1'b0;
+    quiet = 1'b1;
+    repeat (3) begin
+      @(posedge clk);
+      quiet = quiet && !cc_otab_wr_valid && !cc_sched_done_valid && !sched_cc_req_ready;
+    end
+    judge("table dropped in reset", quiet);
+    hold_ready = 1'b0;
+    #0.6 rst_n = 1'b1;
+
+    build(table_case, 1, build_ok);
+    read_slot(table_case, 1, 1'b0, read_ok);
+    judge("table build after reset", build_ok && read_ok);
+  endtask
+
   // SEQUENCE
   // The reset falls just after time 0, so a random start state sees a reset edge before the first
   // clock, as the chip does at power-up.
@@ -673,6 +732,7 @@ module tb_construct;
     node_errors = 0;
     pos_errors = 0;
     table_errors = 0;
+    hold_ready = 1'b0;
     llr_errors = 0;
 
     load_vectors();
@@ -692,6 +752,7 @@ module tb_construct;
     check_recovery(1'b0);
     check_recovery(1'b1);
     check_reset();
+    check_reset_table();
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0 || passed == 0) $fatal(1, "tb_construct: %0d checks failed", failed);
