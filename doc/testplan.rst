@@ -22,18 +22,34 @@ Model self-tests
   polar transform against py3gpp's encoder, and a noise-free codeword
   through our rate matching and recovery decoded by py3gpp's SC decoder with
   our frozen set;
-- the floating-point and fixed-point decoders against py3gpp's list-8
+- the floating-point and bit-exact decoders against py3gpp's list-8
   decoder at an Es/N0 of 6 dB for four size and level pairs at AL8 and
   AL16, three trials each;
 - the frozen set at every level against our own reliability-sequence rule,
   and the puncturing and shortening switch at AL1 and AL2, without py3gpp;
-- the fixed-point decoder against a plain transcription of the decoder
-  specification, path by path, at AL1 and AL2;
-- encode and decode round trips at 12 dB, record, status and descriptor
-  packing, the descriptor checks and the stream binding rules of the block
-  model;
-- the noise-only false-alarm check (at most 2 passes in 2,000 candidates
-  with one RNTI) and the all-zero rule.
+- the node program of every allowed (A, AL) pair: the nodes tile the code
+  in ascending order, each node holds its rule and is no larger than its
+  limit, its parent matches no rule, a node of size 1 is a leaf, padding
+  counts as frozen, and the longest program has 50 nodes. The same checks
+  run on 2,100 random information sets of 1 to 128 positions;
+- the bit-exact fast-node decoder against a slow implementation written
+  from the node rules (``dv/model/tests/reference_fast_decoder.py``), every
+  path's metric, alive mask and payload and the offset and early end, on 360
+  random codes of 4 to 128 positions and on six PDCCH codes at AL1 and AL2
+  from -3 to 6 dB. The random channels include all-zero and small-integer
+  LLRs, so that ties in the order and zero magnitudes occur;
+- metric saturation at 4,095 ahead of the first split;
+- the bit-level decoder (one leaf at a time, kept for the accuracy
+  comparison) against a plain transcription, path by path, at AL1 and AL2;
+- encode and decode round trips at 12 dB and at 10 dB, the latter through
+  py3gpp's encoder and rate matching at AL8 and AL16, record, status and
+  descriptor packing, the descriptor checks and the stream binding rules of
+  the block model;
+- the noise-only false-alarm checks with one RNTI (at most 2 passes in
+  2,000 candidates at AL1 to AL8) and, for the fast nodes, with one and with
+  eight RNTIs (no pass in 3,000 candidates each, at all five levels with 20 to
+  140 bits), so that CRC bits cannot steer the selection (R13). The
+  all-zero rule.
 
 Unit benches
 ------------
@@ -45,10 +61,16 @@ Unit benches
      - Covers
    * - ``dv/unit/decode``
      - the decode path against the model, path by path and metric by
-       metric, at N = 32 to 512: clones sharing pointers, slot reuse, a CRC
-       bit that kills a survivor, the early end, all-zero LLRs with one RNTI,
-       two RNTIs on one path, metric saturation, the re-rank after a frozen
-       tail, reset in mid-decode. Prints the candidate latency
+       metric, at N = 32 to 512, with the node program in the vector file:
+       clones sharing pointers, slot reuse, a CRC bit that kills a survivor,
+       the early end, all-zero LLRs with one and eight RNTIs, noise with one
+       and eight RNTIs, two RNTIs on one path, metric saturation, the
+       re-rank after a frozen tail, reset in mid-decode. Every node type at
+       its smallest and largest size, CRC bits inside RATE1 and SPC nodes,
+       an SPC node with even and with odd parity, a RATE1 node whose splits
+       overflow the list, and random codes over every allowed (A, AL) pair.
+       Prints the latency of the N = 512, K = 164 candidate and of the ten
+       candidate types of the test plan's job
    * - ``dv/unit/construct``
      - construction and rate recovery at every level, the puncturing and
        shortening switch, the smallest padded DCI, K = E. Every allowed
@@ -115,11 +137,17 @@ Top-level scenarios
        exactly, and no response from before the reset may be taken (R5)
    * - ``all_zero_cce``
      - an all-zero CCE inside a candidate and as a whole AL1 candidate (R1,
-       S1)
+       S1). The generator requires both DCIs to pass and the all-zero
+       candidates to fail
    * - ``two_rnti_match``, ``merged``
-     - multiple-match flag and per-member selection
+     - multiple-match flag and per-member selection, each drawn until the
+       model gives the case it names
    * - ``repetition``, ``punct_short_switch``, ``smallest_dci``
-     - rate-matching corner cases of the requirements
+     - rate-matching corner cases of the requirements. The generator
+       requires repetition for every candidate of ``repetition``, the mode
+       switch and a changed node program across it in
+       ``punct_short_switch``, and a node program that the padding changes
+       for every size below 12 in ``smallest_dci``
    * - ``write_error``, ``disable_idle``, ``registers``
      - write errors, the quiet stop, the register map and counters
    * - ``abort``, ``abort_decoding``
@@ -162,7 +190,8 @@ from the first descriptor request to the last write response against the
 24,000-cycle target. It takes the candidate figure from the decode bench
 case ``perf_n512_k164`` (N = 512, K = 164), timed from the decoder's start
 to its verdict, against the 1,100-cycle target. A missed target is reported
-and does not fail.
+and does not fail. The decode bench also prints ``PERF case=NAME`` lines for
+the job's candidate types (``perf_n128_k64_al1`` to ``perf_n512_k84_al16``).
 
 Planned
 -------
@@ -179,7 +208,7 @@ With the units that are not built:
   budget 24,000 (R11).
 - OSD table store: two held jobs with 20 eligible pairs each, so every
   retry reads its own code's table (S5).
-- Fast nodes and duplicate removal, against the model's extended rules.
+- Duplicate removal, against the model's extended rules.
 
 For sign-off:
 

@@ -4,10 +4,11 @@ from .block import (COUNTERS, IRQ_ERROR, IRQ_MALFORMED, IRQ_STREAM, REG_CTRL, RE
                     REG_IRQ_ENABLE, REG_IRQ_STATUS, REG_OSD_FLOOR, REG_OSD_THRESHOLD, REG_RING_BASE_HI,
                     REG_RING_BASE_LO, REG_RING_HEAD, REG_RING_SIZE, REG_RING_TAIL, REG_STATUS,
                     REG_STREAM_TIMEOUT)
-from .construct import CCE_VALUES, CRC, build_code
+from .construct import CCE_VALUES, CRC, PUNCTURING, REPETITION, SHORTENING, build_code
 from .decoder import decode
 from .job import candidate_values, select_member
-from .layout import PASS, RECORD_BYTES
+from .layout import FAIL, PASS, RECORD_BYTES
+from .nodes import node_program, node_program_of_mask
 from .rate_recovery import recover_fixed
 
 SCENARIOS = {}
@@ -45,6 +46,20 @@ def rnti_partner(dci_size, al_log2, rnti):
     weakest = min((bin(int(q)).count("1"), int(q), int(code.index[q])) for q in code.info_positions
                   if code.kind[q] == CRC and code.index[q] >= 8)
     return rnti ^ (1 << (23 - weakest[2]))
+
+
+def require(condition, text):
+    if not condition:
+        raise RuntimeError(text)
+
+
+def padding_shapes_program(dci_size, al_log2):
+    """True when the frozen padding bits give a node program other than the one they would give
+    as information bits."""
+    code = build_code(dci_size, al_log2)
+    information = np.zeros(code.n_size, dtype=bool)
+    information[code.info_positions] = True
+    return node_program(code) != node_program_of_mask(information)
 
 
 def search_occasion(s, desc, snr, name, dcis, wanted, attempts=400):
@@ -381,6 +396,9 @@ def all_zero_cce(s):
     occasion.set_cce(10, np.zeros(CCE_VALUES, dtype=np.int64))
     for cce in (4, 5, 6, 7):
         occasion.set_cce(cce, np.zeros(CCE_VALUES, dtype=np.int64))
+    outcomes = [decode_members(occasion.values, desc, [i])[1][0].outcome for i in range(5)]
+    require(outcomes == [PASS, FAIL, FAIL, FAIL, PASS],
+            f"all_zero_cce: outcomes {outcomes}, DCIs must pass and all-zero candidates fail")
     s.place(desc)
     s.add_occasion(occasion, "job0")
     s.setup["tail"] = 1
@@ -410,6 +428,8 @@ def two_rnti_match(s):
 def repetition(s):
     rntis = rnti_list(s, 2)
     entries = [(0, 3, 40, 1), (8, 3, 140, 2), (16, 4, 60, 3), (0, 4, 40, 1), (32, 4, 1, 1)]
+    require(all(build_code(size, level).mode == REPETITION for _, level, size, _ in entries),
+            "repetition: a candidate is not rate matched by repetition")
     desc = s.descriptor(48, entries, rntis)
     occasion = s.occasion(48, -2.0, "job0")
     s.send_dci(occasion, desc.job_tag, 0, 3, 40, rntis[0], 0.0)
@@ -427,6 +447,11 @@ def punct_short_switch(s):
     rntis = rnti_list(s, 1)
     # AL1 switches above A = 23, AL2 above A = 70
     for name, level, sizes in (("al1", 0, (22, 23, 24, 25)), ("al2", 1, (69, 70, 71, 72))):
+        modes = [build_code(size, level).mode for size in sizes]
+        require(modes == [PUNCTURING, PUNCTURING, SHORTENING, SHORTENING],
+                f"punct_short_switch: {name} modes {modes}")
+        require(node_program(build_code(sizes[1], level)) != node_program(build_code(sizes[2], level)),
+                f"punct_short_switch: {name} keeps its node program across the switch")
         entries = [(2 * i * (level + 1), level, size, 1) for i, size in enumerate(sizes)]
         simple_job(s, name, 8 * (level + 1), entries, rntis,
                    [(i, 0) for i in range(4)], es_n0_db=6.0)
@@ -437,6 +462,10 @@ def punct_short_switch(s):
 def smallest_dci(s):
     rntis = rnti_list(s, 1)
     groups = [(1, 2, 3, 4), (5, 6, 7, 8), (9, 10, 11, 12)]
+    # The padding bits must reach the node program, so that a fast node holds frozen padding.
+    require(all(padding_shapes_program(size, level) for sizes in groups for size in sizes
+                if size < 12 for level in (0, 1)),
+            "smallest_dci: the padding does not change a node program")
     for job, sizes in enumerate(groups):
         entries = [(i, 0, size, 1) for i, size in enumerate(sizes)]
         entries += [(4 + 2 * i, 1, size, 1) for i, size in enumerate(sizes)]
