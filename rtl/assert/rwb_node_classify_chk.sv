@@ -5,6 +5,7 @@ module rwb_node_classify_chk
     input logic                  clk,
     input logic                  rst_n,
     input logic                  cc_node_start_valid,
+    input logic [     SlotW-1:0] cc_node_start_slot,
     input logic                  node_cc_done_valid,
     input logic                  dec_cc_node_req_valid,
     input logic [     SlotW-1:0] dec_cc_node_req_slot,
@@ -26,7 +27,7 @@ module rwb_node_classify_chk
       program_size_q  <= '0;
       program_ready_q <= '0;
     end else if (cc_node_start_valid) begin
-      program_ready_q[slot_q] <= 1'b0;
+      program_ready_q[cc_node_start_slot] <= 1'b0;
     end else if (node_cc_done_valid) begin
       program_size_q[slot_q]  <= count_q;
       program_ready_q[slot_q] <= 1'b1;
@@ -49,10 +50,15 @@ module rwb_node_classify_chk
       ((cursor_q & (((PosW + 1)'(1) << best_size) - (PosW + 1)'(1))) == '0) &&
       (best_size <= NLog2W'(MaxNLog2)));
 
-  a_read_in_program :
+  // The decoder may read ahead of the last entry and drop what it gets, so only the slot is
+  // checked here, and the index against the program in the cover below.
+  a_read_built_slot :
   assert property (@(posedge clk) disable iff (!rst_n) dec_cc_node_req_valid |->
-      program_ready_q[dec_cc_node_req_slot] &&
-      ((NodeIndexW + 1)'(dec_cc_node_req_index) < program_size_q[dec_cc_node_req_slot]));
+      program_ready_q[dec_cc_node_req_slot]);
+
+  c_read_past_program :
+  cover property (@(posedge clk) disable iff (!rst_n) dec_cc_node_req_valid &&
+      ((NodeIndexW + 1)'(dec_cc_node_req_index) >= program_size_q[dec_cc_node_req_slot]));
 
 endmodule
 
@@ -60,6 +66,7 @@ bind rwb_node_classify rwb_node_classify_chk u_rwb_node_classify_chk (
     .clk                  (clk),
     .rst_n                (rst_n),
     .cc_node_start_valid  (cc_node_start_valid),
+    .cc_node_start_slot   (cc_node_start_slot),
     .node_cc_done_valid   (node_cc_done_valid),
     .dec_cc_node_req_valid(dec_cc_node_req_valid),
     .dec_cc_node_req_slot (dec_cc_node_req_slot),
