@@ -80,6 +80,24 @@ module rwb_list_manager
     return value;
   endfunction
 
+  // Child 1 penalty and flipped bits of split t for a path of the given node-start slot. An SPC
+  // child 1 also flips the parity bit, which takes back its penalty when it was flipped before.
+  function automatic logic [MetricW+Pes-1:0] split_penalty(
+      input node_kind_e kind, input logic [Paths-1:0][MagW-1:0] magnitude,
+      input logic [Paths-1:0][Pes-1:0] onehot, input logic [PathW-1:0] split,
+      input logic parity_flip);
+    logic [PenaltyW-1:0] penalty;
+    logic [     Pes-1:0] bits;
+    penalty = PenaltyW'(magnitude[split]);
+    bits    = onehot[split];
+    if (kind == NODE_SPC) begin
+      penalty = parity_flip ? PenaltyW'(magnitude[split]) - PenaltyW'(magnitude[0]) :
+          PenaltyW'(magnitude[split]) + PenaltyW'(magnitude[0]);
+      bits = onehot[split] | onehot[0];
+    end
+    return {MetricW'(penalty), bits};
+  endfunction
+
   // DECODE STATE
   logic                                                   busy_q;
   logic       [     SlotW-1:0]                            slot_q;
@@ -109,14 +127,12 @@ module rwb_list_manager
   logic                                                   rate0_take;
   logic                                                   node_start;
 
-  // NODE STATE, BY NODE-START SLOT
+  // NODE STATE
+  // The preparation outputs hold from a node's start to its end, because the datapath sends
+  // no node LLRs while survivors are pending, so the order tables are read from them in place.
   node_kind_e                                             kind_q;
   logic       [    NLog2W-1:0]                            size_log2_q;
   logic                                                   last_q;
-  logic       [     Paths-1:0][    MetricW-1:0]           negative_sum_q;
-  logic       [     Paths-1:0][    MetricW-1:0]           positive_sum_q;
-  logic       [     Paths-1:0][      Paths-1:0][MagW-1:0] sorted_magnitude_q;
-  logic       [     Paths-1:0][      Paths-1:0][ Pes-1:0] sorted_onehot_q;
 
   // PATH STATE WITHIN A NODE
   logic       [     Paths-1:0][      PathW-1:0]           origin_q;
@@ -128,11 +144,13 @@ module rwb_list_manager
   logic                                                   end_pending_q;
 
   // SPLIT STAGE 1
-  logic       [     Paths-1:0][   PenaltyW-1:0]           penalty_keep;
-  logic       [     Paths-1:0][   PenaltyW-1:0]           penalty_flip;
-  logic       [     Paths-1:0][    MetricW-1:0]           sum_keep;
-  logic       [     Paths-1:0][    MetricW-1:0]           sum_flip;
-  logic       [     Paths-1:0][        Pes-1:0]           flip_bits;
+  logic       [     Paths-1:0][    MetricW-1:0]           penalty_keep_q;
+  logic       [     Paths-1:0][    MetricW-1:0]           penalty_flip_q;
+  logic       [     Paths-1:0][        Pes-1:0]           flip_bits_q;
+  logic       [     Paths-1:0][    MetricW-1:0]           start_flip;
+  logic       [     Paths-1:0][        Pes-1:0]           start_bits;
+  logic       [     Paths-1:0][    MetricW-1:0]           next_flip;
+  logic       [     Paths-1:0][        Pes-1:0]           next_bits;
   logic       [    ChildW-1:0][    MetricW-1:0]           child_metric;
   logic       [    ChildW-1:0][     ChildW-1:0]           ahead;
   logic       [    ChildW-1:0][     ChildW-1:0]           ahead_valid;
@@ -257,13 +275,9 @@ module rwb_list_manager
 
   always_ff @(posedge clk) begin
     if (node_start) begin
-      kind_q             <= prep_lm_kind;
-      size_log2_q        <= prep_lm_size_log2;
-      last_q             <= prep_lm_last;
-      negative_sum_q     <= prep_lm_negative_sum;
-      positive_sum_q     <= prep_lm_positive_sum;
-      sorted_magnitude_q <= prep_lm_sorted_magnitude;
-      sorted_onehot_q    <= prep_lm_sorted_onehot;
+      kind_q      <= prep_lm_kind;
+      size_log2_q <= prep_lm_size_log2;
+      last_q      <= prep_lm_last;
     end
   end
 
@@ -290,36 +304,53 @@ module rwb_list_manager
     end
   end
 
-  // SPLIT STAGE 1
-  // A clone inherits the order and magnitudes of its node-start slot, so each parent reads its
-  // penalties through its origin.
+  // SPLIT PENALTIES
+  // Each split's penalties are formed in the cycle before it, at the node start for the first
+  // split and with the placement of the previous split for the others. A clone inherits the
+  // order and magnitudes of its node-start slot, so they are read through its origin.
   always_comb begin
     for (int unsigned slot = 0; slot < Paths; slot++) begin
-      logic [MagW-1:0] magnitude_split;
-      logic [MagW-1:0] magnitude_first;
-      magnitude_split = sorted_magnitude_q[origin_q[slot]][split_q];
-      magnitude_first = sorted_magnitude_q[origin_q[slot]][0];
-      penalty_keep[slot] = '0;
-      penalty_flip[slot] = PenaltyW'(magnitude_split);
-      sum_keep[slot] = '0;
-      sum_flip[slot] = '0;
-      flip_bits[slot] = sorted_onehot_q[origin_q[slot]][split_q];
-      if (kind_q == NODE_SPC) begin
-        penalty_flip[slot] = parity_flip_q[slot] ?
-            PenaltyW'(magnitude_split) - PenaltyW'(magnitude_first) :
-            PenaltyW'(magnitude_split) + PenaltyW'(magnitude_first);
-        flip_bits[slot] = sorted_onehot_q[origin_q[slot]][split_q] |
-            sorted_onehot_q[origin_q[slot]][0];
+      {start_flip[slot], start_bits[slot]} = split_penalty(
+        prep_lm_kind,
+        prep_lm_sorted_magnitude[slot],
+        prep_lm_sorted_onehot[slot],
+        (prep_lm_kind == NODE_SPC) ? PathW'(1) : '0,
+        prep_lm_parity[slot]
+      );
+      {next_flip[slot], next_bits[slot]} = split_penalty(
+        kind_q,
+        prep_lm_sorted_magnitude[placed_origin[slot]],
+        prep_lm_sorted_onehot[placed_origin[slot]],
+        split_q + 1'b1,
+        placed_parity_flip[slot]
+      );
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (node_start) begin
+      for (int unsigned slot = 0; slot < Paths; slot++) begin
+        penalty_keep_q[slot] <= '0;
+        penalty_flip_q[slot] <= start_flip[slot];
+        flip_bits_q[slot]    <= start_bits[slot];
+        if (prep_lm_kind == NODE_REP) begin
+          penalty_keep_q[slot] <= prep_lm_negative_sum[slot];
+          penalty_flip_q[slot] <= prep_lm_positive_sum[slot];
+          flip_bits_q[slot]    <= size_mask(prep_lm_size_log2);
+        end
       end
-      sum_keep[slot] = MetricW'(penalty_keep[slot]);
-      sum_flip[slot] = MetricW'(penalty_flip[slot]);
-      if (kind_q == NODE_REP) begin
-        sum_keep[slot]  = negative_sum_q[origin_q[slot]];
-        sum_flip[slot]  = positive_sum_q[origin_q[slot]];
-        flip_bits[slot] = size_mask(size_log2_q);
-      end
-      child_metric[2*slot]   = metric_add(metric_q[slot], sum_keep[slot]);
-      child_metric[2*slot+1] = metric_add(metric_q[slot], sum_flip[slot]);
+    end else if (valid_m3) begin
+      penalty_keep_q <= '0;
+      penalty_flip_q <= next_flip;
+      flip_bits_q    <= next_bits;
+    end
+  end
+
+  // SPLIT STAGE 1
+  always_comb begin
+    for (int unsigned slot = 0; slot < Paths; slot++) begin
+      child_metric[2*slot]   = metric_add(metric_q[slot], penalty_keep_q[slot]);
+      child_metric[2*slot+1] = metric_add(metric_q[slot], penalty_flip_q[slot]);
     end
   end
 
@@ -347,7 +378,7 @@ module rwb_list_manager
     if (split_go_q) begin
       child_metric_m2 <= child_metric;
       ahead_m2        <= ahead_valid;
-      flip_bits_m2    <= flip_bits;
+      flip_bits_m2    <= flip_bits_q;
       for (int unsigned child = 0; child < ChildW; child++) begin
         child_valid_m2[child] <= active_q[child/2];
       end

@@ -2,33 +2,35 @@
 module rwb_list_manager_chk
   import rwb_pkg::*;
 (
-    input logic                                 clk,
-    input logic                                 rst_n,
-    input logic                                 crc_lm_start_valid,
-    input logic                                 ld_lm_node_valid,
-    input logic                                 busy_q,
-    input logic                                 prep_lm_valid,
-    input logic                                 split_go_q,
-    input logic                                 valid_m2,
-    input logic                                 valid_m3,
-    input logic                                 end_pending_q,
-    input logic                                 node_end,
-    input logic                                 node_start,
-    input logic                                 rate0_take,
-    input logic     [         3:0]              rows_pending_q,
-    input logic                                 lm_ld_clone_valid,
-    input logic                                 lm_ld_stop_valid,
-    input logic                                 dec_cc_pos_req_valid,
-    input logic                                 cc_dec_pos_valid,
-    input pos_row_t [PosLanes-1:0]              cc_dec_pos,
-    input logic     [   Paths-1:0][  Paths-1:0] place_source,
-    input logic     [   Paths-1:0]              place_active,
-    input logic     [   Paths-1:0]              active_q,
-    input logic     [   Paths-1:0][  PathW-1:0] rank_q,
-    input logic     [   Paths-1:0][MetricW-1:0] metric_q,
-    input logic     [   Paths-1:0][MaxRnti-1:0] alive_q,
-    input logic                                 lm_crc_final_valid,
-    input logic                                 lm_crc_final_early
+    input logic                                           clk,
+    input logic                                           rst_n,
+    input logic                                           crc_lm_start_valid,
+    input logic                                           ld_lm_node_valid,
+    input logic                                           busy_q,
+    input logic                                           prep_lm_valid,
+    input logic                                           split_go_q,
+    input logic                                           valid_m2,
+    input logic                                           valid_m3,
+    input logic                                           end_pending_q,
+    input logic                                           node_end,
+    input logic                                           node_start,
+    input logic                                           rate0_take,
+    input logic     [         3:0]                        rows_pending_q,
+    input logic                                           lm_ld_clone_valid,
+    input logic                                           lm_ld_stop_valid,
+    input logic                                           dec_cc_pos_req_valid,
+    input logic                                           cc_dec_pos_valid,
+    input pos_row_t [PosLanes-1:0]                        cc_dec_pos,
+    input logic     [   Paths-1:0][  Paths-1:0]           place_source,
+    input logic     [   Paths-1:0]                        place_active,
+    input logic     [   Paths-1:0]                        active_q,
+    input logic     [   Paths-1:0][  PathW-1:0]           rank_q,
+    input logic     [   Paths-1:0][MetricW-1:0]           metric_q,
+    input logic     [   Paths-1:0][MaxRnti-1:0]           alive_q,
+    input logic     [   Paths-1:0][  Paths-1:0][MagW-1:0] prep_lm_sorted_magnitude,
+    input logic     [   Paths-1:0][  Paths-1:0][ Pes-1:0] prep_lm_sorted_onehot,
+    input logic                                           lm_crc_final_valid,
+    input logic                                           lm_crc_final_early
 );
 
   logic [  Paths-1:0] rank_seen;
@@ -79,6 +81,14 @@ module rwb_list_manager_chk
   a_one_split :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
       {split_go_q, valid_m2, valid_m3, end_pending_q}
+  ));
+
+  // The splits read the order tables in place at the preparation outputs.
+  a_tables_held :
+  assert property (@(posedge clk) disable iff (!rst_n) split_busy |-> $stable(
+      prep_lm_sorted_magnitude
+  ) && $stable(
+      prep_lm_sorted_onehot
   ));
 
   a_rate0_apart :
@@ -159,31 +169,33 @@ module rwb_list_manager_chk
 endmodule
 
 bind rwb_list_manager rwb_list_manager_chk u_rwb_list_manager_chk (
-    .clk                 (clk),
-    .rst_n               (rst_n),
-    .crc_lm_start_valid  (crc_lm_start_valid),
-    .ld_lm_node_valid    (ld_lm_node_valid),
-    .busy_q              (busy_q),
-    .prep_lm_valid       (prep_lm_valid),
-    .split_go_q          (split_go_q),
-    .valid_m2            (valid_m2),
-    .valid_m3            (valid_m3),
-    .end_pending_q       (end_pending_q),
-    .node_end            (node_end),
-    .node_start          (node_start),
-    .rate0_take          (rate0_take),
-    .rows_pending_q      (rows_pending_q),
-    .lm_ld_clone_valid   (lm_ld_clone_valid),
-    .lm_ld_stop_valid    (lm_ld_stop_valid),
-    .dec_cc_pos_req_valid(dec_cc_pos_req_valid),
-    .cc_dec_pos_valid    (cc_dec_pos_valid),
-    .cc_dec_pos          (cc_dec_pos),
-    .place_source        (place_source),
-    .place_active        (place_active),
-    .active_q            (active_q),
-    .rank_q              (rank_q),
-    .metric_q            (metric_q),
-    .alive_q             (alive_q),
-    .lm_crc_final_valid  (lm_crc_final_valid),
-    .lm_crc_final_early  (lm_crc_final_early)
+    .clk                     (clk),
+    .rst_n                   (rst_n),
+    .crc_lm_start_valid      (crc_lm_start_valid),
+    .ld_lm_node_valid        (ld_lm_node_valid),
+    .busy_q                  (busy_q),
+    .prep_lm_valid           (prep_lm_valid),
+    .split_go_q              (split_go_q),
+    .valid_m2                (valid_m2),
+    .valid_m3                (valid_m3),
+    .end_pending_q           (end_pending_q),
+    .node_end                (node_end),
+    .node_start              (node_start),
+    .rate0_take              (rate0_take),
+    .rows_pending_q          (rows_pending_q),
+    .lm_ld_clone_valid       (lm_ld_clone_valid),
+    .lm_ld_stop_valid        (lm_ld_stop_valid),
+    .dec_cc_pos_req_valid    (dec_cc_pos_req_valid),
+    .cc_dec_pos_valid        (cc_dec_pos_valid),
+    .cc_dec_pos              (cc_dec_pos),
+    .place_source            (place_source),
+    .place_active            (place_active),
+    .active_q                (active_q),
+    .rank_q                  (rank_q),
+    .metric_q                (metric_q),
+    .alive_q                 (alive_q),
+    .prep_lm_sorted_magnitude(prep_lm_sorted_magnitude),
+    .prep_lm_sorted_onehot   (prep_lm_sorted_onehot),
+    .lm_crc_final_valid      (lm_crc_final_valid),
+    .lm_crc_final_early      (lm_crc_final_early)
 );
