@@ -207,3 +207,79 @@ With no stalls, done comes N/2 + 22 cycles after the start pulse (278 cycles
 for N = 512). The rank table holds 9-bit positions in two halves of 256
 entries in flops, because every placement cycle writes four entries.
 
+Decode path
+-----------
+
+The decode path walks the node program of its slot. For each node the
+sequencer issues the f and g steps from the node's entry stage down to its own
+stage, one chunk of 32 values per cycle on all eight path lanes. The steps
+that write the node's own stage also carry the node LLRs of every path to the
+list manager. After the last chunk of a node other than RATE0 the next step
+waits in execute until the list manager places the survivors, and then runs
+in the same cycle as the clone command with the new pointers and partial sums
+bypassed to it. A RATE0 node never waits, because its partial sums are zero
+and its metric update follows in order behind the steps.
+
+The list manager handles a node in four parts:
+
+- Preparation (``rwb_node_prep``) takes three cycles. It forms each path's
+  hard decisions and magnitudes, the rank of every lane by (magnitude, lane),
+  the sums of the magnitudes of negative and positive LLRs, and the parity.
+  It keeps the first eight lanes of the order one-hot with their magnitudes,
+  because no node examines more. Its outputs hold until the node ends, so
+  the splits read the order there.
+- The node start applies the RATE0 sum or the SPC parity penalty to the
+  metrics, and sets each slot's origin to itself and its bits to its hard
+  decisions.
+- Each split takes three cycles. The first adds both children's penalties
+  to the metrics and compares all 16 keys, the second counts ranks and
+  places the survivors, and the third renormalizes and moves the metric,
+  rank, origin and bits of each survivor. The third also reads the next
+  split's penalties through each survivor's origin, so the next split starts
+  in the following cycle with its penalties in registers.
+- The node end sends one clone command for the whole node, with each slot's
+  origin as its source and its bits repeated with the node's period. In the
+  cycle after, the syndromes, payloads and alive masks are gathered through
+  the same sources and updated from ``u = x G_m`` and the node's position
+  rows in one step.
+
+The splits of a node only move metrics, origins and bits, which are small.
+The LLR stages, partial sums, pointers, syndromes and payloads move once per
+node, so the lazy pointer copy of the LLR stages is unchanged from a
+single-bit decoder. A slot that no survivor names as its origin is free after
+the clone.
+
+The position rows of a node are read when its LLRs arrive, one word of four
+positions per cycle, and are always in before the node's last split ends
+(a REP node reads only the word of its last position). Lanes that were not
+read count as frozen.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Interface
+     - Kind
+     - Rule
+   * - ``dec_cc_node_req`` / ``cc_dec_node``
+     - read port
+     - node entry of (slot, index) one cycle later, requested ahead of use
+       and dropped after the entry with ``last``
+   * - ``dec_cc_pos_req`` / ``cc_dec_pos``
+     - read port
+     - four positions with their rows two cycles later
+   * - ``ld_lm_node``
+     - pulse
+     - one chunk of node LLRs of every path, for each step that writes the
+       node's own stage
+   * - ``lm_ld_clone``
+     - pulse
+     - per slot its source slot and decided bits at a node end. Reads as the
+       identity with zero bits at every other cycle
+   * - ``lm_ld_stop``
+     - pulse
+     - every path is dead at a node end. The sequencer and datapath flush
+
+A RATE0 node costs only its steps. Any other node costs its steps, one cycle
+for the node event, three for preparation, three per split and one for the
+node end, so an N = 512, K = 164 candidate (48 nodes, 126 steps and 112
+splits) decodes in 644 cycles from start to verdict.
