@@ -239,9 +239,10 @@ The list manager handles a node in four parts:
   in the following cycle with its penalties in registers.
 - The node end sends one clone command for the whole node, with each slot's
   origin as its source and its bits repeated with the node's period. In the
-  cycle after, the syndromes, payloads and alive masks are gathered through
-  the same sources and updated from ``u = x G_m`` and the node's position
-  rows in one step.
+  cycle after, ``rwb_node_end`` gathers the syndromes, payloads and alive
+  masks through the same sources and updates them from ``u = x G_m`` and the
+  node's position rows in one step. The decode ends a cycle later when every
+  path is dead or the node was the last.
 
 The splits of a node only move metrics, origins and bits, which are small.
 The LLR stages, partial sums, pointers, syndromes and payloads move once per
@@ -282,4 +283,4 @@ read count as frozen.
 A RATE0 node costs only its steps. Any other node costs its steps, one cycle
 for the node event, three for preparation, three per split and one for the
 node end, so an N = 512, K = 164 candidate (48 nodes, 126 steps and 112
-splits) decodes in 644 cycles from start to verdict.
+splits) decodes in 645 cycles from start to verdict.

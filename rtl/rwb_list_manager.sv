@@ -39,8 +39,6 @@ module rwb_list_manager
 
   localparam int unsigned CountW = $clog2(ChildW + 1);
   localparam int unsigned ChildIndexW = $clog2(ChildW);
-  localparam int unsigned WordW = PosW - 2;
-  localparam int unsigned WordCountW = 4;
   localparam int unsigned LaneW = $clog2(Pes);
   localparam int unsigned PenaltyW = MagW + 1;
 
@@ -99,151 +97,100 @@ module rwb_list_manager
   endfunction
 
   // DECODE STATE
-  logic                                                   busy_q;
-  logic       [     SlotW-1:0]                            slot_q;
-  logic       [      CrcW-1:0]                            seen_q;
-  logic       [   MaxRnti-1:0][       CrcW-1:0]           target_q;
-  logic       [     Paths-1:0][    MetricW-1:0]           metric_q;
-  logic       [     Paths-1:0][      PathW-1:0]           rank_q;
-  logic       [     Paths-1:0]                            active_q;
-  logic       [     Paths-1:0][       CrcW-1:0]           syndrome_q;
-  logic       [     Paths-1:0][    MaxRnti-1:0]           alive_q;
-  logic       [     Paths-1:0][   PayloadW-1:0]           payload_q;
-  logic       [   OffsetW-1:0]                            offset_q;
+  logic                                                busy_q;
+  logic       [  Paths-1:0][    MetricW-1:0]           metric_q;
+  logic       [  Paths-1:0][      PathW-1:0]           rank_q;
+  logic       [  Paths-1:0]                            active_q;
+  logic       [OffsetW-1:0]                            offset_q;
 
   // NODE PREPARATION
-  logic                                                   prep_lm_valid;
-  node_kind_e                                             prep_lm_kind;
-  logic       [    NLog2W-1:0]                            prep_lm_size_log2;
-  logic                                                   prep_lm_last;
-  logic                                                   prep_lm_last_chunk;
-  logic       [     Paths-1:0][        Pes-1:0]           prep_lm_hard;
-  logic       [     Paths-1:0]                            prep_lm_parity;
-  logic       [     Paths-1:0][    MetricW-1:0]           prep_lm_negative_sum;
-  logic       [     Paths-1:0][    MetricW-1:0]           prep_lm_positive_sum;
-  logic       [     Paths-1:0][      Paths-1:0][MagW-1:0] prep_lm_sorted_magnitude;
-  logic       [     Paths-1:0][      Paths-1:0][ Pes-1:0] prep_lm_sorted_onehot;
-  logic                                                   prep_take;
-  logic                                                   rate0_take;
-  logic                                                   node_start;
+  logic                                                prep_lm_valid;
+  node_kind_e                                          prep_lm_kind;
+  logic       [ NLog2W-1:0]                            prep_lm_size_log2;
+  logic                                                prep_lm_last;
+  logic                                                prep_lm_last_chunk;
+  logic       [  Paths-1:0][        Pes-1:0]           prep_lm_hard;
+  logic       [  Paths-1:0]                            prep_lm_parity;
+  logic       [  Paths-1:0][    MetricW-1:0]           prep_lm_negative_sum;
+  logic       [  Paths-1:0][    MetricW-1:0]           prep_lm_positive_sum;
+  logic       [  Paths-1:0][      Paths-1:0][MagW-1:0] prep_lm_sorted_magnitude;
+  logic       [  Paths-1:0][      Paths-1:0][ Pes-1:0] prep_lm_sorted_onehot;
+  logic                                                prep_take;
+  logic                                                rate0_take;
+  logic                                                node_start;
 
   // NODE STATE
   // The preparation outputs hold from a node's start to its end, because the datapath sends
   // no node LLRs while survivors are pending, so the order tables are read from them in place.
-  node_kind_e                                             kind_q;
-  logic       [    NLog2W-1:0]                            size_log2_q;
-  logic                                                   last_q;
+  node_kind_e                                          kind_q;
+  logic       [ NLog2W-1:0]                            size_log2_q;
+  logic                                                last_q;
 
   // PATH STATE WITHIN A NODE
-  logic       [     Paths-1:0][      PathW-1:0]           origin_q;
-  logic       [     Paths-1:0][        Pes-1:0]           bits_q;
-  logic       [     Paths-1:0]                            parity_flip_q;
-  logic       [     PathW-1:0]                            split_q;
-  logic       [     PathW-1:0]                            split_last_q;
-  logic                                                   split_go_q;
-  logic                                                   end_pending_q;
+  logic       [  Paths-1:0][      PathW-1:0]           origin_q;
+  logic       [  Paths-1:0][        Pes-1:0]           bits_q;
+  logic       [  Paths-1:0]                            parity_flip_q;
+  logic       [  PathW-1:0]                            split_q;
+  logic       [  PathW-1:0]                            split_last_q;
+  logic                                                split_go_q;
+  logic                                                end_pending_q;
 
   // SPLIT STAGE 1
-  logic       [     Paths-1:0][    MetricW-1:0]           penalty_keep_q;
-  logic       [     Paths-1:0][    MetricW-1:0]           penalty_flip_q;
-  logic       [     Paths-1:0][        Pes-1:0]           flip_bits_q;
-  logic       [     Paths-1:0][    MetricW-1:0]           start_flip;
-  logic       [     Paths-1:0][        Pes-1:0]           start_bits;
-  logic       [     Paths-1:0][    MetricW-1:0]           next_flip;
-  logic       [     Paths-1:0][        Pes-1:0]           next_bits;
-  logic       [    ChildW-1:0][    MetricW-1:0]           child_metric;
-  logic       [    ChildW-1:0][     ChildW-1:0]           ahead;
-  logic       [    ChildW-1:0][     ChildW-1:0]           ahead_valid;
+  logic       [  Paths-1:0][    MetricW-1:0]           penalty_keep_q;
+  logic       [  Paths-1:0][    MetricW-1:0]           penalty_flip_q;
+  logic       [  Paths-1:0][        Pes-1:0]           flip_bits_q;
+  logic       [  Paths-1:0][    MetricW-1:0]           start_flip;
+  logic       [  Paths-1:0][        Pes-1:0]           start_bits;
+  logic       [  Paths-1:0][    MetricW-1:0]           next_flip;
+  logic       [  Paths-1:0][        Pes-1:0]           next_bits;
+  logic       [ ChildW-1:0][    MetricW-1:0]           child_metric;
+  logic       [ ChildW-1:0][     ChildW-1:0]           ahead;
+  logic       [ ChildW-1:0][     ChildW-1:0]           ahead_valid;
 
   // SPLIT STAGE 2
-  logic                                                   valid_m2;
-  logic       [    ChildW-1:0]                            child_valid_m2;
-  logic       [    ChildW-1:0][    MetricW-1:0]           child_metric_m2;
-  logic       [    ChildW-1:0][     ChildW-1:0]           ahead_m2;
-  logic       [     Paths-1:0]                            keep_bit_m2;
-  logic       [     Paths-1:0][        Pes-1:0]           flip_bits_m2;
-  logic       [    ChildW-1:0][     CountW-1:0]           child_rank;
-  logic       [    ChildW-1:0]                            survive;
-  logic       [   MetricW-1:0]                            best_metric;
-  logic       [     Paths-1:0]                            keep;
-  logic       [     Paths-1:0]                            extra;
-  logic       [     Paths-1:0][      Paths-1:0]           free_index;
-  logic       [     Paths-1:0][      Paths-1:0]           extra_index;
-  logic       [     Paths-1:0][      Paths-1:0]           place_source;
-  logic       [     Paths-1:0]                            place_decision;
-  logic       [     Paths-1:0]                            place_active;
-  logic       [     Paths-1:0][ChildIndexW-1:0]           place_child;
+  logic                                                valid_m2;
+  logic       [ ChildW-1:0]                            child_valid_m2;
+  logic       [ ChildW-1:0][    MetricW-1:0]           child_metric_m2;
+  logic       [ ChildW-1:0][     ChildW-1:0]           ahead_m2;
+  logic       [  Paths-1:0]                            keep_bit_m2;
+  logic       [  Paths-1:0][        Pes-1:0]           flip_bits_m2;
+  logic       [ ChildW-1:0][     CountW-1:0]           child_rank;
+  logic       [ ChildW-1:0]                            survive;
+  logic       [MetricW-1:0]                            best_metric;
+  logic       [  Paths-1:0]                            keep;
+  logic       [  Paths-1:0]                            extra;
+  logic       [  Paths-1:0][      Paths-1:0]           free_index;
+  logic       [  Paths-1:0][      Paths-1:0]           extra_index;
+  logic       [  Paths-1:0][      Paths-1:0]           place_source;
+  logic       [  Paths-1:0]                            place_decision;
+  logic       [  Paths-1:0]                            place_active;
+  logic       [  Paths-1:0][ChildIndexW-1:0]           place_child;
 
   // SPLIT STAGE 3
-  logic                                                   valid_m3;
-  logic       [     Paths-1:0][      Paths-1:0]           source_m3;
-  logic       [     Paths-1:0]                            decision_m3;
-  logic       [     Paths-1:0]                            active_m3;
-  logic       [     Paths-1:0][ChildIndexW-1:0]           place_child_m3;
-  logic       [    ChildW-1:0][      PathW-1:0]           child_rank_m3;
-  logic       [     Paths-1:0][        Pes-1:0]           flip_bits_m3;
-  logic       [   MetricW-1:0]                            best_metric_m3;
-  logic       [     Paths-1:0][    MetricW-1:0]           placed_metric;
-  logic       [     Paths-1:0][      PathW-1:0]           placed_rank;
-  logic       [     Paths-1:0][      PathW-1:0]           placed_origin;
-  logic       [     Paths-1:0][        Pes-1:0]           placed_bits;
-  logic       [     Paths-1:0]                            placed_parity_flip;
-  logic       [     OffsetW:0]                            offset_sum;
+  logic                                                valid_m3;
+  logic       [  Paths-1:0][      Paths-1:0]           source_m3;
+  logic       [  Paths-1:0]                            decision_m3;
+  logic       [  Paths-1:0]                            active_m3;
+  logic       [  Paths-1:0][ChildIndexW-1:0]           place_child_m3;
+  logic       [ ChildW-1:0][      PathW-1:0]           child_rank_m3;
+  logic       [  Paths-1:0][        Pes-1:0]           flip_bits_m3;
+  logic       [MetricW-1:0]                            best_metric_m3;
+  logic       [  Paths-1:0][    MetricW-1:0]           placed_metric;
+  logic       [  Paths-1:0][      PathW-1:0]           placed_rank;
+  logic       [  Paths-1:0][      PathW-1:0]           placed_origin;
+  logic       [  Paths-1:0][        Pes-1:0]           placed_bits;
+  logic       [  Paths-1:0]                            placed_parity_flip;
+  logic       [  OffsetW:0]                            offset_sum;
 
   // NODE END
-  logic                                                   node_end;
-  logic       [     Paths-1:0][        Pes-1:0]           u_q;
-  logic                                                   last_end_q;
-
-  // POSITION ROWS
-  logic       [     WordW-1:0]                            fetch_word_q;
-  logic       [WordCountW-1:0]                            fetch_count_q;
-  logic       [WordCountW-1:0]                            rows_pending_q;
-  logic       [     WordW-1:0]                            request_word_q;
-  logic       [     WordW-1:0]                            answer_word_q;
-  logic                                                   answer_expected_q;
-  logic       [      PosW-1:0]                            node_first_q;
-  logic       [    NLog2W-1:0]                            node_size_log2_q;
-  pos_row_t   [       Pes-1:0]                            row_q;
-  logic       [       Pes-1:0]                            row_valid_q;
-  logic       [       Pes-1:0][       CrcW-1:0]           lane_row;
-  logic       [       Pes-1:0]                            lane_payload;
-  logic       [       Pes-1:0]                            lane_crc;
-
-  // NODE END UPDATE
-  logic       [      CrcW-1:0]                            seen_next;
-  logic       [     Paths-1:0][       CrcW-1:0]           delta;
-  logic       [     Paths-1:0][       CrcW-1:0]           syndrome_source;
-  logic       [     Paths-1:0][    MaxRnti-1:0]           alive_source;
-  logic       [     Paths-1:0][       CrcW-1:0]           syndrome_next;
-  logic       [     Paths-1:0][    MaxRnti-1:0]           alive_next;
-  logic       [     Paths-1:0][   PayloadW-1:0]           payload_next;
-  logic       [      MaxA-1:0]                            payload_hit;
-  logic       [      MaxA-1:0][        Pes-1:0]           payload_lane;
-  logic                                                   all_dead;
-
-  // START
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      slot_q <= '0;
-    end else if (crc_lm_start_valid) begin
-      slot_q <= crc_lm_start_slot;
-    end
-  end
-
-  // Each RNTI is tested against the CRC offset with the RNTI on p_8 to p_23, most significant
-  // bit on p_8.
-  always_ff @(posedge clk) begin
-    if (crc_lm_start_valid) begin
-      for (int unsigned rnti = 0; rnti < MaxRnti; rnti++) begin
-        target_q[rnti] <= crc_lm_start_offset;
-        for (int unsigned bit_index = 0; bit_index < RntiW; bit_index++) begin
-          target_q[rnti][CrcW-1-bit_index] <= crc_lm_start_offset[CrcW-1-bit_index] ^
-              crc_lm_start_rnti[rnti][bit_index];
-        end
-      end
-    end
-  end
+  logic                                                node_end;
+  logic       [  Paths-1:0][        Pes-1:0]           u_q;
+  logic                                                last_end_q;
+  logic                                                update_done_q;
+  logic                                                end_lm_rows_ready;
+  logic                                                end_lm_dead;
+  logic       [  Paths-1:0][    MaxRnti-1:0]           end_lm_alive;
+  logic       [  Paths-1:0][   PayloadW-1:0]           end_lm_payload;
 
   // NODE PREPARATION
   rwb_node_prep u_node_prep (
@@ -573,7 +520,7 @@ module rwb_list_manager
   // NODE END
   // The node ends once its rows are in. The datapath takes every slot's source and bits with
   // the clone, and the syndromes follow a cycle later from the registered u bits.
-  assign node_end = end_pending_q && rows_pending_q == '0;
+  assign node_end = end_pending_q && end_lm_rows_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -612,186 +559,46 @@ module rwb_list_manager
     end
   end
 
-  // POSITION ROWS
-  // A node's rows are read as its LLRs arrive, which is well ahead of its last split. A REP node
-  // reads only the word of its last position.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fetch_word_q <= '0;
-      fetch_count_q <= '0;
-      node_first_q <= '0;
-      node_size_log2_q <= '0;
-    end else if (crc_lm_start_valid || !busy_q) begin
-      fetch_count_q <= '0;
-    end else if (ld_lm_node_valid && ld_lm_node.kind != NODE_RATE0) begin
-      node_first_q     <= ld_lm_node.first;
-      node_size_log2_q <= ld_lm_node.size_log2;
-      if (ld_lm_node.kind == NODE_REP) begin
-        fetch_word_q  <= WordW'((ld_lm_node.first + PosW'((1 << ld_lm_node.size_log2) - 1)) >> 2);
-        fetch_count_q <= WordCountW'(1);
-      end else begin
-        fetch_word_q <= WordW'(ld_lm_node.first >> 2);
-        fetch_count_q <= (ld_lm_node.size_log2 > NLog2W'(2)) ?
-            WordCountW'(1 << (ld_lm_node.size_log2 - NLog2W'(2))) : WordCountW'(1);
-      end
-    end else if (fetch_count_q != '0) begin
-      fetch_word_q  <= fetch_word_q + 1'b1;
-      fetch_count_q <= fetch_count_q - 1'b1;
-    end
-  end
-
-  assign dec_cc_pos_req_slot = slot_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      dec_cc_pos_req_valid <= 1'b0;
-      dec_cc_pos_req_word  <= '0;
-      answer_expected_q    <= 1'b0;
-      answer_word_q        <= '0;
-      request_word_q       <= '0;
-    end else begin
-      dec_cc_pos_req_valid <= fetch_count_q != '0 && busy_q && !crc_lm_start_valid;
-      answer_expected_q    <= dec_cc_pos_req_valid;
-      if (fetch_count_q != '0) dec_cc_pos_req_word <= fetch_word_q;
-      if (dec_cc_pos_req_valid) request_word_q <= dec_cc_pos_req_word;
-      if (answer_expected_q) answer_word_q <= request_word_q;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rows_pending_q <= '0;
-    end else if (crc_lm_start_valid) begin
-      rows_pending_q <= '0;
-    end else if (ld_lm_node_valid && busy_q && ld_lm_node.kind != NODE_RATE0) begin
-      rows_pending_q <= (ld_lm_node.kind == NODE_REP || ld_lm_node.size_log2 <= NLog2W'(2)) ?
-          WordCountW'(1) : WordCountW'(1 << (ld_lm_node.size_log2 - NLog2W'(2)));
-    end else if (cc_dec_pos_valid && rows_pending_q != '0) begin
-      rows_pending_q <= rows_pending_q - 1'b1;
-    end
-  end
-
-  // Lane j of the node is position first + j. Lanes that were not read count as frozen.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      row_valid_q <= '0;
-    end else if (ld_lm_node_valid && ld_lm_node.kind != NODE_RATE0) begin
-      row_valid_q <= '0;
-    end else if (cc_dec_pos_valid) begin
-      for (int unsigned lane = 0; lane < PosLanes; lane++) begin
-        logic [PosW-1:0] position;
-        logic [PosW-1:0] node_lane;
-        position  = {answer_word_q, 2'(lane)};
-        node_lane = position - node_first_q;
-        if (position >= node_first_q && node_lane < PosW'(1 << node_size_log2_q)) begin
-          row_valid_q[node_lane[LaneW-1:0]] <= 1'b1;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (cc_dec_pos_valid) begin
-      for (int unsigned lane = 0; lane < PosLanes; lane++) begin
-        logic [PosW-1:0] position;
-        logic [PosW-1:0] node_lane;
-        position  = {answer_word_q, 2'(lane)};
-        node_lane = position - node_first_q;
-        if (position >= node_first_q && node_lane < PosW'(1 << node_size_log2_q)) begin
-          row_q[node_lane[LaneW-1:0]] <= cc_dec_pos[lane];
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    for (int unsigned lane = 0; lane < Pes; lane++) begin
-      lane_row[lane]     = row_valid_q[lane] ? row_q[lane].row : '0;
-      lane_payload[lane] = row_valid_q[lane] && row_q[lane].entry.kind == POS_PAYLOAD;
-      lane_crc[lane]     = row_valid_q[lane] && row_q[lane].entry.kind == POS_CRC;
-    end
-  end
-
   // NODE END UPDATE
-  // Every information bit of the node enters the syndrome at once, then the alive masks are
-  // tested against every CRC bit decided so far.
-  always_comb begin
-    seen_next = seen_q;
-    for (int unsigned lane = 0; lane < Pes; lane++) begin
-      if (lane_crc[lane]) seen_next = seen_next | lane_row[lane];
-    end
-  end
-
-  always_comb begin
-    for (int unsigned k = 0; k < MaxA; k++) begin
-      for (int unsigned lane = 0; lane < Pes; lane++) begin
-        payload_lane[k][lane] = lane_payload[lane] && row_q[lane].entry.index == 8'(k);
-      end
-      payload_hit[k] = payload_lane[k] != '0;
-    end
-  end
-
-  always_comb begin
-    all_dead = 1'b1;
-    for (int unsigned slot = 0; slot < Paths; slot++) begin
-      delta[slot] = '0;
-      for (int unsigned lane = 0; lane < Pes; lane++) begin
-        if (u_q[slot][lane]) delta[slot] = delta[slot] ^ lane_row[lane];
-      end
-      syndrome_source[slot] = '0;
-      payload_next[slot]    = '0;
-      alive_source[slot]    = '0;
-      for (int unsigned source = 0; source < Paths; source++) begin
-        if (lm_ld_clone.source[slot][source]) begin
-          syndrome_source[slot] |= syndrome_q[source];
-          payload_next[slot] |= payload_q[source];
-          alive_source[slot] |= alive_q[source];
-        end
-      end
-      syndrome_next[slot] = syndrome_source[slot] ^ delta[slot];
-      for (int unsigned k = 0; k < MaxA; k++) begin
-        if (payload_hit[k]) payload_next[slot][k] = (payload_lane[k] & u_q[slot]) != '0;
-      end
-      for (int unsigned rnti = 0; rnti < MaxRnti; rnti++) begin
-        alive_next[slot][rnti] = alive_source[slot][rnti] &&
-            active_q[slot] &&
-            (((syndrome_next[slot] ^ target_q[rnti]) & seen_next) == '0);
-      end
-      if (alive_next[slot] != '0) all_dead = 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      seen_q <= '0;
-    end else if (crc_lm_start_valid || lm_ld_clone_valid) begin
-      seen_q <= crc_lm_start_valid ? '0 : seen_next;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (crc_lm_start_valid) begin
-      syndrome_q <= '0;
-      payload_q  <= '0;
-    end else if (lm_ld_clone_valid) begin
-      syndrome_q <= syndrome_next;
-      payload_q  <= payload_next;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      alive_q <= '0;
-    end else if (crc_lm_start_valid) begin
-      alive_q    <= '0;
-      alive_q[0] <= crc_lm_start_mask;
-    end else if (lm_ld_clone_valid) begin
-      alive_q <= alive_next;
-    end
-  end
+  rwb_node_end u_node_end (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .lm_end_start_valid   (crc_lm_start_valid),
+      .lm_end_start_slot    (crc_lm_start_slot),
+      .lm_end_start_mask    (crc_lm_start_mask),
+      .lm_end_start_rnti    (crc_lm_start_rnti),
+      .lm_end_start_offset  (crc_lm_start_offset),
+      .lm_end_busy          (busy_q),
+      .lm_end_node_valid    (ld_lm_node_valid && busy_q),
+      .lm_end_node_kind     (ld_lm_node.kind),
+      .lm_end_node_first    (ld_lm_node.first),
+      .lm_end_node_size_log2(ld_lm_node.size_log2),
+      .dec_cc_pos_req_valid (dec_cc_pos_req_valid),
+      .dec_cc_pos_req_slot  (dec_cc_pos_req_slot),
+      .dec_cc_pos_req_word  (dec_cc_pos_req_word),
+      .cc_dec_pos_valid     (cc_dec_pos_valid),
+      .cc_dec_pos           (cc_dec_pos),
+      .end_lm_rows_ready    (end_lm_rows_ready),
+      .lm_end_update_valid  (lm_ld_clone_valid),
+      .lm_end_update_source (lm_ld_clone.source),
+      .lm_end_update_u      (u_q),
+      .lm_end_update_active (active_q),
+      .end_lm_dead          (end_lm_dead),
+      .end_lm_alive         (end_lm_alive),
+      .end_lm_payload       (end_lm_payload)
+  );
 
   // END OF DECODE
-  // Every path dead at a node end ends the decode at once, and later nodes are dropped.
+  // The alive masks of a node end are known a cycle after its clone. Every path dead then ends
+  // the decode at once, and later nodes are dropped.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      update_done_q <= 1'b0;
+    end else begin
+      update_done_q <= lm_ld_clone_valid && busy_q && !crc_lm_start_valid;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       busy_q             <= 1'b0;
@@ -799,17 +606,17 @@ module rwb_list_manager
       lm_crc_final_valid <= 1'b0;
       lm_crc_final_early <= 1'b0;
     end else begin
-      lm_ld_stop_valid <= lm_ld_clone_valid && all_dead && busy_q;
+      lm_ld_stop_valid <= update_done_q && end_lm_dead && busy_q;
       lm_crc_final_valid <= busy_q && ((rate0_take && prep_lm_last && prep_lm_last_chunk) ||
-                                       (lm_ld_clone_valid && (all_dead || last_end_q)));
+                                       (update_done_q && (end_lm_dead || last_end_q)));
       if (crc_lm_start_valid) begin
         busy_q             <= 1'b1;
         lm_crc_final_early <= 1'b0;
-      end else if (busy_q && lm_ld_clone_valid && all_dead) begin
+      end else if (busy_q && update_done_q && end_lm_dead) begin
         busy_q             <= 1'b0;
         lm_crc_final_early <= 1'b1;
       end else if ((rate0_take && prep_lm_last && prep_lm_last_chunk) ||
-                   (lm_ld_clone_valid && last_end_q)) begin
+                   (update_done_q && last_end_q)) begin
         busy_q <= 1'b0;
       end
     end
@@ -819,8 +626,8 @@ module rwb_list_manager
   assign lm_crc_metric  = metric_q;
   assign lm_crc_rank    = rank_q;
   assign lm_crc_active  = active_q;
-  assign lm_crc_alive   = alive_q;
-  assign lm_crc_payload = payload_q;
+  assign lm_crc_alive   = end_lm_alive;
+  assign lm_crc_payload = end_lm_payload;
   assign lm_crc_offset  = offset_q;
 
 endmodule

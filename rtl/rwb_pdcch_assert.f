@@ -12,6 +12,7 @@ rtl/assert/rwb_desc_check_chk.sv
 rtl/assert/rwb_job_engine_chk.sv
 rtl/assert/rwb_node_sequencer_chk.sv
 rtl/assert/rwb_node_prep_chk.sv
+rtl/assert/rwb_node_end_chk.sv
 rtl/assert/rwb_list_decoder_chk.sv
 rtl/assert/rwb_list_manager_chk.sv
 rtl/assert/rwb_crc_check_chk.sv

@@ -24,4 +24,5 @@ rtl/rwb_pdcch_top.sv
 rtl/rwb_desc_check.sv
 rtl/rwb_node_sequencer.sv
 rtl/rwb_node_prep.sv
+rtl/rwb_node_end.sv
 rtl/rwb_soft_gather.sv

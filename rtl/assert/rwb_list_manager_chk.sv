@@ -15,18 +15,16 @@ module rwb_list_manager_chk
     input logic                                           node_end,
     input logic                                           node_start,
     input logic                                           rate0_take,
-    input logic     [         3:0]                        rows_pending_q,
     input logic                                           lm_ld_clone_valid,
     input logic                                           lm_ld_stop_valid,
-    input logic                                           dec_cc_pos_req_valid,
-    input logic                                           cc_dec_pos_valid,
-    input pos_row_t [PosLanes-1:0]                        cc_dec_pos,
     input logic     [   Paths-1:0][  Paths-1:0]           place_source,
     input logic     [   Paths-1:0]                        place_active,
     input logic     [   Paths-1:0]                        active_q,
     input logic     [   Paths-1:0][  PathW-1:0]           rank_q,
     input logic     [   Paths-1:0][MetricW-1:0]           metric_q,
     input logic     [   Paths-1:0][MaxRnti-1:0]           alive_q,
+    input logic                                           end_lm_rows_ready,
+    input logic                                           update_done_q,
     input logic     [   Paths-1:0][  Paths-1:0][MagW-1:0] prep_lm_sorted_magnitude,
     input logic     [   Paths-1:0][  Paths-1:0][ Pes-1:0] prep_lm_sorted_onehot,
     input logic                                           lm_crc_final_valid,
@@ -93,7 +91,7 @@ module rwb_list_manager_chk
 
   a_rate0_apart :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rate0_take |-> !valid_m3 && !lm_ld_clone_valid && !node_start);
+      rate0_take |-> !valid_m3 && !lm_ld_clone_valid && !update_done_q && !node_start);
 
   a_clone_after_end :
   assert property (@(posedge clk) disable iff (!rst_n) node_end && busy_q |=> lm_ld_clone_valid);
@@ -103,20 +101,9 @@ module rwb_list_manager_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       split_go_q && busy_q |=> valid_m2 ##1 valid_m3 ##1 (split_go_q || end_pending_q || !busy_q));
 
-  // POSITIONS
-  // Rows answer two cycles after the request, and a node's rows are always in before its last
-  // split ends.
-  a_rows_on_time :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      dec_cc_pos_req_valid && !crc_lm_start_valid |=> ##1 cc_dec_pos_valid);
-
-  a_rows_known :
-  assert property (@(posedge clk) disable iff (!rst_n) cc_dec_pos_valid |-> !$isunknown(
-      cc_dec_pos
-  ));
-
+  // The rows of a node are always in before its last split ends, so they never delay it.
   a_rows_ahead :
-  assert property (@(posedge clk) disable iff (!rst_n) end_pending_q |-> rows_pending_q == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) end_pending_q |-> end_lm_rows_ready);
 
   // PLACEMENT
   a_place_from_live :
@@ -182,18 +169,16 @@ bind rwb_list_manager rwb_list_manager_chk u_rwb_list_manager_chk (
     .node_end                (node_end),
     .node_start              (node_start),
     .rate0_take              (rate0_take),
-    .rows_pending_q          (rows_pending_q),
     .lm_ld_clone_valid       (lm_ld_clone_valid),
     .lm_ld_stop_valid        (lm_ld_stop_valid),
-    .dec_cc_pos_req_valid    (dec_cc_pos_req_valid),
-    .cc_dec_pos_valid        (cc_dec_pos_valid),
-    .cc_dec_pos              (cc_dec_pos),
     .place_source            (place_source),
     .place_active            (place_active),
     .active_q                (active_q),
     .rank_q                  (rank_q),
     .metric_q                (metric_q),
-    .alive_q                 (alive_q),
+    .alive_q                 (lm_crc_alive),
+    .end_lm_rows_ready       (end_lm_rows_ready),
+    .update_done_q           (update_done_q),
     .prep_lm_sorted_magnitude(prep_lm_sorted_magnitude),
     .prep_lm_sorted_onehot   (prep_lm_sorted_onehot),
     .lm_crc_final_valid      (lm_crc_final_valid),

@@ -168,11 +168,12 @@ module tb_decode;
         end
       end
     end
-    if (rst_n && u_dut.u_list_manager.lm_ld_clone_valid && !u_dut.u_list_manager.all_dead) begin
+    if (rst_n && u_dut.u_list_manager.lm_ld_clone_valid &&
+        !u_dut.u_list_manager.u_node_end.all_dead) begin
       for (int slot = 0; slot < Paths; slot++) begin
         if (u_dut.u_list_manager.active_q[slot] &&
-            u_dut.u_list_manager.alive_next[slot] == '0 &&
-            u_dut.u_list_manager.alive_source[slot] != '0) begin
+            u_dut.u_list_manager.u_node_end.alive_next[slot] == '0 &&
+            u_dut.u_list_manager.u_node_end.alive_source[slot] != '0) begin
           kill_count <= kill_count + 1;
         end
       end
@@ -509,12 +510,12 @@ module tb_decode;
              item.final_metric[place]
              ));
       end
-      if (u_dut.u_list_manager.alive_q[slot] !== item.final_alive[place]) begin
+      if (u_dut.u_list_manager.lm_crc_alive[slot] !== item.final_alive[place]) begin
         fail($sformatf(
              "%s: alive mask at position %0d is %h, model %h",
              item.name,
              place,
-             u_dut.u_list_manager.alive_q[slot],
+             u_dut.u_list_manager.lm_crc_alive[slot],
              item.final_alive[place]
              ));
       end
