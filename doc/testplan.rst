@@ -142,6 +142,13 @@ Top-level scenarios
    * - ``two_rnti_match``, ``merged``
      - multiple-match flag and per-member selection, each drawn until the
        model gives the case it names
+   * - ``rerank_tail``
+     - the final re-rank (R8). A shortened 71-bit AL2 candidate ends in
+       RATE0 nodes, and its soft values are scaled by ten and clipped so
+       that those nodes add penalties. The generator draws until skipping
+       the re-rank would change a record of the decode's three members.
+       Shortened tails add nothing at the usual soft-value scale, so no
+       other scenario reaches this
    * - ``repetition``, ``punct_short_switch``, ``smallest_dci``
      - rate-matching corner cases of the requirements. The generator
        requires repetition for every candidate of ``repetition``, the mode

@@ -5,7 +5,7 @@ from .block import (COUNTERS, IRQ_ERROR, IRQ_MALFORMED, IRQ_STREAM, REG_CTRL, RE
                     REG_RING_BASE_LO, REG_RING_HEAD, REG_RING_SIZE, REG_RING_TAIL, REG_STATUS,
                     REG_STREAM_TIMEOUT)
 from .construct import CCE_VALUES, CRC, PUNCTURING, REPETITION, SHORTENING, build_code
-from .decoder import decode
+from .decoder import DecodeResult, decode
 from .job import candidate_values, select_member
 from .layout import FAIL, PASS, RECORD_BYTES
 from .nodes import node_program, node_program_of_mask
@@ -503,6 +503,58 @@ def merged(s):
     s.add_occasion(occasion, "job0")
     s.setup["tail"] = 1
     s.notes.append("candidates 0 to 4 and 5, 7, 8 form two decodes, each member with its own mask")
+
+
+def record_fields(record):
+    payload = b"" if record.payload is None else bytes(np.asarray(record.payload, dtype=np.uint8))
+    return (record.outcome, record.rnti_index, record.multiple_match, record.metric,
+            record.confidence, payload)
+
+
+def without_rerank(result):
+    """The decode as it would end without the final re-rank, with the paths in rank order."""
+    inverse = np.argsort(result.order)
+    return DecodeResult(result.metrics[inverse], result.alive[inverse], result.payloads[inverse],
+                        result.offset, result.early_end, np.arange(inverse.size))
+
+
+@scenario
+def rerank_tail(s):
+    # Shortening freezes the last positions of the code, so RATE0 nodes follow the last split. At
+    # the soft-value scale of the other tests their LLRs stay positive and add nothing, so the
+    # DCI's soft values are scaled by ten and clipped, as a demapper with a large output scale
+    # would give them. The draw is kept when skipping the final re-rank changes a record.
+    rntis = rnti_list(s, 2)
+    rntis[1] = rnti_partner(71, 1, rntis[0])
+    entries = [(0, 1, 71, 0x3), (0, 1, 71, 0x1), (0, 1, 71, 0x2), (2, 0, 40, 0x1)]
+    desc = s.descriptor(4, entries, rntis)
+    members = [0, 1, 2]
+    span = slice(0, 2 * CCE_VALUES)
+    for attempt in range(4000):
+        occasion = s.occasion(4, 3.0, "job0", attempt)
+        snr = float(s.rng("snr", attempt).uniform(0.0, 4.0))
+        payload = s.rng("payload", "job0", attempt).integers(0, 2, 71).astype(np.uint8)
+        occasion.place_dci(0, 1, payload, rntis[0], snr)
+        occasion.values[span] = np.clip(10 * occasion.values[span], -32, 31)
+        result, records = decode_members(occasion.values, desc, members)
+        if result.early_end:
+            continue
+        plain = without_rerank(result)
+        changed = [record_fields(record) != record_fields(select_member(plain, e.rnti_mask, desc.rnti,
+                                                                        e.dci_size))
+                   for record, e in zip(records, [desc.candidates[i] for i in members])]
+        if any(changed):
+            break
+    else:
+        raise RuntimeError("rerank_tail: no draw where the final re-rank changes a record")
+    require(build_code(71, 1).mode == SHORTENING, "rerank_tail: the candidate is not shortened")
+    s.sent.setdefault(desc.job_tag, []).append((0, 1, 71, rntis[0], payload))
+    s.place(desc)
+    s.add_occasion(occasion, "job0")
+    s.setup["tail"] = 1
+    order = " ".join(str(int(q)) for q in result.order)
+    s.notes.append(f"draw {attempt}: final order by rank {order}, records of candidates "
+                   f"{[i for i, c in zip(members, changed) if c]} change without the re-rank")
 
 
 # PERFORMANCE
