@@ -1,4 +1,4 @@
-// Path metrics, node splits and survivor placement, syndromes and RNTI alive masks of the list.
+// Path metrics, node splits and survivor placement of the list.
 module rwb_list_manager
   import rwb_pkg::*;
 (
