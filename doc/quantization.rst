@@ -2,17 +2,20 @@ Quantization
 ============
 
 The list decoder works on 6-bit soft values, 8-bit LLRs and 12-bit path
-metrics. We trace each of these choices against the floating-point mode of
-the reference model, which runs the same list-8 decoder with the same CRC
-pruning, selection and tie rules in double precision. The floating-point mode
-takes its channel LLRs from the unquantized received values
-(``2*sqrt(2)*y/N0`` for QPSK with unit symbol energy), uses the exact check
-node ``f(a, b) = 2 atanh(tanh(a/2) tanh(b/2))``, an unsaturated ``g``, and
-adds ``ln(1 + exp(-(1-2u)λ))`` to the path metric for a decision ``u``. A third
-mode, min-sum float, keeps the unquantized LLRs but uses the min-sum ``f`` and
-the ``|λ|`` penalty of the bit-exact decoder without any saturation, so it
-separates the loss of the min-sum approximation from the loss of the
-quantization.
+metrics, and it decodes the code as a program of fast nodes (RATE0, RATE1,
+REP and SPC). We trace each of these choices against the floating-point mode
+of the reference model, which runs a bit-level list-8 decoder, one leaf at a
+time, with the same CRC pruning, selection and tie rules in double
+precision. The floating-point mode takes its channel LLRs from the
+unquantized received values (``2*sqrt(2)*y/N0`` for QPSK with unit symbol
+energy), uses the exact check node ``f(a, b) = 2 atanh(tanh(a/2)
+tanh(b/2))``, an unsaturated ``g``, and adds ``ln(1 + exp(-(1-2u)λ))`` to
+the path metric for a decision ``u``. A third mode, min-sum float, keeps the
+unquantized LLRs but uses the min-sum ``f`` and the ``|λ|`` penalty without
+any saturation, so it separates the loss of the min-sum approximation from
+the loss of the quantization. A fourth mode, bit-level, runs the bit-exact
+arithmetic on the bit-level decoder, so the gap between it and the
+bit-exact decoder is the cost of the fast nodes alone.
 
 Soft values
 -----------
@@ -36,7 +39,7 @@ loses resolution at AL1. The sweep below decodes the same soft values with
 the bit-exact decoder and with min-sum float, so a gap between the two is the
 cost of the 8-bit saturation alone.
 
-.. list-table:: Block errors in 8,000 trials against the quantizer RMS, bit-exact / min-sum float
+.. list-table:: Block errors in 4,000 trials against the quantizer RMS, bit-exact / min-sum float
    :header-rows: 1
 
    * - AL, A, Es/N0
@@ -47,33 +50,35 @@ cost of the 8-bit saturation alone.
      - RMS 8
      - RMS 11
    * - 1, 40, 3 dB
-     - 147 / 147
-     - 133 / 133
-     - 137 / 137
-     - 122 / 122
-     - 118 / 118
-     - 111 / 111
+     - 85 / 81
+     - 78 / 77
+     - 81 / 81
+     - 74 / 72
+     - 74 / 72
+     - 69 / 68
    * - 4, 40, -4.5 dB
-     - 199 / 199
-     - 182 / 182
-     - 174 / 174
-     - 178 / 178
-     - 176 / 176
-     - 172 / 167
+     - 102 / 103
+     - 90 / 92
+     - 92 / 91
+     - 92 / 92
+     - 94 / 94
+     - 87 / 87
    * - 16, 40, -10 dB
-     - 31 / 31
-     - 30 / 30
-     - 30 / 26
-     - 53 / 30
-     - 121 / 27
-     - 381 / 28
+     - 12 / 12
+     - 13 / 13
+     - 12 / 12
+     - 15 / 15
+     - 15 / 13
+     - 19 / 12
 
-At RMS 8 the saturation multiplies the AL16 errors by four. A shorter run
-outside make, ``python3 dv/model/accuracy.py --quick --rms 8`` (30 errors or
-6,000 trials per point on a 0.5 dB grid), put the AL16 loss at RMS 8 at
-0.6 dB, while RMS 5 costs about 0.05 dB at AL1 against RMS 8. We chose
-RMS 5. A demapper that scales its output differently must be checked against
-this table, because the 8-bit LLR domain leaves little headroom at AL16.
+With fast nodes the saturation costs little even at RMS 11, where AL16
+loses 19 frames against 12. The bit-level decoder lost 121 frames against
+27 at RMS 8 in an 8,000-trial run of this sweep. We expect the difference
+comes from the ``g`` stages below each node, which the fast nodes skip and
+where the sums saturate, but we have not measured that alone. We keep RMS
+5, which costs nothing at AL16 and leaves AL1 within 0.1 dB of the
+floating-point decoder. A demapper that scales its output differently must
+be checked against this table.
 
 Fixed-point choices
 -------------------
@@ -108,9 +113,15 @@ Fixed-point choices
      - included in the min-sum column
    * - Path metric width
      - 12 bits, saturated at 4,095, renormalized to rank 0 after every
-       information leaf
+       split
      - unbounded double
      - not measured alone, part of the total loss
+   * - Fast nodes
+     - RATE0 of any size, RATE1 and REP up to 32 positions, SPC of 4 to 32
+       positions. A RATE1 node takes at most seven splits on its least
+       reliable positions and an SPC node examines at most eight
+     - one leaf at a time
+     - node loss column below
    * - Accumulated offset
      - 20 bits, saturated
      - unbounded
@@ -127,8 +138,9 @@ The table gives the Es/N0 at 1% block error rate for a 40-bit and a 60-bit
 DCI at AL1, AL4 and AL16 over AWGN with QPSK, with one RNTI. A block error is
 any outcome other than PASS with the transmitted payload. The figures were
 measured by ``make accuracy``, which runs ``python3 dv/model/accuracy.py``
-with its defaults and prints its own run time with the table. The last run
-took 1,709 s on 8 processes, with other jobs sharing the machine.
+with its defaults on four processes and prints its run time, seeds and trial
+counts with the table. The last run took 1,885 s, with 441,000 trials on the
+grid.
 
 The script first places a grid for each case. A coarse pass of seven points
 1 dB apart runs each point until every decoder has 20 block errors or the
@@ -136,9 +148,9 @@ point has 1,000 trials. The grid is ten points 0.25 dB apart, starting four
 steps below the coarse crossing of the floating-point decoder. Each grid
 point then runs in chunks of 500 trials and stops at the first of these:
 
-- every decoder (float, min-sum float and bit-exact) has at least 100 block
-  errors;
-- the point has 40,000 trials;
+- every decoder (float, min-sum float, bit-level and bit-exact) has at
+  least 100 block errors;
+- the point has 20,000 trials;
 - the point has at least 4,000 trials and every decoder's block error rate
   is at most 0.125%, an eighth of the target.
 
@@ -146,7 +158,10 @@ A grid whose first point is already below 1%, or whose last point is still
 at or above it, for any decoder is extended by three points at that end,
 and the new points run by the same rule, in at most four rounds. The 1%
 crossing is interpolated in log BLER between the two grid points around it.
-The uncertainty of each crossing is about ±0.07 dB.
+From the error counts of the two points around it, the standard deviation
+of each crossing is about 0.05 dB. Every decoder sees the same received
+values, so the differences between columns are known better than the
+crossings themselves.
 
 .. list-table:: Es/N0 (dB) at 1% BLER, list size 8
    :header-rows: 1
@@ -155,63 +170,82 @@ The uncertainty of each crossing is about ±0.07 dB.
      - A
      - Float
      - Min-sum float
+     - Bit-level
      - Bit-exact
+     - Node loss (dB)
      - Loss (dB)
    * - 1
      - 40
      - 3.05
      - 3.05
      - 3.13
+     - 3.13
+     - 0.00
      - 0.08
    * - 1
      - 60
      - 5.05
-     - 5.05
-     - 5.14
-     - 0.09
+     - 5.04
+     - 5.13
+     - 5.13
+     - -0.01
+     - 0.08
    * - 4
      - 40
      - -4.32
      - -4.27
      - -4.25
+     - -4.25
+     - 0.00
      - 0.06
    * - 4
      - 60
      - -3.06
      - -3.04
      - -3.01
+     - -3.01
+     - 0.00
      - 0.05
    * - 16
      - 40
      - -10.37
      - -10.35
      - -10.29
-     - 0.09
+     - -10.34
+     - -0.05
+     - 0.03
    * - 16
      - 60
      - -9.21
      - -9.16
      - -9.11
-     - 0.10
+     - -9.14
+     - -0.04
+     - 0.07
 
-Every loss is within the 0.2 dB target of the requirements. At AL1 the loss
-comes from the 6-bit input, because min-sum alone costs nothing there. At AL4
-and AL16 the min-sum approximation accounts for 0.02 to 0.05 dB of it.
+The loss is the bit-exact decoder against the floating-point decoder, and
+every loss is within the 0.2 dB target of the requirements. The node loss
+is the bit-exact decoder against the bit-level decoder with the same
+arithmetic, so it is the cost of the fast nodes alone. It is nil at AL1 and
+AL4, and at AL16 the fast nodes gain about 0.05 dB, in line with the
+sweep above. At AL1 the loss comes from the 6-bit input,
+because min-sum alone costs nothing there.
 
 The floating-point decoder agrees with py3gpp's polar decoder at high SNR on
-the repetition levels, where py3gpp builds the same frozen set, and the
-bit-exact decoder agrees path by path with a plain transcription of the
-decoder specification. Both checks run in ``make test``.
+the repetition levels, where py3gpp builds the same frozen set. The
+bit-exact decoder agrees path by path with a slow implementation of the node
+rules, and the bit-level decoder with a plain transcription of the leaf
+rules. These checks run in ``make test``.
 
 Not measured
 ------------
 
-- OSD, the fast nodes and duplicate removal, which are not built.
+- OSD and duplicate removal, which are not built.
 - AL2 and AL8, DCI sizes other than 40 and 60 bits, and block error rates
   other than 1%.
 - The 12-bit metric saturation and the punctured and shortened values on
   their own.
 - Channels other than AWGN with QPSK, and a real demapper's scaling.
-- The false-alarm rate against the floating-point decoder. The self-test
-  only checks that the bit-exact decoder passes at most 2 of 2,000
-  noise-only candidates with one RNTI.
+- The false-alarm rate against the floating-point decoder. The self-tests
+  count noise-only passes of the bit-exact decoder only, with none in 3,000
+  candidates with one RNTI and none in 3,000 with eight.

@@ -11,13 +11,15 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 from rwb_model.channel import SOFT_RMS, channel_llr, named_rng, quantize, transmit  # noqa: E402
 from rwb_model.construct import build_code  # noqa: E402
-from rwb_model.decoder import EXACT, FIXED, MIN_SUM, decode  # noqa: E402
+from rwb_model.decoder import BIT_FIXED, EXACT, FIXED, MIN_SUM, decode  # noqa: E402
 from rwb_model.encode import encode_dci  # noqa: E402
 from rwb_model.job import select_member  # noqa: E402
 from rwb_model.layout import PASS  # noqa: E402
 from rwb_model.rate_recovery import recover_fixed, recover_float  # noqa: E402
 
-MODES = {"fixed": FIXED, "float": EXACT, "minsum": MIN_SUM}
+MODES = {"fixed": FIXED, "bitlevel": BIT_FIXED, "float": EXACT, "minsum": MIN_SUM}
+QUANTIZED = (FIXED, BIT_FIXED)
+PROCESSES = min(4, os.cpu_count())
 CASES = [(0, 40), (0, 60), (2, 40), (2, 60), (4, 40), (4, 60)]
 # rough Es/N0 (dB) at 1% BLER, only to place the first grid
 GUESS_DB = {0: 4.0, 2: -3.0, 4: -9.0}
@@ -35,7 +37,7 @@ def run_chunk(task):
         payload = rng.integers(0, 2, size).astype(np.uint8)
         received = transmit(encode_dci(payload, RNTI, al_log2), snr_db, rng)
         for name, mode in MODES.items():
-            if mode == FIXED:
+            if mode in QUANTIZED:
                 llr = recover_fixed(code, quantize(received, snr_db, rms))
             else:
                 llr = recover_float(code, channel_llr(received, snr_db))
@@ -159,11 +161,12 @@ def main():
     parser.add_argument("--out", default="build/model/accuracy.rst")
     parser.add_argument("--rms", type=float, default=SOFT_RMS, help="soft-value RMS of the quantizer")
     parser.add_argument("--min-errors", type=int, default=100)
-    parser.add_argument("--max-trials", type=int, default=40000)
+    parser.add_argument("--max-trials", type=int, default=20000)
     parser.add_argument("--step", type=float, default=0.25)
-    parser.add_argument("--processes", type=int, default=os.cpu_count())
+    parser.add_argument("--processes", type=int, default=PROCESSES,
+                        help="worker processes, four by default because the machine is shared")
     parser.add_argument("--quick", action="store_true", help="fewer trials, for a first look")
-    parser.add_argument("--sweep-trials", type=int, default=8000, help="trials per cell of the RMS sweep")
+    parser.add_argument("--sweep-trials", type=int, default=4000, help="trials per cell of the RMS sweep")
     parser.add_argument("--sweep-only", action="store_true")
     args = parser.parse_args()
     if args.quick:
@@ -212,15 +215,22 @@ def main():
 
     lines = [".. list-table:: Es/N0 (dB) at 1% BLER, list 8, AWGN, QPSK",
              "   :header-rows: 1", "",
-             "   * - AL", "     - A", "     - float", "     - min-sum float", "     - bit-exact",
-             "     - loss (dB)"]
+             "   * - AL", "     - A", "     - float", "     - min-sum float", "     - bit-level",
+             "     - bit-exact", "     - node loss (dB)", "     - loss (dB)"]
     for al_log2, size, found in rows:
         loss = None if None in (found["fixed"], found["float"]) else found["fixed"] - found["float"]
+        node_loss = None if None in (found["fixed"], found["bitlevel"]) else \
+            found["fixed"] - found["bitlevel"]
         lines += [f"   * - {1 << al_log2}", f"     - {size}", f"     - {fmt(found['float'])}",
-                  f"     - {fmt(found['minsum'])}", f"     - {fmt(found['fixed'])}", f"     - {fmt(loss)}"]
+                  f"     - {fmt(found['minsum'])}", f"     - {fmt(found['bitlevel'])}",
+                  f"     - {fmt(found['fixed'])}", f"     - {fmt(node_loss)}", f"     - {fmt(loss)}"]
     lines.append("")
     lines.append(f"Quantizer RMS {args.rms}, at least {args.min_errors} errors or {args.max_trials} trials "
                  f"per point, {time.time() - start:.0f} s on {args.processes} processes.")
+    lines.append("Seeds: named_rng('accuracy', al_log2, A, Es/N0 to two decimals, chunk) for the grid, "
+                 "and named_rng('sweep', al_log2, A, Es/N0, chunk) for the RMS sweep, chunks from 0.")
+    lines.append(f"Trials: {sum(entry[0] for entry in totals.values())} on the grid, "
+                 f"{args.sweep_trials} per sweep cell; per point below as Es/N0:BLER/trials.")
     lines.append("")
     lines += sweep
     for al_log2, size, name, grid, blers, trials in detail:
