@@ -105,13 +105,13 @@ module rwb_list_decoder
   tree_op_t                                           op_e;
   logic                                               exec_e;
   logic      [ SmallStages:0]                         parent_select_e;
-  logic                                               leaf_wait_q;
+  logic                                               node_wait_q;
   logic                                               frozen_pending_q;
   logic                                               node_end_e;
   logic      [      PosW-1:0]                         node_first_q;
   logic      [    NLog2W-1:0]                         node_size_q;
 
-  // LEAF UPDATE
+  // NODE UPDATE
   logic                                               update_valid;
   logic      [     Paths-1:0][  Paths-1:0]            update_source;
   logic      [     Paths-1:0][    Pes-1:0]            update_decision;
@@ -205,7 +205,7 @@ module rwb_list_decoder
   // EXECUTE STAGE
   // A step after an information node waits here until the survivors are placed, and then runs
   // in the same cycle as the clone with the new pointers and partial sums bypassed to it.
-  assign exec_e = op_valid_e && (!leaf_wait_q || lm_ld_clone_valid) && !lm_ld_stop_valid;
+  assign exec_e = op_valid_e && (!node_wait_q || lm_ld_clone_valid) && !lm_ld_stop_valid;
 
   // The operand select by parent stage is decoded on entry to execute, because it fans out to
   // every operand bit.
@@ -238,14 +238,14 @@ module rwb_list_decoder
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      leaf_wait_q      <= 1'b0;
+      node_wait_q      <= 1'b0;
       frozen_pending_q <= 1'b0;
     end else if (crc_ld_start_valid || lm_ld_stop_valid) begin
-      leaf_wait_q      <= 1'b0;
+      node_wait_q      <= 1'b0;
       frozen_pending_q <= 1'b0;
     end else begin
-      leaf_wait_q      <= (node_end_e && op_e.node.kind != NODE_RATE0) ||
-          (leaf_wait_q && !lm_ld_clone_valid);
+      node_wait_q      <= (node_end_e && op_e.node.kind != NODE_RATE0) ||
+          (node_wait_q && !lm_ld_clone_valid);
       frozen_pending_q <= node_end_e && op_e.node.kind == NODE_RATE0;
     end
   end

@@ -23,7 +23,7 @@ module rwb_list_decoder_chk
     input logic                                                op_g_e,
     input logic        [   NLog2W-1:0]                         op_stage_e,
     input logic        [   ChunkW-1:0]                         op_chunk_e,
-    input logic                                                leaf_wait_q,
+    input logic                                                node_wait_q,
     input logic                                                frozen_pending_q,
     input logic                                                update_valid,
     input logic        [    Paths-1:0][PtrStages:1][PathW-1:0] pointer_q,
@@ -63,7 +63,7 @@ module rwb_list_decoder_chk
   // A placement arrives only while a step waits on an information node, and reads as the
   // identity between placements.
   a_clone_when_waiting :
-  assert property (@(posedge clk) disable iff (!rst_n) lm_ld_clone_valid |-> leaf_wait_q);
+  assert property (@(posedge clk) disable iff (!rst_n) lm_ld_clone_valid |-> node_wait_q);
 
   a_clone_idle_identity :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -193,7 +193,7 @@ module rwb_list_decoder_chk
 
   // PARTIAL SUMS
   // Without an update a g step must read each slot's own stored sums, which the datapath rebuilds
-  // from the last leaf's combine and decision rather than reading them directly.
+  // from the last node's combine and decision rather than reading them directly.
   logic [Paths-1:0] beta_stored_ok;
 
   always_comb begin
@@ -239,7 +239,7 @@ bind rwb_list_decoder rwb_list_decoder_chk u_rwb_list_decoder_chk (
     .op_g_e            (op_e.g),
     .op_stage_e        (op_e.stage),
     .op_chunk_e        (op_e.chunk),
-    .leaf_wait_q       (leaf_wait_q),
+    .node_wait_q       (node_wait_q),
     .frozen_pending_q  (frozen_pending_q),
     .update_valid      (update_valid),
     .pointer_q         (pointer_q),
