@@ -78,7 +78,6 @@ module tb_decode;
   int unsigned                                 early_count;
   int unsigned                                 split_count;
   int unsigned                                 split_cycles;
-  int unsigned                                 derived_count;
   string                                       vector_path;
 
   rwb_decode_path u_dut (
@@ -288,24 +287,22 @@ module tb_decode;
         item.map.push_back(entry);
       end
       values = $fscanf(fd, " %s %d", word, count);
-      if (word == "nodes") begin
-        for (int node = 0; node < count; node++) begin
-          node_entry_t entry;
-          int size_log2;
-          int first;
-          values = $fscanf(fd, " %d %d %d", kind, size_log2, first);
-          if (values != 3) $fatal(1, "vector file: short nodes line in %s", item.name);
-          entry.kind      = node_kind_e'(kind);
-          entry.size_log2 = NLog2W'(size_log2);
-          entry.first     = PosW'(first);
-          entry.last      = (node == count - 1);
-          item.nodes.push_back(entry);
-        end
-        values = $fscanf(fd, " %s %d", word, count);
-      end else begin
-        derive_nodes(item);
-        derived_count++;
+      if (word != "nodes")
+        $fatal(1, "vector file: expected nodes in %s, found %s", item.name, word);
+      if (count < 1) $fatal(1, "vector file: empty node program in %s", item.name);
+      for (int node = 0; node < count; node++) begin
+        node_entry_t entry;
+        int size_log2;
+        int first;
+        values = $fscanf(fd, " %d %d %d", kind, size_log2, first);
+        if (values != 3) $fatal(1, "vector file: short nodes line in %s", item.name);
+        entry.kind      = node_kind_e'(kind);
+        entry.size_log2 = NLog2W'(size_log2);
+        entry.first     = PosW'(first);
+        entry.last      = (node == count - 1);
+        item.nodes.push_back(entry);
       end
+      values = $fscanf(fd, " %s %d", word, count);
       if (word != "rows") $fatal(1, "vector file: expected rows in %s, found %s", item.name, word);
       for (int k = 0; k < count; k++) begin
         values = $fscanf(fd, " %h", value);
@@ -359,57 +356,6 @@ module tb_decode;
     end
     $fclose(fd);
   endtask
-
-  // NODE PROGRAM OF AN OLDER VECTOR FILE
-  // A file without a nodes line gets its program from the map by the rules of the node program.
-  function automatic node_kind_e classify(decode_case item, int first, int size_log2,
-                                          output bit matched);
-    int size;
-    int info;
-    bit first_frozen;
-    bit only_last;
-    size = 1 << size_log2;
-    info = 0;
-    only_last = 1'b1;
-    for (int position = first; position < first + size; position++) begin
-      if (item.map[position].kind != POS_FROZEN) begin
-        info++;
-        if (position != first + size - 1) only_last = 1'b0;
-      end
-    end
-    first_frozen = (item.map[first].kind == POS_FROZEN);
-    matched = 1'b1;
-    if (info == 0) return NODE_RATE0;
-    if (size_log2 <= MaxFastLog2) begin
-      if (info == size) return NODE_RATE1;
-      if (size_log2 >= 1 && only_last) return NODE_REP;
-      if (size_log2 >= 2 && first_frozen && info == size - 1) return NODE_SPC;
-    end
-    matched = 1'b0;
-    return NODE_RATE0;
-  endfunction
-
-  function automatic void derive_walk(decode_case item, int first, int size_log2);
-    bit matched;
-    node_kind_e kind;
-    kind = classify(item, first, size_log2, matched);
-    if (matched) begin
-      node_entry_t entry;
-      entry.kind      = kind;
-      entry.size_log2 = NLog2W'(size_log2);
-      entry.first     = PosW'(first);
-      entry.last      = 1'b0;
-      item.nodes.push_back(entry);
-    end else begin
-      derive_walk(item, first, size_log2 - 1);
-      derive_walk(item, first + (1 << (size_log2 - 1)), size_log2 - 1);
-    end
-  endfunction
-
-  function automatic void derive_nodes(decode_case item);
-    derive_walk(item, 0, item.n_log2);
-    item.nodes[item.nodes.size()-1].last = 1'b1;
-  endfunction
 
   // CHANNEL AND CONSTRUCTION LOADING
   task automatic write_channel(decode_case item, logic half);
@@ -648,7 +594,6 @@ module tb_decode;
     early_count            = 0;
     split_count            = 0;
     split_cycles           = 0;
-    derived_count          = 0;
     rr_dec_llr_valid       = 1'b0;
     rr_dec_llr_half        = 1'b0;
     rr_dec_llr_addr        = '0;
@@ -672,8 +617,7 @@ module tb_decode;
       end
     end
     read_cases(vector_path);
-    $display("tb_decode: %0d cases from %s, %0d with a derived node program", cases.size(),
-             vector_path, derived_count);
+    $display("tb_decode: %0d cases from %s", cases.size(), vector_path);
 
     repeat (4) @(posedge clk);
     #0.3 rst_n = 1'b1;
