@@ -48,7 +48,7 @@ Model self-tests
 - the noise-only false-alarm checks with one RNTI (at most 2 passes in
   2,000 candidates at AL1 to AL8) and, for the fast nodes, with one and with
   eight RNTIs (no pass in 3,000 candidates each, at all five levels with 20 to
-  140 bits), so that CRC bits cannot steer the selection (R13). The
+  140 bits), so that CRC bits cannot steer the selection (S1). The
   all-zero rule.
 
 Unit benches
