@@ -5,11 +5,14 @@ rtl/assert/rwb_reset_sync_chk.sv
 rtl/assert/rwb_ram_1p_chk.sv
 rtl/assert/rwb_ram_1r1w_chk.sv
 rtl/assert/rwb_code_construct_chk.sv
+rtl/assert/rwb_node_classify_chk.sv
 rtl/assert/rwb_rate_recovery_chk.sv
 rtl/assert/rwb_regs_chk.sv
 rtl/assert/rwb_desc_check_chk.sv
 rtl/assert/rwb_job_engine_chk.sv
 rtl/assert/rwb_node_sequencer_chk.sv
+rtl/assert/rwb_node_prep_chk.sv
+rtl/assert/rwb_node_end_chk.sv
 rtl/assert/rwb_list_decoder_chk.sv
 rtl/assert/rwb_list_manager_chk.sv
 rtl/assert/rwb_crc_check_chk.sv

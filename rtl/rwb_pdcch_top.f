@@ -9,6 +9,9 @@ rtl/rwb_job_engine.sv
 rtl/rwb_soft_buffer.sv
 rtl/rwb_scheduler.sv
 rtl/rwb_construct_rom.sv
+rtl/rwb_node_classify.sv
+rtl/rwb_position_store.sv
+rtl/rwb_osd_table_build.sv
 rtl/rwb_code_construct.sv
 rtl/rwb_rate_recovery.sv
 rtl/rwb_list_decoder.sv
@@ -20,5 +23,7 @@ rtl/rwb_result_writer.sv
 rtl/rwb_pdcch_top.sv
 rtl/rwb_desc_check.sv
 rtl/rwb_node_sequencer.sv
+rtl/rwb_node_prep.sv
+rtl/rwb_node_end.sv
 rtl/rwb_soft_gather.sv
 rtl/rwb_osd_table_store.sv

@@ -4,13 +4,14 @@ from .block import (COUNTERS, Beat, IRQ_ERROR, IRQ_MALFORMED, IRQ_STREAM, REG_CT
                     REG_IRQ_ENABLE, REG_IRQ_STATUS, REG_OSD_FLOOR, REG_OSD_THRESHOLD, REG_RING_BASE_HI,
                     REG_RING_BASE_LO, REG_RING_HEAD, REG_RING_SIZE, REG_RING_TAIL, REG_STATUS,
                     REG_STREAM_TIMEOUT)
-from .construct import CCE_VALUES, CRC, build_code
-from .decoder import decode
+from .construct import CCE_VALUES, CRC, PUNCTURING, REPETITION, SHORTENING, build_code
+from .decoder import DecodeResult, decode
 from .job import candidate_values, select_member
 from .channel import SOFT_MAX, SOFT_MIN, quantize, transmit
 from .encode import encode_dci
-from .layout import DESCRIPTOR_BYTES, PASS, RECORD_BYTES, Descriptor
+from .layout import DESCRIPTOR_BYTES, FAIL, PASS, RECORD_BYTES, Descriptor
 from .scenario import Scenario
+from .nodes import node_program, node_program_of_mask
 from .rate_recovery import recover_fixed
 
 SCENARIOS = {}
@@ -48,6 +49,20 @@ def rnti_partner(dci_size, al_log2, rnti):
     weakest = min((bin(int(q)).count("1"), int(q), int(code.index[q])) for q in code.info_positions
                   if code.kind[q] == CRC and code.index[q] >= 8)
     return rnti ^ (1 << (23 - weakest[2]))
+
+
+def require(condition, text):
+    if not condition:
+        raise RuntimeError(text)
+
+
+def padding_shapes_program(dci_size, al_log2):
+    """True when the frozen padding bits give a node program other than the one they would give
+    as information bits."""
+    code = build_code(dci_size, al_log2)
+    information = np.zeros(code.n_size, dtype=bool)
+    information[code.info_positions] = True
+    return node_program(code) != node_program_of_mask(information)
 
 
 def search_occasion(s, desc, snr, name, dcis, wanted, attempts=400):
@@ -509,6 +524,9 @@ def all_zero_cce(s):
     occasion.set_cce(10, np.zeros(CCE_VALUES, dtype=np.int64))
     for cce in (4, 5, 6, 7):
         occasion.set_cce(cce, np.zeros(CCE_VALUES, dtype=np.int64))
+    outcomes = [decode_members(occasion.values, desc, [i])[1][0].outcome for i in range(5)]
+    require(outcomes == [PASS, FAIL, FAIL, FAIL, PASS],
+            f"all_zero_cce: outcomes {outcomes}, DCIs must pass and all-zero candidates fail")
     s.place(desc)
     s.add_occasion(occasion, "job0")
     s.setup["tail"] = 1
@@ -538,6 +556,8 @@ def two_rnti_match(s):
 def repetition(s):
     rntis = rnti_list(s, 2)
     entries = [(0, 3, 40, 1), (8, 3, 140, 2), (16, 4, 60, 3), (0, 4, 40, 1), (32, 4, 1, 1)]
+    require(all(build_code(size, level).mode == REPETITION for _, level, size, _ in entries),
+            "repetition: a candidate is not rate matched by repetition")
     desc = s.descriptor(48, entries, rntis)
     occasion = s.occasion(48, -2.0, "job0")
     s.send_dci(occasion, desc.job_tag, 0, 3, 40, rntis[0], 0.0)
@@ -555,6 +575,11 @@ def punct_short_switch(s):
     rntis = rnti_list(s, 1)
     # AL1 switches above A = 23, AL2 above A = 70
     for name, level, sizes in (("al1", 0, (22, 23, 24, 25)), ("al2", 1, (69, 70, 71, 72))):
+        modes = [build_code(size, level).mode for size in sizes]
+        require(modes == [PUNCTURING, PUNCTURING, SHORTENING, SHORTENING],
+                f"punct_short_switch: {name} modes {modes}")
+        require(node_program(build_code(sizes[1], level)) != node_program(build_code(sizes[2], level)),
+                f"punct_short_switch: {name} keeps its node program across the switch")
         entries = [(2 * i * (level + 1), level, size, 1) for i, size in enumerate(sizes)]
         simple_job(s, name, 8 * (level + 1), entries, rntis,
                    [(i, 0) for i in range(4)], es_n0_db=6.0)
@@ -565,6 +590,10 @@ def punct_short_switch(s):
 def smallest_dci(s):
     rntis = rnti_list(s, 1)
     groups = [(1, 2, 3, 4), (5, 6, 7, 8), (9, 10, 11, 12)]
+    # The padding bits must reach the node program, so that a fast node holds frozen padding.
+    require(all(padding_shapes_program(size, level) for sizes in groups for size in sizes
+                if size < 12 for level in (0, 1)),
+            "smallest_dci: the padding does not change a node program")
     for job, sizes in enumerate(groups):
         entries = [(i, 0, size, 1) for i, size in enumerate(sizes)]
         entries += [(4 + 2 * i, 1, size, 1) for i, size in enumerate(sizes)]
@@ -711,6 +740,56 @@ def dup_disabled(s):
         s.sent.setdefault(mine.job_tag, []).extend(part.sent[desc.job_tag])
     s.setup["tail"] = 3
     s.notes.append("the duplicate scenarios' occasions with dup_enable 0, so no record is flagged")
+def record_fields(record):
+    payload = b"" if record.payload is None else bytes(np.asarray(record.payload, dtype=np.uint8))
+    return (record.outcome, record.rnti_index, record.multiple_match, record.metric,
+            record.confidence, payload)
+
+
+def without_rerank(result):
+    """The decode as it would end without the final re-rank, with the paths in rank order."""
+    inverse = np.argsort(result.order)
+    return DecodeResult(result.metrics[inverse], result.alive[inverse], result.payloads[inverse],
+                        result.offset, result.early_end, np.arange(inverse.size))
+
+
+@scenario
+def rerank_tail(s):
+    # Shortening freezes the last positions of the code, so RATE0 nodes follow the last split. At
+    # the soft-value scale of the other tests their LLRs stay positive and add nothing, so the
+    # DCI's soft values are scaled by ten and clipped, as a demapper with a large output scale
+    # would give them. The draw is kept when skipping the final re-rank changes a record.
+    rntis = rnti_list(s, 2)
+    rntis[1] = rnti_partner(71, 1, rntis[0])
+    entries = [(0, 1, 71, 0x3), (0, 1, 71, 0x1), (0, 1, 71, 0x2), (2, 0, 40, 0x1)]
+    desc = s.descriptor(4, entries, rntis)
+    members = [0, 1, 2]
+    span = slice(0, 2 * CCE_VALUES)
+    for attempt in range(4000):
+        occasion = s.occasion(4, 3.0, "job0", attempt)
+        snr = float(s.rng("snr", attempt).uniform(0.0, 4.0))
+        payload = s.rng("payload", "job0", attempt).integers(0, 2, 71).astype(np.uint8)
+        occasion.place_dci(0, 1, payload, rntis[0], snr)
+        occasion.values[span] = np.clip(10 * occasion.values[span], -32, 31)
+        result, records = decode_members(occasion.values, desc, members)
+        if result.early_end:
+            continue
+        plain = without_rerank(result)
+        changed = [record_fields(record) != record_fields(select_member(plain, e.rnti_mask, desc.rnti,
+                                                                        e.dci_size))
+                   for record, e in zip(records, [desc.candidates[i] for i in members])]
+        if any(changed):
+            break
+    else:
+        raise RuntimeError("rerank_tail: no draw where the final re-rank changes a record")
+    require(build_code(71, 1).mode == SHORTENING, "rerank_tail: the candidate is not shortened")
+    s.sent.setdefault(desc.job_tag, []).append((0, 1, 71, rntis[0], payload))
+    s.place(desc)
+    s.add_occasion(occasion, "job0")
+    s.setup["tail"] = 1
+    order = " ".join(str(int(q)) for q in result.order)
+    s.notes.append(f"draw {attempt}: final order by rank {order}, records of candidates "
+                   f"{[i for i, c in zip(members, changed) if c]} change without the re-rank")
 
 
 # PERFORMANCE

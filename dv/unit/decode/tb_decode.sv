@@ -18,6 +18,7 @@ module tb_decode;
     logic [MaxRnti-1:0] union_mask;
     logic [RntiW-1:0] rnti[MaxRnti];
     pos_entry_t map[$];
+    node_entry_t nodes[$];
     logic [CrcW-1:0] rows[$];
     logic [LlrW-1:0] llr[$];
     int early;
@@ -37,16 +38,18 @@ module tb_decode;
   logic                                        rr_dec_llr_half;
   logic           [LlrWordAddrW-1:0]           rr_dec_llr_addr;
   logic           [       Lanes-1:0][LlrW-1:0] rr_dec_llr_data;
-  logic                                        dec_cc_map_req_valid;
-  logic           [       SlotW-1:0]           dec_cc_map_req_slot;
-  logic           [        PosW-1:0]           dec_cc_map_req_pos;
-  logic                                        cc_dec_map_valid;
-  pos_entry_t                                  cc_dec_map;
-  logic                                        dec_cc_row_req_valid;
-  logic           [       SlotW-1:0]           dec_cc_row_req_slot;
-  logic           [          KW-1:0]           dec_cc_row_req_index;
-  logic                                        cc_dec_row_valid;
-  logic           [        CrcW-1:0]           cc_dec_row;
+  logic                                        dec_cc_node_req_valid;
+  logic           [       SlotW-1:0]           dec_cc_node_req_slot;
+  logic           [  NodeIndexW-1:0]           dec_cc_node_req_index;
+  logic                                        cc_dec_node_valid;
+  node_entry_t                                 cc_dec_node;
+  logic                                        dec_cc_pos_req_valid;
+  logic           [       SlotW-1:0]           dec_cc_pos_req_slot;
+  logic           [      PosW-2-1:0]           dec_cc_pos_req_word;
+  logic                                        pos_valid_d1;
+  pos_row_t       [    PosLanes-1:0]           pos_row_d1;
+  logic                                        cc_dec_pos_valid;
+  pos_row_t       [    PosLanes-1:0]           cc_dec_pos;
   logic                                        sched_dec_start_valid;
   logic                                        sched_dec_start_ready;
   decode_req_t                                 sched_dec_start;
@@ -59,8 +62,9 @@ module tb_decode;
 
   // BENCH STATE
   decode_case                                  cases                  [$];
-  pos_entry_t                                  slot_map               [2] [MaxN];
-  logic           [        CrcW-1:0]           slot_rows              [2] [ 256];
+  pos_entry_t                                  slot_map               [2] [    MaxN];
+  logic           [        CrcW-1:0]           slot_rows              [2] [     256];
+  node_entry_t                                 slot_nodes             [2] [MaxNodes];
   member_result_t                              result_queue           [$];
   string                                       result_names           [$];
   int unsigned                                 cycle;
@@ -72,6 +76,8 @@ module tb_decode;
   int unsigned                                 reuse_count;
   int unsigned                                 kill_count;
   int unsigned                                 early_count;
+  int unsigned                                 split_count;
+  int unsigned                                 split_cycles;
   string                                       vector_path;
 
   rwb_decode_path u_dut (
@@ -81,16 +87,16 @@ module tb_decode;
       .rr_dec_llr_half       (rr_dec_llr_half),
       .rr_dec_llr_addr       (rr_dec_llr_addr),
       .rr_dec_llr_data       (rr_dec_llr_data),
-      .dec_cc_map_req_valid  (dec_cc_map_req_valid),
-      .dec_cc_map_req_slot   (dec_cc_map_req_slot),
-      .dec_cc_map_req_pos    (dec_cc_map_req_pos),
-      .cc_dec_map_valid      (cc_dec_map_valid),
-      .cc_dec_map            (cc_dec_map),
-      .dec_cc_row_req_valid  (dec_cc_row_req_valid),
-      .dec_cc_row_req_slot   (dec_cc_row_req_slot),
-      .dec_cc_row_req_index  (dec_cc_row_req_index),
-      .cc_dec_row_valid      (cc_dec_row_valid),
-      .cc_dec_row            (cc_dec_row),
+      .dec_cc_node_req_valid (dec_cc_node_req_valid),
+      .dec_cc_node_req_slot  (dec_cc_node_req_slot),
+      .dec_cc_node_req_index (dec_cc_node_req_index),
+      .cc_dec_node_valid     (cc_dec_node_valid),
+      .cc_dec_node           (cc_dec_node),
+      .dec_cc_pos_req_valid  (dec_cc_pos_req_valid),
+      .dec_cc_pos_req_slot   (dec_cc_pos_req_slot),
+      .dec_cc_pos_req_word   (dec_cc_pos_req_word),
+      .cc_dec_pos_valid      (cc_dec_pos_valid),
+      .cc_dec_pos            (cc_dec_pos),
       .sched_dec_start_valid (sched_dec_start_valid),
       .sched_dec_start_ready (sched_dec_start_ready),
       .sched_dec_start       (sched_dec_start),
@@ -122,12 +128,30 @@ module tb_decode;
   end
 
   // CONSTRUCTION READ PORTS
+  // The node port answers a cycle after the request and the position port two cycles after.
+  // Indices past the program read as zero entries, as construction's table does.
+  function automatic pos_row_t position_row(int slot, int position);
+    pos_row_t row;
+    row.entry = slot_map[slot][position];
+    case (row.entry.kind)
+      POS_PAYLOAD: row.row = slot_rows[slot][row.entry.index];
+      POS_CRC: row.row = CrcW'(1) << row.entry.index[4:0];
+      default: row.row = '0;
+    endcase
+    return row;
+  endfunction
+
   always @(posedge clk) begin
-    cc_dec_map_valid <= dec_cc_map_req_valid;
-    cc_dec_row_valid <= dec_cc_row_req_valid;
-    cc_dec_map       <= dec_cc_map_req_valid ? slot_map[dec_cc_map_req_slot][dec_cc_map_req_pos] :
-        pos_entry_t'('x);
-    cc_dec_row <= dec_cc_row_req_valid ? slot_rows[dec_cc_row_req_slot][dec_cc_row_req_index] : 'x;
+    cc_dec_node_valid <= dec_cc_node_req_valid;
+    cc_dec_node <= dec_cc_node_req_valid ? slot_nodes[dec_cc_node_req_slot][dec_cc_node_req_index] :
+        node_entry_t'('x);
+    pos_valid_d1 <= dec_cc_pos_req_valid;
+    for (int lane = 0; lane < PosLanes; lane++) begin
+      pos_row_d1[lane] <= dec_cc_pos_req_valid ?
+          position_row(int'(dec_cc_pos_req_slot), PosLanes * int'(dec_cc_pos_req_word) + lane) : 'x;
+    end
+    cc_dec_pos_valid <= pos_valid_d1;
+    cc_dec_pos       <= pos_row_d1;
   end
 
   // COVERAGE COUNTERS
@@ -143,17 +167,34 @@ module tb_decode;
         end
       end
     end
-    if (rst_n && u_dut.u_list_manager.valid_m3 && !u_dut.u_list_manager.all_dead) begin
+    if (rst_n && u_dut.u_list_manager.lm_ld_clone_valid &&
+        !u_dut.u_list_manager.u_node_end.all_dead) begin
       for (int slot = 0; slot < Paths; slot++) begin
-        if (u_dut.u_list_manager.active_m3[slot] &&
-            u_dut.u_list_manager.alive_next[slot] == '0 &&
-            u_dut.u_list_manager.alive_source[slot] != '0) begin
+        if (u_dut.u_list_manager.active_q[slot] &&
+            u_dut.u_list_manager.u_node_end.alive_next[slot] == '0 &&
+            u_dut.u_list_manager.u_node_end.alive_source[slot] != '0) begin
           kill_count <= kill_count + 1;
         end
       end
     end
     if (rst_n && u_dut.lm_crc_final_valid && u_dut.lm_crc_final_early) begin
       early_count <= early_count + 1;
+    end
+  end
+
+  // SPLIT LOOP
+  // Cycles from one split's launch to the next one of the same node
+  int unsigned last_split_cycle;
+  bit          node_first_split;
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_list_manager.node_start) node_first_split <= 1'b1;
+    if (rst_n && u_dut.u_list_manager.split_go_q) begin
+      if (!node_first_split) begin
+        split_count  <= split_count + 1;
+        split_cycles <= split_cycles + (cycle - last_split_cycle);
+      end
+      node_first_split <= 1'b0;
+      last_split_cycle <= cycle;
     end
   end
 
@@ -246,6 +287,23 @@ module tb_decode;
         item.map.push_back(entry);
       end
       values = $fscanf(fd, " %s %d", word, count);
+      if (word != "nodes")
+        $fatal(1, "vector file: expected nodes in %s, found %s", item.name, word);
+      if (count < 1) $fatal(1, "vector file: empty node program in %s", item.name);
+      for (int node = 0; node < count; node++) begin
+        node_entry_t entry;
+        int size_log2;
+        int first;
+        values = $fscanf(fd, " %d %d %d", kind, size_log2, first);
+        if (values != 3) $fatal(1, "vector file: short nodes line in %s", item.name);
+        entry.kind      = node_kind_e'(kind);
+        entry.size_log2 = NLog2W'(size_log2);
+        entry.first     = PosW'(first);
+        entry.last      = (node == count - 1);
+        item.nodes.push_back(entry);
+      end
+      values = $fscanf(fd, " %s %d", word, count);
+      if (word != "rows") $fatal(1, "vector file: expected rows in %s, found %s", item.name, word);
       for (int k = 0; k < count; k++) begin
         values = $fscanf(fd, " %h", value);
         item.rows.push_back(CrcW'(value));
@@ -327,6 +385,10 @@ module tb_decode;
       slot_map[slot][position] = item.map[position];
     end
     for (int k = 0; k < 256; k++) slot_rows[slot][k] = (k < item.rows.size()) ? item.rows[k] : 'x;
+    if (item.nodes.size() > MaxNodes) $fatal(1, "%s: %0d nodes", item.name, item.nodes.size());
+    for (int node = 0; node < MaxNodes; node++) begin
+      slot_nodes[slot][node] = (node < item.nodes.size()) ? item.nodes[node] : '0;
+    end
   endfunction
 
   // ONE DECODE
@@ -394,12 +456,12 @@ module tb_decode;
              item.final_metric[place]
              ));
       end
-      if (u_dut.u_list_manager.alive_q[slot] !== item.final_alive[place]) begin
+      if (u_dut.u_list_manager.lm_crc_alive[slot] !== item.final_alive[place]) begin
         fail($sformatf(
              "%s: alive mask at position %0d is %h, model %h",
              item.name,
              place,
-             u_dut.u_list_manager.alive_q[slot],
+             u_dut.u_list_manager.lm_crc_alive[slot],
              item.final_alive[place]
              ));
       end
@@ -479,7 +541,14 @@ module tb_decode;
     join
 
     if (!timed_out) begin
-      if (item.perf != 0) $display("PERF candidate_cycles=%0d", cycle - start);
+      if (item.perf != 0) begin
+        $display("PERF case=%s n=%0d k=%0d nodes=%0d cycles=%0d", item.name, 1 << item.n_log2,
+                 ((item.dci_size > 12) ? item.dci_size : 12) + CrcW, item.nodes.size(),
+                 cycle - start);
+        if (item.n_log2 == MaxNLog2 && item.dci_size == MaxA) begin
+          $display("PERF candidate_cycles=%0d", cycle - start);
+        end
+      end
       @(posedge clk);
       check_final(item);
       query_members(item);
@@ -523,6 +592,8 @@ module tb_decode;
     reuse_count            = 0;
     kill_count             = 0;
     early_count            = 0;
+    split_count            = 0;
+    split_cycles           = 0;
     rr_dec_llr_valid       = 1'b0;
     rr_dec_llr_half        = 1'b0;
     rr_dec_llr_addr        = '0;
@@ -559,6 +630,10 @@ module tb_decode;
     end
 
     repeat (10) @(posedge clk);
+    if (split_count != 0) begin
+      $display("PERF split_cycles=%0d.%02d over %0d splits", split_cycles / split_count,
+               (100 * split_cycles / split_count) % 100, split_count);
+    end
     if (failures != 0) $error("tb_decode: %0d mismatches", failures);
     $display("%0d passed, %0d failed", passed_cases, failed_cases);
     $finish;
