@@ -450,8 +450,8 @@ def punct_short_switch(s):
         modes = [build_code(size, level).mode for size in sizes]
         require(modes == [PUNCTURING, PUNCTURING, SHORTENING, SHORTENING],
                 f"punct_short_switch: {name} modes {modes}")
-        require(node_program(build_code(sizes[1], level)) != node_program(build_code(sizes[2], level)),
-                f"punct_short_switch: {name} keeps its node program across the switch")
+        below, above = (node_program(build_code(size, level)) for size in sizes[1:3])
+        require(below != above, f"punct_short_switch: {name} keeps its node program across the switch")
         entries = [(2 * i * (level + 1), level, size, 1) for i, size in enumerate(sizes)]
         simple_job(s, name, 8 * (level + 1), entries, rntis,
                    [(i, 0) for i in range(4)], es_n0_db=6.0)
@@ -540,9 +540,11 @@ def rerank_tail(s):
         if result.early_end:
             continue
         plain = without_rerank(result)
-        changed = [record_fields(record) != record_fields(select_member(plain, e.rnti_mask, desc.rnti,
-                                                                        e.dci_size))
-                   for record, e in zip(records, [desc.candidates[i] for i in members])]
+        changed = []
+        for record, index in zip(records, members):
+            entry = desc.candidates[index]
+            unranked = select_member(plain, entry.rnti_mask, desc.rnti, entry.dci_size)
+            changed.append(record_fields(record) != record_fields(unranked))
         if any(changed):
             break
     else:

@@ -14,7 +14,8 @@ def f(a, b):
 
 
 def program(info, first, size):
-    """Fast nodes of positions first to first + size - 1, by the rule table, as (type, first, size)."""
+    """Fast nodes of positions first to first + size - 1 by the rule table, each (type, first,
+    size)."""
     window = info[first:first + size]
     if not any(window):
         return [("RATE0", first, size)]
@@ -30,7 +31,8 @@ def program(info, first, size):
 
 
 def node_llrs(alpha, u, first, size):
-    """LLRs of the node at first of the given size, from the subtree LLRs alpha and its decided u."""
+    """LLRs of the node at first of the given size, from the subtree LLRs alpha and its decided
+    u."""
     if len(alpha) == size:
         return list(alpha)
     m = len(alpha) // 2

@@ -3,14 +3,14 @@ import py3gpp
 import pytest
 
 from rwb_model.channel import named_rng, noise_only, quantize, transmit
-from rwb_model.construct import CRC, FROZEN, PAYLOAD, build_code
+from rwb_model.construct import CRC, PAYLOAD, build_code
 from rwb_model.crc import rnti_mask_word
 from rwb_model.decoder import decode
 from rwb_model.encode import crc_attached, encode_dci, polar_transform
 from rwb_model.fast_decoder import fast_list_decode, program_arrays
 from rwb_model.job import select_member
 from rwb_model.layout import PASS
-from rwb_model.nodes import RATE0, RATE1, REP, SPC, node_program
+from rwb_model.nodes import RATE0, RATE1, REP, SPC
 from rwb_model.rate_recovery import recover_fixed
 from rwb_model.tables import reliability_sequence
 
