@@ -54,6 +54,7 @@ module rwb_result_writer
   localparam int unsigned BeatCountW = CandW + 2;  // up to 96 record beats
   localparam int unsigned OpenW = 4;  // record bursts awaiting B, at most 7
   localparam int unsigned BoundaryW = 9;
+  localparam int unsigned PageW = ADDR_W - 12;
 
   typedef enum logic [1:0] {
     WR_IDLE,
@@ -92,6 +93,9 @@ module rwb_result_writer
   logic           [   BoundaryW-1:0] aw_to_boundary;
   logic           [  BeatCountW-1:0] aw_limit;
   logic           [  BeatCountW-1:0] aw_length;
+  logic           [   BoundaryW-1:0] aw_offset_next;
+  logic           [       PageW-1:0] aw_page_step;
+  logic           [       PageW-1:0] aw_page_next;
   logic           [ BurstCountW-1:0] pending_bursts_q;
 
   // BURST QUEUE
@@ -240,11 +244,17 @@ module rwb_result_writer
     end
   end
 
+  // The page number is incremented beside the length logic and picked by the carry out of the
+  // beat offset, to keep the burst length out of a carry chain as wide as the address.
+  assign aw_offset_next = BoundaryW'(aw_addr_q[11:4]) + BoundaryW'(aw_length);
+  assign aw_page_step   = aw_addr_q[ADDR_W-1:12] + 1'b1;
+  assign aw_page_next   = aw_offset_next[8] ? aw_page_step : aw_addr_q[ADDR_W-1:12];
+
   always_ff @(posedge clk) begin
     if (job_accept) begin
       aw_addr_q <= eng_wr_job.result_addr[ADDR_W-1:0];
     end else if (aw_load_record) begin
-      aw_addr_q <= aw_addr_q + (ADDR_W'(aw_length) << 4);
+      aw_addr_q[ADDR_W-1:4] <= {aw_page_next, aw_offset_next[7:0]};
     end
   end
 
