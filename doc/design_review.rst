@@ -80,7 +80,9 @@ Scenario names refer to the top-level tests (``dv/tests/top_tests.txt``).
      - target miss
      - Score and total run over the E transmitted positions only, with a
        programmable floor on the total.
-     - not yet covered, OSD is not built
+     - ``osd_all_zero_floor`` and ``osd_threshold_reject``, the model's
+       all-zero self-test, and the per-level false-alarm run of ``make
+       osd-targets``
    * - R8
      - Frozen leaves after the last split changed metrics with no selection,
        so the best-ranked passing path was not the best-metric one and the
@@ -88,33 +90,37 @@ Scenario names refer to the top-level tests (``dv/tests/top_tests.txt``).
      - wrong result
      - The paths are re-ranked by final metric before the CRC selection and
        the confidence.
-     - the decode unit bench case ``rerank_frozen_tail``, whose frozen tail
-       reorders the paths, and every bench case, which compares metrics and
-       selection in re-rank order with the model. No top-level scenario is
-       built to reorder the paths
+     - ``rerank_tail``, whose trailing RATE0 nodes change a record unless
+       the paths are re-ranked, the decode unit bench case
+       ``rerank_frozen_tail``, and every bench case, which compares metrics
+       and selection in re-rank order with the model
    * - R9
      - The OSD first pass did the product, pivot search and update of the
        64x64 register in one cycle, about 3.3 ns.
      - target miss
      - The product is computed one cycle ahead and corrected with the pivot
        taken meanwhile.
-     - not yet covered, OSD is not built
+     - synthesis of ``rwb_osd_basis`` alone (+465 ps), the OSD unit bench
+       against galois-checked model pivots at one column a cycle, and the
+       proof of the first pass in ``make formal``
    * - R10
      - The OSD column engine needed all table rows every cycle from a
        one-port SRAM, so an N = 512 attempt overran the budget.
      - target miss
      - A compact flop copy of the pair's table is loaded at the start of
        each attempt.
-     - not yet covered, OSD is not built
+     - the OSD unit bench, which checks one column a cycle and the attempt's
+       cycle bound, and the bound assertion in the OSD checker
    * - R11
      - The budget counted from activation and the job target from the
        descriptor read, so OSD packed to the budget pushed the test job past
        24,000 cycles.
      - target miss
-     - The budget rule is restated (see S3) and the write-back reserve is
-       charged before each attempt.
-     - not yet covered, the budget is not built. ``make perf`` measures the
-       job end to end
+     - The reserve covers the write-back and one descriptor fetch and is
+       charged before each attempt. The budget start of this fix is replaced
+       by R15.
+     - ``make perf``, the test plan's job with OSD enabled and a budget of
+       24,000, measured end to end
    * - R12
      - The sorter's 512 x 9-bit table needs four writes per cycle, so it is
        flops, and it is over the 4,096-bit limit.
@@ -122,7 +128,7 @@ Scenario names refer to the top-level tests (``dv/tests/top_tests.txt``).
      - Split into two halves of 256 entries.
      - ``dv/unit/sort``, and synthesis of ``rwb_reliability_sort`` alone
 
-Further cases found by reading the plan and the requirements:
+A second reading of the plan found five more faults:
 
 .. list-table::
    :header-rows: 1
@@ -133,7 +139,7 @@ Further cases found by reading the plan and the requirements:
      - Severity
      - Fix
      - Covered by
-   * - S1
+   * - R13
      - With the dead flag in the selection key, an all-zero candidate with
        one RNTI keeps four live paths at every CRC bit, because the live
        parents' children outrank every dead child. Four paths pass and a
@@ -144,37 +150,49 @@ Further cases found by reading the plan and the requirements:
        early end.
      - ``all_zero_cce``, the model's all-zero self-test (eight sizes from 1
        to 140 bits at every level where K is no larger than E, each decoded
-       with eight random RNTIs, one RNTI per decode) and the decode unit
-       bench case ``all_zero_one_rnti``
-   * - S2
+       with eight random RNTIs, one RNTI per decode), the model's noise-only
+       checks with one and eight RNTIs, and the decode unit bench case
+       ``all_zero_one_rnti``. With fast nodes a model that ranks dead paths
+       last passed the noise-only and all-zero checks too, so the fault is
+       caught by the decode bench's path-by-path comparison of metrics and
+       alive masks with the model, not by the false-alarm counts
+   * - R14
      - The timeout expired before a late occasion's first beat. The block
        then dropped up to the next ``tuser`` beat, which was the late
        occasion itself, so it bound to the next descriptor and every later
        job slipped by one.
      - wrong result
-     - The timeout counts only after an occasion's first beat, so a late
-       occasion still binds to its own descriptor.
-     - ``late_occasion``
-   * - S3
+     - ``tuser[8:1]`` carries the occasion number on the first beat and the
+       descriptor gives the number it expects. A behind occasion is dropped,
+       and an ahead one ends the waiting job as UNDERRUN. The timeout counts
+       only after an occasion's first beat.
+     - ``late_occasion``, ``occasion_late_after_timeout``,
+       ``occasion_skipped``, ``occasion_behind``, ``occasion_wrap`` and the
+       soft buffer bench's occasion cases
+   * - R15
      - A prefetched job's OSD budget ran while it waited about 200,000
        cycles for its occasion, so every OSD attempt was refused.
      - target miss
      - The budget counts from the later of the job's first beat and the
-       release of the decoder by the previous job (Decoder algorithm,
-       section OSD, fast nodes and duplicate removal).
-     - not yet covered, the budget is not built
-   * - S4
+       cycle the previous job left the scheduler (Decoder algorithm, section
+       OSD).
+     - ``osd_late_occasion``, whose occasion comes 60,000 cycles after the
+       previous job with a budget of 20,000 that fits only from its first
+       beat
+   * - R16
      - The expected last beat came without ``tlast`` and the next beat was
        the next occasion's ``tuser`` beat. Dropping up to ``tlast`` threw
        that occasion away and shifted every later job by one.
      - wrong result
      - Dropping ends at a ``tlast`` beat or just before a ``tuser`` beat,
        which starts the next occasion.
-     - ``missing_tlast``, ``missing_tlast_extra``
-   * - S5
+     - ``missing_tlast``, ``missing_tlast_extra``, ``missing_tlast_numbered``
+       and the soft buffer bench case of a missing ``tlast`` followed by the
+       next first beat
+   * - R17
      - Two held jobs with 20 OSD-eligible pairs each need 40 table entries,
        but the store had 20, so a retry could read another code's table.
      - data corruption
      - The store has 40 entries, 20 for each job parity (Decoder
-       algorithm, section OSD, fast nodes and duplicate removal).
-     - not yet covered, OSD is not built
+       algorithm, section OSD).
+     - ``osd_two_jobs_held`` and the table store bench

@@ -55,7 +55,7 @@ Model self-tests
 - the noise-only false-alarm checks with one RNTI (at most 2 passes in
   2,000 candidates at AL1 to AL8) and, for the fast nodes, with one and with
   eight RNTIs (no pass in 3,000 candidates each, at all five levels with 20 to
-  140 bits), so that CRC bits cannot steer the selection (S1). The
+  140 bits), so that CRC bits cannot steer the selection (R13). The
   all-zero rule.
 
 Unit benches
@@ -129,7 +129,7 @@ Top-level scenarios
    * - ``early_tlast``, ``tuser_mid_occasion``, ``timeout_mid_occasion``
      - UNDERRUN and resynchronisation (R3)
    * - ``missing_tlast``, ``missing_tlast_extra``
-     - OVERRUN, and the next occasion kept with its own descriptor (S4)
+     - OVERRUN, and the next occasion kept with its own descriptor (R16)
    * - ``missing_tlast_numbered``
      - occasion 41 without ``tlast`` directly followed by the first beat of
        42, each decoded by its own descriptor
@@ -152,7 +152,7 @@ Top-level scenarios
      - the first beat of occasion 2 ends job 1, waits through an abort with
        no job held, and is decoded by job 2, posted after the abort
    * - ``late_occasion``
-     - an occasion that starts long after the timeout value (S2)
+     - an occasion that starts long after the timeout value (R14)
    * - ``reset_mid_stream``, ``reset_in_fetch``
      - a reset 20 beats into an occasion (``reset_mid_stream``), and a
        reset while descriptor 0 is read and another in the occasion of job
@@ -166,7 +166,7 @@ Top-level scenarios
        exactly, and no response from before the reset may be taken (R5)
    * - ``all_zero_cce``
      - an all-zero CCE inside a candidate and as a whole AL1 candidate (R1,
-       S1). The generator requires both DCIs to pass and the all-zero
+       R13). The generator requires both DCIs to pass and the all-zero
        candidates to fail
    * - ``two_rnti_match``, ``merged``
      - multiple-match flag and per-member selection, each drawn until the
@@ -258,10 +258,10 @@ With the units that are not built:
   reduction (R9) and its one-column-per-cycle throughput (R10).
 - OSD budget: a prefetched job whose occasion arrives late still runs its
   OSD attempts within its budget, counted from its first beat or the
-  decoder's release (S3), and the test plan's job with OSD enabled and
+  decoder's release (R15), and the test plan's job with OSD enabled and
   budget 24,000 (R11).
 - OSD table store: two held jobs with 20 eligible pairs each, so every
-  retry reads its own code's table (S5).
+  retry reads its own code's table (R17).
 - Duplicate removal, against the model's extended rules.
 
 For sign-off:
