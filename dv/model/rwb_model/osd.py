@@ -1,0 +1,259 @@
+from dataclasses import dataclass
+from functools import lru_cache
+
+import numpy as np
+from numba import njit
+
+from .construct import CRC, PAYLOAD, PUNCTURING, REPETITION, build_code
+from .crc import rnti_mask_word
+
+OSD_MAX_DCI_SIZE = 56
+FREE_BITS = 8
+FIXED_CRC_BITS = 16
+TRANSFORM_ROWS = 64
+THRESHOLD_ONE = 65536
+
+
+@dataclass(frozen=True)
+class OsdCode:
+    code: object
+    message_bits: int
+    rows: np.ndarray          # g_i by position, message bits
+    crc_rows: np.ndarray      # by position, bit t set for CRC t < 16
+    columns: np.ndarray       # G_j
+    crc_columns: np.ndarray   # CRC bits t < 16 whose constants make up Q_j
+    transmitted: np.ndarray   # T as a boolean per position
+
+
+def _superset_xor(values):
+    """XOR of values[i] over every i with (i & j) == j, for every j."""
+    out = np.array(values, dtype=np.uint64)
+    step = 1
+    while step < out.size:
+        view = out.reshape(-1, 2, step)
+        view[:, 0, :] ^= view[:, 1, :]
+        step *= 2
+    return out
+
+
+def transmitted_positions(code):
+    pattern = code.subblock
+    mask = np.zeros(code.n_size, dtype=bool)
+    if code.mode == REPETITION:
+        mask[:] = True
+    elif code.mode == PUNCTURING:
+        mask[pattern[code.n_size - code.e_size:]] = True
+    else:
+        mask[pattern[: code.e_size]] = True
+    return mask
+
+
+@lru_cache(maxsize=None)
+def build_osd_code(dci_size, al_log2):
+    code = build_code(dci_size, al_log2)
+    if dci_size > OSD_MAX_DCI_SIZE:
+        raise ValueError(f"A={dci_size} is over the OSD limit of {OSD_MAX_DCI_SIZE}")
+    message_bits = dci_size + FREE_BITS
+    rows = np.zeros(code.n_size, dtype=np.uint64)
+    crc_rows = np.zeros(code.n_size, dtype=np.uint64)
+    for position in code.info_positions:
+        kind = code.kind[position]
+        index = int(code.index[position])
+        if kind == PAYLOAD:
+            rows[position] = np.uint64(1 << index)
+        elif kind == CRC and index < FIXED_CRC_BITS:
+            row = 0
+            for k in range(dci_size):
+                if (int(code.payload_rows[k]) >> index) & 1:
+                    row |= 1 << k
+            rows[position] = np.uint64(row)
+            crc_rows[position] = np.uint64(1 << index)
+        elif kind == CRC:
+            rows[position] = np.uint64(1 << (dci_size + index - FIXED_CRC_BITS))
+    return OsdCode(code, message_bits, rows, crc_rows, _superset_xor(rows),
+                   _superset_xor(crc_rows), transmitted_positions(code))
+
+
+def crc_constant(code, rnti):
+    """offset XOR mask_r over the 16 CRC bits that follow from the payload."""
+    return (code.crc_offset ^ rnti_mask_word(int(rnti))) & ((1 << FIXED_CRC_BITS) - 1)
+
+
+# BIT HELPERS
+@njit(cache=True, inline="always")
+def _parity(value):
+    value ^= value >> np.uint64(32)
+    value ^= value >> np.uint64(16)
+    value ^= value >> np.uint64(8)
+    value ^= value >> np.uint64(4)
+    value ^= value >> np.uint64(2)
+    value ^= value >> np.uint64(1)
+    return int(value & np.uint64(1))
+
+
+@njit(cache=True, inline="always")
+def _lowest_bit(value):
+    index = 0
+    while ((value >> np.uint64(index)) & np.uint64(1)) == 0:
+        index += 1
+    return index
+
+
+# BASIS
+@njit(cache=True)
+def find_basis(columns, order, message_bits):
+    """Transform rows, pivot column by row, pivots in the order found, basis flag by position."""
+    transform = np.zeros(TRANSFORM_ROWS, dtype=np.uint64)
+    for p in range(TRANSFORM_ROWS):
+        transform[p] = np.uint64(1) << np.uint64(p)
+    pivot_column = np.full(TRANSFORM_ROWS, -1, dtype=np.int64)
+    pivot_rows = np.full(message_bits, -1, dtype=np.int64)
+    basis = np.zeros(columns.size, dtype=np.bool_)
+    pivoted = np.uint64(0)
+    found = 0
+    for position in range(order.size):
+        if found == message_bits:
+            break
+        j = order[position]
+        column = columns[j]
+        product = np.uint64(0)
+        for p in range(message_bits):
+            if _parity(transform[p] & column):
+                product |= np.uint64(1) << np.uint64(p)
+        open_rows = product & ~pivoted
+        if open_rows == 0:
+            continue
+        pivot = _lowest_bit(open_rows)
+        for p in range(message_bits):
+            if p != pivot and ((product >> np.uint64(p)) & np.uint64(1)):
+                transform[p] ^= transform[pivot]
+        pivoted |= np.uint64(1) << np.uint64(pivot)
+        pivot_column[pivot] = j
+        pivot_rows[found] = pivot
+        basis[j] = True
+        found += 1
+    return transform, pivot_column, pivot_rows, basis
+
+
+# SCORES
+@njit(cache=True)
+def score_attempt(columns, crc_columns, hard, weight, transmitted, transform, pivot_column, basis,
+                  message_bits, constant):
+    """Order-0 and single-flip scores for one RNTI; returns (scores, order-0 message).
+
+    scores[0] is order 0 and scores[1 + p] flips pivot row p."""
+    n_size = columns.size
+    flipped = np.zeros(n_size, dtype=np.int64)
+    for j in range(n_size):
+        flipped[j] = hard[j] ^ _parity(crc_columns[j] & np.uint64(constant))
+
+    z = np.uint64(0)
+    message = np.uint64(0)
+    for p in range(message_bits):
+        if flipped[pivot_column[p]]:
+            z |= np.uint64(1) << np.uint64(p)
+            message ^= transform[p]
+
+    scores = np.zeros(message_bits + 1, dtype=np.int64)
+    delta = np.zeros(message_bits, dtype=np.int64)
+    for j in range(n_size):
+        if basis[j] or not transmitted[j]:
+            continue
+        column = columns[j]
+        product = np.uint64(0)
+        for p in range(message_bits):
+            if _parity(transform[p] & column):
+                product |= np.uint64(1) << np.uint64(p)
+        discrepancy = _parity(z & product) ^ flipped[j]
+        signed = -weight[j] if discrepancy else weight[j]
+        scores[0] += weight[j] * discrepancy
+        rest = product
+        while rest != 0:
+            p = _lowest_bit(rest)
+            delta[p] += signed
+            rest &= rest - np.uint64(1)
+    for p in range(message_bits):
+        scores[1 + p] = scores[0] + delta[p]
+        if transmitted[pivot_column[p]]:
+            scores[1 + p] += weight[pivot_column[p]]
+    return scores, message
+
+
+# ATTEMPT
+@dataclass
+class RntiOutcome:
+    rnti_index: int
+    passed: bool
+    score: int
+    payload: np.ndarray
+    crc_ok: bool
+    flip: int                 # -1 for order 0, else the pivot row flipped
+    message: int
+
+
+@dataclass
+class Attempt:
+    order: np.ndarray         # positions by descending reliability
+    pivot_rows: np.ndarray    # pivot rows in the order found
+    pivot_column: np.ndarray  # b_p by row
+    transform: np.ndarray
+    total: int
+    outcomes: list            # RntiOutcome per attempt RNTI, ascending index
+
+
+def reliability_order(llr):
+    weight = np.abs(np.asarray(llr, dtype=np.int64))
+    return np.argsort(-weight, kind="stable")
+
+
+def free_bits_match(osd_code, message, constant):
+    a_size = osd_code.code.dci_size
+    crc = constant
+    for k in range(a_size):
+        if (message >> k) & 1:
+            crc ^= int(osd_code.code.payload_rows[k])
+    expected = (crc >> FIXED_CRC_BITS) & ((1 << FREE_BITS) - 1)
+    free = (message >> a_size) & ((1 << FREE_BITS) - 1)
+    return free == expected
+
+
+def accepted(score, total, threshold, floor):
+    return score * THRESHOLD_ONE <= threshold * total and total >= floor
+
+
+def attempt(osd_code, llr, rnti_values, attempt_mask, threshold, floor):
+    """One OSD attempt on the channel LLRs for every RNTI index set in attempt_mask."""
+    code = osd_code.code
+    llr = np.asarray(llr, dtype=np.int64)
+    hard = (llr < 0).astype(np.int64)
+    weight = np.abs(llr)
+    order = reliability_order(llr)
+    transform, pivot_column, pivot_rows, basis = find_basis(osd_code.columns, order,
+                                                            osd_code.message_bits)
+    total = int(weight[osd_code.transmitted].sum())
+    a_size = code.dci_size
+    outcomes = []
+    for r in range(len(rnti_values)):
+        if not (attempt_mask >> r) & 1:
+            continue
+        fixed_constant = crc_constant(code, rnti_values[r])
+        scores, message0 = score_attempt(osd_code.columns, osd_code.crc_columns, hard, weight,
+                                         osd_code.transmitted, transform, pivot_column, basis,
+                                         osd_code.message_bits, fixed_constant)
+        best = int(np.argmin(scores))
+        message = int(message0)
+        if best > 0:
+            message ^= int(transform[best - 1])
+        full_constant = code.crc_offset ^ rnti_mask_word(int(rnti_values[r]))
+        crc_ok = free_bits_match(osd_code, message, full_constant)
+        score = int(scores[best])
+        payload = np.array([(message >> k) & 1 for k in range(a_size)], dtype=np.uint8)
+        outcomes.append(RntiOutcome(r, bool(crc_ok and accepted(score, total, threshold, floor)),
+                                    score, payload, bool(crc_ok), best - 1, message))
+    return Attempt(order, pivot_rows, pivot_column[: osd_code.message_bits].copy(), transform,
+                   total, outcomes)
+
+
+def osd_decode(dci_size, al_log2, llr, rnti_values, attempt_mask, threshold, floor):
+    return attempt(build_osd_code(dci_size, al_log2), llr, rnti_values, attempt_mask, threshold,
+                   floor)
