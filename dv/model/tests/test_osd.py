@@ -1,0 +1,213 @@
+import galois
+import numpy as np
+import pytest
+
+from rwb_model.channel import named_rng, noise_only, quantize, transmit
+from rwb_model.construct import build_code
+from rwb_model.crc import rnti_mask_word
+from rwb_model.encode import encode_dci, polar_input, polar_transform
+from rwb_model.osd import FIXED_CRC_BITS, FREE_BITS, THRESHOLD_ONE, attempt, build_osd_code
+from rwb_model.rate_recovery import recover_fixed
+
+GF2 = galois.GF(2)
+PAIRS = [(1, 0), (12, 0), (40, 0), (56, 0), (24, 1), (56, 1), (8, 2), (40, 2), (56, 3), (33, 4),
+         (56, 4)]
+RNTIS = [0x4A5B, 0x0001, 0xFFFF, 0x1234, 0xC0DE, 0x7777, 0x0F0F, 0xA5A5]
+
+
+def received_llr(code, payload, rnti, es_n0_db, rng):
+    bits = encode_dci(payload, rnti, code.al_log2)
+    return recover_fixed(code, quantize(transmit(bits, es_n0_db, rng), es_n0_db))
+
+
+def bits_of(value, count):
+    return np.array([(int(value) >> k) & 1 for k in range(count)], dtype=np.uint8)
+
+
+def message_codeword(code, message, rnti):
+    """Mother codeword of an OSD message through the encoder: payload, the CRC bits that follow
+    from it, and the free bits in place of p_16 to p_23."""
+    a_size = code.dci_size
+    crc = code.crc_offset ^ rnti_mask_word(rnti)
+    for k in range(a_size):
+        if (message >> k) & 1:
+            crc ^= int(code.payload_rows[k])
+    fixed = crc & ((1 << FIXED_CRC_BITS) - 1)
+    crc = fixed | (((message >> a_size) & ((1 << FREE_BITS) - 1)) << FIXED_CRC_BITS)
+    sequence = np.zeros(code.k_size, dtype=np.uint8)
+    sequence[:a_size] = bits_of(message, a_size)
+    sequence[code.a_padded:] = bits_of(crc, 24)
+    return polar_transform(polar_input(code, sequence))
+
+
+def column_matrix(osd_code, positions):
+    """GF(2) matrix whose column i is the generator column of positions[i]."""
+    bits = [bits_of(osd_code.columns[j], osd_code.message_bits) for j in positions]
+    return GF2(np.array(bits, dtype=np.uint8).T)
+
+
+# ROW REDUCTION
+@pytest.mark.parametrize("size,al_log2", PAIRS)
+def test_basis_against_galois(size, al_log2):
+    rng = named_rng("osd_basis", size, al_log2)
+    osd_code = build_osd_code(size, al_log2)
+    code = osd_code.code
+    rows = osd_code.message_bits
+    full = column_matrix(osd_code, range(code.n_size))
+    assert np.linalg.matrix_rank(full) == rows
+    for trial in range(3):
+        llr = received_llr(code, rng.integers(0, 2, size).astype(np.uint8), RNTIS[0], 0.0, rng)
+        result = attempt(osd_code, llr, RNTIS, 0x01, 0, 0)
+
+        # greedy basis: the pivot columns of the sorted columns' reduced row echelon form
+        echelon = column_matrix(osd_code, result.order).row_reduce()
+        chosen = [int(result.order[np.flatnonzero(row)[0]]) for row in echelon[:rows]]
+        found = [int(result.pivot_column[p]) for p in result.pivot_rows]
+        assert found == chosen
+
+        # R * G_B = I with G_B in row order, and the same R from galois
+        transform = GF2(np.array([bits_of(result.transform[p], rows) for p in range(rows)]))
+        basis = column_matrix(osd_code, [int(result.pivot_column[p]) for p in range(rows)])
+        assert np.array_equal(transform @ basis, GF2.Identity(rows))
+        assert np.array_equal(transform, np.linalg.inv(basis))
+
+
+# RECOVERY
+@pytest.mark.parametrize("size,al_log2", PAIRS)
+def test_high_snr_frame_recovered(size, al_log2):
+    rng = named_rng("osd_high_snr", size, al_log2)
+    osd_code = build_osd_code(size, al_log2)
+    for trial in range(2):
+        payload = rng.integers(0, 2, size).astype(np.uint8)
+        sender = trial + 2
+        llr = received_llr(osd_code.code, payload, RNTIS[sender], 8.0, rng)
+        result = attempt(osd_code, llr, RNTIS, 1 << sender, 6000, 1)
+        (outcome,) = result.outcomes
+        assert outcome.passed and outcome.crc_ok
+        assert np.array_equal(outcome.payload, payload)
+
+
+@pytest.mark.parametrize("size,al_log2", [(40, 0), (56, 2), (24, 4)])
+def test_order_one_repairs_most_reliable_flip(size, al_log2):
+    rng = named_rng("osd_order_one", size, al_log2)
+    osd_code = build_osd_code(size, al_log2)
+    code = osd_code.code
+    payload = rng.integers(0, 2, size).astype(np.uint8)
+    bits = encode_dci(payload, RNTIS[1], al_log2)
+    llr = recover_fixed(code, 20 * (1 - 2 * bits.astype(np.int64)))
+    clean = attempt(osd_code, llr, RNTIS, 0x02, 0, 0)
+    row = int(clean.pivot_rows[0])
+    column = int(clean.pivot_column[row])
+    llr[column] = -llr[column]
+    result = attempt(osd_code, llr, RNTIS, 0x02, THRESHOLD_ONE - 1, 0)
+    (outcome,) = result.outcomes
+    assert int(result.pivot_rows[0]) == row and int(result.pivot_column[row]) == column
+    assert outcome.flip == row
+    assert outcome.score == abs(int(llr[column]))
+    assert outcome.passed and np.array_equal(outcome.payload, payload)
+
+
+# PARITY CHECKS AND SCORES
+@pytest.mark.parametrize("size,al_log2", PAIRS)
+def test_outputs_are_codewords(size, al_log2):
+    """Every winner re-encodes to a codeword whose frozen bits are 0 and whose CRC is consistent,
+    and its score is the weighted discrepancy over the transmitted positions."""
+    rng = named_rng("osd_codewords", size, al_log2)
+    osd_code = build_osd_code(size, al_log2)
+    code = osd_code.code
+    transmitted = osd_code.transmitted
+    for trial in range(4):
+        payload = rng.integers(0, 2, size).astype(np.uint8)
+        es_n0_db = float(rng.uniform(-6.0, 2.0)) - 2.0 * al_log2
+        llr = received_llr(code, payload, RNTIS[trial], es_n0_db, rng)
+        hard = (llr < 0).astype(np.uint8)
+        weight = np.abs(llr)
+        result = attempt(osd_code, llr, RNTIS, 0xFF, THRESHOLD_ONE - 1, 0)
+        assert result.total == int(weight[transmitted].sum())
+        for outcome in result.outcomes:
+            rnti = RNTIS[outcome.rnti_index]
+            x = message_codeword(code, outcome.message, rnti)
+            u = polar_transform(x.copy())
+            frozen = np.ones(code.n_size, dtype=bool)
+            frozen[code.info_positions] = False
+            assert not u[frozen].any()
+            assert outcome.score == int((weight * (x != hard))[transmitted].sum())
+            if outcome.crc_ok:
+                expected = polar_transform(polar_input(code, np.concatenate(
+                    [np.pad(outcome.payload, (0, code.a_padded - size)),
+                     bits_of(code.crc_offset ^ rnti_mask_word(rnti) ^ _payload_crc(code, outcome.payload), 24)])))
+                assert np.array_equal(x, expected)
+
+
+def _payload_crc(code, payload):
+    crc = 0
+    for k, bit in enumerate(payload):
+        if bit:
+            crc ^= int(code.payload_rows[k])
+    return crc
+
+
+@pytest.mark.parametrize("size,al_log2", [(12, 0), (40, 2), (56, 4)])
+def test_scores_against_every_candidate(size, al_log2):
+    """Order 0 and every single flip, re-encoded one by one, give the model's scores and winner."""
+    rng = named_rng("osd_scores", size, al_log2)
+    osd_code = build_osd_code(size, al_log2)
+    code = osd_code.code
+    rows = osd_code.message_bits
+    payload = rng.integers(0, 2, size).astype(np.uint8)
+    llr = received_llr(code, payload, RNTIS[5], -2.0 - 3.0 * al_log2, rng)
+    hard = (llr < 0).astype(np.uint8)
+    weight = np.abs(llr)
+    result = attempt(osd_code, llr, RNTIS, 0x20, 0, 0)
+    (outcome,) = result.outcomes
+
+    # order 0 agrees with the hard decisions on every basis position
+    basis = [int(result.pivot_column[p]) for p in range(rows)]
+    message0 = outcome.message ^ (int(result.transform[outcome.flip]) if outcome.flip >= 0 else 0)
+    x0 = message_codeword(code, message0, RNTIS[5])
+    assert np.array_equal(x0[basis], hard[basis])
+
+    scores = []
+    for flip in range(-1, rows):
+        message = message0 ^ (int(result.transform[flip]) if flip >= 0 else 0)
+        x = message_codeword(code, message, RNTIS[5])
+        scores.append(int((weight * (x != hard))[osd_code.transmitted].sum()))
+    assert outcome.score == min(scores)
+    assert outcome.flip == scores.index(min(scores)) - 1
+
+
+# REJECTION
+@pytest.mark.parametrize("size,al_log2", [(1, 0), (40, 0), (40, 2), (56, 4)])
+def test_all_zero_rejected_by_floor(size, al_log2):
+    osd_code = build_osd_code(size, al_log2)
+    code = osd_code.code
+    llr = recover_fixed(code, np.zeros(code.e_size, dtype=np.int64))
+    result = attempt(osd_code, llr, RNTIS, 0xFF, THRESHOLD_ONE - 1, 1)
+    assert result.total == 0
+    assert not any(o.passed for o in result.outcomes)
+    assert all(o.score == 0 for o in result.outcomes)
+
+
+def test_threshold_rejects_noise():
+    rng = named_rng("osd_noise")
+    osd_code = build_osd_code(40, 2)
+    code = osd_code.code
+    for trial in range(20):
+        llr = recover_fixed(code, quantize(noise_only(code.e_size, -3.0, rng), -3.0))
+        result = attempt(osd_code, llr, RNTIS, 0xFF, 0, 0)
+        for outcome in result.outcomes:
+            assert outcome.passed == (outcome.crc_ok and outcome.score == 0)
+
+
+# SORT
+def test_sort_is_stable_on_ties():
+    rng = named_rng("osd_ties")
+    osd_code = build_osd_code(32, 1)
+    code = osd_code.code
+    soft = rng.choice([-6, -2, 2, 6], code.e_size).astype(np.int64)
+    llr = recover_fixed(code, soft)
+    result = attempt(osd_code, llr, RNTIS, 0x01, 0, 0)
+    weight = np.abs(llr)
+    expected = sorted(range(code.n_size), key=lambda j: (-int(weight[j]), j))
+    assert [int(j) for j in result.order] == expected
+    assert len(set(weight.tolist())) <= 4
