@@ -356,4 +356,5 @@ payload and outcome, and counts once in the status record's duplicates.
 Every record is compared with every other, so a record can be removed by
 any kept one, and its ``kept_index`` names the lowest index among the
 records that beat it. Records are written after the job's last outcome is
-final.
+final. The rule also applies to the records of an aborted job, where ABORTED
+records take no part.

@@ -118,9 +118,33 @@ Unit interfaces
    * - ``sched_rbuf_wr``
      - write, always taken
      - one 256-bit record into (half, index)
+   * - ``sched_dup_start`` / ``dup_sched_done``
+     - pulse, pulse
+     - runs duplicate removal over the job's half once every record is
+       final, and returns the count. Every job passes through it, enabled or
+       not, because it clears the key table
+   * - ``dup_rbuf_req``, ``osdq_rbuf_req``
+     - valid/ready, read data one cycle later
+     - read or rewrite one record of the scheduler's half. A scheduler write
+       in the same cycle wins, then the OSD queue
    * - ``wr_rbuf_rd`` / ``rbuf_wr_rd_data``
      - read port
      - one record of (half, index) one cycle later
+
+Duplicate removal
+-----------------
+
+The duplicate filter (``rwb_dup_filter``) keeps a compact key for every
+record the scheduler writes: outcome, OSD flag, size, level, CCE range,
+RNTI index, confidence and a 16-bit fold of the payload. The OSD queue's
+rewrites update the key. When the job's records are final, the filter walks
+the PASS records in index order. For each one it compares the key against
+all 48 keys in one cycle, which gives the set of records that would beat it
+if their payloads are equal. The lowest of them is read and its payload
+compared with the row's own. A match rewrites the row with ``duplicate`` and
+``kept_index``, and a fold collision drops that record from the set and
+tries the next. A job costs two cycles per PASS record plus about six per
+payload read, far below the write-back.
 
 The scheduler and the writer never use the same result half at once, because
 a half belongs to one job from fetch to status response and the job is

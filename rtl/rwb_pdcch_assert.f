@@ -16,4 +16,5 @@ rtl/assert/rwb_crc_check_chk.sv
 rtl/assert/rwb_soft_buffer_chk.sv
 rtl/assert/rwb_soft_gather_chk.sv
 rtl/assert/rwb_result_buffer_chk.sv
+rtl/assert/rwb_dup_filter_chk.sv
 rtl/assert/rwb_result_writer_chk.sv

@@ -16,6 +16,7 @@ rtl/rwb_list_manager.sv
 rtl/rwb_crc_check.sv
 rtl/rwb_decode_path.sv
 rtl/rwb_result_buffer.sv
+rtl/rwb_dup_filter.sv
 rtl/rwb_result_writer.sv
 rtl/rwb_pdcch_top.sv
 rtl/rwb_desc_check.sv

@@ -161,10 +161,36 @@ module rwb_pdcch_top
   logic                                         sched_rbuf_wr_half;
   logic            [       CandW-1:0]           sched_rbuf_wr_index;
   result_record_t                               sched_rbuf_wr_record;
+  logic                                         osdq_rbuf_req_valid;
+  logic                                         osdq_rbuf_req_write;
+  logic                                         osdq_rbuf_req_half;
+  logic            [       CandW-1:0]           osdq_rbuf_req_index;
+  result_record_t                               osdq_rbuf_req_record;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                         osdq_rbuf_req_ready;
+  logic            [     RecordW-1:0]           rbuf_osdq_rd_data;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                         dup_rbuf_req_valid;
+  logic                                         dup_rbuf_req_ready;
+  logic                                         dup_rbuf_req_write;
+  logic                                         dup_rbuf_req_half;
+  logic            [       CandW-1:0]           dup_rbuf_req_index;
+  result_record_t                               dup_rbuf_req_record;
+  logic            [     RecordW-1:0]           rbuf_dup_rd_data;
   logic                                         wr_rbuf_rd_valid;
   logic                                         wr_rbuf_rd_half;
   logic            [       CandW-1:0]           wr_rbuf_rd_index;
   logic            [     RecordW-1:0]           rbuf_wr_rd_data;
+
+  // DUPLICATE FILTER
+  logic            [        CceW-1:0]           sched_dup_wr_cce;
+  logic                                         sched_dup_start_valid;
+  dup_start_t                                   sched_dup_start;
+  logic                                         dup_sched_done_valid;
+  logic            [             7:0]           dup_sched_done_count;
+  logic                                         osdq_dup_wr_valid;
+  logic            [       CandW-1:0]           osdq_dup_wr_index;
+  result_record_t                               osdq_dup_wr_record;
 
   rwb_reset_sync u_reset_sync (
       .clk       (clk),
@@ -326,7 +352,12 @@ module rwb_pdcch_top
       .sched_rbuf_wr_valid      (sched_rbuf_wr_valid),
       .sched_rbuf_wr_half       (sched_rbuf_wr_half),
       .sched_rbuf_wr_index      (sched_rbuf_wr_index),
-      .sched_rbuf_wr_record     (sched_rbuf_wr_record)
+      .sched_rbuf_wr_record     (sched_rbuf_wr_record),
+      .sched_dup_wr_cce         (sched_dup_wr_cce),
+      .sched_dup_start_valid    (sched_dup_start_valid),
+      .sched_dup_start          (sched_dup_start),
+      .dup_sched_done_valid     (dup_sched_done_valid),
+      .dup_sched_done_count     (dup_sched_done_count)
   );
 
   rwb_code_construct u_code_construct (
@@ -402,11 +433,58 @@ module rwb_pdcch_top
       .sched_rbuf_wr_half  (sched_rbuf_wr_half),
       .sched_rbuf_wr_index (sched_rbuf_wr_index),
       .sched_rbuf_wr_record(sched_rbuf_wr_record),
+      .osdq_rbuf_req_valid (osdq_rbuf_req_valid),
+      .osdq_rbuf_req_ready (osdq_rbuf_req_ready),
+      .osdq_rbuf_req_write (osdq_rbuf_req_write),
+      .osdq_rbuf_req_half  (osdq_rbuf_req_half),
+      .osdq_rbuf_req_index (osdq_rbuf_req_index),
+      .osdq_rbuf_req_record(osdq_rbuf_req_record),
+      .rbuf_osdq_rd_data   (rbuf_osdq_rd_data),
+      .dup_rbuf_req_valid  (dup_rbuf_req_valid),
+      .dup_rbuf_req_ready  (dup_rbuf_req_ready),
+      .dup_rbuf_req_write  (dup_rbuf_req_write),
+      .dup_rbuf_req_half   (dup_rbuf_req_half),
+      .dup_rbuf_req_index  (dup_rbuf_req_index),
+      .dup_rbuf_req_record (dup_rbuf_req_record),
+      .rbuf_dup_rd_data    (rbuf_dup_rd_data),
       .wr_rbuf_rd_valid    (wr_rbuf_rd_valid),
       .wr_rbuf_rd_half     (wr_rbuf_rd_half),
       .wr_rbuf_rd_index    (wr_rbuf_rd_index),
       .rbuf_wr_rd_data     (rbuf_wr_rd_data)
   );
+
+  rwb_dup_filter u_dup_filter (
+      .clk                  (clk),
+      .rst_n                (rst_sync_n),
+      .sched_rbuf_wr_valid  (sched_rbuf_wr_valid),
+      .sched_rbuf_wr_index  (sched_rbuf_wr_index),
+      .sched_rbuf_wr_record (sched_rbuf_wr_record),
+      .sched_dup_wr_cce     (sched_dup_wr_cce),
+      .osdq_dup_wr_valid    (osdq_dup_wr_valid),
+      .osdq_dup_wr_index    (osdq_dup_wr_index),
+      .osdq_dup_wr_record   (osdq_dup_wr_record),
+      .sched_dup_start_valid(sched_dup_start_valid),
+      .sched_dup_start      (sched_dup_start),
+      .dup_sched_done_valid (dup_sched_done_valid),
+      .dup_sched_done_count (dup_sched_done_count),
+      .dup_rbuf_req_valid   (dup_rbuf_req_valid),
+      .dup_rbuf_req_ready   (dup_rbuf_req_ready),
+      .dup_rbuf_req_write   (dup_rbuf_req_write),
+      .dup_rbuf_req_half    (dup_rbuf_req_half),
+      .dup_rbuf_req_index   (dup_rbuf_req_index),
+      .dup_rbuf_req_record  (dup_rbuf_req_record),
+      .rbuf_dup_rd_data     (rbuf_dup_rd_data)
+  );
+
+  // OSD QUEUE PLACEHOLDER
+  assign osdq_rbuf_req_valid  = 1'b0;
+  assign osdq_rbuf_req_write  = 1'b0;
+  assign osdq_rbuf_req_half   = 1'b0;
+  assign osdq_rbuf_req_index  = '0;
+  assign osdq_rbuf_req_record = '0;
+  assign osdq_dup_wr_valid    = 1'b0;
+  assign osdq_dup_wr_index    = '0;
+  assign osdq_dup_wr_record   = '0;
 
   rwb_result_writer #(
       .ADDR_W(ADDR_W),

@@ -219,6 +219,27 @@ package rwb_pkg;
     logic                          parity;
   } job_ctx_t;
 
+  // DUPLICATE REMOVAL
+  localparam int unsigned DupHashW = 16;
+
+  // Compact form of one record, compared before any payload is read
+  typedef struct packed {
+    logic [DupHashW-1:0]    hash;
+    logic [ConfidenceW-1:0] confidence;
+    logic [RntiIndexW-1:0]  rnti_index;
+    logic [CceW-1:0]        cce_end;     // one past the last CCE
+    logic [CceW-1:0]        first_cce;
+    logic [AlW-1:0]         al_log2;
+    logic [SizeW-1:0]       dci_size;
+    logic                   osd;
+    logic                   pass;
+  } dup_key_t;
+
+  typedef struct packed {
+    logic enable;
+    logic parity;
+  } dup_start_t;
+
   typedef struct packed {
     logic       aborted;
     logic [7:0] duplicates;
@@ -485,5 +506,15 @@ package rwb_pkg;
     ROM_INTERLEAVER      = 2'd1,
     ROM_SUBBLOCK_INVERSE = 2'd2
   } construct_rom_e;
+
+  // Payload fold for the duplicate keys, payload bits at and above A are always 0
+  function automatic logic [DupHashW-1:0] payload_hash(input logic [PayloadW-1:0] payload);
+    logic [DupHashW-1:0] hash;
+    hash = '0;
+    for (int unsigned i = 0; i < PayloadW; i++) begin
+      hash[i%DupHashW] ^= payload[i];
+    end
+    return hash;
+  endfunction
 
 endpackage

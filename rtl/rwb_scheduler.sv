@@ -8,8 +8,8 @@ module rwb_scheduler
     // JOB
     input  logic     eng_sched_job_valid,
     output logic     eng_sched_job_ready,
-    // The cycle budget, start cycle, OSD and duplicate fields are for OSD admission and
-    // duplicate removal, which this release does not build.
+    // The cycle budget, start cycle and OSD fields are for OSD admission, which this release
+    // does not build.
     /* verilator lint_off UNUSEDSIGNAL */
     input  job_ctx_t eng_sched_job,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -54,7 +54,14 @@ module rwb_scheduler
     output logic                       sched_rbuf_wr_valid,
     output logic                       sched_rbuf_wr_half,
     output logic           [CandW-1:0] sched_rbuf_wr_index,
-    output result_record_t             sched_rbuf_wr_record
+    output result_record_t             sched_rbuf_wr_record,
+
+    // DUPLICATE FILTER
+    output logic       [CceW-1:0] sched_dup_wr_cce,
+    output logic                  sched_dup_start_valid,
+    output dup_start_t            sched_dup_start,
+    input  logic                  dup_sched_done_valid,
+    input  logic       [     7:0] dup_sched_done_count
 );
 
   localparam int unsigned Slots = 2 ** SlotW;
@@ -66,6 +73,7 @@ module rwb_scheduler
     SCHED_LOAD,
     SCHED_RUN,
     SCHED_SWEEP,
+    SCHED_FILTER,
     SCHED_DONE
   } sched_state_e;
 
@@ -137,6 +145,7 @@ module rwb_scheduler
   logic job_accept;
   logic [MaxRnti-1:0][RntiW-1:0] job_rnti_q;
   logic job_parity_q;
+  logic job_dup_enable_q;
   logic [CandW-1:0] job_num_cand_q;
   logic [CceW-1:0] job_cce_arrived_q;
   logic [MaxCand-1:0] job_cands_q;  // indices below num_cand
@@ -218,6 +227,7 @@ module rwb_scheduler
   logic member_take;
   logic [CandW-1:0] member_index_q;
   pair_key_t member_pair_q;
+  logic [CceIndexW-1:0] member_cce_q;
   logic collect_idle;
 
   // ABORT SWEEP
@@ -231,6 +241,7 @@ module rwb_scheduler
   logic write_valid_d;
   logic [MaxCand-1:0] write_one_hot_d;
   logic [CandW-1:0] write_index_d;
+  logic [CceIndexW-1:0] write_cce_d;
   result_record_t write_record_d;
   logic write_pass;
   logic [7:0] pass_count_q;
@@ -252,10 +263,11 @@ module rwb_scheduler
       SCHED_IDLE: if (job_accept) sched_state_d = SCHED_LOAD;
       SCHED_LOAD: if (load_count_q == job_num_cand_q) sched_state_d = SCHED_RUN;
       SCHED_RUN: begin
-        if (work_quiet && job_all_written) sched_state_d = SCHED_DONE;
+        if (work_quiet && job_all_written) sched_state_d = SCHED_FILTER;
         else if (work_quiet && job_abort_q) sched_state_d = SCHED_SWEEP;
       end
-      SCHED_SWEEP: if ((sweep_left == '0) && !sweep_first_valid_q) sched_state_d = SCHED_DONE;
+      SCHED_SWEEP: if ((sweep_left == '0) && !sweep_first_valid_q) sched_state_d = SCHED_FILTER;
+      SCHED_FILTER: if (dup_sched_done_valid) sched_state_d = SCHED_DONE;
       SCHED_DONE: sched_state_d = SCHED_IDLE;
       default: sched_state_d = SCHED_IDLE;
     endcase
@@ -275,11 +287,13 @@ module rwb_scheduler
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       job_parity_q      <= 1'b0;
+      job_dup_enable_q  <= 1'b0;
       job_num_cand_q    <= '0;
       job_cce_arrived_q <= '0;
       job_cands_q       <= '0;
     end else if (job_accept) begin
       job_parity_q      <= eng_sched_job.parity;
+      job_dup_enable_q  <= eng_sched_job.dup_enable;
       job_num_cand_q    <= eng_sched_job.num_cand;
       job_cce_arrived_q <= eng_sched_job.cce_arrived;
       for (int unsigned i = 0; i < MaxCand; i++) begin
@@ -687,6 +701,7 @@ module rwb_scheduler
       sched_dec_member_mask <= pick_mask(member_first_q, cand_mask_q);
       member_index_q        <= one_hot_index(member_first_q);
       member_pair_q         <= pick_pair(member_first_q, cand_pair_q);
+      member_cce_q          <= pick_cce(member_first_q, cand_cce_q);
     end
   end
 
@@ -714,6 +729,7 @@ module rwb_scheduler
     write_valid_d   = 1'b0;
     write_one_hot_d = '0;
     write_index_d   = '0;
+    write_cce_d     = '0;
     write_record_d  = '0;
     write_pass      = 1'b0;
     if (load_take && (load_invalid || load_underrun)) begin
@@ -731,6 +747,7 @@ module rwb_scheduler
       write_valid_d           = 1'b1;
       write_one_hot_d         = member_first_q;
       write_index_d           = member_index_q;
+      write_cce_d             = member_cce_q;
       write_record_d.dci_size = member_pair_q.dci_size;
       write_record_d.al_log2  = member_pair_q.al_log2;
       write_record_d.metric   = dec_sched_result.metric;
@@ -768,6 +785,7 @@ module rwb_scheduler
       sched_rbuf_wr_half   <= job_parity_q;
       sched_rbuf_wr_index  <= write_index_d;
       sched_rbuf_wr_record <= write_record_d;
+      sched_dup_wr_cce     <= CceW'(write_cce_d);
     end
   end
 
@@ -778,6 +796,18 @@ module rwb_scheduler
       pass_count_q <= job_accept ? '0 : pass_count_q + 1'b1;
     end
   end
+
+  // DUPLICATE FILTER
+  // Every job passes through the filter, which also clears its key table for the next job.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sched_dup_start_valid <= 1'b0;
+    end else begin
+      sched_dup_start_valid <= (sched_state_d == SCHED_FILTER) && (sched_state_q != SCHED_FILTER);
+    end
+  end
+
+  assign sched_dup_start = '{enable: job_dup_enable_q, parity: job_parity_q};
 
   // JOB DONE
   always_ff @(posedge clk or negedge rst_n) begin
@@ -792,7 +822,7 @@ module rwb_scheduler
     if (sched_state_d == SCHED_DONE) begin
       sched_eng_done <= '{
           aborted: job_abort_q || eng_sched_abort,
-          duplicates: '0,
+          duplicates: dup_sched_done_count,
           osd_passes: '0,
           osd_attempts: '0,
           passes: pass_count_q,

@@ -173,10 +173,14 @@ module rwb_scheduler_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       sched_eng_done_valid |-> sched_eng_done.aborted == job_abort_q);
 
-  a_done_counts_zero :
+  // Only PASS records can be duplicates.
+  a_done_duplicates :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sched_eng_done_valid |-> sched_eng_done.duplicates <= sched_eng_done.passes);
+
+  a_done_osd_zero :
   assert property (@(posedge clk) disable iff (!rst_n) sched_eng_done_valid |->
-      sched_eng_done.osd_attempts == '0 && sched_eng_done.osd_passes == '0 &&
-      sched_eng_done.duplicates == '0);
+      sched_eng_done.osd_attempts == '0 && sched_eng_done.osd_passes == '0);
 
   // CANDIDATE READS
   a_cand_req_in_job :
