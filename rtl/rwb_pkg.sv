@@ -500,6 +500,42 @@ package rwb_pkg;
     logic                  pass;
   } osd_rnti_result_t;
 
+  // OSD QUEUE
+  localparam int unsigned OsdFixedCost = 256 + 512;  // set-up and the write-back reserve
+  localparam int unsigned OsdCostW = 13;
+
+  // Pair and place of one decode, for the attempt's recovery and the members' records
+  typedef struct packed {
+    logic [OsdEntryW-1:0] entry;
+    rm_mode_e             rm_mode;
+    logic [NLog2W-1:0]    n_log2;
+    logic [EW-1:0]        e;
+    logic [SizeW-1:0]     dci_size;
+    logic [AlW-1:0]       al_log2;
+    logic [6:0]           first_cce;
+    logic [CandW-1:0]     leader;     // lowest member, names the decode
+  } osd_decode_t;
+
+  // One member's list result, osd_mask is M & osd_rnti_mask of a failed member of an eligible
+  // decode and 0 otherwise
+  typedef struct packed {
+    osd_decode_t        decode;
+    logic [MaxRnti-1:0] osd_mask;
+    logic [CandW-1:0]   index;
+    logic               last;      // last member of its decode
+  } osd_member_t;
+
+  typedef struct packed {
+    osd_decode_t        decode;
+    logic [MaxRnti-1:0] rnti_mask;  // attempt RNTIs
+  } osd_queue_entry_t;
+
+  typedef struct packed {
+    logic [MaxRnti-1:0][RntiW-1:0] rnti;
+    logic [31:0]                   cycle_budget;
+    logic                          parity;
+  } osd_job_t;
+
   // CODE CONSTRUCTION ROMS
   typedef enum logic [1:0] {
     ROM_RELIABILITY      = 2'd0,

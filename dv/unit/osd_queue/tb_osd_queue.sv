@@ -1,0 +1,609 @@
+// Unit bench for the OSD queue against a behavioural OSD engine and the budget and record rules.
+module tb_osd_queue;
+  import rwb_pkg::*;
+
+  localparam int unsigned Jobs = 160;
+  localparam int unsigned Watchdog = 200000;
+  localparam int unsigned Slack = 2;  // cycles of latency allowed around an admission
+
+  logic                                      clk;
+  logic                                      rst_n;
+  logic             [       15:0]            regs_osdq_threshold;
+  logic             [       19:0]            regs_osdq_floor;
+  logic                                      sched_osdq_job_valid;
+  osd_job_t                                  sched_osdq_job;
+  logic                                      sched_osdq_abort;
+  logic                                      sched_osdq_member_valid;
+  osd_member_t                               sched_osdq_member;
+  logic                                      osdq_sched_idle;
+  logic             [        7:0]            osdq_sched_attempts;
+  logic             [        7:0]            osdq_sched_passes;
+  logic                                      osdq_sched_recover_valid;
+  logic                                      osdq_sched_recover_ready;
+  osd_decode_t                               osdq_sched_recover;
+  logic                                      sched_osdq_recover_done;
+  logic                                      sched_osd_start_valid;
+  logic                                      sched_osd_start_ready;
+  osd_start_t                                sched_osd_start;
+  logic                                      sched_osd_start_parity;
+  logic                                      sched_osd_flush_valid;
+  logic                                      osd_sched_rnti_valid;
+  osd_rnti_result_t                          osd_sched_rnti;
+  logic                                      osd_sched_done_valid;
+  logic                                      osdq_rbuf_req_valid;
+  logic                                      osdq_rbuf_req_ready;
+  logic                                      osdq_rbuf_req_write;
+  logic                                      osdq_rbuf_req_half;
+  logic             [  CandW-1:0]            osdq_rbuf_req_index;
+  result_record_t                            osdq_rbuf_req_record;
+  logic             [RecordW-1:0]            rbuf_osdq_rd_data;
+  logic                                      osdq_dup_wr_valid;
+  logic             [  CandW-1:0]            osdq_dup_wr_index;
+  result_record_t                            osdq_dup_wr_record;
+  logic                                      sched_rbuf_wr_valid;
+  logic                                      sched_rbuf_wr_half;
+  logic             [  CandW-1:0]            sched_rbuf_wr_index;
+  result_record_t                            sched_rbuf_wr_record;
+  logic                                      wr_rbuf_rd_valid;
+  logic                                      wr_rbuf_rd_half;
+  logic             [  CandW-1:0]            wr_rbuf_rd_index;
+  logic             [RecordW-1:0]            rbuf_wr_rd_data;
+  logic                                      dup_rbuf_req_ready;
+  logic             [RecordW-1:0]            rbuf_dup_rd_data;
+
+  // JOB PLAN
+  int unsigned                               num_cand;
+  int unsigned                               num_decodes;
+  int unsigned                               job_cycle;
+  logic             [       31:0]            budget;
+  bit                                        abort_job;
+  logic             [MaxRnti-1:0][RntiW-1:0] rnti;
+  result_record_t                            start_record             [MaxCand];
+  logic             [MaxRnti-1:0]            cand_osd_mask            [MaxCand];
+  int unsigned                               cand_decode              [MaxCand];
+  osd_decode_t                               decode                   [MaxCand];
+  int unsigned                               decode_first             [MaxCand];
+  int unsigned                               decode_size              [MaxCand];
+  logic             [MaxRnti-1:0]            decode_mask              [MaxCand];
+
+  // OBSERVED
+  int unsigned                               cycle;
+  int unsigned                               push_cycle               [MaxCand];
+  bit                                        decided                  [MaxCand];
+  int unsigned                               decide_cycle             [MaxCand];
+  bit                                        admitted                 [MaxCand];
+  bit                                        finished                 [MaxCand];
+  bit                                        flushed                  [MaxCand];
+  logic             [MaxRnti-1:0]            passed                   [MaxCand];
+  logic             [ ScoreW-1:0]            score                    [MaxCand] [MaxRnti];
+  logic             [OsdMaxA-1:0]            payload                  [MaxCand] [MaxRnti];
+  int                                        current;
+  int unsigned                               starts;
+  int unsigned                               errors;
+  int unsigned                               total_attempts;
+  int unsigned                               total_skips;
+  int unsigned                               total_passes;
+  int unsigned                               total_aborted;
+
+  // OSD MODEL STATE
+  bit                                        osd_busy;
+  logic             [MaxRnti-1:0]            osd_left;
+  int unsigned                               osd_wait;
+  int unsigned                               recover_wait;
+
+  // DESIGN
+  rwb_osd_queue u_osd_queue (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .regs_osdq_threshold     (regs_osdq_threshold),
+      .regs_osdq_floor         (regs_osdq_floor),
+      .sched_osdq_job_valid    (sched_osdq_job_valid),
+      .sched_osdq_job          (sched_osdq_job),
+      .sched_osdq_abort        (sched_osdq_abort),
+      .sched_osdq_member_valid (sched_osdq_member_valid),
+      .sched_osdq_member       (sched_osdq_member),
+      .osdq_sched_idle         (osdq_sched_idle),
+      .osdq_sched_attempts     (osdq_sched_attempts),
+      .osdq_sched_passes       (osdq_sched_passes),
+      .osdq_sched_recover_valid(osdq_sched_recover_valid),
+      .osdq_sched_recover_ready(osdq_sched_recover_ready),
+      .osdq_sched_recover      (osdq_sched_recover),
+      .sched_osdq_recover_done (sched_osdq_recover_done),
+      .sched_osd_start_valid   (sched_osd_start_valid),
+      .sched_osd_start_ready   (sched_osd_start_ready),
+      .sched_osd_start         (sched_osd_start),
+      .sched_osd_start_parity  (sched_osd_start_parity),
+      .sched_osd_flush_valid   (sched_osd_flush_valid),
+      .osd_sched_rnti_valid    (osd_sched_rnti_valid),
+      .osd_sched_rnti          (osd_sched_rnti),
+      .osd_sched_done_valid    (osd_sched_done_valid),
+      .osdq_rbuf_req_valid     (osdq_rbuf_req_valid),
+      .osdq_rbuf_req_ready     (osdq_rbuf_req_ready),
+      .osdq_rbuf_req_write     (osdq_rbuf_req_write),
+      .osdq_rbuf_req_half      (osdq_rbuf_req_half),
+      .osdq_rbuf_req_index     (osdq_rbuf_req_index),
+      .osdq_rbuf_req_record    (osdq_rbuf_req_record),
+      .rbuf_osdq_rd_data       (rbuf_osdq_rd_data),
+      .osdq_dup_wr_valid       (osdq_dup_wr_valid),
+      .osdq_dup_wr_index       (osdq_dup_wr_index),
+      .osdq_dup_wr_record      (osdq_dup_wr_record)
+  );
+
+  rwb_result_buffer u_result_buffer (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .sched_rbuf_wr_valid (sched_rbuf_wr_valid),
+      .sched_rbuf_wr_half  (sched_rbuf_wr_half),
+      .sched_rbuf_wr_index (sched_rbuf_wr_index),
+      .sched_rbuf_wr_record(sched_rbuf_wr_record),
+      .osdq_rbuf_req_valid (osdq_rbuf_req_valid),
+      .osdq_rbuf_req_ready (osdq_rbuf_req_ready),
+      .osdq_rbuf_req_write (osdq_rbuf_req_write),
+      .osdq_rbuf_req_half  (osdq_rbuf_req_half),
+      .osdq_rbuf_req_index (osdq_rbuf_req_index),
+      .osdq_rbuf_req_record(osdq_rbuf_req_record),
+      .rbuf_osdq_rd_data   (rbuf_osdq_rd_data),
+      .dup_rbuf_req_valid  (1'b0),
+      .dup_rbuf_req_ready  (dup_rbuf_req_ready),
+      .dup_rbuf_req_write  (1'b0),
+      .dup_rbuf_req_half   (1'b0),
+      .dup_rbuf_req_index  ('0),
+      .dup_rbuf_req_record ('0),
+      .rbuf_dup_rd_data    (rbuf_dup_rd_data),
+      .wr_rbuf_rd_valid    (wr_rbuf_rd_valid),
+      .wr_rbuf_rd_half     (wr_rbuf_rd_half),
+      .wr_rbuf_rd_index    (wr_rbuf_rd_index),
+      .rbuf_wr_rd_data     (rbuf_wr_rd_data)
+  );
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  task automatic fail(input string message);
+    errors++;
+    $error("cycle %0d: %s", cycle, message);
+  endtask
+
+  function automatic int unsigned count_ones(input logic [MaxRnti-1:0] mask);
+    int unsigned count = 0;
+    for (int unsigned r = 0; r < MaxRnti; r++) count += mask[r];
+    return count;
+  endfunction
+
+  // Decoder algorithm, section OSD, budget
+  function automatic longint unsigned attempt_cost(input int unsigned d);
+    longint unsigned n = 1 << decode[d].n_log2;
+    return 256 + 2 * n + count_ones(decode_mask[d]) * (n + 64) + 512;
+  endfunction
+
+  // Cycles counted from the job's hand-off
+  function automatic longint signed elapsed(input int unsigned at);
+    return longint'(at) - longint'(job_cycle);
+  endfunction
+
+  // SCHEDULER SIDE: RATE RECOVERY
+  always @(posedge clk) begin
+    sched_osdq_recover_done <= 1'b0;
+    if (!rst_n) begin
+      osdq_sched_recover_ready <= 1'b0;
+      recover_wait = 0;
+    end else begin
+      if (recover_wait > 0) begin
+        recover_wait--;
+        if (recover_wait == 0) sched_osdq_recover_done <= 1'b1;
+      end
+      if (osdq_sched_recover_valid && osdq_sched_recover_ready)
+        recover_wait = 4 + $urandom_range(40);
+      osdq_sched_recover_ready <= ($urandom_range(2) != 0);
+    end
+  end
+
+  // OSD ENGINE
+  // Each attempt RNTI reports after a random delay, lowest index first, then done. A flush stops
+  // the attempt at once.
+  always @(posedge clk) begin
+    osd_sched_rnti_valid <= 1'b0;
+    osd_sched_done_valid <= 1'b0;
+    if (!rst_n) begin
+      sched_osd_start_ready <= 1'b0;
+      osd_busy = 1'b0;
+    end else begin
+      if (osd_busy && sched_osd_flush_valid) begin
+        osd_busy = 1'b0;
+      end else if (osd_busy && osd_wait > 0) begin
+        osd_wait--;
+      end else if (osd_busy && osd_left != '0) begin
+        for (int unsigned r = 0; r < MaxRnti; r++) begin
+          if (osd_left[r]) begin
+            osd_sched_rnti_valid <= 1'b1;
+            osd_sched_rnti <= '{
+                payload: {$urandom, $urandom},
+                score: ScoreW'($urandom_range(70000)),
+                rnti_index: RntiIndexW'(r),
+                pass: ($urandom_range(1) == 0)
+            };
+            osd_left[r] = 1'b0;
+            break;
+          end
+        end
+        osd_wait = $urandom_range(12);
+      end else if (osd_busy) begin
+        osd_sched_done_valid <= 1'b1;
+        osd_busy = 1'b0;
+      end
+      if (sched_osd_start_valid && sched_osd_start_ready) begin
+        osd_busy = 1'b1;
+        osd_left = sched_osd_start.rnti_mask;
+        osd_wait = 20 + $urandom_range(100);
+      end
+      sched_osd_start_ready <= !osd_busy && ($urandom_range(3) != 0);
+    end
+  end
+
+  // MONITOR
+  always @(posedge clk) begin
+    cycle++;
+    if (rst_n) begin
+      if (osdq_sched_recover_valid && current < 0) begin
+        for (int unsigned d = 0; d < num_decodes; d++) begin
+          if (decode[d].leader == osdq_sched_recover.leader) begin
+            current         = d;
+            admitted[d]     = 1'b1;
+            decided[d]      = 1'b1;
+            decide_cycle[d] = cycle;
+          end
+        end
+        if (current < 0) fail("recovery request names no queued decode");
+      end
+      if (sched_osd_start_valid && sched_osd_start_ready) begin
+        starts++;
+        if (current < 0 || sched_osd_start.rnti_mask != decode_mask[current] ||
+            sched_osd_start.entry != decode[current].entry)
+          fail("start does not match the admitted decode");
+        if (sched_osd_start.rnti != rnti) fail("start carries the wrong RNTI table");
+      end
+      if (osd_sched_rnti_valid && current >= 0) begin
+        passed[current][osd_sched_rnti.rnti_index]  = osd_sched_rnti.pass;
+        score[current][osd_sched_rnti.rnti_index]   = osd_sched_rnti.score;
+        payload[current][osd_sched_rnti.rnti_index] = osd_sched_rnti.payload;
+      end
+      if (sched_osd_flush_valid && current >= 0) begin
+        flushed[current] = 1'b1;
+        current = -1;
+      end
+      if (osd_sched_done_valid && current >= 0) begin
+        finished[current] = 1'b1;
+        current = -1;
+      end
+      if (osdq_rbuf_req_valid) begin
+        int unsigned d;
+        d = cand_decode[osdq_rbuf_req_index];
+        if (!decided[d]) begin
+          decided[d]      = 1'b1;
+          decide_cycle[d] = cycle;
+        end
+      end
+    end
+  end
+
+  // STIMULUS
+  task automatic plan_job(input int unsigned job);
+    int unsigned c;
+    num_cand = 1 + $urandom_range(MaxCand - 1);
+    unique case (job % 4)
+      0: budget = '0;
+      1: budget = '1;
+      default: budget = 32'(1500 + $urandom_range(9000));
+    endcase
+    abort_job = (job % 5 == 4);
+    for (int unsigned r = 0; r < MaxRnti; r++) rnti[r] = 16'(job * 8 + r + 1);
+    for (int unsigned i = 0; i < num_cand; i++) begin
+      start_record[i]          = '0;
+      start_record[i].dci_size = SizeW'(1 + $urandom_range(OsdMaxA - 1));
+      start_record[i].al_log2  = AlW'($urandom_range(MaxAlLog2));
+      if ($urandom_range(3) == 0) begin
+        start_record[i].outcome    = OUTCOME_PASS;
+        start_record[i].payload    = PayloadW'({$urandom, $urandom});
+        start_record[i].confidence = ConfidenceW'($urandom_range(4095));
+        cand_osd_mask[i]           = '0;
+      end else begin
+        start_record[i].outcome = OUTCOME_FAIL;
+        start_record[i].metric  = RecordMetricW'($urandom_range(3000));
+        cand_osd_mask[i]        = ($urandom_range(4) == 0) ? '0 : MaxRnti'($urandom);
+      end
+    end
+
+    // Members of a decode are consecutive here, which the queue does not rely on.
+    c = 0;
+    num_decodes = 0;
+    while (c < num_cand) begin
+      int unsigned size;
+      size = 1 + $urandom_range(2);
+      if (c + size > num_cand) size = num_cand - c;
+      decode_first[num_decodes] = c;
+      decode_size[num_decodes] = size;
+      decode_mask[num_decodes] = '0;
+      decode[num_decodes] = '{
+          entry: OsdEntryW'(num_decodes % 20),
+          rm_mode: rm_mode_e'($urandom_range(2)),
+          n_log2: NLog2W'(5 + $urandom_range(4)),
+          e: EW'(108 << $urandom_range(4)),
+          dci_size: start_record[c].dci_size,
+          al_log2: start_record[c].al_log2,
+          first_cce: 7'($urandom_range(127)),
+          leader: CandW'(c)
+      };
+      for (int unsigned i = c; i < c + size; i++) begin
+        cand_decode[i]           = num_decodes;
+        start_record[i].dci_size = start_record[c].dci_size;
+        start_record[i].al_log2  = start_record[c].al_log2;
+        decode_mask[num_decodes] |= cand_osd_mask[i];
+      end
+      decided[num_decodes]  = 1'b0;
+      admitted[num_decodes] = 1'b0;
+      finished[num_decodes] = 1'b0;
+      flushed[num_decodes]  = 1'b0;
+      passed[num_decodes]   = '0;
+      num_decodes++;
+      c += size;
+    end
+  endtask
+
+  task automatic load_records(input bit half);
+    for (int unsigned i = 0; i < num_cand; i++) begin
+      sched_rbuf_wr_valid  <= 1'b1;
+      sched_rbuf_wr_half   <= half;
+      sched_rbuf_wr_index  <= CandW'(i);
+      sched_rbuf_wr_record <= start_record[i];
+      @(posedge clk);
+    end
+    sched_rbuf_wr_valid <= 1'b0;
+  endtask
+
+  task automatic send_members();
+    for (int unsigned d = 0; d < num_decodes; d++) begin
+      repeat ($urandom_range(9) == 0 ? 400 : $urandom_range(60)) @(posedge clk);
+      for (int unsigned i = 0; i < decode_size[d]; i++) begin
+        int unsigned index;
+        index = decode_first[d] + i;
+        sched_osdq_member_valid <= 1'b1;
+        sched_osdq_member <= '{
+            decode: decode[d],
+            osd_mask: cand_osd_mask[index],
+            index: CandW'(index),
+            last: (i + 1 == decode_size[d])
+        };
+        @(posedge clk);
+        sched_osdq_member_valid <= 1'b0;
+        if (i + 1 == decode_size[d]) push_cycle[d] = cycle;
+        repeat ($urandom_range(2)) @(posedge clk);
+      end
+    end
+  endtask
+
+  // CHECKS
+  function automatic result_record_t expected_result(input int unsigned index);
+    result_record_t record;
+    int unsigned d;
+    int best;
+    logic [MaxRnti-1:0] hits;
+    d = cand_decode[index];
+    hits = passed[d] & cand_osd_mask[index];
+    best = -1;
+    for (int unsigned r = 0; r < MaxRnti; r++) begin
+      if (hits[r] && (best < 0 || score[d][r] < score[d][best])) best = r;
+    end
+    if (best < 0) return start_record[index];
+    record                = '0;
+    record.outcome        = OUTCOME_PASS;
+    record.osd            = 1'b1;
+    record.payload        = PayloadW'(payload[d][best]);
+    record.rnti_index     = RntiIndexW'(best);
+    record.rnti_value     = rnti[best];
+    record.metric         = (score[d][best] > 65535) ? 16'hFFFF : 16'(score[d][best]);
+    record.multiple_match = (count_ones(hits) > 1);
+    record.dci_size       = start_record[index].dci_size;
+    record.al_log2        = start_record[index].al_log2;
+    return record;
+  endfunction
+
+  function automatic int unsigned first_eligible(input int unsigned d);
+    for (int unsigned i = decode_first[d]; i < decode_first[d] + decode_size[d]; i++) begin
+      if (cand_osd_mask[i] != '0) return i;
+    end
+    return decode_first[d];
+  endfunction
+
+  function automatic result_record_t expected_skip(input int unsigned index);
+    result_record_t record;
+    record             = start_record[index];
+    record.osd_skipped = 1'b1;
+    return record;
+  endfunction
+
+  function automatic result_record_t expected_abort(input int unsigned index);
+    result_record_t record;
+    record          = '0;
+    record.outcome  = OUTCOME_ABORTED;
+    record.dci_size = start_record[index].dci_size;
+    record.al_log2  = start_record[index].al_log2;
+    return record;
+  endfunction
+
+  task automatic check_job(input int unsigned job, input bit half);
+    result_record_t seen[MaxCand];
+    int unsigned expected_passes;
+    int unsigned previous;
+
+    for (int unsigned i = 0; i < num_cand; i++) begin
+      wr_rbuf_rd_valid <= 1'b1;
+      wr_rbuf_rd_half  <= half;
+      wr_rbuf_rd_index <= CandW'(i);
+      @(posedge clk);
+      wr_rbuf_rd_valid <= 1'b0;
+      @(posedge clk);
+      seen[i] = result_record_t'(rbuf_wr_rd_data);
+    end
+
+    expected_passes = 0;
+    previous = job_cycle;
+    for (int unsigned d = 0; d < num_decodes; d++) begin
+      string action;
+      if (decode_mask[d] == '0) begin
+        if (decided[d]) fail($sformatf("job %0d decode %0d is not eligible but was taken", job, d));
+        action = "none";
+      end else if (!decided[d]) begin
+        fail($sformatf("job %0d decode %0d was never decided", job, d));
+        action = "none";
+      end else if (admitted[d]) begin
+        longint signed window;
+        window = elapsed(push_cycle[d] > previous ? push_cycle[d] : previous);
+        if (!abort_job && window - Slack + longint'(attempt_cost(d)) > longint'(budget))
+          fail($sformatf(
+               "job %0d decode %0d started with cost %0d after %0d of %0d",
+               job,
+               d,
+               attempt_cost(
+                   d
+               ),
+               window,
+               budget
+               ));
+        if (flushed[d]) action = "abort";
+        else if (finished[d]) action = "result";
+        else begin
+          fail($sformatf("job %0d decode %0d started and never ended", job, d));
+          action = "none";
+        end
+      end else if (abort_job && seen[first_eligible(d)].outcome == OUTCOME_ABORTED) begin
+        action = "abort";
+      end else begin
+        if (!abort_job && elapsed(
+                decide_cycle[d]
+            ) + Slack + longint'(attempt_cost(
+                d
+            )) <= longint'(budget))
+          fail($sformatf(
+               "job %0d decode %0d skipped with cost %0d after %0d of %0d",
+               job,
+               d,
+               attempt_cost(
+                   d
+               ),
+               elapsed(
+                   decide_cycle[d]
+               ),
+               budget
+               ));
+        action = "skip";
+      end
+      if (decided[d]) previous = decide_cycle[d];
+      if (action == "result") total_attempts++;
+      if (action == "skip") total_skips++;
+      if (action == "abort") total_aborted++;
+
+      for (int unsigned i = decode_first[d]; i < decode_first[d] + decode_size[d]; i++) begin
+        result_record_t expected;
+        expected = start_record[i];
+        if (cand_osd_mask[i] != '0) begin
+          if (action == "result") expected = expected_result(i);
+          else if (action == "skip") expected = expected_skip(i);
+          else if (action == "abort") expected = expected_abort(i);
+        end
+        if (expected.osd) expected_passes++;
+        if (seen[i] !== expected)
+          fail($sformatf(
+               "job %0d record %0d (%s): got outcome %0d osd %0b skipped %0b rnti %0d \
+metric %0d, expected outcome %0d osd %0b skipped %0b rnti %0d metric %0d",
+               job,
+               i,
+               action,
+               seen[i].outcome,
+               seen[i].osd,
+               seen[i].osd_skipped,
+               seen[i].rnti_index,
+               seen[i].metric,
+               expected.outcome,
+               expected.osd,
+               expected.osd_skipped,
+               expected.rnti_index,
+               expected.metric
+               ));
+      end
+    end
+    total_passes += expected_passes;
+    if (osdq_sched_attempts != 8'(starts))
+      fail($sformatf("job %0d: %0d attempts counted, %0d started", job, osdq_sched_attempts, starts
+           ));
+    if (osdq_sched_passes != 8'(expected_passes))
+      fail($sformatf(
+           "job %0d: %0d passes counted, expected %0d", job, osdq_sched_passes, expected_passes));
+  endtask
+
+  task automatic run_job(input int unsigned job);
+    bit half;
+    int unsigned quiet;
+    int unsigned waited;
+    half = job[0];
+    plan_job(job);
+    load_records(half);
+    starts  = 0;
+    current = -1;
+    sched_osdq_job_valid <= 1'b1;
+    sched_osdq_job <= '{rnti: rnti, cycle_budget: budget, parity: half};
+    @(posedge clk);
+    sched_osdq_job_valid <= 1'b0;
+    job_cycle = cycle;
+    fork
+      begin
+        if (abort_job) begin
+          repeat (50 + $urandom_range(3000)) @(posedge clk);
+          sched_osdq_abort <= 1'b1;
+        end
+      end
+    join_none
+    send_members();
+    quiet  = 0;
+    waited = 0;
+    while (quiet < 4) begin
+      @(posedge clk);
+      quiet = osdq_sched_idle ? quiet + 1 : 0;
+      waited++;
+      if (waited > Watchdog) $fatal(1, "tb_osd_queue: job %0d never went idle", job);
+    end
+    disable fork;
+    check_job(job, half);
+    sched_osdq_abort <= 1'b0;
+    @(posedge clk);
+  endtask
+
+  initial begin
+    errors                  = 0;
+    cycle                   = 0;
+    total_attempts          = 0;
+    total_skips             = 0;
+    total_passes            = 0;
+    total_aborted           = 0;
+    current                 = -1;
+    rst_n                   = 1'b0;
+    regs_osdq_threshold     = 16'h0800;
+    regs_osdq_floor         = 20'd64;
+    sched_osdq_job_valid    = 1'b0;
+    sched_osdq_abort        = 1'b0;
+    sched_osdq_member_valid = 1'b0;
+    sched_rbuf_wr_valid     = 1'b0;
+    wr_rbuf_rd_valid        = 1'b0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    for (int unsigned job = 0; job < Jobs; job++) run_job(job);
+    $display("tb_osd_queue: %0d jobs, %0d attempts, %0d skipped, %0d aborted, %0d OSD passes",
+             Jobs, total_attempts, total_skips, total_aborted, total_passes);
+    if (total_attempts == 0 || total_skips == 0 || total_aborted == 0 || total_passes == 0)
+      fail("a kind of decision was never seen");
+    if (errors != 0) $fatal(1, "tb_osd_queue: %0d errors", errors);
+    $display("1 passed, 0 failed");
+    $finish;
+  end
+
+endmodule
