@@ -57,7 +57,10 @@ module rwb_osd_basis
   logic [   OsdMsgW-1:0]              update_set_q;  // rows that took it
   logic                               update_carry;
   logic [   OsdMsgW-1:0]              product;
-  logic [   OsdMsgW-1:0]              open_rows;
+  logic [   OsdMsgW-1:0]              product_fixed;
+  logic [   OsdMsgW-1:0]              open_plain;
+  logic [   OsdMsgW-1:0]              open_fixed;
+  logic                               pivot_any;
   logic [   OsdMsgW-1:0]              pivot_onehot;
   logic [ MsgIndexW-1:0]              pivot_index;
   logic [   OsdMsgW-1:0]              pivot_data;
@@ -87,14 +90,32 @@ module rwb_osd_basis
 
   // CORRECTION AND PIVOT
   // The product was taken before last cycle's pivot reached the transform, so it is corrected
-  // here with that one pivot rather than recomputed.
+  // here with that one pivot rather than recomputed. The lowest open row is searched for both
+  // values of the correction while the correction itself is found, to keep the search off the
+  // critical path.
+  function automatic logic [OsdMsgW-1:0] lowest_row(logic [OsdMsgW-1:0] rows);
+    logic [OsdMsgW-1:0] below;
+    below = rows << 1;
+    for (int unsigned span = 1; span < OsdMsgW; span = span * 2) below = below | (below << span);
+    return rows & ~below;
+  endfunction
+
   always_comb begin
-    update_carry = |(product_q1 & update_row_q);
-    product = product_q1 ^ (update_set_q & {OsdMsgW{update_carry}});
-    open_rows = product & ~pivoted_q & row_limit_q;
-    pivot_take   = valid_q1 && osd_bas_pivot_enable && (pivot_count_q < osd_bas_msg_bits) &&
-        (open_rows != '0);
-    pivot_onehot = open_rows & (~open_rows + 1'b1);
+    product_fixed = product_q1 ^ update_set_q;
+    open_plain    = product_q1 & ~pivoted_q & row_limit_q;
+    open_fixed    = product_fixed & ~pivoted_q & row_limit_q;
+    update_carry  = |(product_q1 & update_row_q);
+    if (update_carry) begin
+      product      = product_fixed;
+      pivot_any    = (open_fixed != '0);
+      pivot_onehot = lowest_row(open_fixed);
+    end else begin
+      product      = product_q1;
+      pivot_any    = (open_plain != '0);
+      pivot_onehot = lowest_row(open_plain);
+    end
+    pivot_take = valid_q1 && osd_bas_pivot_enable && (pivot_count_q < osd_bas_msg_bits) &&
+        pivot_any;
     pivot_index = '0;
     pivot_data = '0;
     for (int unsigned row = 0; row < OsdMsgW; row++) begin

@@ -35,6 +35,10 @@ module rwb_osd_basis_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       bas_scr_pivot_valid |-> pivot_count_q <= osd_bas_msg_bits);
 
+  a_clear :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      osd_bas_clear |=> (pivot_count_q == '0) && (pivoted_q == '0) && !bas_scr_pivot_valid);
+
   a_one_pivot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(update_row_q));
 

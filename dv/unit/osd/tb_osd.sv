@@ -157,6 +157,24 @@ module tb_osd;
     end
   end
 
+  // THROUGHPUT MONITOR
+  // Both passes must take one column a cycle: the first pass asks for a rank every cycle until it
+  // stops, and the second pass streams N columns a RNTI.
+  localparam int unsigned StateBasis = 2;
+  localparam int unsigned StateStream = 5;
+  int unsigned basis_cycles;
+  int unsigned basis_requests;
+  int unsigned stream_cycles;
+  int unsigned stream_columns;
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (int'(u_dut.state_q) == StateBasis) basis_cycles++;
+      if (u_dut.osd_sort_rank_req_valid) basis_requests++;
+      if (int'(u_dut.state_q) == StateStream) stream_cycles++;
+      if (u_dut.bas_scr_column_valid) stream_columns++;
+    end
+  end
+
   // VECTOR FILE
   task automatic expect_word(int fd, string keyword);
     string word;
@@ -369,9 +387,13 @@ module tb_osd;
                flush_cycle - start);
     end
 
-    pivot_case   = item;
-    pivot_seen   = 0;
-    pivot_errors = 0;
+    pivot_case     = item;
+    pivot_seen     = 0;
+    pivot_errors   = 0;
+    basis_cycles   = 0;
+    basis_requests = 0;
+    stream_cycles  = 0;
+    stream_columns = 0;
     start_attempt(item, start);
     results = 0;
     done    = 1'b0;
@@ -415,6 +437,20 @@ module tb_osd;
            ));
     end
     pivot_case = null;
+    if (basis_cycles > basis_requests + 1) begin
+      fail($sformatf(
+           "%s: first pass took %0d cycles for %0d columns", item.name, basis_cycles, basis_requests
+           ));
+    end
+    if ((stream_cycles != item.expected.size() * (1 << item.n_log2)) ||
+        (stream_columns != stream_cycles)) begin
+      fail($sformatf(
+           "%s: second pass took %0d cycles for %0d columns",
+           item.name,
+           stream_cycles,
+           stream_columns
+           ));
+    end
 
     bound = 256 + 2 * (1 << item.n_log2) + item.expected.size() * ((1 << item.n_log2) + 64);
     if (cycle - start > bound) begin
@@ -427,9 +463,9 @@ module tb_osd;
     if (case_failures == 0) passed_cases++;
     else failed_cases++;
     progress_cycle = cycle;
-    $display("case %0d %s: N=%0d A=%0d R=%0d cycles=%0d bound=%0d %s", number, item.name,
-             1 << item.n_log2, item.dci_size, item.expected.size(), cycle - start, bound,
-             (case_failures == 0) ? "ok" : "FAILED");
+    $display("case %0d %s: N=%0d A=%0d R=%0d first pass %0d columns, cycles=%0d bound=%0d %s",
+             number, item.name, 1 << item.n_log2, item.dci_size, item.expected.size(),
+             basis_requests, cycle - start, bound, (case_failures == 0) ? "ok" : "FAILED");
   endtask
 
   // Reset in mid-attempt. The start that follows is driven in the first cycle after release, and
