@@ -271,8 +271,8 @@ mask_r[t]``. Every information position i therefore has a message row
 ``g_i`` (M_b bits) and, per RNTI, a constant ``q_i``:
 
 - PAYLOAD k: ``g_i`` has only bit k set, ``q_i = 0``.
-- CRC t, t < 16: ``g_i`` has bit k set for every k with ``r_k[t] = 1``, and
-  ``q_i = offset[t] XOR mask_r[t]``.
+- CRC t, t < 16: ``g_i`` has bit k set for every ``k < A`` with
+  ``r_k[t] = 1``, and ``q_i = offset[t] XOR mask_r[t]``.
 - CRC t, t >= 16: ``g_i`` has only bit ``A + t - 16`` set, ``q_i = 0``.
 - FROZEN: ``g_i = 0``, ``q_i = 0``.
 

@@ -160,3 +160,172 @@ decodes. The channel buffer has two halves, so the next candidate's values
 are gathered and recovered while the current candidate decodes. A decode
 starts when its slot and half are both ready, and the half is free again at
 ``dec_sched_done``.
+
+OSD engine
+----------
+
+The OSD engine (``rwb_osd``) runs one attempt at a time, as the Decoder
+algorithm, section OSD, defines it. It holds the attempt's channel LLRs in a
+512 x 8 flop buffer, which rate recovery writes while the engine is idle,
+and it keeps a flop copy of the pair's table that is loaded at the start of
+every attempt (R10). Four units do the work:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Work
+   * - ``rwb_osd_columns``
+     - table copy, and one generator column ``G_j`` with its constant
+       ``Q_j`` a cycle, one cycle after the request
+   * - ``rwb_reliability_sort``
+     - order of the N reliabilities, read by rank one cycle after the
+       request
+   * - ``rwb_osd_basis``
+     - the 64 x 64 transform ``R``. It finds the pivots in the first pass
+       and gives ``R * G_j`` for every column in the second
+   * - ``rwb_osd_score``
+     - pivot store, basis map, the 65 scores, the minimum, the winning
+       message and the acceptance test
+
+The engine's interfaces follow the rules of the unit interfaces above:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Interface
+     - Kind
+     - Rule
+   * - ``rr_osd_llr``
+     - write, always taken
+     - 16 channel LLRs at positions ``16*addr`` to ``16*addr+15``, only while
+       the engine is idle
+   * - ``sched_osd_start``
+     - valid/ready
+     - one attempt, with the table entry, the job parity
+       (``sched_osd_start_parity``), the RNTIs, the attempt mask, the
+       threshold and the floor
+   * - ``osd_otab_req`` / ``otab_osd_word``
+     - valid/ready, then words
+     - the pair's table as ten 256-bit words, one a cycle, word i holding
+       bits ``256*i`` upwards of the packed ``osd_table_t``
+   * - ``osd_sched_rnti``
+     - pulse
+     - the result of one attempt RNTI, in ascending index
+   * - ``osd_sched_done``
+     - pulse
+     - after the last result of the attempt
+   * - ``sched_osd_flush``
+     - pulse
+     - abandons the attempt at once
+
+An attempt goes through these steps:
+
+1. The start is taken when the engine is idle. The engine then asks the
+   table store for the entry and parity.
+2. Word 0 of the table carries the code parameters, so the sort starts in
+   the cycle after it and takes N/4 beats of four magnitudes. Meanwhile the
+   column engine turns the K information entries into a compact form, one
+   entry a cycle. For every message bit it keeps the position that carries
+   it, and for each of the 16 dense CRC rows the position of that CRC bit.
+3. When the sort and the conversion are both done, the first pass asks the
+   sorter for one rank a cycle. The position comes back a cycle later and
+   goes to the column engine and the LLR buffer together. The pass stops
+   asking when the basis holds ``M_b`` pivots or every rank has been asked,
+   and the columns still in flight are dropped.
+4. Each attempt RNTI, in ascending index, gets a second pass. One setup
+   cycle forms ``z`` from the pivot store, then positions 0 to N-1 stream
+   through the column engine and the transform one a cycle. The score unit
+   skips the basis columns by a 512-bit map. Seven rounds find the minimum
+   and three stages form the message, check the free CRC bits and apply the
+   threshold. An RNTI costs about N + 16 cycles.
+5. The result of each RNTI is reported as it is found, and the done pulse
+   follows the last one.
+
+Column engine
+~~~~~~~~~~~~~
+
+Payload and free CRC rows of the message are unit vectors, so bit m of
+``G_j`` is 1 when the position that carries message bit m contains j
+(``(i & j) == j``), XOR the dense rows of the CRC bits below 16 whose
+positions contain j. The same containment bits, ANDed with ``offset XOR
+mask_r`` of the current RNTI, give ``Q_j`` by one parity. The dense rows are
+masked to the A payload bits.
+
+First pass
+~~~~~~~~~~
+
+The product ``v = R * G_j``, the pivot search and the row update do not fit
+in one cycle together (R9). The product is therefore taken in the cycle the
+column arrives, with ``R`` as it stands, and registered. In the next cycle
+the pivot taken meanwhile for the previous column (row p, applied to the
+set S of rows) is folded in: ``v[i] ^= S[i] & v[p]``. This is exact, because
+row p itself is not changed by its own update. The lowest open row is
+searched for both values of ``v[p]`` while ``v[p]`` is selected, which keeps
+the correction off the critical path. The update XORs row p into every
+other row with a 1 in ``v``.
+
+In the second pass no pivot is taken, so the same stage passes ``R * G_j``
+on to the score unit unchanged.
+
+Second pass
+~~~~~~~~~~~
+
+The weight of a column is forced to 0 when its position is not
+transmitted, so every sum runs over T alone (R7). For each non-basis column
+the score unit forms ``d_j`` and adds ``w_j`` to the order-0 score when
+``d_j`` is 1 and to score ``p + 1`` when ``d_j XOR v_j[p]`` is 1, in one
+cycle for all 65 scores. The flip scores start from the stored weight of
+their pivot column. The minimum is found in place by halving the 65 entries
+each round, and a tie keeps the left entry, which is order 0 or the lower
+row.
+
+The free CRC bits of the winning payload come from a constant 8 x 56 matrix
+of ``D^(24+d) mod g(D)``, applied to the payload bit-reversed and shifted to
+end at degree 0. The limit ``threshold * total`` is built four threshold
+bits a round during the minimum search, with each digit's product
+registered before it is added.
+
+Flush and reset
+~~~~~~~~~~~~~~~
+
+A flush clears every unit at once and nothing more is reported for the
+attempt. Table words of a flushed load that are still due are absorbed
+before the next start is taken. The start is held off in reset and in the
+first cycle after it.
+
+Cycles and timing
+~~~~~~~~~~~~~~~~~
+
+The checker asserts the budget's bound of ``256 + 2N + R * (N + 64)``
+cycles from the start handshake. Over the unit bench's 331 attempts the
+longest took 4,600 cycles (N = 512, R = 8) and the smallest margin to the
+bound was 389 cycles. At N = 512 the table load and the sort take about 290
+cycles before the first pass starts.
+
+Each unit was synthesized alone at 2,353 ps at the slow corner, and the
+whole engine as one unit:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Registers
+     - Slack (ps)
+   * - ``rwb_osd_columns``
+     - 13,355
+     - 3,436
+     - 412
+   * - ``rwb_osd_basis``
+     - 32,155
+     - 4,565
+     - 465
+   * - ``rwb_osd_score``
+     - 27,362
+     - 4,004
+     - 574
+   * - ``rwb_osd`` with the sorter and the LLR buffer
+     - 144,651
+     - 25,951
+     - 336
