@@ -116,11 +116,17 @@ module rwb_osd_columns
   assign col_osd_ready  = (state_q == COL_READY);
 
   // ENTRY DECODE
-  // Padding bits of A' are FROZEN in the table, and payload or CRC indices past A are never
-  // written, so the free CRC bits of a short DCI land on message bits A to A+7.
+  // Padding bits of A' are FROZEN in the table, and free CRC bit t lands on message bit
+  // A + t - 16.
   always_comb begin
-    entry_kind      = table_view.info_kind[entry_q];
-    entry_pos       = table_view.info_pos[entry_q];
+    entry_kind = '0;
+    entry_pos  = '0;
+    for (int unsigned entry = 0; entry < OsdMaxK; entry++) begin
+      if (32'(entry_q) == entry) begin
+        entry_kind = table_view.info_kind[entry];
+        entry_pos  = table_view.info_pos[entry];
+      end
+    end
     entry_msg       = 1'b0;
     entry_crc       = 1'b0;
     entry_msg_index = '0;
