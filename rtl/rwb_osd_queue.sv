@@ -58,6 +58,9 @@ module rwb_osd_queue
     QUEUE_START,
     QUEUE_RUN,
     QUEUE_PICK,
+    QUEUE_SELECT,
+    QUEUE_RANK,
+    QUEUE_BEST,
     QUEUE_DECIDE,
     QUEUE_READ,
     QUEUE_READ_DATA,
@@ -161,7 +164,10 @@ module rwb_osd_queue
   rnti_pick_t       [    MaxRnti-1:0]              candidates;
   rnti_pick_t       [            3:0]              level_one;
   rnti_pick_t       [            1:0]              level_two;
-  rnti_pick_t                                      best;
+  logic             [    MaxRnti-1:0]              passed;
+  rnti_pick_t                                      best_q;
+  rnti_pick_t       [            1:0]              level_two_q;
+  logic                                            multiple_q;
   logic                                            decide_write;
   logic                                            decide_read;
   result_record_t                                  decide_record;
@@ -294,7 +300,10 @@ module rwb_osd_queue
         QUEUE_RECOVER_WAIT: if (sched_osdq_recover_done) state_q <= QUEUE_START;
         QUEUE_START: if (sched_osd_start_ready) state_q <= QUEUE_RUN;
         QUEUE_RUN: if (osd_sched_done_valid || sched_osdq_abort) state_q <= QUEUE_PICK;
-        QUEUE_PICK: state_q <= (pending_q == '0) ? QUEUE_IDLE : QUEUE_DECIDE;
+        QUEUE_PICK: state_q <= (pending_q == '0) ? QUEUE_IDLE : QUEUE_SELECT;
+        QUEUE_SELECT: state_q <= QUEUE_RANK;
+        QUEUE_RANK: state_q <= QUEUE_BEST;
+        QUEUE_BEST: state_q <= QUEUE_DECIDE;
         QUEUE_DECIDE: begin
           if (decide_read) state_q <= QUEUE_READ;
           else if (decide_write) state_q <= QUEUE_WRITE;
@@ -356,7 +365,8 @@ module rwb_osd_queue
   end
 
   // MEMBER WALK
-  // The members of the head decode are taken lowest index first, one record each.
+  // The members of the head decode are taken lowest index first, one record each. The pick, the
+  // member's mask and the two halves of the RNTI choice take a cycle each.
   always_comb begin
     pending_d = pending_q;
     if (state_q == QUEUE_COST) begin
@@ -379,13 +389,13 @@ module rwb_osd_queue
   end
 
   always_ff @(posedge clk) begin
-    if (state_q == QUEUE_PICK) begin
-      member_index_q    <= one_hot_index(lowest_one(pending_q));
-      member_mask_sel_q <= pick_mask(lowest_one(pending_q), member_mask_q);
+    if (state_q == QUEUE_SELECT) begin
+      member_index_q    <= one_hot_index(member_one_hot_q);
+      member_mask_sel_q <= pick_mask(member_one_hot_q, member_mask_q);
     end
   end
 
-  // Best passing RNTI of the member's mask, by a three-level tree.
+  // Best passing RNTI of the member's mask
   always_comb begin
     for (int unsigned r = 0; r < MaxRnti; r++) begin
       candidates[r]      = result_q[r];
@@ -393,12 +403,18 @@ module rwb_osd_queue
     end
     for (int unsigned i = 0; i < 4; i++) level_one[i] = better(candidates[2*i], candidates[2*i+1]);
     for (int unsigned i = 0; i < 2; i++) level_two[i] = better(level_one[2*i], level_one[2*i+1]);
-    best = better(level_two[0], level_two[1]);
+    for (int unsigned r = 0; r < MaxRnti; r++) passed[r] = candidates[r].pass;
+  end
+
+  always_ff @(posedge clk) begin
+    if (state_q == QUEUE_RANK) begin
+      level_two_q <= level_two;
+      multiple_q  <= (count_ones(passed) > 4'd1);
+    end
+    if (state_q == QUEUE_BEST) best_q <= better(level_two_q[0], level_two_q[1]);
   end
 
   always_comb begin
-    logic [MaxRnti-1:0] passed;
-    for (int unsigned r = 0; r < MaxRnti; r++) passed[r] = candidates[r].pass;
     decide_record          = '0;
     decide_record.dci_size = head_q.decode.dci_size;
     decide_record.al_log2  = head_q.decode.al_log2;
@@ -406,15 +422,15 @@ module rwb_osd_queue
     decide_write           = 1'b0;
     unique case (action_q)
       ACTION_RESULT: begin
-        decide_write = best.pass;
+        decide_write = best_q.pass;
         decide_record.outcome = OUTCOME_PASS;
         decide_record.osd = 1'b1;
-        decide_record.payload = PayloadW'(result_payload_q[best.index]);
-        decide_record.rnti_index = best.index;
-        decide_record.rnti_value = job_rnti_q[best.index];
-        decide_record.metric         = (best.score > ScoreW'(16'hFFFF)) ? 16'hFFFF :
-            best.score[RecordMetricW-1:0];
-        decide_record.multiple_match = (count_ones(passed) > 4'd1);
+        decide_record.payload = PayloadW'(result_payload_q[best_q.index]);
+        decide_record.rnti_index = best_q.index;
+        decide_record.rnti_value = job_rnti_q[best_q.index];
+        decide_record.metric         = (best_q.score > ScoreW'(16'hFFFF)) ? 16'hFFFF :
+            best_q.score[RecordMetricW-1:0];
+        decide_record.multiple_match = multiple_q;
       end
       ACTION_SKIP: decide_read = 1'b1;
       default: begin
@@ -466,7 +482,7 @@ module rwb_osd_queue
       passes_q   <= '0;
     end else begin
       if ((state_q == QUEUE_START) && sched_osd_start_ready) attempts_q <= attempts_q + 1'b1;
-      if ((state_q == QUEUE_DECIDE) && (action_q == ACTION_RESULT) && best.pass) begin
+      if ((state_q == QUEUE_DECIDE) && (action_q == ACTION_RESULT) && best_q.pass) begin
         passes_q <= passes_q + 1'b1;
       end
     end
