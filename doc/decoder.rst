@@ -333,7 +333,8 @@ taken. Its attempt of R RNTIs on a code of length N starts when ``elapsed +
 reserve for the job's write-back and one descriptor fetch. Otherwise it is
 skipped at once, and each of its eligible failed members gets the
 ``osd_skipped`` flag on its FAIL record. A budget of 0 skips every attempt.
-List decoding is never cut by the budget.
+List decoding is never cut by the budget. An abort ends the running attempt and
+the queued ones, and their eligible failed members get ABORTED records.
 
 Which attempts fit depends on timing, so the model gives both records of
 every eligible decode, attempted and skipped, and the testbench accepts

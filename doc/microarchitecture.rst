@@ -118,6 +118,18 @@ Unit interfaces
    * - ``sched_rbuf_wr``
      - write, always taken
      - one 256-bit record into (half, index)
+   * - ``sched_osdq_job``, ``sched_osdq_member``
+     - pulse, pulse
+     - the job's RNTIs, budget and parity at the hand-off, then every member
+       result with its decode and its OSD mask, empty unless the member
+       failed and is eligible. ``last`` marks a decode's last member
+   * - ``osdq_sched_recover`` / ``sched_osdq_recover_done``
+     - valid/ready, pulse
+     - gathers and recovers an admitted decode's values again into the OSD's
+       buffer. Ready only with no list recovery outstanding or about to start
+   * - ``osdq_sched_idle``
+     - level
+     - no decode queued, no attempt running and no record update pending
    * - ``sched_dup_start`` / ``dup_sched_done``
      - pulse, pulse
      - runs duplicate removal over the job's half once every record is
@@ -130,6 +142,38 @@ Unit interfaces
    * - ``wr_rbuf_rd`` / ``rbuf_wr_rd_data``
      - read port
      - one record of (half, index) one cycle later
+
+OSD queue
+---------
+
+The OSD queue (``rwb_osd_queue``) sits behind the scheduler and runs one
+attempt at a time while list decoding goes on. It keeps a wait bit, an OSD
+mask and the decode's leader for every candidate, and a FIFO of eligible
+decodes in the order their last member result arrived. The leader is the
+decode's lowest member index and names the decode.
+
+For the head of the FIFO the queue works out the attempt cost from N and the
+number of attempt RNTIs with shifts, and compares the elapsed count plus the
+cost with the budget in the next cycle. The elapsed count starts at the
+hand-off, which is never earlier than the job's first stream beat or the
+previous job's exit, so the budget is never overspent. An admitted decode
+then takes these steps:
+
+1. Its values are gathered and recovered again through the scheduler's
+   request registers. The list side keeps priority, and no list dispatch
+   starts until this recovery's done arrives, so the done is never mistaken
+   for a half's.
+2. The start handshake hands the OSD its table entry, parity and RNTIs.
+3. The per-RNTI results are kept until done. Each waiting member then gets
+   the lowest-scoring passing RNTI of its mask, with a cycle each for the
+   pick, the member's mask and the two halves of the comparison tree.
+   A passing member's record is written whole.
+
+A skipped member is read and written back with ``osd_skipped``, so that its
+FAIL metric is kept. At an abort the running attempt is flushed and every
+member of it and of the decodes still queued is written ABORTED. The
+scheduler leaves a job only once the queue is idle, after the abort sweep
+where there is one.
 
 Duplicate removal
 -----------------

@@ -188,6 +188,24 @@ module rwb_pdcch_top
   dup_start_t                                   sched_dup_start;
   logic                                         dup_sched_done_valid;
   logic            [             7:0]           dup_sched_done_count;
+  // SCHEDULER AND OSD QUEUE
+  // The OSD queue, the OSD and its table store join once the table store and the rate recovery's
+  // OSD output are in. Until then the queue stays idle and the scheduler's requests to it go
+  // unread.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                         sched_osdq_job_valid;
+  osd_job_t                                     sched_osdq_job;
+  logic                                         sched_osdq_abort;
+  logic                                         sched_osdq_member_valid;
+  osd_member_t                                  sched_osdq_member;
+  logic                                         osdq_sched_recover_ready;
+  logic                                         sched_osdq_recover_done;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                         osdq_sched_idle;
+  logic            [             7:0]           osdq_sched_attempts;
+  logic            [             7:0]           osdq_sched_passes;
+  logic                                         osdq_sched_recover_valid;
+  osd_decode_t                                  osdq_sched_recover;
   logic                                         osdq_dup_wr_valid;
   logic            [       CandW-1:0]           osdq_dup_wr_index;
   result_record_t                               osdq_dup_wr_record;
@@ -357,7 +375,19 @@ module rwb_pdcch_top
       .sched_dup_start_valid    (sched_dup_start_valid),
       .sched_dup_start          (sched_dup_start),
       .dup_sched_done_valid     (dup_sched_done_valid),
-      .dup_sched_done_count     (dup_sched_done_count)
+      .dup_sched_done_count     (dup_sched_done_count),
+      .sched_osdq_job_valid     (sched_osdq_job_valid),
+      .sched_osdq_job           (sched_osdq_job),
+      .sched_osdq_abort         (sched_osdq_abort),
+      .sched_osdq_member_valid  (sched_osdq_member_valid),
+      .sched_osdq_member        (sched_osdq_member),
+      .osdq_sched_idle          (osdq_sched_idle),
+      .osdq_sched_attempts      (osdq_sched_attempts),
+      .osdq_sched_passes        (osdq_sched_passes),
+      .osdq_sched_recover_valid (osdq_sched_recover_valid),
+      .osdq_sched_recover_ready (osdq_sched_recover_ready),
+      .osdq_sched_recover       (osdq_sched_recover),
+      .sched_osdq_recover_done  (sched_osdq_recover_done)
   );
 
   rwb_code_construct u_code_construct (
@@ -477,14 +507,19 @@ module rwb_pdcch_top
   );
 
   // OSD QUEUE PLACEHOLDER
-  assign osdq_rbuf_req_valid  = 1'b0;
-  assign osdq_rbuf_req_write  = 1'b0;
-  assign osdq_rbuf_req_half   = 1'b0;
-  assign osdq_rbuf_req_index  = '0;
-  assign osdq_rbuf_req_record = '0;
-  assign osdq_dup_wr_valid    = 1'b0;
-  assign osdq_dup_wr_index    = '0;
-  assign osdq_dup_wr_record   = '0;
+  assign osdq_sched_idle          = 1'b1;
+  assign osdq_sched_attempts      = '0;
+  assign osdq_sched_passes        = '0;
+  assign osdq_sched_recover_valid = 1'b0;
+  assign osdq_sched_recover       = '0;
+  assign osdq_rbuf_req_valid      = 1'b0;
+  assign osdq_rbuf_req_write      = 1'b0;
+  assign osdq_rbuf_req_half       = 1'b0;
+  assign osdq_rbuf_req_index      = '0;
+  assign osdq_rbuf_req_record     = '0;
+  assign osdq_dup_wr_valid        = 1'b0;
+  assign osdq_dup_wr_index        = '0;
+  assign osdq_dup_wr_record       = '0;
 
   rwb_result_writer #(
       .ADDR_W(ADDR_W),

@@ -8,8 +8,7 @@ module rwb_scheduler
     // JOB
     input  logic     eng_sched_job_valid,
     output logic     eng_sched_job_ready,
-    // The cycle budget, start cycle and OSD fields are for OSD admission, which this release
-    // does not build.
+    // The OSD queue counts the budget from the hand-off, so the start cycle is not used here.
     /* verilator lint_off UNUSEDSIGNAL */
     input  job_ctx_t eng_sched_job,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -61,7 +60,24 @@ module rwb_scheduler
     output logic                  sched_dup_start_valid,
     output dup_start_t            sched_dup_start,
     input  logic                  dup_sched_done_valid,
-    input  logic       [     7:0] dup_sched_done_count
+    input  logic       [     7:0] dup_sched_done_count,
+
+    // OSD QUEUE
+    output logic              sched_osdq_job_valid,
+    output osd_job_t          sched_osdq_job,
+    output logic              sched_osdq_abort,
+    output logic              sched_osdq_member_valid,
+    output osd_member_t       sched_osdq_member,
+    input  logic              osdq_sched_idle,
+    input  logic        [7:0] osdq_sched_attempts,
+    input  logic        [7:0] osdq_sched_passes,
+    input  logic              osdq_sched_recover_valid,
+    output logic              osdq_sched_recover_ready,
+    // Only the place and code fields form the requests.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  osd_decode_t       osdq_sched_recover,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic              sched_osdq_recover_done
 );
 
   localparam int unsigned Slots = 2 ** SlotW;
@@ -146,6 +162,9 @@ module rwb_scheduler
   logic [MaxRnti-1:0][RntiW-1:0] job_rnti_q;
   logic job_parity_q;
   logic job_dup_enable_q;
+  logic job_osd_enable_q;
+  logic [7:0] job_osd_rnti_mask_q;
+  logic [OsdEntryW-1:0] pair_count_q;  // OSD table entry of the next pair
   logic [CandW-1:0] job_num_cand_q;
   logic [CceW-1:0] job_cce_arrived_q;
   logic [MaxCand-1:0] job_cands_q;  // indices below num_cand
@@ -184,6 +203,7 @@ module rwb_scheduler
   logic [Slots-1:0] slot_busy_q;
   logic [Slots-1:0] slot_built_q;
   code_params_t slot_params_q[Slots];
+  logic [Slots-1:0][OsdEntryW-1:0] slot_entry_q;
   logic [Slots-1:0][MaxCand-1:0] slot_members_q;  // not yet dispatched
   logic slot_release;
 
@@ -206,6 +226,7 @@ module rwb_scheduler
   logic [Halves-1:0][MaxRnti-1:0] half_union_q;
   logic [Halves-1:0][SlotW-1:0] half_slot_q;
   logic [Halves-1:0] half_last_q;  // last decode of its pair
+  logic [Halves-1:0][CandW-1:0] half_leader_q;
 
   // DECODE
   logic start_half_q;
@@ -217,6 +238,12 @@ module rwb_scheduler
   logic [MaxCand-1:0] active_members_q;
   logic [SlotW-1:0] active_slot_q;
   logic active_last_q;
+  logic [CandW-1:0] active_leader_q;
+
+  // OSD RECOVERY
+  logic osd_recover_take;
+  logic osd_recover_busy_q;
+  logic member_osd_size;
 
   // MEMBER RESULTS
   member_state_e member_state_q;
@@ -263,10 +290,14 @@ module rwb_scheduler
       SCHED_IDLE: if (job_accept) sched_state_d = SCHED_LOAD;
       SCHED_LOAD: if (load_count_q == job_num_cand_q) sched_state_d = SCHED_RUN;
       SCHED_RUN: begin
-        if (work_quiet && job_all_written) sched_state_d = SCHED_FILTER;
+        if (work_quiet && job_all_written && osdq_sched_idle) sched_state_d = SCHED_FILTER;
         else if (work_quiet && job_abort_q) sched_state_d = SCHED_SWEEP;
       end
-      SCHED_SWEEP: if ((sweep_left == '0) && !sweep_first_valid_q) sched_state_d = SCHED_FILTER;
+      SCHED_SWEEP: begin
+        if ((sweep_left == '0) && !sweep_first_valid_q && osdq_sched_idle) begin
+          sched_state_d = SCHED_FILTER;
+        end
+      end
       SCHED_FILTER: if (dup_sched_done_valid) sched_state_d = SCHED_DONE;
       SCHED_DONE: sched_state_d = SCHED_IDLE;
       default: sched_state_d = SCHED_IDLE;
@@ -286,16 +317,20 @@ module rwb_scheduler
   // JOB CONTEXT
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      job_parity_q      <= 1'b0;
-      job_dup_enable_q  <= 1'b0;
-      job_num_cand_q    <= '0;
-      job_cce_arrived_q <= '0;
-      job_cands_q       <= '0;
+      job_parity_q        <= 1'b0;
+      job_dup_enable_q    <= 1'b0;
+      job_osd_enable_q    <= 1'b0;
+      job_osd_rnti_mask_q <= '0;
+      job_num_cand_q      <= '0;
+      job_cce_arrived_q   <= '0;
+      job_cands_q         <= '0;
     end else if (job_accept) begin
-      job_parity_q      <= eng_sched_job.parity;
-      job_dup_enable_q  <= eng_sched_job.dup_enable;
-      job_num_cand_q    <= eng_sched_job.num_cand;
-      job_cce_arrived_q <= eng_sched_job.cce_arrived;
+      job_parity_q        <= eng_sched_job.parity;
+      job_dup_enable_q    <= eng_sched_job.dup_enable;
+      job_osd_enable_q    <= eng_sched_job.osd_enable;
+      job_osd_rnti_mask_q <= eng_sched_job.osd_rnti_mask;
+      job_num_cand_q      <= eng_sched_job.num_cand;
+      job_cce_arrived_q   <= eng_sched_job.cce_arrived;
       for (int unsigned i = 0; i < MaxCand; i++) begin
         job_cands_q[i] <= (CandW'(i) < eng_sched_job.num_cand);
       end
@@ -424,9 +459,11 @@ module rwb_scheduler
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pair_slot_q <= '0;
+      pair_slot_q  <= '0;
+      pair_count_q <= '0;
     end else if (job_accept || pair_key_valid_q) begin
-      pair_slot_q <= job_accept ? '0 : pair_slot_q + 1'b1;
+      pair_slot_q  <= job_accept ? '0 : pair_slot_q + 1'b1;
+      pair_count_q <= job_accept ? '0 : pair_count_q + 1'b1;
     end
   end
 
@@ -442,9 +479,15 @@ module rwb_scheduler
   always_ff @(posedge clk) begin
     if (pair_key_valid_q) begin
       sched_cc_req <= '{
-          osd_parity: 1'b0,
-          osd_entry: '0,
-          osd_write: 1'b0,
+          osd_parity: job_parity_q,
+          osd_entry: pair_count_q,
+          osd_write:
+          job_osd_enable_q
+          && (
+          pair_key_q.dci_size <= SizeW'(OsdMaxA)
+          ) && (
+          job_osd_rnti_mask_q != '0
+          ),
           al_log2: pair_key_q.al_log2,
           dci_size: pair_key_q.dci_size,
           slot: pair_slot_q
@@ -488,6 +531,7 @@ module rwb_scheduler
 
     always_ff @(posedge clk) begin
       if (slot_build_done) slot_params_q[s] <= cc_sched_done.params;
+      if (slot_alloc) slot_entry_q[s] <= pair_count_q;
     end
   end
 
@@ -496,7 +540,7 @@ module rwb_scheduler
   // with the leader's first CCE joins its decode in the next cycle.
   assign dispatch_pool = slot_members_q[dispatch_slot_q];
   assign dispatch_pick = (sched_state_q == SCHED_RUN) && !job_abort_q && !leader_first_valid_q &&
-      !leader_valid_q && !sched_sbuf_gather_valid && !sched_rr_req_valid &&
+      !leader_valid_q && !sched_sbuf_gather_valid && !sched_rr_req_valid && !osd_recover_busy_q &&
       (half_state_q[dispatch_half_q] == HALF_FREE) && slot_built_q[dispatch_slot_q] &&
       (dispatch_pool != '0);
 
@@ -534,26 +578,57 @@ module rwb_scheduler
     end
   end
 
+  // OSD RECOVERY
+  // An OSD attempt's values go through gather and rate recovery again, only while no list
+  // recovery is outstanding and none is about to start. Its done is then the only one in flight,
+  // and no list dispatch starts until it arrives.
+  assign osd_recover_take = osdq_sched_recover_valid && !osd_recover_busy_q && !dispatch_pick &&
+      !leader_first_valid_q && !leader_valid_q && !sched_sbuf_gather_valid && !sched_rr_req_valid &&
+      (half_state_q[0] != HALF_RECOVER) && (half_state_q[1] != HALF_RECOVER);
+  assign osdq_sched_recover_ready = osd_recover_take;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      osd_recover_busy_q      <= 1'b0;
+      sched_osdq_recover_done <= 1'b0;
+    end else begin
+      if (osd_recover_take || rr_sched_done_valid) osd_recover_busy_q <= osd_recover_take;
+      sched_osdq_recover_done <= rr_sched_done_valid && osd_recover_busy_q;
+    end
+  end
+
   // GATHER AND RECOVERY REQUESTS
   // Both go out together and each is held until its own handshake.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sched_sbuf_gather_valid <= 1'b0;
-    end else if (leader_valid_q || sched_sbuf_gather_ready) begin
-      sched_sbuf_gather_valid <= leader_valid_q;
+    end else if (leader_valid_q || osd_recover_take || sched_sbuf_gather_ready) begin
+      sched_sbuf_gather_valid <= leader_valid_q || osd_recover_take;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sched_rr_req_valid <= 1'b0;
-    end else if (leader_valid_q || sched_rr_req_ready) begin
-      sched_rr_req_valid <= leader_valid_q;
+    end else if (leader_valid_q || osd_recover_take || sched_rr_req_ready) begin
+      sched_rr_req_valid <= leader_valid_q || osd_recover_take;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (leader_valid_q) begin
+    if (osd_recover_take) begin
+      sched_sbuf_gather <= '{
+          al_log2: osdq_sched_recover.al_log2,
+          first_cce: osdq_sched_recover.first_cce,
+          bank: job_parity_q
+      };
+      sched_rr_req <= '{
+          rm_mode: osdq_sched_recover.rm_mode,
+          n_log2: osdq_sched_recover.n_log2,
+          e: osdq_sched_recover.e,
+          half: 1'b0
+      };
+    end else if (leader_valid_q) begin
       sched_sbuf_gather <= '{
           al_log2: slot_params_q[dispatch_slot_q].al_log2,
           first_cce: leader_cce_q,
@@ -603,6 +678,7 @@ module rwb_scheduler
         half_union_q[h]   <= decode_union;
         half_slot_q[h]    <= dispatch_slot_q;
         half_last_q[h]    <= (decode_rest == '0);
+        half_leader_q[h]  <= one_hot_index(leader_first_q);
       end
     end
   end
@@ -652,10 +728,12 @@ module rwb_scheduler
       active_members_q <= '0;
       active_slot_q    <= '0;
       active_last_q    <= 1'b0;
+      active_leader_q  <= '0;
     end else if (start_accept) begin
       active_members_q <= half_members_q[start_half_q];
       active_slot_q    <= half_slot_q[start_half_q];
       active_last_q    <= half_last_q[start_half_q];
+      active_leader_q  <= half_leader_q[start_half_q];
     end else if (member_select) begin
       active_members_q <= active_members_q & ~member_first;
     end
@@ -809,6 +887,58 @@ module rwb_scheduler
 
   assign sched_dup_start = '{enable: job_dup_enable_q, parity: job_parity_q};
 
+  // OSD QUEUE
+  // Every member result goes to the queue, which queues a decode after its last member. A PASS
+  // member and any member outside the OSD's reach carry an empty mask.
+  assign member_osd_size = job_osd_enable_q && (member_pair_q.dci_size <= SizeW'(OsdMaxA));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sched_osdq_job_valid    <= 1'b0;
+      sched_osdq_member_valid <= 1'b0;
+    end else begin
+      sched_osdq_job_valid    <= job_accept;
+      sched_osdq_member_valid <= member_take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (job_accept) begin
+      sched_osdq_job <= '{
+          rnti: eng_sched_job.rnti,
+          cycle_budget: eng_sched_job.cycle_budget,
+          parity: eng_sched_job.parity
+      };
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (member_take) begin
+      sched_osdq_member <= '{
+          decode: '{
+              entry: slot_entry_q[active_slot_q],
+              rm_mode: slot_params_q[active_slot_q].rm_mode,
+              n_log2: slot_params_q[active_slot_q].n_log2,
+              e: slot_params_q[active_slot_q].e,
+              dci_size: member_pair_q.dci_size,
+              al_log2: member_pair_q.al_log2,
+              first_cce: member_cce_q,
+              leader: active_leader_q
+          },
+          osd_mask:
+          (
+          member_osd_size && !dec_sched_result.pass
+          ) ?
+          (sched_dec_member_mask & job_osd_rnti_mask_q)
+          : '0,
+          index: member_index_q,
+          last: (active_members_q == '0)
+      };
+    end
+  end
+
+  assign sched_osdq_abort = job_abort_q;
+
   // JOB DONE
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -823,9 +953,9 @@ module rwb_scheduler
       sched_eng_done <= '{
           aborted: job_abort_q || eng_sched_abort,
           duplicates: dup_sched_done_count,
-          osd_passes: '0,
-          osd_attempts: '0,
-          passes: pass_count_q,
+          osd_passes: osdq_sched_passes,
+          osd_attempts: osdq_sched_attempts,
+          passes: pass_count_q + osdq_sched_passes,
           parity: job_parity_q
       };
     end

@@ -8,6 +8,7 @@ module rwb_scheduler_chk
     input logic                         eng_sched_job_ready,
     input logic           [  CandW-1:0] eng_sched_job_num_cand,
     input logic                         eng_sched_job_parity,
+    input logic                         eng_sched_job_osd_enable,
     input logic                         eng_sched_abort,
     input logic                         sched_eng_cand_req_valid,
     input logic                         sched_eng_cand_req_parity,
@@ -45,6 +46,7 @@ module rwb_scheduler_chk
   logic               job_parity_q;
   logic [  CandW-1:0] job_num_cand_q;
   logic               job_abort_q;
+  logic               job_osd_q;
   logic [MaxCand-1:0] job_cands_q;
   logic [MaxCand-1:0] written_q;
   logic [        7:0] pass_count_q;
@@ -72,12 +74,14 @@ module rwb_scheduler_chk
       job_parity_q   <= 1'b0;
       job_num_cand_q <= '0;
       job_abort_q    <= 1'b0;
+      job_osd_q      <= 1'b0;
       job_cands_q    <= '0;
     end else if (job_accept) begin
       job_held_q     <= 1'b1;
       job_parity_q   <= eng_sched_job_parity;
       job_num_cand_q <= eng_sched_job_num_cand;
       job_abort_q    <= eng_sched_abort;
+      job_osd_q      <= eng_sched_job_osd_enable;
       for (int unsigned i = 0; i < MaxCand; i++) begin
         job_cands_q[i] <= (CandW'(i) < eng_sched_job_num_cand);
       end
@@ -165,9 +169,10 @@ module rwb_scheduler_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       sched_eng_done_valid |-> sched_eng_done.parity == job_parity_q);
 
+  // OSD passes rewrite FAIL records written here into PASS records.
   a_done_passes :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      sched_eng_done_valid |-> sched_eng_done.passes == pass_count_q);
+  assert property (@(posedge clk) disable iff (!rst_n) sched_eng_done_valid |->
+      sched_eng_done.passes == pass_count_q + sched_eng_done.osd_passes);
 
   a_done_aborted :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -178,9 +183,13 @@ module rwb_scheduler_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       sched_eng_done_valid |-> sched_eng_done.duplicates <= sched_eng_done.passes);
 
-  a_done_osd_zero :
-  assert property (@(posedge clk) disable iff (!rst_n) sched_eng_done_valid |->
+  a_done_osd_off :
+  assert property (@(posedge clk) disable iff (!rst_n) sched_eng_done_valid && !job_osd_q |->
       sched_eng_done.osd_attempts == '0 && sched_eng_done.osd_passes == '0);
+
+  a_done_osd_counts :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sched_eng_done_valid |-> sched_eng_done.osd_passes <= sched_eng_done.passes);
 
   // CANDIDATE READS
   a_cand_req_in_job :
@@ -354,6 +363,7 @@ bind rwb_scheduler rwb_scheduler_chk u_rwb_scheduler_chk (
     .eng_sched_job_ready      (eng_sched_job_ready),
     .eng_sched_job_num_cand   (eng_sched_job.num_cand),
     .eng_sched_job_parity     (eng_sched_job.parity),
+    .eng_sched_job_osd_enable (eng_sched_job.osd_enable),
     .eng_sched_abort          (eng_sched_abort),
     .sched_eng_cand_req_valid (sched_eng_cand_req_valid),
     .sched_eng_cand_req_parity(sched_eng_cand_req_parity),
