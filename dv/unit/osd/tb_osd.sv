@@ -160,8 +160,10 @@ module tb_osd;
   // THROUGHPUT MONITOR
   // Both passes must take one column a cycle: the first pass asks for a rank every cycle until it
   // stops, and the second pass streams N columns a RNTI.
+  localparam int unsigned StateLoad = 1;
   localparam int unsigned StateBasis = 2;
   localparam int unsigned StateStream = 5;
+  localparam int unsigned StateWait = 6;
   int unsigned basis_cycles;
   int unsigned basis_requests;
   int unsigned stream_cycles;
@@ -316,6 +318,62 @@ module tb_osd;
     $fclose(fd);
   endtask
 
+  // TRANSFORM CHECK
+  // With the model's pivots, R * G_(b_p) must be the unit vector of row p for every pivot, which
+  // fixes R on the message rows, and the rows from M_b up stay those of the identity.
+  function automatic logic [OsdMsgW-1:0] generator_column(osd_case item, int column);
+    logic [OsdMsgW-1:0] result;
+    result = '0;
+    for (int entry = 0; entry < int'(item.table_value.params.k); entry++) begin
+      int position;
+      int index;
+      position = int'(item.table_value.info_pos[entry]);
+      index = int'(item.table_value.info_kind[entry].index);
+      if ((position & column) != column) continue;
+      case (item.table_value.info_kind[entry].kind)
+        POS_PAYLOAD: result[index] = result[index] ^ 1'b1;
+        POS_CRC: begin
+          if (index < OsdCrcRows) begin
+            for (int k = 0; k < item.dci_size; k++) begin
+              result[k] = result[k] ^ item.table_value.crc_rows[index][k];
+            end
+          end else begin
+            result[item.dci_size+index-OsdCrcRows] = result[item.dci_size+index-OsdCrcRows] ^ 1'b1;
+          end
+        end
+        default: ;
+      endcase
+    end
+    return result;
+  endfunction
+
+  function automatic void check_transform(osd_case item);
+    logic [OsdMsgW-1:0][OsdMsgW-1:0] transform;
+    transform = u_dut.bas_scr_transform;
+    for (int pivot = 0; pivot < item.pivot_row.size(); pivot++) begin
+      logic [OsdMsgW-1:0] column;
+      logic [OsdMsgW-1:0] product;
+      column = generator_column(item, item.pivot_column[pivot]);
+      for (int row = 0; row < OsdMsgW; row++) product[row] = ^(transform[row] & column);
+      if (product != (OsdMsgW'(1) << item.pivot_row[pivot])) begin
+        fail($sformatf(
+             "%s: R * G_%0d is %h, pivot row %0d",
+             item.name,
+             item.pivot_column[pivot],
+             product,
+             item.pivot_row[pivot]
+             ));
+        return;
+      end
+    end
+    for (int row = item.message_bits; row < OsdMsgW; row++) begin
+      if (transform[row] != (OsdMsgW'(1) << row)) begin
+        fail($sformatf("%s: transform row %0d is %h", item.name, row, transform[row]));
+        return;
+      end
+    end
+  endfunction
+
   // DRIVERS
   task automatic write_llrs(osd_case item);
     for (int word = 0; word < (1 << item.n_log2) / Lanes; word++) begin
@@ -359,20 +417,22 @@ module tb_osd;
   // ONE ATTEMPT
   // A flushed attempt must report nothing after the flush, and the same attempt then runs again
   // in full.
-  task automatic run_case(int number, int flush_after);
+  task automatic run_case(int number, int flush_state);
     osd_case item;
     int unsigned start;
     int unsigned bound;
     int unsigned flush_cycle;
     int results;
     bit done;
+    bit checked;
     item = cases[number];
     case_failures = 0;
     write_llrs(item);
 
-    if (flush_after > 0) begin
+    if (flush_state > 0) begin
       start_attempt(item, start);
-      repeat (flush_after) @(posedge clk);
+      while (int'(u_dut.state_q) != flush_state) @(posedge clk);
+      repeat ($urandom_range(20)) @(posedge clk);
       sched_osd_flush_valid <= 1'b1;
       @(posedge clk);
       sched_osd_flush_valid <= 1'b0;
@@ -383,8 +443,8 @@ module tb_osd;
           fail($sformatf("%s: output after the flush", item.name));
         end
       end
-      $display("case %0d %s: flushed %0d cycles after the start", number, item.name,
-               flush_cycle - start);
+      $display("case %0d %s: flushed in state %0d, %0d cycles after the start", number, item.name,
+               flush_state, flush_cycle - start);
     end
 
     pivot_case     = item;
@@ -397,8 +457,13 @@ module tb_osd;
     start_attempt(item, start);
     results = 0;
     done    = 1'b0;
+    checked = 1'b0;
     while (!done) begin
       @(posedge clk);
+      if (!checked && (int'(u_dut.state_q) inside {StateStream, StateWait})) begin
+        check_transform(item);
+        checked = 1'b1;
+      end
       if (osd_sched_rnti_valid) begin
         if (results >= item.expected.size()) begin
           fail($sformatf("%s: extra result %p", item.name, osd_sched_rnti));
@@ -427,6 +492,8 @@ module tb_osd;
     if (results != item.expected.size()) begin
       fail($sformatf("%s: %0d results, model %0d", item.name, results, item.expected.size()));
     end
+    if (!checked && item.expected.size() != 0)
+      fail($sformatf("%s: transform not checked", item.name));
     if (pivot_errors != 0 || pivot_seen != item.pivot_row.size()) begin
       fail($sformatf(
            "%s: %0d pivots with %0d mismatches, model %0d",
@@ -487,7 +554,6 @@ module tb_osd;
   // MAIN
   initial begin
     int seed;
-    int flush_case;
     int reset_case;
     rst_n = 1'b1;
     #0.1 rst_n = 1'b0;
@@ -522,11 +588,16 @@ module tb_osd;
     repeat (4) @(posedge clk);
     #0.3 rst_n = 1'b1;
 
-    flush_case = cases.size() / 3;
+    // Flushes fall in the load, the first pass and the second pass of three attempts.
     reset_case = (2 * cases.size()) / 3;
     for (int number = 0; number < cases.size(); number++) begin
+      int flush_state;
+      flush_state = 0;
+      if (number == cases.size() / 4) flush_state = StateLoad;
+      if (number == cases.size() / 3) flush_state = StateBasis;
+      if (number == cases.size() / 2) flush_state = StateStream;
       if (number == reset_case) reset_midway(cases[number]);
-      run_case(number, (number == flush_case) ? int'($urandom_range(400, 5)) : 0);
+      run_case(number, flush_state);
     end
 
     repeat (10) @(posedge clk);
