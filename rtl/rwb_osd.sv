@@ -201,7 +201,8 @@ module rwb_osd
       osd_sched_done_valid <= 1'b0;
     end else begin
       osd_sched_done_valid <= 1'b0;
-      if (sched_osd_flush_valid) begin
+      // A flush in the cycle of a start ends the attempt before it, so the new one runs.
+      if (sched_osd_flush_valid && (state_q != OSD_IDLE)) begin
         state_q <= OSD_IDLE;
       end else begin
         case (state_q)

@@ -125,15 +125,15 @@ module rwb_osd_chk
       results_q <= 0;
     end else begin
       cycles_q <= cycles_q + 1;
-      if (sched_osd_flush_valid) begin
-        active_q <= 1'b0;
-      end else if (start_take) begin
+      if (start_take) begin
         active_q     <= 1'b1;
         pending_q    <= sched_osd_start.rnti_mask;
         cycles_q     <= 1;
         results_q    <= 0;
         rnti_count_q <= $countones(sched_osd_start.rnti_mask);
         start_q      <= sched_osd_start;
+      end else if (sched_osd_flush_valid) begin
+        active_q <= 1'b0;
       end else begin
         if (osd_sched_rnti_valid) begin
           pending_q[osd_sched_rnti.rnti_index] <= 1'b0;
@@ -161,8 +161,7 @@ module rwb_osd_chk
   assert property (@(posedge clk) disable iff (!rst_n) rr_osd_llr_valid |-> !active_q);
 
   a_result_in_attempt :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      osd_sched_rnti_valid |-> active_q && !sched_osd_flush_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) osd_sched_rnti_valid |-> active_q);
 
   // Results come in ascending RNTI index, so each is the lowest index still pending.
   a_result_order :

@@ -59,6 +59,7 @@ module tb_osd;
   int unsigned                                   worst_margin;
   int unsigned                                   most_cycles;
   string                                         vector_path;
+  bit                                            flush_on_start;
 
   rwb_osd u_dut (
       .clk                   (clk),
@@ -404,11 +405,18 @@ module tb_osd;
     table_key.parity  = 1'($urandom_range(1));
     table_served      = item.table_value;
     while ($urandom_range(2) == 0) @(posedge clk);
+
+    // A flush in the cycle of the start must not touch the new attempt.
+    if (flush_on_start) begin
+      while (!sched_osd_start_ready) @(posedge clk);
+      sched_osd_flush_valid <= 1'b1;
+    end
     sched_osd_start_valid  <= 1'b1;
     sched_osd_start        <= request;
     sched_osd_start_parity <= table_key.parity;
     do @(posedge clk); while (!sched_osd_start_ready);
     start = cycle;
+    sched_osd_flush_valid  <= 1'b0;
     sched_osd_start_valid  <= 1'b0;
     sched_osd_start        <= 'x;
     sched_osd_start_parity <= 1'bx;
@@ -572,6 +580,7 @@ module tb_osd;
     sched_osd_start        = 'x;
     sched_osd_start_parity = 1'bx;
     sched_osd_flush_valid  = 1'b0;
+    flush_on_start         = 1'b0;
 
     if (!$value$plusargs("vectors=%s", vector_path)) vector_path = "build/unit/osd/osd_vectors.txt";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -597,6 +606,7 @@ module tb_osd;
       if (number == cases.size() / 3) flush_state = StateBasis;
       if (number == cases.size() / 2) flush_state = StateStream;
       if (number == reset_case) reset_midway(cases[number]);
+      flush_on_start = (number == cases.size() / 5);
       run_case(number, flush_state);
     end
 
