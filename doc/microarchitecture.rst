@@ -333,10 +333,11 @@ registered before it is added.
 Flush and reset
 ~~~~~~~~~~~~~~~
 
-A flush clears every unit at once and nothing more is reported for the
-attempt. Table words of a flushed load that are still due are absorbed
-before the next start is taken. The start is held off in reset and in the
-first cycle after it.
+A flush clears every unit at once, and nothing is reported for the attempt
+after the cycle of the flush. A flush in the cycle of a start ends only the
+attempt before it. Table words of a flushed load that are still due are
+absorbed before the next start is taken. The start is held off in reset and
+in the first cycle after it.
 
 Cycles and timing
 ~~~~~~~~~~~~~~~~~
@@ -358,9 +359,9 @@ whole engine as one unit:
      - Registers
      - Slack (ps)
    * - ``rwb_osd_columns``
-     - 13,355
+     - 13,291
      - 3,436
-     - 412
+     - 774
    * - ``rwb_osd_basis``
      - 32,155
      - 4,565
@@ -370,6 +371,6 @@ whole engine as one unit:
      - 4,004
      - 574
    * - ``rwb_osd`` with the sorter and the LLR buffer
-     - 144,651
+     - 144,845
      - 25,951
-     - 336
+     - 351
