@@ -98,6 +98,9 @@ class Block:
         self.beat_limit = None
         self.writes_point = None  # writes open at the next reset, which cuts a job in write-back
         self.reads_point = 0
+        self.alternatives = {}   # line address: (other line, decode group) where the OSD budget decides
+        self.loose_status = set()
+        self.osd_groups = 0
         self._reset_state()
 
     # STATE
@@ -366,9 +369,11 @@ class Block:
             flags, data, count = self._receive(desc.num_cce)
             values = soft_values_from_beats(data, count)
             cces_arrived = min(count // CCE_VALUES, desc.num_cce)
-            result = decode_job(desc, values, cces_arrived, flags, index)
+            result = decode_job(desc, values, cces_arrived, flags, index, self.osd_threshold,
+                                self.osd_floor)
             result_records = result.records
             status = result.status
+            self._note_alternatives(result, result_addr, status_addr)
 
         if self.writes_point is not None:
             self._cut_in_writeback(index, desc, result_records, status)
@@ -386,6 +391,8 @@ class Block:
         self.counters["jobs"] += 1
         self.counters["records"] += len(result_records)
         self.counters["passes"] += sum(1 for r in result_records if r.outcome == PASS)
+        self.counters["osd_attempts"] += status.osd_attempts
+        self.counters["osd_passes"] += status.osd_passes
         self.irq_status |= IRQ_JOB_DONE
         if status.completion == COMPLETION_MALFORMED:
             self.counters["malformed"] += 1
@@ -396,6 +403,22 @@ class Block:
         if write_error or status_error:
             self._halt(ERROR_WRITE, index)
         self.log.append(JobLog(index, desc, "MALFORMED" if fault else "OK", result_records, status))
+
+    def _note_alternatives(self, result, result_addr, status_addr):
+        """Record lines that may take the OSD-skipped form instead, one group per decode."""
+        for offset in range(0, RECORD_BYTES * len(result.records), 16):
+            self.alternatives.pop((result_addr + offset) & self.addr_mask, None)
+        self.loose_status.discard(status_addr & self.addr_mask)
+        groups = {}
+        for i, (record, decode_number) in result.alternatives.items():
+            group = groups.setdefault(decode_number, self.osd_groups + len(groups))
+            image = record.to_bytes()
+            for offset in range(0, RECORD_BYTES, 16):
+                line = (result_addr + RECORD_BYTES * i + offset) & self.addr_mask
+                self.alternatives[line] = (image[offset: offset + 16], group)
+        self.osd_groups += len(groups)
+        if result.loose:
+            self.loose_status.add(status_addr & self.addr_mask)
 
     def _run_until(self, head=None):
         """Run jobs until head is reached, or as far as possible when head is None."""

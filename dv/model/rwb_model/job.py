@@ -6,6 +6,7 @@ from .construct import CCE_VALUES, MAX_DCI_SIZE, build_code, info_size, rate_mat
 from .decoder import METRIC_LIMIT, decode
 from .layout import (COMPLETION_MALFORMED, COMPLETION_OK, FAIL, INVALID, MAX_CANDIDATES, MAX_CCES,
                      MAX_RNTIS, PASS, UNDERRUN, Record, Status)
+from .osd import osd_records
 from .rate_recovery import recover_fixed
 
 # header fault codes
@@ -67,6 +68,8 @@ class JobResult:
     records: list = field(default_factory=list)
     status: Status = None
     decodes: int = 0
+    alternatives: dict = field(default_factory=dict)  # candidate index: (record, decode number)
+    loose: bool = False                                # status counts depend on the OSD budget
 
 
 def malformed_status(desc, fault, ring_index):
@@ -106,7 +109,7 @@ def candidate_values(values, entry):
     return values[start: start + rate_matched_size(entry.al_log2)]
 
 
-def decode_job(desc, values, cces_arrived, flags, ring_index):
+def decode_job(desc, values, cces_arrived, flags, ring_index, osd_threshold=0, osd_floor=0):
     """Records and status of an accepted job, given the values that arrived."""
     codes = candidate_checks(desc)
     records = [None] * desc.num_cand
@@ -121,27 +124,67 @@ def decode_job(desc, values, cces_arrived, flags, ring_index):
             groups.setdefault(key, []).append(i)
 
     rnti_values = list(desc.rnti)
+    osd = OsdTally()
     for (first_cce, al_log2, dci_size), members in groups.items():
         code = build_code(dci_size, al_log2)
         union = 0
         for i in members:
             union |= desc.candidates[i].rnti_mask
         soft = candidate_values(values, desc.candidates[members[0]])
-        result = decode(code, recover_fixed(code, soft), rnti_values, union)
+        channel = recover_fixed(code, soft)
+        result = decode(code, channel, rnti_values, union)
         for i in members:
             records[i] = select_member(result, desc.candidates[i].rnti_mask, rnti_values, dci_size)
+        masks = [desc.candidates[i].rnti_mask for i in members]
+        attempted, skipped = osd_records(desc, dci_size, al_log2, channel, masks,
+                                         [records[i] for i in members], osd_threshold, osd_floor)
+        osd.add(members, records, attempted, skipped, desc.cycle_budget)
 
     for i, entry in enumerate(desc.candidates[: desc.num_cand]):
-        records[i].dci_size = entry.dci_size
-        records[i].al_log2 = entry.al_log2
+        alternative = osd.alternatives.get(i)
+        for record in [records[i]] + ([alternative[0]] if alternative else []):
+            record.dci_size = entry.dci_size
+            record.al_log2 = entry.al_log2
 
     first_invalid = next((i for i, c in enumerate(codes) if c), None)
     status = Status(job_tag=desc.job_tag, completion=COMPLETION_OK, flags=flags,
                     check_code=codes[first_invalid] if first_invalid is not None else 0,
                     check_index=first_invalid if first_invalid is not None else 0xFF,
                     num_cand=desc.num_cand, cces_arrived=cces_arrived,
-                    passes=sum(1 for r in records if r.outcome == PASS), ring_index=ring_index)
-    return JobResult(records, status, len(groups))
+                    passes=sum(1 for r in records if r.outcome == PASS), ring_index=ring_index,
+                    osd_attempts=osd.attempts, osd_passes=osd.passes)
+    return JobResult(records, status, len(groups), osd.alternatives, bool(osd.alternatives))
+
+
+# Attempts that fit are charged against a budget the model cannot time, so any budget other than 0
+# or at least this one gives both records of every eligible decode.
+SURE_OSD_BUDGET = 1 << 24
+
+
+class OsdTally:
+    """Chooses each eligible decode's records by the budget and counts the attempts."""
+
+    def __init__(self):
+        self.attempts = 0
+        self.passes = 0
+        self.alternatives = {}
+        self.decodes = 0
+
+    def add(self, members, records, attempted, skipped, budget):
+        if attempted is None:
+            return
+        self.decodes += 1
+        primary, other = (skipped, None) if budget == 0 else (attempted, skipped)
+        if other is not None and budget < SURE_OSD_BUDGET:
+            for i, record in zip(members, other):
+                if record is not None:
+                    self.alternatives[i] = (record, self.decodes)
+        if primary is attempted:
+            self.attempts += 1
+        for i, record in zip(members, primary):
+            if record is not None:
+                records[i] = record
+                self.passes += int(record.osd)
 
 
 def soft_values_from_beats(beats_data, count):

@@ -1,4 +1,4 @@
-from dataclasses import dataclass
+from dataclasses import dataclass, replace
 from functools import lru_cache
 
 import numpy as np
@@ -6,12 +6,18 @@ from numba import njit
 
 from .construct import CRC, PAYLOAD, PUNCTURING, REPETITION, build_code
 from .crc import rnti_mask_word
+from .layout import PASS
 
 OSD_MAX_DCI_SIZE = 56
 FREE_BITS = 8
 FIXED_CRC_BITS = 16
 TRANSFORM_ROWS = 64
 THRESHOLD_ONE = 65536
+METRIC_LIMIT = 65535
+
+# OSD_THRESHOLD and OSD_FLOOR as the OSD target run chose them
+DEFAULT_THRESHOLD = 4864
+DEFAULT_FLOOR = 128
 
 
 @dataclass(frozen=True)
@@ -137,12 +143,26 @@ def find_basis(columns, order, message_bits):
 
 # SCORES
 @njit(cache=True)
-def score_attempt(columns, crc_columns, hard, weight, transmitted, transform, pivot_column, basis,
+def column_products(columns, transform, message_bits):
+    """v_j = R * G_j for every column j."""
+    products = np.zeros(columns.size, dtype=np.uint64)
+    for j in range(columns.size):
+        column = columns[j]
+        product = np.uint64(0)
+        for p in range(message_bits):
+            if _parity(transform[p] & column):
+                product |= np.uint64(1) << np.uint64(p)
+        products[j] = product
+    return products
+
+
+@njit(cache=True)
+def score_attempt(products, crc_columns, hard, weight, transmitted, transform, pivot_column, basis,
                   message_bits, constant):
     """Order-0 and single-flip scores for one RNTI; returns (scores, order-0 message).
 
     scores[0] is order 0 and scores[1 + p] flips pivot row p."""
-    n_size = columns.size
+    n_size = products.size
     flipped = np.zeros(n_size, dtype=np.int64)
     for j in range(n_size):
         flipped[j] = hard[j] ^ _parity(crc_columns[j] & np.uint64(constant))
@@ -159,19 +179,13 @@ def score_attempt(columns, crc_columns, hard, weight, transmitted, transform, pi
     for j in range(n_size):
         if basis[j] or not transmitted[j]:
             continue
-        column = columns[j]
-        product = np.uint64(0)
-        for p in range(message_bits):
-            if _parity(transform[p] & column):
-                product |= np.uint64(1) << np.uint64(p)
+        product = products[j]
         discrepancy = _parity(z & product) ^ flipped[j]
         signed = -weight[j] if discrepancy else weight[j]
         scores[0] += weight[j] * discrepancy
-        rest = product
-        while rest != 0:
-            p = _lowest_bit(rest)
-            delta[p] += signed
-            rest &= rest - np.uint64(1)
+        for p in range(message_bits):
+            if (product >> np.uint64(p)) & np.uint64(1):
+                delta[p] += signed
     for p in range(message_bits):
         scores[1 + p] = scores[0] + delta[p]
         if transmitted[pivot_column[p]]:
@@ -206,12 +220,14 @@ def reliability_order(llr):
     return np.argsort(-weight, kind="stable")
 
 
+def message_bits_array(message, count):
+    return ((message >> np.arange(count, dtype=np.uint64)) & np.uint64(1)).astype(np.uint8)
+
+
 def free_bits_match(osd_code, message, constant):
     a_size = osd_code.code.dci_size
-    crc = constant
-    for k in range(a_size):
-        if (message >> k) & 1:
-            crc ^= int(osd_code.code.payload_rows[k])
+    chosen = message_bits_array(np.uint64(message), a_size).astype(bool)
+    crc = constant ^ int(np.bitwise_xor.reduce(osd_code.code.payload_rows[chosen], initial=0))
     expected = (crc >> FIXED_CRC_BITS) & ((1 << FREE_BITS) - 1)
     free = (message >> a_size) & ((1 << FREE_BITS) - 1)
     return free == expected
@@ -230,6 +246,7 @@ def attempt(osd_code, llr, rnti_values, attempt_mask, threshold, floor):
     order = reliability_order(llr)
     transform, pivot_column, pivot_rows, basis = find_basis(osd_code.columns, order,
                                                             osd_code.message_bits)
+    products = column_products(osd_code.columns, transform, osd_code.message_bits)
     total = int(weight[osd_code.transmitted].sum())
     a_size = code.dci_size
     outcomes = []
@@ -237,7 +254,7 @@ def attempt(osd_code, llr, rnti_values, attempt_mask, threshold, floor):
         if not (attempt_mask >> r) & 1:
             continue
         fixed_constant = crc_constant(code, rnti_values[r])
-        scores, message0 = score_attempt(osd_code.columns, osd_code.crc_columns, hard, weight,
+        scores, message0 = score_attempt(products, osd_code.crc_columns, hard, weight,
                                          osd_code.transmitted, transform, pivot_column, basis,
                                          osd_code.message_bits, fixed_constant)
         best = int(np.argmin(scores))
@@ -247,7 +264,7 @@ def attempt(osd_code, llr, rnti_values, attempt_mask, threshold, floor):
         full_constant = code.crc_offset ^ rnti_mask_word(int(rnti_values[r]))
         crc_ok = free_bits_match(osd_code, message, full_constant)
         score = int(scores[best])
-        payload = np.array([(message >> k) & 1 for k in range(a_size)], dtype=np.uint8)
+        payload = message_bits_array(np.uint64(message), a_size)
         outcomes.append(RntiOutcome(r, bool(crc_ok and accepted(score, total, threshold, floor)),
                                     score, payload, bool(crc_ok), best - 1, message))
     return Attempt(order, pivot_rows, pivot_column[: osd_code.message_bits].copy(), transform,
@@ -257,3 +274,38 @@ def attempt(osd_code, llr, rnti_values, attempt_mask, threshold, floor):
 def osd_decode(dci_size, al_log2, llr, rnti_values, attempt_mask, threshold, floor):
     return attempt(build_osd_code(dci_size, al_log2), llr, rnti_values, attempt_mask, threshold,
                    floor)
+
+
+# JOB RECORDS
+def osd_records(desc, dci_size, al_log2, channel, masks, records, threshold, floor):
+    """Member records of one decode with its attempt run and with it skipped, None where a record
+    stays as list decoding left it. Both are None when the decode is not eligible."""
+    failed = [mask & desc.osd_rnti_mask if record.outcome != PASS else 0
+              for mask, record in zip(masks, records)]
+    attempt_mask = 0
+    for mask in failed:
+        attempt_mask |= mask
+    if not desc.osd_enable or dci_size > OSD_MAX_DCI_SIZE or attempt_mask == 0:
+        return None, None
+
+    result = osd_decode(dci_size, al_log2, channel, list(desc.rnti), attempt_mask, threshold, floor)
+    passed = {o.rnti_index: o for o in result.outcomes if o.passed}
+    attempted = []
+    skipped = []
+    for mask, record in zip(failed, records):
+        if not mask:
+            attempted.append(None)
+            skipped.append(None)
+            continue
+        skipped.append(replace(record, osd_skipped=1))
+        winners = [passed[r] for r in range(len(desc.rnti)) if (mask >> r) & 1 and r in passed]
+        if not winners:
+            attempted.append(None)
+            continue
+        best = min(winners, key=lambda o: (o.score, o.rnti_index))
+        attempted.append(replace(record, outcome=PASS, osd=1, payload=best.payload.copy(),
+                                 rnti_index=best.rnti_index,
+                                 rnti_value=int(desc.rnti[best.rnti_index]),
+                                 metric=min(best.score, METRIC_LIMIT),
+                                 confidence=0, multiple_match=int(len(winners) > 1)))
+    return attempted, skipped

@@ -1,17 +1,19 @@
 import numpy as np
 
-from .block import Beat, Block
+from .block import COUNTERS, Beat, Block
 from .channel import Occasion, named_rng
 from .construct import CCE_VALUES, build_code, info_size, rate_matched_size
 from .layout import (DESCRIPTOR_BYTES, OUTCOME_NAMES, RECORD_BYTES, CandidateEntry, Descriptor, Record,
                      Status)
-from .vectors import STATUS_CYCLES_MASK
+from .vectors import STATUS_CYCLES_MASK, STATUS_OSD_MASK
 
 RING_BASE = 0x0010_0000
 RESULT_BASE = 0x0200_0000
 STATUS_BASE = 0x0300_0000
 POISON = bytes([0xA5] * 16)
 FULL_MASK = bytes([0xFF] * 16)
+# a job whose OSD attempts depend on the budget leaves these counters open
+OSD_COUNTERS = [COUNTERS["passes"], COUNTERS["osd_attempts"], COUNTERS["osd_passes"]]
 
 DEFAULT_SETUP = {
     "ring_base": RING_BASE, "ring_size": 4, "stream_timeout": 0, "osd_threshold": 0, "osd_floor": 0,
@@ -155,8 +157,16 @@ class Scenario:
                 continue
             data = model.memory.get(addr, POISON)
             mask = STATUS_CYCLES_MASK if addr in self.status_areas else FULL_MASK
-            lines.append((addr, data, mask))
-        regs = [(offset, model.read_reg(offset), self.register_masks.get(offset, 0xFFFFFFFF))
+            if addr in model.loose_status:
+                mask = STATUS_OSD_MASK
+            if addr in model.alternatives:
+                lines.append((addr, data, mask) + model.alternatives[addr])
+            else:
+                lines.append((addr, data, mask))
+        masks = dict(self.register_masks)
+        if model.loose_status:
+            masks.update(dict.fromkeys(OSD_COUNTERS, 0))
+        regs = [(offset, model.read_reg(offset), masks.get(offset, 0xFFFFFFFF))
                 for offset in model.register_offsets()]
         return lines, regs
 
@@ -194,6 +204,10 @@ class Scenario:
                     text += f" metric {record.metric} conf {record.confidence}"
                 if record.multiple_match:
                     text += " multiple"
+                if record.osd:
+                    text += " osd"
+                if record.osd_skipped:
+                    text += " osd_skipped"
                 if record.check_code:
                     text += f" code {record.check_code:02x}"
                 if key in sent:

@@ -10,6 +10,8 @@ SETUP_KEYS = [
 OPTIONAL_SETUP_KEYS = ["register_setup", "abortable_jobs", "aborted_jobs"]
 HEX_SETUP_KEYS = {"ring_base", "irq_enable", "abortable_jobs", "aborted_jobs"}
 STATUS_CYCLES_MASK = bytes([0xFF] * 12 + [0] * 4)
+# passes, OSD attempts and OSD passes open as well
+STATUS_OSD_MASK = bytes([0xFF] * 8 + [0] * 3 + [0xFF] + [0] * 4)
 COUNT_EVENTS = ("wait_beats", "wait_head", "wait_cycles", "wait_stream", "wait_writes", "wait_answers",
                 "wait_reads", "tail")
 
@@ -84,8 +86,11 @@ def write_folder(out_dir, setup, memory, beats, events, expect_lines, expect_reg
         for event in events:
             handle.write(format_event(event) + "\n")
     with open(os.path.join(out_dir, "expect.hex"), "w") as handle:
-        for addr, data, mask in expect_lines:
-            handle.write(f"{addr:x} {line_hex(data)} {line_hex(mask)}\n")
+        for addr, data, mask, *other in expect_lines:
+            text = f"{addr:x} {line_hex(data)} {line_hex(mask)}"
+            if other:
+                text += f" {line_hex(other[0])} {other[1]}"
+            handle.write(text + "\n")
     with open(os.path.join(out_dir, "expect_regs.txt"), "w") as handle:
         for offset, value, mask in expect_regs:
             handle.write(f"{offset:x} {value:x} {mask:x}\n")
@@ -113,6 +118,13 @@ def read_folder(in_dir):
     events_path = os.path.join(in_dir, "events.txt")
     if os.path.exists(events_path):
         events = [parse_event(fields) for fields in _lines(events_path)]
-    expect = [(int(a, 16), hex_line(d), hex_line(m)) for a, d, m in _lines(os.path.join(in_dir, "expect.hex"))]
+    expect = []
+    for fields in _lines(os.path.join(in_dir, "expect.hex")):
+        line = (int(fields[0], 16), hex_line(fields[1]), hex_line(fields[2]))
+        if len(fields) == 5:
+            line += (hex_line(fields[3]), int(fields[4]))
+        elif len(fields) != 3:
+            raise ValueError(f"bad expect line {' '.join(fields)}")
+        expect.append(line)
     regs = [tuple(int(x, 16) for x in fields) for fields in _lines(os.path.join(in_dir, "expect_regs.txt"))]
     return setup, memory, beats, events, expect, regs

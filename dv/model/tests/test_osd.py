@@ -5,8 +5,12 @@ import pytest
 from rwb_model.channel import named_rng, noise_only, quantize, transmit
 from rwb_model.construct import build_code
 from rwb_model.crc import rnti_mask_word
+from rwb_model.decoder import decode
 from rwb_model.encode import encode_dci, polar_input, polar_transform
-from rwb_model.osd import FIXED_CRC_BITS, FREE_BITS, THRESHOLD_ONE, attempt, build_osd_code
+from rwb_model.job import SURE_OSD_BUDGET, decode_job, select_member
+from rwb_model.layout import FAIL, PASS, CandidateEntry, Descriptor
+from rwb_model.osd import (DEFAULT_FLOOR, DEFAULT_THRESHOLD, FIXED_CRC_BITS, FREE_BITS,
+                           THRESHOLD_ONE, attempt, build_osd_code)
 from rwb_model.rate_recovery import recover_fixed
 
 GF2 = galois.GF(2)
@@ -211,3 +215,90 @@ def test_sort_is_stable_on_ties():
     expected = sorted(range(code.n_size), key=lambda j: (-int(weight[j]), j))
     assert [int(j) for j in result.order] == expected
     assert len(set(weight.tolist())) <= 4
+
+
+# JOB RULES
+def osd_job(entries, rntis, budget, osd_rnti_mask=0xFF, osd_enable=1):
+    desc = Descriptor(num_cce=8, num_cand=len(entries), num_rnti=len(rntis), osd_enable=osd_enable,
+                      osd_rnti_mask=osd_rnti_mask, cycle_budget=budget,
+                      rnti=list(rntis) + [0] * (8 - len(rntis)),
+                      candidates=[CandidateEntry(*e) for e in entries])
+    return desc
+
+
+def lost_frame_values(rng, rnti, dci_size=40):
+    """Soft values of 8 CCEs whose AL1 candidate at CCE 0 list decoding loses and OSD recovers."""
+    code = build_code(dci_size, 0)
+    osd_code = build_osd_code(dci_size, 0)
+    for _ in range(2000):
+        payload = rng.integers(0, 2, dci_size).astype(np.uint8)
+        values = quantize(noise_only(8 * 108, 2.0, rng), 2.0)
+        values[: code.e_size] = quantize(transmit(encode_dci(payload, rnti, 0), 2.0, rng), 2.0)
+        llr = recover_fixed(code, values[: code.e_size])
+        listed = select_member(decode(code, llr, [rnti], 1), 1, [rnti], dci_size)
+        (outcome,) = attempt(osd_code, llr, [rnti], 1, DEFAULT_THRESHOLD, DEFAULT_FLOOR).outcomes
+        if listed.outcome == FAIL and outcome.passed and np.array_equal(outcome.payload, payload):
+            return values, payload
+    raise RuntimeError("no lost frame found")
+
+
+def test_job_budget_forms():
+    rng = named_rng("osd_job_budget")
+    rntis = [0x1111, 0x2222]
+    values, payload = lost_frame_values(rng, rntis[1])
+    entries = [(0, 0, 40, 0x3), (0, 0, 40, 0x2), (0, 0, 40, 0x1), (2, 1, 40, 0x3), (4, 0, 60, 0x3)]
+
+    # budget 0: skipped and exact
+    result = decode_job(osd_job(entries, rntis, 0), values, 8, 0, 0, DEFAULT_THRESHOLD,
+                        DEFAULT_FLOOR)
+    assert not result.alternatives and not result.loose
+    assert [r.osd_skipped for r in result.records] == [1, 1, 1, int(result.records[3].outcome == FAIL), 0]
+    assert result.status.osd_attempts == 0 and result.status.osd_passes == 0
+
+    # a budget that fits every attempt: attempted and exact
+    result = decode_job(osd_job(entries, rntis, SURE_OSD_BUDGET), values, 8, 0, 0,
+                        DEFAULT_THRESHOLD, DEFAULT_FLOOR)
+    assert not result.alternatives
+    first, second, third = result.records[:3]
+    assert first.outcome == PASS and first.osd and first.rnti_index == 1 and first.confidence == 0
+    assert np.array_equal(first.payload, payload) and second.osd and second.rnti_index == 1
+    assert third.outcome == FAIL and not third.osd and not third.osd_skipped
+    assert result.records[4].outcome == FAIL and not result.records[4].osd_skipped
+    assert result.status.osd_passes >= 2 and result.status.osd_attempts >= 1
+
+    # anything between: both forms, one group per decode
+    result = decode_job(osd_job(entries, rntis, 5000), values, 8, 0, 0, DEFAULT_THRESHOLD,
+                        DEFAULT_FLOOR)
+    assert result.loose and result.alternatives[0][0].osd_skipped
+    assert result.alternatives[0][1] == result.alternatives[1][1] == result.alternatives[2][1]
+    assert 4 not in result.alternatives
+
+
+def test_job_eligibility():
+    rng = named_rng("osd_job_eligibility")
+    rntis = [0x1111, 0x2222]
+    values, _ = lost_frame_values(rng, rntis[1])
+    entries = [(0, 0, 40, 0x2)]
+    for desc in (osd_job(entries, rntis, SURE_OSD_BUDGET, osd_enable=0),
+                 osd_job(entries, rntis, SURE_OSD_BUDGET, osd_rnti_mask=0x1)):
+        result = decode_job(desc, values, 8, 0, 0, DEFAULT_THRESHOLD, DEFAULT_FLOOR)
+        assert result.records[0].outcome == FAIL and not result.records[0].osd_skipped
+        assert result.status.osd_attempts == 0
+
+
+def test_member_takes_lowest_passing_score():
+    """Two RNTIs of equal value both pass with one score, so the lower index wins and the record
+    is a multiple match."""
+    rng = named_rng("osd_job_twins")
+    values, payload = lost_frame_values(rng, 0x2222)
+    desc = osd_job([(0, 0, 40, 0x6)], [0x1111, 0x2222, 0x2222], SURE_OSD_BUDGET)
+    result = decode_job(desc, values, 8, 0, 0, DEFAULT_THRESHOLD, DEFAULT_FLOOR)
+    record = result.records[0]
+    assert record.outcome == PASS and record.osd and record.rnti_index == 1
+    assert record.multiple_match and record.rnti_value == 0x2222
+    assert np.array_equal(record.payload, payload)
+    code = build_code(40, 0)
+    llr = recover_fixed(code, values[: code.e_size])
+    (outcome,) = attempt(build_osd_code(40, 0), llr, [0x2222], 1, DEFAULT_THRESHOLD,
+                         DEFAULT_FLOOR).outcomes
+    assert record.metric == outcome.score
