@@ -295,6 +295,9 @@ module tb_top;
     longint unsigned address;
     logic [127:0]    data;
     logic [127:0]    mask;
+    logic [127:0]    other;      // OSD-skipped form of a record line
+    bit              has_other;
+    int unsigned     group;      // lines of one decode take the same form
   } expect_line_t;
 
   typedef struct {
@@ -480,19 +483,26 @@ module tb_top;
       line++;
       split_words(text, words);
       if (words.size() == 0) continue;
-      if (words.size() != 3 || !is_hex(
+      if (!(words.size() == 3 || words.size() == 5) || !is_hex(
               words[0], 16
           ) || !is_hex(
               words[1]
           ) || !is_hex(
               words[2]
-          )) begin
+          ) || (words.size() == 5 && (!is_hex(
+              words[3]
+          ) || words[4].atoi() < 0))) begin
         load_error(path, line, $sformatf("bad line: %s", text));
         continue;
       end
       item.address = longint'(hex_value(words[0]));
       item.data = hex_value(words[1]);
       item.mask = hex_value(words[2]);
+      item.has_other = words.size() == 5;
+      if (item.has_other) begin
+        item.other = hex_value(words[3]);
+        item.group = words[4].atoi();
+      end
       expect_lines.push_back(item);
     end
     $fclose(handle);
@@ -1072,13 +1082,25 @@ module tb_top;
     end
   endtask
 
+  // Where the OSD budget decides, a line may match its other form, and every line of one decode
+  // must then take the form its first telling line took.
+  bit other_form[int unsigned];
+
+  function automatic bit expected_form(expect_line_t item, logic [127:0] seen);
+    bit first = ((seen ^ item.data) & item.mask) == '0;
+    bit second = item.has_other && ((seen ^ item.other) & item.mask) == '0;
+    if (!item.has_other || first == second) return first;
+    if (!other_form.exists(item.group)) other_form[item.group] = second;
+    return other_form[item.group] == second;
+  endfunction
+
   task automatic compare_memory();
     if (setup["abortable_jobs"] != 0) mark_rule_lines();
     foreach (expect_lines[i]) begin
       logic [127:0] seen = u_mem.peek(expect_lines[i].address);
       if (rule_lines.exists(expect_lines[i].address)) continue;
       lines_compared++;
-      if (((seen ^ expect_lines[i].data) & expect_lines[i].mask) != '0) begin
+      if (!expected_form(expect_lines[i], seen)) begin
         memory_mismatches++;
         if (memory_mismatches <= MISMATCH_REPORTS)
           fail($sformatf(
