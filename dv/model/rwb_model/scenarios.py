@@ -866,3 +866,5 @@ def reset_in_writeback(s):
     s.notes.append("reset while descriptor 1 is read and a record burst of job 0 waits for B; job 0's "
                    "records and status are not compared, and after the reset a new descriptor in slot 0 "
                    "and descriptor 1 run on the next two occasions")
+
+from . import osd_scenarios  # noqa: E402,F401  registers the OSD scenarios

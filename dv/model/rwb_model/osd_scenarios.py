@@ -1,0 +1,202 @@
+import numpy as np
+
+from .channel import quantize, transmit
+from .construct import CCE_VALUES, build_code
+from .encode import encode_dci
+from .job import SURE_OSD_BUDGET, candidate_values
+from .layout import FAIL, PASS
+from .osd import DEFAULT_FLOOR, DEFAULT_THRESHOLD, osd_decode, osd_records
+from .rate_recovery import recover_fixed
+from .scenarios import decode_members, rnti_list, scenario, search_occasion
+
+OPEN_BUDGET = 0xFFFF_FFFF
+OSD_SIZES = (12, 24, 40, 56)
+AL1_CCE = {12: 16, 24: 18, 40: 20, 56: 22}   # apart, so each can carry its own DCI
+
+
+def osd_defaults(s):
+    s.setup["osd_threshold"] = DEFAULT_THRESHOLD
+    s.setup["osd_floor"] = DEFAULT_FLOOR
+
+
+def after_osd(values, desc, members):
+    """Member records after the decode's OSD attempt, with the list records and the attempt."""
+    result, records = decode_members(values, desc, members)
+    entry = desc.candidates[members[0]]
+    code = build_code(entry.dci_size, entry.al_log2)
+    channel = recover_fixed(code, candidate_values(values, entry))
+    masks = [desc.candidates[i].rnti_mask for i in members]
+    attempted, _ = osd_records(desc, entry.dci_size, entry.al_log2, channel, masks, records,
+                               DEFAULT_THRESHOLD, DEFAULT_FLOOR)
+    final = [a if a is not None else r for a, r in zip(attempted or [None] * len(records), records)]
+    return records, final, channel
+
+
+def place_recovered(s, occasion, desc, cand, rnti, es_n0_db, name):
+    """Draw the candidate's DCI until list decoding loses it and OSD recovers it."""
+    entry = desc.candidates[cand]
+    key = (entry.first_cce, entry.al_log2, entry.dci_size)
+    members = [i for i, e in enumerate(desc.candidates[: desc.num_cand])
+               if (e.first_cce, e.al_log2, e.dci_size) == key]
+    start = CCE_VALUES * entry.first_cce
+    for number in range(400):
+        rng = s.rng("recover", name, cand, number)
+        payload = rng.integers(0, 2, entry.dci_size).astype(np.uint8)
+        bits = encode_dci(payload, rnti, entry.al_log2)
+        occasion.values[start: start + bits.size] = quantize(transmit(bits, es_n0_db, rng), es_n0_db)
+        listed, final, _ = after_osd(occasion.values, desc, members)
+        record = final[members.index(cand)]
+        if (listed[members.index(cand)].outcome == FAIL and record.osd
+                and np.array_equal(record.payload, payload)):
+            s.sent.setdefault(desc.job_tag, []).append(key + (rnti, payload))
+            return payload
+    raise RuntimeError(f"{name}: no frame that only OSD recovers in 400 draws")
+
+
+# RECOVERY AND REJECTION
+@scenario
+def osd_recovers(s):
+    rntis = rnti_list(s, 2)
+    entries = [(0, 0, 40, 1), (2, 2, 24, 2), (8, 0, 56, 3)]
+    desc = s.descriptor(12, entries, rntis, osd_enable=1, osd_rnti_mask=0x03,
+                        cycle_budget=OPEN_BUDGET)
+    occasion = s.occasion(12, 2.0, "job0")
+    s.send_dci(occasion, desc.job_tag, 2, 2, 24, rntis[1], 1.0)
+    place_recovered(s, occasion, desc, 0, rntis[0], 2.0, "job0")
+    place_recovered(s, occasion, desc, 2, rntis[1], 3.9, "job0")
+    s.place(desc)
+    s.add_occasion(occasion, "job0")
+    osd_defaults(s)
+    s.setup["tail"] = 1
+    s.notes.append("candidates 0 and 2 are lost by list decoding and recovered by OSD")
+
+
+@scenario
+def osd_threshold_reject(s):
+    rntis = rnti_list(s, 1)
+    entries = [(0, 0, 40, 1), (1, 1, 40, 1)]
+    desc = s.descriptor(4, entries, rntis, osd_enable=1, osd_rnti_mask=0x01,
+                        cycle_budget=OPEN_BUDGET)
+
+    def wanted(occasion):
+        listed, final, channel = after_osd(occasion.values, desc, [0])
+        if listed[0].outcome != FAIL or final[0].outcome != FAIL:
+            return False
+        (outcome,) = osd_decode(40, 0, channel, rntis, 0x01, DEFAULT_THRESHOLD,
+                                DEFAULT_FLOOR).outcomes
+        return outcome.crc_ok
+
+    occasion = search_occasion(s, desc, 0.0, "job0", [(0, rntis[0], 0.0)], wanted)
+    s.place(desc)
+    s.add_occasion(occasion, "job0")
+    osd_defaults(s)
+    s.setup["tail"] = 1
+    s.notes.append("candidate 0's OSD winner has matching free bits but a score over the threshold")
+
+
+@scenario
+def osd_all_zero_floor(s):
+    rntis = rnti_list(s, 2)
+    entries = [(0, 0, 40, 3), (2, 1, 24, 3), (4, 2, 56, 1), (8, 0, 12, 2)]
+    desc = s.descriptor(12, entries, rntis, osd_enable=1, osd_rnti_mask=0x03,
+                        cycle_budget=OPEN_BUDGET)
+    occasion = s.occasion(12, 2.0, "job0")
+    for cce in range(9):
+        occasion.set_cce(cce, np.zeros(CCE_VALUES, dtype=np.int64))
+    s.place(desc)
+    s.add_occasion(occasion, "job0")
+    osd_defaults(s)
+    s.setup["tail"] = 1
+    s.notes.append("candidates 0 to 3 lie on all-zero CCEs, so OSD runs and the floor rejects them")
+
+
+@scenario
+def osd_ties(s):
+    rntis = rnti_list(s, 1)
+    entries = [(0, 0, 56, 1)]
+    desc = s.descriptor(4, entries, rntis, osd_enable=1, osd_rnti_mask=0x01,
+                        cycle_budget=OPEN_BUDGET)
+    code = build_code(56, 0)
+    for number in range(200):
+        rng = s.rng("ties", number)
+        occasion = s.occasion(4, 2.0, "job0", number)
+        payload = rng.integers(0, 2, 56).astype(np.uint8)
+        bits = occasion.place_dci(0, 0, payload, rntis[0])
+
+        # errors only on the weak half, so the strong basis is clean
+        magnitude = rng.choice([4, 12], code.e_size)
+        wrong = (magnitude == 4) & (rng.random(code.e_size) < 0.25)
+        occasion.values[: code.e_size] = (np.where(wrong, -1, 1) * magnitude
+                                          * (1 - 2 * bits.astype(np.int64)))
+        listed, final, _ = after_osd(occasion.values, desc, [0])
+        if listed[0].outcome == FAIL and final[0].outcome == PASS:
+            s.sent.setdefault(desc.job_tag, []).append((0, 0, 56, rntis[0], payload))
+            break
+    else:
+        raise RuntimeError("osd_ties: no occasion found")
+    s.place(desc)
+    s.add_occasion(occasion, "job0")
+    osd_defaults(s)
+    s.setup["tail"] = 1
+    s.notes.append("soft values of two magnitudes, so the OSD sort orders most positions by index")
+
+
+# BUDGET AND TABLE STORE
+def eligible_job(s, name, rntis, budget, recovered, es_n0_db=2.0):
+    """One candidate per (size, level) pair, 20 OSD-eligible pairs on 32 CCEs, and an AL1 DCI that
+    only OSD recovers for each (candidate, RNTI index) of recovered."""
+    entries = [(AL1_CCE[size] if level == 0 else 16, level, size, 0x03) for size in OSD_SIZES
+               for level in range(5)]
+    desc = s.descriptor(32, entries, rntis, osd_enable=1, osd_rnti_mask=0x03, cycle_budget=budget)
+    occasion = s.occasion(32, es_n0_db, name)
+    for cand, rnti_index in recovered:
+        es_n0_db = RECOVERY_DB[desc.candidates[cand].dci_size]
+        place_recovered(s, occasion, desc, cand, rntis[rnti_index], es_n0_db, name)
+    s.place(desc)
+    s.add_occasion(occasion, name)
+    return desc
+
+
+# near the list decoder's 10% BLER at AL1
+RECOVERY_DB = {40: 2.0, 56: 3.9}
+AL1_40 = 10   # candidate indices in eligible_job
+AL1_56 = 15
+
+
+@scenario
+def osd_two_jobs_held(s):
+    rntis = rnti_list(s, 2)
+    eligible_job(s, "job0", rntis, OPEN_BUDGET, [(AL1_40, 0)])
+    eligible_job(s, "job1", rntis, OPEN_BUDGET, [(AL1_56, 1)])
+    osd_defaults(s)
+    s.setup["tail"] = 2
+    s.notes.append("two held jobs with 20 OSD-eligible pairs each, every attempt within the budget, "
+                   "and one frame in each that only OSD recovers")
+
+
+@scenario
+def osd_budget_zero(s):
+    rntis = rnti_list(s, 2)
+    eligible_job(s, "job0", rntis, 0, [(AL1_40, 0)])
+    osd_defaults(s)
+    s.setup["tail"] = 1
+    s.notes.append("budget 0, so every eligible decode is skipped")
+
+
+@scenario
+def osd_budget_fits(s):
+    rntis = rnti_list(s, 2)
+    eligible_job(s, "job0", rntis, SURE_OSD_BUDGET, [(AL1_56, 1)])
+    osd_defaults(s)
+    s.setup["tail"] = 1
+    s.notes.append(f"budget {SURE_OSD_BUDGET}, which fits every attempt of the job")
+
+
+@scenario
+def osd_budget_partial(s):
+    rntis = rnti_list(s, 2)
+    eligible_job(s, "job0", rntis, 12000, [(AL1_40, 0), (AL1_56, 1)])
+    osd_defaults(s)
+    s.setup["tail"] = 1
+    s.notes.append("budget 12,000, so each decode's records may take the attempted or the skipped "
+                   "form, and the status counts are open")
