@@ -256,6 +256,7 @@ module rwb_scheduler
   pair_key_t member_pair_q;
   logic [CceIndexW-1:0] member_cce_q;
   logic collect_idle;
+  logic collect_last;
 
   // ABORT SWEEP
   logic [MaxCand-1:0] sweep_left;
@@ -685,9 +686,10 @@ module rwb_scheduler
 
   // DECODE START
   // A start ends the decode path's previous results, so it waits until every member of the
-  // previous decode has been queried. collect_idle is also low while a decode runs.
+  // previous decode has been queried. collect_idle is also low while a decode runs, and the
+  // member queries begin in the decode's done cycle.
   assign start_launch = (sched_state_q == SCHED_RUN) && !job_abort_q && !sched_dec_start_valid &&
-      collect_idle && (half_state_q[start_half_q] == HALF_READY);
+      (collect_idle || collect_last) && (half_state_q[start_half_q] == HALF_READY);
   assign start_accept = sched_dec_start_valid && sched_dec_start_ready;
   assign decode_done = dec_sched_done_valid && decode_busy_q;
 
@@ -742,8 +744,12 @@ module rwb_scheduler
   // MEMBER RESULTS
   // One query is outstanding at a time, lowest member first.
   assign collect_idle = (member_state_q == MEMBER_IDLE) && (active_members_q == '0);
-  assign member_select = (member_state_q == MEMBER_IDLE) && !decode_busy_q &&
+  assign member_select = (member_state_q == MEMBER_IDLE) && (!decode_busy_q || decode_done) &&
       (active_members_q != '0);
+
+  // The next start goes out in the cycle the last result is taken, because the start only has to
+  // follow the last query.
+  assign collect_last = member_take && (active_members_q == '0);
   assign member_first = lowest_one(active_members_q);
   assign member_accept = sched_dec_member_valid && sched_dec_member_ready;
   assign member_take = (member_state_q == MEMBER_WAIT) && dec_sched_result_valid;
