@@ -187,8 +187,8 @@ all 48 keys in one cycle, which gives the set of records that would beat it
 if their payloads are equal. The lowest of them is read and its payload
 compared with the row's own. A match rewrites the row with ``duplicate`` and
 ``kept_index``, and a fold collision drops that record from the set and
-tries the next. A job costs two cycles per PASS record plus about six per
-payload read, far below the write-back.
+tries the next. A job costs four cycles per PASS record plus about six per
+payload read, so 48 PASS records with no duplicate take about 200 cycles.
 
 The scheduler and the writer never use the same result half at once, because
 a half belongs to one job from fetch to status response and the job is
