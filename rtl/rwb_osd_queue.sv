@@ -317,7 +317,9 @@ module rwb_osd_queue
     end
   end
 
-  assign osdq_sched_idle = (state_q == QUEUE_IDLE) && queue_empty && (open_mask_q == '0);
+  // A member result in flight reaches the queue a cycle later, so it keeps the queue busy.
+  assign osdq_sched_idle = (state_q == QUEUE_IDLE) && queue_empty && (open_mask_q == '0) &&
+      !sched_osdq_member_valid;
 
   // RECOVERY AND START
   assign osdq_sched_recover_valid = (state_q == QUEUE_RECOVER);

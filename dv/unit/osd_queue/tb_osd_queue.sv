@@ -563,13 +563,18 @@ metric %0d, expected outcome %0d osd %0b skipped %0b rnti %0d metric %0d",
       end
     join_none
     send_members();
-    quiet  = 0;
+    // The first idle cycle after the last member must be final, because the scheduler leaves
+    // the job on it.
     waited = 0;
-    while (quiet < 4) begin
+    while (!osdq_sched_idle) begin
       @(posedge clk);
-      quiet = osdq_sched_idle ? quiet + 1 : 0;
       waited++;
       if (waited > Watchdog) $fatal(1, "tb_osd_queue: job %0d never went idle", job);
+    end
+    for (quiet = 0; quiet < 40; quiet++) begin
+      @(posedge clk);
+      if (!osdq_sched_idle || osdq_rbuf_req_valid || osdq_sched_recover_valid)
+        fail($sformatf("job %0d: the queue worked after it reported idle", job));
     end
     disable fork;
     check_job(job, half);
