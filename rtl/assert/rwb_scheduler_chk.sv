@@ -27,6 +27,8 @@ module rwb_scheduler_chk
     input logic                         sched_rr_req_ready,
     input recover_req_t                 sched_rr_req,
     input logic                         rr_sched_done_valid,
+    input logic                         osd_recover_busy,
+    input logic                         osd_recover_take,
     input logic                         sched_dec_start_valid,
     input logic                         sched_dec_start_ready,
     input decode_req_t                  sched_dec_start,
@@ -334,9 +336,14 @@ module rwb_scheduler_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       sched_cc_req_valid |-> !(decoding_q && sched_cc_req.slot == decode_slot_q));
 
+  // An OSD recovery names no channel half.
   a_rr_half_free :
+  assert property (@(posedge clk) disable iff (!rst_n) sched_rr_req_valid && !osd_recover_busy |->
+      !(decoding_q && sched_rr_req.half == decode_half_q));
+
+  a_osd_recover_alone :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sched_rr_req_valid |-> !(decoding_q && sched_rr_req.half == decode_half_q));
+      osd_recover_take |-> rr_open_q == '0 && !sched_rr_req_valid && !osd_recover_busy);
 
   // A job leaves the scheduler only with nothing outstanding, so no late done or result can
   // land in the next job.
@@ -382,6 +389,8 @@ bind rwb_scheduler rwb_scheduler_chk u_rwb_scheduler_chk (
     .sched_rr_req_ready       (sched_rr_req_ready),
     .sched_rr_req             (sched_rr_req),
     .rr_sched_done_valid      (rr_sched_done_valid),
+    .osd_recover_busy         (osd_recover_busy_q),
+    .osd_recover_take         (osd_recover_take),
     .sched_dec_start_valid    (sched_dec_start_valid),
     .sched_dec_start_ready    (sched_dec_start_ready),
     .sched_dec_start          (sched_dec_start),
