@@ -45,7 +45,7 @@ require = for tool in $(1); do command -v $$tool >/dev/null || \
 	{ echo "error: $$tool is not on PATH" >&2; exit 1; }; done
 
 .PHONY: all lint lint-verilator lint-slang elab test test-model test-units test-top perf accuracy \
-	coverage formal $(addprefix unit-,$(UNITS))
+	osd-targets coverage formal $(addprefix unit-,$(UNITS))
 
 all: lint test elab
 
@@ -141,3 +141,9 @@ formal:
 # Bit-exact against floating-point list decoding at 1% BLER, about half an hour on 8 cores.
 accuracy:
 	@$(PYTHON) dv/model/accuracy.py
+
+# OSD TARGETS
+# False alarms on noise-only candidates and recovery of the frames that list decoding loses at
+# 10% BLER, choosing OSD_THRESHOLD from the same run. It keeps the trials for a later --load.
+osd-targets:
+	@$(PYTHON) dv/model/osd_targets.py --processes 4 --save $(BUILD)/osd_targets.pkl
