@@ -98,7 +98,7 @@ class Block:
         self.beat_limit = None
         self.writes_point = None  # writes open at the next reset, which cuts a job in write-back
         self.reads_point = 0
-        self.alternatives = {}   # line address: (other line, decode group) where the OSD budget decides
+        self.alternatives = {}  # line address: (skipped form, decode group)
         self.loose_status = set()
         self.osd_groups = 0
         self._reset_state()

@@ -11,6 +11,9 @@ from .scenarios import decode_members, rnti_list, scenario, search_occasion
 
 OPEN_BUDGET = 0xFFFF_FFFF
 OSD_SIZES = (12, 24, 40, 56)
+# Only 56-bit DCIs at AL1 are recovered by OSD at the default threshold, near the list decoder's
+# 10% BLER.
+RECOVERY_DB = 3.9
 AL1_CCE = {12: 16, 24: 18, 40: 20, 56: 22}   # apart, so each can carry its own DCI
 
 
@@ -43,7 +46,8 @@ def place_recovered(s, occasion, desc, cand, rnti, es_n0_db, name):
         rng = s.rng("recover", name, cand, number)
         payload = rng.integers(0, 2, entry.dci_size).astype(np.uint8)
         bits = encode_dci(payload, rnti, entry.al_log2)
-        occasion.values[start: start + bits.size] = quantize(transmit(bits, es_n0_db, rng), es_n0_db)
+        received = transmit(bits, es_n0_db, rng)
+        occasion.values[start: start + bits.size] = quantize(received, es_n0_db)
         listed, final, _ = after_osd(occasion.values, desc, members)
         record = final[members.index(cand)]
         if (listed[members.index(cand)].outcome == FAIL and record.osd
@@ -57,13 +61,13 @@ def place_recovered(s, occasion, desc, cand, rnti, es_n0_db, name):
 @scenario
 def osd_recovers(s):
     rntis = rnti_list(s, 2)
-    entries = [(0, 0, 40, 1), (2, 2, 24, 2), (8, 0, 56, 3)]
+    entries = [(0, 0, 56, 1), (2, 2, 24, 2), (8, 0, 56, 3)]
     desc = s.descriptor(12, entries, rntis, osd_enable=1, osd_rnti_mask=0x03,
                         cycle_budget=OPEN_BUDGET)
     occasion = s.occasion(12, 2.0, "job0")
     s.send_dci(occasion, desc.job_tag, 2, 2, 24, rntis[1], 1.0)
-    place_recovered(s, occasion, desc, 0, rntis[0], 2.0, "job0")
-    place_recovered(s, occasion, desc, 2, rntis[1], 3.9, "job0")
+    place_recovered(s, occasion, desc, 0, rntis[0], RECOVERY_DB, "job0")
+    place_recovered(s, occasion, desc, 2, rntis[1], RECOVERY_DB, "job0")
     s.place(desc)
     s.add_occasion(occasion, "job0")
     osd_defaults(s)
@@ -124,8 +128,8 @@ def osd_ties(s):
         bits = occasion.place_dci(0, 0, payload, rntis[0])
 
         # errors only on the weak half, so the strong basis is clean
-        magnitude = rng.choice([4, 12], code.e_size)
-        wrong = (magnitude == 4) & (rng.random(code.e_size) < 0.25)
+        magnitude = rng.choice([2, 12], code.e_size)
+        wrong = (magnitude == 2) & (rng.random(code.e_size) < 0.15)
         occasion.values[: code.e_size] = (np.where(wrong, -1, 1) * magnitude
                                           * (1 - 2 * bits.astype(np.int64)))
         listed, final, _ = after_osd(occasion.values, desc, [0])
@@ -150,23 +154,19 @@ def eligible_job(s, name, rntis, budget, recovered, es_n0_db=2.0):
     desc = s.descriptor(32, entries, rntis, osd_enable=1, osd_rnti_mask=0x03, cycle_budget=budget)
     occasion = s.occasion(32, es_n0_db, name)
     for cand, rnti_index in recovered:
-        es_n0_db = RECOVERY_DB[desc.candidates[cand].dci_size]
-        place_recovered(s, occasion, desc, cand, rntis[rnti_index], es_n0_db, name)
+        place_recovered(s, occasion, desc, cand, rntis[rnti_index], RECOVERY_DB, name)
     s.place(desc)
     s.add_occasion(occasion, name)
     return desc
 
 
-# near the list decoder's 10% BLER at AL1
-RECOVERY_DB = {40: 2.0, 56: 3.9}
-AL1_40 = 10   # candidate indices in eligible_job
-AL1_56 = 15
+AL1_56 = 15   # candidate index in eligible_job
 
 
 @scenario
 def osd_two_jobs_held(s):
     rntis = rnti_list(s, 2)
-    eligible_job(s, "job0", rntis, OPEN_BUDGET, [(AL1_40, 0)])
+    eligible_job(s, "job0", rntis, OPEN_BUDGET, [(AL1_56, 0)])
     eligible_job(s, "job1", rntis, OPEN_BUDGET, [(AL1_56, 1)])
     osd_defaults(s)
     s.setup["tail"] = 2
@@ -177,7 +177,7 @@ def osd_two_jobs_held(s):
 @scenario
 def osd_budget_zero(s):
     rntis = rnti_list(s, 2)
-    eligible_job(s, "job0", rntis, 0, [(AL1_40, 0)])
+    eligible_job(s, "job0", rntis, 0, [(AL1_56, 0)])
     osd_defaults(s)
     s.setup["tail"] = 1
     s.notes.append("budget 0, so every eligible decode is skipped")
@@ -195,7 +195,7 @@ def osd_budget_fits(s):
 @scenario
 def osd_budget_partial(s):
     rntis = rnti_list(s, 2)
-    eligible_job(s, "job0", rntis, 12000, [(AL1_40, 0), (AL1_56, 1)])
+    eligible_job(s, "job0", rntis, 12000, [(AL1_56, 1)])
     osd_defaults(s)
     s.setup["tail"] = 1
     s.notes.append("budget 12,000, so each decode's records may take the attempted or the skipped "

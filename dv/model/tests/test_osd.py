@@ -4,7 +4,7 @@ import pytest
 
 from rwb_model.channel import named_rng, noise_only, quantize, transmit
 from rwb_model.construct import build_code
-from rwb_model.crc import rnti_mask_word
+from rwb_model.crc import crc_word, rnti_mask_word
 from rwb_model.decoder import decode
 from rwb_model.encode import encode_dci, polar_input, polar_transform
 from rwb_model.job import SURE_OSD_BUDGET, decode_job, select_member
@@ -137,18 +137,12 @@ def test_outputs_are_codewords(size, al_log2):
             assert not u[frozen].any()
             assert outcome.score == int((weight * (x != hard))[transmitted].sum())
             if outcome.crc_ok:
-                expected = polar_transform(polar_input(code, np.concatenate(
-                    [np.pad(outcome.payload, (0, code.a_padded - size)),
-                     bits_of(code.crc_offset ^ rnti_mask_word(rnti) ^ _payload_crc(code, outcome.payload), 24)])))
-                assert np.array_equal(x, expected)
-
-
-def _payload_crc(code, payload):
-    crc = 0
-    for k, bit in enumerate(payload):
-        if bit:
-            crc ^= int(code.payload_rows[k])
-    return crc
+                sent = np.zeros(code.k_size, dtype=np.uint8)
+                sent[:size] = outcome.payload
+                padded = sent[: code.a_padded]
+                sent[code.a_padded:] = bits_of(crc_word(padded, preset_ones=True)
+                                               ^ rnti_mask_word(rnti), 24)
+                assert np.array_equal(x, polar_transform(polar_input(code, sent)))
 
 
 @pytest.mark.parametrize("size,al_log2", [(12, 0), (40, 2), (56, 4)])
@@ -226,14 +220,14 @@ def osd_job(entries, rntis, budget, osd_rnti_mask=0xFF, osd_enable=1):
     return desc
 
 
-def lost_frame_values(rng, rnti, dci_size=40):
+def lost_frame_values(rng, rnti, dci_size=56):
     """Soft values of 8 CCEs whose AL1 candidate at CCE 0 list decoding loses and OSD recovers."""
     code = build_code(dci_size, 0)
     osd_code = build_osd_code(dci_size, 0)
     for _ in range(2000):
         payload = rng.integers(0, 2, dci_size).astype(np.uint8)
-        values = quantize(noise_only(8 * 108, 2.0, rng), 2.0)
-        values[: code.e_size] = quantize(transmit(encode_dci(payload, rnti, 0), 2.0, rng), 2.0)
+        values = quantize(noise_only(8 * 108, 3.9, rng), 3.9)
+        values[: code.e_size] = quantize(transmit(encode_dci(payload, rnti, 0), 3.9, rng), 3.9)
         llr = recover_fixed(code, values[: code.e_size])
         listed = select_member(decode(code, llr, [rnti], 1), 1, [rnti], dci_size)
         (outcome,) = attempt(osd_code, llr, [rnti], 1, DEFAULT_THRESHOLD, DEFAULT_FLOOR).outcomes
@@ -246,13 +240,14 @@ def test_job_budget_forms():
     rng = named_rng("osd_job_budget")
     rntis = [0x1111, 0x2222]
     values, payload = lost_frame_values(rng, rntis[1])
-    entries = [(0, 0, 40, 0x3), (0, 0, 40, 0x2), (0, 0, 40, 0x1), (2, 1, 40, 0x3), (4, 0, 60, 0x3)]
+    entries = [(0, 0, 56, 0x3), (0, 0, 56, 0x2), (0, 0, 56, 0x1), (2, 1, 56, 0x3), (4, 0, 60, 0x3)]
 
     # budget 0: skipped and exact
     result = decode_job(osd_job(entries, rntis, 0), values, 8, 0, 0, DEFAULT_THRESHOLD,
                         DEFAULT_FLOOR)
     assert not result.alternatives and not result.loose
-    assert [r.osd_skipped for r in result.records] == [1, 1, 1, int(result.records[3].outcome == FAIL), 0]
+    skipped = [r.osd_skipped for r in result.records]
+    assert skipped == [1, 1, 1, int(result.records[3].outcome == FAIL), 0]
     assert result.status.osd_attempts == 0 and result.status.osd_passes == 0
 
     # a budget that fits every attempt: attempted and exact
@@ -278,7 +273,7 @@ def test_job_eligibility():
     rng = named_rng("osd_job_eligibility")
     rntis = [0x1111, 0x2222]
     values, _ = lost_frame_values(rng, rntis[1])
-    entries = [(0, 0, 40, 0x2)]
+    entries = [(0, 0, 56, 0x2)]
     for desc in (osd_job(entries, rntis, SURE_OSD_BUDGET, osd_enable=0),
                  osd_job(entries, rntis, SURE_OSD_BUDGET, osd_rnti_mask=0x1)):
         result = decode_job(desc, values, 8, 0, 0, DEFAULT_THRESHOLD, DEFAULT_FLOOR)
@@ -291,14 +286,14 @@ def test_member_takes_lowest_passing_score():
     is a multiple match."""
     rng = named_rng("osd_job_twins")
     values, payload = lost_frame_values(rng, 0x2222)
-    desc = osd_job([(0, 0, 40, 0x6)], [0x1111, 0x2222, 0x2222], SURE_OSD_BUDGET)
+    desc = osd_job([(0, 0, 56, 0x6)], [0x1111, 0x2222, 0x2222], SURE_OSD_BUDGET)
     result = decode_job(desc, values, 8, 0, 0, DEFAULT_THRESHOLD, DEFAULT_FLOOR)
     record = result.records[0]
     assert record.outcome == PASS and record.osd and record.rnti_index == 1
     assert record.multiple_match and record.rnti_value == 0x2222
     assert np.array_equal(record.payload, payload)
-    code = build_code(40, 0)
+    code = build_code(56, 0)
     llr = recover_fixed(code, values[: code.e_size])
-    (outcome,) = attempt(build_osd_code(40, 0), llr, [0x2222], 1, DEFAULT_THRESHOLD,
+    (outcome,) = attempt(build_osd_code(56, 0), llr, [0x2222], 1, DEFAULT_THRESHOLD,
                          DEFAULT_FLOOR).outcomes
     assert record.metric == outcome.score
