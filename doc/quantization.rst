@@ -203,10 +203,143 @@ the repetition levels, where py3gpp builds the same frozen set, and the
 bit-exact decoder agrees path by path with a plain transcription of the
 decoder specification. Both checks run in ``make test``.
 
+OSD
+---
+
+The OSD accepts its winner for an RNTI when the free CRC bits match,
+``score * 65536 <= OSD_THRESHOLD * total`` and ``total >= OSD_FLOOR``. Both
+registers reset to 0, which accepts only a winner with score 0, so software must
+program them. We recommend ``OSD_THRESHOLD`` = 1,664 (a discrepancy of 2.5%
+of the total) and ``OSD_FLOOR`` = 128. Both figures come from
+``make osd-targets``, which runs ``python3 dv/model/osd_targets.py`` on the
+bit-exact model. It took 411 s on 4 processes, and ``--load`` reprints its
+tables at another threshold from the trials it keeps in the build folder.
+
+The run has two parts, each at AL1, AL4 and AL16 with DCI sizes of 40 and
+56 bits:
+
+- Noise-only candidates, 100,000 per pair, quantized with the gain of the
+  level's operating point (Es/N0 of 2.0, -5.25 and -11.25 dB). Each
+  candidate is checked against eight random RNTIs. List decoding runs first,
+  and OSD then runs over all eight RNTIs on every candidate that list
+  decoding failed. A false alarm is a candidate with an accepted RNTI.
+- Frames at the Es/N0 where list-8 decoding alone has a 10% block error
+  rate, with one RNTI. That point is interpolated in log BLER from nine
+  points 0.25 dB apart with 1,500 frames each. Then 20,000 frames run at it,
+  and a frame that list decoding loses is recovered when OSD accepts the
+  sent payload.
+
+The seeds are named ``osd_targets/noise/AL/A/CHUNK`` and
+``osd_targets/frames/AL/A/CHUNK`` (chunks of 2,500 trials) and
+``osd_targets/search/AL/A/ES_N0`` for the search. The threshold is the
+largest multiple of 128 that keeps every pair within the requirement of one
+false alarm in 10,000 candidates with all eight RNTIs tested. With one RNTI
+per candidate the same rule gives 1,920.
+
+.. list-table:: Noise-only candidates at the recommended settings, 100,000 per pair
+   :header-rows: 1
+
+   * - AL
+     - A
+     - List decoding passes
+     - OSD false alarms, 1 RNTI
+     - OSD false alarms, 8 RNTIs
+   * - 1
+     - 40
+     - 0
+     - 0
+     - 0
+   * - 1
+     - 56
+     - 1
+     - 0
+     - 8
+   * - 4
+     - 40, 56
+     - 0
+     - 0
+     - 0
+   * - 16
+     - 40, 56
+     - 0
+     - 0
+     - 0
+
+.. list-table:: Frames that list decoding loses at its 10% BLER, recovered by OSD
+   :header-rows: 1
+
+   * - AL
+     - A
+     - Es/N0 (dB)
+     - Lost of 20,000
+     - Recovered
+     - Fraction
+   * - 1
+     - 40
+     - 2.11
+     - 2,113
+     - 0
+     - 0.000
+   * - 1
+     - 56
+     - 3.90
+     - 1,840
+     - 386
+     - 0.210
+   * - 4
+     - 40
+     - -5.24
+     - 2,247
+     - 0
+     - 0.000
+   * - 4
+     - 56
+     - -4.12
+     - 2,058
+     - 0
+     - 0.000
+   * - 16
+     - 40
+     - -11.20
+     - 1,848
+     - 0
+     - 0.000
+   * - 16
+     - 56
+     - -10.16
+     - 1,868
+     - 0
+     - 0.000
+
+The false-alarm target is met at every pair. The recovery target of one
+fifth is met only for 56-bit DCIs at AL1, and no lost frame was accepted
+with a wrong payload. We see two separate limits:
+
+- At AL1 the two sizes need different thresholds. The 40-bit code's correct
+  winners sit at 3% to 9% of the total, and it recovers 28% of its lost
+  frames at a threshold of 3,500 with no false alarm. The 56-bit code is
+  denser, so noise comes closer to one of its codewords, and at 3,500 it has
+  289 false alarms per 100,000 candidates with one RNTI. One threshold for
+  every size cannot meet both targets, while a threshold per DCI size would
+  at AL1.
+- At AL4 and AL16 order 1 recovers no lost frame up to a threshold of
+  10,000, and at most 1.6% of them at 16,000. At these levels the basis of
+  the 48 or 64 most reliable of 432 or 512 transmitted positions already
+  holds several wrong hard decisions, which a single flip cannot repair. Order 1 only helps where the code rate is
+  high, as at AL1.
+
+The 8 false alarms at AL1 with 56 bits are close to the limit of 10, so the
+margin is small for a count of this size. The floor changes no figure above,
+because the lowest total in any trial was 178 for noise and 347 for a lost
+frame. It rejects the all-zero candidate, whose score and total are both 0
+(R7), and candidates with almost no energy.
+
 Not measured
 ------------
 
-- OSD, the fast nodes and duplicate removal, which are not built.
+- The fast nodes and duplicate removal, which are not built.
+- OSD at AL2 and AL8, DCI sizes other than 40 and 56 bits, and noise-only
+  candidates at other gains.
 - AL2 and AL8, DCI sizes other than 40 and 60 bits, and block error rates
   other than 1%.
 - The 12-bit metric saturation and the punctured and shortened values on

@@ -33,7 +33,16 @@ Model self-tests
   packing, the descriptor checks and the stream binding rules of the block
   model;
 - the noise-only false-alarm check (at most 2 passes in 2,000 candidates
-  with one RNTI) and the all-zero rule.
+  with one RNTI) and the all-zero rule;
+- OSD: the basis and transform against galois' reduced row echelon form of
+  the sorted generator columns and ``R * G_B = I``, every winner re-encoded
+  through the polar transform with frozen bits 0 and a consistent CRC, every
+  score of one attempt against order 0 and all single flips re-encoded one by
+  one, a frame at 8 dB recovered exactly, a flipped most reliable position
+  repaired by order 1, all-zero soft values rejected by the floor, the
+  stable sort on tied reliabilities, and the job rules (eligibility, the
+  member's lowest passing score, budget 0, a budget that fits, and both
+  forms in between).
 
 Unit benches
 ------------
@@ -55,6 +64,12 @@ Unit benches
    * - ``dv/unit/soft_buffer``
      - every row of the stream binding table, abort, reset in mid-stream,
        gather at every CCE offset and level
+   * - ``dv/unit/osd``
+     - the OSD against the model's sorted order, pivots and per-RNTI pass,
+       score and payload: every size up to 56 bits at every level, a clean
+       codeword, all-zero values with and without a floor, two tie cases of
+       two magnitudes and two of one, noise with eight RNTIs, a threshold
+       rejection, a saturated AL16 candidate and two equal RNTIs
    * - ``dv/unit/lib``
      - FIFO, skid buffer and RAM wrappers under random backpressure
    * - ``dv/unit/bfm``
@@ -120,6 +135,27 @@ Top-level scenarios
      - three jobs of 20 records that start five records below a 4 KiB
        boundary, end exactly on one, and start on one, so the record bursts
        are cut at the boundary
+   * - ``osd_recovers``
+     - two AL1 frames (40 and 56 bits) that list decoding loses and OSD
+       recovers, next to a list pass
+   * - ``osd_threshold_reject``
+     - an OSD winner with matching free bits but a score over
+       ``OSD_THRESHOLD``
+   * - ``osd_all_zero_floor``
+     - four candidates on all-zero CCEs, attempted and rejected by
+       ``OSD_FLOOR`` (R7)
+   * - ``osd_ties``
+     - soft values of two magnitudes, so the sort orders most positions by
+       index, with a frame that only OSD recovers
+   * - ``osd_two_jobs_held``
+     - two held jobs with 20 OSD-eligible pairs each, all attempted, with a
+       frame that only OSD recovers in each (S5)
+   * - ``osd_budget_zero``, ``osd_budget_fits``
+     - budget 0, where every eligible member gets ``osd_skipped``, and a
+       budget that fits every attempt, both with exact records
+   * - ``osd_budget_partial``
+     - a budget of 12,000 cycles, where each eligible decode's records may
+       take the attempted or the skipped form
    * - ``abort_idle``
      - abort with no job held, while enabled and while disabled with a
        descriptor posted, each followed by stray beats (one with ``tlast``)
@@ -160,10 +196,9 @@ Planned
 
 With the units that are not built:
 
-- OSD: every accepted output satisfies all parity checks, the
-  false-alarm rate per level on noise-only candidates (R7), an all-zero CCE
-  candidate through the OSD (R7), the unit bench against a galois row
-  reduction (R9) and its one-column-per-cycle throughput (R10).
+- OSD in the RTL: the ``osd_`` scenarios above, which are listed as known
+  failing until the OSD and its budget are built, and the unit bench's
+  one-column-per-cycle throughput (R10).
 - OSD budget: a prefetched job whose occasion arrives late still runs its
   OSD attempts within its budget, counted from its first beat or the
   decoder's release (S3), and the test plan's job with OSD enabled and
