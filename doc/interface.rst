@@ -235,7 +235,7 @@ value.
      - ``CNT_OSD_PASSES``
      - RO
      - 0
-     - OSD attempts accepted
+     - candidates passed by OSD
 
 Counters are 32 bits, wrap, and are cleared only by reset.
 

@@ -71,7 +71,13 @@ a key says otherwise, and ``#`` starts a comment.
    Memory after the run: ``ADDR DATA MASK`` per 16-byte line, compared where
    MASK has a 1. Every line of every record and status area of the test is
    listed, written or not, so lines that must keep the 0xA5 fill are checked
-   too. The cycle count of the status record is masked out.
+   too. The cycle count of the status record is masked out. A record line
+   whose decode may or may not get its OSD attempt within the budget carries
+   two more fields, ``OTHER GROUP``: the line of the skipped form and the
+   decode's group number. The line must equal DATA or OTHER under MASK, and
+   every line of one group must take the same form. The status record's
+   passes, OSD attempts and OSD passes of such a job are masked out, and so
+   are ``CNT_PASSES``, ``CNT_OSD_ATTEMPTS`` and ``CNT_OSD_PASSES``.
 
 ``expect_regs.txt``
    ``OFFSET VALUE MASK`` per line, read and compared at the end of the run.
