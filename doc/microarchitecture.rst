@@ -154,10 +154,12 @@ decode's lowest member index and names the decode.
 
 For the head of the FIFO the queue works out the attempt cost from N and the
 number of attempt RNTIs with shifts, and compares the elapsed count plus the
-cost with the budget in the next cycle. The elapsed count starts at the
-hand-off, which is never earlier than the job's first stream beat or the
-previous job's exit, so the budget is never overspent. An admitted decode
-then takes these steps:
+cost with the budget in the next cycle. The scheduler hands over the budget's
+origin with the job. It is the later of the job's descriptor fetch and the
+cycle the previous job left the scheduler, both taken from the job engine's
+cycle counter. The fetch stands in for the first stream beat, which it never
+follows, so the queue can skip an attempt that the rule would admit but never
+the reverse. An admitted decode then takes these steps:
 
 1. Its values are gathered and recovered again through the scheduler's
    request registers. The list side keeps priority, and no list dispatch

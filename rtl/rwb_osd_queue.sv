@@ -9,6 +9,9 @@ module rwb_osd_queue
     input logic [15:0] regs_osdq_threshold,
     input logic [19:0] regs_osdq_floor,
 
+    // CYCLE COUNT
+    input logic [CycleW-1:0] eng_osdq_cycle,
+
     // SCHEDULER
     input  logic              sched_osdq_job_valid,
     input  osd_job_t          sched_osdq_job,
@@ -189,13 +192,13 @@ module rwb_osd_queue
     if (sched_osdq_job_valid) job_rnti_q <= sched_osdq_job.rnti;
   end
 
-  // The count starts at the hand-off, which is never earlier than the first stream beat or the
-  // previous job's exit. It saturates so that a long job skips every later attempt.
+  // The count starts at the budget's origin and saturates, so that a long job skips every later
+  // attempt.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       elapsed_q <= '0;
     end else if (sched_osdq_job_valid || (elapsed_q != '1)) begin
-      elapsed_q <= sched_osdq_job_valid ? '0 : elapsed_q + 1'b1;
+      elapsed_q <= sched_osdq_job_valid ? eng_osdq_cycle - sched_osdq_job.origin : elapsed_q + 1'b1;
     end
   end
 

@@ -338,6 +338,7 @@ module rwb_pdcch_top
       .eng_sched_job_ready      (eng_sched_job_ready),
       .eng_sched_job            (eng_sched_job),
       .eng_sched_abort          (eng_sched_abort),
+      .eng_sched_cycle          (eng_wr_cycle),
       .sched_eng_cand_req_valid (sched_eng_cand_req_valid),
       .sched_eng_cand_req_parity(sched_eng_cand_req_parity),
       .sched_eng_cand_req_index (sched_eng_cand_req_index),

@@ -533,6 +533,7 @@ package rwb_pkg;
   typedef struct packed {
     logic [MaxRnti-1:0][RntiW-1:0] rnti;
     logic [31:0]                   cycle_budget;
+    logic [CycleW-1:0]             origin;        // cycle the budget counts from
     logic                          parity;
   } osd_job_t;
 

@@ -6,13 +6,11 @@ module rwb_scheduler
     input logic rst_n,
 
     // JOB
-    input  logic     eng_sched_job_valid,
-    output logic     eng_sched_job_ready,
-    // The OSD queue counts the budget from the hand-off, so the start cycle is not used here.
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  job_ctx_t eng_sched_job,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  logic     eng_sched_abort,
+    input  logic                  eng_sched_job_valid,
+    output logic                  eng_sched_job_ready,
+    input  job_ctx_t              eng_sched_job,
+    input  logic                  eng_sched_abort,
+    input  logic     [CycleW-1:0] eng_sched_cycle,
 
     // CANDIDATE TABLE
     output logic                    sched_eng_cand_req_valid,
@@ -165,6 +163,8 @@ module rwb_scheduler
   logic job_osd_enable_q;
   logic [7:0] job_osd_rnti_mask_q;
   logic [OsdEntryW-1:0] pair_count_q;  // OSD table entry of the next pair
+  logic [CycleW-1:0] exit_cycle_q;  // cycle the previous job left
+  logic [CycleW-1:0] job_origin;
   logic [CandW-1:0] job_num_cand_q;
   logic [CceW-1:0] job_cce_arrived_q;
   logic [MaxCand-1:0] job_cands_q;  // indices below num_cand
@@ -908,11 +908,27 @@ module rwb_scheduler
     end
   end
 
+  // The budget counts from the later of the first stream beat and the previous job's exit. The
+  // descriptor fetch start stands in for the first beat, which it never follows, so no attempt
+  // is admitted that the rule would skip. The compare is on the difference, because the counter
+  // wraps.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      exit_cycle_q <= '0;
+    end else if (sched_state_d == SCHED_DONE) begin
+      exit_cycle_q <= eng_sched_cycle;
+    end
+  end
+
+  assign job_origin = (eng_sched_job.start_cycle - exit_cycle_q) < (CycleW'(1) << (CycleW - 1)) ?
+      eng_sched_job.start_cycle : exit_cycle_q;
+
   always_ff @(posedge clk) begin
     if (job_accept) begin
       sched_osdq_job <= '{
           rnti: eng_sched_job.rnti,
           cycle_budget: eng_sched_job.cycle_budget,
+          origin: job_origin,
           parity: eng_sched_job.parity
       };
     end

@@ -10,6 +10,7 @@ module tb_osd_queue;
   logic                                      rst_n;
   logic             [       15:0]            regs_osdq_threshold;
   logic             [       19:0]            regs_osdq_floor;
+  logic             [ CycleW-1:0]            eng_osdq_cycle;
   logic                                      sched_osdq_job_valid;
   osd_job_t                                  sched_osdq_job;
   logic                                      sched_osdq_abort;
@@ -55,6 +56,7 @@ module tb_osd_queue;
   int unsigned                               num_cand;
   int unsigned                               num_decodes;
   int unsigned                               job_cycle;
+  int unsigned                               origin;
   logic             [       31:0]            budget;
   bit                                        abort_job;
   logic             [MaxRnti-1:0][RntiW-1:0] rnti;
@@ -97,6 +99,7 @@ module tb_osd_queue;
       .rst_n                   (rst_n),
       .regs_osdq_threshold     (regs_osdq_threshold),
       .regs_osdq_floor         (regs_osdq_floor),
+      .eng_osdq_cycle          (eng_osdq_cycle),
       .sched_osdq_job_valid    (sched_osdq_job_valid),
       .sched_osdq_job          (sched_osdq_job),
       .sched_osdq_abort        (sched_osdq_abort),
@@ -176,10 +179,12 @@ module tb_osd_queue;
     return 256 + 2 * n + count_ones(decode_mask[d]) * (n + 64) + 512;
   endfunction
 
-  // Cycles counted from the job's hand-off
+  // Cycles counted from the budget's origin
   function automatic longint signed elapsed(input int unsigned at);
-    return longint'(at) - longint'(job_cycle);
+    return longint'(at) - longint'(origin);
   endfunction
+
+  assign eng_osdq_cycle = CycleW'(cycle);
 
   // SCHEDULER SIDE: RATE RECOVERY
   always @(posedge clk) begin
@@ -550,7 +555,14 @@ metric %0d, expected outcome %0d osd %0b skipped %0b rnti %0d metric %0d",
     starts  = 0;
     current = -1;
     sched_osdq_job_valid <= 1'b1;
-    sched_osdq_job <= '{rnti: rnti, cycle_budget: budget, parity: half};
+    // The origin lies up to a stream's length before the hand-off.
+    origin = cycle - $urandom_range(1000);
+    sched_osdq_job <= '{
+        rnti: rnti,
+        cycle_budget: budget,
+        origin: CycleW'(origin),
+        parity: half
+    };
     @(posedge clk);
     sched_osdq_job_valid <= 1'b0;
     job_cycle = cycle;
