@@ -128,6 +128,10 @@ module rwb_osd_queue
   logic             [           31:0]              job_budget_q;
   logic                                            job_parity_q;
   logic             [     CycleW-1:0]              elapsed_q;
+  logic                                            origin_valid_q;
+  logic             [     CycleW-1:0]              lag_q;
+  logic             [       CycleW:0]              charge_q;  // cost plus lag
+  logic             [     CycleW-1:0]              origin_q;
   logic             [            7:0]              attempts_q;
   logic             [            7:0]              passes_q;
 
@@ -152,7 +156,6 @@ module rwb_osd_queue
   logic             [     EntryW-1:0]              queue_out_data;
   logic                                            queue_empty;
   osd_queue_entry_t                                head_q;
-  logic             [   OsdCostW-1:0]              cost_q;
   logic             [   OsdCostW-1:0]              cost_d;
   logic                                            fits;
 
@@ -192,13 +195,26 @@ module rwb_osd_queue
     if (sched_osdq_job_valid) job_rnti_q <= sched_osdq_job.rnti;
   end
 
-  // The count starts at the budget's origin and saturates, so that a long job skips every later
-  // attempt.
+  // The count runs from the hand-off and saturates, so that a long job skips every later attempt.
+  // The lag from the budget's origin to the hand-off is taken a cycle later from the counter of
+  // that cycle and added to each attempt's cost, so the compare stays a single add.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       elapsed_q <= '0;
     end else if (sched_osdq_job_valid || (elapsed_q != '1)) begin
-      elapsed_q <= sched_osdq_job_valid ? eng_osdq_cycle - sched_osdq_job.origin : elapsed_q + 1'b1;
+      elapsed_q <= sched_osdq_job_valid ? '0 : elapsed_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      origin_valid_q <= 1'b0;
+      origin_q       <= '0;
+      lag_q          <= '0;
+    end else begin
+      origin_valid_q <= sched_osdq_job_valid;
+      if (sched_osdq_job_valid) origin_q <= sched_osdq_job.origin;
+      if (origin_valid_q) lag_q <= eng_osdq_cycle - origin_q;
     end
   end
 
@@ -271,11 +287,11 @@ module rwb_osd_queue
         (OsdCostW'(rnti_count) << head_q.decode.n_log2) + (OsdCostW'(rnti_count) << 6);
   end
 
-  assign fits = ({1'b0, elapsed_q} + (CycleW + 1)'(cost_q)) <= {1'b0, job_budget_q};
+  assign fits = ({1'b0, elapsed_q} + charge_q) <= {1'b0, job_budget_q};
 
   always_ff @(posedge clk) begin
     if (queue_pop) head_q <= osd_queue_entry_t'(queue_out_data);
-    if (state_q == QUEUE_COST) cost_q <= cost_d;
+    if (state_q == QUEUE_COST) charge_q <= (CycleW + 1)'(cost_d) + (CycleW + 1)'(lag_q);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
