@@ -1104,11 +1104,16 @@ module tb_top;
         memory_mismatches++;
         if (memory_mismatches <= MISMATCH_REPORTS)
           fail($sformatf(
-               "memory %h is %h, expected %h under mask %h",
+               "memory %h is %h, expected %h under mask %h%s",
                expect_lines[i].address,
                seen,
                expect_lines[i].data,
-               expect_lines[i].mask
+               expect_lines[i].mask,
+               expect_lines[i].has_other ? $sformatf(
+                   " or its skipped form %h in group %0d",
+                   expect_lines[i].other,
+                   expect_lines[i].group
+               ) : ""
                ));
       end
     end
