@@ -86,6 +86,7 @@ module tb_osd_queue;
   int unsigned                               total_skips;
   int unsigned                               total_passes;
   int unsigned                               total_aborted;
+  int unsigned                               total_resets;
 
   // OSD MODEL STATE
   bit                                        osd_busy;
@@ -574,6 +575,25 @@ metric %0d, expected outcome %0d osd %0b skipped %0b rnti %0d metric %0d",
         end
       end
     join_none
+    // A reset in mid-job loses the job. The queue must come out of it idle and serve the next
+    // job's hand-off in the first cycle after the release.
+    if (job % 7 == 6) begin
+      fork
+        send_members();
+        repeat (100 + $urandom_range(4000)) @(posedge clk);
+      join_any
+      disable fork;
+      sched_osdq_member_valid <= 1'b0;
+      sched_osdq_abort        <= 1'b0;
+      rst_n                   <= 1'b0;
+      repeat (3) @(posedge clk);
+      rst_n <= 1'b1;
+      @(posedge clk);
+      if (!osdq_sched_idle || osdq_sched_attempts != '0 || osdq_sched_passes != '0)
+        fail($sformatf("job %0d: the queue is not idle and clear after the reset", job));
+      total_resets++;
+      return;
+    end
     send_members();
     // The first idle cycle after the last member must be final, because the scheduler leaves
     // the job on it.
@@ -601,6 +621,7 @@ metric %0d, expected outcome %0d osd %0b skipped %0b rnti %0d metric %0d",
     total_skips             = 0;
     total_passes            = 0;
     total_aborted           = 0;
+    total_resets            = 0;
     current                 = -1;
     rst_n                   = 1'b0;
     regs_osdq_threshold     = 16'h0800;
@@ -614,9 +635,11 @@ metric %0d, expected outcome %0d osd %0b skipped %0b rnti %0d metric %0d",
     rst_n <= 1'b1;
     @(posedge clk);
     for (int unsigned job = 0; job < Jobs; job++) run_job(job);
-    $display("tb_osd_queue: %0d jobs, %0d attempts, %0d skipped, %0d aborted, %0d OSD passes",
-             Jobs, total_attempts, total_skips, total_aborted, total_passes);
-    if (total_attempts == 0 || total_skips == 0 || total_aborted == 0 || total_passes == 0)
+    $display(
+        "tb_osd_queue: %0d jobs, %0d attempts, %0d skipped, %0d aborted, %0d OSD passes, %0d resets",
+        Jobs, total_attempts, total_skips, total_aborted, total_passes, total_resets);
+    if (total_attempts == 0 || total_skips == 0 || total_aborted == 0 || total_passes == 0 ||
+        total_resets == 0)
       fail("a kind of decision was never seen");
     if (errors != 0) $fatal(1, "tb_osd_queue: %0d errors", errors);
     $display("1 passed, 0 failed");
