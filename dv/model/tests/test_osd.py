@@ -12,6 +12,9 @@ from rwb_model.layout import FAIL, PASS, CandidateEntry, Descriptor
 from rwb_model.osd import (DEFAULT_FLOOR, DEFAULT_THRESHOLD, FIXED_CRC_BITS, FREE_BITS,
                            THRESHOLD_ONE, attempt, build_osd_code)
 from rwb_model.rate_recovery import recover_fixed
+from rwb_model.scenario import Scenario
+from rwb_model.scenarios import SCENARIOS
+from rwb_model.vectors import read_folder, write_folder
 
 GF2 = galois.GF(2)
 PAIRS = [(1, 0), (12, 0), (40, 0), (56, 0), (24, 1), (56, 1), (8, 2), (40, 2), (56, 3), (33, 4),
@@ -297,3 +300,30 @@ def test_member_takes_lowest_passing_score():
     (outcome,) = attempt(build_osd_code(56, 0), llr, [0x2222], 1, DEFAULT_THRESHOLD,
                          DEFAULT_FLOOR).outcomes
     assert record.metric == outcome.score
+
+
+def test_noise_rarely_accepted_at_defaults():
+    """2,000 noise-only AL1 candidates of the densest eligible code with eight RNTIs each, where the
+    target run saw 8 false alarms in 100,000."""
+    rng = named_rng("osd_noise_defaults")
+    osd_code = build_osd_code(56, 0)
+    code = osd_code.code
+    accepted = 0
+    for _ in range(2000):
+        rntis = [int(r) for r in rng.integers(1, 1 << 16, 8)]
+        llr = recover_fixed(code, quantize(noise_only(code.e_size, 2.0, rng), 2.0))
+        result = attempt(osd_code, llr, rntis, 0xFF, DEFAULT_THRESHOLD, DEFAULT_FLOOR)
+        accepted += int(any(o.passed for o in result.outcomes))
+    assert accepted <= 2
+
+
+def test_two_form_lines_survive_the_vector_files(tmp_path):
+    s = Scenario("osd_budget_partial", 1)
+    SCENARIOS["osd_budget_partial"](s)
+    setup, memory, beats, events, lines, regs = s.build()
+    write_folder(tmp_path, setup, memory, beats, events, lines, regs)
+    assert read_folder(tmp_path)[4] == lines
+    two_form = [line for line in lines if len(line) == 5]
+    assert any(line[1] != line[3] for line in two_form)
+    groups = {line[4] for line in two_form}
+    assert len(groups) >= 2
