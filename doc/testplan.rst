@@ -153,6 +153,10 @@ Top-level scenarios
    * - ``osd_budget_zero``, ``osd_budget_fits``
      - budget 0, where every eligible member gets ``osd_skipped``, and a
        budget that fits every attempt, both with exact records
+   * - ``osd_late_occasion``
+     - a job whose occasion comes 60,000 cycles after the previous job has
+       left, with a budget of 20,000 cycles that its attempts fit only when
+       counted from its first beat (S3)
    * - ``osd_budget_partial``
      - a budget of 12,000 cycles, where each eligible decode's records may
        take the attempted or the skipped form
@@ -199,10 +203,8 @@ With the units that are not built:
 - OSD in the RTL: the ``osd_`` scenarios above, which are listed as known
   failing until the OSD and its budget are built, and the unit bench's
   one-column-per-cycle throughput (R10).
-- OSD budget: a prefetched job whose occasion arrives late still runs its
-  OSD attempts within its budget, counted from its first beat or the
-  decoder's release (S3), and the test plan's job with OSD enabled and
-  budget 24,000 (R11).
+- OSD budget: the test plan's job with OSD enabled and budget 24,000
+  (R11).
 - OSD table store: two held jobs with 20 eligible pairs each, so every
   retry reads its own code's table (S5).
 - Sorter: ties among reliabilities keep ascending index order, and its

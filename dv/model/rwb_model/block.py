@@ -370,7 +370,7 @@ class Block:
             values = soft_values_from_beats(data, count)
             cces_arrived = min(count // CCE_VALUES, desc.num_cce)
             result = decode_job(desc, values, cces_arrived, flags, index, self.osd_threshold,
-                                self.osd_floor)
+                                self.osd_floor, self.setup.get("osd_sure_budget"))
             result_records = result.records
             status = result.status
             self._note_alternatives(result, result_addr, status_addr)

@@ -109,7 +109,8 @@ def candidate_values(values, entry):
     return values[start: start + rate_matched_size(entry.al_log2)]
 
 
-def decode_job(desc, values, cces_arrived, flags, ring_index, osd_threshold=0, osd_floor=0):
+def decode_job(desc, values, cces_arrived, flags, ring_index, osd_threshold=0, osd_floor=0,
+               sure_budget=None):
     """Records and status of an accepted job, given the values that arrived."""
     codes = candidate_checks(desc)
     records = [None] * desc.num_cand
@@ -124,7 +125,7 @@ def decode_job(desc, values, cces_arrived, flags, ring_index, osd_threshold=0, o
             groups.setdefault(key, []).append(i)
 
     rnti_values = list(desc.rnti)
-    osd = OsdTally()
+    osd = OsdTally(SURE_OSD_BUDGET if sure_budget is None else sure_budget)
     for (first_cce, al_log2, dci_size), members in groups.items():
         code = build_code(dci_size, al_log2)
         union = 0
@@ -157,14 +158,16 @@ def decode_job(desc, values, cces_arrived, flags, ring_index, osd_threshold=0, o
 
 
 # Attempts that fit are charged against a budget the model cannot time, so any budget other than 0
-# or at least this one gives both records of every eligible decode.
+# or at least this one gives both records of every eligible decode. A scenario may lower it for a
+# job whose every attempt it can bound.
 SURE_OSD_BUDGET = 1 << 24
 
 
 class OsdTally:
     """Chooses each eligible decode's records by the budget and counts the attempts."""
 
-    def __init__(self):
+    def __init__(self, sure_budget):
+        self.sure_budget = sure_budget
         self.attempts = 0
         self.passes = 0
         self.alternatives = {}
@@ -175,7 +178,7 @@ class OsdTally:
             return
         self.decodes += 1
         primary, other = (skipped, None) if budget == 0 else (attempted, skipped)
-        if other is not None and budget < SURE_OSD_BUDGET:
+        if other is not None and budget < self.sure_budget:
             for i, record in zip(members, other):
                 if record is not None:
                     self.alternatives[i] = (record, self.decodes)

@@ -200,3 +200,31 @@ def osd_budget_partial(s):
     s.setup["tail"] = 1
     s.notes.append("budget 12,000, so each decode's records may take the attempted or the skipped "
                    "form, and the status counts are open")
+
+
+@scenario
+def osd_late_occasion(s):
+    # Job 1's occasion starts 60,000 cycles after job 0 has left, so its budget of 20,000 cycles
+    # holds only when it counts from the first beat. From there the job takes 27 beats, two list
+    # decodes and two attempts of 1,408 and 1,600 cycles, well inside the budget even with stalls,
+    # so the model gives exact records.
+    rntis = rnti_list(s, 2)
+    entries = [(0, 1, 40, 3)]
+    desc = s.descriptor(4, entries, rntis)
+    occasion = s.occasion(4, 4.0, "job0")
+    s.send_dci(occasion, desc.job_tag, 0, 1, 40, rntis[0], 4.0)
+    s.place(desc)
+    s.add_occasion(occasion, "job0")
+
+    entries = [(0, 0, 56, 3), (2, 1, 24, 1)]
+    desc = s.descriptor(4, entries, rntis, osd_enable=1, osd_rnti_mask=0x03, cycle_budget=20000)
+    occasion = s.occasion(4, 2.0, "job1")
+    place_recovered(s, occasion, desc, 0, rntis[1], RECOVERY_DB, "job1")
+    s.place(desc)
+    s.gap(60000)
+    s.add_occasion(occasion, "job1")
+    s.model_setup["osd_sure_budget"] = 20000
+    osd_defaults(s)
+    s.setup["tail"] = 2
+    s.notes.append("job 1's occasion comes 60,000 cycles late, and its OSD attempt must still run "
+                   "within its 20,000-cycle budget")
