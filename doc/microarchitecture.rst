@@ -17,7 +17,7 @@ crosses a unit boundary. Payload types are the structs of ``rwb_pkg``.
                  │  └── rwb_scheduler ──> rwb_rate_recovery
                  │        │   │   │            │ 16 LLRs/cycle
                  │        │   │   v            v
-                 │        │   │ rwb_code_construct ──map, rows──> rwb_decode_path
+                 │        │   │ rwb_code_construct ──nodes, positions──> rwb_decode_path
                  │        │   └──────────── start, members ──────────^
                  │        v
                  │   rwb_result_buffer
@@ -35,8 +35,9 @@ result-buffer half.
    and candidates, keeps the header and the checked candidate table
    (``cand_entry_t``) for that parity, and binds the job to the soft buffer
    (``eng_sbuf_bind``).
-2. The soft buffer receives the occasion into the bank and reports
-   ``sbuf_eng_done`` with the flags and the number of CCEs that arrived.
+2. The soft buffer receives the occasion into the bank. It reports
+   ``sbuf_eng_first`` when the occasion starts, and ``sbuf_eng_done`` with
+   the flags and the number of CCEs that arrived when it ends.
 3. An accepted job goes to the scheduler (``eng_sched_job``) once its stream
    is done and the previous job has left the scheduler. The scheduler reads
    candidate entries through ``sched_eng_cand_req`` (data one cycle later),
@@ -62,6 +63,10 @@ Unit interfaces
      - valid/ready
      - binds the next occasion to a bank, in ring order. The soft buffer
        takes a bind only for a bank it does not hold
+   * - ``sbuf_eng_first``
+     - pulse
+     - once per bind, in the cycle after the occasion's first beat started
+       it, or with ``sbuf_eng_done`` when the bind ended with no beat
    * - ``sbuf_eng_done``
      - pulse
      - once per bind, after the occasion ended by any rule of the stream
@@ -90,19 +95,44 @@ Unit interfaces
      - valid/ready, pulse
      - builds the pair (size, level) into a slot. The slot must not be in use
        by the decoder
-   * - ``dec_cc_map_req`` / ``cc_dec_map``
+   * - ``dec_cc_node_req`` / ``cc_dec_node``
      - read port
-     - per-position entry of (slot, position) one cycle later
-   * - ``dec_cc_row_req`` / ``cc_dec_row``
+     - node program entry of (slot, index) one cycle later. Entries are in
+       ascending ``first``, and ``last`` marks the final node
+   * - ``dec_cc_pos_req`` / ``cc_dec_pos``
+     - read port, two cycles
+     - positions 4w to 4w+3 of (slot, word w) two cycles later, lane i
+       holding position 4w+i with its entry and row (``r_k`` for PAYLOAD k,
+       bit t for CRC t, 0 for FROZEN). One request per cycle
+   * - ``cc_otab_wr``
+     - valid/ready
+     - the pair's OSD table for the store entry ``cc_otab_wr_dest``, only for
+       a request with ``osd_write``. ``cc_sched_done`` follows once it is
+       taken
+   * - ``osd_sort_start`` / ``sort_osd_done``
+     - pulse, pulse
+     - a start clears the sorter and takes N, abandoning any sort in
+       progress. Done follows once the whole rank table is readable
+   * - ``osd_sort_mag``
+     - valid/ready
+     - magnitudes of positions 4b to 4b+3 in beat b, N/4 beats. No beat may
+       be offered in the cycle of the start pulse
+   * - ``osd_sort_rank_req`` / ``sort_osd_rank_pos``
      - read port
-     - CRC contribution row ``r_k`` of (slot, k) one cycle later
+     - the position of rank r one cycle later, rank 0 the most reliable
    * - ``sched_rr_req`` / ``rr_sched_done``
      - valid/ready, pulse
      - recovers the E values arriving on ``sbuf_rr`` into a channel-buffer
-       half. Done follows the last LLR write
+       half, or into the OSD buffer when ``osd`` is set. Done follows the
+       last LLR write
    * - ``rr_dec_llr``
      - write, always taken
      - 16 channel LLRs at positions ``16*addr`` to ``16*addr+15`` of a half
+   * - ``rr_osd_llr``
+     - write, always taken
+     - the same words for a request with ``osd`` set, which writes nothing
+       on ``rr_dec_llr``. The scheduler sets ``osd`` to 0 until the OSD is
+       built
    * - ``sched_dec_start``
      - valid/ready
      - one decode from a channel half and a construction slot. Ready only
@@ -197,6 +227,26 @@ a half belongs to one job from fetch to status response and the job is
 either in the scheduler or in write-back. The result buffer checks this with
 an assertion.
 
+Cycle budget
+------------
+
+The engine keeps a free-running 32-bit cycle counter and hands the
+scheduler two values of it in ``job_ctx_t``:
+
+- ``start_cycle``, the cycle in which the descriptor's read request is
+  issued. The status record's cycle count runs from it.
+- ``first_beat_cycle``, the cycle in which the soft buffer started the job's
+  occasion with its first beat. The engine takes it from ``sbuf_eng_first``,
+  one cycle less than the counter at the pulse.
+
+The scheduler counts the job's OSD budget from the later of
+``first_beat_cycle`` and the cycle the previous job left it (Decoder
+algorithm, section OSD). A first beat that waited in the soft buffer, after
+it ended the previous occasion or a skipped job, counts from the cycle it
+left the buffer, not the cycle it crossed the port. A job that ended with no
+first beat (a skipped occasion or an abort) takes the cycle its stream
+ended.
+
 Overlap
 -------
 
@@ -206,6 +256,172 @@ decodes. The channel buffer has two halves, so the next candidate's values
 are gathered and recovered while the current candidate decodes. A decode
 starts when its slot and half are both ready, and the half is free again at
 ``dec_sched_done``.
+
+Code construction
+-----------------
+
+A build runs in the following steps, one after the other except where noted:
+
+- The code parameters take 4 cycles.
+- The reliability walk reads 8 entries of the sequence per cycle, most
+  reliable first, and marks positions until K are found. The input
+  interleaver is compacted for K in 82 cycles at the same time, and the CRC
+  rows and offset are formed one row per cycle.
+- The scan takes 2 positions per cycle in ascending order, so N/2 cycles. It
+  writes the position words of the slot, the information positions of the
+  OSD table, and the class bits of the node program.
+- The node program takes one cycle per node. At each step the largest
+  aligned node that starts at the cursor and matches a rule is taken, which
+  gives the same program as the top-down split of the decoder algorithm.
+- A request with ``osd_write`` then offers its table and waits for it to be
+  taken.
+
+The OSD table lists the K information positions in ascending order, each
+with its entry, so a padding position appears as FROZEN. Entries past K are
+FROZEN at position 0, and bits A and above of every CRC row are 0.
+
+A pair with N = 512 and K = 164 builds in about 400 cycles before its table
+is offered. The position port reads the slot's word in the first cycle and
+looks up ``r_k`` in a table of ``x^(24+d) mod g`` with ``d = A' - 1 - k`` in
+the second, so no CRC rows are stored per slot.
+
+Reliability sort
+----------------
+
+The sorter is a stable counting sort over the 128 magnitude values. One array
+of 128 counters serves three passes:
+
+- In the input pass each beat is registered and adds to each bin the number
+  of its four lanes that hit it. The beat is also kept in a 512-entry
+  magnitude store. The pass takes N/4 cycles at full rate, and 2 more before
+  the prefix pass.
+- In the prefix pass the eight highest bins take their start ranks in
+  descending order each cycle, and the array rotates by eight. The pass
+  takes 16 cycles.
+- In the placement pass the stored beats are read again in position order. A
+  lane takes the next free rank of its bin plus the number of lower lanes of
+  the same beat with the same magnitude, so equal magnitudes keep ascending
+  position. The pass takes N/4 cycles, and the last ranks are written 4
+  cycles later.
+
+With no stalls, done comes N/2 + 22 cycles after the start pulse (278 cycles
+for N = 512). The rank table holds 9-bit positions in two halves of 256
+entries in flops, because every placement cycle writes four entries.
+
+Decode path
+-----------
+
+The decode path walks the node program of its slot. For each node the
+sequencer issues the f and g steps from the node's entry stage down to its own
+stage, one chunk of 32 values per cycle on all eight path lanes. The steps
+that write the node's own stage also carry the node LLRs of every path to the
+list manager. After the last chunk of a node other than RATE0 the next step
+waits in execute until the list manager places the survivors, and then runs
+in the same cycle as the clone command with the new pointers and partial sums
+bypassed to it. A RATE0 node never waits, because its partial sums are zero
+and its metric update follows in order behind the steps.
+
+The list manager handles a node in four parts:
+
+- Preparation (``rwb_node_prep``) takes three cycles. It forms each path's
+  hard decisions and magnitudes, the rank of every lane by (magnitude, lane),
+  the sums of the magnitudes of negative and positive LLRs, and the parity.
+  It keeps the first eight lanes of the order one-hot with their magnitudes,
+  because no node examines more. Its outputs hold until the node ends, so
+  the splits read the order there.
+- The node start applies the RATE0 sum or the SPC parity penalty to the
+  metrics, and sets each slot's origin to itself and its bits to its hard
+  decisions.
+- Each split takes three cycles. The first adds both children's penalties
+  to the metrics and compares all 16 keys, the second counts ranks and
+  places the survivors, and the third renormalizes and moves the metric,
+  rank, origin and bits of each survivor. The third also reads the next
+  split's penalties through each survivor's origin, so the next split starts
+  in the following cycle with its penalties in registers.
+- The node end sends one clone command for the whole node, with each slot's
+  origin as its source and its bits repeated with the node's period. In the
+  cycle after, ``rwb_node_end`` gathers the syndromes, payloads and alive
+  masks through the same sources and updates them from ``u = x G_m`` and the
+  node's position rows in one step. The decode ends a cycle later when every
+  path is dead or the node was the last.
+
+The splits of a node only move metrics, origins and bits, which are small.
+The LLR stages, partial sums, pointers, syndromes and payloads move once per
+node, so the lazy pointer copy of the LLR stages is unchanged from a
+single-bit decoder. A slot that no survivor names as its origin is free after
+the clone.
+
+The position rows of a node are read when its LLRs arrive, one word of four
+positions per cycle, and are always in before the node's last split ends
+(a REP node reads only the word of its last position). Lanes that were not
+read count as frozen.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Interface
+     - Kind
+     - Rule
+   * - ``dec_cc_node_req`` / ``cc_dec_node``
+     - read port
+     - node entry of (slot, index) one cycle later, requested ahead of use
+       and dropped after the entry with ``last``
+   * - ``dec_cc_pos_req`` / ``cc_dec_pos``
+     - read port
+     - four positions with their rows two cycles later
+   * - ``ld_lm_node``
+     - pulse
+     - one chunk of node LLRs of every path, for each step that writes the
+       node's own stage
+   * - ``lm_ld_clone``
+     - pulse
+     - per slot its source slot and decided bits at a node end. Reads as the
+       identity with zero bits at every other cycle
+   * - ``lm_ld_stop``
+     - pulse
+     - every path is dead at a node end. The sequencer and datapath flush
+
+A RATE0 node costs only its steps. Any other node costs its steps, one cycle
+for the node event, three for preparation, three per split and one for the
+node end, so an N = 512, K = 164 candidate (48 nodes, 126 steps and 112
+splits) decodes in 645 cycles from start to verdict.
+
+OSD table store
+---------------
+
+``rwb_osd_table_store`` keeps the OSD tables (``osd_table_t``) of the pairs
+that construction builds for OSD. It has 40 entries, 20 for each job parity,
+so two held jobs never share one. An entry is 10 words of 256 bits in one
+single-port SRAM. Word ``i`` holds bits ``256*i`` to ``256*i+255`` of the
+packed table, and the unused top of word 9 is 0. Entry ``e`` of parity ``p``
+starts at word ``10*(20*p + e)``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Interface
+     - Kind
+     - Rule
+   * - ``cc_otab_wr`` with ``cc_otab_wr_dest``
+     - valid/ready
+     - one table into (entry, parity), entry 0 to 19. The words are written
+       from the port while valid is held, and ready comes with the last word
+   * - ``osd_otab_req``
+     - valid/ready
+     - reads the table of (entry, parity). Ready follows the grant by one
+       cycle
+   * - ``otab_osd_word``
+     - pulse
+     - words 0 to 9 of the requested table on consecutive cycles, with
+       ``otab_osd_word_index``. Word 0 comes in the cycle after the request
+       is taken
+
+A write and a read never overlap. When both wait, the side that did not go
+last goes first, so each waits for at most one operation of the other (21
+cycles). A read accepted after a write's handshake sees the new table, and a
+write accepted after a read's last word does not change it. The store keeps
+its SRAM through a reset, but a write cut by a reset leaves its entry
+undefined.
 
 OSD engine
 ----------

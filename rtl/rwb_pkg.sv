@@ -24,6 +24,7 @@ package rwb_pkg;
   localparam int unsigned SoftWords = 864;
   localparam int unsigned SoftAddrW = 10;
   localparam int unsigned TimeoutW = 24;
+  localparam int unsigned OccasionW = 8;
 
   // CODE
   localparam int unsigned MaxA = 140;
@@ -166,6 +167,7 @@ package rwb_pkg;
     logic [MaxRnti-1:0][RntiW-1:0] rnti;
     logic [HostAddrW-1:0]          status_addr;
     logic [HostAddrW-1:0]          result_addr;
+    logic [OccasionW-1:0]          occasion;
     logic [31:0]                   cycle_budget;
     logic [7:0]                    osd_rnti_mask;
     logic                          dup_enable;
@@ -194,9 +196,10 @@ package rwb_pkg;
 
   // ENGINE TO SOFT BUFFER
   typedef struct packed {
-    logic            malformed;
-    logic [CceW-1:0] num_cce;
-    logic            bank;
+    logic [OccasionW-1:0] occasion;
+    logic                 malformed;
+    logic [CceW-1:0]      num_cce;
+    logic                 bank;
   } bind_t;
 
   typedef struct packed {
@@ -207,10 +210,11 @@ package rwb_pkg;
 
   // ENGINE TO SCHEDULER
   typedef struct packed {
-    logic                          aborted;        // aborted before the hand-off
+    logic                          aborted;           // aborted before the hand-off
     logic [MaxRnti-1:0][RntiW-1:0] rnti;
     logic [31:0]                   cycle_budget;
     logic [CycleW-1:0]             start_cycle;
+    logic [CycleW-1:0]             first_beat_cycle;  // cycle of the occasion's first beat
     logic [7:0]                    osd_rnti_mask;
     logic                          dup_enable;
     logic                          osd_enable;
@@ -355,6 +359,7 @@ package rwb_pkg;
   } gather_req_t;
 
   typedef struct packed {
+    logic              osd;      // LLRs to the OSD buffer instead of a channel half
     rm_mode_e          rm_mode;
     logic [NLog2W-1:0] n_log2;
     logic [EW-1:0]     e;
@@ -426,10 +431,9 @@ package rwb_pkg;
     logic              last;
   } node_entry_t;
 
-  // One tree node to decode, a single-bit leaf today
+  // One fast node to decode, as the sequencer walks toward it
   typedef struct packed {
-    pos_kind_e         kind;
-    logic [7:0]        index;
+    node_kind_e        kind;
     logic [NLog2W-1:0] size_log2;
     logic [PosW-1:0]   first;
     logic [NLog2W-1:0] entry_stage;  // stage of the first f or g toward the node
@@ -440,24 +444,28 @@ package rwb_pkg;
   typedef struct packed {
     logic              g;
     logic              root;
-    logic              leaf;
-    logic [NLog2W-1:0] stage;  // child stage written
+    logic              leaf;        // writes the node's own stage
+    logic              last_chunk;
+    logic [NLog2W-1:0] stage;       // child stage written
     logic [ChunkW-1:0] chunk;
     node_desc_t        node;
   } tree_op_t;
 
+  // Node LLRs of every path, one chunk of 32 values
   typedef struct packed {
-    pos_kind_e                  kind;
-    logic [7:0]                 index;
-    logic                       last;
-    logic [Paths-1:0]           hard;       // leaf LLR below zero
-    logic [Paths-1:0][LlrW-1:0] magnitude;
+    node_kind_e                           kind;
+    logic [NLog2W-1:0]                    size_log2;
+    logic [PosW-1:0]                      first;
+    logic                                 last;        // final node of the program
+    logic                                 last_chunk;
+    logic [Paths-1:0][Pes-1:0][LlrW-1:0]  llr;
   } leaf_event_t;
 
-  // Survivor placement after a split, one entry per physical slot, its source slot one-hot
+  // Node end: each slot takes the state of its source slot and its decided bits, repeated with
+  // the node's period across 32 bits
   typedef struct packed {
     logic [Paths-1:0][Paths-1:0] source;
-    logic [Paths-1:0]            decision;
+    logic [Paths-1:0][Pes-1:0]   decision;
   } clone_cmd_t;
 
   // OSD
@@ -466,6 +474,7 @@ package rwb_pkg;
   localparam int unsigned OsdCrcRows = 16;
   localparam int unsigned OsdFreeBits = 8;
   localparam int unsigned OsdEntries = 40;  // 20 for each job parity
+  localparam int unsigned OsdTableWordW = 256;  // word of the OSD table store
   localparam int unsigned OsdMaxK = OsdMaxA + CrcW;
   localparam int unsigned MagW = 7;
   localparam int unsigned ScoreW = 17;
@@ -541,7 +550,8 @@ package rwb_pkg;
   typedef enum logic [1:0] {
     ROM_RELIABILITY      = 2'd0,
     ROM_INTERLEAVER      = 2'd1,
-    ROM_SUBBLOCK_INVERSE = 2'd2
+    ROM_SUBBLOCK_INVERSE = 2'd2,
+    ROM_CRC_ROW          = 2'd3
   } construct_rom_e;
 
   // Payload fold for the duplicate keys, payload bits at and above A are always 0

@@ -8,7 +8,11 @@ module rwb_scheduler
     // JOB
     input  logic                  eng_sched_job_valid,
     output logic                  eng_sched_job_ready,
+    // The start cycle of the job context is checked against the first beat in the engine's
+    // checker and has no reader here.
+    /* verilator lint_off UNUSEDSIGNAL */
     input  job_ctx_t              eng_sched_job,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                  eng_sched_abort,
     input  logic     [CycleW-1:0] eng_sched_cycle,
 
@@ -624,6 +628,7 @@ module rwb_scheduler
           bank: job_parity_q
       };
       sched_rr_req <= '{
+          osd: 1'b1,
           rm_mode: osdq_sched_recover.rm_mode,
           n_log2: osdq_sched_recover.n_log2,
           e: osdq_sched_recover.e,
@@ -636,6 +641,7 @@ module rwb_scheduler
           bank: job_parity_q
       };
       sched_rr_req <= '{
+          osd: 1'b0,
           rm_mode: slot_params_q[dispatch_slot_q].rm_mode,
           n_log2: slot_params_q[dispatch_slot_q].n_log2,
           e: slot_params_q[dispatch_slot_q].e,
@@ -909,9 +915,7 @@ module rwb_scheduler
   end
 
   // The budget counts from the later of the first stream beat and the previous job's exit. The
-  // descriptor fetch start stands in for the first beat, which it never follows, so no attempt
-  // is admitted that the rule would skip. The compare is on the difference, because the counter
-  // wraps.
+  // compare is on the difference, because the counter wraps.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       exit_cycle_q <= '0;
@@ -920,8 +924,9 @@ module rwb_scheduler
     end
   end
 
-  assign job_origin = (eng_sched_job.start_cycle - exit_cycle_q) < (CycleW'(1) << (CycleW - 1)) ?
-      eng_sched_job.start_cycle : exit_cycle_q;
+  assign job_origin =
+      (eng_sched_job.first_beat_cycle - exit_cycle_q) < (CycleW'(1) << (CycleW - 1)) ?
+      eng_sched_job.first_beat_cycle : exit_cycle_q;
 
   always_ff @(posedge clk) begin
     if (job_accept) begin

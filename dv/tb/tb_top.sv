@@ -87,7 +87,7 @@ module tb_top;
   logic s_axis_tvalid;
   logic s_axis_tready;
   logic s_axis_tlast;
-  logic s_axis_tuser;
+  logic [8:0] s_axis_tuser;
   logic [ID_W-1:0] m_axi_awid;
   logic [ADDR_W-1:0] m_axi_awaddr;
   logic [7:0] m_axi_awlen;
@@ -1236,6 +1236,7 @@ module tb_top;
     u_stream.stall = int'(setup["stream_stall"]);
     u_axil.stall = 20;
     job_checker.reset();
+    job_checker.check_split = 1'b1;
 
     // The stream is offered from the first cycle after the release.
     u_stream.running = 1'b1;
