@@ -237,30 +237,20 @@ bit-exact decoder agrees path by path with a slow implementation of the node
 rules, and the bit-level decoder with a plain transcription of the leaf
 rules. These checks run in ``make test``.
 
-Not measured
-------------
-
-- OSD and duplicate removal, which are not built.
-- AL2 and AL8, DCI sizes other than 40 and 60 bits, and block error rates
-  other than 1%.
-- The 12-bit metric saturation and the punctured and shortened values on
-  their own.
-- Channels other than AWGN with QPSK, and a real demapper's scaling.
-- The false-alarm rate against the floating-point decoder. The self-tests
-  count noise-only passes of the bit-exact decoder only, with none in 3,000
-  candidates with one RNTI and none in 3,000 with eight.
-
 OSD
 ---
 
 The OSD accepts its winner for an RNTI when the free CRC bits match,
 ``score * 65536 <= OSD_THRESHOLD * total`` and ``total >= OSD_FLOOR``. Both
-registers reset to 0, which accepts only a winner with score 0, so software must
-program them. We recommend ``OSD_THRESHOLD`` = 1,664 (a discrepancy of 2.5%
+registers reset to 0, which accepts only a winner with score 0, so software
+must program them. We recommend ``OSD_THRESHOLD`` = 1,664 (a discrepancy of 2.5%
 of the total) and ``OSD_FLOOR`` = 128. Both figures come from
 ``make osd-targets``, which runs ``python3 dv/model/osd_targets.py`` on the
-bit-exact model. It took 411 s on 4 processes, and ``--load`` reprints its
-tables at another threshold from the trials it keeps in the build folder.
+bit-exact model with its fast-node list decoder. It took 197 s on 4
+processes, and ``--load`` reprints its tables at another threshold from the
+trials it keeps in the build folder. An earlier run with the bit-level list
+decoder chose the same threshold and recovered 21.0% of the lost 56-bit
+frames at AL1, with the same false alarms.
 
 The run has two parts, each at AL1, AL4 and AL16 with DCI sizes of 40 and
 56 bits:
@@ -323,38 +313,38 @@ per candidate the same rule gives 1,920.
      - Fraction
    * - 1
      - 40
-     - 2.11
-     - 2,113
+     - 2.12
+     - 2,065
      - 0
      - 0.000
    * - 1
      - 56
-     - 3.90
-     - 1,840
-     - 386
-     - 0.210
+     - 3.91
+     - 1,806
+     - 391
+     - 0.217
    * - 4
      - 40
      - -5.24
-     - 2,247
+     - 2,251
      - 0
      - 0.000
    * - 4
      - 56
      - -4.12
-     - 2,058
+     - 2,065
      - 0
      - 0.000
    * - 16
      - 40
-     - -11.20
-     - 1,848
+     - -11.23
+     - 1,820
      - 0
      - 0.000
    * - 16
      - 56
-     - -10.16
-     - 1,868
+     - -10.18
+     - 1,854
      - 0
      - 0.000
 
@@ -372,15 +362,26 @@ with a wrong payload. We see two separate limits:
 - At AL4 and AL16 order 1 recovers no lost frame up to a threshold of
   10,000, and at most 1.6% of them at 16,000. At these levels the basis of
   the 48 or 64 most reliable of 432 or 512 transmitted positions already
-  holds several wrong hard decisions, which a single flip cannot repair. Order 1 only helps where the code rate is
-  high, as at AL1.
+  holds several wrong hard decisions, which a single flip cannot repair.
+  Order 1 only helps where the code rate is high, as at AL1.
 
 The 8 false alarms at AL1 with 56 bits are close to the limit of 10, so the
 margin is small for a count of this size. The floor changes no figure above,
-because the lowest total in any trial was 178 for noise and 347 for a lost
+because the lowest total in any trial was 178 for noise and 349 for a lost
 frame. It rejects the all-zero candidate, whose score and total are both 0
 (R7), and candidates with almost no energy.
 
-- The fast nodes and duplicate removal, which are not built.
+Not measured
+------------
+
+- Duplicate removal, which is not built.
 - OSD at AL2 and AL8, DCI sizes other than 40 and 56 bits, and noise-only
   candidates at other gains.
+- AL2 and AL8, DCI sizes other than 40 and 60 bits, and block error rates
+  other than 1%.
+- The 12-bit metric saturation and the punctured and shortened values on
+  their own.
+- Channels other than AWGN with QPSK, and a real demapper's scaling.
+- The false-alarm rate against the floating-point decoder. The self-tests
+  count noise-only passes of the bit-exact decoder only, with none in 3,000
+  candidates with one RNTI and none in 3,000 with eight.
