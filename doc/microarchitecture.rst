@@ -131,8 +131,8 @@ Unit interfaces
    * - ``rr_osd_llr``
      - write, always taken
      - the same words for a request with ``osd`` set, which writes nothing
-       on ``rr_dec_llr``. The scheduler sets ``osd`` to 0 until the OSD is
-       built
+       on ``rr_dec_llr``. The scheduler sets ``osd`` for an OSD attempt's
+       recovery only
    * - ``sched_dec_start``
      - valid/ready
      - one decode from a channel half and a construction slot. Ready only

@@ -20,5 +20,9 @@ rtl/assert/rwb_soft_buffer_chk.sv
 rtl/assert/rwb_soft_gather_chk.sv
 rtl/assert/rwb_result_buffer_chk.sv
 rtl/assert/rwb_dup_filter_chk.sv
+rtl/assert/rwb_osd_queue_chk.sv
+rtl/assert/rwb_reliability_sort_chk.sv
+rtl/assert/rwb_osd_basis_chk.sv
+rtl/assert/rwb_osd_chk.sv
 rtl/assert/rwb_result_writer_chk.sv
 rtl/assert/rwb_osd_table_store_chk.sv

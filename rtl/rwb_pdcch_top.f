@@ -20,6 +20,12 @@ rtl/rwb_crc_check.sv
 rtl/rwb_decode_path.sv
 rtl/rwb_result_buffer.sv
 rtl/rwb_dup_filter.sv
+rtl/rwb_osd_queue.sv
+rtl/rwb_reliability_sort.sv
+rtl/rwb_osd_columns.sv
+rtl/rwb_osd_basis.sv
+rtl/rwb_osd_score.sv
+rtl/rwb_osd.sv
 rtl/rwb_result_writer.sv
 rtl/rwb_pdcch_top.sv
 rtl/rwb_desc_check.sv

@@ -1,4 +1,4 @@
-// PDCCH blind decoder top: job engine, soft buffer, decode path and result writer.
+// PDCCH blind decoder top: job engine, soft buffer, decode path, OSD and result writer.
 module rwb_pdcch_top
   import rwb_pkg::*;
 #(
@@ -68,160 +68,163 @@ module rwb_pdcch_top
     output logic irq
 );
 
-  logic                                         rst_sync_n;
+  logic                                           rst_sync_n;
 
   // REGISTERS AND JOB ENGINE
-  cfg_t                                         regs_cfg;
-  logic                                         regs_eng_abort;
-  logic                                         regs_eng_enable_set;
-  logic            [  RingIndexW-1:0]           eng_regs_head;
-  logic                                         eng_regs_idle;
-  logic            [             1:0]           eng_regs_jobs_held;
-  logic                                         eng_regs_job_valid;
-  job_event_t                                   eng_regs_job;
-  logic                                         eng_regs_error_valid;
-  engine_error_e                                eng_regs_error_code;
-  logic            [  RingIndexW-1:0]           eng_regs_error_index;
+  cfg_t                                           regs_cfg;
+  logic                                           regs_eng_abort;
+  logic                                           regs_eng_enable_set;
+  logic             [   RingIndexW-1:0]           eng_regs_head;
+  logic                                           eng_regs_idle;
+  logic             [              1:0]           eng_regs_jobs_held;
+  logic                                           eng_regs_job_valid;
+  job_event_t                                     eng_regs_job;
+  logic                                           eng_regs_error_valid;
+  engine_error_e                                  eng_regs_error_code;
+  logic             [   RingIndexW-1:0]           eng_regs_error_index;
 
   // ENGINE AND SOFT BUFFER
-  logic                                         eng_sbuf_bind_valid;
-  logic                                         eng_sbuf_bind_ready;
-  bind_t                                        eng_sbuf_bind;
-  logic                                         eng_sbuf_abort;
-  logic                                         sbuf_eng_done_valid;
-  stream_done_t                                 sbuf_eng_done;
-  logic                                         sbuf_eng_first_valid;
-  logic                                         sbuf_eng_first_bank;
+  logic                                           eng_sbuf_bind_valid;
+  logic                                           eng_sbuf_bind_ready;
+  bind_t                                          eng_sbuf_bind;
+  logic                                           eng_sbuf_abort;
+  logic                                           sbuf_eng_done_valid;
+  stream_done_t                                   sbuf_eng_done;
+  logic                                           sbuf_eng_first_valid;
+  logic                                           sbuf_eng_first_bank;
 
   // ENGINE AND SCHEDULER
-  logic                                         eng_sched_job_valid;
-  logic                                         eng_sched_job_ready;
-  job_ctx_t                                     eng_sched_job;
-  logic                                         eng_sched_abort;
-  logic                                         sched_eng_cand_req_valid;
-  logic                                         sched_eng_cand_req_parity;
-  logic            [       CandW-1:0]           sched_eng_cand_req_index;
-  logic                                         eng_sched_cand_valid;
-  cand_entry_t                                  eng_sched_cand;
-  logic                                         sched_eng_done_valid;
-  job_result_t                                  sched_eng_done;
+  logic                                           eng_sched_job_valid;
+  logic                                           eng_sched_job_ready;
+  job_ctx_t                                       eng_sched_job;
+  logic                                           eng_sched_abort;
+  logic                                           sched_eng_cand_req_valid;
+  logic                                           sched_eng_cand_req_parity;
+  logic             [        CandW-1:0]           sched_eng_cand_req_index;
+  logic                                           eng_sched_cand_valid;
+  cand_entry_t                                    eng_sched_cand;
+  logic                                           sched_eng_done_valid;
+  job_result_t                                    sched_eng_done;
 
   // ENGINE AND RESULT WRITER
-  logic                                         eng_wr_job_valid;
-  logic                                         eng_wr_job_ready;
-  writeback_t                                   eng_wr_job;
-  logic            [      CycleW-1:0]           eng_wr_cycle;
-  logic                                         wr_eng_done_valid;
-  writeback_done_t                              wr_eng_done;
+  logic                                           eng_wr_job_valid;
+  logic                                           eng_wr_job_ready;
+  writeback_t                                     eng_wr_job;
+  logic             [       CycleW-1:0]           eng_wr_cycle;
+  logic                                           wr_eng_done_valid;
+  writeback_done_t                                wr_eng_done;
 
   // GATHER, CONSTRUCTION AND RATE RECOVERY
-  logic                                         sched_sbuf_gather_valid;
-  logic                                         sched_sbuf_gather_ready;
-  gather_req_t                                  sched_sbuf_gather;
-  logic                                         sbuf_rr_valid;
-  logic                                         sbuf_rr_ready;
-  logic            [   SoftWordW-1:0]           sbuf_rr_data;
-  logic                                         sbuf_rr_last;
-  logic                                         sched_cc_req_valid;
-  logic                                         sched_cc_req_ready;
-  construct_req_t                               sched_cc_req;
-  logic                                         cc_sched_done_valid;
-  construct_done_t                              cc_sched_done;
-  logic                                         cc_otab_wr_valid;
-  logic                                         cc_otab_wr_ready;
-  osd_table_wr_t                                cc_otab_wr_dest;
-  osd_table_t                                   cc_otab_wr;
-  logic                                         otab_unused;
-  logic                                         sched_rr_req_valid;
-  logic                                         sched_rr_req_ready;
-  recover_req_t                                 sched_rr_req;
-  logic                                         rr_sched_done_valid;
-  logic                                         rr_sched_done_half;
-  logic                                         rr_dec_llr_valid;
-  logic                                         rr_dec_llr_half;
-  logic            [LlrWordAddrW-1:0]           rr_dec_llr_addr;
-  logic            [       Lanes-1:0][LlrW-1:0] rr_dec_llr_data;
-  // The OSD destination has no reader until the OSD is built.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                                         rr_osd_llr_valid;
-  logic            [LlrWordAddrW-1:0]           rr_osd_llr_addr;
-  logic            [       Lanes-1:0][LlrW-1:0] rr_osd_llr_data;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                           sched_sbuf_gather_valid;
+  logic                                           sched_sbuf_gather_ready;
+  gather_req_t                                    sched_sbuf_gather;
+  logic                                           sbuf_rr_valid;
+  logic                                           sbuf_rr_ready;
+  logic             [    SoftWordW-1:0]           sbuf_rr_data;
+  logic                                           sbuf_rr_last;
+  logic                                           sched_cc_req_valid;
+  logic                                           sched_cc_req_ready;
+  construct_req_t                                 sched_cc_req;
+  logic                                           cc_sched_done_valid;
+  construct_done_t                                cc_sched_done;
+  logic                                           cc_otab_wr_valid;
+  logic                                           cc_otab_wr_ready;
+  osd_table_wr_t                                  cc_otab_wr_dest;
+  osd_table_t                                     cc_otab_wr;
+  logic                                           sched_rr_req_valid;
+  logic                                           sched_rr_req_ready;
+  recover_req_t                                   sched_rr_req;
+  logic                                           rr_sched_done_valid;
+  logic                                           rr_sched_done_half;
+  logic                                           rr_dec_llr_valid;
+  logic                                           rr_dec_llr_half;
+  logic             [ LlrWordAddrW-1:0]           rr_dec_llr_addr;
+  logic             [        Lanes-1:0][LlrW-1:0] rr_dec_llr_data;
+  logic                                           rr_osd_llr_valid;
+  logic             [ LlrWordAddrW-1:0]           rr_osd_llr_addr;
+  logic             [        Lanes-1:0][LlrW-1:0] rr_osd_llr_data;
 
   // DECODE PATH
-  logic                                         dec_cc_node_req_valid;
-  logic            [       SlotW-1:0]           dec_cc_node_req_slot;
-  logic            [  NodeIndexW-1:0]           dec_cc_node_req_index;
-  logic                                         cc_dec_node_valid;
-  node_entry_t                                  cc_dec_node;
-  logic                                         dec_cc_pos_req_valid;
-  logic            [       SlotW-1:0]           dec_cc_pos_req_slot;
-  logic            [        PosW-3:0]           dec_cc_pos_req_word;
-  logic                                         cc_dec_pos_valid;
-  pos_row_t        [    PosLanes-1:0]           cc_dec_pos;
-  logic                                         sched_dec_start_valid;
-  logic                                         sched_dec_start_ready;
-  decode_req_t                                  sched_dec_start;
-  logic                                         dec_sched_done_valid;
-  logic                                         sched_dec_member_valid;
-  logic                                         sched_dec_member_ready;
-  logic            [     MaxRnti-1:0]           sched_dec_member_mask;
-  logic                                         dec_sched_result_valid;
-  member_result_t                               dec_sched_result;
+  logic                                           dec_cc_node_req_valid;
+  logic             [        SlotW-1:0]           dec_cc_node_req_slot;
+  logic             [   NodeIndexW-1:0]           dec_cc_node_req_index;
+  logic                                           cc_dec_node_valid;
+  node_entry_t                                    cc_dec_node;
+  logic                                           dec_cc_pos_req_valid;
+  logic             [        SlotW-1:0]           dec_cc_pos_req_slot;
+  logic             [         PosW-3:0]           dec_cc_pos_req_word;
+  logic                                           cc_dec_pos_valid;
+  pos_row_t         [     PosLanes-1:0]           cc_dec_pos;
+  logic                                           sched_dec_start_valid;
+  logic                                           sched_dec_start_ready;
+  decode_req_t                                    sched_dec_start;
+  logic                                           dec_sched_done_valid;
+  logic                                           sched_dec_member_valid;
+  logic                                           sched_dec_member_ready;
+  logic             [      MaxRnti-1:0]           sched_dec_member_mask;
+  logic                                           dec_sched_result_valid;
+  member_result_t                                 dec_sched_result;
 
   // RESULT BUFFER
-  logic                                         sched_rbuf_wr_valid;
-  logic                                         sched_rbuf_wr_half;
-  logic            [       CandW-1:0]           sched_rbuf_wr_index;
-  result_record_t                               sched_rbuf_wr_record;
-  logic                                         osdq_rbuf_req_valid;
-  logic                                         osdq_rbuf_req_write;
-  logic                                         osdq_rbuf_req_half;
-  logic            [       CandW-1:0]           osdq_rbuf_req_index;
-  result_record_t                               osdq_rbuf_req_record;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                                         osdq_rbuf_req_ready;
-  logic            [     RecordW-1:0]           rbuf_osdq_rd_data;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                                         dup_rbuf_req_valid;
-  logic                                         dup_rbuf_req_ready;
-  logic                                         dup_rbuf_req_write;
-  logic                                         dup_rbuf_req_half;
-  logic            [       CandW-1:0]           dup_rbuf_req_index;
-  result_record_t                               dup_rbuf_req_record;
-  logic            [     RecordW-1:0]           rbuf_dup_rd_data;
-  logic                                         wr_rbuf_rd_valid;
-  logic                                         wr_rbuf_rd_half;
-  logic            [       CandW-1:0]           wr_rbuf_rd_index;
-  logic            [     RecordW-1:0]           rbuf_wr_rd_data;
+  logic                                           sched_rbuf_wr_valid;
+  logic                                           sched_rbuf_wr_half;
+  logic             [        CandW-1:0]           sched_rbuf_wr_index;
+  result_record_t                                 sched_rbuf_wr_record;
+  logic                                           osdq_rbuf_req_valid;
+  logic                                           osdq_rbuf_req_write;
+  logic                                           osdq_rbuf_req_half;
+  logic             [        CandW-1:0]           osdq_rbuf_req_index;
+  result_record_t                                 osdq_rbuf_req_record;
+  logic                                           osdq_rbuf_req_ready;
+  logic             [      RecordW-1:0]           rbuf_osdq_rd_data;
+  logic                                           dup_rbuf_req_valid;
+  logic                                           dup_rbuf_req_ready;
+  logic                                           dup_rbuf_req_write;
+  logic                                           dup_rbuf_req_half;
+  logic             [        CandW-1:0]           dup_rbuf_req_index;
+  result_record_t                                 dup_rbuf_req_record;
+  logic             [      RecordW-1:0]           rbuf_dup_rd_data;
+  logic                                           wr_rbuf_rd_valid;
+  logic                                           wr_rbuf_rd_half;
+  logic             [        CandW-1:0]           wr_rbuf_rd_index;
+  logic             [      RecordW-1:0]           rbuf_wr_rd_data;
 
   // DUPLICATE FILTER
-  logic            [        CceW-1:0]           sched_dup_wr_cce;
-  logic                                         sched_dup_start_valid;
-  dup_start_t                                   sched_dup_start;
-  logic                                         dup_sched_done_valid;
-  logic            [             7:0]           dup_sched_done_count;
-  // SCHEDULER AND OSD QUEUE
-  // The OSD queue, the OSD and its table store join once the table store and the rate recovery's
-  // OSD output are in. Until then the queue stays idle and the scheduler's requests to it go
-  // unread.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                                         sched_osdq_job_valid;
-  osd_job_t                                     sched_osdq_job;
-  logic                                         sched_osdq_abort;
-  logic                                         sched_osdq_member_valid;
-  osd_member_t                                  sched_osdq_member;
-  logic                                         osdq_sched_recover_ready;
-  logic                                         sched_osdq_recover_done;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                                         osdq_sched_idle;
-  logic            [             7:0]           osdq_sched_attempts;
-  logic            [             7:0]           osdq_sched_passes;
-  logic                                         osdq_sched_recover_valid;
-  osd_decode_t                                  osdq_sched_recover;
-  logic                                         osdq_dup_wr_valid;
-  logic            [       CandW-1:0]           osdq_dup_wr_index;
-  result_record_t                               osdq_dup_wr_record;
+  logic             [         CceW-1:0]           sched_dup_wr_cce;
+  logic                                           sched_dup_start_valid;
+  dup_start_t                                     sched_dup_start;
+  logic                                           dup_sched_done_valid;
+  logic             [              7:0]           dup_sched_done_count;
+  // SCHEDULER, OSD QUEUE AND OSD
+  logic                                           sched_osdq_job_valid;
+  osd_job_t                                       sched_osdq_job;
+  logic                                           sched_osdq_abort;
+  logic                                           sched_osdq_member_valid;
+  osd_member_t                                    sched_osdq_member;
+  logic                                           osdq_sched_recover_ready;
+  logic                                           sched_osdq_recover_done;
+  logic                                           sched_osd_start_valid;
+  logic                                           sched_osd_start_ready;
+  osd_start_t                                     sched_osd_start;
+  logic                                           sched_osd_start_parity;
+  logic                                           sched_osd_flush_valid;
+  logic                                           osd_sched_rnti_valid;
+  osd_rnti_result_t                               osd_sched_rnti;
+  logic                                           osd_sched_done_valid;
+  logic                                           osd_otab_req_valid;
+  logic                                           osd_otab_req_ready;
+  osd_table_wr_t                                  osd_otab_req;
+  logic                                           otab_osd_word_valid;
+  logic             [              3:0]           otab_osd_word_index;
+  logic             [OsdTableWordW-1:0]           otab_osd_word;
+  logic                                           osdq_sched_idle;
+  logic             [              7:0]           osdq_sched_attempts;
+  logic             [              7:0]           osdq_sched_passes;
+  logic                                           osdq_sched_recover_valid;
+  osd_decode_t                                    osdq_sched_recover;
+  logic                                           osdq_dup_wr_valid;
+  logic             [        CandW-1:0]           osdq_dup_wr_index;
+  result_record_t                                 osdq_dup_wr_record;
 
   rwb_reset_sync u_reset_sync (
       .clk       (clk),
@@ -432,11 +435,6 @@ module rwb_pdcch_top
       .cc_dec_pos           (cc_dec_pos)
   );
 
-  // The OSD table store is not in this build, and no request sets osd_write, so a table is
-  // taken at once if one is ever offered.
-  assign cc_otab_wr_ready = 1'b1;
-  assign otab_unused = ^{cc_otab_wr_valid, cc_otab_wr_dest, cc_otab_wr};
-
   rwb_rate_recovery u_rate_recovery (
       .clk                (clk),
       .rst_n              (rst_sync_n),
@@ -536,20 +534,80 @@ module rwb_pdcch_top
       .rbuf_dup_rd_data     (rbuf_dup_rd_data)
   );
 
-  // OSD QUEUE PLACEHOLDER
-  assign osdq_sched_idle          = 1'b1;
-  assign osdq_sched_attempts      = '0;
-  assign osdq_sched_passes        = '0;
-  assign osdq_sched_recover_valid = 1'b0;
-  assign osdq_sched_recover       = '0;
-  assign osdq_rbuf_req_valid      = 1'b0;
-  assign osdq_rbuf_req_write      = 1'b0;
-  assign osdq_rbuf_req_half       = 1'b0;
-  assign osdq_rbuf_req_index      = '0;
-  assign osdq_rbuf_req_record     = '0;
-  assign osdq_dup_wr_valid        = 1'b0;
-  assign osdq_dup_wr_index        = '0;
-  assign osdq_dup_wr_record       = '0;
+  rwb_osd_queue u_osd_queue (
+      .clk                     (clk),
+      .rst_n                   (rst_sync_n),
+      .regs_osdq_threshold     (regs_cfg.osd_threshold),
+      .regs_osdq_floor         (regs_cfg.osd_floor),
+      .eng_osdq_cycle          (eng_wr_cycle),
+      .sched_osdq_job_valid    (sched_osdq_job_valid),
+      .sched_osdq_job          (sched_osdq_job),
+      .sched_osdq_abort        (sched_osdq_abort),
+      .sched_osdq_member_valid (sched_osdq_member_valid),
+      .sched_osdq_member       (sched_osdq_member),
+      .osdq_sched_idle         (osdq_sched_idle),
+      .osdq_sched_attempts     (osdq_sched_attempts),
+      .osdq_sched_passes       (osdq_sched_passes),
+      .osdq_sched_recover_valid(osdq_sched_recover_valid),
+      .osdq_sched_recover_ready(osdq_sched_recover_ready),
+      .osdq_sched_recover      (osdq_sched_recover),
+      .sched_osdq_recover_done (sched_osdq_recover_done),
+      .sched_osd_start_valid   (sched_osd_start_valid),
+      .sched_osd_start_ready   (sched_osd_start_ready),
+      .sched_osd_start         (sched_osd_start),
+      .sched_osd_start_parity  (sched_osd_start_parity),
+      .sched_osd_flush_valid   (sched_osd_flush_valid),
+      .osd_sched_rnti_valid    (osd_sched_rnti_valid),
+      .osd_sched_rnti          (osd_sched_rnti),
+      .osd_sched_done_valid    (osd_sched_done_valid),
+      .osdq_rbuf_req_valid     (osdq_rbuf_req_valid),
+      .osdq_rbuf_req_ready     (osdq_rbuf_req_ready),
+      .osdq_rbuf_req_write     (osdq_rbuf_req_write),
+      .osdq_rbuf_req_half      (osdq_rbuf_req_half),
+      .osdq_rbuf_req_index     (osdq_rbuf_req_index),
+      .osdq_rbuf_req_record    (osdq_rbuf_req_record),
+      .rbuf_osdq_rd_data       (rbuf_osdq_rd_data),
+      .osdq_dup_wr_valid       (osdq_dup_wr_valid),
+      .osdq_dup_wr_index       (osdq_dup_wr_index),
+      .osdq_dup_wr_record      (osdq_dup_wr_record)
+  );
+
+  rwb_osd u_osd (
+      .clk                   (clk),
+      .rst_n                 (rst_sync_n),
+      .rr_osd_llr_valid      (rr_osd_llr_valid),
+      .rr_osd_llr_addr       (rr_osd_llr_addr),
+      .rr_osd_llr_data       (rr_osd_llr_data),
+      .sched_osd_start_valid (sched_osd_start_valid),
+      .sched_osd_start_ready (sched_osd_start_ready),
+      .sched_osd_start       (sched_osd_start),
+      .sched_osd_start_parity(sched_osd_start_parity),
+      .sched_osd_flush_valid (sched_osd_flush_valid),
+      .osd_sched_rnti_valid  (osd_sched_rnti_valid),
+      .osd_sched_rnti        (osd_sched_rnti),
+      .osd_sched_done_valid  (osd_sched_done_valid),
+      .osd_otab_req_valid    (osd_otab_req_valid),
+      .osd_otab_req_ready    (osd_otab_req_ready),
+      .osd_otab_req          (osd_otab_req),
+      .otab_osd_word_valid   (otab_osd_word_valid),
+      .otab_osd_word_index   (otab_osd_word_index),
+      .otab_osd_word         (otab_osd_word)
+  );
+
+  rwb_osd_table_store u_osd_table_store (
+      .clk                (clk),
+      .rst_n              (rst_sync_n),
+      .cc_otab_wr_valid   (cc_otab_wr_valid),
+      .cc_otab_wr_ready   (cc_otab_wr_ready),
+      .cc_otab_wr_dest    (cc_otab_wr_dest),
+      .cc_otab_wr         (cc_otab_wr),
+      .osd_otab_req_valid (osd_otab_req_valid),
+      .osd_otab_req_ready (osd_otab_req_ready),
+      .osd_otab_req       (osd_otab_req),
+      .otab_osd_word_valid(otab_osd_word_valid),
+      .otab_osd_word_index(otab_osd_word_index),
+      .otab_osd_word      (otab_osd_word)
+  );
 
   rwb_result_writer #(
       .ADDR_W(ADDR_W),
