@@ -209,8 +209,8 @@ Top-level scenarios
        boundary, end exactly on one, and start on one, so the record bursts
        are cut at the boundary
    * - ``osd_recovers``
-     - two AL1 frames (40 and 56 bits) that list decoding loses and OSD
-       recovers, next to a list pass
+     - two 56-bit AL1 frames that list decoding loses and OSD recovers,
+       next to a list pass
    * - ``osd_threshold_reject``
      - an OSD winner with matching free bits but a score over
        ``OSD_THRESHOLD``
@@ -297,8 +297,6 @@ With the units that are not built:
   one-column-per-cycle throughput (R10).
 - OSD budget: the test plan's job with OSD enabled and budget 24,000
   (R11).
-- OSD table store: two held jobs with 20 eligible pairs each, so every
-  retry reads its own code's table (S5).
 - Duplicate removal, against the model's extended rules.
 
 For sign-off:
