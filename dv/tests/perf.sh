@@ -24,11 +24,15 @@ grep -q 'PERF case=perf_n[0-9]*_k[0-9]*_al' "$log" ||
 # JOB
 # The test plan's job runs alone, so the span from the descriptor request to
 # the last write response is the job time.
-echo "perf_job 1" > "$OUT/list.txt"
+# The same job with OSD disabled is printed for comparison and has no target.
+printf 'perf_job 1\nperf_job_no_osd 1\n' > "$OUT/list.txt"
 TEST_LIST=$OUT/list.txt KNOWN_LIST=/dev/null BUILD=$OUT bash dv/tests/run_top.sh > "$OUT/top.log" 2>&1 ||
   { tail -n 20 "$OUT/top.log"; echo "perf: job run failed" >&2; exit 1; }
-job=$(grep -o 'span=[0-9]*' "$OUT/top.log" | head -n 1 | cut -d= -f2)
+job=$(grep -o 'PASS perf_job_1 .*span=[0-9]*' "$OUT/top.log" | head -n 1 | grep -o 'span=[0-9]*' | cut -d= -f2)
 [ -n "$job" ] || { echo "perf: no job figure in $OUT/top.log" >&2; exit 1; }
+job_no_osd=$(grep -o 'PASS perf_job_no_osd_1 .*span=[0-9]*' "$OUT/top.log" | head -n 1 |
+  grep -o 'span=[0-9]*' | cut -d= -f2)
+[ -n "$job_no_osd" ] || { echo "perf: no figure for the job without OSD in $OUT/top.log" >&2; exit 1; }
 
 report() {
   local verdict=met
@@ -37,6 +41,7 @@ report() {
 }
 report "candidate N=512 K=164, start to verdict" "$candidate" 1100
 report "test plan job, descriptor request to status" "$job" 24000
+printf '%-44s %7d cycles\n' "the same job with OSD disabled" "$job_no_osd"
 printf '%-44s %7s cycles\n' "split loop, per split" "$split"
 grep -ho 'PERF case=perf_n[0-9]*_k[0-9]*_al[0-9]* .*' "$log" |
   sed -E 's/.*case=perf_n[0-9]+_k[0-9]+_al([0-9]+) n=([0-9]+) k=([0-9]+) nodes=([0-9]+) cycles=([0-9]+)/\2 \3 \1 \4 \5/' |

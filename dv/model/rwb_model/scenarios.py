@@ -807,6 +807,15 @@ def perf_candidate(s):
 
 @scenario
 def perf_job(s):
+    test_plan_job(s, osd_enable=1)
+
+
+@scenario
+def perf_job_no_osd(s):
+    test_plan_job(s, osd_enable=0)
+
+
+def test_plan_job(s, osd_enable):
     s.junk_bits = False
     rntis = rnti_list(s, 8)
     entries = []
@@ -814,7 +823,8 @@ def perf_job(s):
                   1: [88, 90, 92, 94, 96, 98], 0: [100, 104, 108, 112, 116, 120]}
     entries = [(first, level, size, 0xFF) for size in (40, 60) for level in (0, 1, 2, 3, 4)
                for first in placements[level]]
-    desc = s.descriptor(128, entries, rntis, osd_enable=1, osd_rnti_mask=0xFF, cycle_budget=24000)
+    desc = s.descriptor(128, entries, rntis, osd_enable=osd_enable, osd_rnti_mask=0xFF,
+                        cycle_budget=24000)
     occasion = s.occasion(128, 2.0, "job0")
     s.send_dci(occasion, desc.job_tag, 64, 2, 40, rntis[2])
     s.send_dci(occasion, desc.job_tag, 32, 3, 60, rntis[5])
