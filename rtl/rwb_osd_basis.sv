@@ -1,9 +1,10 @@
-// OSD first pass: row reduction of the sorted generator columns in the 64x64 transform.
+// OSD first pass: row reduction of the sorted generator columns in the square transform.
 module rwb_osd_basis
   import rwb_pkg::*;
 #(
-    parameter int unsigned MsgCountW = $clog2(OsdMsgW + 1),
-    parameter int unsigned MsgIndexW = $clog2(OsdMsgW)
+    parameter int unsigned MsgRows   = OsdMsgW,
+    parameter int unsigned MsgCountW = $clog2(MsgRows + 1),
+    parameter int unsigned MsgIndexW = $clog2(MsgRows)
 ) (
     input logic clk,
     input logic rst_n,
@@ -17,7 +18,7 @@ module rwb_osd_basis
 
     // COLUMNS
     input logic                  osd_bas_valid,
-    input logic [   OsdMsgW-1:0] osd_bas_column,
+    input logic [   MsgRows-1:0] osd_bas_column,
     input logic [      PosW-1:0] osd_bas_pos,
     input logic                  osd_bas_hard,
     input logic [      MagW-1:0] osd_bas_weight,
@@ -28,24 +29,24 @@ module rwb_osd_basis
     output logic                               bas_scr_column_valid,
     output logic                               bas_scr_pivot_valid,
     output logic [ MsgIndexW-1:0]              bas_scr_pivot_row,
-    output logic [   OsdMsgW-1:0]              bas_scr_product,
+    output logic [   MsgRows-1:0]              bas_scr_product,
     output logic [      PosW-1:0]              bas_scr_pos,
     output logic                               bas_scr_hard,
     output logic [      MagW-1:0]              bas_scr_weight,
     output logic [OsdCrcRows-1:0]              bas_scr_hits,
     output logic                               bas_scr_last,
-    output logic [   OsdMsgW-1:0][OsdMsgW-1:0] bas_scr_transform
+    output logic [   MsgRows-1:0][MsgRows-1:0] bas_scr_transform
 );
 
   // TRANSFORM
-  logic [   OsdMsgW-1:0][OsdMsgW-1:0] transform_q;
-  logic [   OsdMsgW-1:0]              pivoted_q;
+  logic [   MsgRows-1:0][MsgRows-1:0] transform_q;
+  logic [   MsgRows-1:0]              pivoted_q;
   logic [ MsgCountW-1:0]              pivot_count_q;
-  logic [   OsdMsgW-1:0]              row_limit_q;
+  logic [   MsgRows-1:0]              row_limit_q;
 
   // PRODUCT STAGE
   logic                               valid_q1;
-  logic [   OsdMsgW-1:0]              product_q1;
+  logic [   MsgRows-1:0]              product_q1;
   logic [      PosW-1:0]              pos_q1;
   logic                               hard_q1;
   logic [      MagW-1:0]              weight_q1;
@@ -53,17 +54,17 @@ module rwb_osd_basis
   logic                               last_q1;
 
   // PIVOT STAGE
-  logic [   OsdMsgW-1:0]              update_row_q;  // pivot taken last cycle, one-hot
-  logic [   OsdMsgW-1:0]              update_set_q;  // rows that took it
+  logic [   MsgRows-1:0]              update_row_q;  // pivot taken last cycle, one-hot
+  logic [   MsgRows-1:0]              update_set_q;  // rows that took it
   logic                               update_carry;
-  logic [   OsdMsgW-1:0]              product;
-  logic [   OsdMsgW-1:0]              product_fixed;
-  logic [   OsdMsgW-1:0]              open_plain;
-  logic [   OsdMsgW-1:0]              open_fixed;
+  logic [   MsgRows-1:0]              product;
+  logic [   MsgRows-1:0]              product_fixed;
+  logic [   MsgRows-1:0]              open_plain;
+  logic [   MsgRows-1:0]              open_fixed;
   logic                               pivot_any;
-  logic [   OsdMsgW-1:0]              pivot_onehot;
+  logic [   MsgRows-1:0]              pivot_onehot;
   logic [ MsgIndexW-1:0]              pivot_index;
-  logic [   OsdMsgW-1:0]              pivot_data;
+  logic [   MsgRows-1:0]              pivot_data;
   logic                               pivot_take;
 
   // PRODUCT
@@ -77,7 +78,7 @@ module rwb_osd_basis
 
   always_ff @(posedge clk) begin
     if (osd_bas_valid) begin
-      for (int unsigned row = 0; row < OsdMsgW; row++) begin
+      for (int unsigned row = 0; row < MsgRows; row++) begin
         product_q1[row] <= ^(transform_q[row] & osd_bas_column);
       end
       pos_q1    <= osd_bas_pos;
@@ -93,10 +94,10 @@ module rwb_osd_basis
   // here with that one pivot rather than recomputed. The lowest open row is searched for both
   // values of the correction while the correction itself is found, to keep the search off the
   // critical path.
-  function automatic logic [OsdMsgW-1:0] lowest_row(logic [OsdMsgW-1:0] rows);
-    logic [OsdMsgW-1:0] below;
+  function automatic logic [MsgRows-1:0] lowest_row(logic [MsgRows-1:0] rows);
+    logic [MsgRows-1:0] below;
     below = rows << 1;
-    for (int unsigned span = 1; span < OsdMsgW; span = span * 2) below = below | (below << span);
+    for (int unsigned span = 1; span < MsgRows; span = span * 2) below = below | (below << span);
     return rows & ~below;
   endfunction
 
@@ -118,7 +119,7 @@ module rwb_osd_basis
         pivot_any;
     pivot_index = '0;
     pivot_data = '0;
-    for (int unsigned row = 0; row < OsdMsgW; row++) begin
+    for (int unsigned row = 0; row < MsgRows; row++) begin
       if (pivot_onehot[row]) begin
         pivot_index = pivot_index | MsgIndexW'(row);
         pivot_data  = pivot_data | transform_q[row];
@@ -128,11 +129,11 @@ module rwb_osd_basis
 
   always_ff @(posedge clk) begin
     if (osd_bas_clear) begin
-      for (int unsigned row = 0; row < OsdMsgW; row++) begin
-        transform_q[row] <= OsdMsgW'(1) << row;
+      for (int unsigned row = 0; row < MsgRows; row++) begin
+        transform_q[row] <= MsgRows'(1) << row;
       end
     end else if (pivot_take) begin
-      for (int unsigned row = 0; row < OsdMsgW; row++) begin
+      for (int unsigned row = 0; row < MsgRows; row++) begin
         if (product[row] && !pivot_onehot[row]) begin
           transform_q[row] <= transform_q[row] ^ pivot_data;
         end
@@ -154,7 +155,7 @@ module rwb_osd_basis
       update_set_q  <= '0;
       row_limit_q   <= '0;
     end else begin
-      for (int unsigned row = 0; row < OsdMsgW; row++) begin
+      for (int unsigned row = 0; row < MsgRows; row++) begin
         row_limit_q[row] <= (row < 32'(osd_bas_msg_bits));
       end
       update_row_q <= pivot_take ? pivot_onehot : '0;
