@@ -1,7 +1,7 @@
 Formal proofs
 =============
 
-We prove the bound checker properties of five units for every reachable
+We prove the bound checker properties of six units for every reachable
 state, at the parameters listed below, with SymbiYosys. ``make formal`` runs
 ``dv/formal/run.sh``, which runs each proof and a reachability run beside it,
 prints one line per run and fails unless every run passes. A run that cannot
@@ -75,6 +75,11 @@ Proofs
      - 11 of ``rwb_result_writer_chk``, and 10 of ``rwb_fifo_chk`` in each
        FIFO
      - status order (1), FIFO invariants (10), writer invariants (23)
+   * - ``osd_basis``
+     - ``rwb_osd_basis``, ``MsgRows`` 4
+     - k-induction, depth 3
+     - 17 of ``rwb_osd_basis_chk``
+     - pipeline invariants (8)
 
 The three FIFO depths give a body of one entry with a one-bit pointer, a
 body of three that wraps short of a power of two (the depth in the result
@@ -137,6 +142,10 @@ in that unit's proof and stays an assertion everywhere else.
      - ``a_b_expected``
      - It constrains the memory, which answers only a burst whose last beat
        it has taken.
+   * - OSD basis
+     - ``a_msg_bits_held``
+     - It constrains the OSD engine, which sets ``M_b`` before the first
+       column after a clear and holds it to the next clear.
    * - result writer
      - ``f_result_aligned``, ``f_status_aligned``
      - ``result_addr`` and ``status_addr`` are 32-byte aligned, because the
@@ -150,6 +159,82 @@ labels and the same rules, including an AW that counts from its own cycle.
 beat was not. ``a_w_length`` follows one AW, which the solver chooses
 freely, to its last beat, so it covers every burst without a queue.
 
+OSD first pass
+--------------
+
+The basis proof runs ``rwb_osd_basis`` with four message rows, so columns
+are 4-bit vectors. ``M_b`` takes every value of its 3-bit port, and a value
+above 4 leaves every row open. The columns, their hard decisions,
+``M_b``, the clear and the pass select are free inputs, and any number of
+columns may follow a clear. The requirements' four rows and eight columns
+are therefore one case of the proof. No column is assumed to come from a
+real code, so a pass may also end short of ``M_b`` pivots.
+
+The checker records every pivot row reported since the last clear with the
+column and hard decision that made it. A column leaves the basis two cycles
+after it is given, and the checker delays its own copy to match. The
+properties follow the rules of the Decoder algorithm, section OSD (Basis).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule
+     - Properties
+   * - The transform maps every pivot column to the unit vector of its
+       pivot row, in every cycle.
+     - ``a_pivot_unit`` for the pivot reported in the cycle,
+       ``a_basis_inverse`` for the earlier ones
+   * - Pivot rows are distinct and below ``M_b``. The pivot is the lowest
+       unpivoted row with a 1 in the column's transformed value.
+     - ``a_pivot_new``, ``a_pivot_row``, ``a_pivot_lowest``,
+       ``a_pivots_reported``
+   * - The pass takes no pivot beyond ``M_b`` and raises ``bas_osd_full``
+       with the ``M_b``-th.
+     - ``a_pivot_stop``, ``a_count_limit``, ``a_full_flag``
+   * - A first-pass column that is not a pivot has no 1 in an unpivoted row
+       below ``M_b``, so no column that could pivot is passed over.
+     - ``a_nonbasis_closed``
+   * - The order-0 message re-encodes to the hard decisions on the basis
+       positions, and flipping pivot p changes position ``b_p`` alone.
+     - ``a_order0_codeword``, ``a_flip_codeword``
+
+Together these give the codeword property of the first pass. The order-0
+and flipped messages formed from the transform agree with the hard
+decisions on every basis position, as the score unit reads them. The
+constants ``Q_j`` cancel in that comparison, so the hard decisions stand
+for ``y'``.
+
+The simulation checker tests every recorded pivot in each cycle. The
+formal form follows one pivot row, which the solver picks at the start and
+never changes, and keeps only that row's column. Every check on a basis
+position reads that position's column alone, so this covers every row.
+With the columns of all four rows kept, PDR without the proof aids did not
+close in 5 minutes, nor did k-induction with them in 3 minutes, and bounded
+runs stalled at the fifth step. With one followed row, PDR also closes the
+proof, in about a minute.
+
+The proof aids restate the pipeline in terms of the transform as it
+stands. The corrected product of the column in the pivot stage, and the
+product of a column at the output that took no pivot, equal the transform
+times that column. They also state the pending row update, the registered
+row limit, and the quiet state between a clear and the next column. With
+them the set is inductive at depth 1. Without them induction fails on
+``a_nonbasis_closed`` at depth 6. We run at depth 3 for margin.
+
+We checked the proof against five one-line faults in a copy of the unit:
+no correction of the product, a row update from the uncorrected product,
+a pivot search that ignores pivoted rows, a row update set that includes
+the pivot row, and a search that ignores ``M_b``. Each fails induction in
+the proof and gives a trace from reset in a bounded run of 10 cycles. With
+the proof aids removed, the first, second and fourth still fail
+``a_pivot_unit``, and the other two fail ``a_pivot_row`` and
+``a_pivot_lowest``. Dropping the pivot count from the pivot condition
+passes, and that fault is equivalent. Pivots are confined to rows below ``M_b``, so none is left
+open once ``M_b`` are taken.
+
+``a_msg_bits_held`` is assumed from the first cycle after reset, because
+``$past`` in simulation reads the reset cycle.
+
 Formal-only checks
 ------------------
 
@@ -161,23 +246,37 @@ Formal-only checks
   ``a_status_after_records`` reads the writer's own ``open_bursts_q``, so
   this is the independent form of the rule.
 - The pointer, level and writer invariants (``f_`` labels in
-  ``rwb_fifo_inv.sv`` and ``rwb_result_writer_env.sv``) are proof aids. They
+  ``rwb_fifo_inv.sv`` and ``rwb_result_writer_env.sv``) and the basis
+  pipeline invariants (``rwb_osd_basis_props.sv``) are proof aids. They
   describe internal state and have no twin in the checkers.
 - Cover statements show that the assumptions leave the traffic that matters
   reachable: a full queue with the followed entry at its tail, write and
   read responses, an interrupt, a halt, reset release and assertion, a
-  finished job and a finished job of two record bursts. The reachability
+  finished job and a finished job of two record bursts. In the basis proof
+  they reach a full basis of all four rows, back-to-back pivots, a first-pass
+  column that takes no pivot before the basis is full, and a second-pass
+  column after a full basis. The reachability
   runs search from reset to the depth given in ``run.sh``.
 
 Not proved
 ----------
 
-- The requirements' invariants are not proved yet. These are exactly eight
-  distinct live paths once the list fills, no pointer to a freed entry (the
-  ownership of path memory), every OSD output meeting its code's parity
-  checks, and exactly one result per candidate. They need the list decoder,
-  the list manager, the OSD unit and the scheduler at small sizes.
-- The other fourteen checkers have no formal form and run in simulation
+- Three of the requirements' invariants are not proved yet. These are
+  exactly eight distinct live paths once the list fills, no pointer to a
+  freed entry (the ownership of path memory), and exactly one result per
+  candidate. They need the list decoder, the list manager and the scheduler
+  at small sizes.
+- The OSD invariant is proved for the first pass alone. The score unit is
+  not in the proof, because it has no size parameter. Its forming of the
+  order-0 and flipped messages, the choice of the lowest score, the free
+  CRC bits and the threshold are checked in simulation only. So is the
+  engine's request loop, which stops asking for columns when
+  ``bas_osd_full`` rises or every rank has been asked.
+- The second pass of the basis is proved only through the shared
+  properties. A non-basis column keeps its transformed value once it is
+  passed over, because later pivots fall in rows where that value is 0, but
+  no property states this for the second pass.
+- The other thirteen checkers have no formal form and run in simulation
   only.
 - Checks for unknown values have no meaning in a two-valued proof. The
   ``a_known`` properties, ``a_out_data_known`` and ``a_rdata_known`` have no
@@ -194,7 +293,7 @@ Results
 -------
 
 Measured by ``make formal`` with two proofs at a time. The times are per
-run, and the whole target took 16 s.
+run, and the whole target took 21 s.
 
 .. list-table::
    :header-rows: 1
@@ -206,39 +305,44 @@ run, and the whole target took 16 s.
      - Seconds
    * - ``fifo_d2``
      - PASS
-     - 1.0
+     - 0.6
      - PASS, depth 8
-     - 1.1
+     - 0.6
    * - ``fifo_d4``
      - PASS
-     - 3.9
+     - 1.5
      - PASS, depth 10
-     - 0.9
+     - 0.7
    * - ``fifo_d5``
      - PASS
-     - 4.9
+     - 2.8
      - PASS, depth 12
-     - 1.0
+     - 0.8
    * - ``skid_buffer``
      - PASS
-     - 0.9
+     - 0.6
      - PASS, depth 8
-     - 0.9
+     - 0.6
    * - ``reset_sync``
      - PASS
-     - 0.7
+     - 0.4
      - PASS, depth 8
-     - 0.7
+     - 0.6
    * - ``regs``
      - PASS
-     - 1.9
+     - 1.2
      - PASS, depth 10
-     - 2.0
+     - 1.1
    * - ``result_writer``
      - PASS
-     - 3.4
+     - 1.7
      - PASS, depth 24
-     - 4.3
+     - 2.3
+   * - ``osd_basis``
+     - PASS
+     - 12.8
+     - PASS, depth 12
+     - 0.9
 
 Running the proofs
 ------------------
@@ -247,9 +351,10 @@ Running the proofs
 proofs run at once (2), and ``FORMAL_TIMEOUT`` the limit in seconds for each
 run (300), after which the run is undecided. Each proof leaves its ``.sby``
 file and the logs in its work folder, and a failed proof leaves its trace in
-the engine folder there. An undecided result from the result writer means
-that induction failed. Raising its depth in the table of ``run.sh`` searches
-further from reset for a real trace.
+the engine folder there. An undecided result from a k-induction proof (the
+result writer or the OSD basis) means that induction failed. Raising its
+depth in the table of ``run.sh`` searches further from reset for a real
+trace.
 
 A new property goes into the unit's checker as SVA and into
 ``dv/formal/NAME_props.sv`` under the same label. A new proof is one line of

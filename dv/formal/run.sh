@@ -28,7 +28,9 @@ reset_sync|rwb_reset_sync||rwb_reset_sync.sv|${start} rwb_reset_sync_props.sv|ab
 regs|rwb_regs||rwb_pkg.sv rwb_regs.sv|${start} rwb_regs_props.sv|abc pdr|10
 result_writer|rwb_result_writer||rwb_pkg.sv rwb_fifo.sv rwb_result_writer.sv|\
 ${start} rwb_fifo_props.sv rwb_fifo_inv.sv rwb_result_writer_props.sv \
-rwb_result_writer_env.sv|smtbmc yices 4|24"
+rwb_result_writer_env.sv|smtbmc yices 4|24
+osd_basis|rwb_osd_basis|MsgRows=4|rwb_pkg.sv rwb_osd_basis.sv|\
+${start} rwb_osd_basis_props.sv|smtbmc yices 3|12"
 
 # ONE PROOF
 # Leaves one line per task in the proof folder: name, task, engine, verdict, seconds, detail.
