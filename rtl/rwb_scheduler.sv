@@ -245,6 +245,8 @@ module rwb_scheduler
   logic [CandW-1:0] active_leader_q;
 
   // OSD RECOVERY
+  logic osd_recover_offer;
+  logic osd_recover_ready_q;
   logic osd_recover_take;
   logic osd_recover_busy_q;
   logic member_osd_size;
@@ -546,7 +548,8 @@ module rwb_scheduler
   assign dispatch_pool = slot_members_q[dispatch_slot_q];
   assign dispatch_pick = (sched_state_q == SCHED_RUN) && !job_abort_q && !leader_first_valid_q &&
       !leader_valid_q && !sched_sbuf_gather_valid && !sched_rr_req_valid && !osd_recover_busy_q &&
-      (half_state_q[dispatch_half_q] == HALF_FREE) && slot_built_q[dispatch_slot_q] &&
+      !osd_recover_ready_q && (half_state_q[dispatch_half_q] == HALF_FREE) &&
+      slot_built_q[dispatch_slot_q] &&
       (dispatch_pool != '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -586,11 +589,22 @@ module rwb_scheduler
   // OSD RECOVERY
   // An OSD attempt's values go through gather and rate recovery again, only while no list
   // recovery is outstanding and none is about to start. Its done is then the only one in flight,
-  // and no list dispatch starts until it arrives.
-  assign osd_recover_take = osdq_sched_recover_valid && !osd_recover_busy_q && !dispatch_pick &&
-      !leader_first_valid_q && !leader_valid_q && !sched_sbuf_gather_valid && !sched_rr_req_valid &&
-      (half_state_q[0] != HALF_RECOVER) && (half_state_q[1] != HALF_RECOVER);
-  assign osdq_sched_recover_ready = osd_recover_take;
+  // and no list dispatch starts until it arrives. The ready is offered a cycle ahead from
+  // registers, and list dispatch waits in the take cycle, so nothing can start in between.
+  assign osd_recover_offer = osdq_sched_recover_valid && !osd_recover_busy_q &&
+      !osd_recover_ready_q && !dispatch_pick && !leader_first_valid_q && !leader_valid_q &&
+      !sched_sbuf_gather_valid && !sched_rr_req_valid && (half_state_q[0] != HALF_RECOVER) &&
+      (half_state_q[1] != HALF_RECOVER);
+  assign osd_recover_take = osdq_sched_recover_valid && osd_recover_ready_q;
+  assign osdq_sched_recover_ready = osd_recover_ready_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      osd_recover_ready_q <= 1'b0;
+    end else begin
+      osd_recover_ready_q <= osd_recover_offer;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
