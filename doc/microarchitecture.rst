@@ -184,17 +184,17 @@ decode's lowest member index and names the decode.
 
 For the head of the FIFO the queue works out the attempt cost from N and the
 number of attempt RNTIs with shifts, and compares the elapsed count plus the
-cost with the budget in the next cycle. The scheduler hands over the budget's
-origin with the job. It is the later of the job's descriptor fetch and the
-cycle the previous job left the scheduler, both taken from the job engine's
-cycle counter. The fetch stands in for the first stream beat, which it never
-follows, so the queue can skip an attempt that the rule would admit but never
-the reverse. An admitted decode then takes these steps:
+cost with the budget in a cycle of its own. The scheduler hands over the
+budget's origin with the job. It is the later of the job's first stream beat
+and the cycle the previous job left the scheduler, both taken from the job
+engine's cycle counter. The queue counts from the hand-off and adds the lag
+from the origin to every attempt's cost, so the count needs no load from the
+counter. An admitted decode then takes these steps:
 
 1. Its values are gathered and recovered again through the scheduler's
-   request registers. The list side keeps priority, and no list dispatch
-   starts until this recovery's done arrives, so the done is never mistaken
-   for a half's.
+   request registers. The list side keeps priority. The scheduler offers the
+   slot a cycle ahead with a registered ready and holds list dispatch until
+   this recovery's done arrives, so the done is never mistaken for a half's.
 2. The start handshake hands the OSD its table entry, parity and RNTIs.
 3. The per-RNTI results are kept until done. Each waiting member then gets
    the lowest-scoring passing RNTI of its mask, with a cycle each for the

@@ -55,6 +55,7 @@ module rwb_osd_queue
   typedef enum logic [3:0] {
     QUEUE_IDLE,
     QUEUE_COST,
+    QUEUE_CHECK,
     QUEUE_ADMIT,
     QUEUE_RECOVER,
     QUEUE_RECOVER_WAIT,
@@ -157,7 +158,7 @@ module rwb_osd_queue
   logic                                            queue_empty;
   osd_queue_entry_t                                head_q;
   logic             [   OsdCostW-1:0]              cost_d;
-  logic                                            fits;
+  logic                                            fits_q;
 
   // RESULTS
   rnti_pick_t       [    MaxRnti-1:0]              result_q;
@@ -287,11 +288,14 @@ module rwb_osd_queue
         (OsdCostW'(rnti_count) << head_q.decode.n_log2) + (OsdCostW'(rnti_count) << 6);
   end
 
-  assign fits = ({1'b0, elapsed_q} + charge_q) <= {1'b0, job_budget_q};
+  // The compare is registered a cycle before the admission, so the charge carries that cycle.
+  always_ff @(posedge clk) begin
+    if (state_q == QUEUE_CHECK) fits_q <= ({1'b0, elapsed_q} + charge_q) <= {1'b0, job_budget_q};
+  end
 
   always_ff @(posedge clk) begin
     if (queue_pop) head_q <= osd_queue_entry_t'(queue_out_data);
-    if (state_q == QUEUE_COST) charge_q <= (CycleW + 1)'(cost_d) + (CycleW + 1)'(lag_q);
+    if (state_q == QUEUE_COST) charge_q <= (CycleW + 1)'(cost_d) + (CycleW + 1)'(lag_q) + 1'b1;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -299,7 +303,7 @@ module rwb_osd_queue
       action_q <= ACTION_RESULT;
     end else if (state_q == QUEUE_ADMIT) begin
       if (sched_osdq_abort) action_q <= ACTION_ABORT;
-      else if (!fits) action_q <= ACTION_SKIP;
+      else if (!fits_q) action_q <= ACTION_SKIP;
       else action_q <= ACTION_RESULT;
     end else if ((state_q == QUEUE_RUN) && sched_osdq_abort && !osd_sched_done_valid) begin
       action_q <= ACTION_ABORT;
@@ -313,8 +317,9 @@ module rwb_osd_queue
     end else begin
       unique case (state_q)
         QUEUE_IDLE: if (queue_out_valid) state_q <= QUEUE_COST;
-        QUEUE_COST: state_q <= QUEUE_ADMIT;
-        QUEUE_ADMIT: state_q <= (!sched_osdq_abort && fits) ? QUEUE_RECOVER : QUEUE_PICK;
+        QUEUE_COST: state_q <= QUEUE_CHECK;
+        QUEUE_CHECK: state_q <= QUEUE_ADMIT;
+        QUEUE_ADMIT: state_q <= (!sched_osdq_abort && fits_q) ? QUEUE_RECOVER : QUEUE_PICK;
         QUEUE_RECOVER: if (osdq_sched_recover_ready) state_q <= QUEUE_RECOVER_WAIT;
         QUEUE_RECOVER_WAIT: if (sched_osdq_recover_done) state_q <= QUEUE_START;
         QUEUE_START: if (sched_osd_start_ready) state_q <= QUEUE_RUN;
