@@ -244,11 +244,6 @@ value.
 
 Counters are 32 bits, wrap, and are cleared only by reset.
 
-``OSD_THRESHOLD`` and ``OSD_FLOOR`` keep and read back what is written but
-have no effect in this release, because OSD is not built (Decoder algorithm,
-section OSD, fast nodes and duplicate removal). ``CNT_OSD_ATTEMPTS`` and
-``CNT_OSD_PASSES`` stay 0.
-
 Ring indices run modulo ``2**RING_SIZE``, so the ring is empty when
 ``RING_HEAD`` equals ``RING_TAIL`` and software may post at most
 ``2**RING_SIZE - 1`` descriptors. Descriptor ``i`` sits at
@@ -346,11 +341,6 @@ A descriptor is a 64-byte header followed by 48 four-byte candidate entries.
 
 Words 12 to 15 and the unlisted bits of words 1 and 3 are ignored. Address
 bits at and above ``ADDR_W`` are ignored.
-
-In this release ``osd_enable``, ``dup_enable``, ``osd_rnti_mask`` and
-``cycle_budget`` are accepted with any value and have no effect, because OSD
-and duplicate removal are not built (Decoder algorithm, section OSD, fast
-nodes and duplicate removal).
 
 .. list-table:: Candidate entry ``i`` (byte ``64 + 4*i``)
    :header-rows: 1
@@ -566,8 +556,7 @@ Record ``i`` is written at ``result_addr + 32*i`` for every candidate
      - [26:24]
      - ``al_log2`` as in the descriptor
 
-Unlisted bits are 0. In this release ``osd``, ``duplicate``, ``osd_skipped``
-and the kept-candidate index are always 0. The RNTI, metric and confidence
+Unlisted bits are 0. The RNTI, metric and confidence
 fields are 0 for INVALID, UNDERRUN and ABORTED records. A FAIL record carries
 the metric of the best path and confidence 0, and its RNTI fields and
 ``multiple_match`` are 0.
@@ -661,8 +650,7 @@ has received its write response.
      - [15:0]
      - ring index of the descriptor
 
-Words 5 to 7 are 0, and in this release so are the OSD attempts, OSD passes
-and duplicates removed. The cycle count depends on bus timing and is the only
+Words 5 to 7 are 0. The cycle count depends on bus timing and is the only
 field that a testbench cannot predict.
 
 Ordering
