@@ -271,8 +271,8 @@ mask_r[t]``. Every information position i therefore has a message row
 ``g_i`` (M_b bits) and, per RNTI, a constant ``q_i``:
 
 - PAYLOAD k: ``g_i`` has only bit k set, ``q_i = 0``.
-- CRC t, t < 16: ``g_i`` has bit k set for every k with ``r_k[t] = 1``, and
-  ``q_i = offset[t] XOR mask_r[t]``.
+- CRC t, t < 16: ``g_i`` has bit k set for every ``k < A`` with
+  ``r_k[t] = 1``, and ``q_i = offset[t] XOR mask_r[t]``.
 - CRC t, t >= 16: ``g_i`` has only bit ``A + t - 16`` set, ``q_i = 0``.
 - FROZEN: ``g_i = 0``, ``q_i = 0``.
 
@@ -333,7 +333,8 @@ taken. Its attempt of R RNTIs on a code of length N starts when ``elapsed +
 reserve for the job's write-back and one descriptor fetch. Otherwise it is
 skipped at once, and each of its eligible failed members gets the
 ``osd_skipped`` flag on its FAIL record. A budget of 0 skips every attempt.
-List decoding is never cut by the budget.
+List decoding is never cut by the budget. An abort ends the running attempt and
+the queued ones, and their eligible failed members get ABORTED records.
 
 Which attempts fit depends on timing, so the model gives both records of
 every eligible decode, attempted and skipped, and the testbench accepts
@@ -356,4 +357,5 @@ payload and outcome, and counts once in the status record's duplicates.
 Every record is compared with every other, so a record can be removed by
 any kept one, and its ``kept_index`` names the lowest index among the
 records that beat it. Records are written after the job's last outcome is
-final.
+final. The rule also applies to the records of an aborted job, where ABORTED
+records take no part.

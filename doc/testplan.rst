@@ -56,7 +56,16 @@ Model self-tests
   2,000 candidates at AL1 to AL8) and, for the fast nodes, with one and with
   eight RNTIs (no pass in 3,000 candidates each, at all five levels with 20 to
   140 bits), so that CRC bits cannot steer the selection (R13). The
-  all-zero rule.
+  all-zero rule;
+- OSD: the basis and transform against galois' reduced row echelon form of
+  the sorted generator columns and ``R * G_B = I``, every winner re-encoded
+  through the polar transform with frozen bits 0 and a consistent CRC, every
+  score of one attempt against order 0 and all single flips re-encoded one by
+  one, a frame at 8 dB recovered exactly, a flipped most reliable position
+  repaired by order 1, all-zero soft values rejected by the floor, the
+  stable sort on tied reliabilities, and the job rules (eligibility, the
+  member's lowest passing score, budget 0, a budget that fits, and both
+  forms in between).
 
 Unit benches
 ------------
@@ -93,6 +102,12 @@ Unit benches
    * - ``dv/unit/soft_buffer``
      - every row of the stream binding table, abort, reset in mid-stream,
        gather at every CCE offset and level
+   * - ``dv/unit/osd``
+     - the OSD against the model's sorted order, pivots and per-RNTI pass,
+       score and payload: every size up to 56 bits at every level, a clean
+       codeword, all-zero values with and without a floor, two tie cases of
+       two magnitudes and two of one, noise with eight RNTIs, a threshold
+       rejection, a saturated AL16 candidate and two equal RNTIs
    * - ``dv/unit/lib``
      - FIFO, skid buffer and RAM wrappers under random backpressure
    * - ``dv/unit/bfm``
@@ -193,6 +208,31 @@ Top-level scenarios
      - three jobs of 20 records that start five records below a 4 KiB
        boundary, end exactly on one, and start on one, so the record bursts
        are cut at the boundary
+   * - ``osd_recovers``
+     - two 56-bit AL1 frames that list decoding loses and OSD recovers,
+       next to a list pass
+   * - ``osd_threshold_reject``
+     - an OSD winner with matching free bits but a score over
+       ``OSD_THRESHOLD``
+   * - ``osd_all_zero_floor``
+     - four candidates on all-zero CCEs, attempted and rejected by
+       ``OSD_FLOOR`` (R7)
+   * - ``osd_ties``
+     - soft values of two magnitudes, so the sort orders most positions by
+       index, with a frame that only OSD recovers
+   * - ``osd_two_jobs_held``
+     - two held jobs with 20 OSD-eligible pairs each, all attempted, with a
+       frame that only OSD recovers in each (R17)
+   * - ``osd_budget_zero``, ``osd_budget_fits``
+     - budget 0, where every eligible member gets ``osd_skipped``, and a
+       budget that fits every attempt, both with exact records
+   * - ``osd_late_occasion``
+     - a job whose occasion comes 60,000 cycles after the previous job has
+       left, with a budget of 20,000 cycles that its attempts fit only when
+       counted from its first beat (R15)
+   * - ``osd_budget_partial``
+     - a budget of 12,000 cycles, where each eligible decode's records may
+       take the attempted or the skipped form
    * - ``dup_al8_al16``
      - one DCI sent at AL16 and found again by two AL8 candidates on the
        same first CCE, which form one decode and are not duplicates of each
@@ -250,27 +290,14 @@ the job's candidate types (``perf_n128_k64_al1`` to ``perf_n512_k84_al16``).
 Planned
 -------
 
-With the units that are not built:
-
-- OSD: every accepted output satisfies all parity checks, the
-  false-alarm rate per level on noise-only candidates (R7), an all-zero CCE
-  candidate through the OSD (R7), the unit bench against a galois row
-  reduction (R9) and its one-column-per-cycle throughput (R10).
-- OSD budget: a prefetched job whose occasion arrives late still runs its
-  OSD attempts within its budget, counted from its first beat or the
-  decoder's release (R15), and the test plan's job with OSD enabled and
-  budget 24,000 (R11).
-- OSD table store: two held jobs with 20 eligible pairs each, so every
-  retry reads its own code's table (R17).
-- Duplicate removal, against the model's extended rules.
-
 For sign-off:
 
 - Formal proofs at small sizes of the requirements' invariants: eight
   distinct live paths once the list fills with no pointer to a freed entry,
-  and exactly one result per candidate, with none lost or doubled (the OSD
-  parity invariant follows with OSD). Each property is also written as
-  concurrent SVA and run in the simulator.
+  and exactly one result per candidate, with none lost or doubled, and the
+  OSD parity invariant through the score unit (only the first pass is proved
+  today, at four message rows). Each property is also written as concurrent
+  SVA and run in the simulator.
 - Line and branch coverage of at least 90% of the RTL, every exclusion with
   a reason, and cover points for the rows of this plan.
 - Layout of the block at 425 MHz to every net routed with no router DRC

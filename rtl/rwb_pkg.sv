@@ -223,6 +223,27 @@ package rwb_pkg;
     logic                          parity;
   } job_ctx_t;
 
+  // DUPLICATE REMOVAL
+  localparam int unsigned DupHashW = 16;
+
+  // Compact form of one record, compared before any payload is read
+  typedef struct packed {
+    logic [DupHashW-1:0]    hash;
+    logic [ConfidenceW-1:0] confidence;
+    logic [RntiIndexW-1:0]  rnti_index;
+    logic [CceW-1:0]        cce_end;     // one past the last CCE
+    logic [CceW-1:0]        first_cce;
+    logic [AlW-1:0]         al_log2;
+    logic [SizeW-1:0]       dci_size;
+    logic                   osd;
+    logic                   pass;
+  } dup_key_t;
+
+  typedef struct packed {
+    logic enable;
+    logic parity;
+  } dup_start_t;
+
   typedef struct packed {
     logic       aborted;
     logic [7:0] duplicates;
@@ -488,6 +509,43 @@ package rwb_pkg;
     logic                  pass;
   } osd_rnti_result_t;
 
+  // OSD QUEUE
+  localparam int unsigned OsdFixedCost = 256 + 512;  // set-up and the write-back reserve
+  localparam int unsigned OsdCostW = 13;
+
+  // Pair and place of one decode, for the attempt's recovery and the members' records
+  typedef struct packed {
+    logic [OsdEntryW-1:0] entry;
+    rm_mode_e             rm_mode;
+    logic [NLog2W-1:0]    n_log2;
+    logic [EW-1:0]        e;
+    logic [SizeW-1:0]     dci_size;
+    logic [AlW-1:0]       al_log2;
+    logic [6:0]           first_cce;
+    logic [CandW-1:0]     leader;     // lowest member, names the decode
+  } osd_decode_t;
+
+  // One member's list result, osd_mask is M & osd_rnti_mask of a failed member of an eligible
+  // decode and 0 otherwise
+  typedef struct packed {
+    osd_decode_t        decode;
+    logic [MaxRnti-1:0] osd_mask;
+    logic [CandW-1:0]   index;
+    logic               last;      // last member of its decode
+  } osd_member_t;
+
+  typedef struct packed {
+    osd_decode_t        decode;
+    logic [MaxRnti-1:0] rnti_mask;  // attempt RNTIs
+  } osd_queue_entry_t;
+
+  typedef struct packed {
+    logic [MaxRnti-1:0][RntiW-1:0] rnti;
+    logic [31:0]                   cycle_budget;
+    logic [CycleW-1:0]             origin;        // cycle the budget counts from
+    logic                          parity;
+  } osd_job_t;
+
   // CODE CONSTRUCTION ROMS
   typedef enum logic [1:0] {
     ROM_RELIABILITY      = 2'd0,
@@ -495,5 +553,15 @@ package rwb_pkg;
     ROM_SUBBLOCK_INVERSE = 2'd2,
     ROM_CRC_ROW          = 2'd3
   } construct_rom_e;
+
+  // Payload fold for the duplicate keys, payload bits at and above A are always 0
+  function automatic logic [DupHashW-1:0] payload_hash(input logic [PayloadW-1:0] payload);
+    logic [DupHashW-1:0] hash;
+    hash = '0;
+    for (int unsigned i = 0; i < PayloadW; i++) begin
+      hash[i%DupHashW] ^= payload[i];
+    end
+    return hash;
+  endfunction
 
 endpackage
