@@ -15,8 +15,11 @@ What runs
   where the line says ``random-init``. Every test runs in Verilator alone
   here, whether or not it carries the ``verilator`` flag. A test listed in
   ``dv/tests/known_failing.txt`` runs, but its data is not merged.
-- The unit benches ``construct``, ``decode``, ``soft_buffer``, ``lib`` and
-  ``bfm`` with seed 1, each with the options in its own ``verilator`` file.
+- The unit benches ``construct``, ``decode``, ``soft_buffer``, ``sort``,
+  ``osd``, ``otab``, ``lib`` and ``bfm`` with seed 1, each with the options
+  in its own ``verilator`` file. The ``dup_filter`` and ``osd_queue`` benches
+  do not run in Verilator yet, so those units count only from the top-level
+  tests.
 
 A run counts only when it passes by the rules of ``make test`` and leaves its
 data. The top-level runner judges the top-level tests, and a unit bench must

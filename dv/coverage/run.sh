@@ -10,7 +10,7 @@ SEED=${SEED:-1}
 SIM_TIMEOUT=${SIM_TIMEOUT:-900}
 TEST_LIST=${TEST_LIST:-dv/tests/top_tests.txt}
 KNOWN_LIST=${KNOWN_LIST:-dv/tests/known_failing.txt}
-UNITS=${UNITS:-construct decode soft_buffer lib bfm}
+UNITS=${UNITS:-construct decode soft_buffer sort osd otab lib bfm}
 DESIGN_LIST=rtl/rwb_pdcch_top.f
 CONFIG=dv/coverage/coverage.vlt
 
