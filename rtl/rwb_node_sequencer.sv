@@ -58,6 +58,7 @@ module rwb_node_sequencer
   tree_op_t                     next_op;
   logic                         next_valid;
   logic                         next_take;
+  logic       [     NLog2W-1:0] next_stage;
   logic       [     ChunkW-1:0] next_chunk_max;
 
   // Trailing zeros of a nonzero position, which is the stage where its path turns right.
@@ -203,8 +204,11 @@ module rwb_node_sequencer
   assign next_take = next_valid && (!seq_ld_op_valid || seq_ld_op_ready) && !ld_seq_flush_valid &&
       !ld_seq_start_valid;
   assign queue_pop = next_take && !node_open_q;
-  assign next_chunk_max = (next_op.stage > NLog2W'(PesLog2)) ?
-      ChunkW'((1 << (next_op.stage - NLog2W'(PesLog2))) - 1) : '0;
+  // The chunk count is taken from the step's stage outside the step struct, so that no field
+  // of the struct depends on another through this assign.
+  assign next_stage = node_open_q ? step_stage_q : queue_head_desc.entry_stage;
+  assign next_chunk_max = (next_stage > NLog2W'(PesLog2)) ?
+      ChunkW'((1 << (next_stage - NLog2W'(PesLog2))) - 1) : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
