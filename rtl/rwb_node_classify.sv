@@ -24,11 +24,15 @@ module rwb_node_classify
 );
 
   localparam int unsigned Slots = 2 ** SlotW;
-  localparam int unsigned BlockSize = 2 ** MaxFastLog2;
-  localparam int unsigned Blocks = MaxN / BlockSize;
-  localparam int unsigned BlockIndexW = $clog2(Blocks);
   localparam int unsigned CursorW = PosW + 1;  // runs up to MaxN
   localparam int unsigned Sizes = MaxNLog2 + 1;
+
+  function automatic int unsigned trailing_zeros(input int unsigned position);
+    trailing_zeros = 0;
+    while ((trailing_zeros < MaxNLog2) && (((position >> trailing_zeros) & 1) == 0)) begin
+      trailing_zeros++;
+    end
+  endfunction
 
   // CLASS MASK
   // Bit MaxN - N + j holds position j once the scan is over, because the scan shifts two
@@ -71,106 +75,158 @@ module rwb_node_classify
     end
   end
 
-  // NODE AT THE CURSOR
-  // Every aligned node that starts at the cursor is tested, and the largest fast one is taken.
-  // Nodes up to 32 positions lie inside one block and are read from a window of it, larger ones
-  // can only be RATE0 and are read from the per-block summary.
-  logic       [     Blocks-1:0] block_any;
-  logic       [BlockIndexW-1:0] block_index;
-  logic       [MaxFastLog2-1:0] block_offset;
-  logic       [  BlockSize-1:0] block_word;
-  logic       [  BlockSize-1:0] window;
-  logic       [     Blocks-1:0] blocks_ahead;
-  logic       [      Sizes-1:0] size_aligned;
-  logic       [      Sizes-1:0] size_fast;
-  node_kind_e [      Sizes-1:0] size_kind;
-  logic       [     NLog2W-1:0] best_size;
-  node_kind_e                   best_kind;
+  // NODE TABLE
+  // Every position keeps the largest aligned fast node that starts there, found from the finished
+  // class mask when the walk starts. The walk is then a table read and an add, because the window
+  // tests and the size search did not fit in one cycle together with the cursor update.
+  logic       [MaxN-1:0][NLog2W-1:0] table_size;
+  node_kind_e [MaxN-1:0]             table_kind;
 
-  for (genvar block = 0; block < Blocks; block++) begin : g_block_any
-    assign block_any[block] = |class_q[block*BlockSize+:BlockSize];
-  end
+  for (genvar level = 0; level < Sizes; level++) begin : g_level
+    localparam int unsigned Nodes = MaxN >> level;
+    localparam bit Small = (level <= MaxFastLog2);
+    logic       [Nodes-1:0] rate0;
+    logic       [Nodes-1:0] rate1;
+    logic       [Nodes-1:0] rep;  // only the last position set
+    logic       [Nodes-1:0] spc;  // only the first position clear
+    node_kind_e [Nodes-1:0] kind;
 
-  assign block_index  = cursor_q[PosW-1:MaxFastLog2];
-  assign block_offset = cursor_q[MaxFastLog2-1:0];
-  assign block_word   = class_q[block_index*BlockSize+:BlockSize];
-  assign window       = block_word >> block_offset;
-  assign blocks_ahead = block_any >> block_index;
+    if (level == 0) begin : g_leaf
+      assign rate0 = ~class_q;
+      assign rate1 = class_q;
+      assign rep   = class_q;
+      assign spc   = ~class_q;
+    end else begin : g_join
+      logic [Nodes-1:0] fast;
 
-  always_comb begin
-    for (int unsigned size_log2 = 0; size_log2 < Sizes; size_log2++) begin
-      size_aligned[size_log2] = ((cursor_q & ((CursorW'(1) << size_log2) - CursorW'(1))) == '0) &&
-          (NLog2W'(size_log2) <= n_log2_q);
-    end
-  end
+      for (genvar node = 0; node < Nodes; node++) begin : g_node
+        assign rate0[node] = g_level[level-1].rate0[2*node] && g_level[level-1].rate0[2*node+1];
+        assign rate1[node] = g_level[level-1].rate1[2*node] && g_level[level-1].rate1[2*node+1];
+        assign rep[node]   = g_level[level-1].rate0[2*node] && g_level[level-1].rep[2*node+1];
+        assign spc[node]   = g_level[level-1].spc[2*node] && g_level[level-1].rate1[2*node+1];
+      end
 
-  for (genvar size_log2 = 0; size_log2 <= MaxFastLog2; size_log2++) begin : g_small
-    localparam int unsigned Size = 2 ** size_log2;
-    logic [Size-1:0] part;
-    logic            rate0;
-    logic            rate1;
-    logic            rep;
-    logic            spc;
-
-    assign part  = window[Size-1:0];
-    assign rate0 = !(|part);
-    assign rate1 = &part;
-    if (size_log2 >= 1) begin : g_rep
-      assign rep = part[Size-1] && !(|part[Size-2:0]);
-    end else begin : g_no_rep
-      assign rep = 1'b0;
-    end
-    if (size_log2 >= 2) begin : g_spc
-      assign spc = !part[0] && (&part[Size-1:1]);
-    end else begin : g_no_spc
-      assign spc = 1'b0;
+      if (!Small) begin : g_rate0_only
+        assign fast = rate0;
+      end else if (level == 1) begin : g_no_spc
+        assign fast = rate0 | rate1 | rep;
+      end else begin : g_all
+        assign fast = rate0 | rate1 | rep | spc;
+      end
     end
 
-    assign size_fast[size_log2] = rate0 || rate1 || rep || spc;
-    assign size_kind[size_log2] = rate0 ? NODE_RATE0 : rate1 ? NODE_RATE1 : rep ? NODE_REP :
-        NODE_SPC;
-  end
-
-  for (genvar size_log2 = MaxFastLog2 + 1; size_log2 < Sizes; size_log2++) begin : g_large
-    localparam int unsigned Span = 2 ** (size_log2 - MaxFastLog2);
-    assign size_fast[size_log2] = !(|blocks_ahead[Span-1:0]);
-    assign size_kind[size_log2] = NODE_RATE0;
-  end
-
-  // A single position is always RATE0 or RATE1, so the search always finds a node.
-  always_comb begin
-    best_size = '0;
-    best_kind = size_kind[0];
-    for (int unsigned size_log2 = 1; size_log2 < Sizes; size_log2++) begin
-      if (size_aligned[size_log2] && size_fast[size_log2]) begin
-        best_size = NLog2W'(size_log2);
-        best_kind = size_kind[size_log2];
+    for (genvar node = 0; node < Nodes; node++) begin : g_kind
+      always_comb begin
+        if (rate0[node]) begin
+          kind[node] = NODE_RATE0;
+        end else if (rate1[node]) begin
+          kind[node] = NODE_RATE1;
+        end else if (rep[node]) begin
+          kind[node] = NODE_REP;
+        end else if (spc[node]) begin
+          kind[node] = NODE_SPC;
+        end else begin
+          kind[node] = NODE_RATE0;
+        end
       end
     end
   end
 
+  for (genvar position = 0; position < MaxN; position++) begin : g_position
+    localparam int unsigned Levels = trailing_zeros(position) + 1;
+    localparam int unsigned LevelW = (Levels > 1) ? $clog2(Levels) : 1;
+    node_kind_e [Levels-1:0] level_kind;
+
+    for (genvar level = 0; level < Levels; level++) begin : g_kind
+      assign level_kind[level] = g_level[level].kind[position>>level];
+    end
+
+    // Odd positions only ever start a single-position node, read straight from the class mask.
+    if (Levels == 1) begin : g_single
+      assign table_size[position] = '0;
+      assign table_kind[position] = level_kind[0];
+    end else begin : g_stored
+      logic       [LevelW-1:0] size_d;
+      node_kind_e              kind_d;
+      logic       [LevelW-1:0] size_q;
+      node_kind_e              kind_q;
+      logic       [Levels-1:1] level_fit;
+
+      for (genvar level = 1; level < Levels; level++) begin : g_fit
+        assign level_fit[level] = g_level[level].g_join.fast[position>>level] &&
+            (NLog2W'(level) <= cc_node_start_n_log2);
+      end
+
+      always_comb begin
+        size_d = '0;
+        kind_d = level_kind[0];
+        for (int unsigned level = 1; level < Levels; level++) begin
+          if (level_fit[level]) begin
+            size_d = LevelW'(level);
+            kind_d = level_kind[level];
+          end
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        if (cc_node_start_valid) begin
+          size_q <= size_d;
+          kind_q <= kind_d;
+        end
+      end
+
+      assign table_size[position] = NLog2W'(size_q);
+      assign table_kind[position] = kind_q;
+    end
+  end
+
+  // NODE AT THE CURSOR
+  logic       [NLog2W-1:0] best_size;
+  node_kind_e              best_kind;
+
+  assign best_size   = table_size[cursor_q[PosW-1:0]];
+  assign best_kind   = table_kind[cursor_q[PosW-1:0]];
   assign cursor_next = cursor_q + (CursorW'(1) << best_size);
   assign walk_last   = (cursor_next == CursorW'(MaxN));
 
   // PROGRAM STORE
-  node_entry_t store_q     [Slots][MaxNodes];
-  node_entry_t store_wdata;
-  logic        store_we;
+  // The entry is registered before the write, to keep the fan-out to the store off the walk.
+  node_entry_t                  store_q        [Slots][MaxNodes];
+  node_entry_t                  entry_p1;
+  logic                         entry_valid_p1;
+  logic        [NodeIndexW-1:0] entry_index_p1;
+  logic        [     SlotW-1:0] entry_slot_p1;
+  logic                         entry_en;
 
-  assign store_we = walk_active_q && (count_q < (NodeIndexW + 1)'(MaxNodes));
-  assign store_wdata = '{
+  assign entry_en = walk_active_q && (count_q < (NodeIndexW + 1)'(MaxNodes));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_valid_p1 <= 1'b0;
+    end else begin
+      entry_valid_p1 <= entry_en;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (entry_en) begin
+      entry_p1 <= '{
           kind: best_kind,
           size_log2: best_size,
           first: PosW'(cursor_q) & ((PosW'(1) << n_log2_q) - PosW'(1)),
           last: walk_last
       };
+      entry_index_p1 <= count_q[NodeIndexW-1:0];
+      entry_slot_p1 <= slot_q;
+    end
+  end
 
   always_ff @(posedge clk) begin
     for (int unsigned slot = 0; slot < Slots; slot++) begin
       for (int unsigned entry = 0; entry < MaxNodes; entry++) begin
-        if (store_we && (slot_q == SlotW'(slot)) &&
-            (count_q[NodeIndexW-1:0] == NodeIndexW'(entry))) begin
-          store_q[slot][entry] <= store_wdata;
+        if (entry_valid_p1 && (entry_slot_p1 == SlotW'(slot)) &&
+            (entry_index_p1 == NodeIndexW'(entry))) begin
+          store_q[slot][entry] <= entry_p1;
         end
       end
     end
@@ -181,7 +237,7 @@ module rwb_node_classify
     if (!rst_n) begin
       node_cc_done_valid <= 1'b0;
     end else begin
-      node_cc_done_valid <= walk_active_q && walk_last;
+      node_cc_done_valid <= entry_valid_p1 && entry_p1.last;
     end
   end
 
