@@ -270,9 +270,12 @@ A build runs in the following steps, one after the other except where noted:
 - The scan takes 2 positions per cycle in ascending order, so N/2 cycles. It
   writes the position words of the slot, the information positions of the
   OSD table, and the class bits of the node program.
-- The node program takes one cycle per node. At each step the largest
-  aligned node that starts at the cursor and matches a rule is taken, which
-  gives the same program as the top-down split of the decoder algorithm.
+- The node program takes one cycle per node and one more to write the last
+  entry. At each step the largest aligned node that starts at the cursor and
+  matches a rule is taken, which gives the same program as the top-down split
+  of the decoder algorithm. That node is found for every position at once
+  when the program starts, from the finished class bits, so each step only
+  reads it and moves the cursor.
 - A request with ``osd_write`` then offers its table and waits for it to be
   taken.
 
