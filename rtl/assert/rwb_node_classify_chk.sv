@@ -4,6 +4,7 @@ module rwb_node_classify_chk
 (
     input logic                  clk,
     input logic                  rst_n,
+    input logic                  cc_node_class_valid,
     input logic                  cc_node_start_valid,
     input logic [     SlotW-1:0] cc_node_start_slot,
     input logic                  node_cc_done_valid,
@@ -37,6 +38,11 @@ module rwb_node_classify_chk
   a_quiet_in_reset :
   assert property (@(posedge clk) 1'b1 ##1 !rst_n |-> !node_cc_done_valid);
 
+  // The node table and the odd positions read the class mask during the walk.
+  a_class_steady :
+  assert property (@(posedge clk) disable iff (!rst_n) (cc_node_start_valid || walk_active_q) |->
+      !cc_node_class_valid);
+
   a_start_idle :
   assert property (@(posedge clk) disable iff (!rst_n) cc_node_start_valid |-> !walk_active_q);
 
@@ -65,6 +71,7 @@ endmodule
 bind rwb_node_classify rwb_node_classify_chk u_rwb_node_classify_chk (
     .clk                  (clk),
     .rst_n                (rst_n),
+    .cc_node_class_valid  (cc_node_class_valid),
     .cc_node_start_valid  (cc_node_start_valid),
     .cc_node_start_slot   (cc_node_start_slot),
     .node_cc_done_valid   (node_cc_done_valid),
