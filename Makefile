@@ -132,7 +132,7 @@ coverage:
 	@SEED=$(SEED) bash dv/coverage/run.sh $(BUILD)
 
 # FORMAL
-# Proofs of the library, register and result writer properties, about 20 seconds.
+# Proofs of the library, register, result writer and OSD first pass properties, about 30 seconds.
 formal:
 	@$(call require,sby yosys)
 	@BUILD=$(BUILD) bash dv/formal/run.sh

@@ -374,7 +374,7 @@ frame. It rejects the all-zero candidate, whose score and total are both 0
 Not measured
 ------------
 
-- Duplicate removal, which is not built.
+- Duplicate removal, which changes flags only and has no fixed-point choice.
 - OSD at AL2 and AL8, DCI sizes other than 40 and 56 bits, and noise-only
   candidates at other gains.
 - AL2 and AL8, DCI sizes other than 40 and 60 bits, and block error rates

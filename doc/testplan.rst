@@ -261,8 +261,8 @@ Top-level scenarios
      - the test plan's job: 48 candidates of 40 and 60 bits over all five
        levels on 128 CCEs, eight RNTIs tested on every candidate, three
        DCIs, no stalls and a fixed memory latency of 16 cycles. Its
-       descriptor enables OSD with a budget of 24,000 cycles, which has no
-       effect in this release
+       descriptor enables OSD with a budget of 24,000 cycles. ``perf_job_no_osd``
+       is the same job with OSD disabled
 
 Runs marked ``random-init`` in ``dv/tests/top_tests.txt`` start the block
 from a random state, and runs marked ``verilator`` also run in the second
