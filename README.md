@@ -109,10 +109,10 @@ pytest, at the versions that `.ci/run` installs.
 | OSD false alarms on noise-only candidates, 100,000 per pair, AL 1, 4, 16, 40 and 56 bits | at most 1 in 10,000 | at most 8 in 100,000 (AL1, 56 bits, eight RNTIs), 0 elsewhere | `make osd-targets` |
 | Frames lost by list decoding that OSD recovers, at list decoding's 10% BLER | at least 20% | 21.7% at AL1 with 56 bits, 0% at the other five pairs | `make osd-targets` |
 | Worst setup slack at 2,353 ps, slow corner, whole design, synthesis only | 0 ps or more | +30.6 ps with an ideal clock, +3 ps against the synthesis layout estimate (774,962 cells) | `make synth` |
-| Top-level tests against the model | all pass | TOP_FIGURE | `make test` |
-| Line and branch coverage of `rtl/` | 90% each | COV_FIGURE | `make coverage` |
+| Top-level tests against the model | all pass | 73 of 73 (67 in the simulator, 6 also in Verilator) | `make test` |
+| Line and branch coverage of `rtl/` | 90% each | not measured since the fast nodes and OSD landed (99.2% of lines and 97.5% of branches before) | `make coverage` |
 | Formal proofs (6 units, 8 proofs and their cover runs) | all pass | all pass | `make formal` |
-| Mutants | each killed or proved equivalent, at most 2 waived | MUT_FIGURE | `make mutants` |
+| Mutants | each killed or proved equivalent, at most 2 waived | 42 rows: 35 killed, 4 proved equivalent by eqy, 2 waived (M013, M048), 1 open (M045) | `make mutants` |
 
 The accuracy figures, the node sizes and the OSD settings are in
 `doc/quantization.rst`. Layout and the equivalence check of a netlist have
@@ -159,5 +159,12 @@ no make target yet and have not been run.
   py3gpp only at AL8 and AL16.
 - Abort is checked by properties, not against exact records, because which
   candidates end ABORTED depends on timing.
-- Coverage has no cover points for the test plan yet, and runs outside CI.
-- One mutant, M013, is waived with the reason in `dv/mutants/README.rst`.
+- Coverage was not measured again after the fast nodes, OSD and duplicate
+  removal landed. It has no cover points for the test plan yet, and runs
+  outside CI.
+- Two mutants, M013 and M048, are waived with their reasons in
+  `dv/mutants/README.rst`, and M045 in the OSD queue is neither killed nor
+  proved equivalent. We expect it to be equivalent at the top, because every
+  job is handed to the queue before its member results.
+- The duplicate filter, the OSD queue and the scheduler each carry their own
+  copy of two small one-hot helper functions.
