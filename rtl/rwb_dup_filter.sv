@@ -47,19 +47,6 @@ module rwb_dup_filter
     DUP_FINISH
   } dup_state_e;
 
-  function automatic logic [MaxCand-1:0] lowest_one(input logic [MaxCand-1:0] vector);
-    return vector & (~vector + MaxCand'(1));
-  endfunction
-
-  function automatic logic [CandW-1:0] one_hot_index(input logic [MaxCand-1:0] one_hot);
-    logic [CandW-1:0] index;
-    index = '0;
-    for (int unsigned i = 0; i < MaxCand; i++) begin
-      if (one_hot[i]) index |= CandW'(i);
-    end
-    return index;
-  endfunction
-
   function automatic dup_key_t pick_key(input logic [MaxCand-1:0] one_hot,
                                         input dup_key_t [MaxCand-1:0] keys);
     dup_key_t key;

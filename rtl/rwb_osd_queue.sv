@@ -84,19 +84,6 @@ module rwb_osd_queue
     logic                  pass;
   } rnti_pick_t;
 
-  function automatic logic [MaxCand-1:0] lowest_one(input logic [MaxCand-1:0] vector);
-    return vector & (~vector + MaxCand'(1));
-  endfunction
-
-  function automatic logic [CandW-1:0] one_hot_index(input logic [MaxCand-1:0] one_hot);
-    logic [CandW-1:0] index;
-    index = '0;
-    for (int unsigned i = 0; i < MaxCand; i++) begin
-      if (one_hot[i]) index |= CandW'(i);
-    end
-    return index;
-  endfunction
-
   function automatic logic [MaxRnti-1:0] pick_mask(input logic [MaxCand-1:0] one_hot,
                                                    input logic [MaxCand-1:0][MaxRnti-1:0] masks);
     logic [MaxRnti-1:0] mask;

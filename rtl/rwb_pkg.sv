@@ -453,12 +453,12 @@ package rwb_pkg;
 
   // Node LLRs of every path, one chunk of 32 values
   typedef struct packed {
-    node_kind_e                           kind;
-    logic [NLog2W-1:0]                    size_log2;
-    logic [PosW-1:0]                      first;
-    logic                                 last;        // final node of the program
-    logic                                 last_chunk;
-    logic [Paths-1:0][Pes-1:0][LlrW-1:0]  llr;
+    node_kind_e                          kind;
+    logic [NLog2W-1:0]                   size_log2;
+    logic [PosW-1:0]                     first;
+    logic                                last;        // final node of the program
+    logic                                last_chunk;
+    logic [Paths-1:0][Pes-1:0][LlrW-1:0] llr;
   } leaf_event_t;
 
   // Node end: each slot takes the state of its source slot and its decided bits, repeated with
@@ -562,6 +562,20 @@ package rwb_pkg;
       hash[i%DupHashW] ^= payload[i];
     end
     return hash;
+  endfunction
+
+  // CANDIDATE SETS
+  function automatic logic [MaxCand-1:0] lowest_one(input logic [MaxCand-1:0] vector);
+    return vector & (~vector + MaxCand'(1));
+  endfunction
+
+  function automatic logic [CandW-1:0] one_hot_index(input logic [MaxCand-1:0] one_hot);
+    logic [CandW-1:0] index;
+    index = '0;
+    for (int unsigned i = 0; i < MaxCand; i++) begin
+      if (one_hot[i]) index |= CandW'(i);
+    end
+    return index;
   endfunction
 
 endpackage

@@ -114,19 +114,6 @@ module rwb_scheduler
     logic [AlW-1:0]   al_log2;
   } pair_key_t;
 
-  function automatic logic [MaxCand-1:0] lowest_one(input logic [MaxCand-1:0] vector);
-    return vector & (~vector + MaxCand'(1));
-  endfunction
-
-  function automatic logic [CandW-1:0] one_hot_index(input logic [MaxCand-1:0] one_hot);
-    logic [CandW-1:0] index;
-    index = '0;
-    for (int unsigned i = 0; i < MaxCand; i++) begin
-      if (one_hot[i]) index |= CandW'(i);
-    end
-    return index;
-  endfunction
-
   function automatic pair_key_t pick_pair(input logic [MaxCand-1:0] one_hot,
                                           input pair_key_t [MaxCand-1:0] pairs);
     pair_key_t pair;

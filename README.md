@@ -166,5 +166,3 @@ no make target yet and have not been run.
   `dv/mutants/README.rst`, and M045 in the OSD queue is neither killed nor
   proved equivalent. We expect it to be equivalent at the top, because every
   job is handed to the queue before its member results.
-- The duplicate filter, the OSD queue and the scheduler each carry their own
-  copy of two small one-hot helper functions.
