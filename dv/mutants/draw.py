@@ -149,7 +149,12 @@ def main():
             check=True,
         ).stdout.split()
 
-    next_id = 1 + max((int(row["id"][1:]) for row in rows), default=0)
+    # Removed rows keep their numbers, and the notes beside the table still name them.
+    notes = args.table.parent / "README.rst"
+    used = [int(row["id"][1:]) for row in rows]
+    if notes.exists():
+        used += [int(number) for number in re.findall(r"^M(\d{3})\s", notes.read_text(), re.M)]
+    next_id = 1 + max(used, default=0)
     new_rows = []
     for entry in picked:
         name, number = entry.rsplit(":", 1)
