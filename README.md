@@ -104,7 +104,7 @@ pytest, at the versions that `.ci/run` installs.
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
 | One candidate, N = 512, K = 164, decoder start to verdict | 1,100 cycles | 645 cycles | `make perf` |
-| Test plan job of 48 candidates, OSD enabled, budget 24,000, descriptor request to status response | 24,000 cycles | 22,437 cycles (16,788 with OSD disabled) | `make perf` |
+| Test plan job of 48 candidates, OSD enabled, budget 24,000, descriptor request to status response | 24,000 cycles | 22,438 cycles (16,789 with OSD disabled) | `make perf` |
 | Bit-exact against floating-point list-8 at 1% BLER (AL 1, 4, 16; 40 and 60 bits) | within 0.2 dB | 0.03 to 0.08 dB | `make accuracy` |
 | OSD false alarms on noise-only candidates, 100,000 per pair, AL 1, 4, 16, 40 and 56 bits | at most 1 in 10,000 | at most 8 in 100,000 (AL1, 56 bits, eight RNTIs), 0 elsewhere | `make osd-targets` |
 | Frames lost by list decoding that OSD recovers, at list decoding's 10% BLER | at least 20% | 21.7% at AL1 with 56 bits, 0% at the other five pairs | `make osd-targets` |
