@@ -71,6 +71,39 @@ def _trailing_zeros(value):
 
 
 @njit(cache=True)
+def crc_test(alive, syndrome, paths, crc_offset, rnti_masks, seen):
+    """Drops every RNTI whose CRC bits seen so far disagree, and tells whether a path lives."""
+    any_alive = False
+    for q in range(paths):
+        mask = alive[q]
+        for r in range(rnti_masks.size):
+            if (mask >> r) & 1:
+                if ((syndrome[q] ^ crc_offset ^ rnti_masks[r]) & seen) != 0:
+                    mask &= ~(1 << r)
+        alive[q] = mask
+        if mask != 0:
+            any_alive = True
+    return any_alive
+
+
+@njit(cache=True)
+def final_order(metric, paths, early_end):
+    """Ranks by (metric, rank) after the last node, or keeps the rank order at an early end."""
+    order = np.zeros(paths, dtype=np.int64)
+    if early_end:
+        for q in range(paths):
+            order[q] = q
+    else:
+        for q in range(paths):
+            position = 0
+            for d in range(paths):
+                if metric[d] < metric[q] or (metric[d] == metric[q] and d < q):
+                    position += 1
+            order[position] = q
+    return order
+
+
+@njit(cache=True)
 def list_decode(channel, n_log2, kind, index, payload_rows, crc_offset,
                 rnti_masks, union_mask, dci_size, mode):
     n_size = 1 << n_log2
@@ -179,16 +212,7 @@ def list_decode(channel, n_log2, kind, index, payload_rows, crc_offset,
             _store_partial_sums(beta, q, leaf, n_log2, bit, scratch)
 
         # distributed CRC test
-        any_alive = False
-        for q in range(paths):
-            mask = alive[q]
-            for r in range(rnti_masks.size):
-                if (mask >> r) & 1:
-                    if ((syndrome[q] ^ crc_offset ^ rnti_masks[r]) & seen) != 0:
-                        mask &= ~(1 << r)
-            alive[q] = mask
-            if mask != 0:
-                any_alive = True
+        any_alive = crc_test(alive, syndrome, paths, crc_offset, rnti_masks, seen)
 
         # renormalize to rank 0
         lowest = metric[0]
@@ -203,18 +227,7 @@ def list_decode(channel, n_log2, kind, index, payload_rows, crc_offset,
             early_end = True
             break
 
-    # final order by (metric, rank)
-    order = np.zeros(paths, dtype=np.int64)
-    if early_end:
-        for q in range(paths):
-            order[q] = q
-    else:
-        for q in range(paths):
-            position = 0
-            for d in range(paths):
-                if metric[d] < metric[q] or (metric[d] == metric[q] and d < q):
-                    position += 1
-            order[position] = q
+    order = final_order(metric, paths, early_end)
     return (metric[order].copy(), alive[order].copy(), payload[order, :dci_size].copy(),
             offset, early_end, order)
 

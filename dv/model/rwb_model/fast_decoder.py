@@ -2,6 +2,7 @@ import numpy as np
 from numba import njit
 
 from .construct import CRC, FROZEN, PAYLOAD
+from .decoder import _trailing_zeros, crc_test, final_order
 from .nodes import RATE0, RATE1, REP, SPC, MAX_FAST_LOG2, node_program_of_mask
 
 LIST_SIZE = 8
@@ -16,15 +17,6 @@ _program_cache = {}
 @njit(cache=True, inline="always")
 def _sat(value):
     return min(max(value, -LLR_LIMIT), LLR_LIMIT)
-
-
-@njit(cache=True)
-def _trailing_zeros(value):
-    count = 0
-    while (value & 1) == 0:
-        value >>= 1
-        count += 1
-    return count
 
 
 @njit(cache=True)
@@ -294,32 +286,11 @@ def fast_list_decode(channel, n_log2, kind, index, payload_rows, crc_offset, rnt
             continue
 
         # DISTRIBUTED CRC TEST
-        any_alive = False
-        for q in range(paths):
-            mask = alive[q]
-            for r in range(rnti_masks.size):
-                if (mask >> r) & 1:
-                    if ((syndrome[q] ^ crc_offset ^ rnti_masks[r]) & seen) != 0:
-                        mask &= ~(1 << r)
-            alive[q] = mask
-            if mask != 0:
-                any_alive = True
-        if not any_alive:
+        if not crc_test(alive, syndrome, paths, crc_offset, rnti_masks, seen):
             early_end = True
             break
 
-    # FINAL ORDER BY (METRIC, RANK)
-    final = np.zeros(paths, dtype=np.int64)
-    if early_end:
-        for q in range(paths):
-            final[q] = q
-    else:
-        for q in range(paths):
-            position = 0
-            for d in range(paths):
-                if metric[d] < metric[q] or (metric[d] == metric[q] and d < q):
-                    position += 1
-            final[position] = q
+    final = final_order(metric, paths, early_end)
     return (metric[final].copy(), alive[final].copy(), payload[final, :dci_size].copy(),
             offset, early_end, final)
 
