@@ -71,6 +71,7 @@ class JobResult:
     decodes: int = 0
     alternatives: dict = field(default_factory=dict)  # candidate index: (record, decode number)
     loose: bool = False                                # status counts depend on the OSD budget
+    attempt_cycles: list = field(default_factory=list)  # admission cost of each attempt run
 
 
 def malformed_status(desc, fault, ring_index):
@@ -140,7 +141,8 @@ def decode_job(desc, values, cces_arrived, flags, ring_index, osd_threshold=0, o
         masks = [desc.candidates[i].rnti_mask for i in members]
         attempted, skipped = osd_records(desc, dci_size, al_log2, channel, masks,
                                          [records[i] for i in members], osd_threshold, osd_floor)
-        osd.add(members, records, attempted, skipped, desc.cycle_budget)
+        osd.add(members, records, attempted, skipped, desc.cycle_budget,
+                attempt_cost(desc, code.n_size, masks, [records[i] for i in members]))
 
     for i, entry in enumerate(desc.candidates[: desc.num_cand]):
         alternative = osd.alternatives.get(i)
@@ -157,13 +159,27 @@ def decode_job(desc, values, cces_arrived, flags, ring_index, osd_threshold=0, o
                     osd_attempts=osd.attempts, osd_passes=osd.passes)
     if desc.dup_enable:
         status.duplicates = remove_duplicates(records, desc.candidates[: desc.num_cand])
-    return JobResult(records, status, len(groups), osd.alternatives, bool(osd.alternatives))
+    return JobResult(records, status, len(groups), osd.alternatives, bool(osd.alternatives),
+                     osd.cycles)
+
+
+def attempt_cost(desc, n_size, masks, records):
+    """Left side of the admission test at elapsed 0, reserve included."""
+    attempt_mask = 0
+    for mask, record in zip(masks, records):
+        if record.outcome != PASS:
+            attempt_mask |= mask & desc.osd_rnti_mask
+    rntis = bin(attempt_mask).count("1")
+    return OSD_START_CYCLES + 2 * n_size + rntis * (n_size + OSD_RNTI_CYCLES) + OSD_RESERVE_CYCLES
 
 
 # Attempts that fit are charged against a budget the model cannot time, so any budget other than 0
 # or at least this one gives both records of every eligible decode. A scenario may lower it for a
 # job whose every attempt it can bound.
 SURE_OSD_BUDGET = 1 << 24
+OSD_START_CYCLES = 256
+OSD_RNTI_CYCLES = 64
+OSD_RESERVE_CYCLES = 512
 
 
 class OsdTally:
@@ -175,18 +191,23 @@ class OsdTally:
         self.passes = 0
         self.alternatives = {}
         self.decodes = 0
+        self.cycles = []
 
-    def add(self, members, records, attempted, skipped, budget):
+    def add(self, members, records, attempted, skipped, budget, cost):
         if attempted is None:
             return
         self.decodes += 1
-        primary, other = (skipped, None) if budget == 0 else (attempted, skipped)
+
+        # elapsed is never negative, so an attempt that costs more than the whole budget never starts
+        refused = budget == 0 or cost > budget
+        primary, other = (skipped, None) if refused else (attempted, skipped)
         if other is not None and budget < self.sure_budget:
             for i, record in zip(members, other):
                 if record is not None:
                     self.alternatives[i] = (record, self.decodes)
         if primary is attempted:
             self.attempts += 1
+            self.cycles.append(cost - OSD_RESERVE_CYCLES)
         for i, record in zip(members, primary):
             if record is not None:
                 records[i] = record

@@ -272,6 +272,28 @@ def test_job_budget_forms():
     assert 4 not in result.alternatives
 
 
+def test_budget_under_the_attempt_cost_refuses_for_sure():
+    rng = named_rng("osd_job_cost")
+    rntis = [0x1111, 0x2222]
+    values, _ = lost_frame_values(rng, rntis[1])
+    entries = [(0, 0, 56, 0x3), (2, 1, 56, 0x3)]
+    cheap = 256 + 2 * build_code(56, 0).n_size + 2 * (build_code(56, 0).n_size + 64) + 512
+    costly = 256 + 2 * build_code(56, 1).n_size + 2 * (build_code(56, 1).n_size + 64) + 512
+    assert cheap < costly
+
+    # the AL1 attempt may fit, the AL2 one never does
+    result = decode_job(osd_job(entries, rntis, cheap), values, 8, 0, 0, DEFAULT_THRESHOLD,
+                        DEFAULT_FLOOR)
+    assert 0 in result.alternatives and 1 not in result.alternatives
+    assert result.records[1].osd_skipped and result.status.osd_attempts == 1
+    assert result.attempt_cycles == [cheap - 512]
+
+    result = decode_job(osd_job(entries, rntis, cheap - 1), values, 8, 0, 0, DEFAULT_THRESHOLD,
+                        DEFAULT_FLOOR)
+    assert not result.alternatives and not result.loose
+    assert all(r.osd_skipped for r in result.records) and result.status.osd_attempts == 0
+
+
 def test_job_eligibility():
     rng = named_rng("osd_job_eligibility")
     rntis = [0x1111, 0x2222]
