@@ -79,7 +79,9 @@ a key says otherwise, and ``#`` starts a comment.
    decode's group number. The line must equal DATA or OTHER under MASK, and
    every line of one group must take the same form. The status record's
    passes, OSD attempts and OSD passes of such a job are masked out, and so
-   are ``CNT_PASSES``, ``CNT_OSD_ATTEMPTS`` and ``CNT_OSD_PASSES``.
+   are ``CNT_PASSES``, ``CNT_OSD_ATTEMPTS`` and ``CNT_OSD_PASSES``. The
+   lines of a job cut by a reset in decode (below) use the same fields, with
+   the untouched line as OTHER and a group of their own each.
 
 ``expect_regs.txt``
    ``OFFSET VALUE MASK`` per line, read and compared at the end of the run.
@@ -110,10 +112,17 @@ The model predicts results from the order of beats and events alone. A
 scenario keeps every ``gap`` inside an occasion either below half of
 ``STREAM_TIMEOUT`` or above twice it, never resets while a job could be
 completing, and posts a tail only after the errors and memory writes that the
-fetch must see. The one exception is a reset during write-back, placed by
-``wait_writes`` and ``wait_answers`` on the first job to write its records.
-That job's record and status lines are left out of ``expect.hex``, and every
-later job is compared in full. At each ``reset`` step the testbench prints
+fetch must see. There are two exceptions. The first is a reset during
+write-back, placed by ``wait_writes`` and ``wait_answers`` on the first job
+to write its records. That job's record and status lines are left out of
+``expect.hex``, and every later job is compared in full. The second is a
+reset in decode, placed by ``wait_stream`` at the last beat of the only job
+posted and a ``wait_cycles`` delay. Records are written only after the job's
+last outcome is final, so each of its record and status lines must either
+equal the model's or keep its fill. None of the job's records may depend on the
+budget, and the next occasion's first
+beat must come at least 1,000 cycles after the reset, so that the block
+cannot have taken it. At each ``reset`` step the testbench prints
 the writes and reads open in the memory model and fails the test when fewer
 are open than the preceding wait steps asked for, so a reset that misses its
 window cannot pass. The model refuses to write a folder that breaks these

@@ -1,6 +1,7 @@
 from dataclasses import dataclass, field
 
 from .construct import CCE_VALUES
+from .duplicates import forms_pair
 from .job import decode_job, header_fault, malformed_status, soft_values_from_beats
 from .layout import (COMPLETION_MALFORMED, DESCRIPTOR_BYTES, FLAG_OVERRUN, FLAG_SYNC, FLAG_TIMEOUT,
                      FLAG_UNDERRUN, FLAG_WRITE_ERROR, PASS, RECORD_BYTES, STREAM_FLAGS, Descriptor)
@@ -38,6 +39,8 @@ ERROR_WRITE = 3
 
 # a gap this close to the timeout could go either way once stalls are added
 TIMEOUT_MARGIN = 2
+# cycles that a reset in decode keeps clear of the next beat
+DECODE_RESET_MARGIN = 1000
 
 
 class ScenarioError(Exception):
@@ -102,6 +105,8 @@ class Block:
         self.beat_limit = None
         self.writes_point = None  # writes open at the next reset, which cuts a job in write-back
         self.reads_point = 0
+        self.stream_point = None  # beats taken before a reset that cuts the last job in decode
+        self.cycles_after_point = 0
         self.alternatives = {}  # line address: (skipped form, decode group)
         self.loose_status = set()
         self.osd_groups = 0
@@ -391,6 +396,7 @@ class Block:
                                 self.osd_floor, self.setup.get("osd_sure_budget"))
             result_records = result.records
             status = result.status
+            self._check_duplicate_forms(desc, result)
             self._note_alternatives(result, result_addr, status_addr)
 
         if self.writes_point is not None:
@@ -421,6 +427,16 @@ class Block:
         if write_error or status_error:
             self._halt(ERROR_WRITE, index)
         self.log.append(JobLog(index, desc, "MALFORMED" if fault else "OK", result_records, status))
+
+    def _check_duplicate_forms(self, desc, result):
+        # Duplicate removal is modelled on the attempted form only, so it must not depend on the form.
+        if not desc.dup_enable:
+            return
+        entries = desc.candidates[: desc.num_cand]
+        for i, (record, _) in result.alternatives.items():
+            if forms_pair(result.records, entries, i, result.records[i]) or forms_pair(
+                    result.records, entries, i, record):
+                raise ScenarioError(f"candidate {i} takes part in duplicate removal in one OSD form")
 
     def _note_alternatives(self, result, result_addr, status_addr):
         """Record lines that may take the OSD-skipped form instead, one group per decode."""
@@ -475,9 +491,50 @@ class Block:
         self.log.append(JobLog(index, desc, "CUT_IN_WRITEBACK", records, status))
         raise _ResetPoint()
 
+    def _cut_in_decode(self):
+        """Reset point after the last posted job's occasion. Each of its lines is either untouched
+        or the model's, since the reset may come before or during its write-back."""
+        if not (self.enable and self._posted_jobs() == 1):
+            raise ScenarioError("a reset in decode needs exactly one job posted, the one to cut")
+        if self.completed_jobs != self.confirmed_jobs:
+            raise ScenarioError("a job may or may not complete before the reset")
+        saved = dict(self.memory)
+        try:
+            self._run_job()
+        except _Blocked:
+            raise ScenarioError("stream ends before the reset point")
+        entry = self.log[-1]
+        if entry.status is None or entry.outcome != "OK":
+            raise ScenarioError("a reset in decode needs a job that decodes")
+        if self.position != self.stream_point:
+            raise ScenarioError(f"the cut job's occasion ends at beat {self.position}, "
+                                f"not at the wait_stream point {self.stream_point}")
+        if (self.position < len(self.beats)
+                and self.beats[self.position].gap_before < self.cycles_after_point + DECODE_RESET_MARGIN):
+            raise ScenarioError("the next occasion may start before the reset")
+
+        desc = entry.descriptor
+        result_addr = desc.result_addr & self.addr_mask
+        status_addr = desc.status_addr & self.addr_mask
+        lines = [result_addr + offset for offset in range(0, RECORD_BYTES * len(entry.records), 16)]
+        lines += [status_addr, status_addr + 16]
+        if status_addr in self.loose_status or any(line in self.alternatives for line in lines):
+            raise ScenarioError("the job cut in decode has records that depend on the OSD budget")
+        for line in lines:
+            self.alternatives[line] = (saved.get(line, bytes(16)), self.osd_groups)
+            self.osd_groups += 1
+        entry.outcome = "CUT_IN_DECODE"
+
     def _reset(self):
+        if self.beat_limit is None and self.writes_point is None and self.stream_point is not None:
+            self._cut_in_decode()
+            self.stream_point = None
+            self.log.append(JobLog(self.head, None, "RESET"))
+            self._reset_state()
+            self._apply_setup()
+            return
         if self.beat_limit is None and self.writes_point is None:
-            raise ScenarioError("reset needs a wait_beats or wait_writes before it")
+            raise ScenarioError("reset needs a wait_beats, wait_writes or wait_stream before it")
         try:
             while True:
                 if not (self.enable and self._has_posted_job()):
@@ -531,7 +588,12 @@ class Block:
                 self.reads_point = args[0]
             elif name == "reset":
                 self._reset()
-            elif name in ("wait_cycles", "wait_stream", "forbid_fetch", "allow_fetch"):
+            elif name == "wait_stream":
+                self.stream_point = args[0]
+                self.cycles_after_point = 0
+            elif name == "wait_cycles":
+                self.cycles_after_point += args[0]
+            elif name in ("forbid_fetch", "allow_fetch"):
                 pass
             elif name == "read_reg":
                 if args[1] is None:

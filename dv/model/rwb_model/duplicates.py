@@ -39,3 +39,9 @@ def remove_duplicates(records, entries):
             record.kept_index = min(winners)
             removed += 1
     return removed
+
+
+def forms_pair(records, entries, index, record):
+    """True when record, standing at index, would make a duplicate pair with another record."""
+    return any(j != index and is_duplicate_pair(record, other, entries[index], entries[j])
+               for j, other in enumerate(records))

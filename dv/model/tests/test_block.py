@@ -228,6 +228,49 @@ def test_reset_in_writeback_timing_dependent_runs_are_refused(events):
         writeback_run(events)
 
 
+# RESET IN DECODE
+def decode_cut_run(events, gap=2000, descs=None):
+    cut = descriptor(entries=((0, 0, 40, 1), (1, 0, 40, 1)))
+    after = descriptor(job_tag=0x0201, result_addr=RESULT + 0x200, status_addr=STATUS + 64)
+    image = after.to_bytes()
+    rewrite = [("write_mem", RING + offset, image[offset: offset + 16]) for offset in range(0, 256, 16)]
+    later = occasion_beats(2)
+    later[0].gap_before = gap
+    memory_areas = [RESULT + 16 * i for i in range(4)] + [STATUS, STATUS + 16]
+    block = run(descs or [cut], occasion_beats(2) + later, events=list(events) + rewrite + [("tail", 1)],
+                tail=0)
+    return block, memory_areas
+
+
+def test_reset_in_decode_leaves_each_line_written_or_untouched():
+    events = [("tail", 1), ("wait_stream", 14), ("wait_cycles", 500), ("reset",)]
+    block, lines = decode_cut_run(events)
+    assert [entry.outcome for entry in block.log] == ["CUT_IN_DECODE", "RESET", "OK"]
+    assert status_of(block, 2).job_tag == 0x0201 and status_of(block, 2).flags == 0
+    groups = {block.alternatives[line][1] for line in lines}
+    assert len(groups) == len(lines)
+    assert all(block.alternatives[line][0] == bytes(16) for line in lines)
+    assert block.read_reg(0x01C) == 1 and block.read_reg(0x040) == 1
+
+
+@pytest.mark.parametrize("events, gap", [
+    ([("tail", 1), ("wait_stream", 14), ("wait_cycles", 1500), ("reset",)], 2000),
+    ([("tail", 1), ("wait_stream", 10), ("reset",)], 2000),
+    ([("tail", 1), ("wait_stream", 28), ("reset",)], 2000),
+    ([("wait_stream", 14), ("reset",)], 2000),
+])
+def test_reset_in_decode_timing_dependent_runs_are_refused(events, gap):
+    with pytest.raises(ScenarioError):
+        decode_cut_run(events, gap)
+
+
+def test_reset_in_decode_needs_the_cut_job_alone():
+    second = descriptor(job_tag=0x0102, result_addr=RESULT + 0x100, status_addr=STATUS + 32)
+    events = [("tail", 2), ("wait_stream", 14), ("reset",)]
+    with pytest.raises(ScenarioError):
+        decode_cut_run(events, descs=[descriptor(), second])
+
+
 def test_record_bursts_split_at_the_last_record_and_4_kib():
     assert record_bursts(0x2000, 9) == [(0x2000, 16), (0x2100, 2)]
     assert record_bursts(0x2FC0, 10) == [(0x2FC0, 4), (0x3000, 16)]

@@ -1,7 +1,10 @@
 import numpy as np
+import pytest
 
+from rwb_model.block import Block, ScenarioError
 from rwb_model.duplicates import remove_duplicates
-from rwb_model.layout import FAIL, PASS, CandidateEntry, Record
+from rwb_model.job import JobResult
+from rwb_model.layout import FAIL, PASS, CandidateEntry, Descriptor, Record
 
 
 def passed(payload=(1, 0, 1, 1), confidence=100, rnti_index=0, osd=0, outcome=PASS):
@@ -51,3 +54,19 @@ def test_pairs_that_are_not_duplicates():
         records = [passed(confidence=10), second]
         assert remove_duplicates(records, entries((0, 3, 4), (0, 4, 4))) == 0
         assert records[0].duplicate == 0
+
+
+def test_an_osd_form_in_a_pair_is_refused():
+    shapes = entries((0, 3, 4), (0, 4, 4), (8, 0, 4))
+    desc = Descriptor(num_cand=3, dup_enable=1, candidates=shapes)
+    osd_pass = passed(confidence=0, osd=1)
+    skipped = Record(outcome=FAIL, osd_skipped=1)
+    block = Block({}, {}, [], [])
+    alone = JobResult(records=[passed(), passed(payload=(0, 0, 0, 1)), osd_pass],
+                      alternatives={2: (skipped, 1)})
+    block._check_duplicate_forms(desc, alone)
+    paired = JobResult(records=[passed(), osd_pass, passed()], alternatives={1: (skipped, 1)})
+    with pytest.raises(ScenarioError):
+        block._check_duplicate_forms(desc, paired)
+    desc.dup_enable = 0
+    block._check_duplicate_forms(desc, paired)
