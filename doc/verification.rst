@@ -97,14 +97,22 @@ Which candidates of an aborted job end ABORTED depends on timing, so the
 model cannot write their records. An abort test instead describes the run
 without the aborts, and the testbench checks the jobs in
 ``abortable_jobs`` by rule. Each record of such a job must either equal the
-model's record or be ABORTED, with words 0 to 6 zero apart from the outcome
-(4) and word 7 holding only ``dci_size`` and ``al_log2`` from the
-descriptor. The status record must either equal the model's, with no ABORTED
-record in the job, or have completion ABORTED. An ABORTED status keeps the
-model's tag, flags, check code, check index and ``num_cand``, counts exactly
-the PASS records that were written, and may show fewer CCEs arrived than the
-model. ``CNT_PASSES`` is masked in ``expect_regs.txt`` for these tests, and
-the testbench compares it with the PASS records found in memory. Every other
+model's record, in either form where the budget decides, or be ABORTED, with
+words 0 to 6 zero apart from the outcome (4) and word 7 holding only
+``dci_size`` and ``al_log2`` from the descriptor. The status record must
+either equal the model's, with no ABORTED record in the job, or have
+completion ABORTED. An ABORTED status keeps the model's tag, flags, check
+code, check index and ``num_cand``, counts exactly the PASS records, the OSD
+passes and the duplicates that were written, shows at most the model's OSD
+attempts, and may show fewer CCEs arrived than the model. ABORTED records
+take no part in duplicate removal, so a kept record that ends ABORTED
+clears its partner's flag. The testbench therefore compares the
+``duplicate`` flag and kept index of such a job's records with the
+duplicate removal that it redoes over the PASS records left, and every
+other field with the model. ``CNT_PASSES`` is masked in
+``expect_regs.txt`` for these tests, and the testbench compares it with the
+PASS records found in memory. An abort that can meet an OSD attempt also
+masks ``CNT_OSD_ATTEMPTS`` and ``CNT_OSD_PASSES``. Every other
 job is compared line by line as usual, so a job that follows an abort shows
 whether the stream was dropped up to the next ``tuser`` beat.
 

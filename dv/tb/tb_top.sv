@@ -978,12 +978,66 @@ module tb_top;
     end
   endfunction
 
+  // DUPLICATE REMOVAL OVER THE RECORDS LEFT
+  localparam int unsigned DUPLICATE_BIT = 37;
+  localparam int unsigned KEPT_INDEX_LOW = 96;
+
+  function automatic bit kept_before(logic [127:0] winner, logic [127:0] loser,
+                                     int unsigned winner_index, int unsigned loser_index);
+    if (winner[36] != loser[36]) return !winner[36];
+    if (winner[91:80] != loser[91:80]) return winner[91:80] > loser[91:80];
+    return winner_index < loser_index;
+  endfunction
+
+  function automatic void check_duplicate_flag(
+      int unsigned index, int unsigned candidate, int unsigned candidates, bit dup_enable,
+      logic [127:0] lines_seen[MAX_CANDIDATES][2], bit left[MAX_CANDIDATES]);
+    logic [31:0] entry = memory_word(descriptor_address(index) + 64 + 4 * candidate);
+    logic [127:0] first = lines_seen[candidate][0];
+    logic [127:0] second = lines_seen[candidate][1];
+    bit removed = 1'b0;
+    logic [5:0] kept = '0;
+    if (!left[candidate] && !second[DUPLICATE_BIT]) return;
+    for (int unsigned other = 0; other < candidates && left[candidate] && dup_enable; other++) begin
+      logic [31:0] other_entry = memory_word(descriptor_address(index) + 64 + 4 * other);
+      int unsigned start = 32'(entry[7:0]);
+      int unsigned other_start = 32'(other_entry[7:0]);
+      bit ranked = kept_before(lines_seen[other][1], second, other, candidate);
+      if (other == candidate || !left[other] || !ranked || other_entry[23:16] != entry[23:16] ||
+          other_entry[10:8] == entry[10:8] || lines_seen[other][1][42:40] != second[42:40] ||
+          lines_seen[other][0] != first || lines_seen[other][1][31:0] != second[31:0] ||
+          other_start >= start + (1 << entry[10:8]) || start >= other_start + (1 << other_entry[10:8]))
+        continue;
+      if (!removed) kept = 6'(other);
+      removed = 1'b1;
+    end
+    if (second[DUPLICATE_BIT] != removed || (removed && second[KEPT_INDEX_LOW+:6] != kept)) begin
+      memory_mismatches++;
+      fail($sformatf(
+           "job %0d record %0d has duplicate %0d kept %0d, the records left give duplicate %0d kept %0d",
+           index,
+           candidate,
+           second[DUPLICATE_BIT],
+           second[KEPT_INDEX_LOW+:6],
+           removed,
+           kept
+           ));
+    end
+  endfunction
+
   // A record matches the model or is ABORTED with only its size and level kept.
+  // ABORTED records take no part in duplicate removal, so the duplicate flag
+  // and kept index are taken from the records left rather than from the model.
   function automatic void check_abortable_job(int unsigned index);
     job_t job = ring_job(index);
     bit must_abort = setup["aborted_jobs"][index];
+    bit dup_enable = memory_word(descriptor_address(index) + 4) [9];
     int unsigned aborted = 0;
     int unsigned passes = 0;
+    int unsigned osd_passes = 0;
+    int unsigned duplicates = 0;
+    logic [127:0] lines_seen[MAX_CANDIDATES][2];
+    bit left[MAX_CANDIDATES];  // PASS records that are not ABORTED
     expect_line_t first;
     expect_line_t second;
     logic [127:0] status_first;
@@ -996,9 +1050,19 @@ module tb_top;
       logic [127:0] aborted_second = {
         5'b0, entry[10:8], entry[23:16], 16'b0, 32'b0, 28'b0, OUTCOME_ABORTED, 32'b0
       };
+      logic [127:0] seen_first = u_mem.peek(address);
+      logic [127:0] seen_second = u_mem.peek(address + 16);
       if (!expected_line(address, first) || !expected_line(address + 16, second)) return;
-      if (line_matches(first) && line_matches(second)) begin
-        if (u_mem.peek(address + 16) [35:32] == OUTCOME_PASS) passes++;
+      lines_seen[candidate][0] = seen_first;
+      lines_seen[candidate][1] = seen_second;
+      left[candidate] = 1'b0;
+      second.mask[DUPLICATE_BIT] = 1'b0;
+      second.mask[KEPT_INDEX_LOW+:6] = '0;
+      if (expected_form(first, seen_first) && expected_form(second, seen_second)) begin
+        left[candidate] = seen_second[35:32] == OUTCOME_PASS;
+        if (seen_second[35:32] == OUTCOME_PASS) passes++;
+        if (seen_second[35:32] == OUTCOME_PASS && seen_second[36]) osd_passes++;
+        if (seen_second[DUPLICATE_BIT]) duplicates++;
       end else if (u_mem.peek(address) == '0 && u_mem.peek(address + 16) == aborted_second) begin
         aborted++;
       end else begin
@@ -1019,6 +1083,9 @@ module tb_top;
       end
     end
     aborted_records += aborted;
+    for (int unsigned candidate = 0; candidate < job.candidates && job.header_ok; candidate++) begin
+      check_duplicate_flag(index, candidate, job.candidates, dup_enable, lines_seen, left);
+    end
 
     if (!expected_line(
             job.status_address, first
@@ -1034,18 +1101,22 @@ module tb_top;
       expected_word[18:16] = COMPLETION_ABORTED;
       if (status_first[31:0] !== expected_word || status_first[55:32] !== first.data[55:32] ||
           status_first[63:56] > first.data[63:56] || status_first[71:64] != 8'(passes) ||
-          status_first[95:72] !== first.data[95:72] ||
+          status_first[79:72] > first.data[79:72] || status_first[87:80] != 8'(osd_passes) ||
+          status_first[95:88] != 8'(duplicates) ||
           ((status_second ^ second.data) & second.mask) != '0) begin
         memory_mismatches++;
         fail($sformatf(
-             "job %0d aborted status %h %h, expected %h %h with %0d passes and at most %0d CCEs",
+             "job %0d aborted status %h %h, expected %h %h with %0d passes, %0d OSD passes, %0d duplicates, at most %0d CCEs and %0d OSD attempts",
              index,
              status_second,
              status_first,
              second.data,
              first.data,
              passes,
-             first.data[63:56]
+             osd_passes,
+             duplicates,
+             first.data[63:56],
+             first.data[79:72]
              ));
       end
     end else if (must_abort || aborted != 0 || !line_matches(first) || !line_matches(second)) begin
