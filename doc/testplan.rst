@@ -64,8 +64,13 @@ Model self-tests
   one, a frame at 8 dB recovered exactly, a flipped most reliable position
   repaired by order 1, all-zero soft values rejected by the floor, the
   stable sort on tied reliabilities, and the job rules (eligibility, the
-  member's lowest passing score, budget 0, a budget that fits, and both
-  forms in between).
+  member's lowest passing score, budget 0, a budget that fits, both
+  forms in between, and an attempt that costs more than the whole budget
+  refused for sure);
+- a reset in decode: each line of the cut job either written by the model or
+  untouched, and the runs refused where the reset could meet another job,
+  a beat of the next occasion or the cut job's own stream, and an OSD form
+  that would change duplicate removal refused.
 
 Unit benches
 ------------
@@ -247,6 +252,24 @@ Top-level scenarios
    * - ``dup_disabled``
      - the occasions of the three runs above under ``dup_enable`` = 0, with
        no record flagged
+   * - ``traffic_jobs``
+     - four random jobs per seed (seeds 1 to 3) with OSD enabled at the
+       threshold 1,664 and floor 128, ``dup_enable`` set, random stalls on
+       every channel and random memory latency. Each seed has a budget of
+       0 or below every attempt's cost, one between 4,000 and 30,000, and one
+       open budget whose job also holds an AL1 DCI of 56 bits that only OSD
+       recovers. One job has 48 candidates, and at least one holds a DCI at
+       AL16 that its AL8 candidate on the same first CCE also decodes
+   * - ``traffic_abort``
+     - up to two random jobs, then a job of eight RNTIs and short DCIs with an
+       open budget, aborted at a random cycle inside its OSD attempts, then
+       one or two jobs compared exactly (seeds 1 and 2). Every job holds a
+       DCI at AL8 and AL16, and the aborted one is checked by the abort
+       rules
+   * - ``traffic_reset``
+     - as ``traffic_abort`` with a reset in place of the abort. Each line of
+       the cut job is either written as the model gives it or untouched, and
+       one or two new jobs then run from slot 0 (seeds 1 and 2)
    * - ``abort_idle``
      - abort with no job held, while enabled and while disabled with a
        descriptor posted, each followed by stray beats (one with ``tlast``)

@@ -127,10 +127,10 @@ to write its records. That job's record and status lines are left out of
 reset in decode, placed by ``wait_stream`` at the last beat of the only job
 posted and a ``wait_cycles`` delay. Records are written only after the job's
 last outcome is final, so each of its record and status lines must either
-equal the model's or keep its fill. None of the job's records may depend on the
-budget, and the next occasion's first
-beat must come at least 1,000 cycles after the reset, so that the block
-cannot have taken it. At each ``reset`` step the testbench prints
+equal the model's or keep its fill. None of the job's records may depend on
+the budget, and the next occasion's first beat must come at least 1,000
+cycles after the reset, so that the block cannot have taken it. At each
+``reset`` step the testbench prints
 the writes and reads open in the memory model and fails the test when fewer
 are open than the preceding wait steps asked for, so a reset that misses its
 window cannot pass. The model refuses to write a folder that breaks these

@@ -1197,3 +1197,4 @@ def reset_in_writeback(s):
                    "and descriptor 1 run on the next two occasions")
 
 from . import osd_scenarios  # noqa: E402,F401  registers the OSD scenarios
+from . import traffic_scenarios  # noqa: E402,F401  registers the random traffic scenarios
