@@ -109,7 +109,7 @@ pytest, at the versions that `.ci/run` installs.
 | OSD false alarms on noise-only candidates, 100,000 per pair, AL 1, 4, 16, 40 and 56 bits | at most 1 in 10,000 | at most 8 in 100,000 (AL1, 56 bits, eight RNTIs), 0 elsewhere | `make osd-targets` |
 | Frames lost by list decoding that OSD recovers, at list decoding's 10% BLER | at least 20% | 21.7% at AL1 with 56 bits, 0% at the other five pairs | `make osd-targets` |
 | Worst setup slack at 2,353 ps, slow corner, whole design, synthesis only | 0 ps or more | +30.6 ps with an ideal clock, +3 ps against the synthesis layout estimate (774,962 cells) | `make synth` |
-| Top-level tests against the model | all pass | 73 of 73 (67 in the simulator, 6 also in Verilator) | `make test` |
+| Top-level tests against the model | all pass | 82 of 82 (74 in the simulator, 8 also in Verilator) | `make test` |
 | Line and branch coverage of `rtl/` | 90% each | not measured since the fast nodes and OSD landed (99.2% of lines and 97.5% of branches before) | `make coverage` |
 | Formal proofs (6 units, 8 proofs and their cover runs) | all pass | all pass | `make formal` |
 | Mutants | each killed or proved equivalent, at most 2 waived | 42 rows: 35 killed, 4 proved equivalent by eqy, 2 waived (M013, M048), 1 open (M045) | `make mutants` |
@@ -138,9 +138,15 @@ no make target yet and have not been run.
   invariant is proved only for the first pass, at four message rows.
 - For a budget between 0 and one that fits every attempt, the model gives
   both forms of each OSD-eligible record and the testbench accepts either,
-  because which attempts fit depends on timing. The model applies duplicate
-  removal to the attempted form only, and has no rule for an abort that
-  meets an OSD attempt or duplicate removal, so no test combines these.
+  because which attempts fit depends on timing. Only an attempt that costs
+  more than the whole budget is known to be refused. The model applies
+  duplicate removal to the attempted form only, and refuses a scenario in
+  which the form would change it.
+- Whether an abort or a reset of the random traffic tests meets a running
+  OSD attempt is aimed by the admission rule's cycle counts, not checked by
+  the test itself. The aim keeps the abort clear of list decoding, so the
+  case of a kept duplicate that ends ABORTED is checked by rule but has not
+  been seen.
 - The noise-only and all-zero false-alarm counts no longer tell a
   selection key that ranks dead paths last (design review R13) from the
   specified one, because with fast nodes both give no false pass. The decode
