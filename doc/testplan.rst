@@ -256,16 +256,16 @@ Top-level scenarios
      - four random jobs per seed (seeds 1 to 3) with OSD enabled at the
        threshold 1,664 and floor 128, ``dup_enable`` set, random stalls on
        every channel and random memory latency. Each seed has a budget of
-       0 or below every attempt's cost, one between 4,000 and 30,000, and one
-       open budget whose job also holds an AL1 DCI of 56 bits that only OSD
+       0 or under 4,000 cycles, where most attempts cost more than the whole
+       budget, one between 4,000 and 30,000, and one open budget whose job also holds an AL1 DCI of 56 bits that only OSD
        recovers. One job has 48 candidates, and at least one holds a DCI at
        AL16 that its AL8 candidate on the same first CCE also decodes
    * - ``traffic_abort``
      - up to two random jobs, then a job of eight RNTIs and short DCIs with an
-       open budget, aborted at a random cycle inside its OSD attempts, then
-       one or two jobs compared exactly (seeds 1 and 2). Every job holds a
-       DCI at AL8 and AL16, and the aborted one is checked by the abort
-       rules
+       open budget, aborted at a random cycle aimed inside its OSD attempts,
+       then one or two jobs compared exactly (seeds 1 and 2). The aborted
+       job and the jobs after it each hold a DCI at AL8 and AL16, and the
+       aborted one is checked by the abort rules
    * - ``traffic_reset``
      - as ``traffic_abort`` with a reset in place of the abort. Each line of
        the cut job is either written as the model gives it or untouched, and
