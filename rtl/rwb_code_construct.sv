@@ -31,13 +31,6 @@ module rwb_code_construct
     output pos_row_t    [  PosLanes-1:0] cc_dec_pos
 );
 
-  localparam int unsigned WalkLanes = 8;
-  localparam int unsigned WalkRowW = 7;  // 1024 entries, 8 a row
-  localparam int unsigned EntryW = 10;
-  localparam int unsigned BlockW = 5;
-  localparam int unsigned PermPairW = 7;
-  localparam int unsigned PermDepth = MaxK / 2;
-  localparam int unsigned PermAddrW = $clog2(PermDepth);
   localparam int unsigned MapAddrW = PosW - 1;  // pair of positions
   localparam int unsigned RowAddrW = $clog2(MaxA);
   localparam int unsigned MinPadded = 12;
@@ -74,17 +67,6 @@ module rwb_code_construct
   function automatic logic [CrcW-1:0] bit_reverse(input logic [CrcW-1:0] value);
     for (int unsigned bit_index = 0; bit_index < CrcW; bit_index++) begin
       bit_reverse[bit_index] = value[CrcW-1-bit_index];
-    end
-  endfunction
-
-  function automatic pos_entry_t classify(input logic [KW-1:0] source,
-                                          input logic [SizeW-1:0] dci_size,
-                                          input logic [SizeW-1:0] a_padded);
-    classify = '{kind: POS_FROZEN, index: '0};
-    if (source >= KW'(a_padded)) begin
-      classify = '{kind: POS_CRC, index: 8'(source - KW'(a_padded))};
-    end else if (source < KW'(dci_size)) begin
-      classify = '{kind: POS_PAYLOAD, index: 8'(source)};
     end
   endfunction
 
@@ -270,391 +252,75 @@ module rwb_code_construct
     end
   end
 
-  // RELIABILITY WALK
-  logic                             walk_issue_q;
-  logic [ WalkRowW-1:0]             walk_row_q;
-  logic [       KW-1:0]             walk_remaining_q;
-  logic [WalkLanes-1:0][EntryW-1:0] walk_rom_index;
-  logic [WalkLanes-1:0][EntryW-1:0] walk_rom_position;
-  logic                             walk_valid_w1;
-  logic [WalkLanes-1:0][EntryW-1:0] walk_position_w1;
-  logic [WalkLanes-1:0][BlockW-1:0] walk_block_w1;
-  logic [WalkLanes-1:0][BlockW-1:0] walk_block_inverse_w1;
-  logic [WalkLanes-1:0]             walk_eligible_w1;
-  logic                             walk_valid_w2;
-  logic [WalkLanes-1:0]             walk_eligible_w2;
-  logic [WalkLanes-1:0][  PosW-1:0] walk_position_w2;
-  logic [WalkLanes-1:0]             walk_accept_w2;
-  logic [          3:0]             walk_found_w2;
-  logic                             walk_valid_w3;
-  logic [WalkLanes-1:0]             walk_accept_w3;
-  logic [WalkLanes-1:0][  PosW-1:0] walk_position_w3;
-  logic                             walk_issue_en;
+  // CODE
+  construct_code_t code;
 
-  assign walk_issue_en = walk_start || walk_issue_q;
+  assign code = '{
+          k: k_q,
+          e: e_q,
+          n_log2: n_log2_q,
+          rm_mode: rm_mode_q,
+          puncture_count: puncture_count_q,
+          puncture_low: puncture_low_q,
+          subblock_shift: subblock_shift_q,
+          subblock_mask: subblock_mask_q,
+          dci_size: req_q.dci_size,
+          a_padded: a_padded_q
+      };
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      walk_issue_q <= 1'b0;
-    end else if (walk_issue_en) begin
-      walk_issue_q <= walk_start ||
-          ((walk_row_q != WalkRowW'(2 ** WalkRowW - 1)) && (walk_remaining_q != '0));
-    end
-  end
+  // WALK AND SCAN
+  construct_scan_t                 scan;
+  logic                            perm_even_re;
+  logic            [PermAddrW-1:0] perm_even_raddr;
+  logic            [       KW-1:0] perm_even_rdata;
+  logic                            perm_odd_re;
+  logic            [PermAddrW-1:0] perm_odd_raddr;
+  logic            [       KW-1:0] perm_odd_rdata;
 
-  always_ff @(posedge clk) begin
-    if (walk_start) begin
-      walk_row_q <= '0;
-    end else if (walk_issue_q) begin
-      walk_row_q <= walk_row_q + WalkRowW'(1);
-    end
-  end
-
-  for (genvar lane = 0; lane < WalkLanes; lane++) begin : g_walk_index
-    assign walk_rom_index[lane] = {~walk_row_q, 3'(WalkLanes - 1 - lane)};
-  end
-
-  rwb_construct_rom #(
-      .TABLE(ROM_RELIABILITY),
-      .PORTS(WalkLanes),
-      .WIDTH(EntryW)
-  ) u_reliability_rom (
-      .index(walk_rom_index),
-      .value(walk_rom_position)
+  rwb_construct_walk u_walk (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .cc_walk_start       (walk_start),
+      .cc_walk_clear       (params_size_en),
+      .cc_scan_start       (scan_start),
+      .cc_walk_code        (code),
+      .walk_cc_done        (walk_done),
+      .walk_cc_scan_done   (scan_done),
+      .walk_cc_scan        (scan),
+      .walk_perm_even_re   (perm_even_re),
+      .walk_perm_even_raddr(perm_even_raddr),
+      .perm_walk_even_rdata(perm_even_rdata),
+      .walk_perm_odd_re    (perm_odd_re),
+      .walk_perm_odd_raddr (perm_odd_raddr),
+      .perm_walk_odd_rdata (perm_odd_rdata)
   );
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      walk_valid_w1 <= 1'b0;
-      walk_valid_w2 <= 1'b0;
-      walk_valid_w3 <= 1'b0;
-    end else begin
-      walk_valid_w1 <= walk_issue_q;
-      walk_valid_w2 <= walk_valid_w1;
-      walk_valid_w3 <= walk_valid_w2;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (walk_issue_q) walk_position_w1 <= walk_rom_position;
-  end
-
-  // A position is inverted through the sub-block pattern to its k, which is compared with N - E
-  // or E.
-  for (genvar lane = 0; lane < WalkLanes; lane++) begin : g_walk_classify
-    logic [EntryW-1:0] rate_matched_index;
-    logic              in_range;
-    logic              pre_frozen;
-
-    assign walk_block_w1[lane] = BlockW'(walk_position_w1[lane] >> subblock_shift_q);
-    assign rate_matched_index = (EntryW'(walk_block_inverse_w1[lane]) << subblock_shift_q) |
-        (walk_position_w1[lane] & EntryW'(subblock_mask_q));
-    assign in_range = (walk_position_w1[lane] >> n_log2_q) == '0;
-
-    always_comb begin
-      unique case (rm_mode_q)
-        RM_PUNCTURE:
-        pre_frozen = (rate_matched_index < EntryW'(puncture_count_q)) ||
-            (walk_position_w1[lane] < EntryW'(puncture_low_q));
-        RM_SHORTEN: pre_frozen = (EW'(rate_matched_index) >= e_q);
-        default: pre_frozen = 1'b0;
-      endcase
-    end
-
-    assign walk_eligible_w1[lane] = in_range && !pre_frozen;
-  end
-
-  rwb_construct_rom #(
-      .TABLE(ROM_SUBBLOCK_INVERSE),
-      .PORTS(WalkLanes),
-      .WIDTH(BlockW)
-  ) u_walk_subblock_rom (
-      .index(walk_block_w1),
-      .value(walk_block_inverse_w1)
-  );
-
-  always_ff @(posedge clk) begin
-    if (walk_valid_w1) begin
-      walk_eligible_w2 <= walk_eligible_w1;
-      for (int unsigned lane = 0; lane < WalkLanes; lane++) begin
-        walk_position_w2[lane] <= PosW'(walk_position_w1[lane]);
-      end
-    end
-  end
-
-  // Only the first walk_remaining_q eligible lanes are taken, in lane order.
-  always_comb begin
-    walk_found_w2 = '0;
-    for (int unsigned lane = 0; lane < WalkLanes; lane++) begin
-      walk_accept_w2[lane] = walk_eligible_w2[lane] && (KW'(walk_found_w2) < walk_remaining_q);
-      walk_found_w2 = walk_found_w2 + 4'(walk_eligible_w2[lane]);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (walk_start) begin
-      walk_remaining_q <= k_q;
-    end else if (walk_valid_w2) begin
-      walk_remaining_q <= (KW'(walk_found_w2) < walk_remaining_q) ?
-          walk_remaining_q - KW'(walk_found_w2) : '0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (walk_valid_w2) begin
-      walk_accept_w3   <= walk_accept_w2;
-      walk_position_w3 <= walk_position_w2;
-    end
-  end
-
-  assign walk_done = !walk_issue_q && !walk_valid_w1 && !walk_valid_w2 && !walk_valid_w3;
-
-  // INFORMATION MASK
-  logic [MaxN-1:0] info_mask_q;
-  logic [MaxN-1:0] info_mask_set;
-  logic            info_mask_clear;
-  logic            info_mask_shift;
-  logic            info_mask_en;
-
-  always_comb begin
-    info_mask_set = '0;
-    for (int unsigned lane = 0; lane < WalkLanes; lane++) begin
-      if (walk_accept_w3[lane]) info_mask_set |= MaxN'(1) << walk_position_w3[lane];
-    end
-  end
-
-  assign info_mask_clear = params_size_en;
-  assign info_mask_en = info_mask_clear || walk_valid_w3 || info_mask_shift;
-
-  always_ff @(posedge clk) begin
-    if (info_mask_en) begin
-      if (info_mask_clear) begin
-        info_mask_q <= '0;
-      end else if (info_mask_shift) begin
-        info_mask_q <= info_mask_q >> 2;
-      end else begin
-        info_mask_q <= info_mask_q | info_mask_set;
-      end
-    end
-  end
 
   // INTERLEAVER COMPACTION
-  // Entries of at least 164 - K are kept in order and lowered by 164 - K. They are split into even
-  // and odd tables so that the scan can read two consecutive entries in one cycle.
-  logic                         perm_issue_q;
-  logic [PermPairW-1:0]         perm_pair_q;
-  logic [          1:0][KW-1:0] perm_rom_index;
-  logic [          1:0][KW-1:0] perm_rom_value;
-  logic [       KW-1:0]         perm_skip;
-  logic                         perm_valid_c1;
-  logic [          1:0]         perm_keep_c1;
-  logic [          1:0][KW-1:0] perm_value_c1;
-  logic [       KW-1:0]         perm_count_q;
-  logic [       KW-1:0]         perm_first_c1;
-  logic [       KW-1:0]         perm_second_c1;
-  logic                         perm_both_c1;
-  logic                         perm_any_c1;
-  logic                         perm_even_we;
-  logic [PermAddrW-1:0]         perm_even_waddr;
-  logic [       KW-1:0]         perm_even_wdata;
-  logic                         perm_odd_we;
-  logic [PermAddrW-1:0]         perm_odd_waddr;
-  logic [       KW-1:0]         perm_odd_wdata;
-  logic                         perm_issue_en;
-
-  assign perm_issue_en = walk_start || perm_issue_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      perm_issue_q <= 1'b0;
-    end else if (perm_issue_en) begin
-      perm_issue_q <= walk_start || (perm_pair_q != PermPairW'(PermDepth - 1));
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (walk_start) begin
-      perm_pair_q <= '0;
-    end else if (perm_issue_q) begin
-      perm_pair_q <= perm_pair_q + PermPairW'(1);
-    end
-  end
-
-  assign perm_rom_index[0] = {perm_pair_q, 1'b0};
-  assign perm_rom_index[1] = {perm_pair_q, 1'b1};
-  assign perm_skip = KW'(MaxK) - k_q;
-
-  rwb_construct_rom #(
-      .TABLE(ROM_INTERLEAVER),
-      .PORTS(2),
-      .WIDTH(KW)
-  ) u_interleaver_rom (
-      .index(perm_rom_index),
-      .value(perm_rom_value)
+  rwb_construct_interleave u_interleave (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .cc_perm_start       (walk_start),
+      .cc_perm_k           (k_q),
+      .perm_cc_done        (perm_done),
+      .walk_perm_even_re   (perm_even_re),
+      .walk_perm_even_raddr(perm_even_raddr),
+      .perm_walk_even_rdata(perm_even_rdata),
+      .walk_perm_odd_re    (perm_odd_re),
+      .walk_perm_odd_raddr (perm_odd_raddr),
+      .perm_walk_odd_rdata (perm_odd_rdata)
   );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      perm_valid_c1 <= 1'b0;
-    end else begin
-      perm_valid_c1 <= perm_issue_q;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (perm_issue_q) begin
-      for (int unsigned port = 0; port < 2; port++) begin
-        perm_keep_c1[port]  <= perm_rom_value[port] >= perm_skip;
-        perm_value_c1[port] <= perm_rom_value[port] - perm_skip;
-      end
-    end
-  end
-
-  assign perm_both_c1 = perm_valid_c1 && (&perm_keep_c1);
-  assign perm_any_c1 = perm_valid_c1 && (|perm_keep_c1);
-  assign perm_first_c1 = perm_keep_c1[0] ? perm_value_c1[0] : perm_value_c1[1];
-  assign perm_second_c1 = perm_value_c1[1];
-
-  assign perm_even_we = perm_count_q[0] ? perm_both_c1 : perm_any_c1;
-  assign perm_even_waddr = PermAddrW'((perm_count_q + KW'(1)) >> 1);
-  assign perm_even_wdata = perm_count_q[0] ? perm_second_c1 : perm_first_c1;
-  assign perm_odd_we = perm_count_q[0] ? perm_any_c1 : perm_both_c1;
-  assign perm_odd_waddr = PermAddrW'(perm_count_q >> 1);
-  assign perm_odd_wdata = perm_count_q[0] ? perm_first_c1 : perm_second_c1;
-
-  always_ff @(posedge clk) begin
-    if (walk_start) begin
-      perm_count_q <= '0;
-    end else if (perm_valid_c1) begin
-      perm_count_q <= perm_count_q + KW'(perm_keep_c1[0]) + KW'(perm_keep_c1[1]);
-    end
-  end
-
-  assign perm_done = !perm_issue_q && !perm_valid_c1;
-
-  // POSITION SCAN
-  // Information position j takes compacted entry j, read one cycle ahead.
-  logic                       scan_issue_q;
-  logic       [ MapAddrW-1:0] scan_pair_q;
-  logic       [       KW-1:0] scan_count_q;
-  logic       [          1:0] scan_info;
-  logic                       scan_even_re;
-  logic       [PermAddrW-1:0] scan_even_raddr;
-  logic       [       KW-1:0] scan_even_rdata;
-  logic                       scan_odd_re;
-  logic       [PermAddrW-1:0] scan_odd_raddr;
-  logic       [       KW-1:0] scan_odd_rdata;
-  logic                       scan_valid_s1;
-  logic       [ MapAddrW-1:0] scan_pair_s1;
-  logic       [          1:0] scan_info_s1;
-  logic                       scan_odd_s1;
-  logic       [       KW-1:0] scan_first_s1;
-  logic       [       KW-1:0] scan_second_s1;
-  pos_entry_t                 scan_entry_even_s1;
-  pos_entry_t                 scan_entry_odd_s1;
-  logic                       scan_last;
-  logic                       scan_issue_en;
-
-  assign scan_info = info_mask_q[1:0];
-  assign info_mask_shift = scan_issue_q;
-  assign scan_last = (scan_pair_q == MapAddrW'((n_size >> 1) - EW'(1)));
-  assign scan_issue_en = scan_start || scan_issue_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      scan_issue_q <= 1'b0;
-    end else if (scan_issue_en) begin
-      scan_issue_q <= scan_start || !scan_last;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (scan_start) begin
-      scan_pair_q  <= '0;
-      scan_count_q <= '0;
-    end else if (scan_issue_q) begin
-      scan_pair_q  <= scan_pair_q + MapAddrW'(1);
-      scan_count_q <= scan_count_q + KW'(scan_info[0]) + KW'(scan_info[1]);
-    end
-  end
-
-  // Each table is read only when one of its entries is used, so no read passes entry K - 1.
-  assign scan_even_re = scan_issue_q && (scan_count_q[0] ? (&scan_info) : (|scan_info));
-  assign scan_odd_re = scan_issue_q && (scan_count_q[0] ? (|scan_info) : (&scan_info));
-  assign scan_even_raddr = PermAddrW'((scan_count_q + KW'(1)) >> 1);
-  assign scan_odd_raddr = PermAddrW'(scan_count_q >> 1);
-
-  rwb_ram_1r1w #(
-      .DEPTH(PermDepth),
-      .WIDTH(KW)
-  ) u_perm_even (
-      .clk  (clk),
-      .we   (perm_even_we),
-      .waddr(perm_even_waddr),
-      .wdata(perm_even_wdata),
-      .re   (scan_even_re),
-      .raddr(scan_even_raddr),
-      .rdata(scan_even_rdata)
-  );
-
-  rwb_ram_1r1w #(
-      .DEPTH(PermDepth),
-      .WIDTH(KW)
-  ) u_perm_odd (
-      .clk  (clk),
-      .we   (perm_odd_we),
-      .waddr(perm_odd_waddr),
-      .wdata(perm_odd_wdata),
-      .re   (scan_odd_re),
-      .raddr(scan_odd_raddr),
-      .rdata(scan_odd_rdata)
-  );
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      scan_valid_s1 <= 1'b0;
-    end else begin
-      scan_valid_s1 <= scan_issue_q;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (scan_issue_q) begin
-      scan_pair_s1 <= scan_pair_q;
-      scan_info_s1 <= scan_info;
-      scan_odd_s1  <= scan_count_q[0];
-    end
-  end
-
-  assign scan_first_s1  = scan_odd_s1 ? scan_odd_rdata : scan_even_rdata;
-  assign scan_second_s1 = scan_odd_s1 ? scan_even_rdata : scan_odd_rdata;
-
-  always_comb begin
-    scan_entry_even_s1 = '{kind: POS_FROZEN, index: '0};
-    scan_entry_odd_s1  = '{kind: POS_FROZEN, index: '0};
-    if (scan_info_s1[0]) begin
-      scan_entry_even_s1 = classify(scan_first_s1, req_q.dci_size, a_padded_q);
-    end
-    if (scan_info_s1[1]) begin
-      scan_entry_odd_s1 =
-          classify(scan_info_s1[0] ? scan_second_s1 : scan_first_s1, req_q.dci_size, a_padded_q);
-    end
-  end
-
-  assign scan_done = !scan_issue_q && !scan_valid_s1;
 
   // CLASSIFIER FEED
   // Padding positions leave the scan as FROZEN, so the classifier counts them as frozen.
   logic [1:0] class_bits_s1;
 
-  assign class_bits_s1 = {
-    scan_entry_odd_s1.kind != POS_FROZEN, scan_entry_even_s1.kind != POS_FROZEN
-  };
+  assign class_bits_s1 = {scan.entry[1].kind != POS_FROZEN, scan.entry[0].kind != POS_FROZEN};
 
   rwb_node_classify u_node_classify (
       .clk                  (clk),
       .rst_n                (rst_n),
-      .cc_node_class_valid  (scan_valid_s1),
+      .cc_node_class_valid  (scan.valid),
       .cc_node_class        (class_bits_s1),
       .cc_node_start_valid  (nodes_start),
       .cc_node_start_slot   (req_q.slot),
@@ -715,12 +381,7 @@ module rwb_code_construct
       };
 
   // OSD TABLE
-  logic [        KW-1:0] scan_count_s1;
   logic [OsdCrcRows-1:0] table_row;
-
-  always_ff @(posedge clk) begin
-    if (scan_issue_q) scan_count_s1 <= scan_count_q;
-  end
 
   assign table_row = OsdCrcRows'(bit_reverse(
       rows_word_q
@@ -732,11 +393,11 @@ module rwb_code_construct
       .cc_table_clear       (params_size_en && req_q.osd_write),
       .cc_table_row_valid   (rows_active_q && req_q.osd_write),
       .cc_table_row         (table_row),
-      .cc_table_info_valid  (scan_valid_s1 && req_q.osd_write),
-      .cc_table_info_count  (scan_count_s1),
-      .cc_table_info_pair   (scan_pair_s1),
-      .cc_table_info        (scan_info_s1),
-      .cc_table_info_entry  ({scan_entry_odd_s1, scan_entry_even_s1}),
+      .cc_table_info_valid  (scan.valid && req_q.osd_write),
+      .cc_table_info_count  (scan.count),
+      .cc_table_info_pair   (scan.pair),
+      .cc_table_info        (scan.info),
+      .cc_table_info_entry  (scan.entry),
       .cc_table_offer_valid (table_offer),
       .cc_table_offer_params(params),
       .cc_table_offer_dest  ('{entry: req_q.osd_entry, parity: req_q.osd_parity}),
@@ -751,16 +412,16 @@ module rwb_code_construct
   pos_entry_t [1:0] word_low_q;
 
   always_ff @(posedge clk) begin
-    if (scan_valid_s1 && !scan_pair_s1[0]) word_low_q <= {scan_entry_odd_s1, scan_entry_even_s1};
+    if (scan.valid && !scan.pair[0]) word_low_q <= scan.entry;
   end
 
   rwb_position_store u_position_store (
       .clk                      (clk),
       .rst_n                    (rst_n),
-      .scan_store_wr_valid      (scan_valid_s1 && scan_pair_s1[0]),
+      .scan_store_wr_valid      (scan.valid && scan.pair[0]),
       .scan_store_wr_slot       (req_q.slot),
-      .scan_store_wr_word       (scan_pair_s1[MapAddrW-1:1]),
-      .scan_store_wr_data       ({scan_entry_odd_s1, scan_entry_even_s1, word_low_q}),
+      .scan_store_wr_word       (scan.pair[MapAddrW-1:1]),
+      .scan_store_wr_data       ({scan.entry, word_low_q}),
       .scan_store_a_padded_valid(walk_start),
       .scan_store_a_padded_slot (req_q.slot),
       .scan_store_a_padded      (a_padded_q),

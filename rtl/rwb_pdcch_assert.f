@@ -1,10 +1,13 @@
 rtl/assert/rwb_scheduler_chk.sv
+rtl/assert/rwb_sched_dispatch_chk.sv
 rtl/assert/rwb_fifo_chk.sv
 rtl/assert/rwb_skid_buffer_chk.sv
 rtl/assert/rwb_reset_sync_chk.sv
 rtl/assert/rwb_ram_1p_chk.sv
 rtl/assert/rwb_ram_1r1w_chk.sv
 rtl/assert/rwb_code_construct_chk.sv
+rtl/assert/rwb_construct_walk_chk.sv
+rtl/assert/rwb_construct_interleave_chk.sv
 rtl/assert/rwb_node_classify_chk.sv
 rtl/assert/rwb_rate_recovery_chk.sv
 rtl/assert/rwb_regs_chk.sv

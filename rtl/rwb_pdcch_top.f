@@ -7,11 +7,15 @@ rtl/rwb_skid_buffer.sv
 rtl/rwb_regs.sv
 rtl/rwb_job_engine.sv
 rtl/rwb_soft_buffer.sv
+rtl/rwb_sched_dispatch.sv
+rtl/rwb_sched_collect.sv
 rtl/rwb_scheduler.sv
 rtl/rwb_construct_rom.sv
 rtl/rwb_node_classify.sv
 rtl/rwb_position_store.sv
 rtl/rwb_osd_table_build.sv
+rtl/rwb_construct_walk.sv
+rtl/rwb_construct_interleave.sv
 rtl/rwb_code_construct.sv
 rtl/rwb_rate_recovery.sv
 rtl/rwb_list_decoder.sv

@@ -546,6 +546,96 @@ package rwb_pkg;
     logic                          parity;
   } osd_job_t;
 
+  // SCHEDULER PARTS
+  localparam int unsigned CceIndexW = $clog2(MaxCce);  // first CCE of a decodable candidate
+
+  typedef struct packed {
+    logic [SizeW-1:0] dci_size;
+    logic [AlW-1:0]   al_log2;
+  } pair_key_t;
+
+  // Job context and state, from the collect side to dispatch
+  typedef struct packed {
+    logic                          accept;         // hand-off cycle
+    logic                          load;           // candidates being loaded
+    logic                          run;
+    logic                          aborted;
+    logic                          parity;
+    logic                          osd_enable;
+    logic [7:0]                    osd_rnti_mask;
+    logic [CandW-1:0]              num_cand;
+    logic [CceW-1:0]               cce_arrived;
+    logic [MaxRnti-1:0][RntiW-1:0] rnti;
+  } sched_job_t;
+
+  // Member collection, from the collect side to dispatch
+  typedef struct packed {
+    logic             idle;  // no member left to query
+    logic             last;  // last member result taken
+    logic             free;  // last decode of the slot's pair collected
+    logic [SlotW-1:0] slot;  // slot of the collected decode
+  } sched_collect_t;
+
+  typedef struct packed {
+    logic [MaxCand-1:0][MaxRnti-1:0]   mask;
+    pair_key_t [MaxCand-1:0]           pair;
+    logic [MaxCand-1:0][CceIndexW-1:0] cce;
+  } sched_table_t;
+
+  // Candidate taken from the engine, with a record to write at once when it cannot be decoded
+  typedef struct packed {
+    logic             done;        // every candidate of the job loaded
+    logic             write;
+    logic             invalid;
+    logic [CandW-1:0] index;
+    logic [7:0]       check_code;
+    pair_key_t        pair;
+  } sched_load_t;
+
+  // Decode start and progress, with the started half's members
+  typedef struct packed {
+    logic               quiet;    // no dispatch work outstanding
+    logic               start;
+    logic               busy;
+    logic               done;
+    logic [MaxCand-1:0] members;
+    logic [SlotW-1:0]   slot;
+    logic               last;     // last decode of its pair
+    logic [CandW-1:0]   leader;
+  } sched_decode_t;
+
+  typedef struct packed {
+    logic [2**SlotW-1:0][OsdEntryW-1:0] entry;
+    code_params_t [2**SlotW-1:0]        params;
+  } sched_slots_t;
+
+  // CONSTRUCTION PARTS
+  localparam int unsigned PermDepth = MaxK / 2;  // entries of each compacted interleaver table
+  localparam int unsigned PermAddrW = $clog2(PermDepth);
+
+  // Code of the pair being built, for the reliability walk and the scan
+  typedef struct packed {
+    logic [KW-1:0]     k;
+    logic [EW-1:0]     e;
+    logic [NLog2W-1:0] n_log2;
+    rm_mode_e          rm_mode;
+    logic [PosW-1:0]   puncture_count;  // N - E
+    logic [PosW-1:0]   puncture_low;    // positions below it are pre-frozen
+    logic [2:0]        subblock_shift;  // log2(N/32)
+    logic [PosW-1:0]   subblock_mask;
+    logic [SizeW-1:0]  dci_size;
+    logic [SizeW-1:0]  a_padded;
+  } construct_code_t;
+
+  // Two positions of the scan, in ascending order
+  typedef struct packed {
+    logic             valid;
+    logic [PosW-2:0]  pair;
+    logic [1:0]       info;
+    logic [KW-1:0]    count;  // information positions before the pair
+    pos_entry_t [1:0] entry;  // odd position high
+  } construct_scan_t;
+
   // CODE CONSTRUCTION ROMS
   typedef enum logic [1:0] {
     ROM_RELIABILITY      = 2'd0,

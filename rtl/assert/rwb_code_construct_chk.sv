@@ -20,13 +20,7 @@ module rwb_code_construct_chk
     input logic                        cc_dec_node_valid,
     input logic                        dec_cc_pos_req_valid,
     input logic            [SlotW-1:0] dec_cc_pos_req_slot,
-    input logic                        cc_dec_pos_valid,
-    input logic                        build_finish,
-    input logic            [   KW-1:0] k_q,
-    input logic            [   EW-1:0] e_q,
-    input logic            [   KW-1:0] walk_remaining_q,
-    input logic            [   KW-1:0] scan_count_q,
-    input logic            [   KW-1:0] perm_count_q
+    input logic                        cc_dec_pos_valid
 );
 
   logic             req_accept;
@@ -120,19 +114,6 @@ module rwb_code_construct_chk
       (cc_sched_done.params.n_log2 <= NLog2W'(MaxNLog2)) &&
       (cc_sched_done.params.e == EW'(ValuesPerCce) << cc_sched_done.params.al_log2));
 
-  // A legal pair (K at most E) always finds its K positions, and the scan hands out exactly the
-  // positions found, each with its own interleaver entry.
-  a_positions_found :
-  assert property (@(posedge clk) disable iff (!rst_n) build_finish && (EW'(k_q) <= e_q) |->
-      walk_remaining_q == '0);
-
-  a_positions_scanned :
-  assert property (@(posedge clk) disable iff (!rst_n) build_finish |->
-      scan_count_q == k_q - walk_remaining_q);
-
-  a_interleaver_compacted :
-  assert property (@(posedge clk) disable iff (!rst_n) build_finish |-> perm_count_q == k_q);
-
   // OSD TABLE
   a_table_held :
   assert property (@(posedge clk) disable iff (!rst_n) cc_otab_wr_valid && !cc_otab_wr_ready |=>
@@ -190,11 +171,5 @@ bind rwb_code_construct rwb_code_construct_chk u_rwb_code_construct_chk (
     .cc_dec_node_valid    (cc_dec_node_valid),
     .dec_cc_pos_req_valid (dec_cc_pos_req_valid),
     .dec_cc_pos_req_slot  (dec_cc_pos_req_slot),
-    .cc_dec_pos_valid     (cc_dec_pos_valid),
-    .build_finish         (build_finish),
-    .k_q                  (k_q),
-    .e_q                  (e_q),
-    .walk_remaining_q     (walk_remaining_q),
-    .scan_count_q         (scan_count_q),
-    .perm_count_q         (perm_count_q)
+    .cc_dec_pos_valid     (cc_dec_pos_valid)
 );

@@ -27,8 +27,6 @@ module rwb_scheduler_chk
     input logic                         sched_rr_req_ready,
     input recover_req_t                 sched_rr_req,
     input logic                         rr_sched_done_valid,
-    input logic                         osd_recover_busy,
-    input logic                         osd_recover_take,
     input logic                         sched_dec_start_valid,
     input logic                         sched_dec_start_ready,
     input decode_req_t                  sched_dec_start,
@@ -59,7 +57,6 @@ module rwb_scheduler_chk
   logic [        1:0] cc_open_q;
   logic [        1:0] rr_open_q;
   logic               decoding_q;
-  logic               decode_half_q;
   logic [  SlotW-1:0] decode_slot_q;
   logic               query_open_q;
 
@@ -120,13 +117,11 @@ module rwb_scheduler_chk
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       decoding_q    <= 1'b0;
-      decode_half_q <= 1'b0;
       decode_slot_q <= '0;
       query_open_q  <= 1'b0;
     end else begin
       if (start_accept) begin
         decoding_q    <= 1'b1;
-        decode_half_q <= sched_dec_start.half;
         decode_slot_q <= sched_dec_start.slot;
       end else if (dec_sched_done_valid) begin
         decoding_q <= 1'b0;
@@ -336,15 +331,6 @@ module rwb_scheduler_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       sched_cc_req_valid |-> !(decoding_q && sched_cc_req.slot == decode_slot_q));
 
-  // An OSD recovery names no channel half.
-  a_rr_half_free :
-  assert property (@(posedge clk) disable iff (!rst_n) sched_rr_req_valid && !osd_recover_busy |->
-      !(decoding_q && sched_rr_req.half == decode_half_q));
-
-  a_osd_recover_alone :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      osd_recover_take |-> rr_open_q == '0 && !sched_rr_req_valid && !osd_recover_busy);
-
   // A job leaves the scheduler only with nothing outstanding, so no late done or result can
   // land in the next job.
   a_done_quiet :
@@ -389,8 +375,6 @@ bind rwb_scheduler rwb_scheduler_chk u_rwb_scheduler_chk (
     .sched_rr_req_ready       (sched_rr_req_ready),
     .sched_rr_req             (sched_rr_req),
     .rr_sched_done_valid      (rr_sched_done_valid),
-    .osd_recover_busy         (osd_recover_busy_q),
-    .osd_recover_take         (osd_recover_take),
     .sched_dec_start_valid    (sched_dec_start_valid),
     .sched_dec_start_ready    (sched_dec_start_ready),
     .sched_dec_start          (sched_dec_start),

@@ -1,0 +1,542 @@
+// Scheduler collect side: job state, member results, abort sweep and record writes.
+module rwb_sched_collect
+  import rwb_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // JOB
+    input  logic                  eng_sched_job_valid,
+    output logic                  eng_sched_job_ready,
+    // The start cycle of the job context is checked against the first beat in the engine's
+    // checker and has no reader here.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  job_ctx_t              eng_sched_job,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                  eng_sched_abort,
+    input  logic     [CycleW-1:0] eng_sched_cycle,
+
+    // DISPATCH SIDE
+    output sched_job_t     collect_dispatch_job,
+    output sched_collect_t collect_dispatch_state,
+    input  sched_load_t    dispatch_collect_load,
+    input  sched_table_t   dispatch_collect_table,
+    input  sched_decode_t  dispatch_collect_decode,
+    input  sched_slots_t   dispatch_collect_slots,
+
+    // CANDIDATE TABLE
+    output logic                    sched_eng_cand_req_valid,
+    output logic                    sched_eng_cand_req_parity,
+    output logic        [CandW-1:0] sched_eng_cand_req_index,
+    output logic                    sched_eng_done_valid,
+    output job_result_t             sched_eng_done,
+
+    // MEMBER RESULTS
+    output logic                         sched_dec_member_valid,
+    input  logic                         sched_dec_member_ready,
+    output logic           [MaxRnti-1:0] sched_dec_member_mask,
+    input  logic                         dec_sched_result_valid,
+    input  member_result_t               dec_sched_result,
+
+    // RESULT BUFFER
+    output logic                       sched_rbuf_wr_valid,
+    output logic                       sched_rbuf_wr_half,
+    output logic           [CandW-1:0] sched_rbuf_wr_index,
+    output result_record_t             sched_rbuf_wr_record,
+
+    // DUPLICATE FILTER
+    output logic       [CceW-1:0] sched_dup_wr_cce,
+    output logic                  sched_dup_start_valid,
+    output dup_start_t            sched_dup_start,
+    input  logic                  dup_sched_done_valid,
+    input  logic       [     7:0] dup_sched_done_count,
+
+    // OSD QUEUE
+    output logic              sched_osdq_job_valid,
+    output osd_job_t          sched_osdq_job,
+    output logic              sched_osdq_abort,
+    output logic              sched_osdq_member_valid,
+    output osd_member_t       sched_osdq_member,
+    input  logic              osdq_sched_idle,
+    input  logic        [7:0] osdq_sched_attempts,
+    input  logic        [7:0] osdq_sched_passes
+);
+
+  typedef enum logic [2:0] {
+    SCHED_IDLE,
+    SCHED_LOAD,
+    SCHED_RUN,
+    SCHED_SWEEP,
+    SCHED_FILTER,
+    SCHED_DONE
+  } sched_state_e;
+
+  typedef enum logic [1:0] {
+    MEMBER_IDLE,
+    MEMBER_PICK,
+    MEMBER_QUERY,
+    MEMBER_WAIT
+  } member_state_e;
+
+  function automatic pair_key_t pick_pair(input logic [MaxCand-1:0] one_hot,
+                                          input pair_key_t [MaxCand-1:0] pairs);
+    pair_key_t pair;
+    pair = '0;
+    for (int unsigned i = 0; i < MaxCand; i++) begin
+      pair |= pairs[i] & {$bits(pair_key_t) {one_hot[i]}};
+    end
+    return pair;
+  endfunction
+
+  function automatic logic [MaxRnti-1:0] pick_mask(input logic [MaxCand-1:0] one_hot,
+                                                   input logic [MaxCand-1:0][MaxRnti-1:0] masks);
+    logic [MaxRnti-1:0] mask;
+    mask = '0;
+    for (int unsigned i = 0; i < MaxCand; i++) begin
+      mask |= masks[i] & {MaxRnti{one_hot[i]}};
+    end
+    return mask;
+  endfunction
+
+  function automatic logic [CceIndexW-1:0] pick_cce(input logic [MaxCand-1:0] one_hot,
+                                                    input logic [MaxCand-1:0][CceIndexW-1:0] cces);
+    logic [CceIndexW-1:0] cce;
+    cce = '0;
+    for (int unsigned i = 0; i < MaxCand; i++) begin
+      cce |= cces[i] & {CceIndexW{one_hot[i]}};
+    end
+    return cce;
+  endfunction
+
+  // JOB
+  sched_state_e sched_state_q;
+  sched_state_e sched_state_d;
+  logic job_accept;
+  logic [MaxRnti-1:0][RntiW-1:0] job_rnti_q;
+  logic job_parity_q;
+  logic job_dup_enable_q;
+  logic job_osd_enable_q;
+  logic [7:0] job_osd_rnti_mask_q;
+  logic [CycleW-1:0] exit_cycle_q;  // cycle the previous job left
+  logic [CycleW-1:0] job_origin;
+  logic [CandW-1:0] job_num_cand_q;
+  logic [CceW-1:0] job_cce_arrived_q;
+  logic [MaxCand-1:0] job_cands_q;  // indices below num_cand
+  logic job_abort_q;
+  logic job_all_written;
+  logic work_quiet;
+  logic [MaxCand-1:0] record_done_q;
+
+  // MEMBER RESULTS
+  logic [MaxCand-1:0] active_members_q;
+  logic [SlotW-1:0] active_slot_q;
+  logic active_last_q;
+  logic [CandW-1:0] active_leader_q;
+  member_state_e member_state_q;
+  logic member_select;
+  logic [MaxCand-1:0] member_first;
+  logic [MaxCand-1:0] member_first_q;
+  logic member_accept;
+  logic member_take;
+  logic [CandW-1:0] member_index_q;
+  pair_key_t member_pair_q;
+  logic [CceIndexW-1:0] member_cce_q;
+  logic member_osd_size;
+  logic collect_idle;
+  logic collect_last;
+
+  // ABORT SWEEP
+  logic [MaxCand-1:0] sweep_left;
+  logic sweep_first_valid_q;
+  logic [MaxCand-1:0] sweep_first_q;
+  pair_key_t sweep_pair;
+  logic sweep_write;
+
+  // RECORD WRITE
+  logic write_valid_d;
+  logic [MaxCand-1:0] write_one_hot_d;
+  logic [CandW-1:0] write_index_d;
+  logic [CceIndexW-1:0] write_cce_d;
+  result_record_t write_record_d;
+  logic write_pass;
+  logic [7:0] pass_count_q;
+
+  // JOB STATE
+  assign job_accept = eng_sched_job_valid && eng_sched_job_ready;
+  assign job_all_written = &(record_done_q | ~job_cands_q);
+  assign work_quiet = dispatch_collect_decode.quiet && collect_idle;
+
+  always_comb begin
+    sched_state_d = sched_state_q;
+    unique case (sched_state_q)
+      SCHED_IDLE: if (job_accept) sched_state_d = SCHED_LOAD;
+      SCHED_LOAD: if (dispatch_collect_load.done) sched_state_d = SCHED_RUN;
+      SCHED_RUN: begin
+        if (work_quiet && job_all_written && osdq_sched_idle) sched_state_d = SCHED_FILTER;
+        else if (work_quiet && job_abort_q) sched_state_d = SCHED_SWEEP;
+      end
+      SCHED_SWEEP: begin
+        if ((sweep_left == '0) && !sweep_first_valid_q && osdq_sched_idle) begin
+          sched_state_d = SCHED_FILTER;
+        end
+      end
+      SCHED_FILTER: if (dup_sched_done_valid) sched_state_d = SCHED_DONE;
+      SCHED_DONE: sched_state_d = SCHED_IDLE;
+      default: sched_state_d = SCHED_IDLE;
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sched_state_q       <= SCHED_IDLE;
+      eng_sched_job_ready <= 1'b0;
+    end else begin
+      sched_state_q       <= sched_state_d;
+      eng_sched_job_ready <= (sched_state_d == SCHED_IDLE);
+    end
+  end
+
+  // JOB CONTEXT
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_parity_q        <= 1'b0;
+      job_dup_enable_q    <= 1'b0;
+      job_osd_enable_q    <= 1'b0;
+      job_osd_rnti_mask_q <= '0;
+      job_num_cand_q      <= '0;
+      job_cce_arrived_q   <= '0;
+      job_cands_q         <= '0;
+    end else if (job_accept) begin
+      job_parity_q        <= eng_sched_job.parity;
+      job_dup_enable_q    <= eng_sched_job.dup_enable;
+      job_osd_enable_q    <= eng_sched_job.osd_enable;
+      job_osd_rnti_mask_q <= eng_sched_job.osd_rnti_mask;
+      job_num_cand_q      <= eng_sched_job.num_cand;
+      job_cce_arrived_q   <= eng_sched_job.cce_arrived;
+      for (int unsigned i = 0; i < MaxCand; i++) begin
+        job_cands_q[i] <= (CandW'(i) < eng_sched_job.num_cand);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (job_accept) job_rnti_q <= eng_sched_job.rnti;
+  end
+
+  // An abort in the accept cycle counts for the job being accepted, and so does one that came
+  // before the hand-off.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_abort_q <= 1'b0;
+    end else if (job_accept) begin
+      job_abort_q <= eng_sched_abort || eng_sched_job.aborted;
+    end else if (eng_sched_abort && (sched_state_q != SCHED_IDLE)) begin
+      job_abort_q <= 1'b1;
+    end
+  end
+
+  assign collect_dispatch_job = '{
+          accept: job_accept,
+          load: (sched_state_q == SCHED_LOAD),
+          run: (sched_state_q == SCHED_RUN),
+          aborted: job_abort_q,
+          parity: job_parity_q,
+          osd_enable: job_osd_enable_q,
+          osd_rnti_mask: job_osd_rnti_mask_q,
+          num_cand: job_num_cand_q,
+          cce_arrived: job_cce_arrived_q,
+          rnti: job_rnti_q
+      };
+
+  // CANDIDATE REQUESTS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sched_eng_cand_req_valid <= 1'b0;
+      sched_eng_cand_req_index <= '0;
+    end else if (job_accept) begin
+      sched_eng_cand_req_valid <= (eng_sched_job.num_cand != '0);
+      sched_eng_cand_req_index <= '0;
+    end else if (sched_eng_cand_req_valid) begin
+      sched_eng_cand_req_valid <= (sched_eng_cand_req_index + 1'b1 < job_num_cand_q);
+      sched_eng_cand_req_index <= sched_eng_cand_req_index + 1'b1;
+    end
+  end
+
+  assign sched_eng_cand_req_parity = job_parity_q;
+
+  // CANDIDATE STATUS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      record_done_q <= '0;
+    end else if (job_accept || write_valid_d) begin
+      record_done_q <= job_accept ? '0 : record_done_q | write_one_hot_d;
+    end
+  end
+
+  // ACTIVE DECODE
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_members_q <= '0;
+      active_slot_q    <= '0;
+      active_last_q    <= 1'b0;
+      active_leader_q  <= '0;
+    end else if (dispatch_collect_decode.start) begin
+      active_members_q <= dispatch_collect_decode.members;
+      active_slot_q    <= dispatch_collect_decode.slot;
+      active_last_q    <= dispatch_collect_decode.last;
+      active_leader_q  <= dispatch_collect_decode.leader;
+    end else if (member_select) begin
+      active_members_q <= active_members_q & ~member_first;
+    end
+  end
+
+  // A slot is released after the member results of its pair's last decode.
+  assign collect_dispatch_state = '{
+          idle: collect_idle,
+          last: collect_last,
+          free: member_take && (active_members_q == '0) && active_last_q,
+          slot: active_slot_q
+      };
+
+  // MEMBER RESULTS
+  // One query is outstanding at a time, lowest member first.
+  assign collect_idle = (member_state_q == MEMBER_IDLE) && (active_members_q == '0);
+  assign member_select = (member_state_q == MEMBER_IDLE) &&
+      (!dispatch_collect_decode.busy || dispatch_collect_decode.done) && (active_members_q != '0);
+
+  // The next start goes out in the cycle the last result is taken, because the start only has to
+  // follow the last query.
+  assign collect_last = member_take && (active_members_q == '0);
+  assign member_first = lowest_one(active_members_q);
+  assign member_accept = sched_dec_member_valid && sched_dec_member_ready;
+  assign member_take = (member_state_q == MEMBER_WAIT) && dec_sched_result_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      member_state_q <= MEMBER_IDLE;
+    end else if (member_select || (member_state_q == MEMBER_PICK) || member_accept ||
+                 member_take) begin
+      unique case (member_state_q)
+        MEMBER_IDLE:  member_state_q <= MEMBER_PICK;
+        MEMBER_PICK:  member_state_q <= MEMBER_QUERY;
+        MEMBER_QUERY: member_state_q <= MEMBER_WAIT;
+        default:      member_state_q <= MEMBER_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sched_dec_member_valid <= 1'b0;
+    end else if ((member_state_q == MEMBER_PICK) || member_accept) begin
+      sched_dec_member_valid <= (member_state_q == MEMBER_PICK);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (member_select) member_first_q <= member_first;
+  end
+
+  always_ff @(posedge clk) begin
+    if (member_state_q == MEMBER_PICK) begin
+      sched_dec_member_mask <= pick_mask(member_first_q, dispatch_collect_table.mask);
+      member_index_q        <= one_hot_index(member_first_q);
+      member_pair_q         <= pick_pair(member_first_q, dispatch_collect_table.pair);
+      member_cce_q          <= pick_cce(member_first_q, dispatch_collect_table.cce);
+    end
+  end
+
+  // ABORT SWEEP
+  // A candidate is picked in one cycle and written in the next, so the sweep takes two cycles a
+  // record.
+  assign sweep_left  = job_cands_q & ~record_done_q;
+  assign sweep_pair  = pick_pair(sweep_first_q, dispatch_collect_table.pair);
+  assign sweep_write = sweep_first_valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_first_valid_q <= 1'b0;
+      sweep_first_q       <= '0;
+    end else if ((sched_state_q == SCHED_SWEEP) || sweep_first_valid_q) begin
+      sweep_first_valid_q <= (sched_state_q == SCHED_SWEEP) && !sweep_first_valid_q &&
+          (sweep_left != '0);
+      sweep_first_q <= lowest_one(sweep_left);
+    end
+  end
+
+  // RECORD WRITE
+  // The load, member and sweep sources are active in different job states and never collide.
+  always_comb begin
+    write_valid_d   = 1'b0;
+    write_one_hot_d = '0;
+    write_index_d   = '0;
+    write_cce_d     = '0;
+    write_record_d  = '0;
+    write_pass      = 1'b0;
+    if (dispatch_collect_load.write) begin
+      write_valid_d   = 1'b1;
+      write_one_hot_d = MaxCand'(1) << dispatch_collect_load.index;
+      write_index_d   = dispatch_collect_load.index;
+      // Missing CCEs of an aborted job are the abort's doing, not the stream's.
+      if (dispatch_collect_load.invalid) write_record_d.outcome = OUTCOME_INVALID;
+      else if (job_abort_q) write_record_d.outcome = OUTCOME_ABORTED;
+      else write_record_d.outcome = OUTCOME_UNDERRUN;
+      write_record_d.check_code = dispatch_collect_load.check_code;
+      write_record_d.dci_size   = dispatch_collect_load.pair.dci_size;
+      write_record_d.al_log2    = dispatch_collect_load.pair.al_log2;
+    end else if (member_take) begin
+      write_valid_d           = 1'b1;
+      write_one_hot_d         = member_first_q;
+      write_index_d           = member_index_q;
+      write_cce_d             = member_cce_q;
+      write_record_d.dci_size = member_pair_q.dci_size;
+      write_record_d.al_log2  = member_pair_q.al_log2;
+      write_record_d.metric   = dec_sched_result.metric;
+      if (dec_sched_result.pass) begin
+        write_pass                    = 1'b1;
+        write_record_d.outcome        = OUTCOME_PASS;
+        write_record_d.payload        = dec_sched_result.payload;
+        write_record_d.rnti_index     = dec_sched_result.rnti_index;
+        write_record_d.rnti_value     = dec_sched_result.rnti_value;
+        write_record_d.confidence     = dec_sched_result.confidence;
+        write_record_d.multiple_match = dec_sched_result.multiple_match;
+      end else begin
+        write_record_d.outcome = OUTCOME_FAIL;
+      end
+    end else if (sweep_write) begin
+      write_valid_d           = 1'b1;
+      write_one_hot_d         = sweep_first_q;
+      write_index_d           = one_hot_index(sweep_first_q);
+      write_record_d.outcome  = OUTCOME_ABORTED;
+      write_record_d.dci_size = sweep_pair.dci_size;
+      write_record_d.al_log2  = sweep_pair.al_log2;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sched_rbuf_wr_valid <= 1'b0;
+    end else begin
+      sched_rbuf_wr_valid <= write_valid_d;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (write_valid_d) begin
+      sched_rbuf_wr_half   <= job_parity_q;
+      sched_rbuf_wr_index  <= write_index_d;
+      sched_rbuf_wr_record <= write_record_d;
+      sched_dup_wr_cce     <= CceW'(write_cce_d);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pass_count_q <= '0;
+    end else if (job_accept || write_pass) begin
+      pass_count_q <= job_accept ? '0 : pass_count_q + 1'b1;
+    end
+  end
+
+  // DUPLICATE FILTER
+  // Every job passes through the filter, which also clears its key table for the next job.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sched_dup_start_valid <= 1'b0;
+    end else begin
+      sched_dup_start_valid <= (sched_state_d == SCHED_FILTER) && (sched_state_q != SCHED_FILTER);
+    end
+  end
+
+  assign sched_dup_start = '{enable: job_dup_enable_q, parity: job_parity_q};
+
+  // OSD QUEUE
+  // Every member result goes to the queue, which queues a decode after its last member. A PASS
+  // member and any member outside the OSD's reach carry an empty mask.
+  assign member_osd_size = job_osd_enable_q && (member_pair_q.dci_size <= SizeW'(OsdMaxA));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sched_osdq_job_valid    <= 1'b0;
+      sched_osdq_member_valid <= 1'b0;
+    end else begin
+      sched_osdq_job_valid    <= job_accept;
+      sched_osdq_member_valid <= member_take;
+    end
+  end
+
+  // The budget counts from the later of the first stream beat and the previous job's exit. The
+  // compare is on the difference, because the counter wraps.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      exit_cycle_q <= '0;
+    end else if (sched_state_d == SCHED_DONE) begin
+      exit_cycle_q <= eng_sched_cycle;
+    end
+  end
+
+  assign job_origin =
+      (eng_sched_job.first_beat_cycle - exit_cycle_q) < (CycleW'(1) << (CycleW - 1)) ?
+      eng_sched_job.first_beat_cycle : exit_cycle_q;
+
+  always_ff @(posedge clk) begin
+    if (job_accept) begin
+      sched_osdq_job <= '{
+          rnti: eng_sched_job.rnti,
+          cycle_budget: eng_sched_job.cycle_budget,
+          origin: job_origin,
+          parity: eng_sched_job.parity
+      };
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (member_take) begin
+      sched_osdq_member <= '{
+          decode: '{
+              entry: dispatch_collect_slots.entry[active_slot_q],
+              rm_mode: dispatch_collect_slots.params[active_slot_q].rm_mode,
+              n_log2: dispatch_collect_slots.params[active_slot_q].n_log2,
+              e: dispatch_collect_slots.params[active_slot_q].e,
+              dci_size: member_pair_q.dci_size,
+              al_log2: member_pair_q.al_log2,
+              first_cce: member_cce_q,
+              leader: active_leader_q
+          },
+          osd_mask:
+          (
+          member_osd_size && !dec_sched_result.pass
+          ) ?
+          (sched_dec_member_mask & job_osd_rnti_mask_q)
+          : '0,
+          index: member_index_q,
+          last: (active_members_q == '0)
+      };
+    end
+  end
+
+  assign sched_osdq_abort = job_abort_q;
+
+  // JOB DONE
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sched_eng_done_valid <= 1'b0;
+    end else begin
+      sched_eng_done_valid <= (sched_state_d == SCHED_DONE);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sched_state_d == SCHED_DONE) begin
+      sched_eng_done <= '{
+          aborted: job_abort_q || eng_sched_abort,
+          duplicates: dup_sched_done_count,
+          osd_passes: osdq_sched_passes,
+          osd_attempts: osdq_sched_attempts,
+          passes: pass_count_q + osdq_sched_passes,
+          parity: job_parity_q
+      };
+    end
+  end
+
+endmodule

@@ -1,0 +1,565 @@
+// Scheduler dispatch: candidate load, pair builds, channel halves and decode starts.
+module rwb_sched_dispatch
+  import rwb_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // COLLECT SIDE
+    input  sched_job_t     collect_dispatch_job,
+    input  sched_collect_t collect_dispatch_state,
+    output sched_load_t    dispatch_collect_load,
+    output sched_table_t   dispatch_collect_table,
+    output sched_decode_t  dispatch_collect_decode,
+    output sched_slots_t   dispatch_collect_slots,
+
+    // CANDIDATE TABLE
+    input logic        eng_sched_cand_valid,
+    input cand_entry_t eng_sched_cand,
+
+    // GATHER, CONSTRUCTION AND RATE RECOVERY
+    output logic            sched_sbuf_gather_valid,
+    input  logic            sched_sbuf_gather_ready,
+    output gather_req_t     sched_sbuf_gather,
+    output logic            sched_cc_req_valid,
+    input  logic            sched_cc_req_ready,
+    output construct_req_t  sched_cc_req,
+    input  logic            cc_sched_done_valid,
+    input  construct_done_t cc_sched_done,
+    output logic            sched_rr_req_valid,
+    input  logic            sched_rr_req_ready,
+    output recover_req_t    sched_rr_req,
+    input  logic            rr_sched_done_valid,
+    input  logic            rr_sched_done_half,
+
+    // DECODE START
+    output logic        sched_dec_start_valid,
+    input  logic        sched_dec_start_ready,
+    output decode_req_t sched_dec_start,
+    input  logic        dec_sched_done_valid,
+
+    // OSD RECOVERY
+    input  logic        osdq_sched_recover_valid,
+    output logic        osdq_sched_recover_ready,
+    // Only the place and code fields form the requests.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  osd_decode_t osdq_sched_recover,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic        sched_osdq_recover_done
+);
+
+  localparam int unsigned Slots = 2 ** SlotW;
+  localparam int unsigned Halves = 2;
+
+  typedef enum logic [1:0] {
+    HALF_FREE,
+    HALF_RECOVER,
+    HALF_READY,
+    HALF_DECODE
+  } half_state_e;
+
+  function automatic pair_key_t pick_pair(input logic [MaxCand-1:0] one_hot,
+                                          input pair_key_t [MaxCand-1:0] pairs);
+    pair_key_t pair;
+    pair = '0;
+    for (int unsigned i = 0; i < MaxCand; i++) begin
+      pair |= pairs[i] & {$bits(pair_key_t) {one_hot[i]}};
+    end
+    return pair;
+  endfunction
+
+  function automatic logic [CceIndexW-1:0] pick_cce(input logic [MaxCand-1:0] one_hot,
+                                                    input logic [MaxCand-1:0][CceIndexW-1:0] cces);
+    logic [CceIndexW-1:0] cce;
+    cce = '0;
+    for (int unsigned i = 0; i < MaxCand; i++) begin
+      cce |= cces[i] & {CceIndexW{one_hot[i]}};
+    end
+    return cce;
+  endfunction
+
+  // JOB
+  logic job_accept;
+  logic job_run;
+  logic job_parity;
+
+  // LOAD
+  logic load_valid_q;
+  cand_entry_t load_cand_q;
+  logic [CandW-1:0] load_count_q;
+  logic load_take;
+  logic [CceW:0] load_cce_end;
+  logic load_invalid;
+  logic load_underrun;
+
+  // CANDIDATE TABLE
+  // Only decodable candidates reach the gather, so their first CCE fits in CceIndexW bits.
+  logic [MaxCand-1:0][MaxRnti-1:0] cand_mask_q;
+  pair_key_t [MaxCand-1:0] cand_pair_q;
+  logic [MaxCand-1:0][CceIndexW-1:0] cand_cce_q;
+  logic [MaxCand-1:0] pair_pending_q;  // decodable, pair not yet built
+  logic [MaxCand-1:0] pair_pending_d;
+
+  // PAIR PICK
+  logic pair_pick;
+  logic pair_first_valid_q;
+  logic [MaxCand-1:0] pair_first_q;
+  logic pair_key_valid_q;
+  pair_key_t pair_key_q;
+  logic [MaxCand-1:0] pair_match;
+  logic [SlotW-1:0] pair_slot_q;
+  logic [OsdEntryW-1:0] pair_count_q;  // OSD table entry of the next pair
+
+  // CONSTRUCTION SLOTS
+  logic [Slots-1:0] slot_busy_q;
+  logic [Slots-1:0] slot_built_q;
+  code_params_t [Slots-1:0] slot_params_q;
+  logic [Slots-1:0][OsdEntryW-1:0] slot_entry_q;
+  logic [Slots-1:0][MaxCand-1:0] slot_members_q;  // not yet dispatched
+
+  // DISPATCH
+  logic [SlotW-1:0] dispatch_slot_q;
+  logic dispatch_half_q;
+  logic [MaxCand-1:0] dispatch_pool;
+  logic dispatch_pick;
+  logic leader_first_valid_q;
+  logic [MaxCand-1:0] leader_first_q;
+  logic leader_valid_q;
+  logic [CceIndexW-1:0] leader_cce_q;
+  logic [MaxCand-1:0] decode_members;
+  logic [MaxCand-1:0] decode_rest;
+  logic [MaxRnti-1:0] decode_union;
+
+  // CHANNEL HALVES
+  half_state_e half_state_q[Halves];
+  logic [Halves-1:0][MaxCand-1:0] half_members_q;
+  logic [Halves-1:0][MaxRnti-1:0] half_union_q;
+  logic [Halves-1:0][SlotW-1:0] half_slot_q;
+  logic [Halves-1:0] half_last_q;  // last decode of its pair
+  logic [Halves-1:0][CandW-1:0] half_leader_q;
+
+  // DECODE
+  logic start_half_q;
+  logic start_launch;
+  logic start_accept;
+  logic decode_busy_q;
+  logic decode_half_q;
+  logic decode_done;
+
+  // OSD RECOVERY
+  logic osd_recover_offer;
+  logic osd_recover_ready_q;
+  logic osd_recover_take;
+  logic osd_recover_busy_q;
+
+  assign job_accept = collect_dispatch_job.accept;
+  assign job_run    = collect_dispatch_job.run && !collect_dispatch_job.aborted;
+  assign job_parity = collect_dispatch_job.parity;
+
+  // CANDIDATE LOAD
+  // The engine drives the entry from its table RAM through a lane mux, so it is registered here
+  // before the range check.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_valid_q <= 1'b0;
+    end else begin
+      load_valid_q <= eng_sched_cand_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (eng_sched_cand_valid) load_cand_q <= eng_sched_cand;
+  end
+
+  assign load_take = load_valid_q && collect_dispatch_job.load;
+  assign load_cce_end = {1'b0, load_cand_q.first_cce} + ((CceW + 1)'(1) << load_cand_q.al_log2);
+  assign load_invalid = (load_cand_q.check_code != CheckNone);
+  assign load_underrun = !load_invalid && (load_cce_end > {1'b0, collect_dispatch_job.cce_arrived});
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_count_q <= '0;
+    end else if (job_accept || load_take) begin
+      load_count_q <= job_accept ? '0 : load_count_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (load_take) begin
+      cand_mask_q[load_count_q] <= load_cand_q.rnti_mask;
+      cand_pair_q[load_count_q] <= '{dci_size: load_cand_q.dci_size, al_log2: load_cand_q.al_log2};
+      cand_cce_q[load_count_q]  <= load_cand_q.first_cce[CceIndexW-1:0];
+    end
+  end
+
+  assign dispatch_collect_load = '{
+          done: (load_count_q == collect_dispatch_job.num_cand),
+          write: load_take && (load_invalid || load_underrun),
+          invalid: load_invalid,
+          index: load_count_q,
+          check_code: load_cand_q.check_code,
+          pair: '{dci_size: load_cand_q.dci_size, al_log2: load_cand_q.al_log2}
+      };
+
+  assign dispatch_collect_table = '{mask: cand_mask_q, pair: cand_pair_q, cce: cand_cce_q};
+
+  // CANDIDATE STATUS
+  always_comb begin
+    pair_pending_d = pair_pending_q;
+    if (job_accept) pair_pending_d = '0;
+    if (load_take && !load_invalid && !load_underrun) pair_pending_d[load_count_q] = 1'b1;
+    if (pair_key_valid_q) pair_pending_d &= ~pair_match;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pair_pending_q <= '0;
+    end else if (job_accept || load_take || pair_key_valid_q) begin
+      pair_pending_q <= pair_pending_d;
+    end
+  end
+
+  // PAIR PICK
+  // The lowest pending candidate always belongs to the earliest pair not yet built, so pairs go
+  // out in order of first appearance. A pick takes three cycles (lowest candidate, its key, the
+  // compares) to keep the priority chain and the wide muxes in separate cycles.
+  assign pair_pick = job_run && !pair_first_valid_q && !pair_key_valid_q && !sched_cc_req_valid &&
+      !slot_busy_q[pair_slot_q] && (pair_pending_q != '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pair_first_valid_q <= 1'b0;
+      pair_first_q       <= '0;
+      pair_key_valid_q   <= 1'b0;
+      pair_key_q         <= '0;
+    end else if (pair_pick || pair_first_valid_q || pair_key_valid_q) begin
+      pair_first_valid_q <= pair_pick;
+      pair_first_q       <= lowest_one(pair_pending_q);
+      pair_key_valid_q   <= pair_first_valid_q;
+      pair_key_q         <= pick_pair(pair_first_q, cand_pair_q);
+    end
+  end
+
+  always_comb begin
+    for (int unsigned i = 0; i < MaxCand; i++) begin
+      pair_match[i] = pair_pending_q[i] && (cand_pair_q[i] == pair_key_q);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pair_slot_q  <= '0;
+      pair_count_q <= '0;
+    end else if (job_accept || pair_key_valid_q) begin
+      pair_slot_q  <= job_accept ? '0 : pair_slot_q + 1'b1;
+      pair_count_q <= job_accept ? '0 : pair_count_q + 1'b1;
+    end
+  end
+
+  // CONSTRUCTION REQUEST
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sched_cc_req_valid <= 1'b0;
+    end else if (pair_key_valid_q || sched_cc_req_ready) begin
+      sched_cc_req_valid <= pair_key_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pair_key_valid_q) begin
+      sched_cc_req <= '{
+          osd_parity: job_parity,
+          osd_entry: pair_count_q,
+          osd_write:
+          collect_dispatch_job.osd_enable
+          && (
+          pair_key_q.dci_size <= SizeW'(OsdMaxA)
+          ) && (
+          collect_dispatch_job.osd_rnti_mask != '0
+          ),
+          al_log2: pair_key_q.al_log2,
+          dci_size: pair_key_q.dci_size,
+          slot: pair_slot_q
+      };
+    end
+  end
+
+  // CONSTRUCTION SLOTS
+  // A slot is taken when its pair is picked and released after the member results of the pair's
+  // last decode, because those results may still read the slot in the decode path.
+  for (genvar s = 0; s < Slots; s++) begin : g_slot
+    logic slot_alloc;
+    logic slot_build_done;
+    logic slot_dispatch;
+    logic slot_free;
+
+    assign slot_alloc = pair_key_valid_q && (pair_slot_q == SlotW'(s));
+    assign slot_build_done = cc_sched_done_valid && (cc_sched_done.slot == SlotW'(s));
+    assign slot_dispatch = leader_valid_q && (dispatch_slot_q == SlotW'(s));
+    assign slot_free = collect_dispatch_state.free && (collect_dispatch_state.slot == SlotW'(s));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        slot_busy_q[s]  <= 1'b0;
+        slot_built_q[s] <= 1'b0;
+      end else if (job_accept || slot_alloc || slot_build_done || slot_free) begin
+        slot_busy_q[s]  <= slot_alloc || (slot_busy_q[s] && !job_accept && !slot_free);
+        slot_built_q[s] <= slot_build_done;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        slot_members_q[s] <= '0;
+      end else if (job_accept || slot_alloc || slot_dispatch) begin
+        slot_members_q[s] <= job_accept ? '0 : slot_alloc ? pair_match : decode_rest;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (slot_build_done) slot_params_q[s] <= cc_sched_done.params;
+      if (slot_alloc) slot_entry_q[s] <= pair_count_q;
+    end
+  end
+
+  assign dispatch_collect_slots = '{entry: slot_entry_q, params: slot_params_q};
+
+  // DISPATCH
+  // The leader is the lowest candidate of the pair not yet dispatched. Every candidate of the pair
+  // with the leader's first CCE joins its decode in the next cycle.
+  assign dispatch_pool = slot_members_q[dispatch_slot_q];
+  assign dispatch_pick = job_run && !leader_first_valid_q && !leader_valid_q &&
+      !sched_sbuf_gather_valid && !sched_rr_req_valid && !osd_recover_busy_q &&
+      !osd_recover_ready_q && (half_state_q[dispatch_half_q] == HALF_FREE) &&
+      slot_built_q[dispatch_slot_q] && (dispatch_pool != '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      leader_first_valid_q <= 1'b0;
+      leader_first_q       <= '0;
+      leader_valid_q       <= 1'b0;
+      leader_cce_q         <= '0;
+    end else if (dispatch_pick || leader_first_valid_q || leader_valid_q) begin
+      leader_first_valid_q <= dispatch_pick;
+      leader_first_q       <= lowest_one(dispatch_pool);
+      leader_valid_q       <= leader_first_valid_q;
+      leader_cce_q         <= pick_cce(leader_first_q, cand_cce_q);
+    end
+  end
+
+  always_comb begin
+    decode_union = '0;
+    for (int unsigned i = 0; i < MaxCand; i++) begin
+      decode_members[i] = dispatch_pool[i] && (cand_cce_q[i] == leader_cce_q);
+      decode_union |= cand_mask_q[i] & {MaxRnti{decode_members[i]}};
+    end
+  end
+
+  assign decode_rest = dispatch_pool & ~decode_members;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dispatch_slot_q <= '0;
+      dispatch_half_q <= 1'b0;
+    end else if (job_accept || leader_valid_q) begin
+      dispatch_slot_q <= job_accept ? '0 : dispatch_slot_q + SlotW'(decode_rest == '0);
+      dispatch_half_q <= !job_accept && !dispatch_half_q;
+    end
+  end
+
+  // OSD RECOVERY
+  // An OSD attempt's values go through gather and rate recovery again, only while no list
+  // recovery is outstanding and none is about to start. Its done is then the only one in flight,
+  // and no list dispatch starts until it arrives. The ready is offered a cycle ahead from
+  // registers, and list dispatch waits in the take cycle, so nothing can start in between.
+  assign osd_recover_offer = osdq_sched_recover_valid && !osd_recover_busy_q &&
+      !osd_recover_ready_q && !dispatch_pick && !leader_first_valid_q && !leader_valid_q &&
+      !sched_sbuf_gather_valid && !sched_rr_req_valid && (half_state_q[0] != HALF_RECOVER) &&
+      (half_state_q[1] != HALF_RECOVER);
+  assign osd_recover_take = osdq_sched_recover_valid && osd_recover_ready_q;
+  assign osdq_sched_recover_ready = osd_recover_ready_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      osd_recover_ready_q <= 1'b0;
+    end else begin
+      osd_recover_ready_q <= osd_recover_offer;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      osd_recover_busy_q      <= 1'b0;
+      sched_osdq_recover_done <= 1'b0;
+    end else begin
+      if (osd_recover_take || rr_sched_done_valid) osd_recover_busy_q <= osd_recover_take;
+      sched_osdq_recover_done <= rr_sched_done_valid && osd_recover_busy_q;
+    end
+  end
+
+  // GATHER AND RECOVERY REQUESTS
+  // Both go out together and each is held until its own handshake.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sched_sbuf_gather_valid <= 1'b0;
+    end else if (leader_valid_q || osd_recover_take || sched_sbuf_gather_ready) begin
+      sched_sbuf_gather_valid <= leader_valid_q || osd_recover_take;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sched_rr_req_valid <= 1'b0;
+    end else if (leader_valid_q || osd_recover_take || sched_rr_req_ready) begin
+      sched_rr_req_valid <= leader_valid_q || osd_recover_take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (osd_recover_take) begin
+      sched_sbuf_gather <= '{
+          al_log2: osdq_sched_recover.al_log2,
+          first_cce: osdq_sched_recover.first_cce,
+          bank: job_parity
+      };
+      sched_rr_req <= '{
+          osd: 1'b1,
+          rm_mode: osdq_sched_recover.rm_mode,
+          n_log2: osdq_sched_recover.n_log2,
+          e: osdq_sched_recover.e,
+          half: 1'b0
+      };
+    end else if (leader_valid_q) begin
+      sched_sbuf_gather <= '{
+          al_log2: slot_params_q[dispatch_slot_q].al_log2,
+          first_cce: leader_cce_q,
+          bank: job_parity
+      };
+      sched_rr_req <= '{
+          osd: 1'b0,
+          rm_mode: slot_params_q[dispatch_slot_q].rm_mode,
+          n_log2: slot_params_q[dispatch_slot_q].n_log2,
+          e: slot_params_q[dispatch_slot_q].e,
+          half: dispatch_half_q
+      };
+    end
+  end
+
+  // CHANNEL HALVES
+  for (genvar h = 0; h < Halves; h++) begin : g_half
+    logic half_dispatch;
+    logic half_recovered;
+    logic half_started;
+    logic half_decoded;
+
+    assign half_dispatch = leader_valid_q && (dispatch_half_q == 1'(h));
+    assign half_recovered = rr_sched_done_valid && (rr_sched_done_half == 1'(h)) &&
+        (half_state_q[h] == HALF_RECOVER);
+    assign half_started = start_accept && (start_half_q == 1'(h));
+    assign half_decoded = decode_done && (decode_half_q == 1'(h));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        half_state_q[h] <= HALF_FREE;
+      end else if (job_accept) begin
+        half_state_q[h] <= HALF_FREE;
+      end else if (half_dispatch) begin
+        half_state_q[h] <= HALF_RECOVER;
+      end else if (half_recovered) begin
+        half_state_q[h] <= HALF_READY;
+      end else if (half_started) begin
+        half_state_q[h] <= HALF_DECODE;
+      end else if (half_decoded) begin
+        half_state_q[h] <= HALF_FREE;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (half_dispatch) begin
+        half_members_q[h] <= decode_members;
+        half_union_q[h]   <= decode_union;
+        half_slot_q[h]    <= dispatch_slot_q;
+        half_last_q[h]    <= (decode_rest == '0);
+        half_leader_q[h]  <= one_hot_index(leader_first_q);
+      end
+    end
+  end
+
+  // DECODE START
+  // A start ends the decode path's previous results, so it waits until every member of the
+  // previous decode has been queried. The collect side's idle is also low while a decode runs,
+  // and the member queries begin in the decode's done cycle.
+  assign start_launch = job_run && !sched_dec_start_valid &&
+      (collect_dispatch_state.idle || collect_dispatch_state.last) &&
+      (half_state_q[start_half_q] == HALF_READY);
+  assign start_accept = sched_dec_start_valid && sched_dec_start_ready;
+  assign decode_done = dec_sched_done_valid && decode_busy_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sched_dec_start_valid <= 1'b0;
+    end else if (start_launch || start_accept) begin
+      sched_dec_start_valid <= start_launch;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start_launch) begin
+      sched_dec_start <= '{
+          rnti: collect_dispatch_job.rnti,
+          union_mask: half_union_q[start_half_q],
+          params: slot_params_q[half_slot_q[start_half_q]],
+          slot: half_slot_q[start_half_q],
+          half: start_half_q
+      };
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_half_q  <= 1'b0;
+      decode_busy_q <= 1'b0;
+      decode_half_q <= 1'b0;
+    end else if (job_accept || start_accept || decode_done) begin
+      start_half_q  <= !job_accept && (start_half_q ^ start_accept);
+      decode_busy_q <= start_accept;
+      decode_half_q <= start_accept ? start_half_q : decode_half_q;
+    end
+  end
+
+  // A job finishes only with no request or done outstanding in any unit. A started decode keeps
+  // the collect side busy until its last member result, so it needs no term here.
+  assign dispatch_collect_decode = '{
+          quiet:
+          !
+          pair_first_valid_q
+          && !
+          pair_key_valid_q
+          && !
+          sched_cc_req_valid
+          && (
+          (slot_busy_q & ~slot_built_q) == '0
+          ) && !
+          leader_first_valid_q
+          && !
+          leader_valid_q
+          && !
+          sched_sbuf_gather_valid
+          && !
+          sched_rr_req_valid
+          && (
+          half_state_q[0] != HALF_RECOVER
+          ) && (
+          half_state_q[1] != HALF_RECOVER
+          ) && !
+          sched_dec_start_valid,
+          start: start_accept,
+          busy: decode_busy_q,
+          done: decode_done,
+          members: half_members_q[start_half_q],
+          slot: half_slot_q[start_half_q],
+          last: half_last_q[start_half_q],
+          leader: half_leader_q[start_half_q]
+      };
+
+endmodule
