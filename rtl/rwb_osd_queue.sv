@@ -112,9 +112,6 @@ module rwb_osd_queue
   member_action_e                                  action_q;
 
   // JOB
-  logic             [    MaxRnti-1:0][  RntiW-1:0] job_rnti_q;
-  logic             [           31:0]              job_budget_q;
-  logic                                            job_parity_q;
   logic             [     CycleW-1:0]              elapsed_q;
   logic                                            origin_valid_q;
   logic             [     CycleW-1:0]              lag_q;
@@ -169,19 +166,8 @@ module rwb_osd_queue
   logic                                            request_accept;
 
   // JOB STATE
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      job_budget_q <= '0;
-      job_parity_q <= 1'b0;
-    end else if (sched_osdq_job_valid) begin
-      job_budget_q <= sched_osdq_job.cycle_budget;
-      job_parity_q <= sched_osdq_job.parity;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (sched_osdq_job_valid) job_rnti_q <= sched_osdq_job.rnti;
-  end
+  // The job's RNTIs, budget and parity are read from the scheduler's registers, which hold from
+  // the hand-off until the next job, after this one has gone idle.
 
   // The count runs from the hand-off and saturates, so that a long job skips every later attempt.
   // The lag from the budget's origin to the hand-off is taken a cycle later from the counter of
@@ -201,6 +187,8 @@ module rwb_osd_queue
       lag_q          <= '0;
     end else begin
       origin_valid_q <= sched_osdq_job_valid;
+      // The origin keeps its own register, because the lag's subtract from the port misses the
+      // clock by 20 ps when the queue is timed alone.
       if (sched_osdq_job_valid) origin_q <= sched_osdq_job.origin;
       if (origin_valid_q) lag_q <= eng_osdq_cycle - origin_q;
     end
@@ -277,7 +265,8 @@ module rwb_osd_queue
 
   // The compare is registered a cycle before the admission, so the charge carries that cycle.
   always_ff @(posedge clk) begin
-    if (state_q == QUEUE_CHECK) fits_q <= ({1'b0, elapsed_q} + charge_q) <= {1'b0, job_budget_q};
+    if (state_q == QUEUE_CHECK)
+      fits_q <= ({1'b0, elapsed_q} + charge_q) <= {1'b0, sched_osdq_job.cycle_budget};
   end
 
   always_ff @(posedge clk) begin
@@ -340,11 +329,11 @@ module rwb_osd_queue
   assign sched_osd_start = '{
           floor: regs_osdq_floor,
           threshold: regs_osdq_threshold,
-          rnti: job_rnti_q,
+          rnti: sched_osdq_job.rnti,
           rnti_mask: head_q.rnti_mask,
           entry: head_q.decode.entry
       };
-  assign sched_osd_start_parity = job_parity_q;
+  assign sched_osd_start_parity = sched_osdq_job.parity;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -440,7 +429,7 @@ module rwb_osd_queue
         decide_record.osd = 1'b1;
         decide_record.payload = PayloadW'(result_payload_q[best_q.index]);
         decide_record.rnti_index = best_q.index;
-        decide_record.rnti_value = job_rnti_q[best_q.index];
+        decide_record.rnti_value = sched_osdq_job.rnti[best_q.index];
         decide_record.metric         = (best_q.score > ScoreW'(16'hFFFF)) ? 16'hFFFF :
             best_q.score[RecordMetricW-1:0];
         decide_record.multiple_match = multiple_q;
@@ -471,7 +460,7 @@ module rwb_osd_queue
   always_ff @(posedge clk) begin
     if (state_q == QUEUE_DECIDE) begin
       osdq_rbuf_req_write  <= !decide_read;
-      osdq_rbuf_req_half   <= job_parity_q;
+      osdq_rbuf_req_half   <= sched_osdq_job.parity;
       osdq_rbuf_req_index  <= member_index_q;
       osdq_rbuf_req_record <= decide_record;
     end else if (state_q == QUEUE_READ_DATA) begin

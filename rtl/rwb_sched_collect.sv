@@ -119,6 +119,8 @@ module rwb_sched_collect
   logic [7:0] job_osd_rnti_mask_q;
   logic [CycleW-1:0] exit_cycle_q;  // cycle the previous job left
   logic [CycleW-1:0] job_origin;
+  logic [CycleW-1:0] job_origin_q;
+  logic [31:0] job_budget_q;
   logic [CandW-1:0] job_num_cand_q;
   logic [CceW-1:0] job_cce_arrived_q;
   logic [MaxCand-1:0] job_cands_q;  // indices below num_cand
@@ -220,7 +222,11 @@ module rwb_sched_collect
   end
 
   always_ff @(posedge clk) begin
-    if (job_accept) job_rnti_q <= eng_sched_job.rnti;
+    if (job_accept) begin
+      job_rnti_q   <= eng_sched_job.rnti;
+      job_budget_q <= eng_sched_job.cycle_budget;
+      job_origin_q <= job_origin;
+    end
   end
 
   // An abort in the accept cycle counts for the job being accepted, and so does one that came
@@ -479,16 +485,13 @@ module rwb_sched_collect
       (eng_sched_job.first_beat_cycle - exit_cycle_q) < (CycleW'(1) << (CycleW - 1)) ?
       eng_sched_job.first_beat_cycle : exit_cycle_q;
 
-  always_ff @(posedge clk) begin
-    if (job_accept) begin
-      sched_osdq_job <= '{
-          rnti: eng_sched_job.rnti,
-          cycle_budget: eng_sched_job.cycle_budget,
-          origin: job_origin,
-          parity: eng_sched_job.parity
+  // The queue reads the job's registers here and keeps no copy of its own.
+  assign sched_osdq_job = '{
+          rnti: job_rnti_q,
+          cycle_budget: job_budget_q,
+          origin: job_origin_q,
+          parity: job_parity_q
       };
-    end
-  end
 
   always_ff @(posedge clk) begin
     if (member_take) begin
