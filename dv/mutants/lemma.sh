@@ -24,7 +24,7 @@ cat > "${work}/lemma.sby" << EOF
 mode prove
 
 [engines]
-smtbmc
+abc pdr
 
 [script]
 read_slang -f ${work}/design.f --top ${module} --blackboxed-module rwb_fakeram_model ${lemma} ${bind_file}

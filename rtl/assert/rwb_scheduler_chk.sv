@@ -35,6 +35,8 @@ module rwb_scheduler_chk
     input logic                         sched_dec_member_ready,
     input logic           [MaxRnti-1:0] sched_dec_member_mask,
     input logic                         dec_sched_result_valid,
+    input logic                         sched_osdq_job_valid,
+    input logic                         sched_osdq_member_valid,
     input logic                         sched_rbuf_wr_valid,
     input logic                         sched_rbuf_wr_half,
     input logic           [  CandW-1:0] sched_rbuf_wr_index,
@@ -59,6 +61,7 @@ module rwb_scheduler_chk
   logic               decoding_q;
   logic [  SlotW-1:0] decode_slot_q;
   logic               query_open_q;
+  logic               osdq_job_open_q;
 
   assign job_accept    = eng_sched_job_valid && eng_sched_job_ready;
   assign cc_accept     = sched_cc_req_valid && sched_cc_req_ready;
@@ -128,6 +131,17 @@ module rwb_scheduler_chk
       end
       if (member_accept) query_open_q <= 1'b1;
       else if (dec_sched_result_valid) query_open_q <= 1'b0;
+    end
+  end
+
+  // OSD QUEUE ORDER
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      osdq_job_open_q <= 1'b0;
+    end else if (sched_osdq_job_valid) begin
+      osdq_job_open_q <= 1'b1;
+    end else if (sched_eng_done_valid) begin
+      osdq_job_open_q <= 1'b0;
     end
   end
 
@@ -337,6 +351,11 @@ module rwb_scheduler_chk
   assert property (@(posedge clk) disable iff (!rst_n) sched_eng_done_valid |->
       cc_open_q == '0 && rr_open_q == '0 && !decoding_q && !query_open_q);
 
+  // The queue's proof of its wait bits' reset value assumes this order.
+  a_osdq_job_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sched_osdq_member_valid |-> osdq_job_open_q && !sched_osdq_job_valid);
+
   // OVERLAP
   c_build_during_decode :
   cover property (@(posedge clk) disable iff (!rst_n) decoding_q && cc_open_q != '0);
@@ -383,6 +402,8 @@ bind rwb_scheduler rwb_scheduler_chk u_rwb_scheduler_chk (
     .sched_dec_member_ready   (sched_dec_member_ready),
     .sched_dec_member_mask    (sched_dec_member_mask),
     .dec_sched_result_valid   (dec_sched_result_valid),
+    .sched_osdq_job_valid     (sched_osdq_job_valid),
+    .sched_osdq_member_valid  (sched_osdq_member_valid),
     .sched_rbuf_wr_valid      (sched_rbuf_wr_valid),
     .sched_rbuf_wr_half       (sched_rbuf_wr_half),
     .sched_rbuf_wr_index      (sched_rbuf_wr_index),
