@@ -173,6 +173,53 @@ Unit interfaces
      - read port
      - one record of (half, index) one cycle later
 
+Scheduler
+---------
+
+The scheduler (``rwb_scheduler``) is two parts joined by the packed structs
+of ``rwb_pkg``, and keeps its unit ports.
+
+- ``rwb_sched_dispatch`` loads the candidates, picks pairs for
+  construction, dispatches decodes into the channel halves, offers the OSD
+  queue its recovery slot and starts decodes.
+- ``rwb_sched_collect`` holds the job state and context, reads the
+  candidate entries, queries the member results of each decode, sweeps an
+  aborted job, writes every record and hands the job and its member results
+  to the OSD queue and the duplicate filter.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Struct
+     - Contents
+   * - ``collect_dispatch_job``
+     - ``sched_job_t``
+     - hand-off pulse, load and run states, abort, and the job's parity,
+       OSD settings, candidate count, CCEs and RNTIs
+   * - ``collect_dispatch_state``
+     - ``sched_collect_t``
+     - no member left to query, last member taken, and the slot freed by
+       the pair's last decode
+   * - ``dispatch_collect_load``
+     - ``sched_load_t``
+     - every candidate loaded, and the INVALID or UNDERRUN record of the
+       candidate just loaded
+   * - ``dispatch_collect_table``
+     - ``sched_table_t``
+     - RNTI mask, pair and first CCE of every candidate
+   * - ``dispatch_collect_decode``
+     - ``sched_decode_t``
+     - dispatch work outstanding, decode start, busy and done, and the
+       started half's members, slot, last flag and leader
+   * - ``dispatch_collect_slots``
+     - ``sched_slots_t``
+     - OSD table entry and code parameters of each construction slot
+
+The job's RNTIs, budget, origin and parity are registered once, at the
+hand-off, in ``rwb_sched_collect``. ``sched_osdq_job`` is driven from these
+registers, and the OSD queue reads them there for the whole job.
+
 OSD queue
 ---------
 
@@ -189,7 +236,10 @@ budget's origin with the job. It is the later of the job's first stream beat
 and the cycle the previous job left the scheduler, both taken from the job
 engine's cycle counter. The queue counts from the hand-off and adds the lag
 from the origin to every attempt's cost, so the count needs no load from the
-counter. An admitted decode then takes these steps:
+counter. The queue keeps a register of its own for the origin only, because
+the lag's 32-bit subtract from the port misses the clock when the queue is
+synthesized alone (``make synth UNIT=rwb_osd_queue``). An admitted decode then
+takes these steps:
 
 1. Its values are gathered and recovered again through the scheduler's
    request registers. The list side keeps priority. The scheduler offers the
@@ -259,6 +309,14 @@ starts when its slot and half are both ready, and the half is free again at
 
 Code construction
 -----------------
+
+Code construction (``rwb_code_construct``) keeps the build control, the
+code parameters, the CRC rows and the node program and OSD table hook-up.
+``rwb_construct_walk`` holds the reliability walk, the information mask and
+the position scan, and ``rwb_construct_interleave`` the interleaver
+compaction with its even and odd tables, which the scan reads. The walk and
+scan take the pair's code as ``construct_code_t`` and hand each scanned pair
+of positions back as ``construct_scan_t``.
 
 A build runs in the following steps, one after the other except where noted:
 
