@@ -8,6 +8,9 @@ module rwb_osd
     input logic clk,
     input logic rst_n,
 
+    // REGISTERS
+    input osd_accept_t [OsdClasses-1:0] regs_osd_accept,
+
     // RATE RECOVERY
     input logic                              rr_osd_llr_valid,
     input logic [LlrWordAddrW-1:0]           rr_osd_llr_addr,
@@ -92,8 +95,10 @@ module rwb_osd
   logic                                                     unit_clear;
   logic                                                     table_open_q;
   logic                                                     awake_q;
-  logic             [          15:0]                        threshold_q;
-  logic             [          19:0]                        floor_q;
+  logic                                                     accept_load;
+  logic             [ OsdClassW-1:0]                        accept_class;
+  osd_accept_t                                              accept;
+  osd_accept_t                                              accept_q;
   logic             [   MaxRnti-1:0][  RntiW-1:0]           rnti_q;
   logic                                                     params_unused;
   logic             [   MaxRnti-1:0]                        rnti_left_q;
@@ -251,18 +256,31 @@ module rwb_osd
   end
 
   always_ff @(posedge clk) begin
-    if (start_take) begin
-      threshold_q <= sched_osd_start.threshold;
-      floor_q     <= sched_osd_start.floor;
-      rnti_q      <= sched_osd_start.rnti;
+    if (start_take) rnti_q <= sched_osd_start.rnti;
+  end
+
+  // ACCEPTANCE
+  // The class entry is taken once per attempt, when the code parameters arrive, and held to its
+  // end, so every RNTI of the attempt sees the same setting.
+  assign accept_load  = col_osd_params_valid && (state_q == OSD_LOAD);
+  assign accept_class = osd_class(col_osd_params.al_log2, col_osd_params.dci_size);
+
+  always_comb begin
+    accept = '0;
+    for (int unsigned c = 0; c < OsdClasses; c++) begin
+      if (32'(accept_class) == c) accept = regs_osd_accept[c];
     end
+  end
+
+  always_ff @(posedge clk) begin
+    if (accept_load) accept_q <= accept;
   end
 
   always_ff @(posedge clk) begin
     if (state_q == OSD_SETUP) constant_q <= rnti_constant[OsdCrcRows-1:0];
   end
 
-  assign params_unused = ^{col_osd_params.k, col_osd_params.al_log2};
+  assign params_unused = ^col_osd_params.k;
   assign msg_bits = MsgCountW'(col_osd_params.dci_size) + MsgCountW'(OsdFreeBits);
   assign code_size = (PosW + 1)'(1) << col_osd_params.n_log2;
 
@@ -490,8 +508,8 @@ module rwb_osd
       .osd_scr_msg_bits    (msg_bits),
       .osd_scr_dci_size    (col_osd_params.dci_size),
       .osd_scr_a_padded    (col_osd_params.a_padded),
-      .osd_scr_threshold   (threshold_q),
-      .osd_scr_floor       (floor_q),
+      .osd_scr_threshold   (accept_q.threshold),
+      .osd_scr_floor       (accept_q.floor),
       .bas_scr_pivot_valid (bas_scr_pivot_valid),
       .bas_scr_pivot_row   (bas_scr_pivot_row),
       .bas_scr_pos         (bas_scr_pos),

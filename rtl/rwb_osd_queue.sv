@@ -5,10 +5,6 @@ module rwb_osd_queue
     input logic clk,
     input logic rst_n,
 
-    // REGISTERS
-    input logic [15:0] regs_osdq_threshold,
-    input logic [19:0] regs_osdq_floor,
-
     // CYCLE COUNT
     input logic [CycleW-1:0] eng_osdq_cycle,
 
@@ -338,8 +334,6 @@ module rwb_osd_queue
 
   assign sched_osd_start_valid = (state_q == QUEUE_START);
   assign sched_osd_start = '{
-          floor: regs_osdq_floor,
-          threshold: regs_osdq_threshold,
           rnti: job_rnti_q,
           rnti_mask: head_q.rnti_mask,
           entry: head_q.decode.entry

@@ -537,8 +537,6 @@ module rwb_pdcch_top
   rwb_osd_queue u_osd_queue (
       .clk                     (clk),
       .rst_n                   (rst_sync_n),
-      .regs_osdq_threshold     (regs_cfg.osd_threshold),
-      .regs_osdq_floor         (regs_cfg.osd_floor),
       .eng_osdq_cycle          (eng_wr_cycle),
       .sched_osdq_job_valid    (sched_osdq_job_valid),
       .sched_osdq_job          (sched_osdq_job),
@@ -575,6 +573,7 @@ module rwb_pdcch_top
   rwb_osd u_osd (
       .clk                   (clk),
       .rst_n                 (rst_sync_n),
+      .regs_osd_accept       (regs_cfg.osd_accept),
       .rr_osd_llr_valid      (rr_osd_llr_valid),
       .rr_osd_llr_addr       (rr_osd_llr_addr),
       .rr_osd_llr_data       (rr_osd_llr_data),

@@ -75,8 +75,6 @@ package rwb_pkg;
   localparam logic [11:0] RegIrqEnable = 12'h028;
   localparam logic [11:0] RegStreamTimeout = 12'h02C;
   localparam logic [11:0] RegError = 12'h030;
-  localparam logic [11:0] RegOsdThreshold = 12'h034;
-  localparam logic [11:0] RegOsdFloor = 12'h038;
   localparam logic [11:0] RegCntJobs = 12'h040;
   localparam logic [11:0] RegCntRecords = 12'h044;
   localparam logic [11:0] RegCntPasses = 12'h048;
@@ -84,6 +82,7 @@ package rwb_pkg;
   localparam logic [11:0] RegCntStreamErrors = 12'h050;
   localparam logic [11:0] RegCntOsdAttempts = 12'h054;
   localparam logic [11:0] RegCntOsdPasses = 12'h058;
+  localparam logic [11:0] RegOsdAccept = 12'h080;  // threshold and floor of class c at 8c, 8c + 4
   localparam logic [31:0] BlockId = 32'h5257_4231;
 
   // IRQ BITS
@@ -141,15 +140,46 @@ package rwb_pkg;
     POS_CRC     = 2'd2
   } pos_kind_e;
 
+  // OSD ACCEPTANCE
+  // Class 2*log2(AL) + (A > 48) of an OSD code, each with its own threshold and floor
+  localparam int unsigned OsdClasses = 10;
+  localparam int unsigned OsdClassW = 4;
+  localparam int unsigned OsdClassSplitA = 48;
+  localparam int unsigned OsdThresholdW = 16;
+  localparam int unsigned OsdFloorW = 20;
+
+  typedef struct packed {
+    logic [OsdFloorW-1:0]     floor;
+    logic [OsdThresholdW-1:0] threshold;
+  } osd_accept_t;
+
+  // Reset values, the recommended settings of the last OSD target run, by class
+  localparam osd_accept_t [OsdClasses-1:0] OsdAcceptReset = '{
+      0: '{floor: 20'd128, threshold: 16'd3500},  // AL1, A <= 48
+      1: '{floor: 20'd128, threshold: 16'd1664},  // AL1, A > 48
+      2: '{floor: 20'd128, threshold: 16'd1664},  // AL2
+      3: '{floor: 20'd128, threshold: 16'd1664},
+      4: '{floor: 20'd128, threshold: 16'd1664},  // AL4
+      5: '{floor: 20'd128, threshold: 16'd1664},
+      6: '{floor: 20'd128, threshold: 16'd1664},  // AL8
+      7: '{floor: 20'd128, threshold: 16'd1664},
+      8: '{floor: 20'd128, threshold: 16'd1664},  // AL16
+      9: '{floor: 20'd128, threshold: 16'd1664}
+  };
+
+  function automatic logic [OsdClassW-1:0] osd_class(input logic [AlW-1:0] al_log2,
+                                                     input logic [SizeW-1:0] dci_size);
+    return (OsdClassW'(al_log2) << 1) | OsdClassW'(dci_size > SizeW'(OsdClassSplitA));
+  endfunction
+
   // REGISTER CONFIGURATION
   typedef struct packed {
-    logic                  enable;
-    logic [HostAddrW-1:0]  ring_base;
-    logic [3:0]            ring_size_log2;
-    logic [RingIndexW-1:0] ring_tail;
-    logic [TimeoutW-1:0]   stream_timeout;
-    logic [15:0]           osd_threshold;
-    logic [19:0]           osd_floor;
+    logic                         enable;
+    logic [HostAddrW-1:0]         ring_base;
+    logic [3:0]                   ring_size_log2;
+    logic [RingIndexW-1:0]        ring_tail;
+    logic [TimeoutW-1:0]          stream_timeout;
+    osd_accept_t [OsdClasses-1:0] osd_accept;
   } cfg_t;
 
   // One completed job, for the counters and interrupt bits
@@ -494,8 +524,6 @@ package rwb_pkg;
 
   // One attempt, handed to the OSD once its LLRs are in the OSD buffer
   typedef struct packed {
-    logic [19:0]                   floor;
-    logic [15:0]                   threshold;
     logic [MaxRnti-1:0][RntiW-1:0] rnti;
     logic [MaxRnti-1:0]            rnti_mask;  // attempt RNTIs
     logic [OsdEntryW-1:0]          entry;

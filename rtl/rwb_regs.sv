@@ -49,6 +49,7 @@ module rwb_regs
 
   localparam int unsigned BaseHighW = ADDR_W - 32;
   localparam int unsigned WordW = 10;
+  localparam logic [WordW-1:0] AcceptWord = RegOsdAccept[11:2];
 
   if (ADDR_W <= 32 || ADDR_W > HostAddrW) begin : g_bad_addr_w
     $error("rwb_regs: ADDR_W %0d must be 33 to %0d", ADDR_W, HostAddrW);
@@ -113,8 +114,8 @@ module rwb_regs
   logic write_irq_status;
   logic write_irq_enable;
   logic write_timeout;
-  logic write_threshold;
-  logic write_floor;
+  logic [OsdClasses-1:0] write_threshold;
+  logic [OsdClasses-1:0] write_floor;
 
   assign write_ctrl       = write_commit && (write_word_q == RegCtrl[11:2]);
   assign write_base_low   = write_commit && (write_word_q == RegRingBaseLo[11:2]);
@@ -124,19 +125,21 @@ module rwb_regs
   assign write_irq_status = write_commit && (write_word_q == RegIrqStatus[11:2]);
   assign write_irq_enable = write_commit && (write_word_q == RegIrqEnable[11:2]);
   assign write_timeout    = write_commit && (write_word_q == RegStreamTimeout[11:2]);
-  assign write_threshold  = write_commit && (write_word_q == RegOsdThreshold[11:2]);
-  assign write_floor      = write_commit && (write_word_q == RegOsdFloor[11:2]);
+
+  for (genvar c = 0; c < OsdClasses; c++) begin : g_accept_decode
+    assign write_threshold[c] = write_commit && (write_word_q == AcceptWord + WordW'(2 * c));
+    assign write_floor[c]     = write_commit && (write_word_q == AcceptWord + WordW'(2 * c + 1));
+  end
 
   // CONFIGURATION
-  logic [          31:8] ring_base_low_q;
-  logic [ BaseHighW-1:0] ring_base_high_q;
-  logic [           3:0] ring_size_q;
-  logic [RingIndexW-1:0] ring_tail_q;
-  logic [  TimeoutW-1:0] stream_timeout_q;
-  logic [          15:0] osd_threshold_q;
-  logic [          19:0] osd_floor_q;
-  logic [          31:0] write_mask;
-  logic [          31:0] write_bits;
+  logic        [          31:8] ring_base_low_q;
+  logic        [ BaseHighW-1:0] ring_base_high_q;
+  logic        [           3:0] ring_size_q;
+  logic        [RingIndexW-1:0] ring_tail_q;
+  logic        [  TimeoutW-1:0] stream_timeout_q;
+  osd_accept_t [OsdClasses-1:0] osd_accept_q;
+  logic        [          31:0] write_mask;
+  logic        [          31:0] write_bits;
 
   // Byte strobes become a bit mask, and every write keeps the bits outside it.
   assign write_mask = {
@@ -185,19 +188,24 @@ module rwb_regs
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      osd_threshold_q <= '0;
-    end else if (write_threshold) begin
-      osd_threshold_q <= (osd_threshold_q & ~write_mask[15:0]) | write_bits[15:0];
+  // OSD ACCEPTANCE TABLE
+  for (genvar c = 0; c < OsdClasses; c++) begin : g_accept
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        osd_accept_q[c].threshold <= OsdAcceptReset[c].threshold;
+      end else if (write_threshold[c]) begin
+        osd_accept_q[c].threshold <= (osd_accept_q[c].threshold & ~write_mask[OsdThresholdW-1:0]) |
+            write_bits[OsdThresholdW-1:0];
+      end
     end
-  end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      osd_floor_q <= '0;
-    end else if (write_floor) begin
-      osd_floor_q <= (osd_floor_q & ~write_mask[19:0]) | write_bits[19:0];
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        osd_accept_q[c].floor <= OsdAcceptReset[c].floor;
+      end else if (write_floor[c]) begin
+        osd_accept_q[c].floor <= (osd_accept_q[c].floor & ~write_mask[OsdFloorW-1:0]) |
+            write_bits[OsdFloorW-1:0];
+      end
     end
   end
 
@@ -380,8 +388,6 @@ module rwb_regs
       RegIrqEnable[11:2]:       read_value = 32'(irq_enable_q);
       RegStreamTimeout[11:2]:   read_value = 32'(stream_timeout_q);
       RegError[11:2]:           read_value = {error_index_q, 12'h000, error_code_q};
-      RegOsdThreshold[11:2]:    read_value = 32'(osd_threshold_q);
-      RegOsdFloor[11:2]:        read_value = 32'(osd_floor_q);
       RegCntJobs[11:2]:         read_value = count_jobs_q;
       RegCntRecords[11:2]:      read_value = count_records_q;
       RegCntPasses[11:2]:       read_value = count_passes_q;
@@ -391,6 +397,10 @@ module rwb_regs
       RegCntOsdPasses[11:2]:    read_value = count_osd_passes_q;
       default:                  read_value = '0;
     endcase
+    for (int unsigned c = 0; c < OsdClasses; c++) begin
+      if (read_word_q == AcceptWord + WordW'(2 * c)) read_value = 32'(osd_accept_q[c].threshold);
+      if (read_word_q == AcceptWord + WordW'(2 * c + 1)) read_value = 32'(osd_accept_q[c].floor);
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -407,8 +417,7 @@ module rwb_regs
     regs_cfg.ring_size_log2 = ring_size_q;
     regs_cfg.ring_tail      = ring_tail_q;
     regs_cfg.stream_timeout = stream_timeout_q;
-    regs_cfg.osd_threshold  = osd_threshold_q;
-    regs_cfg.osd_floor      = osd_floor_q;
+    regs_cfg.osd_accept     = osd_accept_q;
   end
 
 endmodule

@@ -24,8 +24,8 @@ module tb_top;
   localparam logic [11:0] REG_IRQ_STATUS = 12'h024;
   localparam logic [11:0] REG_IRQ_ENABLE = 12'h028;
   localparam logic [11:0] REG_STREAM_TIMEOUT = 12'h02C;
-  localparam logic [11:0] REG_OSD_THRESHOLD = 12'h034;
-  localparam logic [11:0] REG_OSD_FLOOR = 12'h038;
+  localparam logic [11:0] REG_OSD_ACCEPT = 12'h080;  // threshold of class c at 8c, floor at 8c + 4
+  localparam int unsigned OSD_CLASSES = 10;
   localparam logic [11:0] REG_CNT_PASSES = 12'h048;
   localparam logic [31:0] BLOCK_ID = 32'h5257_4231;
   localparam logic [31:0] CTRL_ENABLE = 32'h1;
@@ -310,8 +310,6 @@ module tb_top;
       "ring_base",
       "ring_size",
       "stream_timeout",
-      "osd_threshold",
-      "osd_floor",
       "irq_enable",
       "tail",
       "mem_latency_min",
@@ -324,7 +322,13 @@ module tb_top;
       "stream_stall",
       "watchdog"
   };
-  string optional_keys[$] = '{"register_setup", "abortable_jobs", "aborted_jobs"};
+  string optional_keys[$] = '{
+      "register_setup",
+      "abortable_jobs",
+      "aborted_jobs",
+      "osd_threshold",
+      "osd_floor"
+  };
   longint unsigned setup[string];
   step_t steps[$];
   expect_line_t expect_lines[$];
@@ -347,6 +351,10 @@ module tb_top;
   function automatic bit known_setting(string key);
     foreach (setup_keys[i]) if (setup_keys[i] == key) return 1'b1;
     foreach (optional_keys[i]) if (optional_keys[i] == key) return 1'b1;
+    for (int c = 0; c < OSD_CLASSES; c++) begin
+      if (key == $sformatf("osd_threshold_%0d", c)) return 1'b1;
+      if (key == $sformatf("osd_floor_%0d", c)) return 1'b1;
+    end
     return 1'b0;
   endfunction
 
@@ -647,14 +655,31 @@ module tb_top;
     endcase
   endtask
 
+  // A setting for every class goes before the settings of single classes. Registers without a
+  // setting keep their reset values.
+  task automatic setup_osd_registers();
+    string key;
+    for (int c = 0; c < OSD_CLASSES; c++) begin
+      if (setup.exists("osd_threshold"))
+        reg_write(REG_OSD_ACCEPT + 12'(8 * c), 32'(setup["osd_threshold"]));
+      if (setup.exists("osd_floor"))
+        reg_write(REG_OSD_ACCEPT + 12'(8 * c + 4), 32'(setup["osd_floor"]));
+    end
+    for (int c = 0; c < OSD_CLASSES; c++) begin
+      key = $sformatf("osd_threshold_%0d", c);
+      if (setup.exists(key)) reg_write(REG_OSD_ACCEPT + 12'(8 * c), 32'(setup[key]));
+      key = $sformatf("osd_floor_%0d", c);
+      if (setup.exists(key)) reg_write(REG_OSD_ACCEPT + 12'(8 * c + 4), 32'(setup[key]));
+    end
+  endtask
+
   // Ring base and size go first, and the tail last, after the enable.
   task automatic setup_registers();
     reg_write(REG_RING_BASE_LO, 32'(setup["ring_base"]));
     reg_write(REG_RING_BASE_HI, 32'(setup["ring_base"] >> 32));
     reg_write(REG_RING_SIZE, 32'(setup["ring_size"]));
     reg_write(REG_STREAM_TIMEOUT, 32'(setup["stream_timeout"]));
-    reg_write(REG_OSD_THRESHOLD, 32'(setup["osd_threshold"]));
-    reg_write(REG_OSD_FLOOR, 32'(setup["osd_floor"]));
+    setup_osd_registers();
     reg_write(REG_IRQ_ENABLE, 32'(setup["irq_enable"]));
     reg_write(REG_CTRL, CTRL_ENABLE);
     reg_write(REG_RING_TAIL, 32'(setup["tail"]));

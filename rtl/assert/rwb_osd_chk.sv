@@ -7,6 +7,7 @@ module rwb_osd_chk
 ) (
     input logic clk,
     input logic rst_n,
+    input osd_accept_t [OsdClasses-1:0] regs_osd_accept,
     input logic rr_osd_llr_valid,
     input logic [LlrWordAddrW-1:0] rr_osd_llr_addr,
     input logic [Lanes-1:0][LlrW-1:0] rr_osd_llr_data,
@@ -24,7 +25,8 @@ module rwb_osd_chk
     input logic otab_osd_word_valid,
     input logic [WordIndexW-1:0] otab_osd_word_index,
     input logic [WordW-1:0] otab_osd_word,
-    input logic [OsdMsgW-1:0] scr_message  // winning message of the last RNTI
+    input logic [OsdMsgW-1:0] scr_message,  // winning message of the last RNTI
+    input logic accept_load  // the attempt takes its class entry
 );
 
   localparam int unsigned TableW = $bits(osd_table_t);
@@ -103,15 +105,17 @@ module rwb_osd_chk
   ));
 
   // ATTEMPT TRACKING
-  logic                                active_q;
-  logic        [MaxRnti-1:0]           pending_q;
-  int unsigned                         cycles_q;
-  int unsigned                         words_q;
-  int unsigned                         results_q;
-  int unsigned                         rnti_count_q;
-  logic        [ TableW-1:0]           table_q;
-  osd_start_t                          start_q;
-  logic        [   MaxN-1:0][LlrW-1:0] llr_q;
+  logic                                   active_q;
+  logic        [   MaxRnti-1:0]           pending_q;
+  int unsigned                            cycles_q;
+  int unsigned                            words_q;
+  int unsigned                            results_q;
+  int unsigned                            rnti_count_q;
+  logic        [    TableW-1:0]           table_q;
+  osd_start_t                             start_q;
+  logic        [      MaxN-1:0][LlrW-1:0] llr_q;
+  osd_accept_t [OsdClasses-1:0]           accept_table_q;
+  logic                                   accept_seen_q;
 
   assign table_view    = osd_table_t'(table_q);
   assign fields_unused = ^{table_view, start_q};
@@ -157,6 +161,29 @@ module rwb_osd_chk
     end
   end
 
+  // ACCEPTANCE SAMPLE
+  // The whole table is kept from the cycle in which the attempt takes its entry, and the class is
+  // worked out again from the table's parameters when a result is checked.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      accept_seen_q <= 1'b0;
+    end else if (start_take) begin
+      accept_seen_q <= 1'b0;
+    end else if (accept_load) begin
+      accept_seen_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (accept_load) accept_table_q <= regs_osd_accept;
+  end
+
+  a_accept_once :
+  assert property (@(posedge clk) disable iff (!rst_n) accept_load |-> active_q && !accept_seen_q);
+
+  a_accept_before_result :
+  assert property (@(posedge clk) disable iff (!rst_n) osd_sched_rnti_valid |-> accept_seen_q);
+
   a_llr_only_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n) rr_osd_llr_valid |-> !active_q);
 
@@ -196,10 +223,10 @@ module rwb_osd_chk
   // Its polar transform must hold 0 on every frozen position, and for a pass the CRC of its
   // payload on the CRC positions. Its score is the weighted discrepancy against the hard
   // decisions over the transmitted positions.
-  function automatic string codeword_fault(logic [TableW-1:0] table_bits, logic [RntiW-1:0] rnti,
-                                           logic [15:0] threshold, logic [19:0] floor,
-                                           logic [MaxN-1:0][LlrW-1:0] llr,
-                                           logic [OsdMsgW-1:0] message, osd_rnti_result_t result);
+  function automatic string codeword_fault(
+      logic [TableW-1:0] table_bits, logic [RntiW-1:0] rnti, logic [OsdThresholdW-1:0] threshold,
+      logic [OsdFloorW-1:0] floor, logic [MaxN-1:0][LlrW-1:0] llr, logic [OsdMsgW-1:0] message,
+      osd_rnti_result_t result);
     osd_table_t table_value;
     code_params_t params;
     int size;
@@ -334,11 +361,17 @@ module rwb_osd_chk
   always @(posedge clk) begin
     if (rst_n && osd_sched_rnti_valid && active_q) begin
       string fault;
+      int level;
+      int size;
+      osd_accept_t entry;
+      level = int'(table_view.params.al_log2);
+      size = int'(table_view.params.dci_size);
+      entry = accept_table_q[2*level+int'(size>48)];
       fault = codeword_fault(
         table_q,
         start_q.rnti[osd_sched_rnti.rnti_index],
-        start_q.threshold,
-        start_q.floor,
+        entry.threshold,
+        entry.floor,
         llr_q,
         scr_message,
         osd_sched_rnti
@@ -357,6 +390,7 @@ bind rwb_osd rwb_osd_chk #(
 ) u_rwb_osd_chk (
     .clk                   (clk),
     .rst_n                 (rst_n),
+    .regs_osd_accept       (regs_osd_accept),
     .rr_osd_llr_valid      (rr_osd_llr_valid),
     .rr_osd_llr_addr       (rr_osd_llr_addr),
     .rr_osd_llr_data       (rr_osd_llr_data),
@@ -374,5 +408,6 @@ bind rwb_osd rwb_osd_chk #(
     .otab_osd_word_valid   (otab_osd_word_valid),
     .otab_osd_word_index   (otab_osd_word_index),
     .otab_osd_word         (otab_osd_word),
-    .scr_message           (u_score.message_q)
+    .scr_message           (u_score.message_q),
+    .accept_load           (accept_load)
 );

@@ -2,6 +2,7 @@ from dataclasses import dataclass, field
 
 from .construct import CCE_VALUES
 from .job import decode_job, header_fault, malformed_status, soft_values_from_beats
+from .osd import ACCEPT_CLASSES, RESET_ACCEPT
 from .layout import (COMPLETION_MALFORMED, DESCRIPTOR_BYTES, FLAG_OVERRUN, FLAG_SYNC, FLAG_TIMEOUT,
                      FLAG_UNDERRUN, FLAG_WRITE_ERROR, PASS, RECORD_BYTES, STREAM_FLAGS, Descriptor)
 
@@ -20,12 +21,27 @@ REG_IRQ_STATUS = 0x024
 REG_IRQ_ENABLE = 0x028
 REG_STREAM_TIMEOUT = 0x02C
 REG_ERROR = 0x030
-REG_OSD_THRESHOLD = 0x034
-REG_OSD_FLOOR = 0x038
 COUNTERS = {
     "jobs": 0x040, "records": 0x044, "passes": 0x048, "malformed": 0x04C,
     "stream_errors": 0x050, "osd_attempts": 0x054, "osd_passes": 0x058,
 }
+
+# OSD_THRESHOLD of class c at 0x080 + 8c, OSD_FLOOR at 0x084 + 8c
+REG_OSD_ACCEPT = 0x080
+THRESHOLD_BITS = 0xFFFF
+FLOOR_BITS = 0xFFFFF
+
+
+def reg_osd_threshold(osd_class):
+    return REG_OSD_ACCEPT + 8 * osd_class
+
+
+def reg_osd_floor(osd_class):
+    return REG_OSD_ACCEPT + 8 * osd_class + 4
+
+
+OSD_ACCEPT_REGS = [offset for c in range(ACCEPT_CLASSES)
+                   for offset in (reg_osd_threshold(c), reg_osd_floor(c))]
 
 IRQ_JOB_DONE = 1
 IRQ_ERROR = 2
@@ -119,8 +135,7 @@ class Block:
         self.irq_enable = 0
         self.stream_timeout = 0
         self.error = 0
-        self.osd_threshold = 0
-        self.osd_floor = 0
+        self.osd_accept = [list(entry) for entry in RESET_ACCEPT]
         self.counters = {name: 0 for name in COUNTERS}
         self.drop_mode = "to_tuser"
         self.fetch_opened = False
@@ -135,8 +150,16 @@ class Block:
         self.write_reg(REG_RING_BASE_HI, s.get("ring_base", 0) >> 32)
         self.write_reg(REG_RING_SIZE, s.get("ring_size", 0))
         self.write_reg(REG_STREAM_TIMEOUT, s.get("stream_timeout", 0))
-        self.write_reg(REG_OSD_THRESHOLD, s.get("osd_threshold", 0))
-        self.write_reg(REG_OSD_FLOOR, s.get("osd_floor", 0))
+        for c in range(ACCEPT_CLASSES):
+            if "osd_threshold" in s:
+                self.write_reg(reg_osd_threshold(c), s["osd_threshold"])
+            if "osd_floor" in s:
+                self.write_reg(reg_osd_floor(c), s["osd_floor"])
+        for c in range(ACCEPT_CLASSES):
+            if f"osd_threshold_{c}" in s:
+                self.write_reg(reg_osd_threshold(c), s[f"osd_threshold_{c}"])
+            if f"osd_floor_{c}" in s:
+                self.write_reg(reg_osd_floor(c), s[f"osd_floor_{c}"])
         self.write_reg(REG_IRQ_ENABLE, s.get("irq_enable", 0))
         self.write_reg(REG_CTRL, 1)
         self.write_reg(REG_RING_TAIL, s.get("tail", 0))
@@ -176,10 +199,9 @@ class Block:
             self.irq_enable = value & 0xF
         elif offset == REG_STREAM_TIMEOUT:
             self.stream_timeout = value & 0xFFFFFF
-        elif offset == REG_OSD_THRESHOLD:
-            self.osd_threshold = value & 0xFFFF
-        elif offset == REG_OSD_FLOOR:
-            self.osd_floor = value & 0xFFFFF
+        elif offset in OSD_ACCEPT_REGS:
+            index = (offset - REG_OSD_ACCEPT) // 4
+            self.osd_accept[index // 2][index % 2] = value & (FLOOR_BITS if index % 2 else THRESHOLD_BITS)
         if self.enable and self._has_posted_job():
             self.fetch_opened = True
 
@@ -198,9 +220,10 @@ class Block:
             REG_IRQ_ENABLE: self.irq_enable,
             REG_STREAM_TIMEOUT: self.stream_timeout,
             REG_ERROR: self.error,
-            REG_OSD_THRESHOLD: self.osd_threshold,
-            REG_OSD_FLOOR: self.osd_floor,
         }
+        for c, (threshold, floor) in enumerate(self.osd_accept):
+            values[reg_osd_threshold(c)] = threshold
+            values[reg_osd_floor(c)] = floor
         for name, counter_offset in COUNTERS.items():
             values[counter_offset] = self.counters[name] & 0xFFFFFFFF
         return values.get(offset, 0)
@@ -208,7 +231,7 @@ class Block:
     def register_offsets(self):
         return [REG_ID, REG_CTRL, REG_STATUS, REG_RING_BASE_LO, REG_RING_BASE_HI, REG_RING_SIZE,
                 REG_RING_HEAD, REG_RING_TAIL, REG_IRQ_STATUS, REG_IRQ_ENABLE, REG_STREAM_TIMEOUT,
-                REG_ERROR, REG_OSD_THRESHOLD, REG_OSD_FLOOR] + list(COUNTERS.values()) + [0x0FC]
+                REG_ERROR] + list(COUNTERS.values()) + OSD_ACCEPT_REGS + [0x0FC]
 
     def _abort(self, enable_too):
         # Posted descriptors that ENABLE never let the engine see are not held.
@@ -387,8 +410,9 @@ class Block:
             flags, data, count = self._receive(desc.num_cce, desc.occasion)
             values = soft_values_from_beats(data, count)
             cces_arrived = min(count // CCE_VALUES, desc.num_cce)
-            result = decode_job(desc, values, cces_arrived, flags, index, self.osd_threshold,
-                                self.osd_floor, self.setup.get("osd_sure_budget"))
+            result = decode_job(desc, values, cces_arrived, flags, index,
+                                [tuple(entry) for entry in self.osd_accept],
+                                self.setup.get("osd_sure_budget"))
             result_records = result.records
             status = result.status
             self._note_alternatives(result, result_addr, status_addr)

@@ -7,7 +7,7 @@ from .decoder import METRIC_LIMIT, decode
 from .duplicates import remove_duplicates
 from .layout import (COMPLETION_MALFORMED, COMPLETION_OK, FAIL, INVALID, MAX_CANDIDATES, MAX_CCES,
                      MAX_RNTIS, PASS, UNDERRUN, Record, Status)
-from .osd import osd_records
+from .osd import osd_records, uniform_accept
 from .rate_recovery import recover_fixed
 
 # header fault codes
@@ -110,9 +110,11 @@ def candidate_values(values, entry):
     return values[start: start + rate_matched_size(entry.al_log2)]
 
 
-def decode_job(desc, values, cces_arrived, flags, ring_index, osd_threshold=0, osd_floor=0,
-               sure_budget=None):
-    """Records and status of an accepted job, given the values that arrived."""
+def decode_job(desc, values, cces_arrived, flags, ring_index, osd_accept=None, sure_budget=None):
+    """Records and status of an accepted job, given the values that arrived. osd_accept holds the
+    OSD (threshold, floor) by class, all 0 when not given."""
+    if osd_accept is None:
+        osd_accept = uniform_accept(0, 0)
     codes = candidate_checks(desc)
     records = [None] * desc.num_cand
     groups = {}
@@ -139,7 +141,7 @@ def decode_job(desc, values, cces_arrived, flags, ring_index, osd_threshold=0, o
             records[i] = select_member(result, desc.candidates[i].rnti_mask, rnti_values, dci_size)
         masks = [desc.candidates[i].rnti_mask for i in members]
         attempted, skipped = osd_records(desc, dci_size, al_log2, channel, masks,
-                                         [records[i] for i in members], osd_threshold, osd_floor)
+                                         [records[i] for i in members], osd_accept)
         osd.add(members, records, attempted, skipped, desc.cycle_budget)
 
     for i, entry in enumerate(desc.candidates[: desc.num_cand]):

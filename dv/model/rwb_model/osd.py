@@ -15,9 +15,32 @@ TRANSFORM_ROWS = 64
 THRESHOLD_ONE = 65536
 METRIC_LIMIT = 65535
 
-# OSD_THRESHOLD and OSD_FLOOR as the OSD target run chose them
+# Reset values of OSD_THRESHOLD and OSD_FLOOR by class, as recommended by the last OSD target run
+ACCEPT_CLASSES = 10
+CLASS_SPLIT_SIZE = 48
+RESET_ACCEPT = (
+    (3500, 128),  # AL1, A <= 48
+    (1664, 128),  # AL1, A > 48
+    (1664, 128),  # AL2
+    (1664, 128),
+    (1664, 128),  # AL4
+    (1664, 128),
+    (1664, 128),  # AL8
+    (1664, 128),
+    (1664, 128),  # AL16
+    (1664, 128),
+)
+# the AL1 56-bit setting, which OSD scenarios written before the class table still use
 DEFAULT_THRESHOLD = 1664
 DEFAULT_FLOOR = 128
+
+
+def osd_class(al_log2, dci_size):
+    return 2 * al_log2 + int(dci_size > CLASS_SPLIT_SIZE)
+
+
+def uniform_accept(threshold, floor):
+    return tuple((threshold, floor) for _ in range(ACCEPT_CLASSES))
 
 
 @dataclass(frozen=True)
@@ -277,9 +300,10 @@ def osd_decode(dci_size, al_log2, llr, rnti_values, attempt_mask, threshold, flo
 
 
 # JOB RECORDS
-def osd_records(desc, dci_size, al_log2, channel, masks, records, threshold, floor):
+def osd_records(desc, dci_size, al_log2, channel, masks, records, accept):
     """Member records of one decode with its attempt run and with it skipped, None where a record
-    stays as list decoding left it. Both are None when the decode is not eligible."""
+    stays as list decoding left it. Both are None when the decode is not eligible. accept holds
+    (threshold, floor) by class, and the attempt uses its code's entry."""
     failed = [mask & desc.osd_rnti_mask if record.outcome != PASS else 0
               for mask, record in zip(masks, records)]
     attempt_mask = 0
@@ -288,6 +312,7 @@ def osd_records(desc, dci_size, al_log2, channel, masks, records, threshold, flo
     if not desc.osd_enable or dci_size > OSD_MAX_DCI_SIZE or attempt_mask == 0:
         return None, None
 
+    threshold, floor = accept[osd_class(al_log2, dci_size)]
     result = osd_decode(dci_size, al_log2, channel, list(desc.rnti), attempt_mask, threshold, floor)
     passed = {o.rnti_index: o for o in result.outcomes if o.passed}
     attempted = []

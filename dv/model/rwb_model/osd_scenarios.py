@@ -5,7 +5,8 @@ from .construct import CCE_VALUES, build_code
 from .encode import encode_dci
 from .job import SURE_OSD_BUDGET, candidate_values
 from .layout import FAIL, PASS
-from .osd import DEFAULT_FLOOR, DEFAULT_THRESHOLD, osd_decode, osd_records
+from .osd import (DEFAULT_FLOOR, DEFAULT_THRESHOLD, RESET_ACCEPT, osd_class, osd_decode, osd_records,
+                  uniform_accept)
 from .rate_recovery import recover_fixed
 from .scenarios import decode_members, rnti_list, scenario, search_occasion
 
@@ -17,44 +18,51 @@ RECOVERY_DB = 3.9
 AL1_CCE = {12: 16, 24: 18, 40: 20, 56: 22}   # apart, so each can carry its own DCI
 
 
+# The scenarios written before the class table program the AL1 56-bit setting into every class.
+UNIFORM_ACCEPT = uniform_accept(DEFAULT_THRESHOLD, DEFAULT_FLOOR)
+
+
 def osd_defaults(s):
     s.setup["osd_threshold"] = DEFAULT_THRESHOLD
     s.setup["osd_floor"] = DEFAULT_FLOOR
 
 
-def after_osd(values, desc, members):
+def after_osd(values, desc, members, accept=UNIFORM_ACCEPT):
     """Member records after the decode's OSD attempt, with the list records and the attempt."""
     result, records = decode_members(values, desc, members)
     entry = desc.candidates[members[0]]
     code = build_code(entry.dci_size, entry.al_log2)
     channel = recover_fixed(code, candidate_values(values, entry))
     masks = [desc.candidates[i].rnti_mask for i in members]
-    attempted, _ = osd_records(desc, entry.dci_size, entry.al_log2, channel, masks, records,
-                               DEFAULT_THRESHOLD, DEFAULT_FLOOR)
+    attempted, _ = osd_records(desc, entry.dci_size, entry.al_log2, channel, masks, records, accept)
     final = [a if a is not None else r for a, r in zip(attempted or [None] * len(records), records)]
     return records, final, channel
 
 
-def place_recovered(s, occasion, desc, cand, rnti, es_n0_db, name):
-    """Draw the candidate's DCI until list decoding loses it and OSD recovers it."""
+def place_recovered(s, occasion, desc, cand, rnti, es_n0_db, name, accept=UNIFORM_ACCEPT,
+                    wanted=None, draws=400):
+    """Draw the candidate's DCI until list decoding loses it and OSD recovers it, or, with wanted,
+    until list decoding loses it and wanted(channel, payload) holds."""
     entry = desc.candidates[cand]
     key = (entry.first_cce, entry.al_log2, entry.dci_size)
     members = [i for i, e in enumerate(desc.candidates[: desc.num_cand])
                if (e.first_cce, e.al_log2, e.dci_size) == key]
     start = CCE_VALUES * entry.first_cce
-    for number in range(400):
+    for number in range(draws):
         rng = s.rng("recover", name, cand, number)
         payload = rng.integers(0, 2, entry.dci_size).astype(np.uint8)
         bits = encode_dci(payload, rnti, entry.al_log2)
         received = transmit(bits, es_n0_db, rng)
         occasion.values[start: start + bits.size] = quantize(received, es_n0_db)
-        listed, final, _ = after_osd(occasion.values, desc, members)
+        listed, final, channel = after_osd(occasion.values, desc, members, accept)
         record = final[members.index(cand)]
-        if (listed[members.index(cand)].outcome == FAIL and record.osd
-                and np.array_equal(record.payload, payload)):
+        if listed[members.index(cand)].outcome != FAIL:
+            continue
+        if wanted(channel, payload) if wanted else (record.osd and np.array_equal(record.payload,
+                                                                                   payload)):
             s.sent.setdefault(desc.job_tag, []).append(key + (rnti, payload))
             return payload
-    raise RuntimeError(f"{name}: no frame that only OSD recovers in 400 draws")
+    raise RuntimeError(f"{name}: no frame for candidate {cand} in {draws} draws")
 
 
 # RECOVERY AND REJECTION
@@ -228,3 +236,90 @@ def osd_late_occasion(s):
     s.setup["tail"] = 2
     s.notes.append("job 1's occasion comes 60,000 cycles late, and its OSD attempt must still run "
                    "within its 20,000-cycle budget")
+
+
+# ACCEPTANCE BY CLASS
+def osd_winner(entry, channel, rnti, threshold, floor):
+    (outcome,) = osd_decode(entry.dci_size, entry.al_log2, channel, [rnti], 1, threshold,
+                            floor).outcomes
+    return outcome
+
+
+def accepted_between(low, high, floor, correct):
+    """wanted() of a lost frame whose OSD winner passes at threshold high but not at low, with the
+    sent payload when correct is set."""
+    def wanted(entry, rnti):
+        def check(channel, payload):
+            at_high = osd_winner(entry, channel, rnti, high, floor)
+            at_low = osd_winner(entry, channel, rnti, low, floor)
+            return (at_high.passed and not at_low.passed
+                    and (not correct or np.array_equal(at_high.payload, payload)))
+        return check
+    return wanted
+
+
+def final_records(s, desc, occasion, accept):
+    records = []
+    for cand, entry in enumerate(desc.candidates[: desc.num_cand]):
+        _, final, _ = after_osd(occasion.values, desc, [cand], accept)
+        records.append(final[0])
+    return records
+
+
+@scenario
+def osd_class_thresholds(s):
+    # Both DCIs are lost by list decoding, and each OSD winner lies between the two AL1 thresholds.
+    # The 40-bit one passes only under its own class's 3,500, and the 56-bit one fails only
+    # because its class takes 1,664. Every other class is set to 0.
+    rntis = rnti_list(s, 2)
+    entries = [(0, 0, 40, 1), (2, 0, 56, 2)]
+    desc = s.descriptor(4, entries, rntis, osd_enable=1, osd_rnti_mask=0x03,
+                        cycle_budget=OPEN_BUDGET)
+    accept = [(0, DEFAULT_FLOOR)] * len(RESET_ACCEPT)
+    accept[osd_class(0, 40)] = (3500, DEFAULT_FLOOR)
+    accept[osd_class(0, 56)] = (1664, DEFAULT_FLOOR)
+    occasion = s.occasion(4, 2.0, "job0")
+    wanted = accepted_between(1664, 3500, DEFAULT_FLOOR, correct=True)
+    place_recovered(s, occasion, desc, 0, rntis[0], 2.1, "job0", accept,
+                    wanted(desc.candidates[0], rntis[0]), draws=800)
+    wanted = accepted_between(1664, 3500, DEFAULT_FLOOR, correct=False)
+    place_recovered(s, occasion, desc, 1, rntis[1], RECOVERY_DB, "job0", accept,
+                    wanted(desc.candidates[1], rntis[1]), draws=800)
+    records = final_records(s, desc, occasion, accept)
+    swapped = list(accept)
+    swapped[0], swapped[1] = accept[1], accept[0]
+    flipped = final_records(s, desc, occasion, swapped)
+    if [r.osd for r in records] != [1, 0] or [r.osd for r in flipped] != [0, 1]:
+        raise RuntimeError("osd_class_thresholds: the class thresholds do not decide the records")
+    s.place(desc)
+    s.add_occasion(occasion, "job0")
+    s.setup["osd_threshold"] = 0
+    s.setup["osd_floor"] = DEFAULT_FLOOR
+    s.setup[f"osd_threshold_{osd_class(0, 40)}"] = 3500
+    s.setup[f"osd_threshold_{osd_class(0, 56)}"] = 1664
+    s.setup["tail"] = 1
+    s.notes.append("an AL1 40-bit and an AL1 56-bit candidate whose OSD winners lie between the "
+                   "two classes' thresholds, so only the 40-bit one is accepted")
+
+
+@scenario
+def osd_reset_values(s):
+    # No OSD register is written. The 40-bit winner lies above 1,664, so it passes only through
+    # the reset value of its own class.
+    rntis = rnti_list(s, 2)
+    entries = [(0, 0, 40, 1), (2, 0, 56, 2)]
+    desc = s.descriptor(4, entries, rntis, osd_enable=1, osd_rnti_mask=0x03,
+                        cycle_budget=OPEN_BUDGET)
+    occasion = s.occasion(4, 2.0, "job0")
+    threshold, floor = RESET_ACCEPT[osd_class(0, 40)]
+    wanted = accepted_between(RESET_ACCEPT[osd_class(0, 56)][0], threshold, floor, correct=True)
+    place_recovered(s, occasion, desc, 0, rntis[0], 2.1, "job0", RESET_ACCEPT,
+                    wanted(desc.candidates[0], rntis[0]), draws=800)
+    place_recovered(s, occasion, desc, 1, rntis[1], RECOVERY_DB, "job0", RESET_ACCEPT)
+    s.place(desc)
+    s.add_occasion(occasion, "job0")
+    for key in [key for key in s.setup if key.startswith("osd_")]:
+        del s.setup[key]
+    s.setup["tail"] = 1
+    s.notes.append("OSD registers left at their reset values, and both AL1 candidates recovered "
+                   "by OSD")

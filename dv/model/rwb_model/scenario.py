@@ -16,7 +16,7 @@ FULL_MASK = bytes([0xFF] * 16)
 OSD_COUNTERS = [COUNTERS["passes"], COUNTERS["osd_attempts"], COUNTERS["osd_passes"]]
 
 DEFAULT_SETUP = {
-    "ring_base": RING_BASE, "ring_size": 4, "stream_timeout": 0, "osd_threshold": 0, "osd_floor": 0,
+    "ring_base": RING_BASE, "ring_size": 4, "stream_timeout": 0,
     "irq_enable": 0xF, "tail": 0, "mem_latency_min": 2, "mem_latency_max": 24, "ar_stall": 20,
     "aw_stall": 20, "w_stall": 20, "b_stall": 20, "r_stall": 20, "stream_stall": 20, "watchdog": 0,
 }

@@ -1,9 +1,9 @@
 import numpy as np
 
-from .block import (COUNTERS, Beat, IRQ_ERROR, IRQ_MALFORMED, IRQ_STREAM, REG_CTRL, REG_ERROR, REG_ID,
-                    REG_IRQ_ENABLE, REG_IRQ_STATUS, REG_OSD_FLOOR, REG_OSD_THRESHOLD, REG_RING_BASE_HI,
+from .block import (COUNTERS, OSD_ACCEPT_REGS, Beat, IRQ_ERROR, IRQ_MALFORMED, IRQ_STREAM, REG_CTRL,
+                    REG_ERROR, REG_ID, REG_IRQ_ENABLE, REG_IRQ_STATUS, REG_RING_BASE_HI,
                     REG_RING_BASE_LO, REG_RING_HEAD, REG_RING_SIZE, REG_RING_TAIL, REG_STATUS,
-                    REG_STREAM_TIMEOUT)
+                    REG_STREAM_TIMEOUT, reg_osd_floor, reg_osd_threshold)
 from .construct import CCE_VALUES, CRC, PUNCTURING, REPETITION, SHORTENING, build_code
 from .decoder import DecodeResult, decode
 from .job import candidate_values, select_member
@@ -987,12 +987,13 @@ def registers(s):
     beats[-1].tlast = 1
     s.add_beats(beats)
 
-    listed = [REG_ID, REG_CTRL, REG_STATUS, REG_RING_BASE_LO, REG_RING_BASE_HI, REG_RING_SIZE,
-              REG_RING_HEAD, REG_RING_TAIL, REG_IRQ_STATUS, REG_IRQ_ENABLE, REG_STREAM_TIMEOUT, REG_ERROR,
-              REG_OSD_THRESHOLD, REG_OSD_FLOOR] + list(COUNTERS.values())
-    unlisted = [0x00C, 0x03C, 0x05C, 0x060, 0x100, 0x7FC, 0xFFC]
+    listed = ([REG_ID, REG_CTRL, REG_STATUS, REG_RING_BASE_LO, REG_RING_BASE_HI, REG_RING_SIZE,
+               REG_RING_HEAD, REG_RING_TAIL, REG_IRQ_STATUS, REG_IRQ_ENABLE, REG_STREAM_TIMEOUT,
+               REG_ERROR] + list(COUNTERS.values()) + OSD_ACCEPT_REGS)
+    # 0x034 and 0x038 held the single OSD threshold and floor, and the class table ends at 0x0CC
+    unlisted = [0x00C, 0x034, 0x038, 0x03C, 0x05C, 0x060, 0x07C, 0x0D0, 0x100, 0x7FC, 0xFFC]
     read_write = [REG_RING_BASE_LO, REG_RING_BASE_HI, REG_RING_SIZE, REG_RING_TAIL, REG_IRQ_ENABLE,
-                  REG_STREAM_TIMEOUT, REG_OSD_THRESHOLD, REG_OSD_FLOOR]
+                  REG_STREAM_TIMEOUT] + OSD_ACCEPT_REGS
     read_only = [REG_ID, REG_STATUS, REG_RING_HEAD, REG_ERROR] + list(COUNTERS.values())
 
     # reset values
@@ -1007,23 +1008,29 @@ def registers(s):
         s.events += [("write_reg", offset, value) for offset in read_write]
         read_regs(s, *read_write)
 
+    # each class entry on its own, so a write that reaches another entry shows
+    for index, offset in enumerate(OSD_ACCEPT_REGS):
+        s.events.append(("write_reg", offset, 0x10001 * (index + 1) + 0x0A0A0))
+    read_regs(s, *OSD_ACCEPT_REGS)
+
     # byte strobes
     s.events += [
-        ("write_strb", REG_OSD_THRESHOLD, 0x1234A5C3, 0x1), ("write_strb", REG_OSD_THRESHOLD, 0x12345678, 0x2),
-        ("write_strb", REG_OSD_FLOOR, 0xFFFFFFFF, 0x4), ("write_strb", REG_OSD_FLOOR, 0xFFFFFFFF, 0x0),
+        ("write_strb", reg_osd_threshold(0), 0x1234A5C3, 0x1), ("write_strb", reg_osd_threshold(9), 0x12345678, 0x2),
+        ("write_strb", reg_osd_floor(0), 0xFFFFFFFF, 0x4), ("write_strb", reg_osd_floor(9), 0xFFFFFFFF, 0x0),
         ("write_strb", REG_STREAM_TIMEOUT, 0xAABBCCDD, 0xA), ("write_strb", REG_RING_BASE_LO, 0x12345678, 0xC),
         ("write_strb", REG_RING_BASE_HI, 0x0000BEAB, 0x1), ("write_strb", REG_RING_SIZE, 0x0505, 0x2),
         ("write_strb", REG_IRQ_ENABLE, 0x0300, 0x2), ("write_strb", REG_IRQ_ENABLE, 0x0102, 0x1),
-        ("write_strb", REG_CTRL, 0x1, 0xE), ("write_reg", REG_CTRL, 0x2), ("write_reg", 0x037, 0x0BEE),
+        ("write_strb", REG_CTRL, 0x1, 0xE), ("write_reg", REG_CTRL, 0x2),
+        ("write_reg", reg_osd_floor(5) + 3, 0x0BEE),
     ]
-    read_regs(s, *read_write, REG_CTRL, 0x036)
+    read_regs(s, *read_write, REG_CTRL, reg_osd_floor(5) + 2)
 
     # setup and three jobs: clean, MALFORMED, UNDERRUN
     ring_base = s.setup["ring_base"]
     s.events += [
         ("write_reg", REG_RING_BASE_LO, ring_base & 0xFFFFFFFF), ("write_reg", REG_RING_BASE_HI, ring_base >> 32),
-        ("write_reg", REG_RING_SIZE, 4), ("write_reg", REG_STREAM_TIMEOUT, 0), ("write_reg", REG_OSD_THRESHOLD, 0),
-        ("write_reg", REG_OSD_FLOOR, 0), ("write_reg", REG_IRQ_ENABLE, 0), ("write_reg", REG_CTRL, 1),
+        ("write_reg", REG_RING_SIZE, 4), ("write_reg", REG_STREAM_TIMEOUT, 0),
+        ("write_reg", REG_IRQ_ENABLE, 0), ("write_reg", REG_CTRL, 1),
         ("tail", 3), ("wait_head", 3), ("wait_cycles", 50),
     ]
     read_regs(s, *COUNTERS.values(), REG_STATUS, REG_RING_HEAD, REG_CTRL, REG_IRQ_STATUS)

@@ -1,13 +1,17 @@
 import os
 
 from .block import Beat
+from .osd import ACCEPT_CLASSES
 
 SETUP_KEYS = [
-    "ring_base", "ring_size", "stream_timeout", "osd_threshold", "osd_floor", "irq_enable", "tail",
+    "ring_base", "ring_size", "stream_timeout", "irq_enable", "tail",
     "mem_latency_min", "mem_latency_max", "ar_stall", "aw_stall", "w_stall", "b_stall", "r_stall",
     "stream_stall", "watchdog",
 ]
-OPTIONAL_SETUP_KEYS = ["register_setup", "abortable_jobs", "aborted_jobs"]
+# osd_threshold and osd_floor write every class, osd_threshold_C and osd_floor_C then class C
+OPTIONAL_SETUP_KEYS = (["register_setup", "abortable_jobs", "aborted_jobs", "osd_threshold", "osd_floor"]
+                       + [f"osd_{name}_{c}" for c in range(ACCEPT_CLASSES)
+                          for name in ("threshold", "floor")])
 HEX_SETUP_KEYS = {"ring_base", "irq_enable", "abortable_jobs", "aborted_jobs"}
 STATUS_CYCLES_MASK = bytes([0xFF] * 12 + [0] * 4)
 # passes, OSD attempts and OSD passes open as well

@@ -314,13 +314,23 @@ def test_invalid_records_and_status():
     assert status_of(block).check_code == 0x14 and status_of(block).check_index == 1
 
 
+def test_osd_accept_registers():
+    block = Block({"register_setup": 0}, {}, [], []).run()
+    assert [block.read_reg(0x080 + 4 * i) for i in range(20)] == [3500, 128] + [1664, 128] * 9
+    assert block.read_reg(0x034) == 0 and block.read_reg(0x038) == 0 and block.read_reg(0x0D0) == 0
+    block.write_reg(0x0A8, 0xFFFFFFFF)
+    block.write_reg(0x0AC, 0xFFFFFFFF)
+    assert block.read_reg(0x0A8) == 0xFFFF and block.read_reg(0x0AC) == 0xFFFFF
+    assert block.osd_accept[5] == [0xFFFF, 0xFFFFF] and block.osd_accept[4] == [1664, 128]
+
+
 def test_strobe_writes():
     block = Block({"register_setup": 0}, {}, [], []).run()
-    block.write_reg(0x034, 0x1234A5C3, 0x1)
-    block.write_reg(0x034, 0x12345678, 0x2)
+    block.write_reg(0x080, 0x1234A5C3, 0x1)
+    block.write_reg(0x080, 0x12345678, 0x2)
     block.write_reg(0x02C, 0xAABBCCDD, 0xA)
     block.write_reg(0x004, 0x1, 0xE)
-    assert block.read_reg(0x034) == 0x56C3 and block.read_reg(0x02C) == 0xCC00 and block.read_reg(0x004) == 0
+    assert block.read_reg(0x080) == 0x56C3 and block.read_reg(0x02C) == 0xCC00 and block.read_reg(0x004) == 0
     block.irq_status = 0xD
     block.write_reg(0x024, 0xF, 0x2)
     assert block.read_reg(0x024) == 0xD

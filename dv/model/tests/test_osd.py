@@ -9,8 +9,9 @@ from rwb_model.decoder import decode
 from rwb_model.encode import encode_dci, polar_input, polar_transform
 from rwb_model.job import SURE_OSD_BUDGET, decode_job, select_member
 from rwb_model.layout import FAIL, PASS, CandidateEntry, Descriptor
-from rwb_model.osd import (DEFAULT_FLOOR, DEFAULT_THRESHOLD, FIXED_CRC_BITS, FREE_BITS,
-                           THRESHOLD_ONE, attempt, build_osd_code)
+from rwb_model.osd import (ACCEPT_CLASSES, DEFAULT_FLOOR, DEFAULT_THRESHOLD, FIXED_CRC_BITS,
+                           FREE_BITS, RESET_ACCEPT, THRESHOLD_ONE, attempt, build_osd_code,
+                           osd_class, uniform_accept)
 from rwb_model.rate_recovery import recover_fixed
 from rwb_model.scenario import Scenario
 from rwb_model.scenarios import SCENARIOS
@@ -20,6 +21,7 @@ GF2 = galois.GF(2)
 PAIRS = [(1, 0), (12, 0), (40, 0), (56, 0), (24, 1), (56, 1), (8, 2), (40, 2), (56, 3), (33, 4),
          (56, 4)]
 RNTIS = [0x4A5B, 0x0001, 0xFFFF, 0x1234, 0xC0DE, 0x7777, 0x0F0F, 0xA5A5]
+ACCEPT = uniform_accept(DEFAULT_THRESHOLD, DEFAULT_FLOOR)
 
 
 def received_llr(code, payload, rnti, es_n0_db, rng):
@@ -246,16 +248,14 @@ def test_job_budget_forms():
     entries = [(0, 0, 56, 0x3), (0, 0, 56, 0x2), (0, 0, 56, 0x1), (2, 1, 56, 0x3), (4, 0, 60, 0x3)]
 
     # budget 0: skipped and exact
-    result = decode_job(osd_job(entries, rntis, 0), values, 8, 0, 0, DEFAULT_THRESHOLD,
-                        DEFAULT_FLOOR)
+    result = decode_job(osd_job(entries, rntis, 0), values, 8, 0, 0, ACCEPT)
     assert not result.alternatives and not result.loose
     skipped = [r.osd_skipped for r in result.records]
     assert skipped == [1, 1, 1, int(result.records[3].outcome == FAIL), 0]
     assert result.status.osd_attempts == 0 and result.status.osd_passes == 0
 
     # a budget that fits every attempt: attempted and exact
-    result = decode_job(osd_job(entries, rntis, SURE_OSD_BUDGET), values, 8, 0, 0,
-                        DEFAULT_THRESHOLD, DEFAULT_FLOOR)
+    result = decode_job(osd_job(entries, rntis, SURE_OSD_BUDGET), values, 8, 0, 0, ACCEPT)
     assert not result.alternatives
     first, second, third = result.records[:3]
     assert first.outcome == PASS and first.osd and first.rnti_index == 1 and first.confidence == 0
@@ -265,11 +265,29 @@ def test_job_budget_forms():
     assert result.status.osd_passes >= 2 and result.status.osd_attempts >= 1
 
     # anything between: both forms, one group per decode
-    result = decode_job(osd_job(entries, rntis, 5000), values, 8, 0, 0, DEFAULT_THRESHOLD,
-                        DEFAULT_FLOOR)
+    result = decode_job(osd_job(entries, rntis, 5000), values, 8, 0, 0, ACCEPT)
     assert result.loose and result.alternatives[0][0].osd_skipped
     assert result.alternatives[0][1] == result.alternatives[1][1] == result.alternatives[2][1]
     assert 4 not in result.alternatives
+
+
+def test_class_entry_decides():
+    """The attempt takes the entry of its own class, whatever the other entries hold."""
+    assert [osd_class(al, size) for al, size in [(0, 1), (0, 48), (0, 49), (0, 56), (1, 40),
+                                                  (2, 56), (3, 12), (4, 48), (4, 49)]] == \
+        [0, 0, 1, 1, 2, 5, 6, 8, 9]
+    assert len(RESET_ACCEPT) == ACCEPT_CLASSES
+    rng = named_rng("osd_job_class")
+    rntis = [0x1111, 0x2222]
+    values, payload = lost_frame_values(rng, rntis[1])
+    desc = osd_job([(0, 0, 56, 0x2)], rntis, SURE_OSD_BUDGET)
+    own = osd_class(0, 56)
+    for entry, passed in (((THRESHOLD_ONE - 1, 0), True), ((0, 0xFFFFF), False)):
+        others = (0, 0xFFFFF) if passed else (THRESHOLD_ONE - 1, 0)
+        accept = [others] * ACCEPT_CLASSES
+        accept[own] = entry
+        record = decode_job(desc, values, 8, 0, 0, accept).records[0]
+        assert (record.outcome == PASS) == passed and bool(record.osd) == passed
 
 
 def test_job_eligibility():
@@ -279,7 +297,7 @@ def test_job_eligibility():
     entries = [(0, 0, 56, 0x2)]
     for desc in (osd_job(entries, rntis, SURE_OSD_BUDGET, osd_enable=0),
                  osd_job(entries, rntis, SURE_OSD_BUDGET, osd_rnti_mask=0x1)):
-        result = decode_job(desc, values, 8, 0, 0, DEFAULT_THRESHOLD, DEFAULT_FLOOR)
+        result = decode_job(desc, values, 8, 0, 0, ACCEPT)
         assert result.records[0].outcome == FAIL and not result.records[0].osd_skipped
         assert result.status.osd_attempts == 0
 
@@ -290,7 +308,7 @@ def test_member_takes_lowest_passing_score():
     rng = named_rng("osd_job_twins")
     values, payload = lost_frame_values(rng, 0x2222)
     desc = osd_job([(0, 0, 56, 0x6)], [0x1111, 0x2222, 0x2222], SURE_OSD_BUDGET)
-    result = decode_job(desc, values, 8, 0, 0, DEFAULT_THRESHOLD, DEFAULT_FLOOR)
+    result = decode_job(desc, values, 8, 0, 0, ACCEPT)
     record = result.records[0]
     assert record.outcome == PASS and record.osd and record.rnti_index == 1
     assert record.multiple_match and record.rnti_value == 0x2222

@@ -20,8 +20,9 @@ later versions only add fields at the end of a line.
 ``llr N V_0 ... V_(N-1)``
     The channel LLRs after rate recovery, 8-bit two's complement in hex.
 ``start THRESHOLD FLOOR ATTEMPT_MASK RNTI_0 ... RNTI_7``
-    The attempt's ``osd_start_t`` fields: THRESHOLD and FLOOR decimal, the
-    attempt mask and the eight RNTI values hex.
+    THRESHOLD and FLOOR (decimal) of the acceptance table entry of the
+    attempt's class, then the attempt's ``osd_start_t`` fields: the attempt
+    mask and the eight RNTI values hex.
 ``total TOTAL``
     Sum of the reliabilities over the transmitted positions.
 ``sorted N J_0 ... J_(N-1)``

@@ -28,6 +28,7 @@ module tb_osd;
   logic                                          rst_n;
 
   // DUT PORTS
+  osd_accept_t      [  OsdClasses-1:0]           regs_osd_accept;
   logic                                          rr_osd_llr_valid;
   logic             [LlrWordAddrW-1:0]           rr_osd_llr_addr;
   logic             [       Lanes-1:0][LlrW-1:0] rr_osd_llr_data;
@@ -64,6 +65,7 @@ module tb_osd;
   rwb_osd u_dut (
       .clk                   (clk),
       .rst_n                 (rst_n),
+      .regs_osd_accept       (regs_osd_accept),
       .rr_osd_llr_valid      (rr_osd_llr_valid),
       .rr_osd_llr_addr       (rr_osd_llr_addr),
       .rr_osd_llr_data       (rr_osd_llr_data),
@@ -394,10 +396,31 @@ module tb_osd;
     rr_osd_llr_data  <= 'x;
   endtask
 
+  // ACCEPTANCE TABLE
+  // The case's threshold and floor sit in the entry of its class, 2 log2(AL) + (A > 48). Every
+  // other entry holds their complements, which turn most outcomes around if the wrong entry is
+  // taken.
+  function automatic osd_accept_t decoy(osd_case item);
+    return '{threshold: ~OsdThresholdW'(item.threshold), floor: ~OsdFloorW'(item.floor)};
+  endfunction
+
+  task automatic load_accept(osd_case item);
+    int unsigned own;
+    own = 2 * item.al_log2 + ((item.dci_size > 48) ? 1 : 0);
+    for (int unsigned c = 0; c < OsdClasses; c++) begin
+      regs_osd_accept[c] <= (c == own) ?
+          '{threshold: OsdThresholdW'(item.threshold), floor: OsdFloorW'(item.floor)} : decoy(item);
+    end
+  endtask
+
+  // A write in mid-attempt must not reach the attempt once its entry is taken.
+  task automatic scramble_accept(osd_case item);
+    for (int unsigned c = 0; c < OsdClasses; c++) regs_osd_accept[c] <= decoy(item);
+  endtask
+
   task automatic start_attempt(osd_case item, output int unsigned start);
     osd_start_t request;
-    request.floor     = 20'(item.floor);
-    request.threshold = 16'(item.threshold);
+    load_accept(item);
     for (int r = 0; r < MaxRnti; r++) request.rnti[r] = item.rnti[r];
     request.rnti_mask = item.attempt_mask;
     request.entry     = OsdEntryW'($urandom_range(OsdEntries / 2 - 1));
@@ -473,6 +496,7 @@ module tb_osd;
         checked = 1'b1;
       end
       if (osd_sched_rnti_valid) begin
+        if (results == 0) scramble_accept(item);
         if (results >= item.expected.size()) begin
           fail($sformatf("%s: extra result %p", item.name, osd_sched_rnti));
         end else begin

@@ -8,8 +8,6 @@ module tb_osd_queue;
 
   logic                                      clk;
   logic                                      rst_n;
-  logic             [       15:0]            regs_osdq_threshold;
-  logic             [       19:0]            regs_osdq_floor;
   logic             [ CycleW-1:0]            eng_osdq_cycle;
   logic                                      sched_osdq_job_valid;
   osd_job_t                                  sched_osdq_job;
@@ -98,8 +96,6 @@ module tb_osd_queue;
   rwb_osd_queue u_osd_queue (
       .clk                     (clk),
       .rst_n                   (rst_n),
-      .regs_osdq_threshold     (regs_osdq_threshold),
-      .regs_osdq_floor         (regs_osdq_floor),
       .eng_osdq_cycle          (eng_osdq_cycle),
       .sched_osdq_job_valid    (sched_osdq_job_valid),
       .sched_osdq_job          (sched_osdq_job),
@@ -624,8 +620,6 @@ metric %0d, expected outcome %0d osd %0b skipped %0b rnti %0d metric %0d",
     total_resets            = 0;
     current                 = -1;
     rst_n                   = 1'b0;
-    regs_osdq_threshold     = 16'h0800;
-    regs_osdq_floor         = 20'd64;
     sched_osdq_job_valid    = 1'b0;
     sched_osdq_abort        = 1'b0;
     sched_osdq_member_valid = 1'b0;
