@@ -144,6 +144,7 @@ accuracy:
 
 # OSD TARGETS
 # False alarms on noise-only candidates and recovery of the frames that list decoding loses at
-# 10% BLER, choosing OSD_THRESHOLD from the same run. It keeps the trials for a later --load.
+# 10% BLER, choosing a threshold for each OSD class from the same run. It keeps the trials for a
+# later --load.
 osd-targets:
 	@$(PYTHON) dv/model/osd_targets.py --processes 4 --save $(BUILD)/osd_targets.pkl

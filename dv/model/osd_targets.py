@@ -17,8 +17,8 @@ from rwb_model.encode import encode_dci  # noqa: E402
 from rwb_model.job import select_member  # noqa: E402
 from rwb_model.layout import PASS  # noqa: E402
 from rwb_model.construct import REPETITION  # noqa: E402
-from rwb_model.osd import (DEFAULT_FLOOR, DEFAULT_THRESHOLD, THRESHOLD_ONE, attempt,  # noqa: E402
-                           build_osd_code)
+from rwb_model.osd import (ACCEPT_CLASSES, RESET_ACCEPT, THRESHOLD_ONE, attempt,  # noqa: E402
+                           build_osd_code, osd_class)
 from rwb_model.rate_recovery import recover_fixed  # noqa: E402
 
 LEVELS = [0, 2, 4]
@@ -192,22 +192,30 @@ def simulate(args):
     return points, noise, frames
 
 
-def largest_threshold(noise, floor, rntis):
-    """The largest threshold whose false alarms stay within the limit at every level and size."""
+def largest_threshold(part, floor, rntis):
+    """The largest threshold whose false alarms stay within the limit for one level and size."""
     best = 0
     for candidate in range(0, THRESHOLD_ONE, THRESHOLD_STEP):
-        if all(false_alarms(part, candidate, floor, rntis) <= FALSE_ALARM_LIMIT * len(part[1])
-               for part in noise.values()):
+        if false_alarms(part, candidate, floor, rntis) <= FALSE_ALARM_LIMIT * len(part[1]):
             best = candidate
     return best
 
 
-def report(points, noise, frames, threshold, floor, chosen):
-    print(f"osd targets: threshold {threshold}, floor {floor}, seeds named "
-          "osd_targets/noise/AL/A/CHUNK and osd_targets/frames/AL/A/CHUNK, "
+def report(points, noise, frames, thresholds, floors, chosen):
+    """thresholds, floors and chosen are by (AL, A) pair, chosen by RNTI count as well."""
+    print("osd targets: seeds named osd_targets/noise/AL/A/CHUNK and osd_targets/frames/AL/A/CHUNK, "
           f"{CHUNK} trials per chunk")
-    print(f"largest threshold within the false-alarm limit: {chosen[1]} with 1 RNTI, "
-          f"{chosen[RNTIS]} with {RNTIS} RNTIs")
+    print("largest threshold within the false-alarm limit by class, with 1 and with "
+          f"{RNTIS} RNTIs, then the threshold and floor reported below and the reset values")
+    print("class  AL  A    1 RNTI  8 RNTIs  reported  floor  reset threshold  reset floor")
+    for key in sorted(noise, key=lambda pair: osd_class(*pair)):
+        c = osd_class(*key)
+        print(f"{c:5d}  {1 << key[0]:<3d} {key[1]:<3d}  {chosen[key][1]:6d}  "
+              f"{chosen[key][RNTIS]:7d}  {thresholds[key]:8d}  {floors[key]:5d}  "
+              f"{RESET_ACCEPT[c][0]:15d}  {RESET_ACCEPT[c][1]:11d}")
+    measured = {osd_class(*key) for key in noise}
+    print("classes not measured: " + ", ".join(str(c) for c in range(ACCEPT_CLASSES)
+                                               if c not in measured))
     print(f"noise-only candidates, list decoding with {RNTIS} RNTIs first")
     print(f"AL  A   Es/N0   trials  list passes  OSD false alarms (1 RNTI)  ({RNTIS} RNTIs)  "
           "lowest total")
@@ -215,6 +223,7 @@ def report(points, noise, frames, threshold, floor, chosen):
     for key in sorted(noise):
         part = noise[key]
         list_pass, totals, _, _ = part
+        threshold, floor = thresholds[key], floors[key]
         alarms = false_alarms(part, threshold, floor, RNTIS)
         alarm_miss |= alarms > FALSE_ALARM_LIMIT * len(totals)
         print(f"{1 << key[0]:<3d} {key[1]:<3d} {NOISE_DB[key[0]]:6.2f}  {len(totals):6d}  "
@@ -226,6 +235,7 @@ def report(points, noise, frames, threshold, floor, chosen):
     misses = 0
     for key in sorted(frames):
         trials, lost = frames[key]
+        threshold, floor = thresholds[key], floors[key]
         saved = recovered(lost, threshold, floor)
         fraction = saved / len(lost) if lost else 0.0
         misses += int(fraction < RECOVERY_TARGET)
@@ -237,9 +247,9 @@ def report(points, noise, frames, threshold, floor, chosen):
     print(f"threshold, recovered fraction, then false alarms with 1 and with {RNTIS} RNTIs, "
           "each by AL and A as above")
     for candidate in list(range(0, 8001, 250)) + [10000, 12000, 16000]:
-        fractions = [recovered(frames[key][1], candidate, floor) / max(len(frames[key][1]), 1)
+        fractions = [recovered(frames[key][1], candidate, floors[key]) / max(len(frames[key][1]), 1)
                      for key in sorted(frames)]
-        alarms = [false_alarms(noise[key], candidate, floor, rntis)
+        alarms = [false_alarms(noise[key], candidate, floors[key], rntis)
                   for rntis in (1, RNTIS) for key in sorted(noise)]
         print(f"{candidate:6d}  " + " ".join(f"{f:.3f}" for f in fractions) + "  "
               + " ".join(str(a) for a in alarms))
@@ -256,8 +266,11 @@ def main():
     parser.add_argument("--frames", type=int, default=20000, help="frames per pair")
     parser.add_argument("--processes", type=int, default=4)
     parser.add_argument("--threshold", type=int, default=None,
-                        help="report at this threshold instead of the chosen one")
-    parser.add_argument("--floor", type=int, default=DEFAULT_FLOOR)
+                        help="report every class at this threshold instead of its chosen one")
+    parser.add_argument("--reset-values", action="store_true",
+                        help="report every class at its reset threshold")
+    parser.add_argument("--floor", type=int, default=None,
+                        help="floor of every class, by default each class's reset value")
     parser.add_argument("--save", help="keep the trial data in this file")
     parser.add_argument("--load", help="report from trial data saved by an earlier run")
     args = parser.parse_args()
@@ -271,12 +284,15 @@ def main():
             os.makedirs(os.path.dirname(os.path.abspath(args.save)), exist_ok=True)
             with open(args.save, "wb") as handle:
                 pickle.dump((points, noise, frames), handle)
-    chosen = {rntis: largest_threshold(noise, args.floor, rntis) for rntis in (1, RNTIS)}
-    threshold = args.threshold if args.threshold is not None else chosen[RNTIS]
-    report(points, noise, frames, threshold, args.floor, chosen)
-    if threshold != DEFAULT_THRESHOLD or args.floor != DEFAULT_FLOOR:
-        print(f"note: the model's defaults are threshold {DEFAULT_THRESHOLD}, "
-              f"floor {DEFAULT_FLOOR}")
+    floors = {key: RESET_ACCEPT[osd_class(*key)][1] if args.floor is None else args.floor
+              for key in noise}
+    chosen = {key: {rntis: largest_threshold(noise[key], floors[key], rntis) for rntis in (1, RNTIS)}
+              for key in noise}
+    thresholds = {key: chosen[key][RNTIS] if args.threshold is None else args.threshold
+                  for key in noise}
+    if args.reset_values:
+        thresholds = {key: RESET_ACCEPT[osd_class(*key)][0] for key in noise}
+    report(points, noise, frames, thresholds, floors, chosen)
     print(f"run time {time.time() - start:.0f} s on {min(args.processes, 4)} processes")
 
 
