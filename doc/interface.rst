@@ -196,16 +196,6 @@ value.
      - RO
      - 0
      - [3:0] error code, [31:16] ring index of the offending descriptor
-   * - 0x034
-     - ``OSD_THRESHOLD``
-     - RW
-     - 0
-     - [15:0] acceptance fraction, unsigned 0.16
-   * - 0x038
-     - ``OSD_FLOOR``
-     - RW
-     - 0
-     - [19:0] minimum total magnitude
    * - 0x040
      - ``CNT_JOBS``
      - RO
@@ -241,8 +231,103 @@ value.
      - RO
      - 0
      - candidates passed by OSD
+   * - 0x080 + 8c
+     - ``OSD_THRESHOLD[c]``
+     - RW
+     - see below
+     - [15:0] acceptance fraction of class c, unsigned 0.16
+   * - 0x084 + 8c
+     - ``OSD_FLOOR[c]``
+     - RW
+     - see below
+     - [19:0] minimum total magnitude of class c
 
 Counters are 32 bits, wrap, and are cleared only by reset.
+
+OSD acceptance
+~~~~~~~~~~~~~~
+
+The OSD accepts or rejects its winner with the threshold and floor of the
+candidate's code class (acceptance rule in ``doc/decoder.rst``). The class,
+0 to 9, depends only on the aggregation level and the DCI size A:
+
+.. code-block:: text
+
+   c = 2 * log2(AL) + (A > 48 ? 1 : 0)
+
+.. list-table:: OSD acceptance table and reset values
+   :header-rows: 1
+
+   * - Class
+     - AL
+     - A
+     - ``OSD_THRESHOLD[c]`` offset
+     - ``OSD_FLOOR[c]`` offset
+     - Reset threshold
+     - Reset floor
+   * - 0
+     - 1
+     - 1 to 48
+     - 0x080
+     - 0x084
+     - 3,500
+     - 128
+   * - 1
+     - 1
+     - 49 to 56
+     - 0x088
+     - 0x08C
+     - 1,664
+     - 128
+   * - 2, 3
+     - 2
+     - 1 to 48, 49 to 56
+     - 0x090, 0x098
+     - 0x094, 0x09C
+     - 1,664
+     - 128
+   * - 4, 5
+     - 4
+     - 1 to 48, 49 to 56
+     - 0x0A0, 0x0A8
+     - 0x0A4, 0x0AC
+     - 1,664
+     - 128
+   * - 6, 7
+     - 8
+     - 1 to 48, 49 to 56
+     - 0x0B0, 0x0B8
+     - 0x0B4, 0x0BC
+     - 1,664
+     - 128
+   * - 8, 9
+     - 16
+     - 1 to 48, 49 to 56
+     - 0x0C0, 0x0C8
+     - 0x0C4, 0x0CC
+     - 1,664
+     - 128
+
+The reset values are the settings that the OSD target run recommends, so a
+block whose software never writes the table accepts OSD winners at the
+false-alarm target.
+
+An attempt takes its class's threshold and floor once, a few cycles after it
+starts, when its code parameters arrive from the OSD table store, and uses
+them for every RNTI of the attempt. A write therefore takes effect as
+follows:
+
+- A write whose B response came before software posted the job applies to
+  every attempt of that job.
+- A write that lands while an attempt of its class is running applies
+  either to that attempt or from the next attempt of the class on.
+- Threshold and floor are separate registers, so an attempt that starts
+  while software is between the two writes can take the new threshold with
+  the old floor.
+- An attempt never changes its threshold or floor once it has taken them.
+
+Software that needs exact settings for a job writes the table while
+``STATUS.IDLE`` is set, or before it posts the job.
 
 Ring indices run modulo ``2**RING_SIZE``, so the ring is empty when
 ``RING_HEAD`` equals ``RING_TAIL`` and software may post at most

@@ -468,8 +468,11 @@ The engine's interfaces follow the rules of the unit interfaces above:
    * - ``sched_osd_start``
      - valid/ready
      - one attempt, with the table entry, the job parity
-       (``sched_osd_start_parity``), the RNTIs, the attempt mask, the
-       threshold and the floor
+       (``sched_osd_start_parity``), the RNTIs and the attempt mask
+   * - ``regs_osd_accept``
+     - level
+     - the ten threshold and floor pairs from the registers, of which the
+       attempt registers its class's pair when word 0 arrives
    * - ``osd_otab_req`` / ``otab_osd_word``
      - valid/ready, then words
      - the pair's table as ten 256-bit words, one a cycle, word i holding

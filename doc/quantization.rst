@@ -241,16 +241,28 @@ OSD
 ---
 
 The OSD accepts its winner for an RNTI when the free CRC bits match,
-``score * 65536 <= OSD_THRESHOLD * total`` and ``total >= OSD_FLOOR``. Both
-registers reset to 0, which accepts only a winner with score 0, so software
-must program them. We recommend ``OSD_THRESHOLD`` = 1,664 (a discrepancy of 2.5%
-of the total) and ``OSD_FLOOR`` = 128. Both figures come from
-``make osd-targets``, which runs ``python3 dv/model/osd_targets.py`` on the
-bit-exact model with its fast-node list decoder. It took 197 s on 4
-processes, and ``--load`` reprints its tables at another threshold from the
-trials it keeps in the build folder. An earlier run with the bit-level list
-decoder chose the same threshold and recovered 21.0% of the lost 56-bit
-frames at AL1, with the same false alarms.
+``score * 65536 <= OSD_THRESHOLD[c] * total`` and ``total >= OSD_FLOOR[c]``,
+where c is the class of the code, ``2 * log2(AL) + (A > 48 ? 1 : 0)``. Each
+class has its own pair of registers, and they reset to the settings we
+recommend:
+
+- Class 0 (AL1, A up to 48): ``OSD_THRESHOLD`` = 3,500 (a discrepancy of
+  5.3% of the total) and ``OSD_FLOOR`` = 128.
+- Every other class: ``OSD_THRESHOLD`` = 1,664 (2.5% of the total) and
+  ``OSD_FLOOR`` = 128.
+
+The reset values sit in one table of the RTL package (``OsdAcceptReset``),
+of the model (``RESET_ACCEPT``) and of the register header
+(``RWB_OSD_ACCEPT_RESET``), and a new target run changes all three. The
+figures come from ``make osd-targets``, which runs
+``python3 dv/model/osd_targets.py`` on the bit-exact model with its
+fast-node list decoder. The last run took 1,605 s on 2 processes of a
+shared machine (197 s on 4 processes of an idle one before), and ``--load``
+reprints its tables from the trials it keeps in the build folder, at each
+class's chosen threshold, at one threshold for all (``--threshold``) or at
+the reset values (``--reset-values``). An earlier run with the bit-level
+list decoder chose the same 56-bit threshold and recovered 21.0% of the lost
+56-bit frames at AL1, with the same false alarms.
 
 The run has two parts, each at AL1, AL4 and AL16 with DCI sizes of 40 and
 56 bits:
@@ -268,10 +280,63 @@ The run has two parts, each at AL1, AL4 and AL16 with DCI sizes of 40 and
 
 The seeds are named ``osd_targets/noise/AL/A/CHUNK`` and
 ``osd_targets/frames/AL/A/CHUNK`` (chunks of 2,500 trials) and
-``osd_targets/search/AL/A/ES_N0`` for the search. The threshold is the
-largest multiple of 128 that keeps every pair within the requirement of one
-false alarm in 10,000 candidates with all eight RNTIs tested. With one RNTI
-per candidate the same rule gives 1,920.
+``osd_targets/search/AL/A/ES_N0`` for the search. For each measured class
+the run reports the largest multiple of 128 that keeps its pair within the
+requirement of one false alarm in 10,000 candidates with all eight RNTIs
+tested. The tables below are at the reset values.
+
+.. list-table:: Largest threshold within the false-alarm limit by class
+   :header-rows: 1
+
+   * - Class
+     - AL
+     - A
+     - 1 RNTI
+     - 8 RNTIs
+     - Reset value
+   * - 0
+     - 1
+     - 40
+     - 4,480
+     - 4,096
+     - 3,500
+   * - 1
+     - 1
+     - 56
+     - 1,920
+     - 1,664
+     - 1,664
+   * - 4
+     - 4
+     - 40
+     - 19,072
+     - 18,304
+     - 1,664
+   * - 5
+     - 4
+     - 56
+     - 16,896
+     - 16,256
+     - 1,664
+   * - 8
+     - 16
+     - 40
+     - 20,224
+     - 19,584
+     - 1,664
+   * - 9
+     - 16
+     - 56
+     - 18,304
+     - 17,920
+     - 1,664
+
+Classes 2, 3, 6 and 7 (AL2 and AL8) are not measured and reset to 1,664. At
+AL4 and AL16 the largest threshold within the limit recovers at most 1.6%
+of the lost frames, so we keep these classes at 1,664, where they recover
+none and raise no false alarm. At AL1 with 40 bits, 4,096 would recover
+52.1% with 8 false alarms per 100,000 candidates with eight RNTIs, and we
+keep 3,500, which recovers 27.7% with none.
 
 .. list-table:: Noise-only candidates at the recommended settings, 100,000 per pair
    :header-rows: 1
@@ -315,8 +380,8 @@ per candidate the same rule gives 1,920.
      - 40
      - 2.12
      - 2,065
-     - 0
-     - 0.000
+     - 573
+     - 0.277
    * - 1
      - 56
      - 3.91
@@ -349,16 +414,14 @@ per candidate the same rule gives 1,920.
      - 0.000
 
 The false-alarm target is met at every pair. The recovery target of one
-fifth is met only for 56-bit DCIs at AL1, and no lost frame was accepted
-with a wrong payload. We see two separate limits:
+fifth is met for both sizes at AL1, and no lost frame was accepted with a
+wrong payload. Two effects shape these figures:
 
-- At AL1 the two sizes need different thresholds. The 40-bit code's correct
-  winners sit at 3% to 9% of the total, and it recovers 28% of its lost
-  frames at a threshold of 3,500 with no false alarm. The 56-bit code is
-  denser, so noise comes closer to one of its codewords, and at 3,500 it has
-  289 false alarms per 100,000 candidates with one RNTI. One threshold for
-  every size cannot meet both targets, while a threshold per DCI size would
-  at AL1.
+- At AL1 the two sizes need different thresholds, which the class table
+  gives them. The 40-bit code's correct winners sit at 3% to 9% of the
+  total. The 56-bit code is denser, so noise comes closer to one of its
+  codewords, and at 3,500 it has 289 false alarms per 100,000 candidates
+  with one RNTI.
 - At AL4 and AL16 order 1 recovers no lost frame up to a threshold of
   10,000, and at most 1.6% of them at 16,000. At these levels the basis of
   the 48 or 64 most reliable of 432 or 512 transmitted positions already

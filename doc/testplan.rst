@@ -107,7 +107,10 @@ Unit benches
        score and payload: every size up to 56 bits at every level, a clean
        codeword, all-zero values with and without a floor, two tie cases of
        two magnitudes and two of one, noise with eight RNTIs, a threshold
-       rejection, a saturated AL16 candidate and two equal RNTIs
+       rejection, a saturated AL16 candidate and two equal RNTIs. Every
+       class entry other than the attempt's own holds the complements of its
+       threshold and floor, and the whole table changes after the first
+       result, which the attempt must not see
    * - ``dv/unit/lib``
      - FIFO, skid buffer and RAM wrappers under random backpressure
    * - ``dv/unit/bfm``
@@ -200,7 +203,9 @@ Top-level scenarios
        ``punct_short_switch``, and a node program that the padding changes
        for every size below 12 in ``smallest_dci``
    * - ``write_error``, ``disable_idle``, ``registers``
-     - write errors, the quiet stop, the register map and counters
+     - write errors, the quiet stop, the register map and counters, and in
+       ``registers`` the reset value and read-back of every OSD class
+       register
    * - ``abort``, ``abort_decoding``
      - abort during the stream and during decoding, checked by properties
        because which candidates end ABORTED depends on timing
@@ -233,6 +238,15 @@ Top-level scenarios
    * - ``osd_budget_partial``
      - a budget of 12,000 cycles, where each eligible decode's records may
        take the attempted or the skipped form
+   * - ``osd_class_thresholds``
+     - an AL1 40-bit and an AL1 56-bit frame lost by list decoding whose OSD
+       winners lie between 1,664 and 3,500, with class 0 at 3,500, class 1
+       at 1,664 and every other class at 0, so only the 40-bit frame is
+       accepted, and each outcome would turn with the other class's entry
+   * - ``osd_reset_values``
+     - no OSD register written, with an AL1 40-bit frame that OSD recovers
+       only through class 0's reset threshold of 3,500 and an AL1 56-bit
+       frame recovered at 1,664
    * - ``dup_al8_al16``
      - one DCI sent at AL16 and found again by two AL8 candidates on the
        same first CCE, which form one decode and are not duplicates of each

@@ -19,21 +19,24 @@ a key says otherwise, and ``#`` starts a comment.
 
 ``setup.txt``
    One ``key value`` pair per line, values in decimal. Register settings:
-   ``ring_base`` (hex), ``ring_size``, ``stream_timeout``, ``osd_threshold``,
-   ``osd_floor``, ``irq_enable`` (hex), ``tail`` (the ring tail to post, after
-   enabling). Bus model settings: ``mem_latency_min``, ``mem_latency_max``,
+   ``ring_base`` (hex), ``ring_size``, ``stream_timeout``, ``irq_enable``
+   (hex), ``tail`` (the ring tail to post, after enabling). Bus model settings: ``mem_latency_min``, ``mem_latency_max``,
    ``ar_stall``, ``aw_stall``, ``w_stall``, ``b_stall``, ``r_stall``,
    ``stream_stall`` (percent of cycles a ready or valid is held low),
    ``watchdog`` (cycles). Unknown keys are an error. A ``tail`` of 0 posts
    nothing, so that events can arm errors before the first fetch.
 
-   Three keys are optional and written only by the tests that need them.
+   The other keys are optional and written only by the tests that need them.
    ``register_setup 0`` stops the testbench from writing the register
    setup after the first reset and after a ``reset`` step, so that the
    events can read reset values and write every register themselves.
    ``abortable_jobs`` and ``aborted_jobs`` (hex, bit i for ring index i)
    turn on the abort rules described below. A job in ``aborted_jobs`` must
    end ABORTED, and ``aborted_jobs`` is a subset of ``abortable_jobs``.
+   ``osd_threshold`` and ``osd_floor`` write ``OSD_THRESHOLD[c]`` and
+   ``OSD_FLOOR[c]`` of every class c, and then ``osd_threshold_C`` and
+   ``osd_floor_C`` (C = 0 to 9) write class C alone. An OSD register
+   without a key keeps its reset value.
 
 ``memory.hex``
    The memory image before the run: ``ADDR DATA`` per line, ADDR a 16-byte

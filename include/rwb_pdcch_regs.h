@@ -16,8 +16,6 @@
 #define RWB_REG_IRQ_ENABLE         0x028u
 #define RWB_REG_STREAM_TIMEOUT     0x02Cu
 #define RWB_REG_ERROR              0x030u
-#define RWB_REG_OSD_THRESHOLD      0x034u
-#define RWB_REG_OSD_FLOOR          0x038u
 #define RWB_REG_CNT_JOBS           0x040u
 #define RWB_REG_CNT_RECORDS        0x044u
 #define RWB_REG_CNT_PASSES         0x048u
@@ -25,6 +23,11 @@
 #define RWB_REG_CNT_STREAM_ERRORS  0x050u
 #define RWB_REG_CNT_OSD_ATTEMPTS   0x054u
 #define RWB_REG_CNT_OSD_PASSES     0x058u
+
+/* OSD acceptance table, one threshold and one floor per code class */
+#define RWB_OSD_CLASSES            10u
+#define RWB_REG_OSD_THRESHOLD(c)   (0x080u + 8u * (uint32_t)(c))
+#define RWB_REG_OSD_FLOOR(c)       (0x084u + 8u * (uint32_t)(c))
 
 #define RWB_ID_VALUE               0x52574231u
 
@@ -52,6 +55,29 @@
 #define RWB_STREAM_TIMEOUT_MASK    0x00FFFFFFu
 #define RWB_OSD_THRESHOLD_MASK     0x0000FFFFu
 #define RWB_OSD_FLOOR_MASK         0x000FFFFFu
+
+/* Class of a code of AL = 2^al_log2 and payload size a, for a <= 56 */
+#define RWB_OSD_CLASS(al_log2, a)  (2u * (uint32_t)(al_log2) + ((uint32_t)(a) > 48u ? 1u : 0u))
+
+/* Reset values by class, the recommended settings of the last OSD target run, as an initializer
+   of struct rwb_osd_accept[RWB_OSD_CLASSES] */
+struct rwb_osd_accept {
+  uint16_t threshold;
+  uint32_t floor;
+};
+
+#define RWB_OSD_ACCEPT_RESET { \
+  {3500u, 128u}, /* AL1, A <= 48 */ \
+  {1664u, 128u}, /* AL1, A > 48 */ \
+  {1664u, 128u}, /* AL2 */ \
+  {1664u, 128u}, \
+  {1664u, 128u}, /* AL4 */ \
+  {1664u, 128u}, \
+  {1664u, 128u}, /* AL8 */ \
+  {1664u, 128u}, \
+  {1664u, 128u}, /* AL16 */ \
+  {1664u, 128u} \
+}
 
 #define RWB_ERROR_CODE_SHIFT       0
 #define RWB_ERROR_CODE_MASK        (0xFu << RWB_ERROR_CODE_SHIFT)

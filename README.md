@@ -51,8 +51,10 @@ candidate and one status record through a 128-bit AXI4 master.
 - Order-1 OSD for failed candidates of up to 56 bits: stable counting sort
   of the reliabilities, basis by a 64 x 64 GF(2) transform at one column per
   cycle, 65 scores in parallel over the transmitted positions, free CRC bits,
-  threshold and floor. Attempts overlap list decoding and are admitted by the
-  job's cycle budget, counted from the first stream beat.
+  and a threshold and floor for each of ten code classes (aggregation level
+  and size), reset to the recommended settings. Attempts overlap list
+  decoding and are admitted by the job's cycle budget, counted from the
+  first stream beat.
 - Duplicate removal of a DCI found at two levels on overlapping CCEs.
 - Result writer with several INCR bursts outstanding, never across 4 KiB.
 
@@ -107,7 +109,7 @@ pytest, at the versions that `.ci/run` installs.
 | Test plan job of 48 candidates, OSD enabled, budget 24,000, descriptor request to status response | 24,000 cycles | 22,438 cycles (16,789 with OSD disabled) | `make perf` |
 | Bit-exact against floating-point list-8 at 1% BLER (AL 1, 4, 16; 40 and 60 bits) | within 0.2 dB | 0.03 to 0.08 dB | `make accuracy` |
 | OSD false alarms on noise-only candidates, 100,000 per pair, AL 1, 4, 16, 40 and 56 bits | at most 1 in 10,000 | at most 8 in 100,000 (AL1, 56 bits, eight RNTIs), 0 elsewhere | `make osd-targets` |
-| Frames lost by list decoding that OSD recovers, at list decoding's 10% BLER | at least 20% | 21.7% at AL1 with 56 bits, 0% at the other five pairs | `make osd-targets` |
+| Frames lost by list decoding that OSD recovers, at list decoding's 10% BLER, reset thresholds | at least 20% | 27.7% at AL1 with 40 bits, 21.7% with 56 bits, 0% at AL4 and AL16 | `make osd-targets` |
 | Worst setup slack at 2,353 ps, slow corner, whole design, synthesis only | 0 ps or more | +30.6 ps with an ideal clock, +3 ps against the synthesis layout estimate (774,962 cells) | `make synth` |
 | Top-level tests against the model | all pass | 73 of 73 (67 in the simulator, 6 also in Verilator) | `make test` |
 | Line and branch coverage of `rtl/` | 90% each | not measured since the fast nodes and OSD landed (99.2% of lines and 97.5% of branches before) | `make coverage` |
@@ -121,15 +123,16 @@ no make target yet and have not been run.
 ## Known issues
 
 - OSD recovers at least a fifth of the frames that list decoding loses only
-  at AL1 with 56 bits (21.7%). It recovers none at AL1 with 40 bits, at AL4
-  and at AL16 (`make osd-targets`). At AL4 and AL16 the most reliable basis
-  positions already hold several wrong decisions at that SNR, which a single
-  flip cannot repair, and at AL1 one threshold cannot serve both sizes. Two
-  settings of the threshold were tried.
-- OSD_THRESHOLD and OSD_FLOOR reset to 0, which accepts only an OSD winner
-  with score 0. Software programs the values that `doc/quantization.rst`
-  gives (1,664 and 128). At those values the AL1, 56-bit false-alarm count
-  (8 in 100,000 with eight RNTIs) is close to the limit of 10.
+  at AL1 (27.7% with 40 bits, 21.7% with 56 bits). It recovers none at AL4
+  and AL16 at the reset thresholds, and at most 1.6% at the largest
+  threshold within the false-alarm limit (`make osd-targets`). At these
+  levels the most reliable basis positions already hold several wrong
+  decisions at that SNR, which a single flip cannot repair.
+- The OSD acceptance registers reset to the settings of the last target run
+  (3,500 for AL1 up to 48 bits, 1,664 for every other class, floor 128). At
+  1,664 the AL1, 56-bit false-alarm count (8 in 100,000 with eight RNTIs) is
+  close to the limit of 10. The AL2 and AL8 classes were never measured and
+  take 1,664.
 - Timing is known only from synthesis (slow corner, ideal clock, estimated
   wires). Layout, hold timing and the equivalence check of a netlist have not
   been run.
