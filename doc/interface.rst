@@ -678,7 +678,8 @@ Ordering
   MALFORMED job keeps its header code and is not counted as MALFORMED). A
   job already in write-back completes as it was. A descriptor read in flight
   is completed and bound first. Which candidates are ABORTED depends on
-  timing.
+  timing, and the rules for a job in OSD or duplicate removal are given
+  below.
 - Every write of ``CTRL`` with ``wstrb[0]`` set also writes ``ENABLE``.
   Software writes 0x3 to abort and keep fetching, and 0x2 to abort and stop
   fetching. Like any write of ``ENABLE`` = 1, 0x3 also clears ``HALTED``.
@@ -690,6 +691,49 @@ Ordering
   descriptors are posted but not fetched because ``ENABLE`` was clear. It
   may fetch the first of them before the abort takes effect, and that job
   then ends ABORTED.
+
+Abort during OSD and duplicate removal
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An abort takes effect in the cycle after its ``CTRL`` write takes effect.
+What it leaves of a job depends only on which outcomes were final at that
+point. INVALID outcomes are final from the header check, and UNDERRUN
+outcomes when the occasion ends. A member's FAIL or PASS is final when its
+decode's list decoding ends, except for a member that failed with a mask
+that meets ``osd_rnti_mask`` in an eligible decode. That member's outcome is
+final when the decode's OSD attempt has reported or the budget has skipped
+it.
+
+For a job that the abort ends:
+
+- An OSD attempt in flight is abandoned and reports nothing. Its eligible
+  failed members get ABORTED records, and so do those of every decode still
+  queued for OSD. Other members of the same decodes keep their list records,
+  and a member of a skipped decode keeps its FAIL record with
+  ``osd_skipped``.
+- The abandoned attempt counts once in the status record's OSD attempts and
+  in ``CNT_OSD_ATTEMPTS``, because it was started, and adds no OSD pass.
+  Queued decodes count in neither.
+- The job keeps its table store entries, as it keeps its bank and result
+  half, until its status write response. An abandoned attempt's table read
+  stops there. Every job builds the tables of its own pairs before its
+  first attempt reads one, so no later job reads a table of the aborted job.
+- Duplicate removal runs over the job's records as for any job, and ABORTED
+  records take no part in it. The status record counts the records as
+  written: PASS records, OSD passes and duplicates removed.
+
+An abort that meets duplicate removal, that is, after every outcome of the
+job is final but before the job is handed to write-back, still ends the job.
+The walk finishes, so every record is the one the job would have written
+without the abort, and only the status record's completion becomes ABORTED.
+A job in write-back completes as it was.
+
+Duplicate removal compares the records of one job only. No record of an
+earlier job, whether complete, aborted or lost to a reset, can mark a record
+of a later job, so the filter's key table holds no key of an earlier job
+when the next job's first outcome arrives. A descriptor posted after the
+abort's write response is fetched and decoded as usual, and its OSD
+attempts and duplicate removal are those of a job with no abort before it.
 
 Reset
 -----
@@ -705,3 +749,12 @@ with the block's state. A response that arrives after the release for a
 request made before it would be taken for new traffic on the single ID, so
 the integration must reset or drain those paths together with the block.
 After a reset the stream is dropped up to the next first beat.
+
+A reset during an OSD attempt or during duplicate removal loses the job like
+any other held job. No record and no status of it is written, the head is 0
+after the reset, and the counters restart from 0. The attempt and the
+filter's key table are cleared with the rest of the state. The table store
+keeps its SRAM contents through a reset, and an entry whose write was cut is
+undefined, but no job reads a table that it did not build itself, so nothing
+written before the reset is used. The first job fetched after the reset runs
+as it would after the first reset.
