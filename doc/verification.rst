@@ -77,9 +77,13 @@ a key says otherwise, and ``#`` starts a comment.
    whose decode may or may not get its OSD attempt within the budget carries
    two more fields, ``OTHER GROUP``: the line of the skipped form and the
    decode's group number. The line must equal DATA or OTHER under MASK, and
-   every line of one group must take the same form. The status record's
-   passes, OSD attempts and OSD passes of such a job are masked out, and so
-   are ``CNT_PASSES``, ``CNT_OSD_ATTEMPTS`` and ``CNT_OSD_PASSES``.
+   every line of one group must take the same form. The model applies
+   duplicate removal to each form, with the other decodes as given, and
+   refuses a scenario where a record outside the decode changes with the
+   decode's form. The status record's passes, OSD attempts and OSD passes of
+   such a job are masked out, and so are ``CNT_PASSES``,
+   ``CNT_OSD_ATTEMPTS`` and ``CNT_OSD_PASSES``. Its duplicates removed are
+   masked too where the form decides whether a record is removed.
 
 ``expect_regs.txt``
    ``OFFSET VALUE MASK`` per line, read and compared at the end of the run.
@@ -106,12 +110,23 @@ the testbench compares it with the PASS records found in memory. Every other
 job is compared line by line as usual, so a job that follows an abort shows
 whether the stream was dropped up to the next ``tuser`` beat.
 
+A scenario may instead hold a job at a known point of its decode, and then
+the model writes its exact records. The testbench places the abort or reset
+by ``wait_stream`` on the job's last beat and ``wait_cycles``, and the model
+is told where that lands: in the job's n-th OSD attempt, which must belong
+to its last decode and be long enough to cover the spread of the list
+decodes before it, or after every outcome is final and before write-back.
+An abort there gives the records of the interface specification's abort
+rules, and a reset leaves every line of the job at its fill. The scenario
+says how the point was chosen.
+
 The model predicts results from the order of beats and events alone. A
 scenario keeps every ``gap`` inside an occasion either below half of
 ``STREAM_TIMEOUT`` or above twice it, never resets while a job could be
 completing, and posts a tail only after the errors and memory writes that the
-fetch must see. The one exception is a reset during write-back, placed by
-``wait_writes`` and ``wait_answers`` on the first job to write its records.
+fetch must see. The exceptions are the held jobs above and a reset during
+write-back, which is placed by ``wait_writes`` and ``wait_answers`` on the
+first job to write its records.
 That job's record and status lines are left out of ``expect.hex``, and every
 later job is compared in full. At each ``reset`` step the testbench prints
 the writes and reads open in the memory model and fails the test when fewer

@@ -1,7 +1,7 @@
 from dataclasses import dataclass, field
 
 from .construct import CCE_VALUES
-from .job import decode_job, header_fault, malformed_status, soft_values_from_beats
+from .job import ScenarioError, decode_job, header_fault, malformed_status, soft_values_from_beats
 from .layout import (COMPLETION_MALFORMED, DESCRIPTOR_BYTES, FLAG_OVERRUN, FLAG_SYNC, FLAG_TIMEOUT,
                      FLAG_UNDERRUN, FLAG_WRITE_ERROR, PASS, RECORD_BYTES, STREAM_FLAGS, Descriptor)
 
@@ -38,10 +38,6 @@ ERROR_WRITE = 3
 
 # a gap this close to the timeout could go either way once stalls are added
 TIMEOUT_MARGIN = 2
-
-
-class ScenarioError(Exception):
-    """The scenario's outcome would depend on timing."""
 
 
 OCCASION_NUMBERS = 256
@@ -104,7 +100,11 @@ class Block:
         self.reads_point = 0
         self.alternatives = {}  # line address: (skipped form, decode group)
         self.loose_status = set()
+        self.loose_duplicates = set()
         self.osd_groups = 0
+        self.hold = None  # where the next abort or reset meets the head job
+        self.abort_attempt = None
+        self.cut_before_writeback = False
         self._reset_state()
 
     # STATE
@@ -154,7 +154,9 @@ class Block:
             elif offset != REG_CTRL:
                 value = (self.read_reg(offset) & ~lanes) | (value & lanes)
         if offset == REG_CTRL:
-            if value & 2:
+            if value & 2 and self.hold:
+                self._abort_held()
+            elif value & 2:
                 self._abort(value & 1)
             if value & 1:
                 self.enable = 1
@@ -388,13 +390,16 @@ class Block:
             values = soft_values_from_beats(data, count)
             cces_arrived = min(count // CCE_VALUES, desc.num_cce)
             result = decode_job(desc, values, cces_arrived, flags, index, self.osd_threshold,
-                                self.osd_floor, self.setup.get("osd_sure_budget"))
+                                self.osd_floor, self.setup.get("osd_sure_budget"), self.abort_attempt)
             result_records = result.records
             status = result.status
             self._note_alternatives(result, result_addr, status_addr)
 
         if self.writes_point is not None:
             self._cut_in_writeback(index, desc, result_records, status)
+        if self.cut_before_writeback:
+            self.log.append(JobLog(index, desc, "CUT_BEFORE_WRITEBACK", result_records, status))
+            raise _ResetPoint()
 
         # write-back
         write_error = False
@@ -420,13 +425,15 @@ class Block:
             self.irq_status |= IRQ_STREAM
         if write_error or status_error:
             self._halt(ERROR_WRITE, index)
-        self.log.append(JobLog(index, desc, "MALFORMED" if fault else "OK", result_records, status))
+        outcome = "MALFORMED" if fault else "ABORTED" if self.abort_attempt is not None else "OK"
+        self.log.append(JobLog(index, desc, outcome, result_records, status))
 
     def _note_alternatives(self, result, result_addr, status_addr):
         """Record lines that may take the OSD-skipped form instead, one group per decode."""
         for offset in range(0, RECORD_BYTES * len(result.records), 16):
             self.alternatives.pop((result_addr + offset) & self.addr_mask, None)
         self.loose_status.discard(status_addr & self.addr_mask)
+        self.loose_duplicates.discard(status_addr & self.addr_mask)
         groups = {}
         for i, (record, decode_number) in result.alternatives.items():
             group = groups.setdefault(decode_number, self.osd_groups + len(groups))
@@ -437,6 +444,8 @@ class Block:
         self.osd_groups += len(groups)
         if result.loose:
             self.loose_status.add(status_addr & self.addr_mask)
+        if result.loose_duplicates:
+            self.loose_duplicates.add(status_addr & self.addr_mask)
 
     def _run_until(self, head=None):
         """Run jobs until head is reached, or as far as possible when head is None."""
@@ -475,7 +484,50 @@ class Block:
         self.log.append(JobLog(index, desc, "CUT_IN_WRITEBACK", records, status))
         raise _ResetPoint()
 
+    def _held_job(self):
+        if not (self.enable and self._posted_jobs() == 1):
+            raise ScenarioError("a held job needs exactly one job posted, the one to hold")
+        if self.beat_limit is not None or self.writes_point is not None:
+            raise ScenarioError("a held job and a reset point together")
+
+    def _abort_held(self):
+        """Abort with the head job held in an OSD attempt, or with every outcome of it final."""
+        self._held_job()
+        kind, attempt = self.hold
+        self.hold = None
+        self.abort_attempt = attempt if kind == "osd" else 0
+        try:
+            self._run_job()
+        except _Blocked:
+            raise ScenarioError("the held job's occasion never ends")
+        finally:
+            self.abort_attempt = None
+        if self.log[-1].outcome != "ABORTED":
+            raise ScenarioError("a held job must be an accepted job")
+        self.drop_mode = "to_tuser"
+
+    def _reset_held(self):
+        """Reset with the head job decoding after its occasion, before its write-back."""
+        self._held_job()
+        self.hold = None
+        self.cut_before_writeback = True
+        try:
+            self._run_job()
+            raise ScenarioError("the held job never reaches its decode")
+        except _ResetPoint:
+            pass
+        except _Blocked:
+            raise ScenarioError("the held job's occasion never ends")
+        finally:
+            self.cut_before_writeback = False
+        self.log.append(JobLog(self.head, None, "RESET"))
+        self._reset_state()
+        self._apply_setup()
+
     def _reset(self):
+        if self.hold:
+            self._reset_held()
+            return
         if self.beat_limit is None and self.writes_point is None:
             raise ScenarioError("reset needs a wait_beats or wait_writes before it")
         try:
@@ -529,6 +581,10 @@ class Block:
                 if args[0] != 1:
                     raise ScenarioError("one descriptor read at most is open during write-back")
                 self.reads_point = args[0]
+            elif name == "hold":
+                if args[0] not in ("osd", "final"):
+                    raise ValueError(f"unknown hold {args[0]}")
+                self.hold = (args[0], args[1] if len(args) > 1 else 0)
             elif name == "reset":
                 self._reset()
             elif name in ("wait_cycles", "wait_stream", "forbid_fetch", "allow_fetch"):
@@ -553,6 +609,8 @@ class Block:
             beats_base = self.beats_taken
         if self.writes_point is not None:
             raise ScenarioError("wait_writes with no reset after it")
+        if self.hold:
+            raise ScenarioError("a held job with no abort or reset after it")
         self._run_until()
         if self._has_posted_job() and self.enable:
             raise ScenarioError(f"job at ring index {self.head} never completes")

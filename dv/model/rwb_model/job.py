@@ -1,12 +1,12 @@
-from dataclasses import dataclass, field
+from dataclasses import dataclass, field, replace
 
 import numpy as np
 
 from .construct import CCE_VALUES, MAX_DCI_SIZE, build_code, info_size, rate_matched_size
 from .decoder import METRIC_LIMIT, decode
 from .duplicates import remove_duplicates
-from .layout import (COMPLETION_MALFORMED, COMPLETION_OK, FAIL, INVALID, MAX_CANDIDATES, MAX_CCES,
-                     MAX_RNTIS, PASS, UNDERRUN, Record, Status)
+from .layout import (ABORTED, COMPLETION_ABORTED, COMPLETION_MALFORMED, COMPLETION_OK, FAIL, INVALID,
+                     MAX_CANDIDATES, MAX_CCES, MAX_RNTIS, PASS, UNDERRUN, Record, Status)
 from .osd import osd_records
 from .rate_recovery import recover_fixed
 
@@ -26,6 +26,10 @@ CHECK_FIFTH_SIZE = 0x15
 
 MAX_SIZES = 4
 PATH_METRIC_LIMIT = 65535
+
+
+class ScenarioError(Exception):
+    """The scenario's outcome would depend on timing."""
 
 
 def header_fault(desc):
@@ -71,6 +75,7 @@ class JobResult:
     decodes: int = 0
     alternatives: dict = field(default_factory=dict)  # candidate index: (record, decode number)
     loose: bool = False                                # status counts depend on the OSD budget
+    loose_duplicates: bool = False                     # and so does the duplicate count
 
 
 def malformed_status(desc, fault, ring_index):
@@ -110,9 +115,20 @@ def candidate_values(values, entry):
     return values[start: start + rate_matched_size(entry.al_log2)]
 
 
+def decode_order(desc, groups):
+    """Decodes by (size, level) pair in order of first appearance, then by lowest member."""
+    pairs = []
+    for entry in desc.candidates[: desc.num_cand]:
+        if (entry.dci_size, entry.al_log2) not in pairs:
+            pairs.append((entry.dci_size, entry.al_log2))
+    return sorted(groups, key=lambda key: (pairs.index((key[2], key[1])), groups[key][0]))
+
+
 def decode_job(desc, values, cces_arrived, flags, ring_index, osd_threshold=0, osd_floor=0,
-               sure_budget=None):
-    """Records and status of an accepted job, given the values that arrived."""
+               sure_budget=None, abort_attempt=None):
+    """Records and status of an accepted job, given the values that arrived. With abort_attempt n,
+    the job is aborted while its n-th OSD attempt runs, which must belong to the last decode, and
+    with 0 once every outcome is final but before its write-back."""
     codes = candidate_checks(desc)
     records = [None] * desc.num_cand
     groups = {}
@@ -127,7 +143,9 @@ def decode_job(desc, values, cces_arrived, flags, ring_index, osd_threshold=0, o
 
     rnti_values = list(desc.rnti)
     osd = OsdTally(SURE_OSD_BUDGET if sure_budget is None else sure_budget)
-    for (first_cce, al_log2, dci_size), members in groups.items():
+    order = decode_order(desc, groups)
+    for number, (first_cce, al_log2, dci_size) in enumerate(order):
+        members = groups[(first_cce, al_log2, dci_size)]
         code = build_code(dci_size, al_log2)
         union = 0
         for i in members:
@@ -140,7 +158,20 @@ def decode_job(desc, values, cces_arrived, flags, ring_index, osd_threshold=0, o
         masks = [desc.candidates[i].rnti_mask for i in members]
         attempted, skipped = osd_records(desc, dci_size, al_log2, channel, masks,
                                          [records[i] for i in members], osd_threshold, osd_floor)
+        if abort_attempt is not None and attempted is not None and osd.attempts + 1 == abort_attempt:
+            if number != len(order) - 1:
+                raise ScenarioError("an abort in an OSD attempt needs the attempt's decode to be "
+                                    "the last, or later list decodes may end either side of it")
+            if desc.cycle_budget < osd.sure_budget:
+                raise ScenarioError("an abort in an OSD attempt needs a budget that fits every attempt")
+            osd.attempts += 1
+            for i, record in zip(members, skipped):
+                if record is not None:
+                    records[i] = Record(outcome=ABORTED)
+            continue
         osd.add(members, records, attempted, skipped, desc.cycle_budget)
+    if abort_attempt is not None and osd.attempts < abort_attempt:
+        raise ScenarioError(f"the job has no OSD attempt {abort_attempt} to abort")
 
     for i, entry in enumerate(desc.candidates[: desc.num_cand]):
         alternative = osd.alternatives.get(i)
@@ -149,15 +180,44 @@ def decode_job(desc, values, cces_arrived, flags, ring_index, osd_threshold=0, o
             record.al_log2 = entry.al_log2
 
     first_invalid = next((i for i, c in enumerate(codes) if c), None)
-    status = Status(job_tag=desc.job_tag, completion=COMPLETION_OK, flags=flags,
+    status = Status(job_tag=desc.job_tag,
+                    completion=COMPLETION_OK if abort_attempt is None else COMPLETION_ABORTED,
+                    flags=flags,
                     check_code=codes[first_invalid] if first_invalid is not None else 0,
                     check_index=first_invalid if first_invalid is not None else 0xFF,
                     num_cand=desc.num_cand, cces_arrived=cces_arrived,
                     passes=sum(1 for r in records if r.outcome == PASS), ring_index=ring_index,
                     osd_attempts=osd.attempts, osd_passes=osd.passes)
+    loose_duplicates = False
     if desc.dup_enable:
         status.duplicates = remove_duplicates(records, desc.candidates[: desc.num_cand])
-    return JobResult(records, status, len(groups), osd.alternatives, bool(osd.alternatives))
+        loose_duplicates = duplicates_of_other_forms(desc, records, osd.alternatives, status.duplicates)
+    return JobResult(records, status, len(groups), osd.alternatives, bool(osd.alternatives),
+                     loose_duplicates)
+
+
+def duplicates_of_other_forms(desc, records, alternatives, removed):
+    """Flag the other form of every budget-dependent record as duplicate removal would, with its
+    decode in that form and every other decode as given. Returns whether the job's duplicate count
+    depends on the forms. A record outside the decode whose flags change with the decode's form
+    cannot be written as two forms of one group, so the model refuses it."""
+    entries = desc.candidates[: desc.num_cand]
+    loose = False
+    for group in sorted({number for _, number in alternatives.values()}):
+        members = [i for i, (_, number) in alternatives.items() if number == group]
+        trial = [replace(r, duplicate=0, kept_index=0) for r in records]
+        for i in members:
+            trial[i] = replace(alternatives[i][0], duplicate=0, kept_index=0)
+        count = remove_duplicates(trial, entries)
+        for i, record in enumerate(trial):
+            if i in members:
+                alternatives[i][0].duplicate = record.duplicate
+                alternatives[i][0].kept_index = record.kept_index
+            elif (record.duplicate, record.kept_index) != (records[i].duplicate, records[i].kept_index):
+                raise ScenarioError(f"candidate {i}'s duplicate flag depends on the OSD budget of "
+                                    f"candidate {members[0]}'s decode")
+        loose |= count != removed
+    return loose
 
 
 # Attempts that fit are charged against a budget the model cannot time, so any budget other than 0

@@ -5,7 +5,7 @@ from .channel import Occasion, named_rng
 from .construct import CCE_VALUES, build_code, info_size, rate_matched_size
 from .layout import (DESCRIPTOR_BYTES, OUTCOME_NAMES, RECORD_BYTES, CandidateEntry, Descriptor, Record,
                      Status)
-from .vectors import STATUS_CYCLES_MASK, STATUS_OSD_MASK
+from .vectors import STATUS_CYCLES_MASK, STATUS_OSD_DUPLICATES_MASK, STATUS_OSD_MASK
 
 RING_BASE = 0x0010_0000
 RESULT_BASE = 0x0200_0000
@@ -161,6 +161,8 @@ class Scenario:
             mask = STATUS_CYCLES_MASK if addr in self.status_areas else FULL_MASK
             if addr in model.loose_status:
                 mask = STATUS_OSD_MASK
+            if addr in model.loose_duplicates:
+                mask = STATUS_OSD_DUPLICATES_MASK
             if addr in model.alternatives:
                 lines.append((addr, data, mask) + model.alternatives[addr])
             else:

@@ -1196,4 +1196,4 @@ def reset_in_writeback(s):
                    "records and status are not compared, and after the reset a new descriptor in slot 0 "
                    "and descriptor 1 run on the next two occasions")
 
-from . import osd_scenarios  # noqa: E402,F401  registers the OSD scenarios
+from . import osd_scenarios, abort_scenarios  # noqa: E402,F401  registers the OSD and abort scenarios

@@ -12,6 +12,8 @@ HEX_SETUP_KEYS = {"ring_base", "irq_enable", "abortable_jobs", "aborted_jobs"}
 STATUS_CYCLES_MASK = bytes([0xFF] * 12 + [0] * 4)
 # passes, OSD attempts and OSD passes open as well
 STATUS_OSD_MASK = bytes([0xFF] * 8 + [0] * 3 + [0xFF] + [0] * 4)
+# and the duplicate count, where a decode's form decides whether its record is removed
+STATUS_OSD_DUPLICATES_MASK = bytes([0xFF] * 8 + [0] * 8)
 COUNT_EVENTS = ("wait_beats", "wait_head", "wait_cycles", "wait_stream", "wait_writes", "wait_answers",
                 "wait_reads", "tail")
 

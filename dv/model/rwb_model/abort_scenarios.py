@@ -1,0 +1,227 @@
+import numpy as np
+
+from .block import REG_CTRL
+from .channel import quantize, transmit
+from .construct import CCE_VALUES
+from .encode import encode_dci
+from .layout import FAIL, PASS
+from .osd_scenarios import OPEN_BUDGET, RECOVERY_DB, after_osd, osd_defaults
+from .scenarios import decode_members, dup_members, rnti_list, scenario
+
+CTRL_ABORT_ENABLE = 3
+
+# Job 0's OSD decode on CCEs 0 to 3 is the last of two decodes, and its attempt of seven RNTIs at
+# N = 512 streams at least 7 * 512 positions after its list decode. The two list decodes and their
+# construction end well within 3,000 cycles of the last beat, so an abort or reset 3,000 cycles
+# after it meets the attempt.
+OSD_HOLD_CYCLES = 3000
+
+# Job 0 of the duplicate runs is 48 merged members on one DCI at AL8 and AL16, and its duplicate
+# removal walks 48 PASS records and reads 24 kept payloads, at least 336 cycles. With no stream
+# stall the decodes sit at a fixed distance from the last beat. The first record write came 1,939
+# cycles after it, and a sweep of the abort gave these records from 1,100 to 1,925 cycles, so
+# 1,750 lies in the walk with margin on both sides.
+DUP_HOLD_CYCLES = 1750
+
+
+def recovered_at(s, occasion, desc, cand, rnti, payload, name):
+    """Noise on the candidate's codeword until list decoding loses it and OSD recovers it."""
+    entry = desc.candidates[cand]
+    start = CCE_VALUES * entry.first_cce
+    bits = encode_dci(payload, rnti, entry.al_log2)
+    for number in range(2000):
+        received = transmit(bits, RECOVERY_DB, s.rng("recover", name, cand, number))
+        occasion.values[start: start + bits.size] = quantize(received, RECOVERY_DB)
+        listed, final, _ = after_osd(occasion.values, desc, [cand])
+        if (listed[0].outcome == FAIL and final[0].osd
+                and np.array_equal(final[0].payload, payload)):
+            key = (entry.first_cce, entry.al_log2, entry.dci_size)
+            s.sent.setdefault(desc.job_tag, []).append(key + (rnti, payload))
+            return
+    raise RuntimeError(f"{name}: no draw that only OSD recovers")
+
+
+def osd_held_job(s, rntis):
+    """Job 0: a list pass at AL2, then one decode at AL4 with a list pass for RNTI 0 and an
+    attempt over RNTIs 1 to 7. Returns the two DCIs and the occasion's beat count."""
+    entries = [(4, 1, 40, 0x01), (0, 2, 56, 0xFE), (0, 2, 56, 0x01)]
+    desc = s.descriptor(8, entries, rntis, osd_enable=1, dup_enable=1, osd_rnti_mask=0xFF,
+                        cycle_budget=OPEN_BUDGET)
+    occasion = s.occasion(8, 3.0, "job0")
+    second = s.send_dci(occasion, desc.job_tag, 4, 1, 40, rntis[0])
+    first = s.send_dci(occasion, desc.job_tag, 0, 2, 56, rntis[0])
+    _, records = decode_members(occasion.values, desc, [1, 2])
+    if [r.outcome for r in records] != [FAIL, PASS]:
+        raise RuntimeError("job0: the AL4 decode must pass for RNTI 0 alone")
+    s.place(desc)
+    return first, second, len(s.add_occasion(occasion, "job0"))
+
+
+def osd_next_job(s, rntis, first, second):
+    """The job after the abort or reset: job 0's AL4 DCI at AL1, which only OSD recovers, and its
+    AL2 DCI at AL4. A key of job 0 left in the duplicate filter would flag the AL1 record."""
+    entries = [(0, 0, 56, 0x01), (4, 2, 40, 0x01)]
+    desc = s.descriptor(8, entries, rntis, osd_enable=1, dup_enable=1, osd_rnti_mask=0x01,
+                        cycle_budget=OPEN_BUDGET)
+    occasion = s.occasion(8, 3.0, "job1")
+    occasion.place_dci(4, 2, second, rntis[0])
+    s.sent.setdefault(desc.job_tag, []).append((4, 2, 40, rntis[0], second))
+    recovered_at(s, occasion, desc, 0, rntis[0], first, "job1")
+    s.add_occasion(occasion, "job1")
+    return desc
+
+
+def osd_events(s, beats, action):
+    s.events += [("wait_stream", beats), ("wait_cycles", OSD_HOLD_CYCLES)]
+    s.model_events = s.events + [("hold", "osd", 1)]
+    s.events.append(action)
+    s.model_events.append(action)
+
+
+@scenario
+def abort_in_osd(s):
+    rntis = rnti_list(s, 8)
+    first, second, beats = osd_held_job(s, rntis)
+    s.place(osd_next_job(s, rntis, first, second))
+    osd_defaults(s)
+    s.setup["tail"] = 1
+    osd_events(s, beats, ("write_reg", REG_CTRL, CTRL_ABORT_ENABLE))
+    s.events.append(("tail", 2))
+    s.model_events.append(("tail", 2))
+    s.notes.append(f"abort {OSD_HOLD_CYCLES} cycles after job 0's last beat, in the OSD attempt of "
+                   "candidate 1, so candidates 0 and 2 keep their list passes and candidate 1 is "
+                   "ABORTED; job 1 is posted right after and must flag no duplicate")
+
+
+@scenario
+def reset_in_osd(s):
+    rntis = rnti_list(s, 8)
+    first, second, beats = osd_held_job(s, rntis)
+    after = osd_next_job(s, rntis, first, second)
+    osd_defaults(s)
+    s.setup["tail"] = 0
+    s.events.append(("tail", 1))
+    osd_events(s, beats, ("reset",))
+    after_events = [("write_mem", addr, data) for addr, data in s.descriptor_lines(after, 0)]
+    after_events.append(("tail", 1))
+    s.events += after_events
+    s.model_events += after_events
+    s.notes.append(f"reset {OSD_HOLD_CYCLES} cycles after job 0's last beat, in its OSD attempt, so "
+                   "job 0 writes nothing; a new descriptor in slot 0 runs on the next occasion")
+
+
+def dup_held_job(s, rntis):
+    """Job 0: 24 merged members at AL16 and 24 at AL8 on CCE 0, one DCI found at both levels,
+    AL16 with the higher confidence. Returns the payload and the occasion's beat count."""
+    entries = [(0, 4 - (i % 2), 40, 0x01) for i in range(48)]
+    desc = s.descriptor(32, entries, rntis, dup_enable=1)
+    for attempt in range(200):
+        occasion = s.occasion(32, 2.0, "job0", attempt)
+        payload = s.rng("payload", "job0", attempt).integers(0, 2, 40).astype(np.uint8)
+        occasion.place_dci(0, 4, payload, rntis[0], -2.0)
+        records = dup_members(s, desc, occasion.values, [0, 1])
+        if all(r.outcome == PASS for r in records) and records[1].confidence < records[0].confidence:
+            break
+    else:
+        raise RuntimeError("job0: no draw decodes at both levels")
+    s.sent.setdefault(desc.job_tag, []).append((0, 4, 40, rntis[0], payload))
+    s.place(desc)
+    return payload, len(s.add_occasion(occasion, "job0"))
+
+
+def dup_next_job(s, rntis, payload):
+    """The job after the abort or reset: the same DCI at AL8 alone. Any key of job 0 left in the
+    duplicate filter would flag it."""
+    entries = [(0, 3, 40, 0x01), (16, 2, 60, 0x01)]
+    desc = s.descriptor(32, entries, rntis, dup_enable=1)
+    occasion = s.occasion(32, 3.0, "job1")
+    occasion.place_dci(0, 3, payload, rntis[0])
+    s.sent.setdefault(desc.job_tag, []).append((0, 3, 40, rntis[0], payload))
+    s.add_occasion(occasion, "job1")
+    return desc
+
+
+def dup_events(s, beats, action):
+    # No stream stall and a fixed memory latency, so that the walk sits at a fixed distance from
+    # the last beat. The gap lets job 0's construction end before its occasion starts.
+    s.setup.update(stream_stall=0, mem_latency_min=8, mem_latency_max=8)
+    s.events += [("wait_stream", beats), ("wait_cycles", DUP_HOLD_CYCLES)]
+    s.model_events = s.events + [("hold", "final")]
+    s.events.append(action)
+    s.model_events.append(action)
+
+
+@scenario
+def abort_in_dup(s):
+    rntis = rnti_list(s, 2)
+    s.gap(2000)
+    payload, beats = dup_held_job(s, rntis)
+    s.place(dup_next_job(s, rntis, payload))
+    s.setup["tail"] = 1
+    dup_events(s, beats, ("write_reg", REG_CTRL, CTRL_ABORT_ENABLE))
+    s.events.append(("tail", 2))
+    s.model_events.append(("tail", 2))
+    s.notes.append(f"abort {DUP_HOLD_CYCLES} cycles after job 0's last beat, in its duplicate "
+                   "removal, so every record is as without the abort and the status is ABORTED; "
+                   "job 1 is posted right after and must flag no duplicate")
+
+
+@scenario
+def reset_in_dup(s):
+    rntis = rnti_list(s, 2)
+    s.gap(2000)
+    payload, beats = dup_held_job(s, rntis)
+    after = dup_next_job(s, rntis, payload)
+    s.setup["tail"] = 0
+    s.events.append(("tail", 1))
+    dup_events(s, beats, ("reset",))
+    after_events = [("write_mem", addr, data) for addr, data in s.descriptor_lines(after, 0)]
+    after_events.append(("tail", 1))
+    s.events += after_events
+    s.model_events += after_events
+    s.notes.append(f"reset {DUP_HOLD_CYCLES} cycles after job 0's last beat, in its duplicate "
+                   "removal, so job 0 writes nothing; a new descriptor in slot 0 runs on the next "
+                   "occasion and must flag no duplicate")
+
+
+# LIST PASS AGAINST OSD PASS
+def list_and_osd_job(s, rntis, name, budget):
+    """One 56-bit DCI at AL4 on CCEs 0 to 3, whose last CCE carries the AL1 codeword of the same
+    DCI instead. The AL4 candidate passes by list decoding, the AL1 one only by OSD."""
+    entries = [(3, 0, 56, 0x01), (0, 2, 56, 0x01), (4, 1, 40, 0x02)]
+    desc = s.descriptor(8, entries, rntis, osd_enable=1, dup_enable=1, osd_rnti_mask=0x01,
+                        cycle_budget=budget)
+    payload = s.rng("payload", name).integers(0, 2, 56).astype(np.uint8)
+    al1_bits = encode_dci(payload, rntis[0], 0)
+    al4_bits = encode_dci(payload, rntis[0], 2)
+    for number in range(1000):
+        occasion = s.occasion(8, 3.0, name, number)
+        rng = s.rng("draw", name, number)
+        occasion.values[: al4_bits.size] = quantize(transmit(al4_bits, 6.0, rng), 6.0)
+        start = 3 * CCE_VALUES
+        occasion.values[start: start + al1_bits.size] = quantize(
+            transmit(al1_bits, RECOVERY_DB, rng), RECOVERY_DB)
+        _, (al4,) = decode_members(occasion.values, desc, [1])
+        listed, final, _ = after_osd(occasion.values, desc, [0])
+        if (al4.outcome == PASS and listed[0].outcome == FAIL and final[0].osd
+                and np.array_equal(final[0].payload, payload)):
+            break
+    else:
+        raise RuntimeError(f"{name}: no draw with a list pass at AL4 and an OSD pass at AL1")
+    s.sent.setdefault(desc.job_tag, []).append((0, 2, 56, rntis[0], payload))
+    s.send_dci(occasion, desc.job_tag, 4, 1, 40, rntis[1])
+    s.place(desc)
+    s.add_occasion(occasion, name)
+
+
+@scenario
+def dup_list_and_osd(s):
+    # Job 1's budget of 2,600 cycles lies near the cost of its AL1 attempt counted from the first
+    # beat, so its records may take either form and the duplicate count is left open.
+    rntis = rnti_list(s, 2)
+    list_and_osd_job(s, rntis, "job0", OPEN_BUDGET)
+    list_and_osd_job(s, rntis, "job1", 2600)
+    osd_defaults(s)
+    s.setup["tail"] = 2
+    s.notes.append("one DCI passed by list decoding at AL4 and by OSD at AL1 on an overlapping CCE; "
+                   "the OSD record is the duplicate, and in job 1 it may be skipped by the budget")
