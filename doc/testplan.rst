@@ -204,6 +204,26 @@ Top-level scenarios
    * - ``abort``, ``abort_decoding``
      - abort during the stream and during decoding, checked by properties
        because which candidates end ABORTED depends on timing
+   * - ``abort_in_osd``, ``reset_in_osd``
+     - an abort, and a reset, 3,000 cycles after the last beat of a job
+       whose last decode has a list pass for RNTI 0 and an OSD attempt over
+       RNTIs 1 to 7 at N = 512. The list decodes end well before that point
+       and the attempt streams at least 3,584 positions after them, so the
+       event meets the attempt. The abort leaves both list passes and an
+       ABORTED record for the attempted member, with one OSD attempt and no
+       OSD pass in the status. The reset leaves every line of the job at
+       its fill. The next job is posted right after the abort's response, or
+       after the reset, and must recover job 0's AL4 DCI at AL1 by OSD
+       without flagging it as a duplicate of job 0's AL4 record
+   * - ``abort_in_dup``, ``reset_in_dup``
+     - an abort, and a reset, in the duplicate removal of a job of 48 merged
+       AL8 and AL16 passes of one DCI, placed 1,750 cycles after its last
+       beat with no stream stall. The abort leaves the records of the plain
+       run with 24 duplicates and an ABORTED status, the reset leaves the
+       job's lines at their fill, and the next job's AL8 pass of the same
+       DCI must not be flagged. In the run that placed the event, records
+       and status were as specified for an abort from 1,100 to 1,925 cycles
+       and the first record write came at 1,939
    * - ``records_cross_4k``
      - three jobs of 20 records that start five records below a 4 KiB
        boundary, end exactly on one, and start on one, so the record bursts
@@ -247,6 +267,12 @@ Top-level scenarios
    * - ``dup_disabled``
      - the occasions of the three runs above under ``dup_enable`` = 0, with
        no record flagged
+   * - ``dup_list_and_osd``
+     - one 56-bit DCI passed by list decoding at AL4 and by OSD at AL1 on
+       the AL4 candidate's last CCE, so the OSD record is the duplicate. In
+       the second job the budget of 2,600 cycles may skip the attempt, and
+       the OSD record's line is checked in the form the timing gives, with
+       the duplicate count of the status left open
    * - ``abort_idle``
      - abort with no job held, while enabled and while disabled with a
        descriptor posted, each followed by stray beats (one with ``tlast``)
