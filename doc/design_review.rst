@@ -4,8 +4,11 @@ Design review
 The plan was reviewed before design work by reading it against the
 requirements and working concrete cases through it. Each fault below was
 shown with a failing case and the plan was fixed. The last column names the
-test or run that covers the fix, or says why it is not covered yet.
-Scenario names refer to the top-level tests (``dv/tests/top_tests.txt``).
+test or run that covers the fix, and says so plainly where that covers the
+fix only in part. Scenario names refer to the top-level tests
+(``dv/tests/top_tests.txt``), bench cases to the unit benches under
+``dv/unit``, and make targets to the runs that give the figures in the
+README.
 
 .. list-table::
    :header-rows: 1
@@ -27,7 +30,10 @@ Scenario names refer to the top-level tests (``dv/tests/top_tests.txt``).
        path is dead.
      - ``all_zero_cce``, the model's noise false-alarm self-test, and the
        decode unit bench cases ``crc_kills_survivor`` and
-       ``noise_one_rnti``
+       ``noise_one_rnti``. Covered in part: the false-alarm rate is
+       measured on the model only. The RTL is held to the model on every
+       noise-only candidate of ``random_jobs`` and of the decode bench, but
+       no top-level run counts its false alarms
    * - R2
      - Job A in write-back, job B decoding and job C fetched on A's parity.
        C's outcomes overwrote result half 0 while A's writer still read it
@@ -43,7 +49,8 @@ Scenario names refer to the top-level tests (``dv/tests/top_tests.txt``).
      - wrong result
      - ``tuser`` marks each occasion's first beat, and after a reset,
        timeout or abort beats are dropped up to the next ``tuser`` beat.
-     - ``timeout_mid_occasion``, ``reset_mid_stream``
+     - ``timeout_mid_occasion``, ``reset_mid_stream``, and for the abort
+       ``abort``, ``abort_idle`` and ``occasion_kept_over_abort``
    * - R4
      - A descriptor read answered SLVERR, and a MALFORMED status was written
        to a status address taken from undefined data. A misaligned status
@@ -65,7 +72,9 @@ Scenario names refer to the top-level tests (``dv/tests/top_tests.txt``).
        ``reset_mid_stream``, each with a register read, a stream beat and
        ready memory channels in the first cycle after release. The memory
        model fails a test on any response to a request from before the
-       reset
+       reset. ``reset_in_osd`` and ``reset_in_dup`` reset the block in an OSD
+       attempt and in duplicate removal, and the next job must run as after
+       the first reset
    * - R6
      - An AL1 candidate for an 88-bit DCI has K = 112 > E = 108 and made the
        whole descriptor malformed, so a decodable DCI elsewhere in the job
@@ -93,7 +102,9 @@ Scenario names refer to the top-level tests (``dv/tests/top_tests.txt``).
      - ``rerank_tail``, whose trailing RATE0 nodes change a record unless
        the paths are re-ranked, the decode unit bench case
        ``rerank_frozen_tail``, and every bench case, which compares metrics
-       and selection in re-rank order with the model
+       and selection in re-rank order with the model. The top-level case
+       scales its soft values by ten, because at the usual scale no draw
+       reorders the paths
    * - R9
      - The OSD first pass did the product, pivot search and update of the
        64x64 register in one cycle, about 3.3 ns.
@@ -102,7 +113,9 @@ Scenario names refer to the top-level tests (``dv/tests/top_tests.txt``).
        taken meanwhile.
      - synthesis of ``rwb_osd_basis`` alone (+465 ps), the OSD unit bench
        against galois-checked model pivots at one column a cycle, and the
-       proof of the first pass in ``make formal``
+       proof of the first pass in ``make formal``. Covered in part: the
+       timing is known from synthesis only (``make synth``), and layout has
+       not been run
    * - R10
      - The OSD column engine needed all table rows every cycle from a
        one-port SRAM, so an N = 512 attempt overran the budget.
@@ -178,7 +191,10 @@ A second reading of the plan found five more faults:
        OSD).
      - ``osd_late_occasion``, whose occasion comes 60,000 cycles after the
        previous job with a budget of 20,000 that fits only from its first
-       beat
+       beat, and ``make perf`` for the test plan's job end to end. Covered
+       in part: no test holds a job with a finite budget behind a long job,
+       so the start at the cycle the previous job left the scheduler is
+       exercised only with open budgets (``osd_two_jobs_held``)
    * - R16
      - The expected last beat came without ``tlast`` and the next beat was
        the next occasion's ``tuser`` beat. Dropping up to ``tlast`` threw
@@ -195,4 +211,6 @@ A second reading of the plan found five more faults:
      - data corruption
      - The store has 40 entries, 20 for each job parity (Decoder
        algorithm, section OSD).
-     - ``osd_two_jobs_held`` and the table store bench
+     - ``osd_two_jobs_held`` and the table store bench. ``abort_in_osd``
+       and ``reset_in_osd`` cut an attempt of job 0 and then recover a frame
+       by OSD in the next job, which must not read job 0's table
