@@ -223,7 +223,8 @@ Top-level scenarios
        job's lines at their fill, and the next job's AL8 pass of the same
        DCI must not be flagged. In the run that placed the event, records
        and status were as specified for an abort from 1,100 to 1,925 cycles
-       and the first record write came at 1,939
+       and the first record write came at 1,939. Seed 2 of each reset case
+       starts from a random state
    * - ``records_cross_4k``
      - three jobs of 20 records that start five records below a 4 KiB
        boundary, end exactly on one, and start on one, so the record bursts

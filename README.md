@@ -109,7 +109,7 @@ pytest, at the versions that `.ci/run` installs.
 | OSD false alarms on noise-only candidates, 100,000 per pair, AL 1, 4, 16, 40 and 56 bits | at most 1 in 10,000 | at most 8 in 100,000 (AL1, 56 bits, eight RNTIs), 0 elsewhere | `make osd-targets` |
 | Frames lost by list decoding that OSD recovers, at list decoding's 10% BLER | at least 20% | 21.7% at AL1 with 56 bits, 0% at the other five pairs | `make osd-targets` |
 | Worst setup slack at 2,353 ps, slow corner, whole design, synthesis only | 0 ps or more | +30.6 ps with an ideal clock, +3 ps against the synthesis layout estimate (774,962 cells) | `make synth` |
-| Top-level tests against the model | all pass | 73 of 73 (67 in the simulator, 6 also in Verilator) | `make test` |
+| Top-level tests against the model | all pass | 82 of 82 (75 in the simulator, 7 also in Verilator) | `make test-top` |
 | Line and branch coverage of `rtl/` | 90% each | not measured since the fast nodes and OSD landed (99.2% of lines and 97.5% of branches before) | `make coverage` |
 | Formal proofs (6 units, 8 proofs and their cover runs) | all pass | all pass | `make formal` |
 | Mutants | each killed or proved equivalent, at most 2 waived | 42 rows: 35 killed, 4 proved equivalent by eqy, 2 waived (M013, M048), 1 open (M045) | `make mutants` |
@@ -138,9 +138,13 @@ no make target yet and have not been run.
   invariant is proved only for the first pass, at four message rows.
 - For a budget between 0 and one that fits every attempt, the model gives
   both forms of each OSD-eligible record and the testbench accepts either,
-  because which attempts fit depends on timing. The model applies duplicate
-  removal to the attempted form only, and has no rule for an abort that
-  meets an OSD attempt or duplicate removal, so no test combines these.
+  because which attempts fit depends on timing. Duplicate removal is applied
+  to each form, but a scenario where one decode's form changes another
+  decode's duplicate flag cannot be written and the model refuses it. Where
+  the form decides the job's duplicate count, that count is not compared.
+  In `dup_list_and_osd` the list pass also has the higher confidence, as
+  every list pass does against an OSD pass unless its confidence is 0, so
+  no test tells the list-before-OSD rule from the confidence rule.
 - The noise-only and all-zero false-alarm counts no longer tell a
   selection key that ranks dead paths last (design review R13) from the
   specified one, because with fast nodes both give no false pass. The decode
@@ -157,8 +161,16 @@ no make target yet and have not been run.
   model checks puncturing, shortening and pre-freezing against its own
   reading of TS 38.212 section 5.4.1.1, and the full encode chain against
   py3gpp only at AL8 and AL16.
-- Abort is checked by properties, not against exact records, because which
-  candidates end ABORTED depends on timing.
+- Abort in the stream and in list decoding (`abort`, `abort_decoding`) is
+  checked by properties, not against exact records, because which candidates
+  end ABORTED depends on timing. The exact abort and reset cases in an OSD
+  attempt and in duplicate removal are placed by a cycle count after the
+  job's last beat. In the OSD cases the event falls about 1,700 cycles
+  after the list verdict and 2,300 cycles before the attempt's end, as
+  measured on the present RTL. The duplicate-removal cases rest on a distance measured on the
+  present RTL, and records and status come out the same for an abort from
+  1,100 to 1,925 cycles after the last beat, so a change of decode timing
+  beyond that moves the event out of the walk and fails the test.
 - Coverage was not measured again after the fast nodes, OSD and duplicate
   removal landed. It has no cover points for the test plan yet, and runs
   outside CI.
