@@ -223,7 +223,7 @@ Top-level scenarios
        job's lines at their fill, and the next job's AL8 pass of the same
        DCI must not be flagged. In the run that placed the event, records
        and status were as specified for an abort from 1,100 to 1,925 cycles
-       and the first record write came at 1,939. Seed 2 of each reset case
+       and the first record write came at 1,939. Seed 2 of both reset cases
        starts from a random state
    * - ``records_cross_4k``
      - three jobs of 20 records that start five records below a 4 KiB
@@ -271,9 +271,10 @@ Top-level scenarios
    * - ``dup_list_and_osd``
      - one 56-bit DCI passed by list decoding at AL4 and by OSD at AL1 on
        the AL4 candidate's last CCE, so the OSD record is the duplicate. In
-       the second job the budget of 2,600 cycles may skip the attempt, and
-       the OSD record's line is checked in the form the timing gives, with
-       the duplicate count of the status left open
+       two more jobs the budget of 2,600 cycles (most likely attempted) and
+       1,300 cycles (too few for the attempt) may skip it, and the OSD
+       record's line is checked in the form the timing gives, with the
+       duplicate count of the status left open
    * - ``abort_idle``
      - abort with no job held, while enabled and while disabled with a
        descriptor posted, each followed by stray beats (one with ``tlast``)

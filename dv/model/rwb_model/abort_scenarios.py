@@ -216,12 +216,15 @@ def list_and_osd_job(s, rntis, name, budget):
 
 @scenario
 def dup_list_and_osd(s):
-    # Job 1's budget of 2,600 cycles lies near the cost of its AL1 attempt counted from the first
-    # beat, so its records may take either form and the duplicate count is left open.
+    # The AL1 attempt costs 1,216 cycles with the reserve. Job 1's budget of 2,600 cycles leaves
+    # about 1,400 for the stream and the first list decode, so it is most likely attempted, and
+    # job 2's 1,300 cycles leave too few, so it is skipped. The model cannot tell, so both give
+    # two forms and leave the duplicate count open.
     rntis = rnti_list(s, 2)
     list_and_osd_job(s, rntis, "job0", OPEN_BUDGET)
     list_and_osd_job(s, rntis, "job1", 2600)
+    list_and_osd_job(s, rntis, "job2", 1300)
     osd_defaults(s)
-    s.setup["tail"] = 2
+    s.setup["tail"] = 3
     s.notes.append("one DCI passed by list decoding at AL4 and by OSD at AL1 on an overlapping CCE; "
-                   "the OSD record is the duplicate, and in job 1 it may be skipped by the budget")
+                   "the OSD record is the duplicate, and in jobs 1 and 2 it may be skipped by the budget")
