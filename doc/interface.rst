@@ -728,6 +728,31 @@ The walk finishes, so every record is the one the job would have written
 without the abort, and only the status record's completion becomes ABORTED.
 A job in write-back completes as it was.
 
+.. list-table:: What an abort or reset leaves of a job past its occasion
+   :header-rows: 1
+
+   * - Event
+     - Records
+     - Status
+     - OSD attempt and table entry
+   * - abort before the last outcome is final
+     - final outcomes kept, the others ABORTED, duplicates removed among the
+       kept PASS records
+     - ABORTED, the attempt in flight counted
+     - attempt abandoned, entry held to the status response
+   * - abort in duplicate removal
+     - as without the abort
+     - ABORTED, counts as without the abort
+     - no attempt left, entry held to the status response
+   * - abort in write-back
+     - as without the abort
+     - as without the abort
+     - as without the abort
+   * - reset
+     - none written
+     - none written
+     - attempt cleared, entry contents never read again
+
 Duplicate removal compares the records of one job only. No record of an
 earlier job, whether complete, aborted or lost to a reset, can mark a record
 of a later job, so the filter's key table holds no key of an earlier job
