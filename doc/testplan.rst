@@ -206,12 +206,13 @@ Top-level scenarios
        because which candidates end ABORTED depends on timing
    * - ``abort_in_osd``, ``reset_in_osd``
      - an abort, and a reset, 3,000 cycles after the last beat of a job
-       whose last decode has a list pass for RNTI 0 and an OSD attempt over
-       RNTIs 1 to 7 at N = 512. The list decodes end well before that point
-       and the attempt streams at least 3,584 positions after them, so the
-       event meets the attempt. The abort leaves both list passes and an
-       ABORTED record for the attempted member, with one OSD attempt and no
-       OSD pass in the status. The reset leaves every line of the job at
+       whose second decode has a list pass for RNTI 0 and an OSD attempt
+       over RNTIs 1 to 7 at N = 512, followed by a noise decode that queues
+       for OSD. The list decodes before the attempt end well before that
+       point and the attempt streams at least 3,584 positions after them, so
+       the event meets the attempt. The abort leaves both list passes and
+       ABORTED records for the attempted member and the queued one, with one
+       OSD attempt and no OSD pass in the status. The reset leaves every line of the job at
        its fill. The next job is posted right after the abort's response, or
        after the reset, and must recover job 0's AL4 DCI at AL1 by OSD
        without flagging it as a duplicate of job 0's AL4 record

@@ -113,9 +113,12 @@ whether the stream was dropped up to the next ``tuser`` beat.
 A scenario may instead hold a job at a known point of its decode, and then
 the model writes its exact records. The testbench places the abort or reset
 by ``wait_stream`` on the job's last beat and ``wait_cycles``, and the model
-is told where that lands: in the job's n-th OSD attempt, which must belong
-to its last decode and be long enough to cover the spread of the list
-decodes before it, or after every outcome is final and before write-back.
+is told where that lands: in the job's n-th OSD attempt, which must be long
+enough to cover the spread of the list decodes before it, or after every
+outcome is final and before write-back. Every decode after the attempt's
+own must consist of failed members that OSD would take, because such a
+member is ABORTED whether its list decode or its place in the OSD queue
+meets the abort.
 An abort there gives the records of the interface specification's abort
 rules, and a reset leaves every line of the job at its fill. The scenario
 says how the point was chosen.

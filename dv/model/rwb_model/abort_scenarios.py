@@ -10,10 +10,11 @@ from .scenarios import decode_members, dup_members, rnti_list, scenario
 
 CTRL_ABORT_ENABLE = 3
 
-# Job 0's OSD decode on CCEs 0 to 3 is the last of two decodes, and its attempt of seven RNTIs at
-# N = 512 streams at least 7 * 512 positions after its list decode. The two list decodes and their
-# construction end well within 3,000 cycles of the last beat, so an abort or reset 3,000 cycles
-# after it meets the attempt.
+# Job 0's first OSD attempt, seven RNTIs at N = 512, streams at least 7 * 512 positions after
+# the second of its list decodes. Those list decodes and their construction end well within 3,000
+# cycles of the last beat, so an abort or reset 3,000 cycles after it meets the attempt. The
+# third decode is noise on an eligible candidate, ABORTED whether it is in list decoding or
+# queued for OSD at that point.
 OSD_HOLD_CYCLES = 3000
 
 # Job 0 of the duplicate runs is 48 merged members on one DCI at AL8 and AL16, and its duplicate
@@ -42,9 +43,10 @@ def recovered_at(s, occasion, desc, cand, rnti, payload, name):
 
 
 def osd_held_job(s, rntis):
-    """Job 0: a list pass at AL2, then one decode at AL4 with a list pass for RNTI 0 and an
-    attempt over RNTIs 1 to 7. Returns the two DCIs and the occasion's beat count."""
-    entries = [(4, 1, 40, 0x01), (0, 2, 56, 0xFE), (0, 2, 56, 0x01)]
+    """Job 0: a list pass at AL2, one decode at AL4 with a list pass for RNTI 0 and an attempt
+    over RNTIs 1 to 7, and a noise candidate that queues behind that attempt. Returns the two
+    DCIs and the occasion's beat count."""
+    entries = [(4, 1, 40, 0x01), (0, 2, 56, 0xFE), (0, 2, 56, 0x01), (6, 1, 24, 0x06)]
     desc = s.descriptor(8, entries, rntis, osd_enable=1, dup_enable=1, osd_rnti_mask=0xFF,
                         cycle_budget=OPEN_BUDGET)
     occasion = s.occasion(8, 3.0, "job0")
@@ -89,8 +91,8 @@ def abort_in_osd(s):
     s.events.append(("tail", 2))
     s.model_events.append(("tail", 2))
     s.notes.append(f"abort {OSD_HOLD_CYCLES} cycles after job 0's last beat, in the OSD attempt of "
-                   "candidate 1, so candidates 0 and 2 keep their list passes and candidate 1 is "
-                   "ABORTED; job 1 is posted right after and must flag no duplicate")
+                   "candidate 1, so candidates 0 and 2 keep their list passes and candidates 1 and "
+                   "3 are ABORTED; job 1 is posted right after and must flag no duplicate")
 
 
 @scenario

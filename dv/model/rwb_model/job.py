@@ -127,8 +127,8 @@ def decode_order(desc, groups):
 def decode_job(desc, values, cces_arrived, flags, ring_index, osd_threshold=0, osd_floor=0,
                sure_budget=None, abort_attempt=None):
     """Records and status of an accepted job, given the values that arrived. With abort_attempt n,
-    the job is aborted while its n-th OSD attempt runs, which must belong to the last decode, and
-    with 0 once every outcome is final but before its write-back."""
+    the job is aborted while its n-th OSD attempt runs, and with 0 once every outcome is final but
+    before its write-back."""
     codes = candidate_checks(desc)
     records = [None] * desc.num_cand
     groups = {}
@@ -144,7 +144,8 @@ def decode_job(desc, values, cces_arrived, flags, ring_index, osd_threshold=0, o
     rnti_values = list(desc.rnti)
     osd = OsdTally(SURE_OSD_BUDGET if sure_budget is None else sure_budget)
     order = decode_order(desc, groups)
-    for number, (first_cce, al_log2, dci_size) in enumerate(order):
+    aborted = False
+    for first_cce, al_log2, dci_size in order:
         members = groups[(first_cce, al_log2, dci_size)]
         code = build_code(dci_size, al_log2)
         union = 0
@@ -158,13 +159,20 @@ def decode_job(desc, values, cces_arrived, flags, ring_index, osd_threshold=0, o
         masks = [desc.candidates[i].rnti_mask for i in members]
         attempted, skipped = osd_records(desc, dci_size, al_log2, channel, masks,
                                          [records[i] for i in members], osd_threshold, osd_floor)
+        if aborted:
+            # Later list decodes may end either side of the abort, which is why every member of
+            # them must be one that an attempt would take.
+            if skipped is None or any(record is None for record in skipped):
+                raise ScenarioError("a decode after an aborted OSD attempt needs every member "
+                                    "failed and eligible, or its records depend on timing")
+            for i in members:
+                records[i] = Record(outcome=ABORTED)
+            continue
         if abort_attempt is not None and attempted is not None and osd.attempts + 1 == abort_attempt:
-            if number != len(order) - 1:
-                raise ScenarioError("an abort in an OSD attempt needs the attempt's decode to be "
-                                    "the last, or later list decodes may end either side of it")
             if desc.cycle_budget < osd.sure_budget:
                 raise ScenarioError("an abort in an OSD attempt needs a budget that fits every attempt")
             osd.attempts += 1
+            aborted = True
             for i, record in zip(members, skipped):
                 if record is not None:
                     records[i] = Record(outcome=ABORTED)

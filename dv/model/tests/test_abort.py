@@ -41,10 +41,19 @@ def test_abort_in_attempt_keeps_final_records():
     assert (status.osd_attempts, status.osd_passes, status.passes) == (1, 0, 0)
 
 
-def test_abort_in_attempt_needs_the_last_decode():
+def test_abort_in_attempt_needs_later_decodes_all_eligible():
     desc = osd_job([(0, 2, 40, 0x0F), (4, 1, 60, 0x01)])
     with pytest.raises(ScenarioError):
         decode_job(desc, noise(), 8, 0, 0, 1664, 128, abort_attempt=1)
+
+
+def test_abort_in_attempt_aborts_queued_decodes_uncounted():
+    desc = osd_job([(0, 2, 40, 0x0F), (4, 1, 24, 0x03)])
+    plain = decode_job(desc, noise(3), 8, 0, 0, 1664, 128)
+    aborted = decode_job(desc, noise(3), 8, 0, 0, 1664, 128, abort_attempt=1)
+    assert plain.status.osd_attempts == 2
+    assert [r.outcome for r in aborted.records] == [ABORTED, ABORTED]
+    assert aborted.status.osd_attempts == 1
 
 
 def test_abort_in_attempt_needs_a_sure_budget():
@@ -75,7 +84,7 @@ def test_held_reset_writes_nothing_and_abort_writes_aborted():
             assert first.descriptor.result_addr not in model.written
             assert first.descriptor.status_addr not in model.written
         else:
-            assert [r.outcome for r in first.records] == [PASS, ABORTED, PASS]
+            assert [r.outcome for r in first.records] == [PASS, ABORTED, PASS, ABORTED]
         assert model.log[-1].outcome == "OK" and model.head == (2 if name == "abort_in_osd" else 1)
 
 
