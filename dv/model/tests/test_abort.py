@@ -1,7 +1,7 @@
 import numpy as np
 import pytest
 
-from rwb_model.block import Block, ScenarioError
+from rwb_model.block import ScenarioError
 from rwb_model.duplicates import remove_duplicates
 from rwb_model.job import decode_job, duplicates_of_other_forms
 from rwb_model.layout import (ABORTED, COMPLETION_ABORTED, COMPLETION_OK, FAIL, PASS, CandidateEntry,
