@@ -212,10 +212,11 @@ Top-level scenarios
        point and the attempt streams at least 3,584 positions after them, so
        the event meets the attempt. The abort leaves both list passes and
        ABORTED records for the attempted member and the queued one, with one
-       OSD attempt and no OSD pass in the status. The reset leaves every line of the job at
-       its fill. The next job is posted right after the abort's response, or
-       after the reset, and must recover job 0's AL4 DCI at AL1 by OSD
-       without flagging it as a duplicate of job 0's AL4 record
+       OSD attempt and no OSD pass in the status. The reset leaves every
+       line of the job at its fill. The next job is posted right after the
+       abort's response, or after the reset, and must recover job 0's AL4
+       DCI at AL1 by OSD without flagging it as a duplicate of job 0's AL4
+       record
    * - ``abort_in_dup``, ``reset_in_dup``
      - an abort, and a reset, in the duplicate removal of a job of 48 merged
        AL8 and AL16 passes of one DCI, placed 1,750 cycles after its last

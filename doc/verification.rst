@@ -118,10 +118,9 @@ enough to cover the spread of the list decodes before it, or after every
 outcome is final and before write-back. Every decode after the attempt's
 own must consist of failed members that OSD would take, because such a
 member is ABORTED whether its list decode or its place in the OSD queue
-meets the abort.
-An abort there gives the records of the interface specification's abort
-rules, and a reset leaves every line of the job at its fill. The scenario
-says how the point was chosen.
+meets the abort. An abort there gives the records of the interface
+specification's abort rules, and a reset leaves every line of the job at its
+fill. The scenario says how the point was chosen.
 
 The model predicts results from the order of beats and events alone. A
 scenario keeps every ``gap`` inside an occasion either below half of
@@ -129,8 +128,7 @@ scenario keeps every ``gap`` inside an occasion either below half of
 completing, and posts a tail only after the errors and memory writes that the
 fetch must see. The exceptions are the held jobs above and a reset during
 write-back, which is placed by ``wait_writes`` and ``wait_answers`` on the
-first job to write its records.
-That job's record and status lines are left out of ``expect.hex``, and every
+first job to write its records. That job's record and status lines are left out of ``expect.hex``, and every
 later job is compared in full. At each ``reset`` step the testbench prints
 the writes and reads open in the memory model and fails the test when fewer
 are open than the preceding wait steps asked for, so a reset that misses its
