@@ -67,10 +67,16 @@ Model self-tests
   member's lowest passing score, budget 0, a budget that fits, both
   forms in between, and an attempt that costs more than the whole budget
   refused for sure);
-- a reset in decode: each line of the cut job either written by the model or
-  untouched, and the runs refused where the reset could meet another job,
-  a beat of the next occasion or the cut job's own stream, and an OSD form
-  that would change duplicate removal refused.
+- held jobs: an abort in the n-th OSD attempt keeps the final records and
+  makes the eligible members of that decode and of the queued ones ABORTED,
+  an abort after the last outcome changes only the completion, and a reset
+  in list decoding, OSD or duplicate removal writes nothing. Runs are
+  refused where the held job is not the only one posted, where its occasion
+  does not end at the ``wait_stream`` beat, or where a reset after the
+  occasion has no hold;
+- duplicate removal applied to both forms of a budget-dependent record, an
+  OSD form in a pair taking its own flag, and a scenario refused where one
+  decode's form would change another decode's flag.
 
 Unit benches
 ------------
@@ -112,7 +118,10 @@ Unit benches
        score and payload: every size up to 56 bits at every level, a clean
        codeword, all-zero values with and without a floor, two tie cases of
        two magnitudes and two of one, noise with eight RNTIs, a threshold
-       rejection, a saturated AL16 candidate and two equal RNTIs
+       rejection, a saturated AL16 candidate and two equal RNTIs. Every
+       class entry other than the attempt's own holds the complements of its
+       threshold and floor, and the whole table changes after the first
+       result, which the attempt must not see
    * - ``dv/unit/lib``
      - FIFO, skid buffer and RAM wrappers under random backpressure
    * - ``dv/unit/bfm``
@@ -205,10 +214,35 @@ Top-level scenarios
        ``punct_short_switch``, and a node program that the padding changes
        for every size below 12 in ``smallest_dci``
    * - ``write_error``, ``disable_idle``, ``registers``
-     - write errors, the quiet stop, the register map and counters
+     - write errors, the quiet stop, the register map and counters, and in
+       ``registers`` the reset value and read-back of every OSD class
+       register
    * - ``abort``, ``abort_decoding``
      - abort during the stream and during decoding, checked by properties
        because which candidates end ABORTED depends on timing
+   * - ``abort_in_osd``, ``reset_in_osd``
+     - an abort, and a reset, 3,000 cycles after the last beat of a job
+       whose second decode has a list pass for RNTI 0 and an OSD attempt
+       over RNTIs 1 to 7 at N = 512, followed by a noise decode that queues
+       for OSD. The list decodes before the attempt end well before that
+       point and the attempt streams at least 3,584 positions after them, so
+       the event meets the attempt. The abort leaves both list passes and
+       ABORTED records for the attempted member and the queued one, with one
+       OSD attempt and no OSD pass in the status. The reset leaves every
+       line of the job at its fill. The next job is posted right after the
+       abort's response, or after the reset, and must recover job 0's AL4
+       DCI at AL1 by OSD without flagging it as a duplicate of job 0's AL4
+       record
+   * - ``abort_in_dup``, ``reset_in_dup``
+     - an abort, and a reset, in the duplicate removal of a job of 48 merged
+       AL8 and AL16 passes of one DCI, placed 1,750 cycles after its last
+       beat with no stream stall. The abort leaves the records of the plain
+       run with 24 duplicates and an ABORTED status, the reset leaves the
+       job's lines at their fill, and the next job's AL8 pass of the same
+       DCI must not be flagged. In the run that placed the event, records
+       and status were as specified for an abort from 1,100 to 1,925 cycles
+       and the first record write came at 1,939. Seed 2 of both reset cases
+       starts from a random state
    * - ``records_cross_4k``
      - three jobs of 20 records that start five records below a 4 KiB
        boundary, end exactly on one, and start on one, so the record bursts
@@ -238,6 +272,15 @@ Top-level scenarios
    * - ``osd_budget_partial``
      - a budget of 12,000 cycles, where each eligible decode's records may
        take the attempted or the skipped form
+   * - ``osd_class_thresholds``
+     - an AL1 40-bit and an AL1 56-bit frame lost by list decoding whose OSD
+       winners lie between 1,664 and 3,500, with class 0 at 3,500, class 1
+       at 1,664 and every other class at 0, so only the 40-bit frame is
+       accepted, and each outcome would turn with the other class's entry
+   * - ``osd_reset_values``
+     - no OSD register written, with an AL1 40-bit frame that OSD recovers
+       only through class 0's reset threshold of 3,500 and an AL1 56-bit
+       frame recovered at 1,664
    * - ``dup_al8_al16``
      - one DCI sent at AL16 and found again by two AL8 candidates on the
        same first CCE, which form one decode and are not duplicates of each
@@ -252,13 +295,20 @@ Top-level scenarios
    * - ``dup_disabled``
      - the occasions of the three runs above under ``dup_enable`` = 0, with
        no record flagged
+   * - ``dup_list_and_osd``
+     - one 56-bit DCI passed by list decoding at AL4 and by OSD at AL1 on
+       the AL4 candidate's last CCE, so the OSD record is the duplicate. In
+       two more jobs the budget of 2,600 cycles (most likely attempted) and
+       1,300 cycles (too few for the attempt) may skip it, and the OSD
+       record's line is checked in the form the timing gives, with the
+       duplicate count of the status left open
    * - ``traffic_jobs``
      - four random jobs per seed (seeds 1 to 3) with OSD enabled at the
        threshold 1,664 and floor 128, ``dup_enable`` set, random stalls on
        every channel and random memory latency. Each seed has a budget of
        0 or under 4,000 cycles, where most attempts cost more than the whole
-       budget, one between 4,000 and 30,000, and one open budget whose job also holds an AL1 DCI of 56 bits that only OSD
-       recovers. One job has 48 candidates, and at least one holds a DCI at
+       budget, one between 4,000 and 30,000, and one open budget whose job
+       also holds an AL1 DCI of 56 bits that only OSD recovers. One job has 48 candidates, and at least one holds a DCI at
        AL16 that its AL8 candidate on the same first CCE also decodes
    * - ``traffic_abort``
      - up to two random jobs, then a job of eight RNTIs and short DCIs with an
@@ -267,9 +317,9 @@ Top-level scenarios
        job and the jobs after it each hold a DCI at AL8 and AL16, and the
        aborted one is checked by the abort rules
    * - ``traffic_reset``
-     - as ``traffic_abort`` with a reset in place of the abort. Each line of
-       the cut job is either written as the model gives it or untouched, and
-       one or two new jobs then run from slot 0 (seeds 1 and 2)
+     - as ``traffic_abort`` with a reset in place of the abort. The model
+       holds the cut job in its OSD attempts, so none of its lines may be
+       written, and one or two new jobs then run from slot 0 (seeds 1 and 2)
    * - ``abort_idle``
      - abort with no job held, while enabled and while disabled with a
        descriptor posted, each followed by stray beats (one with ``tlast``)

@@ -75,8 +75,6 @@ package rwb_pkg;
   localparam logic [11:0] RegIrqEnable = 12'h028;
   localparam logic [11:0] RegStreamTimeout = 12'h02C;
   localparam logic [11:0] RegError = 12'h030;
-  localparam logic [11:0] RegOsdThreshold = 12'h034;
-  localparam logic [11:0] RegOsdFloor = 12'h038;
   localparam logic [11:0] RegCntJobs = 12'h040;
   localparam logic [11:0] RegCntRecords = 12'h044;
   localparam logic [11:0] RegCntPasses = 12'h048;
@@ -84,6 +82,7 @@ package rwb_pkg;
   localparam logic [11:0] RegCntStreamErrors = 12'h050;
   localparam logic [11:0] RegCntOsdAttempts = 12'h054;
   localparam logic [11:0] RegCntOsdPasses = 12'h058;
+  localparam logic [11:0] RegOsdAccept = 12'h080;  // threshold and floor of class c at 8c, 8c + 4
   localparam logic [31:0] BlockId = 32'h5257_4231;
 
   // IRQ BITS
@@ -141,15 +140,46 @@ package rwb_pkg;
     POS_CRC     = 2'd2
   } pos_kind_e;
 
+  // OSD ACCEPTANCE
+  // Class 2*log2(AL) + (A > 48) of an OSD code, each with its own threshold and floor
+  localparam int unsigned OsdClasses = 10;
+  localparam int unsigned OsdClassW = 4;
+  localparam int unsigned OsdClassSplitA = 48;
+  localparam int unsigned OsdThresholdW = 16;
+  localparam int unsigned OsdFloorW = 20;
+
+  typedef struct packed {
+    logic [OsdFloorW-1:0]     floor;
+    logic [OsdThresholdW-1:0] threshold;
+  } osd_accept_t;
+
+  // Reset values, the recommended settings of the last OSD target run, by class
+  localparam osd_accept_t [OsdClasses-1:0] OsdAcceptReset = '{
+      0: '{floor: 20'd128, threshold: 16'd3500},  // AL1, A <= 48
+      1: '{floor: 20'd128, threshold: 16'd1664},  // AL1, A > 48
+      2: '{floor: 20'd128, threshold: 16'd1664},  // AL2
+      3: '{floor: 20'd128, threshold: 16'd1664},
+      4: '{floor: 20'd128, threshold: 16'd1664},  // AL4
+      5: '{floor: 20'd128, threshold: 16'd1664},
+      6: '{floor: 20'd128, threshold: 16'd1664},  // AL8
+      7: '{floor: 20'd128, threshold: 16'd1664},
+      8: '{floor: 20'd128, threshold: 16'd1664},  // AL16
+      9: '{floor: 20'd128, threshold: 16'd1664}
+  };
+
+  function automatic logic [OsdClassW-1:0] osd_class(input logic [AlW-1:0] al_log2,
+                                                     input logic [SizeW-1:0] dci_size);
+    return (OsdClassW'(al_log2) << 1) | OsdClassW'(dci_size > SizeW'(OsdClassSplitA));
+  endfunction
+
   // REGISTER CONFIGURATION
   typedef struct packed {
-    logic                  enable;
-    logic [HostAddrW-1:0]  ring_base;
-    logic [3:0]            ring_size_log2;
-    logic [RingIndexW-1:0] ring_tail;
-    logic [TimeoutW-1:0]   stream_timeout;
-    logic [15:0]           osd_threshold;
-    logic [19:0]           osd_floor;
+    logic                         enable;
+    logic [HostAddrW-1:0]         ring_base;
+    logic [3:0]                   ring_size_log2;
+    logic [RingIndexW-1:0]        ring_tail;
+    logic [TimeoutW-1:0]          stream_timeout;
+    osd_accept_t [OsdClasses-1:0] osd_accept;
   } cfg_t;
 
   // One completed job, for the counters and interrupt bits
@@ -494,8 +524,6 @@ package rwb_pkg;
 
   // One attempt, handed to the OSD once its LLRs are in the OSD buffer
   typedef struct packed {
-    logic [19:0]                   floor;
-    logic [15:0]                   threshold;
     logic [MaxRnti-1:0][RntiW-1:0] rnti;
     logic [MaxRnti-1:0]            rnti_mask;  // attempt RNTIs
     logic [OsdEntryW-1:0]          entry;
@@ -545,6 +573,96 @@ package rwb_pkg;
     logic [CycleW-1:0]             origin;        // cycle the budget counts from
     logic                          parity;
   } osd_job_t;
+
+  // SCHEDULER PARTS
+  localparam int unsigned CceIndexW = $clog2(MaxCce);  // first CCE of a decodable candidate
+
+  typedef struct packed {
+    logic [SizeW-1:0] dci_size;
+    logic [AlW-1:0]   al_log2;
+  } pair_key_t;
+
+  // Job context and state, from the collect side to dispatch
+  typedef struct packed {
+    logic                          accept;         // hand-off cycle
+    logic                          load;           // candidates being loaded
+    logic                          run;
+    logic                          aborted;
+    logic                          parity;
+    logic                          osd_enable;
+    logic [7:0]                    osd_rnti_mask;
+    logic [CandW-1:0]              num_cand;
+    logic [CceW-1:0]               cce_arrived;
+    logic [MaxRnti-1:0][RntiW-1:0] rnti;
+  } sched_job_t;
+
+  // Member collection, from the collect side to dispatch
+  typedef struct packed {
+    logic             idle;  // no member left to query
+    logic             last;  // last member result taken
+    logic             free;  // last decode of the slot's pair collected
+    logic [SlotW-1:0] slot;  // slot of the collected decode
+  } sched_collect_t;
+
+  typedef struct packed {
+    logic [MaxCand-1:0][MaxRnti-1:0]   mask;
+    pair_key_t [MaxCand-1:0]           pair;
+    logic [MaxCand-1:0][CceIndexW-1:0] cce;
+  } sched_table_t;
+
+  // Candidate taken from the engine, with a record to write at once when it cannot be decoded
+  typedef struct packed {
+    logic             done;        // every candidate of the job loaded
+    logic             write;
+    logic             invalid;
+    logic [CandW-1:0] index;
+    logic [7:0]       check_code;
+    pair_key_t        pair;
+  } sched_load_t;
+
+  // Decode start and progress, with the started half's members
+  typedef struct packed {
+    logic               quiet;    // no dispatch work outstanding
+    logic               start;
+    logic               busy;
+    logic               done;
+    logic [MaxCand-1:0] members;
+    logic [SlotW-1:0]   slot;
+    logic               last;     // last decode of its pair
+    logic [CandW-1:0]   leader;
+  } sched_decode_t;
+
+  typedef struct packed {
+    logic [2**SlotW-1:0][OsdEntryW-1:0] entry;
+    code_params_t [2**SlotW-1:0]        params;
+  } sched_slots_t;
+
+  // CONSTRUCTION PARTS
+  localparam int unsigned PermDepth = MaxK / 2;  // entries of each compacted interleaver table
+  localparam int unsigned PermAddrW = $clog2(PermDepth);
+
+  // Code of the pair being built, for the reliability walk and the scan
+  typedef struct packed {
+    logic [KW-1:0]     k;
+    logic [EW-1:0]     e;
+    logic [NLog2W-1:0] n_log2;
+    rm_mode_e          rm_mode;
+    logic [PosW-1:0]   puncture_count;  // N - E
+    logic [PosW-1:0]   puncture_low;    // positions below it are pre-frozen
+    logic [2:0]        subblock_shift;  // log2(N/32)
+    logic [PosW-1:0]   subblock_mask;
+    logic [SizeW-1:0]  dci_size;
+    logic [SizeW-1:0]  a_padded;
+  } construct_code_t;
+
+  // Two positions of the scan, in ascending order
+  typedef struct packed {
+    logic             valid;
+    logic [PosW-2:0]  pair;
+    logic [1:0]       info;
+    logic [KW-1:0]    count;  // information positions before the pair
+    pos_entry_t [1:0] entry;  // odd position high
+  } construct_scan_t;
 
   // CODE CONSTRUCTION ROMS
   typedef enum logic [1:0] {

@@ -1,8 +1,8 @@
 from dataclasses import dataclass, field
 
 from .construct import CCE_VALUES
-from .duplicates import forms_pair
-from .job import decode_job, header_fault, malformed_status, soft_values_from_beats
+from .job import ScenarioError, decode_job, header_fault, malformed_status, soft_values_from_beats
+from .osd import ACCEPT_CLASSES, RESET_ACCEPT
 from .layout import (COMPLETION_MALFORMED, DESCRIPTOR_BYTES, FLAG_OVERRUN, FLAG_SYNC, FLAG_TIMEOUT,
                      FLAG_UNDERRUN, FLAG_WRITE_ERROR, PASS, RECORD_BYTES, STREAM_FLAGS, Descriptor)
 
@@ -21,12 +21,27 @@ REG_IRQ_STATUS = 0x024
 REG_IRQ_ENABLE = 0x028
 REG_STREAM_TIMEOUT = 0x02C
 REG_ERROR = 0x030
-REG_OSD_THRESHOLD = 0x034
-REG_OSD_FLOOR = 0x038
 COUNTERS = {
     "jobs": 0x040, "records": 0x044, "passes": 0x048, "malformed": 0x04C,
     "stream_errors": 0x050, "osd_attempts": 0x054, "osd_passes": 0x058,
 }
+
+# OSD_THRESHOLD of class c at 0x080 + 8c, OSD_FLOOR at 0x084 + 8c
+REG_OSD_ACCEPT = 0x080
+THRESHOLD_BITS = 0xFFFF
+FLOOR_BITS = 0xFFFFF
+
+
+def reg_osd_threshold(osd_class):
+    return REG_OSD_ACCEPT + 8 * osd_class
+
+
+def reg_osd_floor(osd_class):
+    return REG_OSD_ACCEPT + 8 * osd_class + 4
+
+
+OSD_ACCEPT_REGS = [offset for c in range(ACCEPT_CLASSES)
+                   for offset in (reg_osd_threshold(c), reg_osd_floor(c))]
 
 IRQ_JOB_DONE = 1
 IRQ_ERROR = 2
@@ -39,12 +54,6 @@ ERROR_WRITE = 3
 
 # a gap this close to the timeout could go either way once stalls are added
 TIMEOUT_MARGIN = 2
-# cycles that a reset in decode keeps clear of the next beat
-DECODE_RESET_MARGIN = 1000
-
-
-class ScenarioError(Exception):
-    """The scenario's outcome would depend on timing."""
 
 
 OCCASION_NUMBERS = 256
@@ -105,11 +114,14 @@ class Block:
         self.beat_limit = None
         self.writes_point = None  # writes open at the next reset, which cuts a job in write-back
         self.reads_point = 0
-        self.stream_point = None  # beats taken before a reset that cuts the last job in decode
-        self.cycles_after_point = 0
+        self.stream_point = None  # beats taken before an abort or reset of a held job
         self.alternatives = {}  # line address: (skipped form, decode group)
         self.loose_status = set()
+        self.loose_duplicates = set()
         self.osd_groups = 0
+        self.hold = None  # where the next abort or reset meets the head job
+        self.abort_attempt = None
+        self.cut_before_writeback = False
         self._reset_state()
 
     # STATE
@@ -124,8 +136,7 @@ class Block:
         self.irq_enable = 0
         self.stream_timeout = 0
         self.error = 0
-        self.osd_threshold = 0
-        self.osd_floor = 0
+        self.osd_accept = [list(entry) for entry in RESET_ACCEPT]
         self.counters = {name: 0 for name in COUNTERS}
         self.drop_mode = "to_tuser"
         self.fetch_opened = False
@@ -140,8 +151,16 @@ class Block:
         self.write_reg(REG_RING_BASE_HI, s.get("ring_base", 0) >> 32)
         self.write_reg(REG_RING_SIZE, s.get("ring_size", 0))
         self.write_reg(REG_STREAM_TIMEOUT, s.get("stream_timeout", 0))
-        self.write_reg(REG_OSD_THRESHOLD, s.get("osd_threshold", 0))
-        self.write_reg(REG_OSD_FLOOR, s.get("osd_floor", 0))
+        for c in range(ACCEPT_CLASSES):
+            if "osd_threshold" in s:
+                self.write_reg(reg_osd_threshold(c), s["osd_threshold"])
+            if "osd_floor" in s:
+                self.write_reg(reg_osd_floor(c), s["osd_floor"])
+        for c in range(ACCEPT_CLASSES):
+            if f"osd_threshold_{c}" in s:
+                self.write_reg(reg_osd_threshold(c), s[f"osd_threshold_{c}"])
+            if f"osd_floor_{c}" in s:
+                self.write_reg(reg_osd_floor(c), s[f"osd_floor_{c}"])
         self.write_reg(REG_IRQ_ENABLE, s.get("irq_enable", 0))
         self.write_reg(REG_CTRL, 1)
         self.write_reg(REG_RING_TAIL, s.get("tail", 0))
@@ -159,7 +178,9 @@ class Block:
             elif offset != REG_CTRL:
                 value = (self.read_reg(offset) & ~lanes) | (value & lanes)
         if offset == REG_CTRL:
-            if value & 2:
+            if value & 2 and self.hold:
+                self._abort_held()
+            elif value & 2:
                 self._abort(value & 1)
             if value & 1:
                 self.enable = 1
@@ -181,10 +202,9 @@ class Block:
             self.irq_enable = value & 0xF
         elif offset == REG_STREAM_TIMEOUT:
             self.stream_timeout = value & 0xFFFFFF
-        elif offset == REG_OSD_THRESHOLD:
-            self.osd_threshold = value & 0xFFFF
-        elif offset == REG_OSD_FLOOR:
-            self.osd_floor = value & 0xFFFFF
+        elif offset in OSD_ACCEPT_REGS:
+            index = (offset - REG_OSD_ACCEPT) // 4
+            self.osd_accept[index // 2][index % 2] = value & (FLOOR_BITS if index % 2 else THRESHOLD_BITS)
         if self.enable and self._has_posted_job():
             self.fetch_opened = True
 
@@ -203,9 +223,10 @@ class Block:
             REG_IRQ_ENABLE: self.irq_enable,
             REG_STREAM_TIMEOUT: self.stream_timeout,
             REG_ERROR: self.error,
-            REG_OSD_THRESHOLD: self.osd_threshold,
-            REG_OSD_FLOOR: self.osd_floor,
         }
+        for c, (threshold, floor) in enumerate(self.osd_accept):
+            values[reg_osd_threshold(c)] = threshold
+            values[reg_osd_floor(c)] = floor
         for name, counter_offset in COUNTERS.items():
             values[counter_offset] = self.counters[name] & 0xFFFFFFFF
         return values.get(offset, 0)
@@ -213,7 +234,7 @@ class Block:
     def register_offsets(self):
         return [REG_ID, REG_CTRL, REG_STATUS, REG_RING_BASE_LO, REG_RING_BASE_HI, REG_RING_SIZE,
                 REG_RING_HEAD, REG_RING_TAIL, REG_IRQ_STATUS, REG_IRQ_ENABLE, REG_STREAM_TIMEOUT,
-                REG_ERROR, REG_OSD_THRESHOLD, REG_OSD_FLOOR] + list(COUNTERS.values()) + [0x0FC]
+                REG_ERROR] + list(COUNTERS.values()) + OSD_ACCEPT_REGS + [0x0FC]
 
     def _abort(self, enable_too):
         # Posted descriptors that ENABLE never let the engine see are not held.
@@ -392,15 +413,18 @@ class Block:
             flags, data, count = self._receive(desc.num_cce, desc.occasion)
             values = soft_values_from_beats(data, count)
             cces_arrived = min(count // CCE_VALUES, desc.num_cce)
-            result = decode_job(desc, values, cces_arrived, flags, index, self.osd_threshold,
-                                self.osd_floor, self.setup.get("osd_sure_budget"))
+            result = decode_job(desc, values, cces_arrived, flags, index,
+                                [tuple(entry) for entry in self.osd_accept],
+                                self.setup.get("osd_sure_budget"), self.abort_attempt)
             result_records = result.records
             status = result.status
-            self._check_duplicate_forms(desc, result)
             self._note_alternatives(result, result_addr, status_addr)
 
         if self.writes_point is not None:
             self._cut_in_writeback(index, desc, result_records, status)
+        if self.cut_before_writeback:
+            self.log.append(JobLog(index, desc, "CUT_BEFORE_WRITEBACK", result_records, status))
+            raise _ResetPoint()
 
         # write-back
         write_error = False
@@ -426,23 +450,15 @@ class Block:
             self.irq_status |= IRQ_STREAM
         if write_error or status_error:
             self._halt(ERROR_WRITE, index)
-        self.log.append(JobLog(index, desc, "MALFORMED" if fault else "OK", result_records, status))
-
-    def _check_duplicate_forms(self, desc, result):
-        # Duplicate removal is modelled on the attempted form only, so it must not depend on the form.
-        if not desc.dup_enable:
-            return
-        entries = desc.candidates[: desc.num_cand]
-        for i, (record, _) in result.alternatives.items():
-            if forms_pair(result.records, entries, i, result.records[i]) or forms_pair(
-                    result.records, entries, i, record):
-                raise ScenarioError(f"candidate {i} takes part in duplicate removal in one OSD form")
+        outcome = "MALFORMED" if fault else "ABORTED" if self.abort_attempt is not None else "OK"
+        self.log.append(JobLog(index, desc, outcome, result_records, status))
 
     def _note_alternatives(self, result, result_addr, status_addr):
         """Record lines that may take the OSD-skipped form instead, one group per decode."""
         for offset in range(0, RECORD_BYTES * len(result.records), 16):
             self.alternatives.pop((result_addr + offset) & self.addr_mask, None)
         self.loose_status.discard(status_addr & self.addr_mask)
+        self.loose_duplicates.discard(status_addr & self.addr_mask)
         groups = {}
         for i, (record, decode_number) in result.alternatives.items():
             group = groups.setdefault(decode_number, self.osd_groups + len(groups))
@@ -453,6 +469,8 @@ class Block:
         self.osd_groups += len(groups)
         if result.loose:
             self.loose_status.add(status_addr & self.addr_mask)
+        if result.loose_duplicates:
+            self.loose_duplicates.add(status_addr & self.addr_mask)
 
     def _run_until(self, head=None):
         """Run jobs until head is reached, or as far as possible when head is None."""
@@ -491,50 +509,66 @@ class Block:
         self.log.append(JobLog(index, desc, "CUT_IN_WRITEBACK", records, status))
         raise _ResetPoint()
 
-    def _cut_in_decode(self):
-        """Reset point after the last posted job's occasion. Each of its lines is either untouched
-        or the model's, since the reset may come before or during its write-back."""
+    def _held_job(self):
         if not (self.enable and self._posted_jobs() == 1):
-            raise ScenarioError("a reset in decode needs exactly one job posted, the one to cut")
+            raise ScenarioError("a held job needs exactly one job posted, the one to hold")
+        if self.beat_limit is not None or self.writes_point is not None:
+            raise ScenarioError("a held job and a reset point together")
         if self.completed_jobs != self.confirmed_jobs:
-            raise ScenarioError("a job may or may not complete before the reset")
-        saved = dict(self.memory)
+            raise ScenarioError("a job may or may not complete before the abort or reset")
+        if self.stream_point is None:
+            raise ScenarioError("a held job needs a wait_stream at the end of its occasion")
+
+    def _check_held_point(self):
+        # No later occasion can start early, because tready is low with no bound job waiting.
+        if self.position != self.stream_point:
+            raise ScenarioError(f"the held job's occasion ends at beat {self.position}, "
+                                f"not at the wait_stream point {self.stream_point}")
+        self.stream_point = None
+
+    def _abort_held(self):
+        """Abort with the head job held in an OSD attempt, or with every outcome of it final."""
+        self._held_job()
+        kind, attempt = self.hold
+        self.hold = None
+        self.abort_attempt = attempt if kind == "osd" else 0
         try:
             self._run_job()
         except _Blocked:
-            raise ScenarioError("stream ends before the reset point")
-        entry = self.log[-1]
-        if entry.status is None or entry.outcome != "OK":
-            raise ScenarioError("a reset in decode needs a job that decodes")
-        if self.position != self.stream_point:
-            raise ScenarioError(f"the cut job's occasion ends at beat {self.position}, "
-                                f"not at the wait_stream point {self.stream_point}")
-        if (self.position < len(self.beats)
-                and self.beats[self.position].gap_before < self.cycles_after_point + DECODE_RESET_MARGIN):
-            raise ScenarioError("the next occasion may start before the reset")
+            raise ScenarioError("the held job's occasion never ends")
+        finally:
+            self.abort_attempt = None
+        if self.log[-1].outcome != "ABORTED":
+            raise ScenarioError("a held job must be an accepted job")
+        self._check_held_point()
+        self.drop_mode = "to_tuser"
 
-        desc = entry.descriptor
-        result_addr = desc.result_addr & self.addr_mask
-        status_addr = desc.status_addr & self.addr_mask
-        lines = [result_addr + offset for offset in range(0, RECORD_BYTES * len(entry.records), 16)]
-        lines += [status_addr, status_addr + 16]
-        if status_addr in self.loose_status or any(line in self.alternatives for line in lines):
-            raise ScenarioError("the job cut in decode has records that depend on the OSD budget")
-        for line in lines:
-            self.alternatives[line] = (saved.get(line, bytes(16)), self.osd_groups)
-            self.osd_groups += 1
-        entry.outcome = "CUT_IN_DECODE"
+    def _reset_held(self):
+        """Reset with the head job decoding after its occasion, before its write-back. The job
+        writes nothing, whether it is in list decoding, OSD or duplicate removal."""
+        self._held_job()
+        self.hold = None
+        self.cut_before_writeback = True
+        try:
+            self._run_job()
+            raise ScenarioError("the held job never reaches its decode")
+        except _ResetPoint:
+            pass
+        except _Blocked:
+            raise ScenarioError("the held job's occasion never ends")
+        finally:
+            self.cut_before_writeback = False
+        self._check_held_point()
+        self.log.append(JobLog(self.head, None, "RESET"))
+        self._reset_state()
+        self._apply_setup()
 
     def _reset(self):
-        if self.beat_limit is None and self.writes_point is None and self.stream_point is not None:
-            self._cut_in_decode()
-            self.stream_point = None
-            self.log.append(JobLog(self.head, None, "RESET"))
-            self._reset_state()
-            self._apply_setup()
+        if self.hold:
+            self._reset_held()
             return
         if self.beat_limit is None and self.writes_point is None:
-            raise ScenarioError("reset needs a wait_beats, wait_writes or wait_stream before it")
+            raise ScenarioError("reset needs a wait_beats, wait_writes or hold before it")
         try:
             while True:
                 if not (self.enable and self._has_posted_job()):
@@ -586,14 +620,15 @@ class Block:
                 if args[0] != 1:
                     raise ScenarioError("one descriptor read at most is open during write-back")
                 self.reads_point = args[0]
+            elif name == "hold":
+                if args[0] not in ("osd", "final"):
+                    raise ValueError(f"unknown hold {args[0]}")
+                self.hold = (args[0], args[1] if len(args) > 1 else 0)
             elif name == "reset":
                 self._reset()
             elif name == "wait_stream":
                 self.stream_point = args[0]
-                self.cycles_after_point = 0
-            elif name == "wait_cycles":
-                self.cycles_after_point += args[0]
-            elif name in ("forbid_fetch", "allow_fetch"):
+            elif name in ("wait_cycles", "forbid_fetch", "allow_fetch"):
                 pass
             elif name == "read_reg":
                 if args[1] is None:
@@ -615,6 +650,8 @@ class Block:
             beats_base = self.beats_taken
         if self.writes_point is not None:
             raise ScenarioError("wait_writes with no reset after it")
+        if self.hold:
+            raise ScenarioError("a held job with no abort or reset after it")
         self._run_until()
         if self._has_posted_job() and self.enable:
             raise ScenarioError(f"job at ring index {self.head} never completes")

@@ -4,8 +4,8 @@ from .block import COUNTERS, REG_CTRL
 from .construct import CCE_VALUES, info_size, rate_matched_size
 from .job import decode_job
 from .layout import PASS
-from .osd import DEFAULT_FLOOR, DEFAULT_THRESHOLD, OSD_MAX_DCI_SIZE
-from .osd_scenarios import OPEN_BUDGET, RECOVERY_DB, osd_defaults, place_recovered
+from .osd import OSD_MAX_DCI_SIZE
+from .osd_scenarios import OPEN_BUDGET, RECOVERY_DB, UNIFORM_ACCEPT, osd_defaults, place_recovered
 from .scenarios import LEVEL_SNR_DB, decode_members, rnti_list, scenario
 
 STALL_KEYS = ("ar_stall", "aw_stall", "w_stall", "b_stall", "r_stall", "stream_stall")
@@ -143,7 +143,7 @@ def traffic_job(s, name, number, budget, count, duplicate=False, heavy=False, re
 
 
 def job_result(desc, occasion):
-    return decode_job(desc, occasion.values, desc.num_cce, 0, 0, DEFAULT_THRESHOLD, DEFAULT_FLOOR)
+    return decode_job(desc, occasion.values, desc.num_cce, 0, 0, UNIFORM_ACCEPT)
 
 
 def post_job(s, desc, occasion, name, gap=None, place=True):
@@ -278,9 +278,13 @@ def traffic_reset(s):
 
     s.setup["tail"] = 0
     s.events += [("tail", before), ("wait_head", before), ("tail", before + 1),
-                 ("wait_stream", sum(lengths)), ("wait_cycles", delay), ("reset",)]
+                 ("wait_stream", sum(lengths)), ("wait_cycles", delay)]
+    s.model_events = s.events + [("hold", "osd")]
+    s.events.append(("reset",))
+    s.model_events.append(("reset",))
     s.events += rewrite + [("tail", after)]
+    s.model_events += rewrite + [("tail", after)]
     s.notes.append(f"reset {delay} cycles after the last beat of job {before}, whose "
                    f"{len(result.attempt_cycles)} OSD attempts take {sum(result.attempt_cycles)} "
-                   f"cycles by the admission rule; each of its lines is written or untouched, and "
-                   f"{after} new jobs follow from slot 0")
+                   f"cycles by the admission rule, so it writes nothing; {after} new jobs follow "
+                   f"from slot 0")

@@ -242,22 +242,22 @@ def decode_cut_run(events, gap=2000, descs=None):
     return block, memory_areas
 
 
-def test_reset_in_decode_leaves_each_line_written_or_untouched():
-    events = [("tail", 1), ("wait_stream", 14), ("wait_cycles", 500), ("reset",)]
-    block, lines = decode_cut_run(events)
-    assert [entry.outcome for entry in block.log] == ["CUT_IN_DECODE", "RESET", "OK"]
+@pytest.mark.parametrize("delay, gap", [(500, 2000), (1500, 200)])
+def test_reset_in_decode_writes_nothing(delay, gap):
+    events = [("tail", 1), ("wait_stream", 14), ("wait_cycles", delay), ("hold", "final"), ("reset",)]
+    block, lines = decode_cut_run(events, gap)
+    assert [entry.outcome for entry in block.log] == ["CUT_BEFORE_WRITEBACK", "RESET", "OK"]
     assert status_of(block, 2).job_tag == 0x0201 and status_of(block, 2).flags == 0
-    groups = {block.alternatives[line][1] for line in lines}
-    assert len(groups) == len(lines)
-    assert all(block.alternatives[line][0] == bytes(16) for line in lines)
+    assert not any(line in block.memory or line in block.alternatives for line in lines)
     assert block.read_reg(0x01C) == 1 and block.read_reg(0x040) == 1
 
 
 @pytest.mark.parametrize("events, gap", [
-    ([("tail", 1), ("wait_stream", 14), ("wait_cycles", 1500), ("reset",)], 2000),
-    ([("tail", 1), ("wait_stream", 10), ("reset",)], 2000),
-    ([("tail", 1), ("wait_stream", 28), ("reset",)], 2000),
-    ([("wait_stream", 14), ("reset",)], 2000),
+    ([("tail", 1), ("wait_stream", 10), ("hold", "final"), ("reset",)], 2000),
+    ([("tail", 1), ("wait_stream", 28), ("hold", "final"), ("reset",)], 2000),
+    ([("tail", 1), ("hold", "final"), ("reset",)], 2000),
+    ([("tail", 1), ("wait_stream", 14), ("reset",)], 2000),
+    ([("wait_stream", 14), ("hold", "final"), ("reset",)], 2000),
 ])
 def test_reset_in_decode_timing_dependent_runs_are_refused(events, gap):
     with pytest.raises(ScenarioError):
@@ -266,7 +266,7 @@ def test_reset_in_decode_timing_dependent_runs_are_refused(events, gap):
 
 def test_reset_in_decode_needs_the_cut_job_alone():
     second = descriptor(job_tag=0x0102, result_addr=RESULT + 0x100, status_addr=STATUS + 32)
-    events = [("tail", 2), ("wait_stream", 14), ("reset",)]
+    events = [("tail", 2), ("wait_stream", 14), ("hold", "final"), ("reset",)]
     with pytest.raises(ScenarioError):
         decode_cut_run(events, descs=[descriptor(), second])
 
@@ -357,13 +357,23 @@ def test_invalid_records_and_status():
     assert status_of(block).check_code == 0x14 and status_of(block).check_index == 1
 
 
+def test_osd_accept_registers():
+    block = Block({"register_setup": 0}, {}, [], []).run()
+    assert [block.read_reg(0x080 + 4 * i) for i in range(20)] == [3500, 128] + [1664, 128] * 9
+    assert block.read_reg(0x034) == 0 and block.read_reg(0x038) == 0 and block.read_reg(0x0D0) == 0
+    block.write_reg(0x0A8, 0xFFFFFFFF)
+    block.write_reg(0x0AC, 0xFFFFFFFF)
+    assert block.read_reg(0x0A8) == 0xFFFF and block.read_reg(0x0AC) == 0xFFFFF
+    assert block.osd_accept[5] == [0xFFFF, 0xFFFFF] and block.osd_accept[4] == [1664, 128]
+
+
 def test_strobe_writes():
     block = Block({"register_setup": 0}, {}, [], []).run()
-    block.write_reg(0x034, 0x1234A5C3, 0x1)
-    block.write_reg(0x034, 0x12345678, 0x2)
+    block.write_reg(0x080, 0x1234A5C3, 0x1)
+    block.write_reg(0x080, 0x12345678, 0x2)
     block.write_reg(0x02C, 0xAABBCCDD, 0xA)
     block.write_reg(0x004, 0x1, 0xE)
-    assert block.read_reg(0x034) == 0x56C3 and block.read_reg(0x02C) == 0xCC00 and block.read_reg(0x004) == 0
+    assert block.read_reg(0x080) == 0x56C3 and block.read_reg(0x02C) == 0xCC00 and block.read_reg(0x004) == 0
     block.irq_status = 0xD
     block.write_reg(0x024, 0xF, 0x2)
     assert block.read_reg(0x024) == 0xD

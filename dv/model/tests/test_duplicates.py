@@ -1,9 +1,9 @@
-import numpy as np
-import pytest
+from dataclasses import replace
 
-from rwb_model.block import Block, ScenarioError
+import numpy as np
+
 from rwb_model.duplicates import remove_duplicates
-from rwb_model.job import JobResult
+from rwb_model.job import duplicates_of_other_forms
 from rwb_model.layout import FAIL, PASS, CandidateEntry, Descriptor, Record
 
 
@@ -56,17 +56,23 @@ def test_pairs_that_are_not_duplicates():
         assert records[0].duplicate == 0
 
 
-def test_an_osd_form_in_a_pair_is_refused():
+def test_an_osd_form_in_a_pair_gets_its_own_flag():
     shapes = entries((0, 3, 4), (0, 4, 4), (8, 0, 4))
     desc = Descriptor(num_cand=3, dup_enable=1, candidates=shapes)
     osd_pass = passed(confidence=0, osd=1)
+
+    # a record in no pair in either form leaves the count fixed
+    alone = [passed(), passed(payload=(0, 0, 0, 1)), osd_pass]
     skipped = Record(outcome=FAIL, osd_skipped=1)
-    block = Block({}, {}, [], [])
-    alone = JobResult(records=[passed(), passed(payload=(0, 0, 0, 1)), osd_pass],
-                      alternatives={2: (skipped, 1)})
-    block._check_duplicate_forms(desc, alone)
-    paired = JobResult(records=[passed(), osd_pass, passed()], alternatives={1: (skipped, 1)})
-    with pytest.raises(ScenarioError):
-        block._check_duplicate_forms(desc, paired)
-    desc.dup_enable = 0
-    block._check_duplicate_forms(desc, paired)
+    removed = remove_duplicates(alone, shapes)
+    assert removed == 0
+    assert not duplicates_of_other_forms(desc, alone, {2: (skipped, 1)}, removed)
+    assert skipped.duplicate == 0
+
+    # the OSD pass at AL16 loses to both list passes it overlaps, its skipped form to none
+    paired = [passed(), replace(osd_pass), passed()]
+    skipped = Record(outcome=FAIL, osd_skipped=1)
+    removed = remove_duplicates(paired, shapes)
+    assert removed == 1 and (paired[1].duplicate, paired[1].kept_index) == (1, 0)
+    assert duplicates_of_other_forms(desc, paired, {1: (skipped, 1)}, removed)
+    assert skipped.duplicate == 0 and paired[0].duplicate == paired[2].duplicate == 0

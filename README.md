@@ -51,8 +51,10 @@ candidate and one status record through a 128-bit AXI4 master.
 - Order-1 OSD for failed candidates of up to 56 bits: stable counting sort
   of the reliabilities, basis by a 64 x 64 GF(2) transform at one column per
   cycle, 65 scores in parallel over the transmitted positions, free CRC bits,
-  threshold and floor. Attempts overlap list decoding and are admitted by the
-  job's cycle budget, counted from the first stream beat.
+  and a threshold and floor for each of ten code classes (aggregation level
+  and size), reset to the recommended settings. Attempts overlap list
+  decoding and are admitted by the job's cycle budget, counted from the
+  first stream beat.
 - Duplicate removal of a DCI found at two levels on overlapping CCEs.
 - Result writer with several INCR bursts outstanding, never across 4 KiB.
 
@@ -107,12 +109,12 @@ pytest, at the versions that `.ci/run` installs.
 | Test plan job of 48 candidates, OSD enabled, budget 24,000, descriptor request to status response | 24,000 cycles | 22,438 cycles (16,789 with OSD disabled) | `make perf` |
 | Bit-exact against floating-point list-8 at 1% BLER (AL 1, 4, 16; 40 and 60 bits) | within 0.2 dB | 0.03 to 0.08 dB | `make accuracy` |
 | OSD false alarms on noise-only candidates, 100,000 per pair, AL 1, 4, 16, 40 and 56 bits | at most 1 in 10,000 | at most 8 in 100,000 (AL1, 56 bits, eight RNTIs), 0 elsewhere | `make osd-targets` |
-| Frames lost by list decoding that OSD recovers, at list decoding's 10% BLER | at least 20% | 21.7% at AL1 with 56 bits, 0% at the other five pairs | `make osd-targets` |
+| Frames lost by list decoding that OSD recovers, at list decoding's 10% BLER, reset thresholds | at least 20% | 27.7% at AL1 with 40 bits, 21.7% with 56 bits, 0% at AL4 and AL16 | `make osd-targets` |
 | Worst setup slack at 2,353 ps, slow corner, whole design, synthesis only | 0 ps or more | +30.6 ps with an ideal clock, +3 ps against the synthesis layout estimate (774,962 cells) | `make synth` |
-| Top-level tests against the model | all pass | 82 of 82 (74 in the simulator, 8 also in Verilator) | `make test` |
+| Top-level tests against the model | all pass | 84 of 84 in the simulator, and the 9 of them that also run in Verilator pass there | `make test-top` |
 | Line and branch coverage of `rtl/` | 90% each | not measured since the fast nodes and OSD landed (99.2% of lines and 97.5% of branches before) | `make coverage` |
 | Formal proofs (6 units, 8 proofs and their cover runs) | all pass | all pass | `make formal` |
-| Mutants | each killed or proved equivalent, at most 2 waived | 42 rows: 35 killed, 4 proved equivalent by eqy, 2 waived (M013, M048), 1 open (M045) | `make mutants` |
+| Mutants | each killed or proved equivalent, at most 2 waived | 42 rows: 35 killed, 5 proved equivalent (4 by eqy, M045 by a lemma under the scheduler's order), 2 waived (M013, M048) | `make mutants` |
 
 The accuracy figures, the node sizes and the OSD settings are in
 `doc/quantization.rst`. Layout and the equivalence check of a netlist have
@@ -121,15 +123,16 @@ no make target yet and have not been run.
 ## Known issues
 
 - OSD recovers at least a fifth of the frames that list decoding loses only
-  at AL1 with 56 bits (21.7%). It recovers none at AL1 with 40 bits, at AL4
-  and at AL16 (`make osd-targets`). At AL4 and AL16 the most reliable basis
-  positions already hold several wrong decisions at that SNR, which a single
-  flip cannot repair, and at AL1 one threshold cannot serve both sizes. Two
-  settings of the threshold were tried.
-- OSD_THRESHOLD and OSD_FLOOR reset to 0, which accepts only an OSD winner
-  with score 0. Software programs the values that `doc/quantization.rst`
-  gives (1,664 and 128). At those values the AL1, 56-bit false-alarm count
-  (8 in 100,000 with eight RNTIs) is close to the limit of 10.
+  at AL1 (27.7% with 40 bits, 21.7% with 56 bits). It recovers none at AL4
+  and AL16 at the reset thresholds, and at most 1.6% at the largest
+  threshold within the false-alarm limit (`make osd-targets`). At these
+  levels the most reliable basis positions already hold several wrong
+  decisions at that SNR, which a single flip cannot repair.
+- The OSD acceptance registers reset to the settings of the last target run
+  (3,500 for AL1 up to 48 bits, 1,664 for every other class, floor 128). At
+  1,664 the AL1, 56-bit false-alarm count (8 in 100,000 with eight RNTIs) is
+  close to the limit of 10. The AL2 and AL8 classes were never measured and
+  take 1,664.
 - Timing is known only from synthesis (slow corner, ideal clock, estimated
   wires). Layout, hold timing and the equivalence check of a netlist have not
   been run.
@@ -139,14 +142,23 @@ no make target yet and have not been run.
 - For a budget between 0 and one that fits every attempt, the model gives
   both forms of each OSD-eligible record and the testbench accepts either,
   because which attempts fit depends on timing. Only an attempt that costs
-  more than the whole budget is known to be refused. The model applies
-  duplicate removal to the attempted form only, and refuses a scenario in
-  which the form would change it.
+  more than the whole budget is known to be refused. Duplicate removal is
+  applied to each form, but a scenario where one decode's form changes
+  another decode's duplicate flag cannot be written and the model refuses
+  it. Where the form decides the job's duplicate count, that count is not
+  compared. In `dup_list_and_osd` the list pass also has the higher
+  confidence, as every list pass does against an OSD pass unless its
+  confidence is 0, so no test tells the list-before-OSD rule from the
+  confidence rule.
 - Whether an abort or a reset of the random traffic tests meets a running
   OSD attempt is aimed by the admission rule's cycle counts, not checked by
-  the test itself. The aim keeps the abort clear of list decoding, so the
-  case of a kept duplicate that ends ABORTED is checked by rule but has not
-  been seen.
+  the test itself. A reset that misses fails the test, because the model
+  then expects none of the job's lines written. An abort that misses does
+  not, because the testbench checks the aborted job by rule and accepts an
+  ABORTED record for any candidate, not only for those whose outcome was
+  still open at the abort. The aim keeps the abort clear of list decoding,
+  so the case of a kept duplicate that ends ABORTED is checked by rule but
+  has not been seen.
 - The noise-only and all-zero false-alarm counts no longer tell a
   selection key that ranks dead paths last (design review R13) from the
   specified one, because with fast nodes both give no false pass. The decode
@@ -163,8 +175,16 @@ no make target yet and have not been run.
   model checks puncturing, shortening and pre-freezing against its own
   reading of TS 38.212 section 5.4.1.1, and the full encode chain against
   py3gpp only at AL8 and AL16.
-- Abort is checked by properties, not against exact records, because which
-  candidates end ABORTED depends on timing.
+- Abort in the stream and in list decoding (`abort`, `abort_decoding`) is
+  checked by properties, not against exact records, because which candidates
+  end ABORTED depends on timing. The exact abort and reset cases in an OSD
+  attempt and in duplicate removal are placed by a cycle count after the
+  job's last beat. In the OSD cases the event falls about 1,700 cycles
+  after the list verdict and 2,300 cycles before the attempt's end, as
+  measured on the present RTL. The duplicate-removal cases rest on a distance measured on the
+  present RTL, and records and status come out the same for an abort from
+  1,100 to 1,925 cycles after the last beat, so a change of decode timing
+  beyond that moves the event out of the walk and fails the test.
 - Coverage was not measured again after the fast nodes, OSD and duplicate
   removal landed. It has no cover points for the test plan yet, and runs
   outside CI.
