@@ -485,7 +485,7 @@ module rwb_sched_collect
       (eng_sched_job.first_beat_cycle - exit_cycle_q) < (CycleW'(1) << (CycleW - 1)) ?
       eng_sched_job.first_beat_cycle : exit_cycle_q;
 
-  // The queue reads the job's registers here and keeps no copy of its own.
+  // The OSD queue reads the job's RNTIs, budget and parity from these registers.
   assign sched_osdq_job = '{
           rnti: job_rnti_q,
           cycle_budget: job_budget_q,
