@@ -188,6 +188,25 @@ module rwb_list_decoder_chk
   a_pointer_current :
   assert property (@(posedge clk) disable iff (!rst_n) exec_e && !op_root_e |-> lane_ok == '1);
 
+  // A pointer whose entry still holds the stamped data names that entry.
+  logic pointers_held;
+
+  always_comb begin
+    pointers_held = 1'b1;
+    for (int unsigned slot = 0; slot < Paths; slot++) begin
+      for (int unsigned stage = 1; stage <= PtrStages; stage++) begin
+        if (shadow_gen_q[slot][stage] != GenNone &&
+            written_gen_q[shadow_slot_q[slot][stage]][stage] == shadow_gen_q[slot][stage] &&
+            pointer_q[slot][stage] != shadow_slot_q[slot][stage]) begin
+          pointers_held = 1'b0;
+        end
+      end
+    end
+  end
+
+  a_pointer_held :
+  assert property (@(posedge clk) disable iff (!rst_n) pointers_held);
+
   a_pointer_range :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(pointer_q));
 

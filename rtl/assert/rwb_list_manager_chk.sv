@@ -2,33 +2,36 @@
 module rwb_list_manager_chk
   import rwb_pkg::*;
 (
-    input logic                                           clk,
-    input logic                                           rst_n,
-    input logic                                           crc_lm_start_valid,
-    input logic                                           ld_lm_node_valid,
-    input logic                                           busy_q,
-    input logic                                           prep_lm_valid,
-    input logic                                           split_go_q,
-    input logic                                           valid_m2,
-    input logic                                           valid_m3,
-    input logic                                           end_pending_q,
-    input logic                                           node_end,
-    input logic                                           node_start,
-    input logic                                           rate0_take,
-    input logic                                           lm_ld_clone_valid,
-    input logic                                           lm_ld_stop_valid,
-    input logic     [   Paths-1:0][  Paths-1:0]           place_source,
-    input logic     [   Paths-1:0]                        place_active,
-    input logic     [   Paths-1:0]                        active_q,
-    input logic     [   Paths-1:0][  PathW-1:0]           rank_q,
-    input logic     [   Paths-1:0][MetricW-1:0]           metric_q,
-    input logic     [   Paths-1:0][MaxRnti-1:0]           alive_q,
-    input logic                                           end_lm_rows_ready,
-    input logic                                           update_done_q,
-    input logic     [   Paths-1:0][  Paths-1:0][MagW-1:0] prep_lm_sorted_magnitude,
-    input logic     [   Paths-1:0][  Paths-1:0][ Pes-1:0] prep_lm_sorted_onehot,
-    input logic                                           lm_crc_final_valid,
-    input logic                                           lm_crc_final_early
+    input logic                                     clk,
+    input logic                                     rst_n,
+    input logic                                     crc_lm_start_valid,
+    input logic                                     ld_lm_node_valid,
+    input logic                                     busy_q,
+    input logic                                     prep_lm_valid,
+    input logic                                     split_go_q,
+    input logic                                     valid_m2,
+    input logic                                     valid_m3,
+    input logic                                     end_pending_q,
+    input logic                                     node_end,
+    input logic                                     node_start,
+    input logic                                     rate0_take,
+    input logic                                     lm_ld_clone_valid,
+    input logic                                     lm_ld_stop_valid,
+    input logic [ Paths-1:0][  Paths-1:0]           place_source,
+    input logic [ Paths-1:0]                        place_active,
+    input logic [ Paths-1:0]                        active_q,
+    input logic [ Paths-1:0][  PathW-1:0]           rank_q,
+    input logic [ Paths-1:0][MetricW-1:0]           metric_q,
+    input logic [ Paths-1:0][MaxRnti-1:0]           alive_q,
+    input logic [ Paths-1:0][  PathW-1:0]           origin_q,
+    input logic [ Paths-1:0][    Pes-1:0]           bits_q,
+    input logic [NLog2W-1:0]                        size_log2_q,
+    input logic                                     end_lm_rows_ready,
+    input logic                                     update_done_q,
+    input logic [ Paths-1:0][  Paths-1:0][MagW-1:0] prep_lm_sorted_magnitude,
+    input logic [ Paths-1:0][  Paths-1:0][ Pes-1:0] prep_lm_sorted_onehot,
+    input logic                                     lm_crc_final_valid,
+    input logic                                     lm_crc_final_early
 );
 
   logic [  Paths-1:0] rank_seen;
@@ -41,6 +44,8 @@ module rwb_list_manager_chk
   logic               decode_open_q;
   logic [MaxRnti-1:0] alive_idle;
   logic               split_busy;
+  logic [    Pes-1:0] node_lanes;
+  logic               same_path;
 
   always_comb begin
     rank_seen         = '0;
@@ -50,6 +55,8 @@ module rwb_list_manager_chk
     placed_count      = '0;
     source_used       = '0;
     source_twice      = 1'b0;
+    same_path         = 1'b0;
+    for (int unsigned lane = 0; lane < Pes; lane++) node_lanes[lane] = (lane < (1 << size_log2_q));
     for (int unsigned slot = 0; slot < Paths; slot++) begin
       if (active_q[slot]) begin
         rank_seen |= Paths'(1) << rank_q[slot];
@@ -62,6 +69,12 @@ module rwb_list_manager_chk
       if (place_active[slot] && place_source[slot] != Paths'(1) << slot) begin
         if ((source_used & place_source[slot]) != '0) source_twice = 1'b1;
         source_used |= place_source[slot];
+      end
+      for (int unsigned other = slot + 1; other < Paths; other++) begin
+        if (active_q[slot] && active_q[other] && origin_q[slot] == origin_q[other] &&
+            ((bits_q[slot] ^ bits_q[other]) & node_lanes) == '0) begin
+          same_path = 1'b1;
+        end
       end
     end
     rank_expect = Paths'((1 << active_count) - 1);
@@ -118,6 +131,11 @@ module rwb_list_manager_chk
   // The live slots hold exactly the ranks 0 to L-1, so a full list holds eight distinct paths.
   a_ranks_distinct :
   assert property (@(posedge clk) disable iff (!rst_n) busy_q |-> rank_seen == rank_expect);
+
+  // Two live slots never hold the same path. Within a node, slots of one node-start path differ
+  // in their decided bits.
+  a_paths_distinct :
+  assert property (@(posedge clk) disable iff (!rst_n) busy_q |-> !same_path);
 
   a_full_stays_full :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -177,6 +195,9 @@ bind rwb_list_manager rwb_list_manager_chk u_rwb_list_manager_chk (
     .rank_q                  (rank_q),
     .metric_q                (metric_q),
     .alive_q                 (lm_crc_alive),
+    .origin_q                (origin_q),
+    .bits_q                  (bits_q),
+    .size_log2_q             (size_log2_q),
     .end_lm_rows_ready       (end_lm_rows_ready),
     .update_done_q           (update_done_q),
     .prep_lm_sorted_magnitude(prep_lm_sorted_magnitude),
