@@ -2,7 +2,8 @@ Formal proofs
 =============
 
 We prove the bound checker properties of six units for every reachable
-state, at the parameters listed below, with SymbiYosys. ``make formal`` runs
+state, and the list invariant of the decode path for a bounded number of
+cycles from reset, at the parameters listed below, with SymbiYosys. ``make formal`` runs
 ``dv/formal/run.sh``, which runs each proof and a reachability run beside it,
 prints one line per run and fails unless every run passes. A run that cannot
 start, ends in an error or ends undecided counts as a failure. The files are
@@ -80,6 +81,12 @@ Proofs
      - k-induction, depth 3
      - 17 of ``rwb_osd_basis_chk``
      - pipeline invariants (8)
+   * - ``list``
+     - ``rwb_list_decoder`` and ``rwb_list_manager`` in ``rwb_list_env``,
+       eight paths, N = 64
+     - bounded, 18 cycles
+     - 6 of ``rwb_list_manager_chk`` and 5 of ``rwb_list_decoder_chk``
+     -
 
 The three FIFO depths give a body of one entry with a one-bit pointer, a
 body of three that wraps short of a power of two (the depth in the result
@@ -235,6 +242,130 @@ open once ``M_b`` are taken.
 ``a_msg_bits_held`` is assumed from the first cycle after reset, because
 ``$past`` in simulation reads the reset cycle.
 
+List invariant
+--------------
+
+The list proof joins ``rwb_list_decoder``, with its node sequencer, and
+``rwb_list_manager``, with its node preparation and node end, as
+``rwb_decode_path`` does (``rwb_list_env.sv``). The environment takes the
+place of the CRC check and of construction. It keeps eight paths and 32
+processing elements, and starts every decode with N = 64, so the root is two
+chunks and every stage below it is one word in flops. The widths stay those
+of N = 512.
+
+The proof follows the invariant as the architecture states it:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule
+     - Properties
+   * - Once the list has filled, all eight slots stay active until the next
+       start or reset.
+     - ``a_full_stays_full``, with ``a_list_grows`` for the growth
+       1, 2, 4, 8
+   * - The active slots hold the ranks 0 to L-1, one each.
+     - ``a_ranks_distinct``
+   * - No two active slots hold the same path. Within a node two slots
+       that come from the same node-start slot differ in their decided bits,
+       and no placement gives a parent's slot or a free slot twice.
+     - ``a_paths_distinct`` (new), ``a_place_from_live``, ``a_one_split``
+   * - Every read of a stage goes through a pointer whose entry still holds
+       the data the pointer was set to, so no pointer in use names a freed
+       or overwritten entry.
+     - ``a_pointer_current``, ``a_pointer_held`` (new)
+   * - Clone commands come only while the datapath waits on a node, and
+       read as the identity between them.
+     - ``a_clone_when_waiting``, ``a_clone_idle_identity``,
+       ``a_update_exclusive``
+
+``a_paths_distinct`` reads the manager's origin and decided bits. A path
+is its node-start path with its node's decisions, so distinct pairs of
+origin and bits at every node end give distinct paths at every node start.
+
+The simulation checker of the list decoder stamps every stage write and
+gives each pointer a shadow with the slot and stamp of the data it names.
+Every write of a stage covers all eight slots at once, so the formal form
+keeps one bit per pointer in place of the stamp. The bit is set when a step
+moves the pointers of its stage to their own slots, copied with the pointer
+on a clone, and cleared when a node writes its own stage, which moves no
+pointer, and at a start. ``a_pointer_current`` requires the bit, the
+pointer and the operand select to agree at every read, and
+``a_pointer_held`` requires every pointer with its bit set to name its
+shadow slot in every cycle. The stamp check covers all eight lanes, so it
+holds for the active slots in particular.
+
+Four groups of wires are cut to free values in every cycle, and the logic
+that fed only them is dropped. The invariants do not depend on these
+values:
+
+- the step results (``lane_out``) and the preparation's hard decisions and
+  magnitudes, so the node LLRs and every decided bit are free,
+- the preparation's order and sorted magnitudes, under the order contract
+  below,
+- the child metrics of every split, so any order of the 16 keys that the
+  (metric, rank, child) rule allows can be chosen,
+- the all-dead verdict of the node end, so the stop can come at the end of
+  any node.
+
+Assumptions
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assumption
+     - Reason
+   * - ``f_program_first``, ``f_program_size``, ``f_program_aligned``,
+       ``f_program_last``, ``f_program_kind``
+     - Construction gives the fast nodes in ascending ``first`` with no gap,
+       each aligned to its size and below N, within its kind's sizes
+       (RATE1 up to 32, REP 2 to 32, SPC 4 to 32), and marks the node that
+       ends at N as last (Decoder algorithm, Node program). The environment
+       answers every request a cycle later, and the position port two
+       cycles later, as the read ports do. Kinds, sizes and positions are
+       otherwise free, and so are the position rows.
+   * - ``f_start_idle``
+     - The CRC check starts a decode only after the previous one has given
+       its final list (Microarchitecture, ``sched_dec_start``). A start
+       between the two would let the clone of the old decode's last node
+       reach the new one.
+   * - ``f_prep_order``
+     - Node preparation keeps the first ``min(8, m)`` places of each path's
+       order one-hot over distinct lanes of the node (Microarchitecture,
+       Decode path). The proof fixes that order to the node's lanes in
+       ascending order. The properties compare decided bits only between
+       slots that share a node-start slot, and so an order, within the node,
+       so any other order renames lanes and gives the same verdicts. With
+       the order free, the solver stalled at the first split. The sort
+       itself is checked by ``rwb_node_prep_chk`` and the decode bench.
+
+Starts after the first, stops and resets are free otherwise, so a trace can
+fill the list, stop at any node end, start again and reset in mid-decode.
+
+The proof is bounded at 18 cycles from reset, which is what fits the time
+limit of a run. The first node's LLRs reach the manager in cycle 8 at the
+earliest, and its splits place survivors in cycles 14, 17 and 20. The bound
+therefore covers the program fetch, the first steps and their pointer
+reads, the first two splits (one path to two, two to four), and every stop,
+reset and second start that fits in 18 cycles. The list is full from cycle
+21 at the earliest, so the bound ends before it. The reachability run shows
+a split and a node end on a full list (cycles 23 and 24), a stop, a second
+start after a finished decode and a reset in mid-decode, all within 28
+cycles.
+
+We checked the proof against one fault in a copy of the list manager, a
+placement that gives a surviving second child the same decision as its
+sibling. ``a_paths_distinct`` fails on it in cycle 15. During the
+development of the environment the proof also found the clone that a start
+in mid-decode lets through, which is why ``f_start_idle`` is assumed.
+
+Induction was not tried to the end. It would need invariants for the split
+loop's registered compare matrix and placement, and for the preparation
+outputs held across a node. A bounded step takes about a second up to the
+first split and over a minute from cycle 16 on, when the solver first has
+to count ranks over a placement.
+
 Formal-only checks
 ------------------
 
@@ -261,22 +392,31 @@ Formal-only checks
 Not proved
 ----------
 
-- Three of the requirements' invariants are not proved yet. These are
-  exactly eight distinct live paths once the list fills, no pointer to a
-  freed entry (the ownership of path memory), and exactly one result per
-  candidate. They need the list decoder, the list manager and the scheduler
-  at small sizes.
-- The OSD invariant is proved for the first pass alone. The score unit is
-  not in the proof, because it has no size parameter. Its forming of the
-  order-0 and flipped messages, the choice of the lowest score, the free
-  CRC bits and the threshold are checked in simulation only. So is the
-  engine's request loop, which stops asking for columns when
-  ``bas_osd_full`` rises or every rank has been asked.
+- The list invariant is proved only to the bound of the ``list`` proof,
+  which ends before the list can fill. The full list itself (eight active
+  slots kept through later splits and node ends) is therefore checked in
+  simulation alone, by the same properties in the two checkers.
+  ``a_renormalized``, ``a_alive_only_live``,
+  ``a_rows_ahead`` and the end-of-decode properties of the list manager are
+  not in the proof, because the cut metrics and verdicts make them free.
+- The one-result-per-candidate invariant is not proved. It needs the
+  scheduler at small sizes.
+- The OSD invariant is proved for the first pass alone. The whole engine,
+  with the column feed, the second pass and the score unit, is not in a
+  proof, because ``rwb_osd``, ``rwb_osd_columns``, ``rwb_osd_score`` and
+  ``rwb_reliability_sort`` have no size parameters yet. The score unit's
+  forming of the order-0 and flipped messages, the choice of the lowest
+  score, the free CRC bits and the threshold are checked in simulation by
+  ``a_codeword`` of ``rwb_osd_chk``, which re-encodes every winner through
+  generator columns built from the table and checks every frozen position
+  and, for a pass, the CRC. So is the engine's request loop, which stops
+  asking for columns when ``bas_osd_full`` rises or every rank has been
+  asked.
 - The second pass of the basis is proved only through the shared
   properties. A non-basis column keeps its transformed value once it is
   passed over, because later pivots fall in rows where that value is 0, but
   no property states this for the second pass.
-- The other thirteen checkers have no formal form and run in simulation
+- The other twenty checkers have no formal form and run in simulation
   only.
 - Checks for unknown values have no meaning in a two-valued proof. The
   ``a_known`` properties, ``a_out_data_known`` and ``a_rdata_known`` have no
@@ -292,8 +432,9 @@ Not proved
 Results
 -------
 
-Measured by ``make formal`` with two proofs at a time. The times are per
-run, and the whole target took 21 s.
+Measured by ``make formal`` with two proofs at a time, on a shared machine
+with a third solver running beside it. The times are per run, and the whole
+target took 326 s, most of it in the list proof.
 
 .. list-table::
    :header-rows: 1
@@ -305,56 +446,72 @@ run, and the whole target took 21 s.
      - Seconds
    * - ``fifo_d2``
      - PASS
-     - 0.6
+     - 1.9
      - PASS, depth 8
-     - 0.6
+     - 1.1
    * - ``fifo_d4``
      - PASS
-     - 1.5
+     - 5.6
      - PASS, depth 10
-     - 0.7
+     - 1.0
    * - ``fifo_d5``
      - PASS
-     - 2.8
+     - 7.1
      - PASS, depth 12
-     - 0.8
+     - 1.8
    * - ``skid_buffer``
      - PASS
-     - 0.6
+     - 1.8
      - PASS, depth 8
-     - 0.6
+     - 1.5
    * - ``reset_sync``
      - PASS
-     - 0.4
+     - 0.8
      - PASS, depth 8
-     - 0.6
+     - 1.8
    * - ``regs``
      - PASS
-     - 1.2
+     - 3.3
      - PASS, depth 10
-     - 1.1
+     - 2.4
    * - ``result_writer``
      - PASS
-     - 1.7
+     - 5.0
      - PASS, depth 24
-     - 2.3
+     - 5.3
    * - ``osd_basis``
      - PASS
-     - 12.8
+     - 56.0
      - PASS, depth 12
-     - 0.9
+     - 2.4
+   * - ``list``
+     - PASS, 18 cycles
+     - 206.2
+     - PASS, depth 28
+     - 96.4
+
+About 90 s of each list run is spent reading and preparing the design. The
+list proof's time grows steeply with its bound. In a trial with a bound of
+26, the solver spent over three minutes on cycle 19 alone.
 
 Running the proofs
 ------------------
 
 ``FORMAL_ONLY`` takes a list of proof names, ``FORMAL_JOBS`` the number of
 proofs run at once (2), and ``FORMAL_TIMEOUT`` the limit in seconds for each
-run (300), after which the run is undecided. Each proof leaves its ``.sby``
+run (480), after which the run is undecided. Each proof leaves its ``.sby``
 file and the logs in its work folder, and a failed proof leaves its trace in
 the engine folder there. An undecided result from a k-induction proof (the
 result writer or the OSD basis) means that induction failed. Raising its
 depth in the table of ``run.sh`` searches further from reset for a real
-trace.
+trace. A bounded proof (``bmc`` and its depth in the engine field) that
+runs out of time is undecided too, and fails the target.
+
+The last field of a table line lists wires that become free values in the
+proof. The script cuts them after ``proc`` and drops the logic that only
+fed them before ``prep``, so the list proof never builds the LLR datapath
+or the sort. The list proof reads the decoder in full first, which takes
+about a minute and a half of its time.
 
 A new property goes into the unit's checker as SVA and into
 ``dv/formal/NAME_props.sv`` under the same label. A new proof is one line of

@@ -5,7 +5,7 @@ root="$(cd "$(dirname "$0")/../.." && pwd)"
 here="${root}/dv/formal"
 mkdir -p "${BUILD:-build}/formal"
 build="$(cd "${BUILD:-build}/formal" && pwd)"
-timeout_s="${FORMAL_TIMEOUT:-300}"
+timeout_s="${FORMAL_TIMEOUT:-480}"
 parallel="${FORMAL_JOBS:-2}"
 only="${FORMAL_ONLY:-}"
 
@@ -15,7 +15,7 @@ done
 
 # PROOF TABLE
 # name | top | parameters | design files | formal files | prove engine, with the induction depth
-# for smtbmc | cover depth
+# for smtbmc, or bmc and the depth for a bounded proof | cover depth | wires cut to free values
 start="rwb_formal_start.sv"
 fifo="${start} rwb_stream_order.sv rwb_fifo_props.sv rwb_fifo_inv.sv rwb_fifo_bind.sv"
 table="\
@@ -30,14 +30,21 @@ result_writer|rwb_result_writer||rwb_pkg.sv rwb_fifo.sv rwb_result_writer.sv|\
 ${start} rwb_fifo_props.sv rwb_fifo_inv.sv rwb_result_writer_props.sv \
 rwb_result_writer_env.sv|smtbmc yices 4|24
 osd_basis|rwb_osd_basis|MsgRows=4|rwb_pkg.sv rwb_osd_basis.sv|\
-${start} rwb_osd_basis_props.sv|smtbmc yices 3|12"
+${start} rwb_osd_basis_props.sv|smtbmc yices 3|12
+list|rwb_list_env|NLog2=6|rwb_pkg.sv rwb_ram_1r1w.sv rwb_node_sequencer.sv rwb_list_decoder.sv \
+rwb_node_prep.sv rwb_node_end.sv rwb_list_manager.sv|${start} rwb_list_env.sv rwb_node_prep_env.sv \
+rwb_list_manager_props.sv rwb_list_decoder_props.sv|bmc smtbmc yices 18|28|\
+u_list_decoder.lane_out u_list_manager.u_node_prep.hard_p2 u_list_manager.u_node_prep.magnitude_p2 \
+u_list_manager.u_node_prep.sorted_magnitude u_list_manager.u_node_prep.sorted_onehot \
+u_list_manager.child_metric u_list_manager.end_lm_dead"
 
 # ONE PROOF
 # Leaves one line per task in the proof folder: name, task, engine, verdict, seconds, detail.
 run_proof() {
   local name="$1" top="$2" parameters="$3" design="$4" extras="$5" prover="$6" cover_depth="$7"
+  local cuts="$8"
   local work="${build}/${name}"
-  local sources=() options=() induction="" file parameter
+  local sources=() options=() induction="" bound="" cut_script="" file parameter wire
   rm -rf "${work}"
   mkdir -p "${work}"
 
@@ -48,6 +55,19 @@ run_proof() {
   if [[ "${prover}" =~ ^(smtbmc\ [a-z]+)\ ([0-9]+)$ ]]; then
     prover="${BASH_REMATCH[1]}"
     induction="${BASH_REMATCH[2]}"
+  elif [[ "${prover}" =~ ^bmc\ (smtbmc\ [a-z]+)\ ([0-9]+)$ ]]; then
+    prover="${BASH_REMATCH[1]}"
+    bound="${BASH_REMATCH[2]}"
+  fi
+
+  local prove_mode=prove
+  [[ -z "${bound}" ]] || prove_mode=bmc
+
+  # A cut wire becomes a free value, and the logic that only fed it is dropped before prep.
+  if [[ -n "${cuts}" ]]; then
+    cut_script="proc"$'\n'"cutpoint"
+    for wire in ${cuts}; do cut_script+=" w:${wire}"; done
+    cut_script+=$'\n'"opt_clean"
   fi
 
   cat > "${work}/${name}.sby" << SBY
@@ -56,7 +76,8 @@ prove
 cover
 
 [options]
-prove: mode prove
+prove: mode ${prove_mode}
+${bound:+prove: depth ${bound}}
 ${induction:+prove: depth ${induction}}
 cover: mode cover
 cover: depth ${cover_depth}
@@ -67,7 +88,8 @@ prove: ${prover}
 cover: smtbmc yices
 
 [script]
-read_slang --no-implicit-memories --top ${top} ${options[*]} ${sources[*]}
+read_slang --unroll-limit=1000000 --no-implicit-memories --top ${top} ${options[*]} ${sources[*]}
+${cut_script}
 prep -top ${top}
 async2sync
 SBY
@@ -75,7 +97,7 @@ SBY
   : > "${work}/result"
   local task engine begin end verdict detail
   for task in prove cover; do
-    engine="${prover}${induction:+ k=${induction}}"
+    engine="${prover}${induction:+ k=${induction}}${bound:+ bmc ${bound}}"
     [[ "${task}" == cover ]] && engine="smtbmc bmc ${cover_depth}"
     begin="$(date +%s.%N)"
     (cd "${work}" && sby -f "${name}.sby" "${task}" > "${task}.log" 2>&1) || true
@@ -108,11 +130,11 @@ SBY
 # RUN
 begin="$(date +%s)"
 names=()
-while IFS='|' read -r name top parameters design extras prover cover_depth; do
+while IFS='|' read -r name top parameters design extras prover cover_depth cuts; do
   [[ -z "${only}" || " ${only} " == *" ${name} "* ]] || continue
   while (($(jobs -rp | wc -l) >= parallel)); do wait -n || true; done
   run_proof "${name}" "${top}" "${parameters}" "${design}" "${extras}" "${prover}" \
-    "${cover_depth}" &
+    "${cover_depth}" "${cuts}" &
   names+=("${name}")
 done <<< "${table}"
 wait || true

@@ -89,7 +89,9 @@ make lint test elab perf formal mutants
 - `make perf` prints the latency figures against their targets and fails
   only if a run fails.
 - `make formal` proves the properties of the FIFO, skid buffer, reset
-  synchronizer, registers, result writer and OSD first pass.
+  synchronizer, registers, result writer and OSD first pass, and checks
+  the list invariant of the list decoder and list manager to a bound of 18
+  cycles from reset.
 - `make mutants` reruns every deliberate one-line fault of
   `dv/mutants/table.tsv` recorded as killed or equivalent, and fails unless
   each still is.
@@ -111,7 +113,7 @@ pytest, at the versions that `.ci/run` installs.
 | Worst setup slack at 2,353 ps, slow corner, whole design, synthesis only | 0 ps or more | +30.6 ps with an ideal clock, +3 ps against the synthesis layout estimate (774,962 cells) | `make synth` |
 | Top-level tests against the model | all pass | 73 of 73 (67 in the simulator, 6 also in Verilator) | `make test` |
 | Line and branch coverage of `rtl/` | 90% each | not measured since the fast nodes and OSD landed (99.2% of lines and 97.5% of branches before) | `make coverage` |
-| Formal proofs (6 units, 8 proofs and their cover runs) | all pass | all pass | `make formal` |
+| Formal proofs (8 units, 9 proofs and their cover runs, the list proof bounded at 18 cycles) | all pass | all pass | `make formal` |
 | Mutants | each killed or proved equivalent, at most 2 waived | 42 rows: 35 killed, 4 proved equivalent by eqy, 2 waived (M013, M048), 1 open (M045) | `make mutants` |
 
 The accuracy figures, the node sizes and the OSD settings are in
@@ -133,9 +135,12 @@ no make target yet and have not been run.
 - Timing is known only from synthesis (slow corner, ideal clock, estimated
   wires). Layout, hold timing and the equivalence check of a netlist have not
   been run.
-- The formal proofs do not yet cover the list invariant, the
-  one-record-per-candidate rule or the OSD score unit. The OSD parity
-  invariant is proved only for the first pass, at four message rows.
+- The list invariant is proved only to 18 cycles from reset at N = 64,
+  which ends before the list can fill, so the full list is checked in
+  simulation alone. The one-record-per-candidate rule has no proof, and the
+  OSD parity invariant is proved only for the first pass, at four message
+  rows. The whole OSD engine, with the second pass and the score unit, has
+  no proof, because its units have no size parameters yet.
 - For a budget between 0 and one that fits every attempt, the model gives
   both forms of each OSD-eligible record and the testbench accepts either,
   because which attempts fit depends on timing. The model applies duplicate
