@@ -362,7 +362,8 @@ in mid-decode lets through, which is why ``f_start_idle`` is assumed.
 
 Induction was not tried to the end. It would need invariants for the split
 loop's registered compare matrix and placement, and for the preparation
-outputs held across a node. A bounded step takes about a second up to the
+outputs held across a node. PDR on the same model ran for 15 minutes and
+closed one property of the eleven. A bounded step takes about a second up to the
 first split and over a minute from cycle 16 on, when the solver first has
 to count ranks over a placement.
 
