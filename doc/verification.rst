@@ -134,8 +134,9 @@ specification's abort rules, and a reset leaves every line of the job at its
 fill. A reset needs no attempt number, so a random traffic test may hold its
 job anywhere in the run of its OSD attempts. The model checks that the job is
 the only one posted and that its occasion ends exactly at the ``wait_stream``
-beat. A later occasion cannot start early, because ``tready`` is low while
-no bound job waits. The scenario says how the point was chosen.
+beat. The next occasion may be sent before the event, since its beats wait
+while ``tready`` is low with no bound job waiting. The scenario says how the
+point was chosen.
 
 The model predicts results from the order of beats and events alone. A
 scenario keeps every ``gap`` inside an occasion either below half of
@@ -145,10 +146,9 @@ fetch must see. The exceptions are the held jobs above and a reset during
 write-back, which is placed by ``wait_writes`` and ``wait_answers`` on the
 first job to write its records. That job's record and status lines are left
 out of ``expect.hex``, and every later job is compared in full. At each
-``reset`` step the testbench prints
-the writes and reads open in the memory model and fails the test when fewer
-are open than the preceding wait steps asked for, so a reset that misses its
-window cannot pass. The model refuses to write a folder that breaks these
+``reset`` step the testbench prints the writes and reads open in the memory
+model and fails the test when fewer are open than the preceding wait steps
+asked for, so a reset that misses its window cannot pass. The model refuses to write a folder that breaks these
 rules.
 
 A run ends when ``RING_HEAD`` equals the expected head in
