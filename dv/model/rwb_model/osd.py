@@ -233,12 +233,53 @@ def free_bits_match(osd_code, message, constant):
     return free == expected
 
 
+@njit(cache=True)
+def _linear_syndromes(transform, message0, contributions, message_bits):
+    syndromes = np.zeros(message_bits + 1, dtype=np.int64)
+    for index in range(message_bits + 1):
+        message = message0 if index == 0 else transform[index - 1]
+        value = 0
+        for k in range(message_bits):
+            if (message >> np.uint64(k)) & np.uint64(1):
+                value ^= contributions[k]
+        syndromes[index] = value
+    for index in range(1, message_bits + 1):
+        syndromes[index] ^= syndromes[0]
+    return syndromes
+
+
+def free_syndromes(osd_code, transform, message0, constant):
+    """Free bits XOR the CRC bits p_16 to p_23 they must equal, for order 0 and each flip.
+
+    Each flip adds the syndrome of its transform row, because the CRC is affine."""
+    a_size = osd_code.code.dci_size
+    free_mask = (1 << FREE_BITS) - 1
+    contributions = np.zeros(osd_code.message_bits, dtype=np.int64)
+    contributions[:a_size] = (osd_code.code.payload_rows[:a_size].astype(np.int64)
+                              >> FIXED_CRC_BITS) & free_mask
+    contributions[a_size:] = 1 << np.arange(FREE_BITS)
+    syndromes = _linear_syndromes(transform, np.uint64(message0), contributions,
+                                  osd_code.message_bits)
+    return syndromes ^ ((constant >> FIXED_CRC_BITS) & free_mask)
+
+
+def consistent_winner(scores, syndromes):
+    """Lowest score among the test words whose free bits match, -1 when none does."""
+    consistent = np.flatnonzero(syndromes == 0)
+    if consistent.size == 0:
+        return -1
+    return int(consistent[np.argmin(scores[consistent])])
+
+
 def accepted(score, total, threshold, floor):
     return score * THRESHOLD_ONE <= threshold * total and total >= floor
 
 
-def attempt(osd_code, llr, rnti_values, attempt_mask, threshold, floor):
-    """One OSD attempt on the channel LLRs for every RNTI index set in attempt_mask."""
+def attempt(osd_code, llr, rnti_values, attempt_mask, threshold, floor, crc_winner=False):
+    """One OSD attempt on the channel LLRs for every RNTI index set in attempt_mask.
+
+    With crc_winner the winner is the lowest score among the test words whose free bits match,
+    which the design does not do. It is kept for the OSD target run."""
     code = osd_code.code
     llr = np.asarray(llr, dtype=np.int64)
     hard = (llr < 0).astype(np.int64)
@@ -258,10 +299,15 @@ def attempt(osd_code, llr, rnti_values, attempt_mask, threshold, floor):
                                          osd_code.transmitted, transform, pivot_column, basis,
                                          osd_code.message_bits, fixed_constant)
         best = int(np.argmin(scores))
+        full_constant = code.crc_offset ^ rnti_mask_word(int(rnti_values[r]))
+        if crc_winner:
+            syndromes = free_syndromes(osd_code, transform, message0, full_constant)
+            consistent = consistent_winner(scores, syndromes)
+            if consistent >= 0:
+                best = consistent
         message = int(message0)
         if best > 0:
             message ^= int(transform[best - 1])
-        full_constant = code.crc_offset ^ rnti_mask_word(int(rnti_values[r]))
         crc_ok = free_bits_match(osd_code, message, full_constant)
         score = int(scores[best])
         payload = message_bits_array(np.uint64(message), a_size)
