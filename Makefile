@@ -144,6 +144,8 @@ accuracy:
 
 # OSD TARGETS
 # False alarms on noise-only candidates and recovery of the frames that list decoding loses at
-# 10% BLER, choosing OSD_THRESHOLD from the same run. It keeps the trials for a later --load.
+# 10% BLER at every level, with the threshold and floor of each pair chosen from the same run,
+# where the lost frames go, and the floating-point OSD on the same frames. It keeps the trials
+# for a later --load.
 osd-targets:
-	@$(PYTHON) dv/model/osd_targets.py --processes 4 --save $(BUILD)/osd_targets.pkl
+	@$(PYTHON) dv/model/osd_targets.py --processes 3 --save $(BUILD)/osd_targets.pkl

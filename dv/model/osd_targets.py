@@ -17,11 +17,16 @@ from rwb_model.encode import encode_dci  # noqa: E402
 from rwb_model.job import select_member  # noqa: E402
 from rwb_model.layout import PASS  # noqa: E402
 from rwb_model.construct import REPETITION  # noqa: E402
-from rwb_model.osd import (DEFAULT_FLOOR, DEFAULT_THRESHOLD, THRESHOLD_ONE, attempt,  # noqa: E402
-                           build_osd_code)
+from rwb_model.encode import crc_attached, polar_input, polar_transform  # noqa: E402
+from rwb_model.osd import (DEFAULT_FLOOR, DEFAULT_THRESHOLD, THRESHOLD_ONE,  # noqa: E402
+                           build_osd_code, column_products, consistent_winner, crc_constant,
+                           find_basis, free_syndromes, score_attempt)
+from rwb_model.osd_float import build_float_code, order1, recover_llr  # noqa: E402
+from rwb_model.crc import rnti_mask_word  # noqa: E402
 from rwb_model.rate_recovery import recover_fixed  # noqa: E402
 
-LEVELS = [0, 2, 4]
+LEVELS = [0, 1, 2, 3, 4]
+REQUIRED_LEVELS = [0, 2, 4]
 SIZES = [40, 56]
 RNTIS = 8
 TARGET_BLER = 0.10
@@ -29,14 +34,14 @@ FALSE_ALARM_LIMIT = 1.0e-4
 RECOVERY_TARGET = 0.2
 CHUNK = 2500
 # rough Es/N0 (dB) at 10% list-8 BLER, only to place the search grid
-GUESS_DB = {(0, 40): 2.0, (0, 56): 4.0, (2, 40): -5.25, (2, 56): -4.0, (4, 40): -11.25,
-            (4, 56): -10.25}
-# noise-only candidates are quantized with the gain of the level's 40-bit 10% point
-NOISE_DB = {0: 2.0, 2: -5.25, 4: -11.25}
+GUESS_DB = {(0, 40): 2.0, (0, 56): 4.0, (1, 40): -1.75, (1, 56): -0.5, (2, 40): -5.25,
+            (2, 56): -4.0, (3, 40): -8.25, (3, 56): -7.25, (4, 40): -11.25, (4, 56): -10.25}
 SEARCH_STEP_DB = 0.25
 SEARCH_POINTS = 9
 SEARCH_TRIALS = 1500
-THRESHOLD_STEP = 128
+THRESHOLD_STEP = 64
+FLOOR_STEPS = 64
+NONE = -1
 
 
 def recover(code, soft, checked):
@@ -58,9 +63,48 @@ def random_rntis(rng):
     return [int(r) for r in rng.integers(1, 1 << 16, RNTIS)]
 
 
+# OSD TEST WORDS
+def attempt_basis(osd_code, llr):
+    """Hard decisions, weights and basis of one attempt, shared by its RNTIs."""
+    llr = np.asarray(llr, dtype=np.int64)
+    weight = np.abs(llr)
+    order = np.argsort(-weight, kind="stable")
+    transform, pivot_column, _, basis = find_basis(osd_code.columns, order, osd_code.message_bits)
+    products = column_products(osd_code.columns, transform, osd_code.message_bits)
+    return (llr < 0).astype(np.int64), weight, transform, pivot_column, basis, products
+
+
+def examine(osd_code, state, rnti):
+    """Scores and free-bit syndromes of the 65 test words for one RNTI, as the design forms
+    them, and the basis position of each pivot row."""
+    hard, weight, transform, pivot_column, basis, products = state
+    code = osd_code.code
+    scores, message0 = score_attempt(products, osd_code.crc_columns, hard, weight,
+                                     osd_code.transmitted, transform, pivot_column, basis,
+                                     osd_code.message_bits, crc_constant(code, rnti))
+    syndromes = free_syndromes(osd_code, transform, message0,
+                               code.crc_offset ^ rnti_mask_word(int(rnti)))
+    return scores, syndromes, pivot_column[: osd_code.message_bits]
+
+
+def winners(scores, syndromes):
+    """Overall winner with its free-bit match, and the lowest score with matching free bits."""
+    best = int(np.argmin(scores))
+    return best, bool(syndromes[best] == 0), consistent_winner(scores, syndromes)
+
+
+def sent_index(wrong_basis):
+    """Test word that holds the sent codeword: 0 for order 0, 1 + p for a flip, NONE if absent."""
+    wrong = np.flatnonzero(wrong_basis)
+    if wrong.size == 0:
+        return 0
+    return 1 + int(wrong[0]) if wrong.size == 1 else NONE
+
+
 # NOISE-ONLY CANDIDATES
 def noise_chunk(task):
-    """Per trial: list decoding passed, total, and per RNTI the winning score and free-bit match."""
+    """Per trial: list decoding passed, total, and per RNTI the winning score, its free-bit match
+    and the lowest score with matching free bits (NONE when no test word matches)."""
     al_log2, size, chunk, trials, es_n0_db = task
     rng = named_rng("osd_targets", "noise", al_log2, size, chunk)
     code = build_code(size, al_log2)
@@ -69,17 +113,21 @@ def noise_chunk(task):
     totals = np.zeros(trials, dtype=np.int64)
     scores = np.zeros((trials, RNTIS), dtype=np.int64)
     crc_ok = np.zeros((trials, RNTIS), dtype=bool)
+    consistent = np.full((trials, RNTIS), NONE, dtype=np.int64)
     for trial in range(trials):
         rnti = random_rntis(rng)
         llr = recover(code, quantize(noise_only(code.e_size, es_n0_db, rng), es_n0_db), trial)
         result = decode(code, llr, rnti, (1 << RNTIS) - 1)
         list_pass[trial] = bool(np.any(result.alive != 0)) and not result.early_end
-        osd = attempt(osd_code, llr, rnti, (1 << RNTIS) - 1, 0, 0)
-        totals[trial] = osd.total
-        for outcome in osd.outcomes:
-            scores[trial, outcome.rnti_index] = outcome.score
-            crc_ok[trial, outcome.rnti_index] = outcome.crc_ok
-    return (al_log2, size), chunk, list_pass, totals, scores, crc_ok
+        totals[trial] = int(np.abs(llr)[osd_code.transmitted].sum())
+        state = attempt_basis(osd_code, llr)
+        for r in range(RNTIS):
+            word_scores, syndromes, _ = examine(osd_code, state, rnti[r])
+            best, crc_ok[trial, r], best_consistent = winners(word_scores, syndromes)
+            scores[trial, r] = word_scores[best]
+            if best_consistent != NONE:
+                consistent[trial, r] = word_scores[best_consistent]
+    return (al_log2, size), chunk, list_pass, totals, scores, crc_ok, consistent
 
 
 # FRAMES AT 10% BLER
@@ -98,26 +146,59 @@ def search_chunk(task):
     return al_log2, size, es_n0_db, errors / trials
 
 
+def lost_frame(osd_code, float_code, llr, received, es_n0_db, payload, rnti, listed_wrong):
+    """One lost frame through the bit-exact and the floating-point OSD."""
+    code = osd_code.code
+    mother = polar_transform(polar_input(code, crc_attached(payload, rnti)))
+    frame = {"listed_wrong": listed_wrong,
+             "total": int(np.abs(llr)[osd_code.transmitted].sum())}
+
+    scores, syndromes, pivot_column = examine(osd_code, attempt_basis(osd_code, llr), rnti)
+    wrong = mother[pivot_column] != (np.asarray(llr)[pivot_column] < 0)
+    best, frame["crc_ok"], best_consistent = winners(scores, syndromes)
+    frame["score"] = int(scores[best])
+    frame["wrong_basis"] = int(wrong.sum())
+    frame["sent"] = sent_index(wrong)
+    frame["correct"] = frame["sent"] == best
+    frame["consistent_score"] = int(scores[best_consistent]) if best_consistent != NONE else NONE
+    frame["consistent_correct"] = best_consistent != NONE and frame["sent"] == best_consistent
+
+    float_llr = recover_llr(float_code, received, es_n0_db)
+    outcome = order1(float_code, float_llr, rnti)
+    positions = outcome.order[outcome.pivots]
+    wrong = mother[positions] != (float_llr[positions] < 0)
+    sent = sent_index(wrong)
+    frame["float_total"] = outcome.total
+    frame["float_score"] = float(outcome.scores[outcome.winner])
+    frame["float_crc_ok"] = bool(outcome.syndromes[outcome.winner] == 0)
+    frame["float_wrong_basis"] = int(wrong.sum())
+    frame["float_sent"] = sent
+    frame["float_correct"] = sent == outcome.winner
+    frame["float_consistent_score"] = (float(outcome.scores[outcome.consistent_winner])
+                                       if outcome.consistent_winner != NONE else NONE)
+    frame["float_consistent_correct"] = (outcome.consistent_winner != NONE
+                                         and sent == outcome.consistent_winner)
+    return frame
+
+
 def frame_chunk(task):
-    """Per frame that list decoding loses: OSD score, total, free-bit match and payload match."""
+    """Every frame that list decoding loses, through both OSDs."""
     al_log2, size, es_n0_db, chunk, trials = task
     rng = named_rng("osd_targets", "frames", al_log2, size, chunk)
     code = build_code(size, al_log2)
     osd_code = build_osd_code(size, al_log2)
+    float_code = build_float_code(size, al_log2)
     lost = []
     for trial in range(trials):
         payload = rng.integers(0, 2, size).astype(np.uint8)
         rnti = int(rng.integers(1, 1 << 16))
-        llr = recover(code, quantize(transmit(encode_dci(payload, rnti, al_log2), es_n0_db, rng),
-                                     es_n0_db), trial)
+        received = transmit(encode_dci(payload, rnti, al_log2), es_n0_db, rng)
+        llr = recover(code, quantize(received, es_n0_db), trial)
         record = select_member(decode(code, llr, [rnti], 1), 1, [rnti], size)
         if record.outcome == PASS and np.array_equal(record.payload, payload):
             continue
-        listed_wrong = record.outcome == PASS
-        (outcome,) = attempt(osd_code, llr, [rnti], 1, 0, 0).outcomes
-        total = int(np.abs(llr)[osd_code.transmitted].sum())
-        lost.append((outcome.score, total, outcome.crc_ok,
-                     np.array_equal(outcome.payload, payload), listed_wrong))
+        lost.append(lost_frame(osd_code, float_code, llr, received, es_n0_db, payload, rnti,
+                               record.outcome == PASS))
     return al_log2, size, chunk, trials, lost
 
 
@@ -134,129 +215,298 @@ def ten_percent_point(bler_by_snr):
 
 
 # THRESHOLD CHOICE
-def false_alarms(noise, threshold, floor, rntis):
-    list_pass, totals, scores, crc_ok = noise
-    within = scores[:, :rntis] * THRESHOLD_ONE <= threshold * totals[:, None]
-    accepted = crc_ok[:, :rntis] & within & (totals[:, None] >= floor)
-    return int(np.sum(accepted.any(axis=1) & ~list_pass))
+def alarm_needs(noise, floor, rntis, consistent=False):
+    """Per noise-only candidate that list decoding failed, the lowest threshold that accepts one
+    of its first rntis RNTIs (inf when none can)."""
+    list_pass, totals, scores, crc_ok, consistent_scores = noise
+    if consistent:
+        usable = consistent_scores[:, :rntis] != NONE
+        chosen = consistent_scores[:, :rntis]
+    else:
+        usable = crc_ok[:, :rntis]
+        chosen = scores[:, :rntis]
+    safe = np.maximum(totals, 1)[:, None]
+    need = np.where(usable, np.ceil(chosen * THRESHOLD_ONE / safe), np.inf)
+    need[(totals < floor) | (totals == 0) | list_pass] = np.inf
+    return need.min(axis=1)
 
 
-def recovered(lost, threshold, floor):
+def false_alarms(noise, threshold, floor, rntis, consistent=False):
+    return int(np.sum(alarm_needs(noise, floor, rntis, consistent) <= threshold))
+
+
+def frame_needs(lost, floor, prefix="", consistent=False):
+    """Per lost frame, the lowest threshold that recovers it (inf when none can)."""
+    needs = []
+    for frame in lost:
+        total = frame[prefix + "total"]
+        if consistent:
+            ok = frame[prefix + "consistent_correct"]
+            score = frame[prefix + "consistent_score"]
+        else:
+            ok = frame[prefix + "correct"]
+            score = frame[prefix + "score"]
+        if frame["listed_wrong"] or not ok or frame["total"] < floor or total <= 0:
+            needs.append(np.inf)
+        else:
+            needs.append(np.ceil(score * THRESHOLD_ONE / total))
+    return np.array(needs)
+
+
+def recovered(lost, threshold, floor, prefix="", consistent=False):
+    return int(np.sum(frame_needs(lost, floor, prefix, consistent) <= threshold))
+
+
+def wrong_accepts(lost, threshold, floor, consistent=False):
     count = 0
-    for score, total, crc_ok, correct, listed_wrong in lost:
-        if listed_wrong:
-            continue
-        if crc_ok and correct and score * THRESHOLD_ONE <= threshold * total and total >= floor:
-            count += 1
+    for frame in lost:
+        ok = frame["consistent_score"] != NONE if consistent else frame["crc_ok"]
+        correct = frame["consistent_correct"] if consistent else frame["correct"]
+        score = frame["consistent_score"] if consistent else frame["score"]
+        count += int(not frame["listed_wrong"] and ok and not correct and frame["total"] >= floor
+                     and score * THRESHOLD_ONE <= threshold * frame["total"])
     return count
 
 
-def wrong_accepts(lost, threshold, floor):
-    return sum(1 for score, total, crc_ok, correct, listed_wrong in lost
-               if not listed_wrong and crc_ok and not correct
-               and score * THRESHOLD_ONE <= threshold * total and total >= floor)
+def largest_threshold(noise, floor, rntis, consistent=False):
+    """Largest multiple of THRESHOLD_STEP whose false alarms stay within the limit."""
+    needs = np.sort(alarm_needs(noise, floor, rntis, consistent))
+    allowed = int(FALSE_ALARM_LIMIT * needs.size)
+    limit = needs[allowed] if allowed < needs.size else np.inf
+    largest = min(limit - 1, THRESHOLD_ONE - 1)
+    return int(largest // THRESHOLD_STEP * THRESHOLD_STEP)
+
+
+def best_setting(noise, lost, consistent=False, floors=None):
+    """Threshold and floor with the most recovered frames within the false-alarm limit, with
+    eight RNTIs. The lowest floor wins a tie, and the floor is at least DEFAULT_FLOOR. The
+    floors run past the largest noise-only total unless given."""
+    totals = noise[1]
+    if floors is None:
+        step = max(16, int(np.median(totals)) // FLOOR_STEPS // 16 * 16)
+        floors = range(DEFAULT_FLOOR, int(totals.max()) + 2 * step, step)
+    best = None
+    for floor in floors:
+        threshold = largest_threshold(noise, floor, RNTIS, consistent)
+        saved = recovered(lost, threshold, floor, consistent=consistent)
+        if best is None or saved > best[2]:
+            best = (threshold, floor, saved)
+    return best
+
+
+def classify(lost, threshold, floor):
+    """Where the lost frames go at one setting of the design's OSD."""
+    counts = dict.fromkeys(["listed wrong", "not among", "not winner, consistent lowest",
+                            "not winner", "winner, free bits", "threshold or floor",
+                            "recovered"], 0)
+    for frame in lost:
+        if frame["listed_wrong"]:
+            key = "listed wrong"
+        elif frame["sent"] == NONE:
+            key = "not among"
+        elif not frame["correct"]:
+            key = "not winner, consistent lowest" if frame["consistent_correct"] else "not winner"
+        elif not frame["crc_ok"]:
+            key = "winner, free bits"
+        elif (frame["score"] * THRESHOLD_ONE > threshold * frame["total"]
+              or frame["total"] < floor):
+            key = "threshold or floor"
+        else:
+            key = "recovered"
+        counts[key] += 1
+    return counts
+
+
+def guess_db(al_log2, size):
+    """Grid centre, linear in A between the measured sizes."""
+    low, high = GUESS_DB[(al_log2, SIZES[0])], GUESS_DB[(al_log2, SIZES[-1])]
+    return round((low + (high - low) * (size - SIZES[0]) / (SIZES[-1] - SIZES[0])) * 4) / 4
 
 
 def simulate(args):
-    pool = multiprocessing.Pool(min(args.processes, 4))
+    pool = multiprocessing.Pool(args.processes)
+    pairs = [(al, size) for al in args.levels for size in args.sizes]
 
     # 10% points
-    search = [(al, size, GUESS_DB[(al, size)] + SEARCH_STEP_DB * (i - SEARCH_POINTS // 2),
-               SEARCH_TRIALS) for al in LEVELS for size in SIZES for i in range(SEARCH_POINTS)]
+    search = [(al, size, guess_db(al, size) + SEARCH_STEP_DB * (i - SEARCH_POINTS // 2),
+               SEARCH_TRIALS) for al, size in pairs for i in range(SEARCH_POINTS)]
     curves = {}
     for al_log2, size, es_n0_db, bler in pool.imap_unordered(search_chunk, search):
         curves.setdefault((al_log2, size), {})[es_n0_db] = bler
     points = {key: ten_percent_point(curve) for key, curve in curves.items()}
 
-    # noise and frames
-    noise_tasks = [(al, size, chunk, CHUNK, NOISE_DB[al]) for al in LEVELS for size in SIZES
+    # noise and frames, each pair quantized with the gain of its own 10% point
+    noise_tasks = [(al, size, chunk, CHUNK, points[(al, size)]) for al, size in pairs
                    for chunk in range(-(-args.trials // CHUNK))]
-    frame_tasks = [(al, size, points[(al, size)], chunk, CHUNK) for al in LEVELS
-                   for size in SIZES for chunk in range(-(-args.frames // CHUNK))]
+    frame_tasks = [(al, size, points[(al, size)], chunk, CHUNK) for al, size in pairs
+                   for chunk in range(-(-args.frames // CHUNK))]
     noise_parts = {}
     for key, chunk, *arrays in pool.imap_unordered(noise_chunk, noise_tasks):
         noise_parts.setdefault(key, []).append((chunk, arrays))
     frames = {}
     for al_log2, size, chunk, trials, lost in pool.imap_unordered(frame_chunk, frame_tasks):
-        entry = frames.setdefault((al_log2, size), [0, []])
-        entry[0] += trials
-        entry[1].extend(lost)
+        frames.setdefault((al_log2, size), []).append((chunk, trials, lost))
     pool.close()
 
     noise = {}
     for key, parts in noise_parts.items():
         parts.sort(key=lambda part: part[0])
-        noise[key] = tuple(np.concatenate([arrays[i] for _, arrays in parts]) for i in range(4))
-    for entry in frames.values():
-        entry[1].sort()
+        noise[key] = tuple(np.concatenate([arrays[i] for _, arrays in parts]) for i in range(5))
+    for key, parts in frames.items():
+        parts.sort(key=lambda part: part[0])
+        frames[key] = (sum(part[1] for part in parts), [f for part in parts for f in part[2]])
     return points, noise, frames
 
 
-def largest_threshold(noise, floor, rntis):
-    """The largest threshold whose false alarms stay within the limit at every level and size."""
-    best = 0
-    for candidate in range(0, THRESHOLD_ONE, THRESHOLD_STEP):
-        if all(false_alarms(part, candidate, floor, rntis) <= FALSE_ALARM_LIMIT * len(part[1])
-               for part in noise.values()):
-            best = candidate
-    return best
+# REPORT
+def label(key):
+    return f"{1 << key[0]:<3d} {key[1]:<3d}"
 
 
-def report(points, noise, frames, threshold, floor, chosen):
-    print(f"osd targets: threshold {threshold}, floor {floor}, seeds named "
-          "osd_targets/noise/AL/A/CHUNK and osd_targets/frames/AL/A/CHUNK, "
-          f"{CHUNK} trials per chunk")
-    print(f"largest threshold within the false-alarm limit: {chosen[1]} with 1 RNTI, "
-          f"{chosen[RNTIS]} with {RNTIS} RNTIs")
-    print(f"noise-only candidates, list decoding with {RNTIS} RNTIs first")
-    print(f"AL  A   Es/N0   trials  list passes  OSD false alarms (1 RNTI)  ({RNTIS} RNTIs)  "
-          "lowest total")
-    alarm_miss = False
+def report_noise(points, noise, settings):
+    print(f"noise-only candidates at each pair's own 10% point, list decoding with {RNTIS} RNTIs "
+          "first, false alarms at the pair's setting")
+    print(f"AL  A   Es/N0   trials  list passes  alarms (1 RNTI)  ({RNTIS} RNTIs)  "
+          f"CRC-consistent ({RNTIS} RNTIs)  lowest total")
     for key in sorted(noise):
         part = noise[key]
-        list_pass, totals, _, _ = part
-        alarms = false_alarms(part, threshold, floor, RNTIS)
-        alarm_miss |= alarms > FALSE_ALARM_LIMIT * len(totals)
-        print(f"{1 << key[0]:<3d} {key[1]:<3d} {NOISE_DB[key[0]]:6.2f}  {len(totals):6d}  "
-              f"{int(list_pass.sum()):11d}  {false_alarms(part, threshold, floor, 1):25d}  "
-              f"{alarms:9d}  {int(totals.min()):12d}")
+        threshold, floor, _ = settings[key]["design"]
+        alt_threshold, alt_floor, _ = settings[key]["consistent"]
+        print(f"{label(key)} {points[key]:6.2f}  {len(part[1]):6d}  {int(part[0].sum()):11d}  "
+              f"{false_alarms(part, threshold, floor, 1):15d}  "
+              f"{false_alarms(part, threshold, floor, RNTIS):10d}  "
+              f"{false_alarms(part, alt_threshold, alt_floor, RNTIS, True):28d}  "
+              f"{int(part[1].min()):12d}")
 
-    print("frames at the list decoder's 10% BLER, one RNTI")
-    print("AL  A   Es/N0   frames  lost  BLER    recovered  fraction  wrong accepts  lowest total")
-    misses = 0
+
+def report_settings(frames, settings):
+    print(f"settings per pair: the largest threshold within {FALSE_ALARM_LIMIT:g} false alarms "
+          f"per candidate with {RNTIS} RNTIs, at the given floor")
+    print("AL  A   frames  lost  threshold  floor  recovered  fraction  wrong accepts  "
+          "| CRC-consistent: threshold  floor  recovered  fraction  wrong accepts")
     for key in sorted(frames):
         trials, lost = frames[key]
-        saved = recovered(lost, threshold, floor)
-        fraction = saved / len(lost) if lost else 0.0
-        misses += int(fraction < RECOVERY_TARGET)
-        lowest = min(total for _, total, _, _, _ in lost) if lost else 0
-        print(f"{1 << key[0]:<3d} {key[1]:<3d} {points[key]:6.2f}  {trials:6d}  "
-              f"{len(lost):4d}  {len(lost) / trials:.4f}  {saved:9d}  {fraction:8.3f}  "
-              f"{wrong_accepts(lost, threshold, floor):13d}  {lowest:12d}")
+        threshold, floor, saved = settings[key]["design"]
+        alt_threshold, alt_floor, alt_saved = settings[key]["consistent"]
+        print(f"{label(key)} {trials:6d}  {len(lost):4d}  {threshold:9d}  {floor:5d}  "
+              f"{saved:9d}  {saved / max(len(lost), 1):8.3f}  "
+              f"{wrong_accepts(lost, threshold, floor):13d}  | {alt_threshold:25d}  "
+              f"{alt_floor:5d}  {alt_saved:9d}  {alt_saved / max(len(lost), 1):8.3f}  "
+              f"{wrong_accepts(lost, alt_threshold, alt_floor, True):13d}")
 
-    print(f"threshold, recovered fraction, then false alarms with 1 and with {RNTIS} RNTIs, "
-          "each by AL and A as above")
-    for candidate in list(range(0, 8001, 250)) + [10000, 12000, 16000]:
-        fractions = [recovered(frames[key][1], candidate, floor) / max(len(frames[key][1]), 1)
-                     for key in sorted(frames)]
-        alarms = [false_alarms(noise[key], candidate, floor, rntis)
-                  for rntis in (1, RNTIS) for key in sorted(noise)]
-        print(f"{candidate:6d}  " + " ".join(f"{f:.3f}" for f in fractions) + "  "
-              + " ".join(str(a) for a in alarms))
-    if alarm_miss:
-        print(f"target missed: false alarms with {RNTIS} RNTIs")
+
+def report_floor_search(noise, frames, settings):
+    print("with the floor searched as well: the floor only separates noise-only candidates, "
+          "whose energy is lower, and does nothing against a DCI sent to another RNTI")
+    print("AL  A   threshold  floor  recovered  fraction  wrong accepts  alarms (8 RNTIs)")
+    for key in sorted(frames):
+        lost = frames[key][1]
+        threshold, floor, saved = settings[key]["floor search"]
+        print(f"{label(key)} {threshold:9d}  {floor:5d}  {saved:9d}  "
+              f"{saved / max(len(lost), 1):8.3f}  {wrong_accepts(lost, threshold, floor):13d}  "
+              f"{false_alarms(noise[key], threshold, floor, RNTIS):16d}")
+
+
+def report_classes(frames, settings):
+    print("where the lost frames go at each pair's setting: list decoding passed a wrong payload; "
+          "sent word not among the 65 test words; among them, not the winner (the sent word "
+          "being the lowest CRC-consistent one, then otherwise); the winner but its free bits "
+          "fail; the threshold or the floor; recovered")
+    print("AL  A   lost  listed wrong  not among  not winner, consistent lowest  not winner  "
+          "free bits  threshold or floor  recovered")
+    for key in sorted(frames):
+        _, lost = frames[key]
+        threshold, floor, _ = settings[key]["design"]
+        counts = classify(lost, threshold, floor)
+        print(f"{label(key)} {len(lost):4d}  " + "  ".join(
+            f"{value:{len(name)}d}" for name, value in counts.items()))
+
+
+def report_float(frames, settings):
+    print("bit-exact and floating-point order-1 OSD on the same lost frames: sent word among the "
+          "test words, sent word the winner, and recovered at the pair's threshold ratio")
+    print("AL  A   lost  among (bit-exact, float)  winner (bit-exact, float)  "
+          "recovered (bit-exact, float)  CRC-consistent winner (bit-exact, float)  "
+          "mean wrong basis decisions (bit-exact, float)")
+    for key in sorted(frames):
+        _, lost = frames[key]
+        count = max(len(lost), 1)
+        threshold, floor, _ = settings[key]["design"]
+        fixed = [f for f in lost if not f["listed_wrong"]]
+        among = (sum(f["sent"] != NONE for f in fixed), sum(f["float_sent"] != NONE for f in fixed))
+        winner = (sum(f["correct"] for f in fixed), sum(f["float_correct"] for f in fixed))
+        saved = (recovered(lost, threshold, floor), recovered(lost, threshold, floor, "float_"))
+        consistent = (sum(f["consistent_correct"] for f in fixed),
+                      sum(f["float_consistent_correct"] for f in fixed))
+        wrong = (np.mean([f["wrong_basis"] for f in fixed] or [0]),
+                 np.mean([f["float_wrong_basis"] for f in fixed] or [0]))
+        print(f"{label(key)} {len(lost):4d}  " + "  ".join(
+            f"{a / count:.3f} {b / count:.3f}" for a, b in (among, winner, saved, consistent))
+            + f"  {wrong[0]:.1f} {wrong[1]:.1f}")
+
+
+def report_sweep(noise, frames, floor):
+    print(f"threshold at floor {floor}, recovered fraction by pair, then false alarms with "
+          f"{RNTIS} RNTIs by pair, design then CRC-consistent")
+    for candidate in list(range(0, 8001, 500)) + [10000, 12000, 16000]:
+        line = []
+        for consistent in (False, True):
+            fractions = [recovered(frames[key][1], candidate, floor, consistent=consistent)
+                         / max(len(frames[key][1]), 1) for key in sorted(frames)]
+            alarms = [false_alarms(noise[key], candidate, floor, RNTIS, consistent)
+                      for key in sorted(noise)]
+            line.append(" ".join(f"{f:.3f}" for f in fractions) + "  "
+                        + " ".join(str(a) for a in alarms))
+        print(f"{candidate:6d}  " + "  |  ".join(line))
+
+
+def report(points, noise, frames, args):
+    settings = {}
+    for key in sorted(frames):
+        lost = frames[key][1]
+        if args.threshold is not None:
+            fixed = (args.threshold, args.floor, recovered(lost, args.threshold, args.floor))
+            alt = (args.threshold, args.floor,
+                   recovered(lost, args.threshold, args.floor, consistent=True))
+        else:
+            fixed = best_setting(noise[key], lost, floors=[args.floor])
+            alt = best_setting(noise[key], lost, consistent=True, floors=[args.floor])
+        settings[key] = {"design": fixed, "consistent": alt,
+                         "floor search": best_setting(noise[key], lost)}
+    print("osd targets: seeds named osd_targets/noise/AL/A/CHUNK and "
+          f"osd_targets/frames/AL/A/CHUNK, {CHUNK} trials per chunk")
+    report_noise(points, noise, settings)
+    report_settings(frames, settings)
+    report_floor_search(noise, frames, settings)
+    report_classes(frames, settings)
+    report_float(frames, settings)
+    report_sweep(noise, frames, args.floor)
+
+    misses = 0
+    alarm_misses = 0
+    for key in sorted(frames):
+        if key[0] not in REQUIRED_LEVELS:
+            continue
+        threshold, floor, saved = settings[key]["design"]
+        misses += int(saved < RECOVERY_TARGET * len(frames[key][1]))
+        alarm_misses += int(false_alarms(noise[key], threshold, floor, RNTIS)
+                            > FALSE_ALARM_LIMIT * len(noise[key][1]))
+    if alarm_misses:
+        print(f"target missed: false alarms with {RNTIS} RNTIs at {alarm_misses} pairs")
     if misses:
-        print(f"target missed: recovery below {RECOVERY_TARGET} for {misses} of {len(frames)} "
-              "size and level pairs")
+        print(f"target missed: recovery below {RECOVERY_TARGET} for {misses} of "
+              f"{2 * len(REQUIRED_LEVELS)} required size and level pairs")
 
 
 def main():
     parser = argparse.ArgumentParser(description="OSD false-alarm and recovery targets.")
     parser.add_argument("--trials", type=int, default=100000, help="noise-only trials per pair")
     parser.add_argument("--frames", type=int, default=20000, help="frames per pair")
-    parser.add_argument("--processes", type=int, default=4)
+    parser.add_argument("--levels", type=int, nargs="+", default=LEVELS, help="al_log2 values")
+    parser.add_argument("--sizes", type=int, nargs="+", default=SIZES, help="DCI sizes")
+    parser.add_argument("--processes", type=int, default=3)
     parser.add_argument("--threshold", type=int, default=None,
-                        help="report at this threshold instead of the chosen one")
+                        help="report at this threshold and --floor instead of each pair's best")
     parser.add_argument("--floor", type=int, default=DEFAULT_FLOOR)
     parser.add_argument("--save", help="keep the trial data in this file")
     parser.add_argument("--load", help="report from trial data saved by an earlier run")
@@ -271,13 +521,9 @@ def main():
             os.makedirs(os.path.dirname(os.path.abspath(args.save)), exist_ok=True)
             with open(args.save, "wb") as handle:
                 pickle.dump((points, noise, frames), handle)
-    chosen = {rntis: largest_threshold(noise, args.floor, rntis) for rntis in (1, RNTIS)}
-    threshold = args.threshold if args.threshold is not None else chosen[RNTIS]
-    report(points, noise, frames, threshold, args.floor, chosen)
-    if threshold != DEFAULT_THRESHOLD or args.floor != DEFAULT_FLOOR:
-        print(f"note: the model's defaults are threshold {DEFAULT_THRESHOLD}, "
-              f"floor {DEFAULT_FLOOR}")
-    print(f"run time {time.time() - start:.0f} s on {min(args.processes, 4)} processes")
+    report(points, noise, frames, args)
+    print(f"note: the model's defaults are threshold {DEFAULT_THRESHOLD}, floor {DEFAULT_FLOOR}")
+    print(f"run time {time.time() - start:.0f} s on {args.processes} processes")
 
 
 if __name__ == "__main__":
