@@ -45,7 +45,7 @@ require = for tool in $(1); do command -v $$tool >/dev/null || \
 	{ echo "error: $$tool is not on PATH" >&2; exit 1; }; done
 
 .PHONY: all lint lint-verilator lint-slang elab test test-model test-units test-top perf accuracy \
-	osd-targets coverage formal $(addprefix unit-,$(UNITS))
+	osd-targets osd-other-rnti coverage formal $(addprefix unit-,$(UNITS))
 
 all: lint test elab
 
@@ -149,3 +149,7 @@ accuracy:
 # for a later --load.
 osd-targets:
 	@$(PYTHON) dv/model/osd_targets.py --processes 3 --save $(BUILD)/osd_targets.pkl
+
+# DCIs sent to other RNTIs at the settings of the last osd-targets run
+osd-other-rnti:
+	@$(PYTHON) dv/model/osd_targets.py --processes 3 --load $(BUILD)/osd_targets.pkl --other 5000

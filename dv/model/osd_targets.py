@@ -202,6 +202,60 @@ def frame_chunk(task):
     return al_log2, size, chunk, trials, lost
 
 
+# DCIS FOR OTHER RNTIS
+def other_chunk(task):
+    """Per frame sent to one RNTI and tested against eight others: list decoding passed, and the
+    lowest threshold at which OSD accepts one of them (inf when none can)."""
+    al_log2, size, es_n0_db, chunk, trials = task
+    rng = named_rng("osd_targets", "other", al_log2, size, chunk)
+    code = build_code(size, al_log2)
+    osd_code = build_osd_code(size, al_log2)
+    list_pass = np.zeros(trials, dtype=bool)
+    needs = np.full(trials, np.inf)
+    totals = np.zeros(trials, dtype=np.int64)
+    for trial in range(trials):
+        payload = rng.integers(0, 2, size).astype(np.uint8)
+        sent = int(rng.integers(1, 1 << 16))
+        rnti = random_rntis(rng)
+        llr = recover(code, quantize(transmit(encode_dci(payload, sent, al_log2), es_n0_db, rng),
+                                     es_n0_db), trial)
+        result = decode(code, llr, rnti, (1 << RNTIS) - 1)
+        list_pass[trial] = bool(np.any(result.alive != 0)) and not result.early_end
+        total = totals[trial] = int(np.abs(llr)[osd_code.transmitted].sum())
+        if list_pass[trial] or total == 0 or sent in rnti:
+            continue
+        state = attempt_basis(osd_code, llr)
+        for r in range(RNTIS):
+            word_scores, syndromes, _ = examine(osd_code, state, rnti[r])
+            best, crc_ok, _ = winners(word_scores, syndromes)
+            if crc_ok:
+                needs[trial] = min(needs[trial],
+                                   np.ceil(word_scores[best] * THRESHOLD_ONE / total))
+    return (al_log2, size), chunk, list_pass, needs, totals
+
+
+def report_other(points, noise, frames, args):
+    tasks = [(key[0], key[1], points[key], chunk, CHUNK) for key in sorted(frames)
+             for chunk in range(-(-args.other // CHUNK))]
+    parts = {}
+    with multiprocessing.Pool(args.processes) as pool:
+        for key, chunk, *arrays in pool.imap_unordered(other_chunk, tasks):
+            parts.setdefault(key, []).append(arrays)
+    print(f"DCIs sent to another RNTI at the pair's 10% point, tested against {RNTIS} others, "
+          "seeds named osd_targets/other/AL/A/CHUNK")
+    print("AL  A   frames  list passes  OSD accepts at the pair's setting  "
+          "with the floor searched  lowest need")
+    for key in sorted(parts):
+        list_pass, needs, totals = (np.concatenate([part[i] for part in parts[key]])
+                                    for i in range(3))
+        threshold = largest_threshold(noise[key], args.floor, RNTIS)
+        searched, floor, _ = best_setting(noise[key], frames[key][1])
+        accepted = np.sum((needs <= threshold) & (totals >= args.floor))
+        accepted_searched = np.sum((needs <= searched) & (totals >= floor))
+        print(f"{label(key)} {list_pass.size:6d}  {int(list_pass.sum()):11d}  "
+              f"{int(accepted):33d}  {int(accepted_searched):23d}  {needs.min():11.0f}")
+
+
 def ten_percent_point(bler_by_snr):
     """Es/N0 where the BLER crosses 10%, interpolated in log BLER."""
     points = sorted(bler_by_snr.items())
@@ -508,6 +562,8 @@ def main():
     parser.add_argument("--threshold", type=int, default=None,
                         help="report at this threshold and --floor instead of each pair's best")
     parser.add_argument("--floor", type=int, default=DEFAULT_FLOOR)
+    parser.add_argument("--other", type=int, default=0,
+                        help="only check this many DCIs sent to other RNTIs per pair")
     parser.add_argument("--save", help="keep the trial data in this file")
     parser.add_argument("--load", help="report from trial data saved by an earlier run")
     args = parser.parse_args()
@@ -521,7 +577,10 @@ def main():
             os.makedirs(os.path.dirname(os.path.abspath(args.save)), exist_ok=True)
             with open(args.save, "wb") as handle:
                 pickle.dump((points, noise, frames), handle)
-    report(points, noise, frames, args)
+    if args.other:
+        report_other(points, noise, frames, args)
+    else:
+        report(points, noise, frames, args)
     print(f"note: the model's defaults are threshold {DEFAULT_THRESHOLD}, floor {DEFAULT_FLOOR}")
     print(f"run time {time.time() - start:.0f} s on {args.processes} processes")
 
