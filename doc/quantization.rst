@@ -243,140 +243,656 @@ OSD
 The OSD accepts its winner for an RNTI when the free CRC bits match,
 ``score * 65536 <= OSD_THRESHOLD * total`` and ``total >= OSD_FLOOR``. Both
 registers reset to 0, which accepts only a winner with score 0, so software
-must program them. We recommend ``OSD_THRESHOLD`` = 1,664 (a discrepancy of 2.5%
-of the total) and ``OSD_FLOOR`` = 128. Both figures come from
-``make osd-targets``, which runs ``python3 dv/model/osd_targets.py`` on the
-bit-exact model with its fast-node list decoder. It took 197 s on 4
-processes, and ``--load`` reprints its tables at another threshold from the
-trials it keeps in the build folder. An earlier run with the bit-level list
-decoder chose the same threshold and recovered 21.0% of the lost 56-bit
-frames at AL1, with the same false alarms.
+must program them. The right threshold depends strongly on the code, so we
+give one per class of aggregation level and DCI size (A at most 48 bits, or
+49 to 56 bits):
 
-The run has two parts, each at AL1, AL4 and AL16 with DCI sizes of 40 and
-56 bits:
+.. list-table:: Recommended OSD settings per class, from ``make osd-targets``
+   :header-rows: 1
 
-- Noise-only candidates, 100,000 per pair, quantized with the gain of the
-  level's operating point (Es/N0 of 2.0, -5.25 and -11.25 dB). Each
-  candidate is checked against eight random RNTIs. List decoding runs first,
-  and OSD then runs over all eight RNTIs on every candidate that list
-  decoding failed. A false alarm is a candidate with an accepted RNTI.
-- Frames at the Es/N0 where list-8 decoding alone has a 10% block error
+   * - AL
+     - OSD_THRESHOLD, A <= 48
+     - OSD_THRESHOLD, A = 49 to 56
+     - OSD_FLOOR
+   * - 1
+     - 4,096
+     - 1,536
+     - 128
+   * - 2
+     - 11,648
+     - 8,832
+     - 128
+   * - 4
+     - 18,368
+     - 16,384
+     - 128
+   * - 8
+     - 19,328
+     - 17,536
+     - 128
+   * - 16
+     - 19,648
+     - 17,920
+     - 128
+
+Each threshold is the largest multiple of 64 that keeps its pair within one
+false alarm in 10,000 noise-only candidates with eight RNTIs tested. The
+classes were measured at A = 40 and A = 56 only. A 48-bit code is denser
+than a 40-bit one and gives more false alarms at the same threshold, so the
+A <= 48 values are not proven for A = 41 to 48.
+
+Measurement
+~~~~~~~~~~~
+
+``make osd-targets`` runs ``python3 dv/model/osd_targets.py`` on the
+bit-exact model with its fast-node list decoder, at every level with DCI
+sizes of 40 and 56 bits. The last run took 3,460 s on 3 processes on a
+machine shared with other jobs (load average about 25 on 8 cores), and
+``--load`` reprints its tables from the trials it keeps in the build folder
+in under a minute. ``--levels`` and ``--sizes`` restrict the run, and
+``--threshold`` and ``--floor`` report at one setting. For each pair it
+runs:
+
+- A search for the Es/N0 where list-8 decoding alone has a 10% block error
   rate, with one RNTI. That point is interpolated in log BLER from nine
-  points 0.25 dB apart with 1,500 frames each. Then 20,000 frames run at it,
-  and a frame that list decoding loses is recovered when OSD accepts the
-  sent payload.
+  points 0.25 dB apart with 1,500 frames each.
+- 100,000 noise-only candidates, quantized with the gain of the pair's own
+  10% point, so their energy is that of an empty CCE next to a DCI at that
+  point. Each candidate is checked against eight random RNTIs. List decoding
+  runs first, and OSD then runs over all eight RNTIs on every candidate that
+  list decoding failed. A false alarm is a candidate with an accepted RNTI.
+- 20,000 frames at the 10% point with one RNTI. A frame that list decoding
+  loses is recovered when OSD accepts the sent payload. Every lost frame
+  also runs through the floating-point OSD below.
 
 The seeds are named ``osd_targets/noise/AL/A/CHUNK`` and
 ``osd_targets/frames/AL/A/CHUNK`` (chunks of 2,500 trials) and
-``osd_targets/search/AL/A/ES_N0`` for the search. The threshold is the
-largest multiple of 128 that keeps every pair within the requirement of one
-false alarm in 10,000 candidates with all eight RNTIs tested. With one RNTI
-per candidate the same rule gives 1,920.
+``osd_targets/search/AL/A/ES_N0`` for the search. The floor is 128 in every
+figure below unless a table says otherwise.
 
 .. list-table:: Noise-only candidates at the recommended settings, 100,000 per pair
    :header-rows: 1
 
    * - AL
      - A
+     - Es/N0 (dB)
      - List decoding passes
      - OSD false alarms, 1 RNTI
      - OSD false alarms, 8 RNTIs
+     - Lowest total
    * - 1
      - 40
+     - 2.12
      - 0
-     - 0
-     - 0
+     - 1
+     - 9
+     - 183
    * - 1
      - 56
+     - 3.91
+     - 3
+     - 0
+     - 10
+     - 160
+   * - 2
+     - 40
+     - -1.79
      - 1
      - 0
-     - 8
+     - 10
+     - 522
+   * - 2
+     - 56
+     - -0.58
+     - 0
+     - 1
+     - 9
+     - 487
    * - 4
-     - 40, 56
+     - 40
+     - -5.24
+     - 0
+     - 2
+     - 9
+     - 1,278
+   * - 4
+     - 56
+     - -4.12
      - 0
      - 0
+     - 8
+     - 1,246
+   * - 8
+     - 40
+     - -8.30
+     - 1
      - 0
+     - 9
+     - 2,088
+   * - 8
+     - 56
+     - -7.14
+     - 1
+     - 5
+     - 9
+     - 2,056
    * - 16
-     - 40, 56
+     - 40
+     - -11.23
      - 0
+     - 4
+     - 10
+     - 3,091
+   * - 16
+     - 56
+     - -10.18
      - 0
-     - 0
+     - 3
+     - 8
+     - 3,096
 
-.. list-table:: Frames that list decoding loses at its 10% BLER, recovered by OSD
+.. list-table:: Frames that list decoding loses at its 10% BLER, recovered by OSD at the recommended settings
    :header-rows: 1
 
    * - AL
      - A
      - Es/N0 (dB)
      - Lost of 20,000
+     - OSD_THRESHOLD
      - Recovered
      - Fraction
    * - 1
      - 40
      - 2.12
      - 2,065
-     - 0
-     - 0.000
+     - 4,096
+     - 1,075
+     - 0.521
    * - 1
      - 56
      - 3.91
      - 1,806
-     - 391
-     - 0.217
+     - 1,536
+     - 231
+     - 0.128
+   * - 2
+     - 40
+     - -1.79
+     - 2,088
+     - 11,648
+     - 321
+     - 0.154
+   * - 2
+     - 56
+     - -0.58
+     - 2,240
+     - 8,832
+     - 354
+     - 0.158
    * - 4
      - 40
      - -5.24
      - 2,251
-     - 0
-     - 0.000
+     - 18,368
+     - 36
+     - 0.016
    * - 4
      - 56
      - -4.12
      - 2,065
-     - 0
-     - 0.000
+     - 16,384
+     - 15
+     - 0.007
+   * - 8
+     - 40
+     - -8.30
+     - 2,248
+     - 19,328
+     - 22
+     - 0.010
+   * - 8
+     - 56
+     - -7.14
+     - 1,863
+     - 17,536
+     - 4
+     - 0.002
    * - 16
      - 40
      - -11.23
      - 1,820
-     - 0
-     - 0.000
+     - 19,648
+     - 17
+     - 0.009
    * - 16
      - 56
      - -10.18
      - 1,854
+     - 17,920
+     - 4
+     - 0.002
+
+No lost frame was accepted with a wrong payload. The recovery target of one
+fifth is met at AL1 with 40 bits only. The false-alarm counts sit at 8 to
+10 of the 10 allowed, because each threshold is the largest within the
+limit, so the margin is small for counts of this size.
+
+An earlier run quantized the noise of both sizes with the gain of the
+40-bit point (2.0 dB at AL1). There a shared threshold of 1,664 gave 8
+false alarms at AL1 with 56 bits and recovered 21.7% of its lost frames.
+With the gain of the 56-bit pair's own point (3.91 dB) the same threshold
+gives 21 false alarms, and 1,536 is the largest within the limit.
+
+Where the lost frames go
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+For every lost frame the run compares the sent codeword with the 65 test
+words of the attempt (order 0 and the 64 single flips of the basis). The
+sent word is a test word exactly when at most one basis decision is wrong.
+
+.. list-table:: Lost frames by cause at the recommended settings
+   :header-rows: 1
+
+   * - AL
+     - A
+     - Lost
+     - Sent word not a test word
+     - A test word, not the winner
+     - The winner, over the threshold
+     - Recovered
+   * - 1
+     - 40
+     - 2,065
+     - 656
+     - 11
+     - 323
+     - 1,075
+   * - 1
+     - 56
+     - 1,806
+     - 327
      - 0
-     - 0.000
+     - 1,248
+     - 231
+   * - 2
+     - 40
+     - 2,088
+     - 1,766
+     - 0
+     - 1
+     - 321
+   * - 2
+     - 56
+     - 2,240
+     - 1,884
+     - 0
+     - 2
+     - 354
+   * - 4
+     - 40
+     - 2,251
+     - 2,215
+     - 0
+     - 0
+     - 36
+   * - 4
+     - 56
+     - 2,065
+     - 2,050
+     - 0
+     - 0
+     - 15
+   * - 8
+     - 40
+     - 2,248
+     - 2,226
+     - 0
+     - 0
+     - 22
+   * - 8
+     - 56
+     - 1,863
+     - 1,859
+     - 0
+     - 0
+     - 4
+   * - 16
+     - 40
+     - 1,820
+     - 1,803
+     - 0
+     - 0
+     - 17
+   * - 16
+     - 56
+     - 1,854
+     - 1,850
+     - 0
+     - 0
+     - 4
 
-The false-alarm target is met at every pair. The recovery target of one
-fifth is met only for 56-bit DCIs at AL1, and no lost frame was accepted
-with a wrong payload. We see two separate limits:
+Two more causes are counted and were empty at every pair: list decoding
+passing a wrong payload, which keeps the frame from OSD, and a winner whose
+free bits fail. The second cannot happen when the winner is the sent word,
+whose CRC is right. No frame failed the floor.
 
-- At AL1 the two sizes need different thresholds. The 40-bit code's correct
-  winners sit at 3% to 9% of the total, and it recovers 28% of its lost
-  frames at a threshold of 3,500 with no false alarm. The 56-bit code is
-  denser, so noise comes closer to one of its codewords, and at 3,500 it has
-  289 false alarms per 100,000 candidates with one RNTI. One threshold for
-  every size cannot meet both targets, while a threshold per DCI size would
-  at AL1.
-- At AL4 and AL16 order 1 recovers no lost frame up to a threshold of
-  10,000, and at most 1.6% of them at 16,000. At these levels the basis of
-  the 48 or 64 most reliable of 432 or 512 transmitted positions already
-  holds several wrong hard decisions, which a single flip cannot repair.
-  Order 1 only helps where the code rate is high, as at AL1.
+- At AL4, AL8 and AL16 at least 98% of the lost frames have two or more
+  wrong decisions among the basis positions, 5.4 to 6.8 on average. The
+  basis is the 48 or 64 most reliable of 432 or 512 positions, and at these
+  low rates the most reliable positions still carry wrong decisions that a
+  single flip cannot repair. At AL2 this holds for 84% of them, with 3.0 on
+  average.
+- At AL1 the sent word is a test word in 68% (40 bits) and 82% (56 bits)
+  of the lost frames and almost always the winner. At 56 bits the threshold
+  is the limit: 1,248 frames have the sent word as the winner but a score
+  over 1,536/65,536 of the total. The code of rate 80/108 is dense, and with
+  65 test words, eight RNTIs and only eight free CRC bits about 3% of
+  noise-only candidates have a winner with matching free bits, so the
+  threshold alone must reject nearly all of them.
 
-The 8 false alarms at AL1 with 56 bits are close to the limit of 10, so the
-margin is small for a count of this size. The floor changes no figure above,
-because the lowest total in any trial was 178 for noise and 349 for a lost
-frame. It rejects the all-zero candidate, whose score and total are both 0
+Floating-point OSD
+~~~~~~~~~~~~~~~~~~
+
+``dv/model/rwb_model/osd_float.py`` is a separate order-1 OSD in floating
+point. It builds the generator from the encoder (payload unit vectors with
+the CRC bits they cause, and the last eight CRC bits as free message bits),
+sorts the unquantized channel LLRs ``2*sqrt(2)*y/N0`` after rate recovery
+(repetitions add, punctured and shortened positions are 0), and reduces the
+sorted generator beside an identity with galois. It scores the 65 test words
+over every position and checks the free bits of each. Its self-tests check
+the generator against the encoder, the reduction against galois, the test
+words and the winner against a brute-force decode of a 5 by 12 code, and the
+sort, basis and scores against the bit-exact OSD on the same integer LLRs.
+
+.. list-table:: Bit-exact and floating-point OSD on the same lost frames, as fractions of the lost frames
+   :header-rows: 1
+
+   * - AL
+     - A
+     - Sent word a test word, bit-exact
+     - Same, float
+     - Recovered, bit-exact
+     - Recovered, float
+   * - 1
+     - 40
+     - 0.682
+     - 0.699
+     - 0.521
+     - 0.532
+   * - 1
+     - 56
+     - 0.819
+     - 0.853
+     - 0.128
+     - 0.130
+   * - 2
+     - 40
+     - 0.154
+     - 0.160
+     - 0.154
+     - 0.160
+   * - 2
+     - 56
+     - 0.159
+     - 0.166
+     - 0.158
+     - 0.165
+   * - 4
+     - 40
+     - 0.016
+     - 0.015
+     - 0.016
+     - 0.015
+   * - 4
+     - 56
+     - 0.007
+     - 0.008
+     - 0.007
+     - 0.008
+   * - 8
+     - 40
+     - 0.010
+     - 0.008
+     - 0.010
+     - 0.008
+   * - 8
+     - 56
+     - 0.002
+     - 0.002
+     - 0.002
+     - 0.002
+   * - 16
+     - 40
+     - 0.009
+     - 0.006
+     - 0.009
+     - 0.006
+   * - 16
+     - 56
+     - 0.002
+     - 0.001
+     - 0.002
+     - 0.001
+
+A floating-point winner is accepted at the same threshold as a fraction of
+its own total, with the bit-exact total against the floor. This OSD recovers
+a fifth at no pair where the bit-exact OSD does not, so the misses are not
+a defect of the design. The small gap at AL1 and AL2 (up to 3.4 points of
+test-word hits at AL1 with 56 bits) comes from the quantized weights alone.
+On the first chunk of 2,500 frames at AL1 the floating-point OSD, given the
+bit-exact integer LLRs, has the same basis and winning score as the
+bit-exact OSD on every lost frame (240 and 216). Given the unquantized LLRs,
+its basis differs on 234 and 206 of them, because the 6-bit soft values and
+the rounding reorder positions of nearly equal reliability, and the sent
+word becomes a test word on 24 and 10 more frames.
+
+Winner among the CRC-consistent words
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The second pass checks the free bits of the overall minimum only. As an
+alternative we take the lowest score among the test words whose free bits
+match. Each flip changes the free-bit syndrome by a constant of its
+transform row, so the syndrome of every test word is one XOR away. The
+bit-exact model keeps this behind an option of ``attempt`` that is off by
+default, and the run chooses its threshold by the same rule.
+
+.. list-table:: Lowest CRC-consistent winner at its own largest threshold
+   :header-rows: 1
+
+   * - AL
+     - A
+     - OSD_THRESHOLD
+     - Recovered
+     - Fraction
+     - Design's fraction
+     - False alarms, 8 RNTIs
+   * - 1
+     - 40
+     - 4,096
+     - 1,078
+     - 0.522
+     - 0.521
+     - 10
+   * - 1
+     - 56
+     - 1,536
+     - 231
+     - 0.128
+     - 0.128
+     - 10
+   * - 2
+     - 40
+     - 11,520
+     - 321
+     - 0.154
+     - 0.154
+     - 10
+   * - 2
+     - 56
+     - 8,832
+     - 354
+     - 0.158
+     - 0.158
+     - 9
+   * - 4, 8, 16
+     - 40, 56
+     - as the design
+     - as the design
+     - as the design
+     - as the design
+     - 8 to 10
+
+It recovers 3 more frames at AL1 with 40 bits and the same elsewhere. The
+sent word is a test word but not the winner in only 11 lost frames in all,
+while the alternative gives noise a matching word far more often: at AL1
+with 56 bits and a threshold of 3,500 it has 11,008 false alarms per
+100,000 candidates against 2,511 for the design. We do not recommend it.
+
+The floor
+~~~~~~~~~
+
+The run also searches the floor with the threshold. Noise-only candidates
+carry less energy than a DCI at the same gain (the lowest total of a lost
+frame is 349 at AL1 with 40 bits, against a median of 264 for noise), so a
+floor between the two lets the threshold rise:
+
+.. list-table:: Settings with the floor searched as well
+   :header-rows: 1
+
+   * - AL
+     - A
+     - OSD_THRESHOLD
+     - OSD_FLOOR
+     - Recovered fraction
+     - False alarms, 8 RNTIs
+   * - 1
+     - 40
+     - 7,040
+     - 320
+     - 0.677
+     - 9
+   * - 1
+     - 56
+     - 65,472
+     - 288
+     - 0.819
+     - 2
+   * - 2
+     - 40
+     - 12,032
+     - 672
+     - 0.154
+     - 10
+   * - 2
+     - 56
+     - 9,088
+     - 624
+     - 0.159
+     - 10
+
+At AL4 and above the floor gains nothing. We keep the floor at 128, because
+a high floor protects only against empty CCEs, and it depends on the
+demapper's scaling, which is outside the block. A DCI sent to another RNTI
+has full energy, so there the threshold alone decides (see below). The floor
+of 128 rejects the all-zero candidate, whose score and total are both 0
 (R7), and candidates with almost no energy.
+
+DCIs for other RNTIs
+~~~~~~~~~~~~~~~~~~~~
+
+The requirement counts noise-only candidates. A DCI sent to another RNTI is
+a codeword, which comes closer to an accepted word than noise does.
+``make osd-other-rnti`` sends 5,000 such DCIs per pair at the pair's 10%
+point, tests each against eight other RNTIs, and reports at the settings of
+the last ``make osd-targets`` run. It took 150 s on 3 processes.
+
+.. list-table:: DCIs sent to another RNTI, 5,000 per pair, each tested against eight other RNTIs
+   :header-rows: 1
+
+   * - AL
+     - A
+     - List decoding passes
+     - OSD accepts, recommended settings
+     - OSD accepts, floor searched
+     - Lowest threshold that accepts one
+   * - 1
+     - 40
+     - 1
+     - 1
+     - 54
+     - 3,716
+   * - 1
+     - 56
+     - 0
+     - 0
+     - 142
+     - 2,405
+   * - 2
+     - 40
+     - 0
+     - 6
+     - 9
+     - 9,752
+   * - 2
+     - 56
+     - 0
+     - 1
+     - 1
+     - 8,365
+   * - 4
+     - 40
+     - 4
+     - 4
+     - 4
+     - 16,979
+   * - 4
+     - 56
+     - 1
+     - 2
+     - 2
+     - 14,255
+   * - 8
+     - 40
+     - 0
+     - 4
+     - 4
+     - 18,818
+   * - 8
+     - 56
+     - 1
+     - 3
+     - 3
+     - 16,680
+   * - 16
+     - 40
+     - 1
+     - 2
+     - 2
+     - 18,538
+   * - 16
+     - 56
+     - 3
+     - 6
+     - 6
+     - 16,836
+
+OSD at the recommended settings accepted 0 to 6 of 5,000 of these DCIs
+(up to 12 in 10,000), more than the noise-only limit and about as often as
+list decoding itself passed them (0 to 4). The searched floor would have
+accepted 54 and 142 at AL1, so we do not use it. Where OSD recovers little
+(AL4 and above, under 2% of the lost frames), software may prefer a
+threshold below the last column, or leave OSD off for those classes. The
+counts are too small to set a threshold from them.
 
 Not measured
 ------------
 
 - Duplicate removal, which changes flags only and has no fixed-point choice.
-- OSD at AL2 and AL8, DCI sizes other than 40 and 56 bits, and noise-only
-  candidates at other gains.
+- OSD at DCI sizes other than 40 and 56 bits, noise-only candidates at
+  other gains, and false alarms on DCIs sent to other RNTIs beyond the
+  checks of 2,000 to 4,000 frames given above.
+- False alarms of the floating-point OSD. Its recovery is taken at the
+  bit-exact threshold.
 - AL2 and AL8, DCI sizes other than 40 and 60 bits, and block error rates
   other than 1%.
 - The 12-bit metric saturation and the punctured and shortened values on

@@ -65,8 +65,9 @@ candidate and one status record through a 128-bit AXI4 master.
 - `doc/microarchitecture.rst`: units and the interfaces between them.
 - `doc/verification.rst`: testbench and vector files.
 - `doc/testplan.rst`: what each test covers and what is still planned.
-- `doc/quantization.rst`: fixed-point choices and their measured loss, and
-  the OSD threshold and floor.
+- `doc/quantization.rst`: fixed-point choices and their measured loss, the
+  OSD threshold and floor per class, and where the frames that list
+  decoding loses go.
 - `doc/coverage.rst` and `doc/formal.rst`: line and branch coverage, and
   what the proofs cover.
 - `doc/design_review.rst`: review findings and the test that covers each.
@@ -94,8 +95,8 @@ make lint test elab perf formal mutants
   `dv/mutants/table.tsv` recorded as killed or equivalent, and fails unless
   each still is.
 
-`make coverage`, `make accuracy`, `make osd-targets` and `make synth` run
-outside CI. Which tool runs each step, and its version, is in
+`make coverage`, `make accuracy`, `make osd-targets`, `make osd-other-rnti`
+and `make synth` run outside CI. Which tool runs each step, and its version, is in
 `tools/README.rst`. The Python model needs numpy, py3gpp, numba, galois and
 pytest, at the versions that `.ci/run` installs.
 
@@ -106,8 +107,8 @@ pytest, at the versions that `.ci/run` installs.
 | One candidate, N = 512, K = 164, decoder start to verdict | 1,100 cycles | 645 cycles | `make perf` |
 | Test plan job of 48 candidates, OSD enabled, budget 24,000, descriptor request to status response | 24,000 cycles | 22,438 cycles (16,789 with OSD disabled) | `make perf` |
 | Bit-exact against floating-point list-8 at 1% BLER (AL 1, 4, 16; 40 and 60 bits) | within 0.2 dB | 0.03 to 0.08 dB | `make accuracy` |
-| OSD false alarms on noise-only candidates, 100,000 per pair, AL 1, 4, 16, 40 and 56 bits | at most 1 in 10,000 | at most 8 in 100,000 (AL1, 56 bits, eight RNTIs), 0 elsewhere | `make osd-targets` |
-| Frames lost by list decoding that OSD recovers, at list decoding's 10% BLER | at least 20% | 21.7% at AL1 with 56 bits, 0% at the other five pairs | `make osd-targets` |
+| OSD false alarms on noise-only candidates with eight RNTIs, 100,000 per pair, AL 1, 4, 16, 40 and 56 bits | at most 1 in 10,000 | 8 to 10 in 100,000 at every pair, at the per-class settings | `make osd-targets` |
+| Frames lost by list decoding that OSD recovers, at list decoding's 10% BLER, at the per-class settings | at least 20% | AL1: 52.1% (40 bits), 12.8% (56 bits). AL4: 1.6%, 0.7%. AL16: 0.9%, 0.2% | `make osd-targets` |
 | Worst setup slack at 2,353 ps, slow corner, whole design, synthesis only | 0 ps or more | +30.6 ps with an ideal clock, +3 ps against the synthesis layout estimate (774,962 cells) | `make synth` |
 | Top-level tests against the model | all pass | 73 of 73 (67 in the simulator, 6 also in Verilator) | `make test` |
 | Line and branch coverage of `rtl/` | 90% each | not measured since the fast nodes and OSD landed (99.2% of lines and 97.5% of branches before) | `make coverage` |
@@ -121,15 +122,27 @@ no make target yet and have not been run.
 ## Known issues
 
 - OSD recovers at least a fifth of the frames that list decoding loses only
-  at AL1 with 56 bits (21.7%). It recovers none at AL1 with 40 bits, at AL4
-  and at AL16 (`make osd-targets`). At AL4 and AL16 the most reliable basis
-  positions already hold several wrong decisions at that SNR, which a single
-  flip cannot repair, and at AL1 one threshold cannot serve both sizes. Two
-  settings of the threshold were tried.
+  at AL1 with 40 bits (52.1%). The best figures elsewhere are 12.8% at AL1
+  with 56 bits, 1.6% and 0.7% at AL4 and 0.9% and 0.2% at AL16 with 40 and
+  56 bits (`make osd-targets`). At AL4 and AL16 at least 98% of the lost
+  frames have two or more wrong decisions among the basis positions, which
+  order 1 cannot repair, and a floating-point OSD does no better. At AL1
+  with 56 bits the sent word is the winner in 82% of the lost frames, but
+  the threshold must stay at 1,536 to hold the false-alarm limit with eight
+  RNTIs. The 21.7% reported before came from noise quantized with the gain
+  of the 40-bit point, and with the pair's own gain that threshold gives 21
+  false alarms in 100,000. Two attempts were made: a threshold per class, and the lowest
+  winner among the words whose free CRC bits match, which gains nothing.
 - OSD_THRESHOLD and OSD_FLOOR reset to 0, which accepts only an OSD winner
-  with score 0. Software programs the values that `doc/quantization.rst`
-  gives (1,664 and 128). At those values the AL1, 56-bit false-alarm count
-  (8 in 100,000 with eight RNTIs) is close to the limit of 10.
+  with score 0. Software programs the per-class values that
+  `doc/quantization.rst` gives. Each threshold is the largest within the
+  false-alarm limit, so the counts sit at 8 to 10 of the 10 allowed. The
+  classes of A at most 48 bits were measured at 40 bits only.
+- The false-alarm requirement covers noise-only candidates. DCIs sent to
+  another RNTI and tested against eight others were accepted by OSD at the
+  recommended settings in 0 to 6 of 5,000 per pair (`make osd-other-rnti`),
+  up to 12 times the noise-only limit and about as often as list decoding
+  itself passed them (0 to 4).
 - Timing is known only from synthesis (slow corner, ideal clock, estimated
   wires). Layout, hold timing and the equivalence check of a netlist have not
   been run.
