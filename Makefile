@@ -45,7 +45,7 @@ require = for tool in $(1); do command -v $$tool >/dev/null || \
 	{ echo "error: $$tool is not on PATH" >&2; exit 1; }; done
 
 .PHONY: all lint lint-verilator lint-slang elab test test-model test-units test-top perf accuracy \
-	osd-targets osd-other-rnti coverage formal $(addprefix unit-,$(UNITS))
+	osd-targets osd-targets-48 osd-other-rnti coverage formal $(addprefix unit-,$(UNITS))
 
 all: lint test elab
 
@@ -149,6 +149,12 @@ accuracy:
 # for a later --load.
 osd-targets:
 	@$(PYTHON) dv/model/osd_targets.py --processes 3 --save $(BUILD)/osd_targets.pkl
+
+# The same at A = 48, the densest size of the A <= 48 classes, at AL1 and AL2 where it sets the
+# threshold
+osd-targets-48:
+	@$(PYTHON) dv/model/osd_targets.py --processes 3 --levels 0 1 --sizes 48 --frames 5000 \
+		--save $(BUILD)/osd_targets_48.pkl
 
 # DCIs sent to other RNTIs at the settings of the last osd-targets run
 osd-other-rnti:

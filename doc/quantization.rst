@@ -247,7 +247,7 @@ must program them. The right threshold depends strongly on the code, so we
 give one per class of aggregation level and DCI size (A at most 48 bits, or
 49 to 56 bits):
 
-.. list-table:: Recommended OSD settings per class, from ``make osd-targets``
+.. list-table:: Recommended OSD settings per class
    :header-rows: 1
 
    * - AL
@@ -255,31 +255,68 @@ give one per class of aggregation level and DCI size (A at most 48 bits, or
      - OSD_THRESHOLD, A = 49 to 56
      - OSD_FLOOR
    * - 1
-     - 4,096
+     - 2,560
      - 1,536
      - 128
    * - 2
-     - 11,648
+     - 10,368
      - 8,832
      - 128
    * - 4
-     - 18,368
+     - 16,384
      - 16,384
      - 128
    * - 8
-     - 19,328
+     - 17,536
      - 17,536
      - 128
    * - 16
-     - 19,648
+     - 17,920
      - 17,920
      - 128
 
-Each threshold is the largest multiple of 64 that keeps its pair within one
-false alarm in 10,000 noise-only candidates with eight RNTIs tested. The
-classes were measured at A = 40 and A = 56 only. A 48-bit code is denser
-than a 40-bit one and gives more false alarms at the same threshold, so the
-A <= 48 values are not proven for A = 41 to 48.
+A threshold must hold the false-alarm limit for the densest code of its
+class, so each value is the largest multiple of 64 that keeps that code
+within one false alarm in 10,000 noise-only candidates with eight RNTIs
+tested. For 49 to 56 bits this is the 56-bit code (``make osd-targets``).
+For A <= 48 at AL1 and AL2 it is the 48-bit code (``make osd-targets-48``).
+At AL4 and above we did not run 48 bits and give the 56-bit value, which
+is safe for any shorter DCI, and there the choice changes the recovery of
+a 40-bit DCI by less than 0.1 point.
+
+The class boundary costs the 40-bit DCI at AL1 most of its recovery. On its
+own it would take 4,096 and recover 52.1% of its lost frames, but at 4,096
+the 48-bit code has several hundred false alarms per 100,000, and at the
+class value of 2,560 the 40-bit code recovers 2.0%. A threshold that falls
+with A inside the class, or a class boundary at 40 bits at AL1, would keep
+the 40-bit figure.
+
+.. list-table:: 48-bit DCIs, ``make osd-targets-48``, 100,000 noise-only candidates and 5,000 frames per pair
+   :header-rows: 1
+
+   * - AL
+     - Es/N0 (dB)
+     - OSD_THRESHOLD
+     - False alarms, 8 RNTIs
+     - Lost frames
+     - Recovered
+     - Fraction
+   * - 1
+     - 3.03
+     - 2,560
+     - 10
+     - 517
+     - 154
+     - 0.298
+   * - 2
+     - -1.09
+     - 10,368
+     - 10
+     - 533
+     - 97
+     - 0.182
+
+The 48-bit run took 347 s on 3 processes.
 
 Measurement
 ~~~~~~~~~~~
@@ -310,7 +347,7 @@ The seeds are named ``osd_targets/noise/AL/A/CHUNK`` and
 ``osd_targets/search/AL/A/ES_N0`` for the search. The floor is 128 in every
 figure below unless a table says otherwise.
 
-.. list-table:: Noise-only candidates at the recommended settings, 100,000 per pair
+.. list-table:: Noise-only candidates at each pair's own threshold, 100,000 per pair
    :header-rows: 1
 
    * - AL
@@ -391,7 +428,7 @@ figure below unless a table says otherwise.
      - 8
      - 3,096
 
-.. list-table:: Frames that list decoding loses at its 10% BLER, recovered by OSD at the recommended settings
+.. list-table:: Frames that list decoding loses at its 10% BLER, recovered by OSD at each pair's own threshold
    :header-rows: 1
 
    * - AL
@@ -472,8 +509,10 @@ figure below unless a table says otherwise.
      - 4
      - 0.002
 
-No lost frame was accepted with a wrong payload. The recovery target of one
-fifth is met at AL1 with 40 bits only. The false-alarm counts sit at 8 to
+These are each pair's own largest thresholds, as the run chooses them. No
+lost frame was accepted with a wrong payload. The recovery target of one
+fifth is met at AL1 with 40 bits only, and only at its own threshold, not
+at the class value (see above). The false-alarm counts sit at 8 to
 10 of the 10 allowed, because each threshold is the largest within the
 limit, so the margin is small for counts of this size.
 
@@ -490,7 +529,7 @@ For every lost frame the run compares the sent codeword with the 65 test
 words of the attempt (order 0 and the 64 single flips of the basis). The
 sent word is a test word exactly when at most one basis decision is wrong.
 
-.. list-table:: Lost frames by cause at the recommended settings
+.. list-table:: Lost frames by cause at each pair's own threshold
    :header-rows: 1
 
    * - AL
@@ -804,7 +843,8 @@ The requirement counts noise-only candidates. A DCI sent to another RNTI is
 a codeword, which comes closer to an accepted word than noise does.
 ``make osd-other-rnti`` sends 5,000 such DCIs per pair at the pair's 10%
 point, tests each against eight other RNTIs, and reports at the settings of
-the last ``make osd-targets`` run. It took 150 s on 3 processes.
+the last ``make osd-targets`` run, each pair's own threshold with the
+floor at 128, and the searched floor. It took 150 s on 3 processes.
 
 .. list-table:: DCIs sent to another RNTI, 5,000 per pair, each tested against eight other RNTIs
    :header-rows: 1
@@ -812,7 +852,7 @@ the last ``make osd-targets`` run. It took 150 s on 3 processes.
    * - AL
      - A
      - List decoding passes
-     - OSD accepts, recommended settings
+     - OSD accepts, pair's own threshold
      - OSD accepts, floor searched
      - Lowest threshold that accepts one
    * - 1
@@ -876,7 +916,7 @@ the last ``make osd-targets`` run. It took 150 s on 3 processes.
      - 6
      - 16,836
 
-OSD at the recommended settings accepted 0 to 6 of 5,000 of these DCIs
+OSD at each pair's own threshold accepted 0 to 6 of 5,000 of these DCIs
 (up to 12 in 10,000), more than the noise-only limit and about as often as
 list decoding itself passed them (0 to 4). The searched floor would have
 accepted 54 and 142 at AL1, so we do not use it. Where OSD recovers little
@@ -888,7 +928,8 @@ Not measured
 ------------
 
 - Duplicate removal, which changes flags only and has no fixed-point choice.
-- OSD at DCI sizes other than 40 and 56 bits, noise-only candidates at
+- OSD at DCI sizes other than 40 and 56 bits (and 48 bits at AL1 and
+  AL2), noise-only candidates at
   other gains, and false alarms on DCIs sent to other RNTIs beyond the
   checks of 2,000 to 4,000 frames given above.
 - False alarms of the floating-point OSD. Its recovery is taken at the

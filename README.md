@@ -107,8 +107,8 @@ pytest, at the versions that `.ci/run` installs.
 | One candidate, N = 512, K = 164, decoder start to verdict | 1,100 cycles | 645 cycles | `make perf` |
 | Test plan job of 48 candidates, OSD enabled, budget 24,000, descriptor request to status response | 24,000 cycles | 22,438 cycles (16,789 with OSD disabled) | `make perf` |
 | Bit-exact against floating-point list-8 at 1% BLER (AL 1, 4, 16; 40 and 60 bits) | within 0.2 dB | 0.03 to 0.08 dB | `make accuracy` |
-| OSD false alarms on noise-only candidates with eight RNTIs, 100,000 per pair, AL 1, 4, 16, 40 and 56 bits | at most 1 in 10,000 | 8 to 10 in 100,000 at every pair, at the per-class settings | `make osd-targets` |
-| Frames lost by list decoding that OSD recovers, at list decoding's 10% BLER, at the per-class settings | at least 20% | AL1: 52.1% (40 bits), 12.8% (56 bits). AL4: 1.6%, 0.7%. AL16: 0.9%, 0.2% | `make osd-targets` |
+| OSD false alarms on noise-only candidates with eight RNTIs, 100,000 per pair, AL 1, 4, 16, 40 and 56 bits | at most 1 in 10,000 | 8 to 10 in 100,000 at every pair, at its own threshold | `make osd-targets` |
+| Frames lost by list decoding that OSD recovers, at list decoding's 10% BLER, at each pair's own threshold | at least 20% | AL1: 52.1% (40 bits), 12.8% (56 bits). AL4: 1.6%, 0.7%. AL16: 0.9%, 0.2%. At the class threshold for A <= 48, AL1 with 40 bits falls to 2.0% | `make osd-targets`, `make osd-targets-48` |
 | Worst setup slack at 2,353 ps, slow corner, whole design, synthesis only | 0 ps or more | +30.6 ps with an ideal clock, +3 ps against the synthesis layout estimate (774,962 cells) | `make synth` |
 | Top-level tests against the model | all pass | 73 of 73 (67 in the simulator, 6 also in Verilator) | `make test` |
 | Line and branch coverage of `rtl/` | 90% each | not measured since the fast nodes and OSD landed (99.2% of lines and 97.5% of branches before) | `make coverage` |
@@ -122,7 +122,10 @@ no make target yet and have not been run.
 ## Known issues
 
 - OSD recovers at least a fifth of the frames that list decoding loses only
-  at AL1 with 40 bits (52.1%). The best figures elsewhere are 12.8% at AL1
+  at AL1 with 40 bits (52.1%), and only at that size's own threshold of
+  4,096. The class of A at most 48 bits must take 2,560, the largest that
+  holds the false-alarm limit at 48 bits, and there the 40-bit DCI recovers
+  2.0% (`make osd-targets-48`). The best figures elsewhere are 12.8% at AL1
   with 56 bits, 1.6% and 0.7% at AL4 and 0.9% and 0.2% at AL16 with 40 and
   56 bits (`make osd-targets`). At AL4 and AL16 at least 98% of the lost
   frames have two or more wrong decisions among the basis positions, which
@@ -131,16 +134,18 @@ no make target yet and have not been run.
   the threshold must stay at 1,536 to hold the false-alarm limit with eight
   RNTIs. The 21.7% reported before came from noise quantized with the gain
   of the 40-bit point, and with the pair's own gain that threshold gives 21
-  false alarms in 100,000. Two attempts were made: a threshold per class, and the lowest
-  winner among the words whose free CRC bits match, which gains nothing.
+  false alarms in 100,000. Two attempts were made: a threshold per class,
+  and the lowest winner among the words whose free CRC bits match, which
+  gains nothing.
 - OSD_THRESHOLD and OSD_FLOOR reset to 0, which accepts only an OSD winner
   with score 0. Software programs the per-class values that
   `doc/quantization.rst` gives. Each threshold is the largest within the
-  false-alarm limit, so the counts sit at 8 to 10 of the 10 allowed. The
-  classes of A at most 48 bits were measured at 40 bits only.
+  false-alarm limit, so the counts sit at 8 to 10 of the 10 allowed. At AL4
+  and above the A <= 48 classes take the 56-bit value, because 48 bits was
+  not run there.
 - The false-alarm requirement covers noise-only candidates. DCIs sent to
-  another RNTI and tested against eight others were accepted by OSD at the
-  recommended settings in 0 to 6 of 5,000 per pair (`make osd-other-rnti`),
+  another RNTI and tested against eight others were accepted by OSD at each
+  pair's own threshold in 0 to 6 of 5,000 per pair (`make osd-other-rnti`),
   up to 12 times the noise-only limit and about as often as list decoding
   itself passed them (0 to 4).
 - Timing is known only from synthesis (slow corner, ideal clock, estimated
