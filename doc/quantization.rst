@@ -718,12 +718,10 @@ its own total, with the bit-exact total against the floor. This OSD recovers
 a fifth at no pair where the bit-exact OSD does not, so the misses are not
 a defect of the design. The small gap at AL1 and AL2 (up to 3.4 points of
 test-word hits at AL1 with 56 bits) comes from the quantized weights alone.
-On the first chunk of 2,500 frames at AL1 the floating-point OSD, given the
-bit-exact integer LLRs, has the same basis and winning score as the
-bit-exact OSD on every lost frame (240 and 216). Given the unquantized LLRs,
-its basis differs on 234 and 206 of them, because the 6-bit soft values and
-the rounding reorder positions of nearly equal reliability, and the sent
-word becomes a test word on 24 and 10 more frames.
+Given the same integer LLRs, the two OSDs have the same sort, basis and
+scores (a self-test in ``make test-model``), so nothing in the algorithm
+differs. The unquantized LLRs order positions of nearly equal reliability
+differently from the 6-bit soft values, which can change the basis.
 
 Winner among the CRC-consistent words
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -929,9 +927,8 @@ Not measured
 
 - Duplicate removal, which changes flags only and has no fixed-point choice.
 - OSD at DCI sizes other than 40 and 56 bits (and 48 bits at AL1 and
-  AL2), noise-only candidates at
-  other gains, and false alarms on DCIs sent to other RNTIs beyond the
-  checks of 2,000 to 4,000 frames given above.
+  AL2), noise-only candidates at other gains, and false alarms on DCIs sent
+  to other RNTIs beyond the 5,000 per pair given above.
 - False alarms of the floating-point OSD. Its recovery is taken at the
   bit-exact threshold.
 - AL2 and AL8, DCI sizes other than 40 and 60 bits, and block error rates
