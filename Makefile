@@ -144,9 +144,9 @@ accuracy:
 
 # OSD TARGETS
 # False alarms on noise-only candidates and recovery of the frames that list decoding loses at
-# 10% BLER at every level, with the threshold and floor of each pair chosen from the same run,
-# where the lost frames go, and the floating-point OSD on the same frames. It keeps the trials
-# for a later --load.
+# 10% BLER at every level, with each pair's threshold chosen from the same run at its class's
+# floor, the recovery and false alarms at the reset values by class, where the lost frames go,
+# and the floating-point OSD on the same frames. It keeps the trials for a later --load.
 osd-targets:
 	@$(PYTHON) dv/model/osd_targets.py --processes 3 --save $(BUILD)/osd_targets.pkl
 

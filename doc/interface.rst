@@ -196,16 +196,6 @@ value.
      - RO
      - 0
      - [3:0] error code, [31:16] ring index of the offending descriptor
-   * - 0x034
-     - ``OSD_THRESHOLD``
-     - RW
-     - 0
-     - [15:0] acceptance fraction, unsigned 0.16
-   * - 0x038
-     - ``OSD_FLOOR``
-     - RW
-     - 0
-     - [19:0] minimum total magnitude
    * - 0x040
      - ``CNT_JOBS``
      - RO
@@ -241,8 +231,103 @@ value.
      - RO
      - 0
      - candidates passed by OSD
+   * - 0x080 + 8c
+     - ``OSD_THRESHOLD[c]``
+     - RW
+     - see below
+     - [15:0] acceptance fraction of class c, unsigned 0.16
+   * - 0x084 + 8c
+     - ``OSD_FLOOR[c]``
+     - RW
+     - see below
+     - [19:0] minimum total magnitude of class c
 
 Counters are 32 bits, wrap, and are cleared only by reset.
+
+OSD acceptance
+~~~~~~~~~~~~~~
+
+The OSD accepts or rejects its winner with the threshold and floor of the
+candidate's code class (acceptance rule in ``doc/decoder.rst``). The class,
+0 to 9, depends only on the aggregation level and the DCI size A:
+
+.. code-block:: text
+
+   c = 2 * log2(AL) + (A > 48 ? 1 : 0)
+
+.. list-table:: OSD acceptance table and reset values
+   :header-rows: 1
+
+   * - Class
+     - AL
+     - A
+     - ``OSD_THRESHOLD[c]`` offset
+     - ``OSD_FLOOR[c]`` offset
+     - Reset threshold
+     - Reset floor
+   * - 0
+     - 1
+     - 1 to 48
+     - 0x080
+     - 0x084
+     - 3,500
+     - 128
+   * - 1
+     - 1
+     - 49 to 56
+     - 0x088
+     - 0x08C
+     - 1,664
+     - 128
+   * - 2, 3
+     - 2
+     - 1 to 48, 49 to 56
+     - 0x090, 0x098
+     - 0x094, 0x09C
+     - 1,664
+     - 128
+   * - 4, 5
+     - 4
+     - 1 to 48, 49 to 56
+     - 0x0A0, 0x0A8
+     - 0x0A4, 0x0AC
+     - 1,664
+     - 128
+   * - 6, 7
+     - 8
+     - 1 to 48, 49 to 56
+     - 0x0B0, 0x0B8
+     - 0x0B4, 0x0BC
+     - 1,664
+     - 128
+   * - 8, 9
+     - 16
+     - 1 to 48, 49 to 56
+     - 0x0C0, 0x0C8
+     - 0x0C4, 0x0CC
+     - 1,664
+     - 128
+
+The reset values are the settings that the OSD target run recommends, so a
+block whose software never writes the table accepts OSD winners at the
+false-alarm target.
+
+An attempt takes its class's threshold and floor once, a few cycles after it
+starts, when its code parameters arrive from the OSD table store, and uses
+them for every RNTI of the attempt. A write therefore takes effect as
+follows:
+
+- A write whose B response came before software posted the job applies to
+  every attempt of that job.
+- A write that lands while an attempt of its class is running applies
+  either to that attempt or from the next attempt of the class on.
+- Threshold and floor are separate registers, so an attempt that starts
+  while software is between the two writes can take the new threshold with
+  the old floor.
+- An attempt never changes its threshold or floor once it has taken them.
+
+Software that needs exact settings for a job writes the table while
+``STATUS.IDLE`` is set, or before it posts the job.
 
 Ring indices run modulo ``2**RING_SIZE``, so the ring is empty when
 ``RING_HEAD`` equals ``RING_TAIL`` and software may post at most
@@ -678,7 +763,8 @@ Ordering
   MALFORMED job keeps its header code and is not counted as MALFORMED). A
   job already in write-back completes as it was. A descriptor read in flight
   is completed and bound first. Which candidates are ABORTED depends on
-  timing.
+  timing, and the rules for a job in OSD or duplicate removal are given
+  below.
 - Every write of ``CTRL`` with ``wstrb[0]`` set also writes ``ENABLE``.
   Software writes 0x3 to abort and keep fetching, and 0x2 to abort and stop
   fetching. Like any write of ``ENABLE`` = 1, 0x3 also clears ``HALTED``.
@@ -690,6 +776,74 @@ Ordering
   descriptors are posted but not fetched because ``ENABLE`` was clear. It
   may fetch the first of them before the abort takes effect, and that job
   then ends ABORTED.
+
+Abort during OSD and duplicate removal
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An abort takes effect in the cycle after its ``CTRL`` write takes effect.
+What it leaves of a job depends only on which outcomes were final at that
+point. INVALID outcomes are final from the header check, and UNDERRUN
+outcomes when the occasion ends. A member's FAIL or PASS is final when its
+decode's list decoding ends, except for a member that failed with a mask
+that meets ``osd_rnti_mask`` in an eligible decode. That member's outcome is
+final when the decode's OSD attempt has reported or the budget has skipped
+it.
+
+For a job that the abort ends:
+
+- An OSD attempt in flight is abandoned and reports nothing. Its eligible
+  failed members get ABORTED records, and so do those of every decode still
+  queued for OSD. Other members of the same decodes keep their list records,
+  and a member of a skipped decode keeps its FAIL record with
+  ``osd_skipped``.
+- The abandoned attempt counts once in the status record's OSD attempts and
+  in ``CNT_OSD_ATTEMPTS``, because it was started, and adds no OSD pass.
+  Queued decodes count in neither.
+- The job keeps its table store entries, as it keeps its bank and result
+  half, until its status write response. An abandoned attempt's table read
+  stops there. Every job builds the tables of its own pairs before its
+  first attempt reads one, so no later job reads a table of the aborted job.
+- Duplicate removal runs over the job's records as for any job, and ABORTED
+  records take no part in it. The status record counts the records as
+  written: PASS records, OSD passes and duplicates removed.
+
+An abort that meets duplicate removal, that is, after every outcome of the
+job is final but before the job is handed to write-back, still ends the job.
+The walk finishes, so every record is the one the job would have written
+without the abort, and only the status record's completion becomes ABORTED.
+A job in write-back completes as it was.
+
+.. list-table:: What an abort or reset leaves of a job past its occasion
+   :header-rows: 1
+
+   * - Event
+     - Records
+     - Status
+     - OSD attempt and table entry
+   * - abort before the last outcome is final
+     - final outcomes kept, the others ABORTED, duplicates removed among the
+       kept PASS records
+     - ABORTED, the attempt in flight counted
+     - attempt abandoned, entry held to the status response
+   * - abort in duplicate removal
+     - as without the abort
+     - ABORTED, counts as without the abort
+     - no attempt left, entry held to the status response
+   * - abort in write-back
+     - as without the abort
+     - as without the abort
+     - as without the abort
+   * - reset
+     - none written
+     - none written
+     - attempt cleared, entry contents never read again
+
+Duplicate removal compares the records of one job only. No record of an
+earlier job, whether complete, aborted or lost to a reset, can mark a record
+of a later job, so the filter's key table holds no key of an earlier job
+when the next job's first outcome arrives. A descriptor posted after the
+abort's write response is fetched and decoded as usual, and its OSD
+attempts and duplicate removal are those of a job with no abort before it.
 
 Reset
 -----
@@ -705,3 +859,12 @@ with the block's state. A response that arrives after the release for a
 request made before it would be taken for new traffic on the single ID, so
 the integration must reset or drain those paths together with the block.
 After a reset the stream is dropped up to the next first beat.
+
+A reset during an OSD attempt or during duplicate removal loses the job like
+any other held job. No record and no status of it is written, the head is 0
+after the reset, and the counters restart from 0. The attempt and the
+filter's key table are cleared with the rest of the state. The table store
+keeps its SRAM contents through a reset, and an entry whose write was cut is
+undefined, but no job reads a table that it did not build itself, so nothing
+written before the reset is used. The first job fetched after the reset runs
+as it would after the first reset.

@@ -241,11 +241,14 @@ OSD
 ---
 
 The OSD accepts its winner for an RNTI when the free CRC bits match,
-``score * 65536 <= OSD_THRESHOLD * total`` and ``total >= OSD_FLOOR``. Both
-registers reset to 0, which accepts only a winner with score 0, so software
-must program them. The right threshold depends strongly on the code, so we
-give one per class of aggregation level and DCI size (A at most 48 bits, or
-49 to 56 bits):
+``score * 65536 <= OSD_THRESHOLD[c] * total`` and ``total >= OSD_FLOOR[c]``,
+where c is the class of the code, ``2 * log2(AL) + (A > 48 ? 1 : 0)``. Each
+class has its own pair of registers. They still reset to the settings of an
+earlier run (3,500 for class 0, 1,664 for every other class, floor 128),
+from one table of the RTL package (``OsdAcceptReset``), of the model
+(``RESET_ACCEPT``) and of the register header (``RWB_OSD_ACCEPT_RESET``).
+The right threshold depends strongly on the code, and we recommend one per
+class:
 
 .. list-table:: Recommended OSD settings per class
    :header-rows: 1

@@ -19,21 +19,24 @@ a key says otherwise, and ``#`` starts a comment.
 
 ``setup.txt``
    One ``key value`` pair per line, values in decimal. Register settings:
-   ``ring_base`` (hex), ``ring_size``, ``stream_timeout``, ``osd_threshold``,
-   ``osd_floor``, ``irq_enable`` (hex), ``tail`` (the ring tail to post, after
-   enabling). Bus model settings: ``mem_latency_min``, ``mem_latency_max``,
+   ``ring_base`` (hex), ``ring_size``, ``stream_timeout``, ``irq_enable``
+   (hex), ``tail`` (the ring tail to post, after enabling). Bus model settings: ``mem_latency_min``, ``mem_latency_max``,
    ``ar_stall``, ``aw_stall``, ``w_stall``, ``b_stall``, ``r_stall``,
    ``stream_stall`` (percent of cycles a ready or valid is held low),
    ``watchdog`` (cycles). Unknown keys are an error. A ``tail`` of 0 posts
    nothing, so that events can arm errors before the first fetch.
 
-   Three keys are optional and written only by the tests that need them.
+   The other keys are optional and written only by the tests that need them.
    ``register_setup 0`` stops the testbench from writing the register
    setup after the first reset and after a ``reset`` step, so that the
    events can read reset values and write every register themselves.
    ``abortable_jobs`` and ``aborted_jobs`` (hex, bit i for ring index i)
    turn on the abort rules described below. A job in ``aborted_jobs`` must
    end ABORTED, and ``aborted_jobs`` is a subset of ``abortable_jobs``.
+   ``osd_threshold`` and ``osd_floor`` write ``OSD_THRESHOLD[c]`` and
+   ``OSD_FLOOR[c]`` of every class c, and then ``osd_threshold_C`` and
+   ``osd_floor_C`` (C = 0 to 9) write class C alone. An OSD register
+   without a key keeps its reset value.
 
 ``memory.hex``
    The memory image before the run: ``ADDR DATA`` per line, ADDR a 16-byte
@@ -77,9 +80,13 @@ a key says otherwise, and ``#`` starts a comment.
    whose decode may or may not get its OSD attempt within the budget carries
    two more fields, ``OTHER GROUP``: the line of the skipped form and the
    decode's group number. The line must equal DATA or OTHER under MASK, and
-   every line of one group must take the same form. The status record's
-   passes, OSD attempts and OSD passes of such a job are masked out, and so
-   are ``CNT_PASSES``, ``CNT_OSD_ATTEMPTS`` and ``CNT_OSD_PASSES``.
+   every line of one group must take the same form. The model applies
+   duplicate removal to each form, with the other decodes as given, and
+   refuses a scenario where a record outside the decode changes with the
+   decode's form. The status record's passes, OSD attempts and OSD passes of
+   such a job are masked out, and so are ``CNT_PASSES``,
+   ``CNT_OSD_ATTEMPTS`` and ``CNT_OSD_PASSES``. Its duplicates removed are
+   masked too where the form decides whether a record is removed.
 
 ``expect_regs.txt``
    ``OFFSET VALUE MASK`` per line, read and compared at the end of the run.
@@ -106,13 +113,25 @@ the testbench compares it with the PASS records found in memory. Every other
 job is compared line by line as usual, so a job that follows an abort shows
 whether the stream was dropped up to the next ``tuser`` beat.
 
+A scenario may instead hold a job at a known point of its decode, and then
+the model writes its exact records. The testbench places the abort or reset
+by ``wait_stream`` on the job's last beat and ``wait_cycles``, and the model
+is told where that lands: in the job's n-th OSD attempt, which must be long
+enough to cover the spread of the list decodes before it, or after every
+outcome is final and before write-back. Every decode after the attempt's
+own must consist of failed members that OSD would take, because such a
+member is ABORTED whether its list decode or its place in the OSD queue
+meets the abort. An abort there gives the records of the interface
+specification's abort rules, and a reset leaves every line of the job at its
+fill. The scenario says how the point was chosen.
+
 The model predicts results from the order of beats and events alone. A
 scenario keeps every ``gap`` inside an occasion either below half of
 ``STREAM_TIMEOUT`` or above twice it, never resets while a job could be
 completing, and posts a tail only after the errors and memory writes that the
-fetch must see. The one exception is a reset during write-back, placed by
-``wait_writes`` and ``wait_answers`` on the first job to write its records.
-That job's record and status lines are left out of ``expect.hex``, and every
+fetch must see. The exceptions are the held jobs above and a reset during
+write-back, which is placed by ``wait_writes`` and ``wait_answers`` on the
+first job to write its records. That job's record and status lines are left out of ``expect.hex``, and every
 later job is compared in full. At each ``reset`` step the testbench prints
 the writes and reads open in the memory model and fails the test when fewer
 are open than the preceding wait steps asked for, so a reset that misses its

@@ -18,9 +18,9 @@ from rwb_model.job import select_member  # noqa: E402
 from rwb_model.layout import PASS  # noqa: E402
 from rwb_model.construct import REPETITION  # noqa: E402
 from rwb_model.encode import crc_attached, polar_input, polar_transform  # noqa: E402
-from rwb_model.osd import (DEFAULT_FLOOR, DEFAULT_THRESHOLD, THRESHOLD_ONE,  # noqa: E402
+from rwb_model.osd import (ACCEPT_CLASSES, DEFAULT_FLOOR, RESET_ACCEPT, THRESHOLD_ONE,  # noqa: E402
                            build_osd_code, column_products, consistent_winner, crc_constant,
-                           find_basis, free_syndromes, score_attempt)
+                           find_basis, free_syndromes, osd_class, score_attempt)
 from rwb_model.osd_float import build_float_code, order1, recover_llr  # noqa: E402
 from rwb_model.crc import rnti_mask_word  # noqa: E402
 from rwb_model.rate_recovery import recover_fixed  # noqa: E402
@@ -234,7 +234,7 @@ def other_chunk(task):
     return (al_log2, size), chunk, list_pass, needs, totals
 
 
-def report_other(points, noise, frames, args):
+def report_other(points, noise, frames, settings, args):
     tasks = [(key[0], key[1], points[key], chunk, CHUNK) for key in sorted(frames)
              for chunk in range(-(-args.other // CHUNK))]
     parts = {}
@@ -248,10 +248,10 @@ def report_other(points, noise, frames, args):
     for key in sorted(parts):
         list_pass, needs, totals = (np.concatenate([part[i] for part in parts[key]])
                                     for i in range(3))
-        threshold = largest_threshold(noise[key], args.floor, RNTIS)
-        searched, floor, _ = best_setting(noise[key], frames[key][1])
-        accepted = np.sum((needs <= threshold) & (totals >= args.floor))
-        accepted_searched = np.sum((needs <= searched) & (totals >= floor))
+        threshold, floor, _ = settings[key]["design"]
+        searched, searched_floor, _ = settings[key]["floor search"]
+        accepted = np.sum((needs <= threshold) & (totals >= floor))
+        accepted_searched = np.sum((needs <= searched) & (totals >= searched_floor))
         print(f"{label(key)} {list_pass.size:6d}  {int(list_pass.sum()):11d}  "
               f"{int(accepted):33d}  {int(accepted_searched):23d}  {needs.min():11.0f}")
 
@@ -499,57 +499,89 @@ def report_float(frames, settings):
             + f"  {wrong[0]:.1f} {wrong[1]:.1f}")
 
 
-def report_sweep(noise, frames, floor):
-    print(f"threshold at floor {floor}, recovered fraction by pair, then false alarms with "
+def report_sweep(noise, frames, floors):
+    print(f"threshold at each pair's floor, recovered fraction by pair, then false alarms with "
           f"{RNTIS} RNTIs by pair, design then CRC-consistent")
     for candidate in list(range(0, 8001, 500)) + [10000, 12000, 16000]:
         line = []
         for consistent in (False, True):
-            fractions = [recovered(frames[key][1], candidate, floor, consistent=consistent)
+            fractions = [recovered(frames[key][1], candidate, floors[key], consistent=consistent)
                          / max(len(frames[key][1]), 1) for key in sorted(frames)]
-            alarms = [false_alarms(noise[key], candidate, floor, RNTIS, consistent)
+            alarms = [false_alarms(noise[key], candidate, floors[key], RNTIS, consistent)
                       for key in sorted(noise)]
             line.append(" ".join(f"{f:.3f}" for f in fractions) + "  "
                         + " ".join(str(a) for a in alarms))
         print(f"{candidate:6d}  " + "  |  ".join(line))
 
 
-def report(points, noise, frames, args):
-    settings = {}
+def choose_settings(noise, frames, args):
+    """Per pair the threshold and floor of the design's OSD, of the CRC-consistent winner and with
+    the floor searched. The floor is the class's reset floor unless given."""
+    floors, settings = {}, {}
     for key in sorted(frames):
         lost = frames[key][1]
-        if args.threshold is not None:
-            fixed = (args.threshold, args.floor, recovered(lost, args.threshold, args.floor))
-            alt = (args.threshold, args.floor,
-                   recovered(lost, args.threshold, args.floor, consistent=True))
+        reset_threshold, reset_floor = RESET_ACCEPT[osd_class(*key)]
+        floor = floors[key] = reset_floor if args.floor is None else args.floor
+        if args.reset_values or args.threshold is not None:
+            threshold = reset_threshold if args.reset_values else args.threshold
+            fixed = (threshold, floor, recovered(lost, threshold, floor))
+            alt = (threshold, floor, recovered(lost, threshold, floor, consistent=True))
         else:
-            fixed = best_setting(noise[key], lost, floors=[args.floor])
-            alt = best_setting(noise[key], lost, consistent=True, floors=[args.floor])
+            fixed = best_setting(noise[key], lost, floors=[floor])
+            alt = best_setting(noise[key], lost, consistent=True, floors=[floor])
         settings[key] = {"design": fixed, "consistent": alt,
                          "floor search": best_setting(noise[key], lost)}
+    return floors, settings
+
+
+def report_reset(noise, frames, floors, settings):
+    print(f"by class: the largest threshold within the false-alarm limit with 1 and with {RNTIS} "
+          "RNTIs at the pair's floor, the setting reported below, and the reset values with "
+          f"their recovered fraction and false alarms ({RNTIS} RNTIs)")
+    print(f"class  AL  A    1 RNTI  {RNTIS} RNTIs  reported  floor  reset threshold  reset floor  "
+          "recovered  alarms")
+    for key in sorted(frames, key=lambda pair: osd_class(*pair)):
+        c = osd_class(*key)
+        lost = frames[key][1]
+        threshold, floor = RESET_ACCEPT[c]
+        print(f"{c:5d}  {label(key)}  {largest_threshold(noise[key], floors[key], 1):6d}  "
+              f"{largest_threshold(noise[key], floors[key], RNTIS):7d}  "
+              f"{settings[key]['design'][0]:8d}  {settings[key]['design'][1]:5d}  "
+              f"{threshold:15d}  {floor:11d}  "
+              f"{recovered(lost, threshold, floor) / max(len(lost), 1):9.3f}  "
+              f"{false_alarms(noise[key], threshold, floor, RNTIS):6d}")
+    measured = {osd_class(*key) for key in frames}
+    print("classes not measured: " + (", ".join(str(c) for c in range(ACCEPT_CLASSES)
+                                                if c not in measured) or "none"))
+
+
+def report(points, noise, frames, floors, settings):
     print("osd targets: seeds named osd_targets/noise/AL/A/CHUNK and "
           f"osd_targets/frames/AL/A/CHUNK, {CHUNK} trials per chunk")
+    report_reset(noise, frames, floors, settings)
     report_noise(points, noise, settings)
     report_settings(frames, settings)
     report_floor_search(noise, frames, settings)
     report_classes(frames, settings)
     report_float(frames, settings)
-    report_sweep(noise, frames, args.floor)
+    report_sweep(noise, frames, floors)
 
+    # recovery is required of the 40- and 56-bit codes only, false alarms of every pair
     misses = 0
     alarm_misses = 0
+    required = 0
     for key in sorted(frames):
-        if key[0] not in REQUIRED_LEVELS:
-            continue
         threshold, floor, saved = settings[key]["design"]
-        misses += int(saved < RECOVERY_TARGET * len(frames[key][1]))
         alarm_misses += int(false_alarms(noise[key], threshold, floor, RNTIS)
                             > FALSE_ALARM_LIMIT * len(noise[key][1]))
+        if key[0] in REQUIRED_LEVELS and key[1] in SIZES:
+            required += 1
+            misses += int(saved < RECOVERY_TARGET * len(frames[key][1]))
     if alarm_misses:
         print(f"target missed: false alarms with {RNTIS} RNTIs at {alarm_misses} pairs")
     if misses:
-        print(f"target missed: recovery below {RECOVERY_TARGET} for {misses} of "
-              f"{2 * len(REQUIRED_LEVELS)} required size and level pairs")
+        print(f"target missed: recovery below {RECOVERY_TARGET} for {misses} of {required} "
+              "required size and level pairs")
 
 
 def main():
@@ -560,8 +592,11 @@ def main():
     parser.add_argument("--sizes", type=int, nargs="+", default=SIZES, help="DCI sizes")
     parser.add_argument("--processes", type=int, default=3)
     parser.add_argument("--threshold", type=int, default=None,
-                        help="report at this threshold and --floor instead of each pair's best")
-    parser.add_argument("--floor", type=int, default=DEFAULT_FLOOR)
+                        help="report every pair at this threshold instead of its best")
+    parser.add_argument("--reset-values", action="store_true",
+                        help="report every pair at its class's reset threshold")
+    parser.add_argument("--floor", type=int, default=None,
+                        help="floor of every pair, by default its class's reset floor")
     parser.add_argument("--other", type=int, default=0,
                         help="only check this many DCIs sent to other RNTIs per pair")
     parser.add_argument("--save", help="keep the trial data in this file")
@@ -577,11 +612,11 @@ def main():
             os.makedirs(os.path.dirname(os.path.abspath(args.save)), exist_ok=True)
             with open(args.save, "wb") as handle:
                 pickle.dump((points, noise, frames), handle)
+    floors, settings = choose_settings(noise, frames, args)
     if args.other:
-        report_other(points, noise, frames, args)
+        report_other(points, noise, frames, settings, args)
     else:
-        report(points, noise, frames, args)
-    print(f"note: the model's defaults are threshold {DEFAULT_THRESHOLD}, floor {DEFAULT_FLOOR}")
+        report(points, noise, frames, floors, settings)
     print(f"run time {time.time() - start:.0f} s on {args.processes} processes")
 
 

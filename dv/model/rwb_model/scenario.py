@@ -5,7 +5,7 @@ from .channel import Occasion, named_rng
 from .construct import CCE_VALUES, build_code, info_size, rate_matched_size
 from .layout import (DESCRIPTOR_BYTES, OUTCOME_NAMES, RECORD_BYTES, CandidateEntry, Descriptor, Record,
                      Status)
-from .vectors import STATUS_CYCLES_MASK, STATUS_OSD_MASK
+from .vectors import STATUS_CYCLES_MASK, STATUS_OSD_DUPLICATES_MASK, STATUS_OSD_MASK
 
 RING_BASE = 0x0010_0000
 RESULT_BASE = 0x0200_0000
@@ -16,7 +16,7 @@ FULL_MASK = bytes([0xFF] * 16)
 OSD_COUNTERS = [COUNTERS["passes"], COUNTERS["osd_attempts"], COUNTERS["osd_passes"]]
 
 DEFAULT_SETUP = {
-    "ring_base": RING_BASE, "ring_size": 4, "stream_timeout": 0, "osd_threshold": 0, "osd_floor": 0,
+    "ring_base": RING_BASE, "ring_size": 4, "stream_timeout": 0,
     "irq_enable": 0xF, "tail": 0, "mem_latency_min": 2, "mem_latency_max": 24, "ar_stall": 20,
     "aw_stall": 20, "w_stall": 20, "b_stall": 20, "r_stall": 20, "stream_stall": 20, "watchdog": 0,
 }
@@ -161,6 +161,8 @@ class Scenario:
             mask = STATUS_CYCLES_MASK if addr in self.status_areas else FULL_MASK
             if addr in model.loose_status:
                 mask = STATUS_OSD_MASK
+            if addr in model.loose_duplicates:
+                mask = STATUS_OSD_DUPLICATES_MASK
             if addr in model.alternatives:
                 lines.append((addr, data, mask) + model.alternatives[addr])
             else:

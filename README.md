@@ -51,8 +51,10 @@ candidate and one status record through a 128-bit AXI4 master.
 - Order-1 OSD for failed candidates of up to 56 bits: stable counting sort
   of the reliabilities, basis by a 64 x 64 GF(2) transform at one column per
   cycle, 65 scores in parallel over the transmitted positions, free CRC bits,
-  threshold and floor. Attempts overlap list decoding and are admitted by the
-  job's cycle budget, counted from the first stream beat.
+  and a threshold and floor for each of ten code classes (aggregation level
+  and size), reset to the recommended settings. Attempts overlap list
+  decoding and are admitted by the job's cycle budget, counted from the
+  first stream beat.
 - Duplicate removal of a DCI found at two levels on overlapping CCEs.
 - Result writer with several INCR bursts outstanding, never across 4 KiB.
 
@@ -110,10 +112,10 @@ pytest, at the versions that `.ci/run` installs.
 | OSD false alarms on noise-only candidates with eight RNTIs, 100,000 per pair, AL 1, 4, 16, 40 and 56 bits | at most 1 in 10,000 | 8 to 10 in 100,000 at every pair, at its own threshold | `make osd-targets` |
 | Frames lost by list decoding that OSD recovers, at list decoding's 10% BLER, at each pair's own threshold | at least 20% | AL1: 52.1% (40 bits), 12.8% (56 bits). AL4: 1.6%, 0.7%. AL16: 0.9%, 0.2%. At the class threshold for A <= 48, AL1 with 40 bits falls to 2.0% | `make osd-targets`, `make osd-targets-48` |
 | Worst setup slack at 2,353 ps, slow corner, whole design, synthesis only | 0 ps or more | +30.6 ps with an ideal clock, +3 ps against the synthesis layout estimate (774,962 cells) | `make synth` |
-| Top-level tests against the model | all pass | 73 of 73 (67 in the simulator, 6 also in Verilator) | `make test` |
+| Top-level tests against the model | all pass | 82 of 82 (75 in the simulator, 7 also in Verilator) | `make test-top` |
 | Line and branch coverage of `rtl/` | 90% each | not measured since the fast nodes and OSD landed (99.2% of lines and 97.5% of branches before) | `make coverage` |
 | Formal proofs (6 units, 8 proofs and their cover runs) | all pass | all pass | `make formal` |
-| Mutants | each killed or proved equivalent, at most 2 waived | 42 rows: 35 killed, 4 proved equivalent by eqy, 2 waived (M013, M048), 1 open (M045) | `make mutants` |
+| Mutants | each killed or proved equivalent, at most 2 waived | 42 rows: 35 killed, 5 proved equivalent (4 by eqy, M045 by a lemma under the scheduler's order), 2 waived (M013, M048) | `make mutants` |
 
 The accuracy figures, the node sizes and the OSD settings are in
 `doc/quantization.rst`. Layout and the equivalence check of a netlist have
@@ -137,12 +139,9 @@ no make target yet and have not been run.
   false alarms in 100,000. Two attempts were made: a threshold per class,
   and the lowest winner among the words whose free CRC bits match, which
   gains nothing.
-- OSD_THRESHOLD and OSD_FLOOR reset to 0, which accepts only an OSD winner
-  with score 0. Software programs the per-class values that
-  `doc/quantization.rst` gives. Each threshold is the largest within the
-  false-alarm limit, so the counts sit at 8 to 10 of the 10 allowed. At AL4
-  and above the A <= 48 classes take the 56-bit value, because 48 bits was
-  not run there.
+- The OSD acceptance registers still reset to the settings of an earlier
+  target run (3,500 for AL1 up to 48 bits, 1,664 for every other class,
+  floor 128), not to the per-pair settings of `doc/quantization.rst`.
 - The false-alarm requirement covers noise-only candidates. DCIs sent to
   another RNTI and tested against eight others were accepted by OSD at each
   pair's own threshold in 0 to 6 of 5,000 per pair (`make osd-other-rnti`),
@@ -156,9 +155,13 @@ no make target yet and have not been run.
   invariant is proved only for the first pass, at four message rows.
 - For a budget between 0 and one that fits every attempt, the model gives
   both forms of each OSD-eligible record and the testbench accepts either,
-  because which attempts fit depends on timing. The model applies duplicate
-  removal to the attempted form only, and has no rule for an abort that
-  meets an OSD attempt or duplicate removal, so no test combines these.
+  because which attempts fit depends on timing. Duplicate removal is applied
+  to each form, but a scenario where one decode's form changes another
+  decode's duplicate flag cannot be written and the model refuses it. Where
+  the form decides the job's duplicate count, that count is not compared.
+  In `dup_list_and_osd` the list pass also has the higher confidence, as
+  every list pass does against an OSD pass unless its confidence is 0, so
+  no test tells the list-before-OSD rule from the confidence rule.
 - The noise-only and all-zero false-alarm counts no longer tell a
   selection key that ranks dead paths last (design review R13) from the
   specified one, because with fast nodes both give no false pass. The decode
@@ -175,8 +178,16 @@ no make target yet and have not been run.
   model checks puncturing, shortening and pre-freezing against its own
   reading of TS 38.212 section 5.4.1.1, and the full encode chain against
   py3gpp only at AL8 and AL16.
-- Abort is checked by properties, not against exact records, because which
-  candidates end ABORTED depends on timing.
+- Abort in the stream and in list decoding (`abort`, `abort_decoding`) is
+  checked by properties, not against exact records, because which candidates
+  end ABORTED depends on timing. The exact abort and reset cases in an OSD
+  attempt and in duplicate removal are placed by a cycle count after the
+  job's last beat. In the OSD cases the event falls about 1,700 cycles
+  after the list verdict and 2,300 cycles before the attempt's end, as
+  measured on the present RTL. The duplicate-removal cases rest on a distance measured on the
+  present RTL, and records and status come out the same for an abort from
+  1,100 to 1,925 cycles after the last beat, so a change of decode timing
+  beyond that moves the event out of the walk and fails the test.
 - Coverage was not measured again after the fast nodes, OSD and duplicate
   removal landed. It has no cover points for the test plan yet, and runs
   outside CI.
