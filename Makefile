@@ -150,12 +150,13 @@ accuracy:
 osd-targets:
 	@$(PYTHON) dv/model/osd_targets.py --processes 3 --save $(BUILD)/osd_targets.pkl
 
-# The same at A = 48, the densest size of the A <= 48 classes, at AL1 and AL2 where it sets the
-# threshold
+# False alarms of a 48-bit code at the reset values of the classes for 41 to 56 bits, at AL1 and
+# AL2, where those values are set by the 56-bit code
 osd-targets-48:
 	@$(PYTHON) dv/model/osd_targets.py --processes 3 --levels 0 1 --sizes 48 --frames 5000 \
-		--save $(BUILD)/osd_targets_48.pkl
+		--reset-values --save $(BUILD)/osd_targets_48.pkl
 
-# DCIs sent to other RNTIs at the settings of the last osd-targets run
+# DCIs sent to other RNTIs at the reset values, on the trials of the last osd-targets run
 osd-other-rnti:
-	@$(PYTHON) dv/model/osd_targets.py --processes 3 --load $(BUILD)/osd_targets.pkl --other 5000
+	@$(PYTHON) dv/model/osd_targets.py --processes 3 --load $(BUILD)/osd_targets.pkl --other 5000 \
+		--reset-values

@@ -57,7 +57,7 @@
 #define RWB_OSD_FLOOR_MASK         0x000FFFFFu
 
 /* Class of a code of AL = 2^al_log2 and payload size a, for a <= 56 */
-#define RWB_OSD_CLASS(al_log2, a)  (2u * (uint32_t)(al_log2) + ((uint32_t)(a) > 48u ? 1u : 0u))
+#define RWB_OSD_CLASS(al_log2, a)  (2u * (uint32_t)(al_log2) + ((uint32_t)(a) > 40u ? 1u : 0u))
 
 /* Reset values by class, the recommended settings of the last OSD target run, as an initializer
    of struct rwb_osd_accept[RWB_OSD_CLASSES] */
@@ -67,16 +67,16 @@ struct rwb_osd_accept {
 };
 
 #define RWB_OSD_ACCEPT_RESET { \
-  {3500u, 128u}, /* AL1, A <= 48 */ \
-  {1664u, 128u}, /* AL1, A > 48 */ \
-  {1664u, 128u}, /* AL2 */ \
-  {1664u, 128u}, \
-  {1664u, 128u}, /* AL4 */ \
-  {1664u, 128u}, \
-  {1664u, 128u}, /* AL8 */ \
-  {1664u, 128u}, \
-  {1664u, 128u}, /* AL16 */ \
-  {1664u, 128u} \
+  {4096u, 128u}, /* AL1, A <= 40 */ \
+  {1536u, 128u}, /* AL1, A > 40 */ \
+  {11648u, 128u}, /* AL2 */ \
+  {8832u, 128u}, \
+  {18368u, 128u}, /* AL4 */ \
+  {16384u, 128u}, \
+  {19328u, 128u}, /* AL8 */ \
+  {17536u, 128u}, \
+  {19648u, 128u}, /* AL16 */ \
+  {17920u, 128u} \
 }
 
 #define RWB_ERROR_CODE_SHIFT       0

@@ -141,10 +141,10 @@ package rwb_pkg;
   } pos_kind_e;
 
   // OSD ACCEPTANCE
-  // Class 2*log2(AL) + (A > 48) of an OSD code, each with its own threshold and floor
+  // Class 2*log2(AL) + (A > 40) of an OSD code, each with its own threshold and floor
   localparam int unsigned OsdClasses = 10;
   localparam int unsigned OsdClassW = 4;
-  localparam int unsigned OsdClassSplitA = 48;
+  localparam int unsigned OsdClassSplitA = 40;
   localparam int unsigned OsdThresholdW = 16;
   localparam int unsigned OsdFloorW = 20;
 
@@ -155,16 +155,16 @@ package rwb_pkg;
 
   // Reset values, the recommended settings of the last OSD target run, by class
   localparam osd_accept_t [OsdClasses-1:0] OsdAcceptReset = '{
-      0: '{floor: 20'd128, threshold: 16'd3500},  // AL1, A <= 48
-      1: '{floor: 20'd128, threshold: 16'd1664},  // AL1, A > 48
-      2: '{floor: 20'd128, threshold: 16'd1664},  // AL2
-      3: '{floor: 20'd128, threshold: 16'd1664},
-      4: '{floor: 20'd128, threshold: 16'd1664},  // AL4
-      5: '{floor: 20'd128, threshold: 16'd1664},
-      6: '{floor: 20'd128, threshold: 16'd1664},  // AL8
-      7: '{floor: 20'd128, threshold: 16'd1664},
-      8: '{floor: 20'd128, threshold: 16'd1664},  // AL16
-      9: '{floor: 20'd128, threshold: 16'd1664}
+      0: '{floor: 20'd128, threshold: 16'd4096},  // AL1, A <= 40
+      1: '{floor: 20'd128, threshold: 16'd1536},  // AL1, A > 40
+      2: '{floor: 20'd128, threshold: 16'd11648},  // AL2
+      3: '{floor: 20'd128, threshold: 16'd8832},
+      4: '{floor: 20'd128, threshold: 16'd18368},  // AL4
+      5: '{floor: 20'd128, threshold: 16'd16384},
+      6: '{floor: 20'd128, threshold: 16'd19328},  // AL8
+      7: '{floor: 20'd128, threshold: 16'd17536},
+      8: '{floor: 20'd128, threshold: 16'd19648},  // AL16
+      9: '{floor: 20'd128, threshold: 16'd17920}
   };
 
   function automatic logic [OsdClassW-1:0] osd_class(input logic [AlW-1:0] al_log2,

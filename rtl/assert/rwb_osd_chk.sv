@@ -366,7 +366,7 @@ module rwb_osd_chk
       osd_accept_t entry;
       level = int'(table_view.params.al_log2);
       size = int'(table_view.params.dci_size);
-      entry = accept_table_q[2*level+int'(size>48)];
+      entry = accept_table_q[2*level+int'(size>40)];
       fault = codeword_fault(
         table_q,
         start_q.rnti[osd_sched_rnti.rnti_index],

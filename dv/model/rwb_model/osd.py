@@ -17,22 +17,24 @@ METRIC_LIMIT = 65535
 
 # Reset values of OSD_THRESHOLD and OSD_FLOOR by class, as recommended by the last OSD target run
 ACCEPT_CLASSES = 10
-CLASS_SPLIT_SIZE = 48
+CLASS_SPLIT_SIZE = 40
 RESET_ACCEPT = (
-    (3500, 128),  # AL1, A <= 48
-    (1664, 128),  # AL1, A > 48
-    (1664, 128),  # AL2
-    (1664, 128),
-    (1664, 128),  # AL4
-    (1664, 128),
-    (1664, 128),  # AL8
-    (1664, 128),
-    (1664, 128),  # AL16
-    (1664, 128),
+    (4096, 128),  # AL1, A <= 40
+    (1536, 128),  # AL1, A > 40
+    (11648, 128),  # AL2
+    (8832, 128),
+    (18368, 128),  # AL4
+    (16384, 128),
+    (19328, 128),  # AL8
+    (17536, 128),
+    (19648, 128),  # AL16
+    (17920, 128),
 )
-# the AL1 56-bit setting, which OSD scenarios written before the class table still use
-DEFAULT_THRESHOLD = 1664
 DEFAULT_FLOOR = 128
+
+# One threshold for every class, which the OSD scenarios and self-tests written before the class
+# table program. It is no reset value.
+UNIFORM_THRESHOLD = 1664
 
 
 def osd_class(al_log2, dci_size):

@@ -5,25 +5,25 @@ from .construct import CCE_VALUES, build_code
 from .encode import encode_dci
 from .job import SURE_OSD_BUDGET, candidate_values
 from .layout import FAIL, PASS
-from .osd import (DEFAULT_FLOOR, DEFAULT_THRESHOLD, RESET_ACCEPT, osd_class, osd_decode, osd_records,
+from .osd import (DEFAULT_FLOOR, UNIFORM_THRESHOLD, RESET_ACCEPT, osd_class, osd_decode, osd_records,
                   uniform_accept)
 from .rate_recovery import recover_fixed
 from .scenarios import decode_members, rnti_list, scenario, search_occasion
 
 OPEN_BUDGET = 0xFFFF_FFFF
 OSD_SIZES = (12, 24, 40, 56)
-# Only 56-bit DCIs at AL1 are recovered by OSD at the default threshold, near the list decoder's
+# Only 56-bit DCIs at AL1 are recovered by OSD at the uniform threshold, near the list decoder's
 # 10% BLER.
 RECOVERY_DB = 3.9
 AL1_CCE = {12: 16, 24: 18, 40: 20, 56: 22}   # apart, so each can carry its own DCI
 
 
-# The scenarios written before the class table program the AL1 56-bit setting into every class.
-UNIFORM_ACCEPT = uniform_accept(DEFAULT_THRESHOLD, DEFAULT_FLOOR)
+# The scenarios written before the class table program one threshold into every class.
+UNIFORM_ACCEPT = uniform_accept(UNIFORM_THRESHOLD, DEFAULT_FLOOR)
 
 
 def osd_defaults(s):
-    s.setup["osd_threshold"] = DEFAULT_THRESHOLD
+    s.setup["osd_threshold"] = UNIFORM_THRESHOLD
     s.setup["osd_floor"] = DEFAULT_FLOOR
 
 
@@ -94,7 +94,7 @@ def osd_threshold_reject(s):
         listed, final, channel = after_osd(occasion.values, desc, [0])
         if listed[0].outcome != FAIL or final[0].outcome != FAIL:
             return False
-        (outcome,) = osd_decode(40, 0, channel, rntis, 0x01, DEFAULT_THRESHOLD,
+        (outcome,) = osd_decode(40, 0, channel, rntis, 0x01, UNIFORM_THRESHOLD,
                                 DEFAULT_FLOOR).outcomes
         return outcome.crc_ok
 
@@ -304,8 +304,8 @@ def osd_class_thresholds(s):
 
 @scenario
 def osd_reset_values(s):
-    # No OSD register is written. The 40-bit winner lies above 1,664, so it passes only through
-    # the reset value of its own class.
+    # No OSD register is written. The 40-bit winner lies above the reset threshold of the AL1
+    # class for 41 to 56 bits, so it passes only through the reset value of its own class.
     rntis = rnti_list(s, 2)
     entries = [(0, 0, 40, 1), (2, 0, 56, 2)]
     desc = s.descriptor(4, entries, rntis, osd_enable=1, osd_rnti_mask=0x03,

@@ -9,7 +9,7 @@ from rwb_model.decoder import decode
 from rwb_model.encode import encode_dci, polar_input, polar_transform
 from rwb_model.job import SURE_OSD_BUDGET, decode_job, select_member
 from rwb_model.layout import FAIL, PASS, CandidateEntry, Descriptor
-from rwb_model.osd import (ACCEPT_CLASSES, DEFAULT_FLOOR, DEFAULT_THRESHOLD, FIXED_CRC_BITS,
+from rwb_model.osd import (ACCEPT_CLASSES, DEFAULT_FLOOR, UNIFORM_THRESHOLD, FIXED_CRC_BITS,
                            FREE_BITS, RESET_ACCEPT, THRESHOLD_ONE, attempt, build_osd_code,
                            osd_class, uniform_accept)
 from rwb_model.rate_recovery import recover_fixed
@@ -21,7 +21,7 @@ GF2 = galois.GF(2)
 PAIRS = [(1, 0), (12, 0), (40, 0), (56, 0), (24, 1), (56, 1), (8, 2), (40, 2), (56, 3), (33, 4),
          (56, 4)]
 RNTIS = [0x4A5B, 0x0001, 0xFFFF, 0x1234, 0xC0DE, 0x7777, 0x0F0F, 0xA5A5]
-ACCEPT = uniform_accept(DEFAULT_THRESHOLD, DEFAULT_FLOOR)
+ACCEPT = uniform_accept(UNIFORM_THRESHOLD, DEFAULT_FLOOR)
 
 
 def received_llr(code, payload, rnti, es_n0_db, rng):
@@ -235,7 +235,7 @@ def lost_frame_values(rng, rnti, dci_size=56):
         values[: code.e_size] = quantize(transmit(encode_dci(payload, rnti, 0), 3.9, rng), 3.9)
         llr = recover_fixed(code, values[: code.e_size])
         listed = select_member(decode(code, llr, [rnti], 1), 1, [rnti], dci_size)
-        (outcome,) = attempt(osd_code, llr, [rnti], 1, DEFAULT_THRESHOLD, DEFAULT_FLOOR).outcomes
+        (outcome,) = attempt(osd_code, llr, [rnti], 1, UNIFORM_THRESHOLD, DEFAULT_FLOOR).outcomes
         if listed.outcome == FAIL and outcome.passed and np.array_equal(outcome.payload, payload):
             return values, payload
     raise RuntimeError("no lost frame found")
@@ -273,9 +273,9 @@ def test_job_budget_forms():
 
 def test_class_entry_decides():
     """The attempt takes the entry of its own class, whatever the other entries hold."""
-    assert [osd_class(al, size) for al, size in [(0, 1), (0, 48), (0, 49), (0, 56), (1, 40),
-                                                  (2, 56), (3, 12), (4, 48), (4, 49)]] == \
-        [0, 0, 1, 1, 2, 5, 6, 8, 9]
+    assert [osd_class(al, size) for al, size in [(0, 1), (0, 40), (0, 41), (0, 48), (0, 56),
+                                                  (1, 40), (2, 56), (3, 12), (4, 40), (4, 41)]] == \
+        [0, 0, 1, 1, 1, 2, 5, 6, 8, 9]
     assert len(RESET_ACCEPT) == ACCEPT_CLASSES
     rng = named_rng("osd_job_class")
     rntis = [0x1111, 0x2222]
@@ -315,7 +315,7 @@ def test_member_takes_lowest_passing_score():
     assert np.array_equal(record.payload, payload)
     code = build_code(56, 0)
     llr = recover_fixed(code, values[: code.e_size])
-    (outcome,) = attempt(build_osd_code(56, 0), llr, [0x2222], 1, DEFAULT_THRESHOLD,
+    (outcome,) = attempt(build_osd_code(56, 0), llr, [0x2222], 1, UNIFORM_THRESHOLD,
                          DEFAULT_FLOOR).outcomes
     assert record.metric == outcome.score
 
@@ -330,7 +330,7 @@ def test_noise_rarely_accepted_at_defaults():
     for _ in range(2000):
         rntis = [int(r) for r in rng.integers(1, 1 << 16, 8)]
         llr = recover_fixed(code, quantize(noise_only(code.e_size, 2.0, rng), 2.0))
-        result = attempt(osd_code, llr, rntis, 0xFF, DEFAULT_THRESHOLD, DEFAULT_FLOOR)
+        result = attempt(osd_code, llr, rntis, 0xFF, UNIFORM_THRESHOLD, DEFAULT_FLOOR)
         accepted += int(any(o.passed for o in result.outcomes))
     assert accepted <= 2
 

@@ -397,7 +397,7 @@ module tb_osd;
   endtask
 
   // ACCEPTANCE TABLE
-  // The case's threshold and floor sit in the entry of its class, 2 log2(AL) + (A > 48). Every
+  // The case's threshold and floor sit in the entry of its class, 2 log2(AL) + (A > 40). Every
   // other entry holds their complements, which turn most outcomes around if the wrong entry is
   // taken.
   function automatic osd_accept_t decoy(osd_case item);
@@ -406,7 +406,7 @@ module tb_osd;
 
   task automatic load_accept(osd_case item);
     int unsigned own;
-    own = 2 * item.al_log2 + ((item.dci_size > 48) ? 1 : 0);
+    own = 2 * item.al_log2 + ((item.dci_size > 40) ? 1 : 0);
     for (int unsigned c = 0; c < OsdClasses; c++) begin
       regs_osd_accept[c] <= (c == own) ?
           '{threshold: OsdThresholdW'(item.threshold), floor: OsdFloorW'(item.floor)} : decoy(item);
