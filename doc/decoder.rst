@@ -313,7 +313,7 @@ The lowest score wins, ties to order 0 and then to the lowest p. The winning
 message gives the payload and the free bits ``m[A+t-16]``. The candidate
 passes for r when the free bits equal ``p_16`` to ``p_23`` of the payload's
 CRC for r, ``score * 65536 <= OSD_THRESHOLD[c] * total`` and ``total >=
-OSD_FLOOR[c]``, where ``c = 2 * log2(AL) + (A > 48 ? 1 : 0)`` is the class of
+OSD_FLOOR[c]``, where ``c = 2 * log2(AL) + (A > 40 ? 1 : 0)`` is the class of
 the decode's code. The attempt reads both registers once and uses them for
 all its RNTIs (timing of a write in ``doc/interface.rst``).
 

@@ -253,7 +253,7 @@ candidate's code class (acceptance rule in ``doc/decoder.rst``). The class,
 
 .. code-block:: text
 
-   c = 2 * log2(AL) + (A > 48 ? 1 : 0)
+   c = 2 * log2(AL) + (A > 40 ? 1 : 0)
 
 .. list-table:: OSD acceptance table and reset values
    :header-rows: 1
@@ -267,50 +267,53 @@ candidate's code class (acceptance rule in ``doc/decoder.rst``). The class,
      - Reset floor
    * - 0
      - 1
-     - 1 to 48
+     - 1 to 40
      - 0x080
      - 0x084
-     - 3,500
+     - 4,096
      - 128
    * - 1
      - 1
-     - 49 to 56
+     - 41 to 56
      - 0x088
      - 0x08C
-     - 1,664
+     - 1,536
      - 128
    * - 2, 3
      - 2
-     - 1 to 48, 49 to 56
+     - 1 to 40, 41 to 56
      - 0x090, 0x098
      - 0x094, 0x09C
-     - 1,664
+     - 11,648, 8,832
      - 128
    * - 4, 5
      - 4
-     - 1 to 48, 49 to 56
+     - 1 to 40, 41 to 56
      - 0x0A0, 0x0A8
      - 0x0A4, 0x0AC
-     - 1,664
+     - 18,368, 16,384
      - 128
    * - 6, 7
      - 8
-     - 1 to 48, 49 to 56
+     - 1 to 40, 41 to 56
      - 0x0B0, 0x0B8
      - 0x0B4, 0x0BC
-     - 1,664
+     - 19,328, 17,536
      - 128
    * - 8, 9
      - 16
-     - 1 to 48, 49 to 56
+     - 1 to 40, 41 to 56
      - 0x0C0, 0x0C8
      - 0x0C4, 0x0CC
-     - 1,664
+     - 19,648, 17,920
      - 128
 
 The reset values are the settings that the OSD target run recommends, so a
 block whose software never writes the table accepts OSD winners at the
-false-alarm target.
+false-alarm target. Each is the largest threshold that keeps the longest
+DCI of its class (40 or 56 bits) within one false alarm in 10,000
+noise-only candidates with eight RNTIs. A shorter DCI of the same class
+raises fewer false alarms at the same threshold.
 
 An attempt takes its class's threshold and floor once, a few cycles after it
 starts, when its code parameters arrive from the OSD table store, and uses

@@ -242,59 +242,55 @@ OSD
 
 The OSD accepts its winner for an RNTI when the free CRC bits match,
 ``score * 65536 <= OSD_THRESHOLD[c] * total`` and ``total >= OSD_FLOOR[c]``,
-where c is the class of the code, ``2 * log2(AL) + (A > 48 ? 1 : 0)``. Each
-class has its own pair of registers. They still reset to the settings of an
-earlier run (3,500 for class 0, 1,664 for every other class, floor 128),
-from one table of the RTL package (``OsdAcceptReset``), of the model
-(``RESET_ACCEPT``) and of the register header (``RWB_OSD_ACCEPT_RESET``).
-The right threshold depends strongly on the code, and we recommend one per
-class:
+where c is the class of the code, ``2 * log2(AL) + (A > 40 ? 1 : 0)``. The
+two DCI sizes that the requirements measure, 40 and 56 bits, so fall in
+different classes at every level. Each class has its own pair of
+registers, and they reset to the settings we recommend:
 
-.. list-table:: Recommended OSD settings per class
+.. list-table:: Reset values of the OSD acceptance registers
    :header-rows: 1
 
    * - AL
-     - OSD_THRESHOLD, A <= 48
-     - OSD_THRESHOLD, A = 49 to 56
+     - OSD_THRESHOLD, A <= 40
+     - OSD_THRESHOLD, A = 41 to 56
      - OSD_FLOOR
    * - 1
-     - 2,560
+     - 4,096
      - 1,536
      - 128
    * - 2
-     - 10,368
+     - 11,648
      - 8,832
      - 128
    * - 4
-     - 16,384
+     - 18,368
      - 16,384
      - 128
    * - 8
-     - 17,536
+     - 19,328
      - 17,536
      - 128
    * - 16
-     - 17,920
+     - 19,648
      - 17,920
      - 128
 
-A threshold must hold the false-alarm limit for the densest code of its
-class, so each value is the largest multiple of 64 that keeps that code
-within one false alarm in 10,000 noise-only candidates with eight RNTIs
-tested. For 49 to 56 bits this is the 56-bit code (``make osd-targets``).
-For A <= 48 at AL1 and AL2 it is the 48-bit code (``make osd-targets-48``).
-At AL4 and above we did not run 48 bits and give the 56-bit value, which
-is safe for any shorter DCI, and there the choice changes the recovery of
-a 40-bit DCI by less than 0.1 point.
+The values sit in one table of the RTL package (``OsdAcceptReset``), of the
+model (``RESET_ACCEPT``) and of the register header
+(``RWB_OSD_ACCEPT_RESET``), and a new target run changes all three. A
+threshold must hold the false-alarm limit for the longest DCI of its class,
+because a shorter payload gives a sparser code that tolerates a higher
+threshold at the same level. Each value is therefore the largest multiple
+of 64 that keeps the 40-bit or the 56-bit code within one false alarm in
+10,000 noise-only candidates with eight RNTIs tested (``make osd-targets``).
 
-The class boundary costs the 40-bit DCI at AL1 most of its recovery. On its
-own it would take 4,096 and recover 52.1% of its lost frames, but at 4,096
-the 48-bit code has several hundred false alarms per 100,000, and at the
-class value of 2,560 the 40-bit code recovers 2.0%. A threshold that falls
-with A inside the class, or a class boundary at 40 bits at AL1, would keep
-the 40-bit figure.
+We first split the classes at 48 bits. There the 48-bit code set the AL1
+threshold of the lower class to 2,560, where the 40-bit DCI recovers 2.0%
+of its lost frames instead of 52.1% at 4,096. With the split at 40 bits a
+48-bit DCI takes the setting of the 56-bit code, and
+``make osd-targets-48`` checks that it stays within the limit there:
 
-.. list-table:: 48-bit DCIs, ``make osd-targets-48``, 100,000 noise-only candidates and 5,000 frames per pair
+.. list-table:: 48-bit DCIs at the reset values of their class, ``make osd-targets-48``, 100,000 noise-only candidates and 5,000 frames per pair
    :header-rows: 1
 
    * - AL
@@ -306,20 +302,23 @@ the 40-bit figure.
      - Fraction
    * - 1
      - 3.03
-     - 2,560
-     - 10
+     - 1,536
+     - 0
      - 517
-     - 154
-     - 0.298
+     - 4
+     - 0.008
    * - 2
      - -1.09
-     - 10,368
-     - 10
+     - 8,832
+     - 0
      - 533
-     - 97
-     - 0.182
+     - 90
+     - 0.169
 
-The 48-bit run took 347 s on 3 processes.
+The 48-bit trials ran in 347 s on 3 processes, and the figures above are
+reprinted from them with ``--load`` and ``--reset-values``. The largest
+threshold within the limit for 48 bits is 2,560 at AL1 and 10,368 at AL2,
+so the margin is wide.
 
 Measurement
 ~~~~~~~~~~~
@@ -329,9 +328,14 @@ bit-exact model with its fast-node list decoder, at every level with DCI
 sizes of 40 and 56 bits. The last run took 3,460 s on 3 processes on a
 machine shared with other jobs (load average about 25 on 8 cores), and
 ``--load`` reprints its tables from the trials it keeps in the build folder
-in under a minute. ``--levels`` and ``--sizes`` restrict the run, and
-``--threshold`` and ``--floor`` report at one setting. For each pair it
-runs:
+in one to two minutes. ``--levels`` and ``--sizes`` restrict the run. By
+default each pair is reported at the largest threshold within the limit at
+its class's floor, ``--reset-values`` reports it at its class's reset
+values, and ``--threshold`` and ``--floor`` at one setting for all. The run
+also prints, by class, the largest threshold with one and with eight RNTIs
+beside the reset values and their recovery and false alarms. The figures at
+the reset values below were reprinted from the saved trials with
+``--load`` and ``--reset-values``. For each pair the run contains:
 
 - A search for the Es/N0 where list-8 decoding alone has a 10% block error
   rate, with one RNTI. That point is interpolated in log BLER from nine
@@ -348,9 +352,11 @@ runs:
 The seeds are named ``osd_targets/noise/AL/A/CHUNK`` and
 ``osd_targets/frames/AL/A/CHUNK`` (chunks of 2,500 trials) and
 ``osd_targets/search/AL/A/ES_N0`` for the search. The floor is 128 in every
-figure below unless a table says otherwise.
+figure below unless a table says otherwise. At the 40- and 56-bit pairs the
+reset values are the largest thresholds within the limit, so the figures
+below hold both for the run's choice and for the reset values.
 
-.. list-table:: Noise-only candidates at each pair's own threshold, 100,000 per pair
+.. list-table:: Noise-only candidates at the reset values, 100,000 per pair
    :header-rows: 1
 
    * - AL
@@ -431,7 +437,7 @@ figure below unless a table says otherwise.
      - 8
      - 3,096
 
-.. list-table:: Frames that list decoding loses at its 10% BLER, recovered by OSD at each pair's own threshold
+.. list-table:: Frames that list decoding loses at its 10% BLER, recovered by OSD at the reset values
    :header-rows: 1
 
    * - AL
@@ -512,10 +518,8 @@ figure below unless a table says otherwise.
      - 4
      - 0.002
 
-These are each pair's own largest thresholds, as the run chooses them. No
-lost frame was accepted with a wrong payload. The recovery target of one
-fifth is met at AL1 with 40 bits only, and only at its own threshold, not
-at the class value (see above). The false-alarm counts sit at 8 to
+No lost frame was accepted with a wrong payload. The recovery target of one
+fifth is met at AL1 with 40 bits only. The false-alarm counts sit at 8 to
 10 of the 10 allowed, because each threshold is the largest within the
 limit, so the margin is small for counts of this size.
 
@@ -532,7 +536,7 @@ For every lost frame the run compares the sent codeword with the 65 test
 words of the attempt (order 0 and the 64 single flips of the basis). The
 sent word is a test word exactly when at most one basis decision is wrong.
 
-.. list-table:: Lost frames by cause at each pair's own threshold
+.. list-table:: Lost frames by cause at the reset values
    :header-rows: 1
 
    * - AL
@@ -843,9 +847,9 @@ DCIs for other RNTIs
 The requirement counts noise-only candidates. A DCI sent to another RNTI is
 a codeword, which comes closer to an accepted word than noise does.
 ``make osd-other-rnti`` sends 5,000 such DCIs per pair at the pair's 10%
-point, tests each against eight other RNTIs, and reports at the settings of
-the last ``make osd-targets`` run, each pair's own threshold with the
-floor at 128, and the searched floor. It took 150 s on 3 processes.
+point, tests each against eight other RNTIs, and reports at the reset
+values and at the searched floor of the last ``make osd-targets`` run. It
+took 150 s on 3 processes.
 
 .. list-table:: DCIs sent to another RNTI, 5,000 per pair, each tested against eight other RNTIs
    :header-rows: 1
@@ -853,7 +857,7 @@ floor at 128, and the searched floor. It took 150 s on 3 processes.
    * - AL
      - A
      - List decoding passes
-     - OSD accepts, pair's own threshold
+     - OSD accepts, reset values
      - OSD accepts, floor searched
      - Lowest threshold that accepts one
    * - 1
@@ -917,7 +921,7 @@ floor at 128, and the searched floor. It took 150 s on 3 processes.
      - 6
      - 16,836
 
-OSD at each pair's own threshold accepted 0 to 6 of 5,000 of these DCIs
+OSD at the reset values accepted 0 to 6 of 5,000 of these DCIs
 (up to 12 in 10,000), more than the noise-only limit and about as often as
 list decoding itself passed them (0 to 4). The searched floor would have
 accepted 54 and 142 at AL1, so we do not use it. Where OSD recovers little

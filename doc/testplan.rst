@@ -268,8 +268,8 @@ Top-level scenarios
        accepted, and each outcome would turn with the other class's entry
    * - ``osd_reset_values``
      - no OSD register written, with an AL1 40-bit frame that OSD recovers
-       only through class 0's reset threshold of 3,500 and an AL1 56-bit
-       frame recovered at 1,664
+       only through class 0's reset threshold of 4,096 and an AL1 56-bit
+       frame recovered at class 1's reset threshold of 1,536
    * - ``dup_al8_al16``
      - one DCI sent at AL16 and found again by two AL8 candidates on the
        same first CCE, which form one decode and are not duplicates of each

@@ -51,8 +51,8 @@ candidate and one status record through a 128-bit AXI4 master.
 - Order-1 OSD for failed candidates of up to 56 bits: stable counting sort
   of the reliabilities, basis by a 64 x 64 GF(2) transform at one column per
   cycle, 65 scores in parallel over the transmitted positions, free CRC bits,
-  and a threshold and floor for each of ten code classes (aggregation level
-  and size), reset to the recommended settings. Attempts overlap list
+  and a threshold and floor for each of ten code classes (aggregation level,
+  and A up to 40 bits or 41 to 56), reset to the recommended settings. Attempts overlap list
   decoding and are admitted by the job's cycle budget, counted from the
   first stream beat.
 - Duplicate removal of a DCI found at two levels on overlapping CCEs.
@@ -97,7 +97,7 @@ make lint test elab perf formal mutants
   `dv/mutants/table.tsv` recorded as killed or equivalent, and fails unless
   each still is.
 
-`make coverage`, `make accuracy`, `make osd-targets`, `make osd-other-rnti`
+`make coverage`, `make accuracy`, `make osd-targets`, `make osd-targets-48`, `make osd-other-rnti`
 and `make synth` run outside CI. Which tool runs each step, and its version, is in
 `tools/README.rst`. The Python model needs numpy, py3gpp, numba, galois and
 pytest, at the versions that `.ci/run` installs.
@@ -109,8 +109,8 @@ pytest, at the versions that `.ci/run` installs.
 | One candidate, N = 512, K = 164, decoder start to verdict | 1,100 cycles | 645 cycles | `make perf` |
 | Test plan job of 48 candidates, OSD enabled, budget 24,000, descriptor request to status response | 24,000 cycles | 22,438 cycles (16,789 with OSD disabled) | `make perf` |
 | Bit-exact against floating-point list-8 at 1% BLER (AL 1, 4, 16; 40 and 60 bits) | within 0.2 dB | 0.03 to 0.08 dB | `make accuracy` |
-| OSD false alarms on noise-only candidates with eight RNTIs, 100,000 per pair, AL 1, 4, 16, 40 and 56 bits | at most 1 in 10,000 | 8 to 10 in 100,000 at every pair, at its own threshold | `make osd-targets` |
-| Frames lost by list decoding that OSD recovers, at list decoding's 10% BLER, at each pair's own threshold | at least 20% | AL1: 52.1% (40 bits), 12.8% (56 bits). AL4: 1.6%, 0.7%. AL16: 0.9%, 0.2%. At the class threshold for A <= 48, AL1 with 40 bits falls to 2.0% | `make osd-targets`, `make osd-targets-48` |
+| OSD false alarms on noise-only candidates with eight RNTIs, 100,000 per pair, reset values | at most 1 in 10,000 | AL1: 9 in 100,000 (40 bits), 10 (56 bits). AL4: 9, 8. AL16: 10, 8 | `make osd-targets` |
+| Frames lost by list decoding that OSD recovers, at list decoding's 10% BLER, reset values | at least 20% | AL1: 52.1% (40 bits), 12.8% (56 bits). AL4: 1.6%, 0.7%. AL16: 0.9%, 0.2% | `make osd-targets` |
 | Worst setup slack at 2,353 ps, slow corner, whole design, synthesis only | 0 ps or more | +30.6 ps with an ideal clock, +3 ps against the synthesis layout estimate (774,962 cells) | `make synth` |
 | Top-level tests against the model | all pass | 82 of 82 (75 in the simulator, 7 also in Verilator) | `make test-top` |
 | Line and branch coverage of `rtl/` | 90% each | not measured since the fast nodes and OSD landed (99.2% of lines and 97.5% of branches before) | `make coverage` |
@@ -124,27 +124,21 @@ no make target yet and have not been run.
 ## Known issues
 
 - OSD recovers at least a fifth of the frames that list decoding loses only
-  at AL1 with 40 bits (52.1%), and only at that size's own threshold of
-  4,096. The class of A at most 48 bits must take 2,560, the largest that
-  holds the false-alarm limit at 48 bits, and there the 40-bit DCI recovers
-  2.0% (`make osd-targets-48`). The best figures elsewhere are 12.8% at AL1
-  with 56 bits, 1.6% and 0.7% at AL4 and 0.9% and 0.2% at AL16 with 40 and
-  56 bits (`make osd-targets`). At AL4 and AL16 at least 98% of the lost
-  frames have two or more wrong decisions among the basis positions, which
-  order 1 cannot repair, and a floating-point OSD does no better. At AL1
-  with 56 bits the sent word is the winner in 82% of the lost frames, but
-  the threshold must stay at 1,536 to hold the false-alarm limit with eight
-  RNTIs. The 21.7% reported before came from noise quantized with the gain
-  of the 40-bit point, and with the pair's own gain that threshold gives 21
-  false alarms in 100,000. Two attempts were made: a threshold per class,
-  and the lowest winner among the words whose free CRC bits match, which
-  gains nothing.
-- The OSD acceptance registers still reset to the settings of an earlier
-  target run (3,500 for AL1 up to 48 bits, 1,664 for every other class,
-  floor 128), not to the per-pair settings of `doc/quantization.rst`.
+  at AL1 with 40 bits (52.1% at the reset threshold of 4,096). Five of the
+  six required pairs miss it at their reset values, which are the largest
+  thresholds within the false-alarm limit (`make osd-targets`):
+  - AL4 with 40 and 56 bits (1.6%, 0.7%) and AL16 with 40 and 56 bits
+    (0.9%, 0.2%). At least 98% of these lost frames have more than one
+    wrong decision among the basis positions, which order 1 cannot repair,
+    and a floating-point OSD does no better.
+  - AL1 with 56 bits (12.8%). The sent word is the winner in 82% of the
+    lost frames, but with eight RNTIs and only eight free CRC bits noise
+    finds a matching winner so often that the threshold must stay at 1,536
+    to hold the false-alarm limit. The lowest winner among the words whose
+    free bits match gains nothing.
 - The false-alarm requirement covers noise-only candidates. DCIs sent to
-  another RNTI and tested against eight others were accepted by OSD at each
-  pair's own threshold in 0 to 6 of 5,000 per pair (`make osd-other-rnti`),
+  another RNTI and tested against eight others were accepted by OSD at the
+  reset values in 0 to 6 of 5,000 per pair (`make osd-other-rnti`),
   up to 12 times the noise-only limit and about as often as list decoding
   itself passed them (0 to 4).
 - Timing is known only from synthesis (slow corner, ideal clock, estimated
