@@ -32,7 +32,7 @@ rwb_result_writer_env.sv|smtbmc yices 4|24
 osd_basis|rwb_osd_basis|MsgRows=4|rwb_pkg.sv rwb_osd_basis.sv|\
 ${start} rwb_osd_basis_props.sv|smtbmc yices 3|12
 record_once|rwb_scheduler||rwb_pkg.sv rwb_sched_dispatch.sv rwb_sched_collect.sv \
-rwb_scheduler.sv|${start} rwb_record_once_props.sv rwb_record_once_bind.sv|smtbmc yices 2|40"
+rwb_scheduler.sv|${start} rwb_record_once_props.sv rwb_record_once_bind.sv|smtbmc yices 3|40"
 
 # ONE PROOF
 # Leaves one line per task in the proof folder: name, task, engine, verdict, seconds, detail.
