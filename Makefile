@@ -132,7 +132,8 @@ coverage:
 	@SEED=$(SEED) bash dv/coverage/run.sh $(BUILD)
 
 # FORMAL
-# Proofs of the library, register, result writer and OSD first pass properties, about 30 seconds.
+# Proofs of the library, register, result writer, OSD first pass and record count properties,
+# about three minutes.
 formal:
 	@$(call require,sby yosys)
 	@BUILD=$(BUILD) bash dv/formal/run.sh

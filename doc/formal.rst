@@ -261,11 +261,11 @@ Formal-only checks
 Not proved
 ----------
 
-- Three of the requirements' invariants are not proved yet. These are
-  exactly eight distinct live paths once the list fills, no pointer to a
-  freed entry (the ownership of path memory), and exactly one result per
-  candidate. They need the list decoder, the list manager and the scheduler
-  at small sizes.
+- Two of the requirements' invariants are not proved yet. These are
+  exactly eight distinct live paths once the list fills, and no pointer to a
+  freed entry (the ownership of path memory). They need the list decoder and
+  the list manager at small sizes. The third, one result per candidate, is
+  proved for the scheduler's record writes (see above).
 - The OSD invariant is proved for the first pass alone. The score unit is
   not in the proof, because it has no size parameter. Its forming of the
   order-0 and flipped messages, the choice of the lowest score, the free
@@ -352,10 +352,154 @@ proofs run at once (2), and ``FORMAL_TIMEOUT`` the limit in seconds for each
 run (300), after which the run is undecided. Each proof leaves its ``.sby``
 file and the logs in its work folder, and a failed proof leaves its trace in
 the engine folder there. An undecided result from a k-induction proof (the
-result writer or the OSD basis) means that induction failed. Raising its
-depth in the table of ``run.sh`` searches further from reset for a real
-trace.
+result writer, the OSD basis or the record count) means that induction
+failed. Raising its depth in the table of ``run.sh`` searches further from
+reset for a real trace.
 
 A new property goes into the unit's checker as SVA and into
 ``dv/formal/NAME_props.sv`` under the same label. A new proof is one line of
 the table in ``run.sh``.
+
+One record per candidate
+------------------------
+
+The scheduler writes one record for every candidate of an accepted job
+before it reports the job done. We prove this rule on ``rwb_scheduler``
+(``rwb_sched_dispatch`` and ``rwb_sched_collect``) at full size, with
+``MaxCand`` 48 from the package, so a job may hold 0 to 48 candidates. No
+parameter is reduced.
+
+The checker ``rwb_record_once_chk`` keeps a 2-bit count of record writes
+for every candidate index, which saturates at 3 and is cleared when a job is
+accepted. The formal twin (``rwb_record_once_props.sv``, bound by
+``rwb_record_once_bind.sv``) keeps the same counts under the same labels.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Rule
+   * - ``a_record_once``
+     - A record write goes to an index whose count is 0.
+   * - ``a_record_in_job``
+     - A record write goes to an index below the job's ``num_cand``.
+   * - ``a_record_before_status``
+     - With ``sched_eng_done_valid``, no write is in the same cycle and
+       exactly the indices below ``num_cand`` have a count of 1.
+
+Together these give one write per candidate between the accept and the
+status. The rule covers the scheduler's own write port. The OSD queue's
+rewrite of a FAIL record and the duplicate filter's marking change a record
+that already exists, and they are not part of this proof.
+
+Composition and assumptions
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The duplicate filter, OSD queue and result buffer are left out. Every input
+from them and from the job engine, construction, gather, rate recovery and
+the decode path is free, apart from the handshake contracts below. This
+covers any behaviour of those units that keeps the contracts, which is a
+stronger result than a proof with the units in place. In particular these
+are free in every cycle:
+
+- ``eng_sched_abort``, the job's ``aborted`` flag and every other job field,
+- the candidate entries (check codes, CCE ranges, DCI sizes, RNTI masks),
+- every ready, the decode results (pass or fail, and their fields),
+- ``osdq_sched_idle``, the OSD recovery requests and the duplicate filter's
+  done.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assumption
+     - Reason
+   * - ``f_job_size``
+     - ``num_cand`` is at most ``MaxCand``, because the descriptor checks
+       refuse a larger table.
+   * - ``a_cand_response_timing``
+     - The engine returns a candidate entry only in the cycle after a
+       request.
+   * - ``a_cc_open``, ``a_rr_open``, ``a_decode_done_expected``,
+       ``a_result_expected``
+     - Construction, rate recovery and the decode path answer only work
+       they have taken.
+   * - ``f_cc_slot``
+     - Construction reports done for the slot it was asked to build. This
+       one is not in the checker.
+
+Each trace starts with one reset cycle, and ``rst_n`` is free after it, so
+a reset in mid-job is part of the proof.
+
+Induction
+~~~~~~~~~
+
+Bounded search does not reach far enough, because a job needs about 35
+cycles to reach its status with one candidate. We prove the rule by
+k-induction with 44 proof aids (``f_`` labels in the props file), which tie
+the counts to the scheduler's own state:
+
+- The done bit of a candidate equals its count, plus the write in the
+  output register.
+- Candidates are loaded in order, and the load count, the returned entries
+  and the outstanding requests never add up to more than ``num_cand``.
+- Outside the run state no member query, decode start, pair pick, leader
+  pick or construction is outstanding. In the filter and done states every
+  candidate of the job has its done bit.
+- In the load and run states every candidate without a record sits in
+  exactly one place: pending a pair, in a slot, in a recovering or ready
+  half, in the active decode, or in the member query. None of these has a
+  done bit.
+- A recovering or ready half holds at least one member, so a decode never
+  starts empty, and only one decode of a slot carries its last flag.
+- A slot is built only while it is taken, and a freed slot has no members
+  left.
+- The abort sweep picks one candidate of the job without a done bit.
+
+The set is inductive at depth 2, and depth 1 fails on ``f_pair_slot``. We
+run at depth 3 to leave a margin for small RTL changes, and the base case
+then covers the first three cycles from reset.
+
+We checked the proof against two one-line faults in a copy of the
+collect side. A sweep that ignores the done bits fails induction on
+``f_sweep_pick``, and a run state that ends the job without waiting for
+every record fails on ``f_all_done`` and ``f_quiet_dispatch``. With the
+proof aids turned into cover statements and jobs of up to two candidates, a
+bounded run from reset also finds each fault through the checker
+properties alone:
+
+- The sweep fault fails ``a_record_once`` at step 10. A job of one invalid
+  candidate is aborted during the load, the load writes its INVALID record,
+  and the sweep writes an ABORTED record for the same index.
+- The exit fault fails ``a_record_before_status`` at step 9. A job of one
+  decodable candidate leaves the run state before its pair is picked and
+  reports done with no record written.
+
+In the simulator, ``abort_decoding`` with seed 1 fails ``a_record_once``
+(and the scheduler checker's ``a_write_once``) with the sweep fault.
+
+The cover run reaches, within 40 cycles from reset, the status of a job of
+three candidates, a sweep write in such a job and a member record write in
+the run state.
+
+A bound on the time a job takes to leave the scheduler once its inputs are
+answered is not proved.
+
+Run time
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Proof run
+     - Seconds
+     - Reachability run
+     - Seconds
+   * - ``record_once``
+     - PASS, k-induction depth 3
+     - 120
+     - PASS, depth 40
+     - 35
+
+The times are from one run of ``make formal`` with two proofs at a time,
+which took 185 s in all. A simulation ran beside it for part of that time.

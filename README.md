@@ -91,7 +91,8 @@ make lint test elab perf formal mutants
 - `make perf` prints the latency figures against their targets and fails
   only if a run fails.
 - `make formal` proves the properties of the FIFO, skid buffer, reset
-  synchronizer, registers, result writer and OSD first pass.
+  synchronizer, registers, result writer and OSD first pass, and one record
+  per candidate in the scheduler.
 - `make mutants` reruns every deliberate one-line fault of
   `dv/mutants/table.tsv` recorded as killed or equivalent, and fails unless
   each still is.
@@ -113,7 +114,7 @@ pytest, at the versions that `.ci/run` installs.
 | Worst setup slack at 2,353 ps, slow corner, whole design, synthesis only | 0 ps or more | +30.6 ps with an ideal clock, +3 ps against the synthesis layout estimate (774,962 cells) | `make synth` |
 | Top-level tests against the model | all pass | 82 of 82 (75 in the simulator, 7 also in Verilator) | `make test-top` |
 | Line and branch coverage of `rtl/` | 90% each | not measured since the fast nodes and OSD landed (99.2% of lines and 97.5% of branches before) | `make coverage` |
-| Formal proofs (6 units, 8 proofs and their cover runs) | all pass | all pass | `make formal` |
+| Formal proofs (7 units, 9 proofs and their cover runs) | all pass | all pass | `make formal` |
 | Mutants | each killed or proved equivalent, at most 2 waived | 42 rows: 35 killed, 5 proved equivalent (4 by eqy, M045 by a lemma under the scheduler's order), 2 waived (M013, M048) | `make mutants` |
 
 The accuracy figures, the node sizes and the OSD settings are in
@@ -136,9 +137,11 @@ no make target yet and have not been run.
 - Timing is known only from synthesis (slow corner, ideal clock, estimated
   wires). Layout, hold timing and the equivalence check of a netlist have not
   been run.
-- The formal proofs do not yet cover the list invariant, the
-  one-record-per-candidate rule or the OSD score unit. The OSD parity
-  invariant is proved only for the first pass, at four message rows.
+- The formal proofs do not yet cover the list invariant or the OSD score
+  unit. The OSD parity invariant is proved only for the first pass, at four
+  message rows. One record per candidate is proved on the scheduler alone,
+  with its neighbours free, and no bound on a job's time in the scheduler
+  is proved.
 - For a budget between 0 and one that fits every attempt, the model gives
   both forms of each OSD-eligible record and the testbench accepts either,
   because which attempts fit depends on timing. Duplicate removal is applied
