@@ -132,7 +132,8 @@ coverage:
 	@SEED=$(SEED) bash dv/coverage/run.sh $(BUILD)
 
 # FORMAL
-# Proofs of the library, register, result writer, OSD first pass and list properties, about 6 minutes.
+# Proofs of the library, register, result writer, OSD first pass, list and record count properties,
+# about eight minutes.
 formal:
 	@$(call require,sby yosys)
 	@BUILD=$(BUILD) bash dv/formal/run.sh

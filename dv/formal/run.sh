@@ -36,7 +36,9 @@ rwb_node_prep.sv rwb_node_end.sv rwb_list_manager.sv|${start} rwb_list_env.sv rw
 rwb_list_manager_props.sv rwb_list_decoder_props.sv|bmc smtbmc yices 18|28|\
 u_list_decoder.lane_out u_list_manager.u_node_prep.hard_p2 u_list_manager.u_node_prep.magnitude_p2 \
 u_list_manager.u_node_prep.sorted_magnitude u_list_manager.u_node_prep.sorted_onehot \
-u_list_manager.child_metric u_list_manager.end_lm_dead"
+u_list_manager.child_metric u_list_manager.end_lm_dead
+record_once|rwb_scheduler||rwb_pkg.sv rwb_sched_dispatch.sv rwb_sched_collect.sv \
+rwb_scheduler.sv|${start} rwb_record_once_props.sv rwb_record_once_bind.sv|smtbmc yices 3|40"
 
 # ONE PROOF
 # Leaves one line per task in the proof folder: name, task, engine, verdict, seconds, detail.
