@@ -45,7 +45,7 @@ require = for tool in $(1); do command -v $$tool >/dev/null || \
 	{ echo "error: $$tool is not on PATH" >&2; exit 1; }; done
 
 .PHONY: all lint lint-verilator lint-slang elab test test-model test-units test-top perf accuracy \
-	osd-targets coverage formal $(addprefix unit-,$(UNITS))
+	osd-targets osd-targets-48 osd-other-rnti coverage formal $(addprefix unit-,$(UNITS))
 
 all: lint test elab
 
@@ -132,7 +132,8 @@ coverage:
 	@SEED=$(SEED) bash dv/coverage/run.sh $(BUILD)
 
 # FORMAL
-# Proofs of the library, register, result writer, OSD first pass and list properties, about 6 minutes.
+# Proofs of the library, register, result writer, OSD first pass, list and record count properties,
+# about eight minutes.
 formal:
 	@$(call require,sby yosys)
 	@BUILD=$(BUILD) bash dv/formal/run.sh
@@ -144,7 +145,19 @@ accuracy:
 
 # OSD TARGETS
 # False alarms on noise-only candidates and recovery of the frames that list decoding loses at
-# 10% BLER, choosing a threshold for each OSD class from the same run. It keeps the trials for a
-# later --load.
+# 10% BLER at every level, with each pair's threshold chosen from the same run at its class's
+# floor, the recovery and false alarms at the reset values by class, where the lost frames go,
+# and the floating-point OSD on the same frames. It keeps the trials for a later --load.
 osd-targets:
-	@$(PYTHON) dv/model/osd_targets.py --processes 4 --save $(BUILD)/osd_targets.pkl
+	@$(PYTHON) dv/model/osd_targets.py --processes 3 --save $(BUILD)/osd_targets.pkl
+
+# False alarms of a 48-bit code at the reset values of the classes for 41 to 56 bits, at AL1 and
+# AL2, where those values are set by the 56-bit code
+osd-targets-48:
+	@$(PYTHON) dv/model/osd_targets.py --processes 3 --levels 0 1 --sizes 48 --frames 5000 \
+		--reset-values --save $(BUILD)/osd_targets_48.pkl
+
+# DCIs sent to other RNTIs at the reset values, on the trials of the last osd-targets run
+osd-other-rnti:
+	@$(PYTHON) dv/model/osd_targets.py --processes 3 --load $(BUILD)/osd_targets.pkl --other 5000 \
+		--reset-values

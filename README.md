@@ -51,8 +51,8 @@ candidate and one status record through a 128-bit AXI4 master.
 - Order-1 OSD for failed candidates of up to 56 bits: stable counting sort
   of the reliabilities, basis by a 64 x 64 GF(2) transform at one column per
   cycle, 65 scores in parallel over the transmitted positions, free CRC bits,
-  and a threshold and floor for each of ten code classes (aggregation level
-  and size), reset to the recommended settings. Attempts overlap list
+  and a threshold and floor for each of ten code classes (aggregation level,
+  and A up to 40 bits or 41 to 56), reset to the recommended settings. Attempts overlap list
   decoding and are admitted by the job's cycle budget, counted from the
   first stream beat.
 - Duplicate removal of a DCI found at two levels on overlapping CCEs.
@@ -67,8 +67,9 @@ candidate and one status record through a 128-bit AXI4 master.
 - `doc/microarchitecture.rst`: units and the interfaces between them.
 - `doc/verification.rst`: testbench and vector files.
 - `doc/testplan.rst`: what each test covers and what is still planned.
-- `doc/quantization.rst`: fixed-point choices and their measured loss, and
-  the OSD threshold and floor.
+- `doc/quantization.rst`: fixed-point choices and their measured loss, the
+  OSD threshold and floor per class, and where the frames that list
+  decoding loses go.
 - `doc/coverage.rst` and `doc/formal.rst`: line and branch coverage, and
   what the proofs cover.
 - `doc/design_review.rst`: review findings and the test that covers each.
@@ -91,15 +92,15 @@ make lint test elab perf formal mutants
 - `make perf` prints the latency figures against their targets and fails
   only if a run fails.
 - `make formal` proves the properties of the FIFO, skid buffer, reset
-  synchronizer, registers, result writer and OSD first pass, and checks
-  the list invariant of the list decoder and list manager to a bound of 18
-  cycles from reset.
+  synchronizer, registers, result writer and OSD first pass, proves one
+  record per candidate in the scheduler, and checks the list invariant of
+  the list decoder and list manager to a bound of 18 cycles from reset.
 - `make mutants` reruns every deliberate one-line fault of
   `dv/mutants/table.tsv` recorded as killed or equivalent, and fails unless
   each still is.
 
-`make coverage`, `make accuracy`, `make osd-targets` and `make synth` run
-outside CI. Which tool runs each step, and its version, is in
+`make coverage`, `make accuracy`, `make osd-targets`, `make osd-targets-48`, `make osd-other-rnti`
+and `make synth` run outside CI. Which tool runs each step, and its version, is in
 `tools/README.rst`. The Python model needs numpy, py3gpp, numba, galois and
 pytest, at the versions that `.ci/run` installs.
 
@@ -110,12 +111,12 @@ pytest, at the versions that `.ci/run` installs.
 | One candidate, N = 512, K = 164, decoder start to verdict | 1,100 cycles | 645 cycles | `make perf` |
 | Test plan job of 48 candidates, OSD enabled, budget 24,000, descriptor request to status response | 24,000 cycles | 22,438 cycles (16,789 with OSD disabled) | `make perf` |
 | Bit-exact against floating-point list-8 at 1% BLER (AL 1, 4, 16; 40 and 60 bits) | within 0.2 dB | 0.03 to 0.08 dB | `make accuracy` |
-| OSD false alarms on noise-only candidates, 100,000 per pair, AL 1, 4, 16, 40 and 56 bits | at most 1 in 10,000 | at most 8 in 100,000 (AL1, 56 bits, eight RNTIs), 0 elsewhere | `make osd-targets` |
-| Frames lost by list decoding that OSD recovers, at list decoding's 10% BLER, reset thresholds | at least 20% | 27.7% at AL1 with 40 bits, 21.7% with 56 bits, 0% at AL4 and AL16 | `make osd-targets` |
+| OSD false alarms on noise-only candidates with eight RNTIs, 100,000 per pair, reset values | at most 1 in 10,000 | AL1: 9 in 100,000 (40 bits), 10 (56 bits). AL4: 9, 8. AL16: 10, 8 | `make osd-targets` |
+| Frames lost by list decoding that OSD recovers, at list decoding's 10% BLER, reset values | at least 20% | AL1: 52.1% (40 bits), 12.8% (56 bits). AL4: 1.6%, 0.7%. AL16: 0.9%, 0.2% | `make osd-targets` |
 | Worst setup slack at 2,353 ps, slow corner, whole design, synthesis only | 0 ps or more | +30.6 ps with an ideal clock, +3 ps against the synthesis layout estimate (774,962 cells) | `make synth` |
 | Top-level tests against the model | all pass | 84 of 84 in the simulator, and the 9 of them that also run in Verilator pass there | `make test-top` |
 | Line and branch coverage of `rtl/` | 90% each | not measured since the fast nodes and OSD landed (99.2% of lines and 97.5% of branches before) | `make coverage` |
-| Formal proofs (8 units, 9 proofs and their cover runs, the list proof bounded at 18 cycles) | all pass | all pass | `make formal` |
+| Formal proofs (9 units, 10 proofs and their cover runs, the list proof bounded at 18 cycles) | all pass | all pass | `make formal` |
 | Mutants | each killed or proved equivalent, at most 2 waived | 42 rows: 35 killed, 5 proved equivalent (4 by eqy, M045 by a lemma under the scheduler's order), 2 waived (M013, M048) | `make mutants` |
 
 The accuracy figures, the node sizes and the OSD settings are in
@@ -125,25 +126,34 @@ no make target yet and have not been run.
 ## Known issues
 
 - OSD recovers at least a fifth of the frames that list decoding loses only
-  at AL1 (27.7% with 40 bits, 21.7% with 56 bits). It recovers none at AL4
-  and AL16 at the reset thresholds, and at most 1.6% at the largest
-  threshold within the false-alarm limit (`make osd-targets`). At these
-  levels the most reliable basis positions already hold several wrong
-  decisions at that SNR, which a single flip cannot repair.
-- The OSD acceptance registers reset to the settings of the last target run
-  (3,500 for AL1 up to 48 bits, 1,664 for every other class, floor 128). At
-  1,664 the AL1, 56-bit false-alarm count (8 in 100,000 with eight RNTIs) is
-  close to the limit of 10. The AL2 and AL8 classes were never measured and
-  take 1,664.
+  at AL1 with 40 bits (52.1% at the reset threshold of 4,096). Five of the
+  six required pairs miss it at their reset values, which are the largest
+  thresholds within the false-alarm limit (`make osd-targets`):
+  - AL4 with 40 and 56 bits (1.6%, 0.7%) and AL16 with 40 and 56 bits
+    (0.9%, 0.2%). At least 98% of these lost frames have more than one
+    wrong decision among the basis positions, which order 1 cannot repair,
+    and a floating-point OSD does no better.
+  - AL1 with 56 bits (12.8%). The sent word is the winner in 82% of the
+    lost frames, but with eight RNTIs and only eight free CRC bits noise
+    finds a matching winner so often that the threshold must stay at 1,536
+    to hold the false-alarm limit. The lowest winner among the words whose
+    free bits match gains nothing.
+- The false-alarm requirement covers noise-only candidates. DCIs sent to
+  another RNTI and tested against eight others were accepted by OSD at the
+  reset values in 0 to 6 of 5,000 per pair (`make osd-other-rnti`),
+  up to 12 times the noise-only limit and about as often as list decoding
+  itself passed them (0 to 4).
 - Timing is known only from synthesis (slow corner, ideal clock, estimated
   wires). Layout, hold timing and the equivalence check of a netlist have not
   been run.
 - The list invariant is proved only to 18 cycles from reset at N = 64,
   which ends before the list can fill, so the full list is checked in
-  simulation alone. The one-record-per-candidate rule has no proof, and the
-  OSD parity invariant is proved only for the first pass, at four message
-  rows. The whole OSD engine, with the second pass and the score unit, has
-  no proof, because its units have no size parameters yet.
+  simulation alone. One record per candidate is proved on the scheduler
+  alone, with its neighbours free, and no bound on a job's time in the
+  scheduler is proved. The OSD parity invariant is proved only for the
+  first pass, at four message rows. The whole OSD engine, with the second
+  pass and the score unit, has no proof, because its units have no size
+  parameters yet.
 - For a budget between 0 and one that fits every attempt, the model gives
   both forms of each OSD-eligible record and the testbench accepts either,
   because which attempts fit depends on timing. Only an attempt that costs
