@@ -167,8 +167,8 @@ no make target yet and have not been run.
   confidence rule.
 - Whether an abort or a reset of the random traffic tests meets a running
   OSD attempt is aimed by the admission rule's cycle counts, not checked by
-  the test itself. A reset that misses fails the test, because the model
-  then expects none of the job's lines written. An abort that misses does
+  the test itself. A reset that comes once write-back has begun fails the
+  test, because the model expects none of the job's lines written. An abort that misses does
   not, because the testbench checks the aborted job by rule and accepts an
   ABORTED record for any candidate, not only for those whose outcome was
   still open at the abort. The aim keeps the abort clear of list decoding,
