@@ -154,6 +154,9 @@ module tb_dup_filter;
     return record;
   endfunction
 
+  // The write and rewrite tasks leave valid high, and the caller drops it before an idle cycle.
+  // Two non-blocking writes of one signal in one time step land in source order in Verilator,
+  // so a drop at the end of one call would cancel the raise at the start of the next.
   task automatic write_record(input bit half, input int unsigned index);
     sched_rbuf_wr_valid  <= 1'b1;
     sched_rbuf_wr_half   <= half;
@@ -161,7 +164,6 @@ module tb_dup_filter;
     sched_rbuf_wr_record <= records[index];
     sched_dup_wr_cce     <= CceW'(cces[index]);
     @(posedge clk);
-    sched_rbuf_wr_valid <= 1'b0;
   endtask
 
   // An OSD rewrite of a FAIL record into an OSD pass, through the OSD queue's port.
@@ -179,7 +181,6 @@ module tb_dup_filter;
     osdq_rbuf_req_index  <= CandW'(index);
     osdq_rbuf_req_record <= records[index];
     do @(posedge clk); while (!osdq_rbuf_req_ready);
-    osdq_rbuf_req_valid <= 1'b0;
   endtask
 
   // A scheduler write in the same cycle as a filter request tests the arbiter.
@@ -198,11 +199,16 @@ module tb_dup_filter;
     for (int unsigned i = 0; i < num_cand; i++) records[i] = random_record(cces[i]);
     for (int unsigned i = 0; i < num_cand; i++) begin
       write_record(half, i);
-      if ($urandom_range(3) == 0) @(posedge clk);
+      if ($urandom_range(3) == 0) begin
+        sched_rbuf_wr_valid <= 1'b0;
+        @(posedge clk);
+      end
     end
+    sched_rbuf_wr_valid <= 1'b0;
     for (int unsigned i = 0; i < num_cand; i++) begin
       if (records[i].outcome == OUTCOME_FAIL && $urandom_range(2) == 0) rewrite_record(half, i);
     end
+    osdq_rbuf_req_valid <= 1'b0;
 
     sched_dup_start_valid <= 1'b1;
     sched_dup_start       <= '{enable: enable, parity: half};

@@ -180,9 +180,10 @@ module tb_osd_queue;
     return 256 + 2 * n + count_ones(decode_mask[d]) * (n + 64) + 512;
   endfunction
 
-  // Cycles counted from the budget's origin
+  // Cycles counted from the budget's origin, which can lie before cycle 0 and wrap as the
+  // block's cycle counter does
   function automatic longint signed elapsed(input int unsigned at);
-    return longint'(at) - longint'(origin);
+    return longint'(int'(at - origin));
   endfunction
 
   assign eng_osdq_cycle = CycleW'(cycle);
@@ -223,7 +224,7 @@ module tb_osd_queue;
           if (osd_left[r]) begin
             osd_sched_rnti_valid <= 1'b1;
             osd_sched_rnti <= '{
-                payload: {$urandom, $urandom},
+                payload: OsdMaxA'({$urandom, $urandom}),
                 score: ScoreW'($urandom_range(70000)),
                 rnti_index: RntiIndexW'(r),
                 pass: ($urandom_range(1) == 0)
@@ -366,9 +367,18 @@ module tb_osd_queue;
     sched_rbuf_wr_valid <= 1'b0;
   endtask
 
+  // Valid drops only ahead of an idle cycle. Two non-blocking writes of one signal in one time
+  // step land in source order in Verilator, so a drop after every member would cancel the next.
+  task automatic idle(input int unsigned cycles);
+    if (cycles != 0) begin
+      sched_osdq_member_valid <= 1'b0;
+      repeat (cycles) @(posedge clk);
+    end
+  endtask
+
   task automatic send_members();
     for (int unsigned d = 0; d < num_decodes; d++) begin
-      repeat ($urandom_range(9) == 0 ? 400 : $urandom_range(60)) @(posedge clk);
+      idle($urandom_range(9) == 0 ? 400 : $urandom_range(60));
       for (int unsigned i = 0; i < decode_size[d]; i++) begin
         int unsigned index;
         index = decode_first[d] + i;
@@ -380,11 +390,11 @@ module tb_osd_queue;
             last: (i + 1 == decode_size[d])
         };
         @(posedge clk);
-        sched_osdq_member_valid <= 1'b0;
         if (i + 1 == decode_size[d]) push_cycle[d] = cycle;
-        repeat ($urandom_range(2)) @(posedge clk);
+        idle($urandom_range(2));
       end
     end
+    sched_osdq_member_valid <= 1'b0;
   endtask
 
   // CHECKS
@@ -464,7 +474,7 @@ module tb_osd_queue;
       end else if (admitted[d]) begin
         longint signed window;
         window = elapsed(push_cycle[d] > previous ? push_cycle[d] : previous);
-        if (!abort_job && window - Slack + longint'(attempt_cost(d)) > longint'(budget))
+        if (!abort_job && window - longint'(Slack) + longint'(attempt_cost(d)) > longint'(budget))
           fail($sformatf(
                "job %0d decode %0d started with cost %0d after %0d of %0d",
                job,
@@ -486,7 +496,7 @@ module tb_osd_queue;
       end else begin
         if (!abort_job && elapsed(
                 decide_cycle[d]
-            ) + Slack + longint'(attempt_cost(
+            ) + longint'(Slack) + longint'(attempt_cost(
                 d
             )) <= longint'(budget))
           fail($sformatf(

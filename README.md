@@ -149,8 +149,8 @@ no make target yet and have not been run.
   by ten, because at the normal scale trailing RATE0 nodes never reordered
   the paths in about 40,000 model decodes.
 - The duplicate filter and OSD queue unit benches check against their own
-  behavioural references and run in the simulator only. Both units are
-  checked against the model at the top level.
+  behavioural references. Both units are checked against the model at the
+  top level.
 - The decode, construction and OSD benches write their vector files under
   `build/unit/` whatever `BUILD` is, so two runs in one work tree can collide.
 - py3gpp 0.6.0 has no DCI encoder and only repetition rate matching, so the
