@@ -30,7 +30,8 @@ LINT_CHECKERS := $(ASSERT_FILES)
 
 # UNIT BENCHES
 # A unit bench is a folder dv/unit/NAME holding NAME.f with top tb_NAME. A file named verilator in
-# the folder adds a run in Verilator, with the options it holds.
+# the folder adds a run in Verilator, with the options it holds. A bench writes its vector files
+# under +unit_dir, which is BUILD/unit/NAME.
 UNITS := $(foreach dir,$(wildcard dv/unit/*/), \
 	$(if $(wildcard $(dir)$(notdir $(dir:/=)).f),$(notdir $(dir:/=))))
 
@@ -98,7 +99,7 @@ $(addprefix unit-,$(UNITS)): unit-%:
 	  $(call sim_unit_compile,dv/unit/$*/$*.f,tb_$*) > $(BUILD)/unit/$*/sim.log 2>&1 \
 	    || { tail -n 40 $(BUILD)/unit/$*/sim.log; exit 1; }; \
 	else \
-	  timeout $(SIM_TIMEOUT) $(call sim_unit,dv/unit/$*/$*.f,tb_$*,$(SEED)) \
+	  timeout $(SIM_TIMEOUT) $(call sim_unit,dv/unit/$*/$*.f,tb_$*,$(SEED)) +unit_dir=$(BUILD)/unit/$* \
 	    > $(BUILD)/unit/$*/sim.log 2>&1 || { tail -n 40 $(BUILD)/unit/$*/sim.log; exit 1; }; \
 	  tail -n 1 $(BUILD)/unit/$*/sim.log; \
 	fi
@@ -109,8 +110,8 @@ $(addprefix unit-,$(UNITS)): unit-%:
 	    -Mdir $(BUILD)/unit/$*/verilator > $(BUILD)/unit/$*/verilator_build.log 2>&1 \
 	    || { tail -n 40 $(BUILD)/unit/$*/verilator_build.log; exit 1; }; \
 	  if [ -z "$(COMPILE_ONLY)" ]; then \
-	    timeout $(SIM_TIMEOUT) $(BUILD)/unit/$*/verilator/Vtb_$* +verilator+seed+$(SEED) \
-	      +verilator+rand+reset+2 > $(BUILD)/unit/$*/verilator.log 2>&1 \
+	    timeout $(SIM_TIMEOUT) $(BUILD)/unit/$*/verilator/Vtb_$* +unit_dir=$(BUILD)/unit/$* \
+	      +verilator+seed+$(SEED) +verilator+rand+reset+2 > $(BUILD)/unit/$*/verilator.log 2>&1 \
 	      || { tail -n 40 $(BUILD)/unit/$*/verilator.log; exit 1; }; \
 	    grep -E '^[0-9]+ passed, [0-9]+ failed' $(BUILD)/unit/$*/verilator.log || true; \
 	  fi; \

@@ -77,16 +77,11 @@ for unit in $UNITS; do
 done
 
 # UNIT RUNS
-# The vector generators of construct and decode are pointed into this build folder.
+# Each bench writes its vector files into its own folder of this build.
 run_unit() {
   local out=$1 unit=$2 seed=$3 rc=0
   local folder=$out/unit/$unit
-  local arguments=()
-  case "$unit" in
-    construct) arguments=(+vectors="$folder/vectors" +vector_seed="$seed") ;;
-    decode) arguments=(+vectors="$folder/decode_vectors.txt" +seed="$seed") ;;
-  esac
-  timeout "$SIM_TIMEOUT" "$folder/obj/Vtb_$unit" "${arguments[@]}" +verilator+seed+"$seed" \
+  timeout "$SIM_TIMEOUT" "$folder/obj/Vtb_$unit" +unit_dir="$folder" +verilator+seed+"$seed" \
     +verilator+rand+reset+2 +verilator+coverage+file+"$out/data/unit_$unit.dat" \
     > "$folder/sim.log" 2>&1 || rc=$?
   echo "$rc" > "$folder/sim.rc"

@@ -152,6 +152,7 @@ module tb_construct;
 
   task automatic load_vectors();
     string folder;
+    string unit_dir;
     string python;
     int seed;
     int fd;
@@ -161,7 +162,12 @@ module tb_construct;
     int status;
     int nodes;
 
-    if (!$value$plusargs("vectors=%s", folder)) folder = "build/unit/construct/vectors";
+    if (!$value$plusargs("vectors=%s", folder)) begin
+      if (!$value$plusargs("unit_dir=%s", unit_dir)) begin
+        $fatal(1, "tb_construct: no +unit_dir or +vectors");
+      end
+      folder = {unit_dir, "/vectors"};
+    end
     if (!$value$plusargs("python=%s", python)) python = "python3";
     if (!$value$plusargs("vector_seed=%d", seed)) seed = 1;
     status = $system(

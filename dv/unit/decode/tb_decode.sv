@@ -79,6 +79,7 @@ module tb_decode;
   int unsigned                                 split_count;
   int unsigned                                 split_cycles;
   string                                       vector_path;
+  string                                       unit_dir;
 
   rwb_decode_path u_dut (
       .clk                   (clk),
@@ -604,7 +605,9 @@ module tb_decode;
     sched_dec_member_mask  = 'x;
 
     if (!$value$plusargs("vectors=%s", vector_path)) begin
-      vector_path = "build/unit/decode/decode_vectors.txt";
+      if (!$value$plusargs("unit_dir=%s", unit_dir))
+        $fatal(1, "tb_decode: no +unit_dir or +vectors");
+      vector_path = {unit_dir, "/decode_vectors.txt"};
     end
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$test$plusargs("no_gen")) begin

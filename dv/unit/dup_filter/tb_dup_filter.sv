@@ -208,7 +208,7 @@ module tb_dup_filter;
     for (int unsigned i = 0; i < num_cand; i++) begin
       if (records[i].outcome == OUTCOME_FAIL && $urandom_range(2) == 0) rewrite_record(half, i);
     end
-    osdq_rbuf_req_valid <= 1'b0;
+    osdq_rbuf_req_valid   <= 1'b0;
 
     sched_dup_start_valid <= 1'b1;
     sched_dup_start       <= '{enable: enable, parity: half};

@@ -59,6 +59,7 @@ module tb_osd;
   int unsigned                                   worst_margin;
   int unsigned                                   most_cycles;
   string                                         vector_path;
+  string                                         unit_dir;
   bit                                            flush_on_start;
 
   rwb_osd u_dut (
@@ -582,7 +583,10 @@ module tb_osd;
     sched_osd_flush_valid  = 1'b0;
     flush_on_start         = 1'b0;
 
-    if (!$value$plusargs("vectors=%s", vector_path)) vector_path = "build/unit/osd/osd_vectors.txt";
+    if (!$value$plusargs("vectors=%s", vector_path)) begin
+      if (!$value$plusargs("unit_dir=%s", unit_dir)) $fatal(1, "tb_osd: no +unit_dir or +vectors");
+      vector_path = {unit_dir, "/osd_vectors.txt"};
+    end
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$test$plusargs("no_gen")) begin
       if ($system(

@@ -64,6 +64,7 @@ module tb_sort;
 
   task automatic load_vectors();
     string folder;
+    string unit_dir;
     string python;
     int seed;
     int fd;
@@ -71,7 +72,10 @@ module tb_sort;
     int status;
     int value;
 
-    if (!$value$plusargs("vectors=%s", folder)) folder = "build/unit/sort/vectors";
+    if (!$value$plusargs("vectors=%s", folder)) begin
+      if (!$value$plusargs("unit_dir=%s", unit_dir)) $fatal(1, "tb_sort: no +unit_dir or +vectors");
+      folder = {unit_dir, "/vectors"};
+    end
     if (!$value$plusargs("python=%s", python)) python = "python3";
     if (!$value$plusargs("vector_seed=%d", seed)) seed = 1;
     status =

@@ -151,8 +151,6 @@ no make target yet and have not been run.
 - The duplicate filter and OSD queue unit benches check against their own
   behavioural references. Both units are checked against the model at the
   top level.
-- The decode, construction and OSD benches write their vector files under
-  `build/unit/` whatever `BUILD` is, so two runs in one work tree can collide.
 - py3gpp 0.6.0 has no DCI encoder and only repetition rate matching, so the
   model checks puncturing, shortening and pre-freezing against its own
   reading of TS 38.212 section 5.4.1.1, and the full encode chain against
