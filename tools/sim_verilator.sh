@@ -8,11 +8,11 @@ usage() {
 
 command -v verilator > /dev/null || { echo "error: verilator is not on PATH" >&2; exit 3; }
 
-# VERILATOR_COVERAGE names a configuration file and turns on line coverage. Each run then
-# leaves its data in OUTDIR/NAME.dat.
+# VERILATOR_COVERAGE names a configuration file and turns on line coverage and the
+# testbench's cover points. Each run then leaves its data in OUTDIR/NAME.dat.
 coverage=()
 if [ -n "${VERILATOR_COVERAGE:-}" ]; then
-  coverage=(--coverage-line "$VERILATOR_COVERAGE")
+  coverage=(--coverage-line --coverage-user "$VERILATOR_COVERAGE")
 fi
 
 build() {
