@@ -123,7 +123,7 @@ test-top:
 	  bash dv/tests/run_top.sh
 
 # PERFORMANCE
-# Prints the candidate and job latency against their targets; a miss does not fail.
+# Prints the candidate and job latency against their targets, and fails when either is missed.
 perf:
 	@BUILD=$(BUILD) bash dv/tests/perf.sh
 

@@ -283,8 +283,9 @@ removal is built, and are listed in ``dv/tests/known_failing.txt``.
 from the first descriptor request to the last write response against the
 24,000-cycle target. It takes the candidate figure from the decode bench
 case ``perf_n512_k164`` (N = 512, K = 164), timed from the decoder's start
-to its verdict, against the 1,100-cycle target. A missed target is reported
-and does not fail. The decode bench also prints ``PERF case=NAME`` lines for
+to its verdict, against the 1,100-cycle target. Both targets are met today,
+so the target fails when either figure is over its target or cannot be
+read, after printing every figure. The decode bench also prints ``PERF case=NAME`` lines for
 the job's candidate types (``perf_n128_k64_al1`` to ``perf_n512_k84_al16``).
 
 Planned

@@ -34,9 +34,15 @@ job_no_osd=$(grep -o 'PASS perf_job_no_osd_1 .*span=[0-9]*' "$OUT/top.log" | hea
   grep -o 'span=[0-9]*' | cut -d= -f2)
 [ -n "$job_no_osd" ] || { echo "perf: no figure for the job without OSD in $OUT/top.log" >&2; exit 1; }
 
+# A figure over its target fails the run, after every figure is printed.
+missed=0
 report() {
   local verdict=met
-  [ "$2" -le "$3" ] || verdict=missed
+  [[ "$2" =~ ^[0-9]+$ ]] || { echo "perf: cannot read the figure '$2' of $1" >&2; exit 1; }
+  if [ "$2" -gt "$3" ]; then
+    verdict=missed
+    missed=$((missed + 1))
+  fi
   printf '%-44s %7d cycles, target %6d, %s\n' "$1" "$2" "$3" "$verdict"
 }
 report "candidate N=512 K=164, start to verdict" "$candidate" 1100
@@ -48,3 +54,5 @@ grep -ho 'PERF case=perf_n[0-9]*_k[0-9]*_al[0-9]* .*' "$log" |
   while read -r n k al nodes cycles; do
     printf '%-44s %7d cycles\n' "decode N=$n K=$k AL$al, $nodes nodes" "$cycles"
   done
+
+[ "$missed" -eq 0 ] || { echo "perf: $missed latency targets missed" >&2; exit 1; }

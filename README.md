@@ -86,8 +86,9 @@ make lint test elab perf formal mutants
   top-level tests against the model's vector files.
 - `make elab` reads the design in synthesis and fails on a latch, loop,
   undriven or multiply driven net.
-- `make perf` prints the latency figures against their targets and fails
-  only if a run fails.
+- `make perf` prints the latency figures against their targets, and fails
+  when a run fails, a figure cannot be read or either figure is over its
+  target.
 - `make formal` proves the properties of the FIFO, skid buffer, reset
   synchronizer, registers, result writer and OSD first pass.
 - `make mutants` reruns every deliberate one-line fault of
