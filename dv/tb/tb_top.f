@@ -4,3 +4,4 @@
 -f dv/bfm/rwb_bfm.f
 dv/tb/tb_pkg.sv
 dv/tb/tb_top.sv
+dv/tb/tb_cover.sv
