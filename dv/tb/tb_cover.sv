@@ -109,13 +109,11 @@ module tb_cover
           8'(m_axi_rvalid && m_axi_rready && m_axi_rlast);
       writes_open <= writes_open + 8'(m_axi_awvalid && m_axi_awready) -
           8'(m_axi_bvalid && m_axi_bready);
-      if (sched_dec_start_valid && sched_dec_start_ready) begin
-        decoding <= 1'b1;
-        members  <= '0;
-      end else if (dec_sched_done_valid) begin
-        decoding <= 1'b0;
-      end
-      if (sched_dec_member_valid && sched_dec_member_ready && members != '1) members <= members + 1;
+      if (sched_dec_start_valid && sched_dec_start_ready) decoding <= 1'b1;
+      else if (dec_sched_done_valid) decoding <= 1'b0;
+      if (dec_sched_done_valid) members <= '0;
+      else if (sched_dec_member_valid && sched_dec_member_ready && members != '1)
+        members <= members + 1;
       if (sched_osd_start_valid && sched_osd_start_ready) osd_busy <= 1'b1;
       else if (osd_sched_done_valid || sched_osd_flush_valid) osd_busy <= 1'b0;
       if (eng_sbuf_bind_valid && eng_sbuf_bind_ready && !eng_sbuf_bind.malformed) begin
@@ -261,8 +259,11 @@ module tb_cover
   cp_node_spc :
   cover property (@(posedge clk) rst_n && cc_dec_node_valid && cc_dec_node.kind == NODE_SPC);
 
+  // Members are handed over one by one after the decode ends, so the second one since the
+  // end marks a merged decode.
   cp_merged_decode :
-  cover property (@(posedge clk) rst_n && decoding && dec_sched_done_valid && members >= 3'd2);
+  cover property (@(posedge clk) rst_n && sched_dec_member_valid && sched_dec_member_ready &&
+                  members == 3'd1);
 
   cp_multiple_match :
   cover property (@(posedge clk) result_pass && dec_sched_result.multiple_match);
