@@ -128,7 +128,9 @@ perf:
 	@BUILD=$(BUILD) bash dv/tests/perf.sh
 
 # COVERAGE
-# Line and branch coverage of rtl/ in Verilator, over the top-level list and the unit benches.
+# Line and branch coverage of rtl/ and the test plan's cover points in Verilator, over the
+# top-level list and the unit benches. Fails under MIN_LINE or MIN_BRANCH percent (90 each) and
+# on a cover point that no test hits unless dv/coverage/known_misses.txt lists it.
 coverage:
 	@SEED=$(SEED) bash dv/coverage/run.sh $(BUILD)
 

@@ -5,6 +5,7 @@ from collections import defaultdict
 from pathlib import Path
 
 RECORD = re.compile(r"^C '(.*)' (\d+)$")
+COVER_LABEL = re.compile(r"^cp_\w+$")
 KINDS = ("line", "branch")
 
 
@@ -40,6 +41,57 @@ def read_points(path):
     return counts
 
 
+def read_known(path):
+    known = {}
+    for number, text in enumerate(Path(path).read_text().splitlines(), 1):
+        text = text.strip()
+        if not text or text.startswith("#"):
+            continue
+        label, _, reason = text.partition(" ")
+        if not COVER_LABEL.match(label) or not reason.strip():
+            raise ValueError(f"{path}:{number}: expected a cp_ label and a reason")
+        if label in known:
+            raise ValueError(f"{path}:{number}: {label} is listed twice")
+        known[label] = reason.strip()
+    return known
+
+
+def cover_points(counts):
+    # A label is summed over the instances that hold it and over runs.
+    labels = defaultdict(int)
+    for (_name, _line, _column, kind, comment), count in counts.items():
+        if kind == "user" and COVER_LABEL.match(comment):
+            labels[comment] += count
+    return labels
+
+
+def cover_report(counts, known, output):
+    labels = cover_points(counts)
+    if not labels:
+        raise SystemExit("summary: no cp_ cover points in the data")
+    failures = []
+    for label in sorted(set(known) - set(labels)):
+        failures.append(f"{label} is listed as a known miss but no such cover point was built")
+    width = max(len(label) for label in labels)
+    print(f"{'cover point'.ljust(width)}  {'hits':>8}  status", file=output)
+    for label in sorted(labels):
+        hits = labels[label]
+        if hits and label in known:
+            status = "hit, but listed as a known miss"
+        elif hits:
+            status = "hit"
+        elif label in known:
+            status = f"known miss: {known[label]}"
+        else:
+            status = "MISSED"
+            failures.append(f"{label} is never hit and not listed as a known miss")
+        print(f"{label.ljust(width)}  {hits:>8}  {status}", file=output)
+    hit = sum(1 for count in labels.values() if count)
+    excused = sum(1 for label, count in labels.items() if not count and label in known)
+    print(f"{hit} of {len(labels)} cover points hit, {excused} known misses", file=output)
+    return failures
+
+
 def percent(hit, total):
     return f"{100.0 * hit / total:.1f}" if total else "-"
 
@@ -49,6 +101,10 @@ def main():
     parser.add_argument("data", help="merged coverage file")
     parser.add_argument("design_list", help="file list of the design")
     parser.add_argument("--misses", help="file to list every point never hit")
+    parser.add_argument("--min-line", type=float, default=0.0, help="lowest line percentage")
+    parser.add_argument("--min-branch", type=float, default=0.0, help="lowest branch percentage")
+    parser.add_argument("--covers", help="file for the cover point table")
+    parser.add_argument("--known-misses", help="cover points allowed to stay unhit, with reasons")
     arguments = parser.parse_args()
 
     counts = read_points(arguments.data)
@@ -110,6 +166,25 @@ def main():
     print()
     print("Points are Verilator's: a line point is a statement block or case item, a branch point "
           "one arm of an if or ?:. A file with no points holds only declarations, instances and plain assignments.")
+
+    # LIMITS
+    failures = []
+    for kind, limit in (("line", arguments.min_line), ("branch", arguments.min_branch)):
+        hit, total = totals[kind]
+        if total == 0 or 100.0 * hit / total < limit:
+            failures.append(f"{kind} coverage {percent(hit, total)}% is under {limit:g}%")
+
+    # COVER POINTS
+    if arguments.covers:
+        known = read_known(arguments.known_misses) if arguments.known_misses else {}
+        with open(arguments.covers, "w") as output:
+            failures += cover_report(counts, known, output)
+
+    print()
+    for failure in failures:
+        print(f"FAIL {failure}")
+    if failures:
+        sys.exit(2)
 
 
 if __name__ == "__main__":
