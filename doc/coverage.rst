@@ -2,10 +2,21 @@ Coverage
 ========
 
 We measure line and branch coverage of the RTL with Verilator, because the
-simulator counts neither. ``make coverage`` builds the top-level testbench and
-the unit benches with ``--coverage-line`` (no toggle coverage), runs them, and
-merges the results with ``verilator_coverage``. The coverage runs use the
-tests and seeds of ``make test``, in Verilator instead of the simulator.
+simulator counts neither, and count the hits of the test plan's cover points
+in the same runs. ``make coverage`` builds the top-level testbench and the
+unit benches with ``--coverage-line`` and ``--coverage-user`` (no toggle
+coverage), runs them, and merges the results with ``verilator_coverage``.
+The coverage runs use the tests and seeds of ``make test``, in Verilator
+instead of the simulator. CI runs the target after ``make perf``.
+
+The target fails when:
+
+- any run fails, leaves no data, or a tool or file is missing;
+- under 90% of the line points or under 90% of the branch points of
+  ``rtl/`` are hit (``MIN_LINE`` and ``MIN_BRANCH``);
+- a cover point named ``cp_*`` is never hit and is not listed in
+  ``dv/coverage/known_misses.txt``, or that file lists a cover point that
+  does not exist.
 
 What runs
 ---------
@@ -15,17 +26,20 @@ What runs
   where the line says ``random-init``. Every test runs in Verilator alone
   here, whether or not it carries the ``verilator`` flag. A test listed in
   ``dv/tests/known_failing.txt`` runs, but its data is not merged.
-- The unit benches ``construct``, ``decode``, ``soft_buffer``, ``sort``,
-  ``osd``, ``otab``, ``lib`` and ``bfm`` with seed 1, each with the options
-  in its own ``verilator`` file. The ``dup_filter`` and ``osd_queue`` benches
-  do not run in Verilator yet, so those units count only from the top-level
-  tests.
+- Every unit bench whose folder holds a ``verilator`` options file, with
+  seed 1 and those options. Today these are ``bfm``, ``construct``,
+  ``decode``, ``dup_filter``, ``lib``, ``osd``, ``osd_queue``, ``otab``,
+  ``soft_buffer`` and ``sort``, so every unit bench.
+
+The unit benches are built and run one after the other in the background
+while the top-level runner generates its vectors, builds the testbench and
+runs its tests. ``JOBS`` sets the top-level runner's parallel jobs (one less
+than the cores by default) and ``UNIT_JOBS`` the unit benches' (1 by
+default). ``TEST_LIST`` and ``COVERAGE_UNITS`` can be set to run a subset.
 
 A run counts only when it passes by the rules of ``make test`` and leaves its
 data. The top-level runner judges the top-level tests, and a unit bench must
-exit 0 with a ``N passed, 0 failed`` line. Any failure, a missing tool or
-data that cannot be read fails the target, and no summary is written.
-``JOBS`` (default 3), ``TEST_LIST`` and ``UNITS`` can be set to run a subset.
+exit 0 with a ``N passed, 0 failed`` line.
 
 The run writes into ``BUILD/coverage``:
 
@@ -35,7 +49,10 @@ The run writes into ``BUILD/coverage``:
    * - File
      - Contents
    * - ``summary.txt``
-     - Line and branch points hit and total for every design file
+     - Line and branch points hit and total for every design file, and a
+       ``FAIL`` line for each limit that is not met
+   * - ``covers.txt``
+     - Every cover point with its hit count and status
    * - ``misses.txt``
      - Every point never hit, as file, line, type and kind
    * - ``annotated/``
@@ -51,12 +68,13 @@ The run writes into ``BUILD/coverage``:
 Points
 ------
 
-The points are Verilator's own. A line point is a statement block or a case
-item, and a branch point is one arm of an ``if`` or of ``?:``. An ``if``
-without ``else`` has an arm for the condition being false. A point is hit when
-any instance of its module reached it in any run, because counts are summed
-over instances, parameter sets and runs. ``verilator_coverage`` prints its own
-totals per instance in ``annotate.log``, and these differ from the table.
+The line and branch points are Verilator's own. A line point is a statement
+block or a case item, and a branch point is one arm of an ``if`` or of
+``?:``. An ``if`` without ``else`` has an arm for the condition being false.
+A point is hit when any instance of its module reached it in any run,
+because counts are summed over instances, parameter sets and runs.
+``verilator_coverage`` prints its own totals per instance in
+``annotate.log``, and these differ from the table.
 
 Only ``rtl/`` is measured. The testbench (``dv/``), the bound checkers
 (``rtl/assert``) and the macro models (``rtl/macros``) are verification code or
@@ -64,8 +82,16 @@ stand-ins for the memory macros, so ``dv/coverage/coverage.vlt`` turns their
 instrumentation off. Code in a generate branch that no bench elaborates has no
 points and is not counted.
 
+The cover points are the ``cp_*`` labels of ``dv/tb/tb_cover.sv``, listed in
+the test plan. Verilator counts a cover property as a user point whatever
+``coverage.vlt`` says, and a label's count is the sum over all runs. The
+unlabelled cover properties of the bound checkers are not reported.
+
 Exclusions
 ----------
+
+Exclusions are only for code that no input can reach, never to lift a
+figure.
 
 - ``rwb_construct_rom.sv``, in ``coverage.vlt``. Every entry of the generated
   tables is a case item whose statement is a ``return``, and Verilator 5.052
@@ -81,62 +107,168 @@ Exclusions
 Results
 -------
 
-Measured by ``make coverage`` with 45 top-level tests and the five unit
-benches, all passing. The run took 6 minutes with four jobs.
+``make coverage`` with ``JOBS=2`` ran the 67 top-level tests and the ten unit
+benches, all passing, on this machine's 8 cores while other work kept its
+load average near 25. It took 49 minutes. The top-level part took 36
+minutes, of which the testbench build took 26, vector generation 5 and the
+67 runs 6 (11.5 minutes of run time in all). The unit benches ran one at a
+time until the top-level tests ended, and three at a time after that (we
+raised the pool by hand, and ``UNIT_JOBS`` now defaults to ``JOBS``). Their
+builds took 68 minutes in all (construct 19, osd 12, decode 11, dup_filter 7
+and osd_queue 6), and their runs under 3 minutes. Builds are nearly all of
+the time, because the coverage counters make large C++ files, and ``-j``
+cannot split one file. The run was made before the ``cp_merged_decode``
+cover point was corrected, which changes no line or branch figure.
 
-==========================  ========  =====  ==========  =====  =======  =====  =====
-File                        Line hit  Total  Branch hit  Total  All hit  Total  %
-==========================  ========  =====  ==========  =====  =======  =====  =====
-rwb_ram_1r1w.sv                    6      6           8     10       14     16   87.5
-rwb_list_decoder.sv               76     79          87     94      163    173   94.2
-rwb_job_engine.sv                 72     73         108    114      180    187   96.3
-rwb_crc_check.sv                  31     31          51     54       82     85   96.5
-rwb_rate_recovery.sv              42     43          52     54       94     97   96.9
-rwb_code_construct.sv             77     77         110    112      187    189   98.9
-rwb_result_writer.sv              41     42          66     66      107    108   99.1
-rwb_list_manager.sv               58     58          63     64      121    122   99.2
-rwb_scheduler.sv                 102    102         114    114      216    216  100.0
-rwb_regs.sv                       59     59          44     44      103    103  100.0
-rwb_desc_check.sv                 45     45          48     48       93     93  100.0
-rwb_soft_buffer.sv                29     29          48     48       77     77  100.0
-rwb_node_sequencer.sv             31     31          36     36       67     67  100.0
-rwb_soft_gather.sv                24     24          26     26       50     50  100.0
-rwb_fifo.sv                       14     14          20     20       34     34  100.0
-rwb_skid_buffer.sv                 7      7          12     12       19     19  100.0
-rwb_ram_1p.sv                      6      6           8      8       14     14  100.0
-rwb_result_buffer.sv               2      2           2      2        4      4  100.0
-rwb_reset_sync.sv                  1      1           2      2        3      3  100.0
-Total                            723    729         905    928     1628   1657   98.2
-==========================  ========  =====  ==========  =====  =======  =====  =====
+=======================  ========  =====  =====  ==========  =====  =====
+File                     Line hit  Total      %  Branch hit  Total      %
+=======================  ========  =====  =====  ==========  =====  =====
+rwb_osd_score.sv               41     45   91.1          49     52   94.2
+rwb_list_decoder.sv            77     80   96.2          73     78   93.6
+rwb_node_classify.sv           22     24   91.7          22     22  100.0
+rwb_dup_filter.sv              44     45   97.8          49     52   94.2
+rwb_osd_queue.sv               73     74   98.6          79     84   94.0
+rwb_rate_recovery.sv           42     43   97.7          52     54   96.3
+rwb_job_engine.sv              73     74   98.6         111    116   95.7
+rwb_crc_check.sv               31     31  100.0          51     54   94.4
+rwb_osd.sv                     37     38   97.4          64     66   97.0
+rwb_result_writer.sv           41     42   97.6          68     68  100.0
+rwb_node_end.sv                43     43  100.0          47     48   97.9
+rwb_code_construct.sv          79     79  100.0         112    114   98.2
+rwb_list_manager.sv            73     73  100.0          71     72   98.6
+rwb_scheduler.sv              108    109   99.1         136    136  100.0
+rwb_desc_check.sv              45     45  100.0          48     48  100.0
+rwb_fifo.sv                    14     14  100.0          20     20  100.0
+rwb_node_prep.sv               31     31  100.0          14     14  100.0
+rwb_node_sequencer.sv          31     31  100.0          38     38  100.0
+rwb_osd_basis.sv               18     18  100.0          20     20  100.0
+rwb_osd_columns.sv             26     26  100.0          36     36  100.0
+rwb_osd_table_build.sv          9      9  100.0          10     10  100.0
+rwb_osd_table_store.sv         16     16  100.0          16     16  100.0
+rwb_pkg.sv                      5      5  100.0           2      2  100.0
+rwb_position_store.sv           8      8  100.0           8      8  100.0
+rwb_ram_1p.sv                   6      6  100.0           8      8  100.0
+rwb_ram_1r1w.sv                 6      6  100.0          10     10  100.0
+rwb_regs.sv                    59     59  100.0          44     44  100.0
+rwb_reliability_sort.sv        45     45  100.0          52     52  100.0
+rwb_reset_sync.sv               1      1  100.0           2      2  100.0
+rwb_result_buffer.sv            6      6  100.0           8      8  100.0
+rwb_skid_buffer.sv              7      7  100.0          12     12  100.0
+rwb_soft_buffer.sv             32     32  100.0          64     64  100.0
+rwb_soft_gather.sv             24     24  100.0          26     26  100.0
+Total                        1173   1189   98.7        1422   1454   97.8
+=======================  ========  =====  =====  ==========  =====  =====
 
-Line points are 99.2% hit and branch points 97.5%, against the target of
-90% for each. ``rwb_pkg.sv``, ``rwb_decode_path.sv`` and ``rwb_pdcch_top.sv``
-hold only declarations, instances and plain assignments, so they have no
-points. The cover points of the test plan are not written yet.
+Line points are 98.7% hit and branch points 97.8%, against the target of
+90% for each. ``rwb_construct_rom.sv``, ``rwb_decode_path.sv`` and
+``rwb_pdcch_top.sv`` have no points (the first by exclusion, the other two
+hold only declarations, instances and plain assignments).
+
+A later run with the corrected cover point, ``COVERAGE_UNITS="dup_filter
+osd_queue"``, ``JOBS=2`` and ``UNIT_JOBS=1``, passed in 14 minutes at a
+lighter load (testbench build 8 minutes), with 98.5% of the line points and
+97.4% of the branch points hit by the top-level tests and those two benches.
+It hit every cover point but the two known misses below. The counts over
+the 67 top-level tests were:
+
+=============================  ======  ==========
+Cover point                      Hits  Status
+=============================  ======  ==========
+``cp_abort_decoding``               2  hit
+``cp_abort_during_osd``             0  known miss
+``cp_abort_idle``                   4  hit
+``cp_abort_mid_stream``             3  hit
+``cp_desc_read_error``              1  hit
+``cp_disable_with_job_held``     7001  hit
+``cp_dup_disabled_job``           158  hit
+``cp_dup_removed``                  6  hit
+``cp_invalid_candidate``           34  hit
+``cp_invalid_fifth_size``           1  hit
+``cp_invalid_k_over_e``            26  hit
+``cp_job_48_candidates``            1  hit
+``cp_malformed_header``            12  hit
+``cp_merged_decode``               19  hit
+``cp_multiple_match``               3  hit
+``cp_node_rate0``                4621  hit
+``cp_node_rate1``                2488  hit
+``cp_node_rep``                  5559  hit
+``cp_node_spc``                  4323  hit
+``cp_occasion_wrap``                1  hit
+``cp_osd_admitted``                92  hit
+``cp_osd_budget_zero``              1  hit
+``cp_osd_pass``                     7  hit
+``cp_osd_refused_budget``          42  hit
+``cp_overrun``                      3  hit
+``cp_puncture``                   449  hit
+``cp_records_cross_4k``             2  hit
+``cp_repetition``                 108  hit
+``cp_reset_during_osd``             0  known miss
+``cp_reset_in_fetch``              20  hit
+``cp_reset_in_writeback``           8  hit
+``cp_reset_mid_stream``            12  hit
+``cp_ring_wrap``                    3  hit
+``cp_shorten``                    175  hit
+``cp_status_addr_misaligned``       1  hit
+``cp_stream_sync``                  3  hit
+``cp_stream_timeout``               3  hit
+``cp_two_jobs_held``           238338  hit
+``cp_underrun``                    11  hit
+``cp_write_error``                  2  hit
+=============================  ======  ==========
 
 Points not hit
 --------------
 
-The default arm of a state case that names every state cannot be reached once
-the block is out of reset. Nine of the misses are ``return`` arms of small
-functions, which Verilator cannot count, as above.
+No miss is a gap in the tests that a figure needs. They fall into these
+groups:
 
-- ``rwb_ram_1r1w.sv``: the single-row arm of ``write_row`` and ``read_row``,
-  because every 1R1W instance that maps onto macros is deeper than one macro.
-- ``rwb_list_decoder.sv``: the clamp of a -128 input in ``pe_f``, which rate
-  recovery never produces, the magnitude clamp of ``leaf_llr``, and seven
-  ``return`` arms in ``bank_base``, ``pe_f``, ``saturate`` and ``leaf_llr``.
-- ``rwb_job_engine.sv``: the cycles where a state waits (``FETCH_END`` with
-  neither error nor accept, ``FETCH_BIND`` and ``JOB_BIND`` without
-  ``bind_take``, ``JOB_FETCH`` and ``JOB_READY`` while the other bank holds
-  the parity, ``JOB_READY`` with neither skip nor load), and the default arm
-  of the job state.
-- ``rwb_crc_check.sv``: ``CHECK_DRAIN`` waiting for ``launch``, the record
-  metric clamp at 0xFFFF, and the confidence given when ``path_count_q`` is 1.
-- ``rwb_rate_recovery.sv``: the default arm of the state case and the two
-  saturating ``return`` arms of ``saturating_add``.
-- ``rwb_code_construct.sv``: ``BUILD_FINISH`` waiting for ``build_finish``,
-  and the reduction of ``n1`` in TS 38.212 section 5.3.1, which no PDCCH
-  length meets (E = 108 AL gives E / 2^(n-1) = 1.69, above 9/8).
-- ``rwb_result_writer.sv``: the default arm of the state case.
-- ``rwb_list_manager.sv``: the saturation of the metric offset.
+- The default arm of a state case that names every state, in the job
+  engine, dup filter, OSD queue, OSD, OSD score, rate recovery, result writer
+  and scheduler. No state is left unnamed, so these cannot be reached once
+  the block is out of reset.
+- Functions that only set parameters, so they run at elaboration:
+  ``tail_rows`` in ``rwb_osd_score.sv`` and ``trailing_zeros`` in
+  ``rwb_node_classify.sv``. We do not exclude them, because an exclusion by
+  line number in ``coverage.vlt`` would move with every edit.
+- ``return`` arms of small functions, which Verilator cannot count: the
+  ``better`` pick in ``rwb_osd_queue.sv`` and ``rwb_osd_score.sv``,
+  ``bank_base``, ``pe_f`` and ``saturate`` in ``rwb_list_decoder.sv``,
+  ``saturating_add`` in ``rwb_rate_recovery.sv`` and ``word_count`` in
+  ``rwb_node_end.sv``.
+- Waits that no run makes. The duplicate filter's and the OSD queue's
+  result buffer requests are never refused, because the unit benches write
+  every record before the job starts and the top level finishes the records
+  first. The job engine's ``FETCH_END``, ``FETCH_BIND``, ``JOB_FETCH``,
+  ``JOB_BIND`` and ``JOB_READY`` always find their partner ready, and
+  ``CHECK_DRAIN`` in the CRC check and ``BUILD_FINISH`` in construction never
+  wait.
+- Saturations that the inputs never reach: the OSD queue's elapsed-cycle
+  counter (2^32 cycles), the list manager's metric offset, the record metric
+  at 0xFFFF and the confidence of a single live path in the CRC check, and
+  the clamps of -128 in ``pe_f`` and in ``rwb_osd.sv``, which rate recovery
+  never produces.
+- An OSD attempt with no RNTI left after its first pass (``OSD_DRAIN`` in
+  ``rwb_osd.sv``), because the queue starts an attempt only with at least
+  one RNTI.
+- The reduction of ``n1`` in TS 38.212 section 5.3.1, which no PDCCH length
+  meets (E = 108 AL gives E / 2^(n-1) = 1.69, above 9/8).
+
+Known misses
+------------
+
+A cover point that no test hits fails the target unless
+``dv/coverage/known_misses.txt`` lists it with its reason. The list holds
+only points that a planned scenario will reach, and a line comes off the list
+when its scenario lands. The target notes a listed point that is hit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Reason
+   * - ``cp_abort_during_osd``
+     - No scenario places it yet. The model has no rule for an abort that
+       meets an OSD attempt, so no test aborts while one is in flight.
+   * - ``cp_reset_during_osd``
+     - No scenario places it yet. No reset step of today's tests falls
+       while an OSD attempt is in flight.

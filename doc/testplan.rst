@@ -113,6 +113,18 @@ Unit benches
    * - ``dv/unit/bfm``
      - the bus models and the testbench's own checks, the burst split
        included, with cases that must fail
+   * - ``dv/unit/dup_filter``
+     - duplicate removal with the result buffer against a behavioural
+       reference of the pairwise rule, over 300 jobs: small pools of sizes,
+       payloads, CCEs and confidences so that duplicates and ties are
+       common, two payloads with the same key, OSD rewrites through the OSD
+       queue's port, and jobs with removal disabled. Every record is
+       written before the filter starts, so its requests are never refused
+   * - ``dv/unit/osd_queue``
+     - the OSD queue with the result buffer against a behavioural OSD
+       engine and the budget and record rules, over 160 jobs: budgets of 0,
+       all ones and in between, aborts, resets in mid-job, stalled rate
+       recovery, and attempt, skip and abort records checked field by field
 
 Top-level scenarios
 -------------------
@@ -288,6 +300,76 @@ so the target fails when either figure is over its target or cannot be
 read, after printing every figure. The decode bench also prints ``PERF case=NAME`` lines for
 the job's candidate types (``perf_n128_k64_al1`` to ``perf_n512_k84_al16``).
 
+Cover points
+------------
+
+The rows of the top-level table are also written as SVA cover points in
+``dv/tb/tb_cover.sv``, which is bound into the block and watches its ports
+and the links between its units. Both simulators compile them, and
+``make coverage`` counts their hits in Verilator (``doc/coverage.rst``).
+A reset cover point is hit when ``rst_n`` falls while the event is in
+flight.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Hit when
+   * - ``cp_two_jobs_held``
+     - two jobs are held at once
+   * - ``cp_ring_wrap``
+     - ``RING_HEAD`` wraps to 0
+   * - ``cp_job_48_candidates``
+     - a job of 48 candidates is handed to the scheduler
+   * - ``cp_disable_with_job_held``
+     - the block is disabled while it holds a job
+   * - ``cp_desc_read_error``, ``cp_status_addr_misaligned``,
+       ``cp_write_error``
+     - the engine reports that halting error
+   * - ``cp_malformed_header``
+     - a job completes MALFORMED
+   * - ``cp_invalid_candidate``, ``cp_invalid_k_over_e``,
+       ``cp_invalid_fifth_size``
+     - a candidate fails its checks, for any reason, for K > E, and for a
+       fifth DCI size
+   * - ``cp_underrun``, ``cp_overrun``, ``cp_stream_timeout``,
+       ``cp_stream_sync``
+     - an occasion ends with that stream flag
+   * - ``cp_occasion_wrap``
+     - occasion 0 is bound right after occasion 255
+   * - ``cp_abort_idle``, ``cp_abort_mid_stream``, ``cp_abort_decoding``
+     - an abort arrives with no job held, inside an occasion, and while a
+       decode runs
+   * - ``cp_reset_mid_stream``, ``cp_reset_in_fetch``,
+       ``cp_reset_in_writeback``
+     - a reset inside an occasion, with a read open, and with a write open
+   * - ``cp_repetition``, ``cp_puncture``, ``cp_shorten``
+     - rate recovery runs in that mode for list decoding
+   * - ``cp_node_rate0``, ``cp_node_rate1``, ``cp_node_rep``,
+       ``cp_node_spc``
+     - the decoder reads a node of that kind
+   * - ``cp_merged_decode``
+     - a decode of two or more members ends
+   * - ``cp_multiple_match``
+     - a member passes with the multiple-match flag
+   * - ``cp_records_cross_4k``
+     - a write burst ends exactly on a 4 KiB boundary
+   * - ``cp_osd_budget_zero``
+     - a job with OSD enabled and a budget of 0 is handed over
+   * - ``cp_osd_admitted``
+     - an OSD attempt starts
+   * - ``cp_osd_refused_budget``
+     - an OSD-eligible failed record is written with ``osd_skipped``
+   * - ``cp_osd_pass``
+     - an OSD pass is written
+   * - ``cp_abort_during_osd``, ``cp_reset_during_osd``
+     - an abort arrives, or a reset falls, while an OSD attempt is in
+       flight
+   * - ``cp_dup_removed``
+     - a duplicate is marked in the result buffer
+   * - ``cp_dup_disabled_job``
+     - duplicate removal starts for a job that does not enable it
+
 Planned
 -------
 
@@ -299,11 +381,11 @@ For sign-off:
   OSD parity invariant through the score unit (only the first pass is proved
   today, at four message rows). Each property is also written as concurrent
   SVA and run in the simulator.
-- Line and branch coverage of at least 90% of the RTL, every exclusion with
-  a reason, and cover points for the rows of this plan.
 - Layout of the block at 425 MHz to every net routed with no router DRC
   violation and no negative setup or hold slack at the slow and fast
   corners.
 - Equivalence of each routed netlist with its RTL.
+- Scenarios that abort and that reset while an OSD attempt is in flight, for
+  the cover points ``cp_abort_during_osd`` and ``cp_reset_during_osd``.
 - A gate-level run, in which the synthesized netlist passes one top-level
   test and, started from X, leaves reset with every control output known.

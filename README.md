@@ -78,7 +78,7 @@ candidate and one status record through a 128-bit AXI4 master.
 The test command, which CI runs through `.ci/run`, is
 
 ```
-make lint test elab perf formal mutants
+make lint test elab perf coverage formal mutants
 ```
 
 - `make lint` runs Verilator `-Wall` and slang on the whole design.
@@ -89,16 +89,20 @@ make lint test elab perf formal mutants
 - `make perf` prints the latency figures against their targets, and fails
   when a run fails, a figure cannot be read or either figure is over its
   target.
+- `make coverage` reruns the top-level tests and the unit benches in
+  Verilator with coverage on, and fails under 90% of the line or of the
+  branch points of `rtl/`, or on a cover point of the test plan that no
+  test hits and that `dv/coverage/known_misses.txt` does not list.
 - `make formal` proves the properties of the FIFO, skid buffer, reset
   synchronizer, registers, result writer and OSD first pass.
 - `make mutants` reruns every deliberate one-line fault of
   `dv/mutants/table.tsv` recorded as killed or equivalent, and fails unless
   each still is.
 
-`make coverage`, `make accuracy`, `make osd-targets` and `make synth` run
-outside CI. Which tool runs each step, and its version, is in
-`tools/README.rst`. The Python model needs numpy, py3gpp, numba, galois and
-pytest, at the versions that `.ci/run` installs.
+`make accuracy`, `make osd-targets` and `make synth` run outside CI. Which
+tool runs each step, and its version, is in `tools/README.rst`. The Python
+model needs numpy, py3gpp, numba, galois and pytest, at the versions that
+`.ci/run` installs.
 
 ## Measured results
 
@@ -111,7 +115,8 @@ pytest, at the versions that `.ci/run` installs.
 | Frames lost by list decoding that OSD recovers, at list decoding's 10% BLER | at least 20% | 21.7% at AL1 with 56 bits, 0% at the other five pairs | `make osd-targets` |
 | Worst setup slack at 2,353 ps, slow corner, whole design, synthesis only | 0 ps or more | +30.6 ps with an ideal clock, +3 ps against the synthesis layout estimate (774,962 cells) | `make synth` |
 | Top-level tests against the model | all pass | 73 of 73 (67 in the simulator, 6 also in Verilator) | `make test` |
-| Line and branch coverage of `rtl/` | 90% each | not measured since the fast nodes and OSD landed (99.2% of lines and 97.5% of branches before) | `make coverage` |
+| Line and branch coverage of `rtl/`, 67 top-level tests and ten unit benches | 90% each | 98.7% of lines, 97.8% of branches | `make coverage` |
+| Test plan cover points | each hit, or listed as a known miss | 38 of 40 hit, 2 known misses | `make coverage` |
 | Formal proofs (6 units, 8 proofs and their cover runs) | all pass | all pass | `make formal` |
 | Mutants | each killed or proved equivalent, at most 2 waived | 42 rows: 35 killed, 4 proved equivalent by eqy, 2 waived (M013, M048), 1 open (M045) | `make mutants` |
 
@@ -158,9 +163,15 @@ no make target yet and have not been run.
   py3gpp only at AL8 and AL16.
 - Abort is checked by properties, not against exact records, because which
   candidates end ABORTED depends on timing.
-- Coverage was not measured again after the fast nodes, OSD and duplicate
-  removal landed. It has no cover points for the test plan yet, and runs
-  outside CI.
+- No test places an abort or a reset while an OSD attempt is in flight, so
+  the cover points `cp_abort_during_osd` and `cp_reset_during_osd` are listed
+  as known misses in `dv/coverage/known_misses.txt` and `doc/coverage.rst`.
+- `make coverage` took 49 minutes with `JOBS=2` on this machine under a
+  load average near 25, nearly all of it in Verilator's C++ builds of the
+  testbench and the unit benches (`doc/coverage.rst`). It runs them in
+  parallel, but a build of one bench cannot be split further. The whole CI
+  command has not been timed with coverage in it, so the 30-minute aim is
+  not shown to hold.
 - Two mutants, M013 and M048, are waived with their reasons in
   `dv/mutants/README.rst`, and M045 in the OSD queue is neither killed nor
   proved equivalent. We expect it to be equivalent at the top, because every
