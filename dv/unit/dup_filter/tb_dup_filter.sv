@@ -183,7 +183,8 @@ module tb_dup_filter;
     do @(posedge clk); while (!osdq_rbuf_req_ready);
   endtask
 
-  // A scheduler write in the same cycle as a filter request tests the arbiter.
+  // Every record is written before the filter starts, as the scheduler does, so the filter's
+  // requests are never refused here.
   task automatic run_job(input int unsigned job);
     int unsigned num_cand;
     bit half;
