@@ -168,8 +168,11 @@ A later run with the corrected cover point, ``COVERAGE_UNITS="dup_filter
 osd_queue"``, ``JOBS=2`` and ``UNIT_JOBS=1``, passed in 14 minutes at a
 lighter load (testbench build 8 minutes), with 98.5% of the line points and
 97.4% of the branch points hit by the top-level tests and those two benches.
-It hit every cover point but the two known misses below. The counts over
-the 67 top-level tests were:
+It hit every cover point but the two known misses below. A last full run
+with every fix in, ``JOBS=2`` and the unit pool again raised from one to
+three when the top-level tests ended, passed in 28 minutes at a load average
+near 16, with the same line and branch figures and the same cover point
+counts. The counts over the 67 top-level tests were:
 
 =============================  ======  ==========
 Cover point                      Hits  Status

@@ -167,7 +167,7 @@ no make target yet and have not been run.
   the cover points `cp_abort_during_osd` and `cp_reset_during_osd` are listed
   as known misses in `dv/coverage/known_misses.txt` and `doc/coverage.rst`.
 - `make coverage` took 49 minutes with `JOBS=2` on this machine under a
-  load average near 25, nearly all of it in Verilator's C++ builds of the
+  load average near 25, and 28 minutes near 16, nearly all of it in Verilator's C++ builds of the
   testbench and the unit benches (`doc/coverage.rst`). It runs them in
   parallel, but a build of one bench cannot be split further. The whole CI
   command has not been timed with coverage in it, so the 30-minute aim is
