@@ -30,7 +30,8 @@ LINT_CHECKERS := $(ASSERT_FILES)
 
 # UNIT BENCHES
 # A unit bench is a folder dv/unit/NAME holding NAME.f with top tb_NAME. A file named verilator in
-# the folder adds a run in Verilator, with the options it holds.
+# the folder adds a run in Verilator, with the options it holds. A bench writes its vector files
+# under +unit_dir, which is BUILD/unit/NAME.
 UNITS := $(foreach dir,$(wildcard dv/unit/*/), \
 	$(if $(wildcard $(dir)$(notdir $(dir:/=)).f),$(notdir $(dir:/=))))
 
@@ -98,7 +99,7 @@ $(addprefix unit-,$(UNITS)): unit-%:
 	  $(call sim_unit_compile,dv/unit/$*/$*.f,tb_$*) > $(BUILD)/unit/$*/sim.log 2>&1 \
 	    || { tail -n 40 $(BUILD)/unit/$*/sim.log; exit 1; }; \
 	else \
-	  timeout $(SIM_TIMEOUT) $(call sim_unit,dv/unit/$*/$*.f,tb_$*,$(SEED)) \
+	  timeout $(SIM_TIMEOUT) $(call sim_unit,dv/unit/$*/$*.f,tb_$*,$(SEED)) +unit_dir=$(BUILD)/unit/$* \
 	    > $(BUILD)/unit/$*/sim.log 2>&1 || { tail -n 40 $(BUILD)/unit/$*/sim.log; exit 1; }; \
 	  tail -n 1 $(BUILD)/unit/$*/sim.log; \
 	fi
@@ -109,8 +110,8 @@ $(addprefix unit-,$(UNITS)): unit-%:
 	    -Mdir $(BUILD)/unit/$*/verilator > $(BUILD)/unit/$*/verilator_build.log 2>&1 \
 	    || { tail -n 40 $(BUILD)/unit/$*/verilator_build.log; exit 1; }; \
 	  if [ -z "$(COMPILE_ONLY)" ]; then \
-	    timeout $(SIM_TIMEOUT) $(BUILD)/unit/$*/verilator/Vtb_$* +verilator+seed+$(SEED) \
-	      +verilator+rand+reset+2 > $(BUILD)/unit/$*/verilator.log 2>&1 \
+	    timeout $(SIM_TIMEOUT) $(BUILD)/unit/$*/verilator/Vtb_$* +unit_dir=$(BUILD)/unit/$* \
+	      +verilator+seed+$(SEED) +verilator+rand+reset+2 > $(BUILD)/unit/$*/verilator.log 2>&1 \
 	      || { tail -n 40 $(BUILD)/unit/$*/verilator.log; exit 1; }; \
 	    grep -E '^[0-9]+ passed, [0-9]+ failed' $(BUILD)/unit/$*/verilator.log || true; \
 	  fi; \
@@ -122,12 +123,14 @@ test-top:
 	  bash dv/tests/run_top.sh
 
 # PERFORMANCE
-# Prints the candidate and job latency against their targets; a miss does not fail.
+# Prints the candidate and job latency against their targets, and fails when either is missed.
 perf:
 	@BUILD=$(BUILD) bash dv/tests/perf.sh
 
 # COVERAGE
-# Line and branch coverage of rtl/ in Verilator, over the top-level list and the unit benches.
+# Line and branch coverage of rtl/ and the test plan's cover points in Verilator, over the
+# top-level list and the unit benches. Fails under MIN_LINE or MIN_BRANCH percent (90 each) and
+# on a cover point that no test hits unless dv/coverage/known_misses.txt lists it.
 coverage:
 	@SEED=$(SEED) bash dv/coverage/run.sh $(BUILD)
 

@@ -81,7 +81,7 @@ candidate and one status record through a 128-bit AXI4 master.
 The test command, which CI runs through `.ci/run`, is
 
 ```
-make lint test elab perf formal mutants
+make lint test elab perf coverage formal mutants
 ```
 
 - `make lint` runs Verilator `-Wall` and slang on the whole design.
@@ -89,8 +89,13 @@ make lint test elab perf formal mutants
   top-level tests against the model's vector files.
 - `make elab` reads the design in synthesis and fails on a latch, loop,
   undriven or multiply driven net.
-- `make perf` prints the latency figures against their targets and fails
-  only if a run fails.
+- `make perf` prints the latency figures against their targets, and fails
+  when a run fails, a figure cannot be read or either figure is over its
+  target.
+- `make coverage` reruns the top-level tests and the unit benches in
+  Verilator with coverage on, and fails under 90% of the line or of the
+  branch points of `rtl/`, or on a cover point of the test plan that no
+  test hits and that `dv/coverage/known_misses.txt` does not list.
 - `make formal` proves the properties of the FIFO, skid buffer, reset
   synchronizer, registers, result writer and OSD first pass, proves one
   record per candidate in the scheduler, and checks the list invariant of
@@ -99,7 +104,7 @@ make lint test elab perf formal mutants
   `dv/mutants/table.tsv` recorded as killed or equivalent, and fails unless
   each still is.
 
-`make coverage`, `make accuracy`, `make osd-targets`, `make osd-targets-48`, `make osd-other-rnti`
+`make accuracy`, `make osd-targets`, `make osd-targets-48`, `make osd-other-rnti`
 and `make synth` run outside CI. Which tool runs each step, and its version, is in
 `tools/README.rst`. The Python model needs numpy, py3gpp, numba, galois and
 pytest, at the versions that `.ci/run` installs.
@@ -115,7 +120,8 @@ pytest, at the versions that `.ci/run` installs.
 | Frames lost by list decoding that OSD recovers, at list decoding's 10% BLER, reset values | at least 20% | AL1: 52.1% (40 bits), 12.8% (56 bits). AL4: 1.6%, 0.7%. AL16: 0.9%, 0.2% | `make osd-targets` |
 | Worst setup slack at 2,353 ps, slow corner, whole design, synthesis only | 0 ps or more | +30.6 ps with an ideal clock, +3 ps against the synthesis layout estimate (774,962 cells) | `make synth` |
 | Top-level tests against the model | all pass | 82 of 82 (75 in the simulator, 7 also in Verilator) | `make test-top` |
-| Line and branch coverage of `rtl/` | 90% each | not measured since the fast nodes and OSD landed (99.2% of lines and 97.5% of branches before) | `make coverage` |
+| Line and branch coverage of `rtl/`, 67 top-level tests and ten unit benches | 90% each | 98.7% of lines, 97.8% of branches | `make coverage` |
+| Test plan cover points | each hit, or listed as a known miss | 38 of 40 hit, 2 known misses | `make coverage` |
 | Formal proofs (9 units, 10 proofs and their cover runs, the list proof bounded at 18 cycles) | all pass | all pass | `make formal` |
 | Mutants | each killed or proved equivalent, at most 2 waived | 42 rows: 35 killed, 5 proved equivalent (4 by eqy, M045 by a lemma under the scheduler's order), 2 waived (M013, M048) | `make mutants` |
 
@@ -171,10 +177,8 @@ no make target yet and have not been run.
   by ten, because at the normal scale trailing RATE0 nodes never reordered
   the paths in about 40,000 model decodes.
 - The duplicate filter and OSD queue unit benches check against their own
-  behavioural references and run in the simulator only. Both units are
-  checked against the model at the top level.
-- The decode, construction and OSD benches write their vector files under
-  `build/unit/` whatever `BUILD` is, so two runs in one work tree can collide.
+  behavioural references. Both units are checked against the model at the
+  top level.
 - py3gpp 0.6.0 has no DCI encoder and only repetition rate matching, so the
   model checks puncturing, shortening and pre-freezing against its own
   reading of TS 38.212 section 5.4.1.1, and the full encode chain against
@@ -189,10 +193,13 @@ no make target yet and have not been run.
   present RTL, and records and status come out the same for an abort from
   1,100 to 1,925 cycles after the last beat, so a change of decode timing
   beyond that moves the event out of the walk and fails the test.
-- Coverage was not measured again after the fast nodes, OSD and duplicate
-  removal landed. It has no cover points for the test plan yet, and runs
-  outside CI.
+- `make coverage` took 49 minutes with `JOBS=2` on this machine under a
+  load average near 25, and 28 minutes near 16, nearly all of it in Verilator's C++ builds of the
+  testbench and the unit benches (`doc/coverage.rst`). It runs them in
+  parallel, but a build of one bench cannot be split further. The whole CI
+  command has not been timed with coverage in it, so the 30-minute aim is
+  not shown to hold.
 - Two mutants, M013 and M048, are waived with their reasons in
-  `dv/mutants/README.rst`, and M045 in the OSD queue is neither killed nor
-  proved equivalent. We expect it to be equivalent at the top, because every
-  job is handed to the queue before its member results.
+  `dv/mutants/README.rst`. M045 is proved equivalent only under the
+  scheduler's order (a job hand-off before any member result), which the
+  scheduler's checker asserts in simulation and no proof covers.
