@@ -3,7 +3,8 @@ module rwb_osd
   import rwb_pkg::*;
 #(
     parameter int unsigned WordW      = 256,
-    parameter int unsigned WordIndexW = 4
+    parameter int unsigned WordIndexW = 4,
+    parameter int unsigned MsgRows    = OsdMsgW
 ) (
     input logic clk,
     input logic rst_n,
@@ -35,8 +36,8 @@ module rwb_osd
     input  logic          [     WordW-1:0] otab_osd_word
 );
 
-  localparam int unsigned MsgCountW = $clog2(OsdMsgW + 1);
-  localparam int unsigned MsgIndexW = $clog2(OsdMsgW);
+  localparam int unsigned MsgCountW = $clog2(MsgRows + 1);
+  localparam int unsigned MsgIndexW = $clog2(MsgRows);
   localparam int unsigned SortLanes = 4;
   localparam int unsigned SortBeatW = PosW - 2;
   localparam int unsigned FlightW = 3;
@@ -142,7 +143,7 @@ module rwb_osd
   logic             [      PosW-1:0]                        col_req_pos;
   logic                                                     col_req_last;
   logic                                                     col_osd_valid;
-  logic             [   OsdMsgW-1:0]                        col_osd_column;
+  logic             [   MsgRows-1:0]                        col_osd_column;
   logic             [OsdCrcRows-1:0]                        col_osd_hits;
   logic                                                     col_osd_constant;
   logic             [      PosW-1:0]                        side_pos_q;
@@ -159,13 +160,13 @@ module rwb_osd
   logic                                                     bas_scr_column_valid;
   logic                                                     bas_scr_pivot_valid;
   logic             [ MsgIndexW-1:0]                        bas_scr_pivot_row;
-  logic             [   OsdMsgW-1:0]                        bas_scr_product;
+  logic             [   MsgRows-1:0]                        bas_scr_product;
   logic             [      PosW-1:0]                        bas_scr_pos;
   logic                                                     bas_scr_hard;
   logic             [      MagW-1:0]                        bas_scr_weight;
   logic             [OsdCrcRows-1:0]                        bas_scr_hits;
   logic                                                     bas_scr_last;
-  logic             [   OsdMsgW-1:0][OsdMsgW-1:0]           bas_scr_transform;
+  logic             [   MsgRows-1:0][MsgRows-1:0]           bas_scr_transform;
   logic                                                     scr_start_valid;
   logic                                                     scr_osd_result_valid;
   osd_rnti_result_t                                         scr_osd_result;
@@ -452,7 +453,8 @@ module rwb_osd
 
   rwb_osd_columns #(
       .WordW     (WordW),
-      .WordIndexW(WordIndexW)
+      .WordIndexW(WordIndexW),
+      .MsgRows   (MsgRows)
   ) u_columns (
       .clk                 (clk),
       .rst_n               (rst_n),
@@ -472,7 +474,9 @@ module rwb_osd
       .col_osd_constant    (col_osd_constant)
   );
 
-  rwb_osd_basis u_basis (
+  rwb_osd_basis #(
+      .MsgRows(MsgRows)
+  ) u_basis (
       .clk                 (clk),
       .rst_n               (rst_n),
       .osd_bas_clear       (unit_clear),
@@ -501,7 +505,9 @@ module rwb_osd
 
   assign scr_start_valid = (state_q == OSD_SETUP);
 
-  rwb_osd_score u_score (
+  rwb_osd_score #(
+      .MsgRows(MsgRows)
+  ) u_score (
       .clk                 (clk),
       .rst_n               (rst_n),
       .osd_scr_clear       (unit_clear),

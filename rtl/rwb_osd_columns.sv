@@ -3,7 +3,8 @@ module rwb_osd_columns
   import rwb_pkg::*;
 #(
     parameter int unsigned WordW      = 256,
-    parameter int unsigned WordIndexW = 4
+    parameter int unsigned WordIndexW = 4,
+    parameter int unsigned MsgRows    = OsdMsgW
 ) (
     input logic clk,
     input logic rst_n,
@@ -22,7 +23,7 @@ module rwb_osd_columns
     input  logic [      PosW-1:0] osd_col_req_pos,
     input  logic [OsdCrcRows-1:0] osd_col_req_constant,
     output logic                  col_osd_valid,
-    output logic [   OsdMsgW-1:0] col_osd_column,
+    output logic [   MsgRows-1:0] col_osd_column,
     output logic [OsdCrcRows-1:0] col_osd_hits,
     output logic                  col_osd_constant
 );
@@ -204,7 +205,7 @@ module rwb_osd_columns
 
   always_ff @(posedge clk) begin
     if (osd_col_req_valid) begin
-      col_osd_column   <= unit_hits ^ OsdMsgW'(crc_part);
+      col_osd_column   <= MsgRows'(unit_hits ^ OsdMsgW'(crc_part));
       col_osd_hits     <= crc_hits;
       col_osd_constant <= ^(crc_hits & osd_col_req_constant);
     end

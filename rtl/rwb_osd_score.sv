@@ -2,8 +2,9 @@
 module rwb_osd_score
   import rwb_pkg::*;
 #(
-    parameter int unsigned MsgCountW = $clog2(OsdMsgW + 1),
-    parameter int unsigned MsgIndexW = $clog2(OsdMsgW)
+    parameter int unsigned MsgRows   = OsdMsgW,
+    parameter int unsigned MsgCountW = $clog2(MsgRows + 1),
+    parameter int unsigned MsgIndexW = $clog2(MsgRows)
 ) (
     input logic clk,
     input logic rst_n,
@@ -31,16 +32,16 @@ module rwb_osd_score
 
     // COLUMNS
     input logic                            bas_scr_column_valid,
-    input logic [OsdMsgW-1:0]              bas_scr_product,
+    input logic [MsgRows-1:0]              bas_scr_product,
     input logic                            bas_scr_last,
-    input logic [OsdMsgW-1:0][OsdMsgW-1:0] bas_scr_transform,
+    input logic [MsgRows-1:0][MsgRows-1:0] bas_scr_transform,
 
     // RESULT
     output logic             scr_osd_result_valid,
     output osd_rnti_result_t scr_osd_result
 );
 
-  localparam int unsigned Scores = OsdMsgW + 1;  // order 0, then one flip per pivot row
+  localparam int unsigned Scores = MsgRows + 1;  // order 0, then one flip per pivot row
   localparam int unsigned ScoreIndexW = $clog2(Scores);
   localparam int unsigned ReduceRounds = $clog2(Scores);
   localparam int unsigned RoundW = $clog2(ReduceRounds + 1);
@@ -70,14 +71,14 @@ module rwb_osd_score
 
   // PIVOT STORE
   logic         [       MaxN-1:0]                 basis_map_q;
-  logic         [    OsdMsgW-1:0]                 pivot_hard_q;
-  logic         [    OsdMsgW-1:0][      MagW-1:0] pivot_weight_q;
-  logic         [    OsdMsgW-1:0][OsdCrcRows-1:0] pivot_hits_q;
+  logic         [    MsgRows-1:0]                 pivot_hard_q;
+  logic         [    MsgRows-1:0][      MagW-1:0] pivot_weight_q;
+  logic         [    MsgRows-1:0][OsdCrcRows-1:0] pivot_hits_q;
 
   // RNTI
-  logic         [    OsdMsgW-1:0]                 base_q;  // z, the order-0 pivot values
-  logic         [    OsdMsgW-1:0]                 message0;
-  logic         [    OsdMsgW-1:0]                 message0_q;
+  logic         [    MsgRows-1:0]                 base_q;  // z, the order-0 pivot values
+  logic         [    MsgRows-1:0]                 message0;
+  logic         [    MsgRows-1:0]                 message0_q;
   logic         [       CrcW-1:0]                 constant_q;
   logic         [ RntiIndexW-1:0]                 rnti_index_q;
 
@@ -85,7 +86,7 @@ module rwb_osd_score
   logic                                           valid_q1;
   logic                                           counted_q1;
   logic                                           discrepancy_q1;
-  logic         [    OsdMsgW-1:0]                 product_q1;
+  logic         [    MsgRows-1:0]                 product_q1;
   logic         [       MagW-1:0]                 weight_q1;
   logic                                           last_q1;
   logic                                           column_basis;
@@ -93,8 +94,8 @@ module rwb_osd_score
   logic         [     TotalW-1:0]                 total_q;
 
   // WINNER
-  logic         [    OsdMsgW-1:0]                 flip_row;
-  logic         [    OsdMsgW-1:0]                 message_q;
+  logic         [    MsgRows-1:0]                 flip_row;
+  logic         [    MsgRows-1:0]                 message_q;
   logic         [     ScoreW-1:0]                 score_q;
   logic         [           15:0]                 threshold_q;
   logic         [           19:0]                 floor_q;
@@ -193,7 +194,7 @@ module rwb_osd_score
   // RNTI START
   always_ff @(posedge clk) begin
     if (osd_scr_start_valid) begin
-      for (int unsigned row = 0; row < OsdMsgW; row++) begin
+      for (int unsigned row = 0; row < MsgRows; row++) begin
         base_q[row] <= (row < 32'(osd_scr_msg_bits)) &&
             (pivot_hard_q[row] ^ (^(pivot_hits_q[row] & osd_scr_constant[OsdCrcRows-1:0])));
       end
@@ -204,7 +205,7 @@ module rwb_osd_score
 
   always_comb begin
     message0 = '0;
-    for (int unsigned row = 0; row < OsdMsgW; row++) begin
+    for (int unsigned row = 0; row < MsgRows; row++) begin
       if (base_q[row]) message0 = message0 ^ bas_scr_transform[row];
     end
   end
@@ -240,7 +241,7 @@ module rwb_osd_score
   always_ff @(posedge clk) begin
     if (osd_scr_start_valid) begin
       candidate_q[0] <= '{score: '0, index: '0, valid: 1'b1};
-      for (int unsigned row = 0; row < OsdMsgW; row++) begin
+      for (int unsigned row = 0; row < MsgRows; row++) begin
         candidate_q[row+1] <= '{
             score: ScoreW'(pivot_weight_q[row]),
             index: ScoreIndexW'(row + 1),
@@ -254,7 +255,7 @@ module rwb_osd_score
         if (discrepancy_q1) begin
           candidate_q[0].score <= candidate_q[0].score + ScoreW'(weight_q1);
         end
-        for (int unsigned row = 0; row < OsdMsgW; row++) begin
+        for (int unsigned row = 0; row < MsgRows; row++) begin
           if (discrepancy_q1 ^ product_q1[row]) begin
             candidate_q[row+1].score <= candidate_q[row+1].score + ScoreW'(weight_q1);
           end
@@ -276,7 +277,7 @@ module rwb_osd_score
   // WINNER
   always_comb begin
     flip_row = '0;
-    for (int unsigned row = 0; row < OsdMsgW; row++) begin
+    for (int unsigned row = 0; row < MsgRows; row++) begin
       if (32'(candidate_q[0].index) == row + 1) flip_row = bas_scr_transform[row];
     end
   end
@@ -320,7 +321,7 @@ module rwb_osd_score
     for (int unsigned bit_index = 0; bit_index < AlignW; bit_index++) begin
       payload_mask[bit_index] = (bit_index < 32'(osd_scr_dci_size));
     end
-    payload    = message_q[AlignW-1:0] & payload_mask;
+    payload    = AlignW'(message_q) & payload_mask;
     free_shift = OsdFreeBits'(message_q >> osd_scr_dci_size);
     for (int unsigned bit_index = 0; bit_index < AlignW; bit_index++) begin
       reversed[bit_index] = payload[AlignW-1-bit_index];
