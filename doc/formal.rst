@@ -402,17 +402,24 @@ Not proved
   not in the proof, because the cut metrics and verdicts make them free.
 - The one-result-per-candidate invariant is not proved. It needs the
   scheduler at small sizes.
-- The OSD invariant is proved for the first pass alone. The whole engine,
-  with the column feed, the second pass and the score unit, is not in a
-  proof, because ``rwb_osd``, ``rwb_osd_columns``, ``rwb_osd_score`` and
-  ``rwb_reliability_sort`` have no size parameters yet. The score unit's
-  forming of the order-0 and flipped messages, the choice of the lowest
-  score, the free CRC bits and the threshold are checked in simulation by
-  ``a_codeword`` of ``rwb_osd_chk``, which re-encodes every winner through
-  generator columns built from the table and checks every frozen position
-  and, for a pass, the CRC. So is the engine's request loop, which stops
-  asking for columns when ``bas_osd_full`` rises or every rank has been
-  asked.
+- The OSD invariant is proved for the first pass alone. ``rwb_osd``,
+  ``rwb_osd_columns`` and ``rwb_osd_score`` now take ``MsgRows`` (default
+  ``OsdMsgW``) and pass it to the basis, so the engine elaborates at four
+  message rows, but the whole engine, with the column feed, the second pass
+  and the score unit, has no proof. We ran a bounded trial at four rows and
+  a code of eight positions, with the columns, the sort order, the channel
+  values, the scores and the transform cut to free values under their
+  contracts, and one followed position. The winner of an attempt with all
+  four rows pivoted is first checked at cycle 38 and reported three cycles
+  later. ABC's bmc3 reached cycle 38 after about 160 s on a loaded machine,
+  and each further cycle took longer than the one before, so the trial was
+  not added to ``run.sh``. The score unit's forming of the order-0 and flipped messages, the
+  choice of the lowest score, the free CRC bits and the threshold are
+  checked in simulation by ``a_codeword`` of ``rwb_osd_chk``, which
+  re-encodes every winner through generator columns built from the table
+  and checks every frozen position and, for a pass, the CRC. So is the
+  engine's request loop, which stops asking for columns when
+  ``bas_osd_full`` rises or every rank has been asked.
 - The second pass of the basis is proved only through the shared
   properties. A non-basis column keeps its transformed value once it is
   passed over, because later pivots fall in rows where that value is 0, but

@@ -143,7 +143,8 @@ no make target yet and have not been run.
   simulation alone. The one-record-per-candidate rule has no proof, and the
   OSD parity invariant is proved only for the first pass, at four message
   rows. The whole OSD engine, with the second pass and the score unit, has
-  no proof, because its units have no size parameters yet.
+  no proof. It elaborates at four message rows, but a bounded trial did not
+  reach one whole attempt in the time limit of a run.
 - For a budget between 0 and one that fits every attempt, the model gives
   both forms of each OSD-eligible record and the testbench accepts either,
   because which attempts fit depends on timing. Duplicate removal is applied
