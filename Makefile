@@ -30,8 +30,8 @@ LINT_CHECKERS := $(ASSERT_FILES)
 
 # UNIT BENCHES
 # A unit bench is a folder dv/unit/NAME holding NAME.f with top tb_NAME. A file named verilator in
-# the folder adds a run in Verilator, with the options it holds. A bench writes its vector files
-# under +unit_dir, which is BUILD/unit/NAME.
+# the folder adds a run in Verilator, with the options it holds, unless SIM_ONLY is set. A bench
+# writes its vector files under +unit_dir, which is BUILD/unit/NAME.
 UNITS := $(foreach dir,$(wildcard dv/unit/*/), \
 	$(if $(wildcard $(dir)$(notdir $(dir:/=)).f),$(notdir $(dir:/=))))
 
@@ -103,7 +103,7 @@ $(addprefix unit-,$(UNITS)): unit-%:
 	    > $(BUILD)/unit/$*/sim.log 2>&1 || { tail -n 40 $(BUILD)/unit/$*/sim.log; exit 1; }; \
 	  tail -n 1 $(BUILD)/unit/$*/sim.log; \
 	fi
-	@if [ -f dv/unit/$*/verilator ]; then \
+	@if [ -z "$(SIM_ONLY)" ] && [ -f dv/unit/$*/verilator ]; then \
 	  $(call require,verilator); \
 	  echo "unit $* in Verilator, seed $(SEED)"; \
 	  $(VERILATOR_SIM) $$(cat dv/unit/$*/verilator) --top-module tb_$* -f dv/unit/$*/$*.f \

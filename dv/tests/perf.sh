@@ -11,7 +11,7 @@ mkdir -p "$OUT"
 # The decode bench times each perf case from the decoder's start to its
 # verdict. The N=512, K=164 candidate is held to the latency target, and the
 # test plan's (N, K) pairs and the split loop are printed beside it.
-make --no-print-directory unit-decode BUILD="$OUT" > "$OUT/decode.log" 2>&1 ||
+make --no-print-directory unit-decode BUILD="$OUT" SIM_ONLY=1 > "$OUT/decode.log" 2>&1 ||
   { tail -n 20 "$OUT/decode.log"; echo "perf: decode bench failed" >&2; exit 1; }
 log=$OUT/unit/decode/sim.log
 candidate=$(grep -ho 'PERF candidate_cycles=[0-9]*' "$log" | head -n 1 | cut -d= -f2)
