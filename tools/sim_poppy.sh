@@ -10,7 +10,8 @@ command -v poppy > /dev/null || { echo "error: poppy is not on PATH" >&2; exit 3
 
 if [ "${1:-}" = --compile ]; then
   [ $# -eq 3 ] || usage
-  exec poppy sim --timescale 1ns/1ps --lint-only -f "$2" --top "$3"
+  # shellcheck disable=SC2086
+  exec poppy sim --timescale 1ns/1ps --lint-only ${SIM_OPTIONS:-} -f "$2" --top "$3"
 fi
 
 [ $# -ge 4 ] || usage
@@ -39,7 +40,8 @@ done < "$joblist"
 
 # RUN
 rm -rf "$outdir/batch"
-poppy batch --plain --timescale 1ns/1ps -f "$filelist" --top "$top" --lanes "$lanes" \
+# shellcheck disable=SC2086
+poppy batch --plain --timescale 1ns/1ps ${SIM_OPTIONS:-} -f "$filelist" --top "$top" --lanes "$lanes" \
   --out "$outdir/batch" -j "$jobs" --timeout "${SIM_TIMEOUT:-900}" > "$outdir/batch.log" 2>&1 || true
 
 # RESULTS

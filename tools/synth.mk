@@ -9,6 +9,10 @@ SYNTH_CONFIG := syn/config.mk
 SYNTH_EFFORT ?= medium
 SYNTH_THREADS ?= $(shell nproc)
 
+# The inner stages guide the equivalence check of a unit. The whole top is not checked, so it
+# writes none.
+SYNTH_STAGES ?= $(if $(filter $(TOP),$(UNIT)),,$(abspath $(SYNTH_UNIT_DIR)/stages))
+
 # Libraries, LEF files and barred cells are those of the layout flow at its slow corner.
 SYNTH_FLOW_VARIABLES := WC_LIB_FILES TECH_LEF SC_LEF ADDITIONAL_LEFS DONT_USE_CELLS
 SYNTH_FLOW_SETTINGS := $(SYNTH_UNIT_DIR)/flow_settings.txt
@@ -25,7 +29,8 @@ SYNTH_ENV = SYNTH_TOP=$(UNIT) \
 	SYNTH_SOURCES="$(filter %_pkg.sv,$(RTL_FILES)) rtl/$(UNIT).sv" \
 	SYNTH_LIBRARY_DIRS=rtl \
 	SYNTH_THREADS=$(SYNTH_THREADS) \
-	SYNTH_EFFORT=$(SYNTH_EFFORT)
+	SYNTH_EFFORT=$(SYNTH_EFFORT) \
+	SYNTH_STAGES=$(SYNTH_STAGES)
 
 SYNTH_FIELDS := cells registers macros area_um2 worst_slack_ps worst_levels worst_start worst_end \
 	register_slack_ps register_levels estimate_slack_ps

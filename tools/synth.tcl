@@ -16,6 +16,7 @@ set sources [setting SYNTH_SOURCES]
 set library_dirs [setting SYNTH_LIBRARY_DIRS]
 set threads [setting SYNTH_THREADS]
 set effort [setting SYNTH_EFFORT]
+set stages_dir [expr {[info exists ::env(SYNTH_STAGES)] ? [string trim $::env(SYNTH_STAGES)] : ""}]
 
 file mkdir $out_dir
 
@@ -26,6 +27,8 @@ read_liberty -dont_use $dont_use $liberty_files
 read_lef $lef_files
 
 # DESIGN
+# Registers keep the polarity of the source, so that the equivalence check can pair them.
+set_design_rules -same_polarity
 set rtl_options [list -top $top -ignore_assertions]
 foreach dir $library_dirs {
   lappend rtl_options -library_dir $dir
@@ -34,8 +37,14 @@ read_rtl {*}$rtl_options {*}$sources
 read_sdc $sdc_file
 
 # SYNTHESIS
+# The stages, where asked for, guide the equivalence check and leave the netlist as it is.
 set_thread_count $threads
-synthesize -effort $effort
+set synth_options [list -effort $effort]
+if {$stages_dir ne ""} {
+  file delete -force $stages_dir
+  lappend synth_options -stages $stages_dir
+}
+synthesize {*}$synth_options
 
 # REPORTS
 # Every slack is taken at the period of the constraints, so that a clock out of reach is never

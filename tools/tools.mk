@@ -22,3 +22,17 @@ ELAB_MACROS = $(foreach file,$(MACRO_MODELS),--ours $(file)) \
 
 # $(call elab_check,TOP,FILES)
 elab_check = gatesyn lint --top $(1) --rules chip --no-latches $(ELAB_MACROS) $(2)
+
+# LAYOUT
+# The stock flow runs with the router in place of OpenROAD.
+PNR_TOOL := laypnr
+
+# EQUIVALENCE
+# $(call equiv_check,UNIT,NETLIST,STAGES,OUT_DIR,LIBERTY_FILES,SOURCES)
+EQUIV_TOOL := eqcheck
+equiv_check = tools/equiv.sh $(1) $(2) $(3) $(4) "$(5)" "$(6)"
+
+# GATE LEVEL
+# A netlist runs from X with the kit's cell models and without their specify blocks.
+GATE_SIM_BATCH := tools/sim_poppy.sh
+GATE_SIM_OPTIONS := -nospecify
