@@ -45,7 +45,7 @@ require = for tool in $(1); do command -v $$tool >/dev/null || \
 	{ echo "error: $$tool is not on PATH" >&2; exit 1; }; done
 
 .PHONY: all lint lint-verilator lint-slang elab test test-model test-units test-top perf accuracy \
-	osd-targets coverage formal $(addprefix unit-,$(UNITS))
+	osd-targets coverage formal pnr equiv $(addprefix unit-,$(UNITS))
 
 all: lint test elab
 
@@ -147,3 +147,51 @@ accuracy:
 # 10% BLER, choosing OSD_THRESHOLD from the same run. It keeps the trials for a later --load.
 osd-targets:
 	@$(PYTHON) dv/model/osd_targets.py --processes 4 --save $(BUILD)/osd_targets.pkl
+
+# LAYOUT
+# make pnr lays out every unit of PNR_UNITS, and make pnr UNIT=NAME one of them, each from its own
+# synthesis with syn/config.mk and the same SDC, at both corners. The whole top is too large for
+# one layout on this machine, so it is laid out unit by unit.
+PNR_UNITS ?= $(if $(filter command line,$(origin UNIT)),$(UNIT),$(call read_list,syn/units.txt))
+PNR_WORK := $(abspath $(BUILD)/pnr)
+PNR_CORES ?= 4
+PNR_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
+	WORK_HOME=$(PNR_WORK) NUM_CORES=$(PNR_CORES) OPENROAD_EXE=$$(command -v $(PNR_TOOL))
+pnr_results = $(PNR_WORK)/results/asap7/rowanberry/$(1)
+
+pnr:
+	@$(call require,$(PNR_TOOL))
+	@test -n "$(FLOW_HOME)" || { echo "error: FLOW_HOME is not set" >&2; exit 1; }
+	@test -n "$(PNR_UNITS)" || { echo "error: no unit to lay out" >&2; exit 1; }
+	@mkdir -p $(PNR_WORK)
+	@for unit in $(PNR_UNITS); do \
+	  $(MAKE) synth UNIT=$$unit SYNTH_THREADS=$(PNR_CORES) || exit 1; \
+	  results=$(call pnr_results,$$unit); \
+	  rm -rf $$results $(PNR_WORK)/logs/asap7/rowanberry/$$unit \
+	    $(PNR_WORK)/reports/asap7/rowanberry/$$unit; \
+	  mkdir -p $$results; \
+	  cp $(BUILD)/synth/$$unit/$$unit.v $$results/1_2_yosys.v; \
+	  cp syn/$(TOP).sdc $$results/1_2_yosys.sdc; \
+	  echo "pnr $$unit"; \
+	  $(PNR_FLOW) DESIGN_NAME=$$unit FLOW_VARIANT=$$unit \
+	    -o $$results/1_2_yosys.v -o $$results/1_2_yosys.sdc finish \
+	    > $(PNR_WORK)/$$unit.log 2>&1 || { tail -n 20 $(PNR_WORK)/$$unit.log; echo "error: pnr $$unit failed"; }; \
+	done
+	@$(PYTHON) syn/check_layout.py $(PNR_WORK) $(PNR_UNITS)
+
+# EQUIVALENCE
+# Each routed netlist of PNR_UNITS is proved equal to its RTL, guided by the stages of the synthesis
+# that the layout started from. Only a proof passes.
+EQUIV_UNITS ?= $(PNR_UNITS)
+
+equiv:
+	@$(call require,$(EQUIV_TOOL))
+	@test -n "$(EQUIV_UNITS)" || { echo "error: no unit to check" >&2; exit 1; }
+	@failed=""; \
+	for unit in $(EQUIV_UNITS); do \
+	  echo "equiv $$unit"; \
+	  libs=$$(sed -n 's/^WC_LIB_FILES: //p' $(BUILD)/synth/$$unit/flow_settings.txt 2>/dev/null); \
+	  $(call equiv_check,$$unit,$(call pnr_results,$$unit)/6_final.v,$(BUILD)/synth/$$unit/stages,$(BUILD)/equiv/$$unit,$$libs,$(filter %_pkg.sv,$(RTL_FILES)) rtl/$$unit.sv) \
+	    || failed="$$failed $$unit"; \
+	done; \
+	[ -z "$$failed" ] || { echo "error: not proved:$$failed" >&2; exit 1; }

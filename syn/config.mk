@@ -2,10 +2,12 @@ SYN_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
 ROOT_DIR := $(abspath $(SYN_DIR)/..)
 
 export PLATFORM = asap7
-export DESIGN_NAME = rwb_pdcch_top
+export DESIGN_NAME ?= rwb_pdcch_top
 export DESIGN_NICKNAME = rowanberry
 
 # SOURCES
+# Layout starts from the synthesized netlist of DESIGN_NAME, either the top or one unit below it,
+# so the sources are listed for the flow's bookkeeping only.
 RTL_FILES := $(shell sed -e 's/\s*\(\#\|\/\/\).*//' -e '/^\s*$$/d' $(ROOT_DIR)/rtl/rwb_pdcch_top.f)
 export VERILOG_FILES = $(addprefix $(ROOT_DIR)/,$(RTL_FILES))
 export SDC_FILE = $(SYN_DIR)rwb_pdcch_top.sdc
@@ -26,3 +28,6 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # FLOORPLAN
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.55
+
+# SIGN-OFF
+export POST_FINAL_REPORT_TCL = $(SYN_DIR)final_checks.tcl

@@ -1,0 +1,36 @@
+set report [open $::env(REPORTS_DIR)/6_signoff.rpt w]
+
+# SLACK BY CORNER
+foreach corner $::env(CORNERS) {
+  set setup [worst_slack -max -corner $corner]
+  set hold [worst_slack -min -corner $corner]
+  puts $report [format "corner %s setup_ps %.1f hold_ps %.1f" $corner $setup $hold]
+}
+
+# WIRING
+set unrouted 0
+foreach net [[ord::get_db_block] getNets] {
+  if {[$net isSpecial] || [$net getSigType] in {POWER GROUND}} {
+    continue
+  }
+  set pins [expr {[llength [$net getITerms]] + [llength [$net getBTerms]]}]
+  if {$pins > 1 && [$net getWire] eq "NULL"} {
+    incr unrouted
+  }
+}
+puts $report "unrouted_nets $unrouted"
+puts $report "wiring_faults [check_wiring]"
+
+# PORTS
+# The port delays are checked against this list in the written SDC, because a port that drives
+# nothing has no path to report.
+foreach port [get_ports *] {
+  puts $report "port [get_property $port direction] [get_full_name $port]"
+}
+foreach clock [all_clocks] {
+  foreach source [get_property $clock sources] {
+    puts $report "clock_port [get_full_name $source]"
+  }
+}
+close $report
+write_sdc $::env(REPORTS_DIR)/6_signoff.sdc
