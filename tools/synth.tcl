@@ -27,8 +27,11 @@ read_liberty -dont_use $dont_use $liberty_files
 read_lef $lef_files
 
 # DESIGN
-# Registers keep the polarity of the source, so that the equivalence check can pair them.
-set_design_rules -same_polarity
+# A unit for the equivalence check keeps the polarity of every register, so that the checker can
+# pair them. The whole top is not checked and is left free.
+if {$stages_dir ne ""} {
+  set_design_rules -same_polarity
+}
 set rtl_options [list -top $top -ignore_assertions]
 foreach dir $library_dirs {
   lappend rtl_options -library_dir $dir
