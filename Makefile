@@ -45,7 +45,7 @@ require = for tool in $(1); do command -v $$tool >/dev/null || \
 	{ echo "error: $$tool is not on PATH" >&2; exit 1; }; done
 
 .PHONY: all lint lint-verilator lint-slang elab test test-model test-units test-top perf accuracy \
-	osd-targets coverage formal pnr equiv $(addprefix unit-,$(UNITS))
+	osd-targets coverage formal pnr equiv gate $(addprefix unit-,$(UNITS))
 
 all: lint test elab
 
@@ -195,3 +195,31 @@ equiv:
 	    || failed="$$failed $$unit"; \
 	done; \
 	[ -z "$$failed" ] || { echo "error: not proved:$$failed" >&2; exit 1; }
+
+# GATE LEVEL
+# The synthesized top runs the smoke test in the simulator from X, with a bound check that fails
+# the run if a control output is unknown once the reset has been applied. The netlist's top is
+# renamed and held by a shell with the testbench's parameters. GATE_NETLIST names an earlier
+# netlist of the top to skip synthesis.
+GATE_DIR := $(BUILD)/gate
+GATE_NETLIST ?=
+GATE_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATE_CELLS = $(wildcard $(GATE_CELL_DIR)/*RVT*.v) $(GATE_CELL_DIR)/empty.v
+GATE_TB := dv/gate/rwb_pdcch_top.sv dv/tb/tb_pkg.sv dv/tb/tb_top.sv dv/gate/tb_reset_known.sv \
+	dv/gate/tb_reset_known_bind.sv
+
+gate:
+	@test -n "$(FLOW_HOME)" || { echo "error: FLOW_HOME is not set" >&2; exit 1; }
+	@if [ -z "$(GATE_NETLIST)" ]; then $(MAKE) synth UNIT=$(TOP); fi
+	@netlist=$(or $(GATE_NETLIST),$(BUILD)/synth/$(TOP)/$(TOP).v); \
+	test -f $$netlist || { echo "error: no netlist $$netlist" >&2; exit 1; }; \
+	mkdir -p $(GATE_DIR); \
+	sed 's/^module $(TOP)\b/module $(TOP)_netlist/' $$netlist > $(GATE_DIR)/netlist.v; \
+	grep -q '^module $(TOP)_netlist\b' $(GATE_DIR)/netlist.v \
+	  || { echo "error: no module $(TOP) in $$netlist" >&2; exit 1; }; \
+	{ echo $(GATE_DIR)/netlist.v; printf '%s\n' $(GATE_CELLS); \
+	  echo "-f $(MACRO_LIST)"; echo "-f dv/bfm/rwb_bfm.f"; \
+	  printf '%s\n' $(GATE_TB); } > $(GATE_DIR)/tb_gate.f
+	@SIM_BATCH=$(GATE_SIM_BATCH) SIM_OPTIONS="$(GATE_SIM_OPTIONS)" SECOND_SIMULATOR= \
+	  BUILD=$(GATE_DIR) FILE_LIST=$(GATE_DIR)/tb_gate.f TEST_LIST=dv/gate/tests.txt \
+	  KNOWN_LIST=/dev/null bash dv/tests/run_top.sh
