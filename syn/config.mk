@@ -26,7 +26,14 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # FLOORPLAN
+# The reset synchronizer alone is a few cells, for which a die sized by utilization has no room
+# for the taps and the power grid, so it gets a fixed die.
+ifeq ($(DESIGN_NAME),rwb_reset_sync)
+export DIE_AREA = 0 0 20 20
+export CORE_AREA = 2 2 18 18
+else
 export CORE_UTILIZATION = 40
+endif
 export PLACE_DENSITY = 0.55
 
 # SIGN-OFF
