@@ -287,6 +287,25 @@ to its verdict, against the 1,100-cycle target. A missed target is reported
 and does not fail. The decode bench also prints ``PERF case=NAME`` lines for
 the job's candidate types (``perf_n128_k64_al1`` to ``perf_n512_k84_al16``).
 
+Sign-off runs
+-------------
+
+These run outside CI.
+
+- ``make pnr`` lays out every unit below the top alone, from its own
+  synthesis with the same configuration and SDC, at the slow (WC) and fast
+  (BC) corners. ``syn/check_layout.py`` then fails unless every net is
+  routed, the router reports no DRC violation, setup and hold slack are
+  0 ps or more at both corners, and every port but the clock has its own
+  minimum and maximum delay. A missing report, a missing section or a line
+  that the script cannot read fails as well.
+- ``make equiv`` proves each routed netlist equal to the RTL of its unit.
+  Only a proof passes, and an undecided run fails.
+- ``make gate`` runs ``smoke`` on the synthesized netlist of the top in the
+  simulator. Every register starts at X, and a check bound to the testbench
+  fails the run if any AXI valid or ready output, or ``irq``, is unknown at
+  a clock edge once the reset has fallen.
+
 Planned
 -------
 
@@ -300,9 +319,3 @@ For sign-off:
   SVA and run in the simulator.
 - Line and branch coverage of at least 90% of the RTL, every exclusion with
   a reason, and cover points for the rows of this plan.
-- Layout of the block at 425 MHz to every net routed with no router DRC
-  violation and no negative setup or hold slack at the slow and fast
-  corners.
-- Equivalence of each routed netlist with its RTL.
-- A gate-level run, in which the synthesized netlist passes one top-level
-  test and, started from X, leaves reset with every control output known.

@@ -94,8 +94,18 @@ make lint test elab perf formal mutants
   `dv/mutants/table.tsv` recorded as killed or equivalent, and fails unless
   each still is.
 
-`make coverage`, `make accuracy`, `make osd-targets` and `make synth` run
-outside CI. Which tool runs each step, and its version, is in
+`make coverage`, `make accuracy`, `make osd-targets`, `make synth`,
+`make pnr`, `make equiv` and `make gate` run outside CI.
+
+- `make pnr` synthesizes and lays out each unit below the top alone, from
+  `syn/config.mk` and `syn/rwb_pdcch_top.sdc`, at the slow (WC) and fast
+  (BC) corners, and `syn/check_layout.py` checks the results.
+  `make pnr UNIT=rwb_scheduler` lays out one unit.
+- `make equiv` proves each routed netlist equal to its RTL.
+- `make gate` synthesizes the top and runs the smoke test on its netlist
+  from X, and fails if a control output is unknown after the reset.
+
+Which tool runs each step, and its version, is in
 `tools/README.rst`. The Python model needs numpy, py3gpp, numba, galois and
 pytest, at the versions that `.ci/run` installs.
 
@@ -109,14 +119,46 @@ pytest, at the versions that `.ci/run` installs.
 | OSD false alarms on noise-only candidates, 100,000 per pair, AL 1, 4, 16, 40 and 56 bits | at most 1 in 10,000 | at most 8 in 100,000 (AL1, 56 bits, eight RNTIs), 0 elsewhere | `make osd-targets` |
 | Frames lost by list decoding that OSD recovers, at list decoding's 10% BLER | at least 20% | 21.7% at AL1 with 56 bits, 0% at the other five pairs | `make osd-targets` |
 | Worst setup slack at 2,353 ps, slow corner, whole design, synthesis only | 0 ps or more | +30.6 ps with an ideal clock, +3 ps against the synthesis layout estimate (774,962 cells) | `make synth` |
+| Layout at 2,353 ps, WC and BC, unit by unit (below) | routed, no DRC violation, setup and hold slack 0 ps or more | 13 of 14 units meet it, at worst +259.0 ps setup (WC, `rwb_result_writer`) and +12.5 ps hold (BC, `rwb_osd_table_store`). `rwb_decode_path` was not laid out | `make pnr` |
+| Routed netlists against their RTL | all proved | 13 of 13 proved | `make equiv` |
+| Synthesized top, `smoke` from X, control outputs after the reset | passes, all known | passes, none unknown | `make gate` |
 | Top-level tests against the model | all pass | 73 of 73 (67 in the simulator, 6 also in Verilator) | `make test` |
 | Line and branch coverage of `rtl/` | 90% each | not measured since the fast nodes and OSD landed (99.2% of lines and 97.5% of branches before) | `make coverage` |
 | Formal proofs (6 units, 8 proofs and their cover runs) | all pass | all pass | `make formal` |
 | Mutants | each killed or proved equivalent, at most 2 waived | 42 rows: 35 killed, 4 proved equivalent by eqy, 2 waived (M013, M048), 1 open (M045) | `make mutants` |
 
 The accuracy figures, the node sizes and the OSD settings are in
-`doc/quantization.rst`. Layout and the equivalence check of a netlist have
-no make target yet and have not been run.
+`doc/quantization.rst`.
+
+### Layout
+
+The whole top (about 775,000 cells) is far past 40,000 cells, so every
+unit below the top is laid out alone at its full size, from the same
+`syn/config.mk` and `syn/rwb_pdcch_top.sdc`, at 2,353 ps. A unit's ports carry the SDC's port
+delays (a fifth of the period for maximum delays, 50 ps and 0 ps for
+minimum delays on inputs and outputs), so the paths between units are
+budgeted rather than measured. Every layout below has every net routed,
+no router DRC violation and a minimum and a maximum delay on every port,
+and its routed netlist is proved equal to its RTL. Where the reference
+holds an x constant, the proof lets it take any value. Cells exclude fill and tap
+cells. Area is the placed cells' area, macros included.
+
+| Unit | Size | Cells | Area (um²) | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | Equivalence (`make equiv`) | Make target |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `rwb_reset_sync` | full | 10 | 5 | +1732.4 | +67.0 | +1813.8 | +31.1 | proved | `make pnr UNIT=rwb_reset_sync` |
+| `rwb_result_buffer` | full | 3,168 | 3,452 | +1348.2 | +52.2 | +1378.4 | +18.6 | proved | `make pnr UNIT=rwb_result_buffer` |
+| `rwb_osd_table_store` | full | 4,646 | 6,096 | +1112.5 | +69.6 | +1520.5 | +12.5 | proved (x free) | `make pnr UNIT=rwb_osd_table_store` |
+| `rwb_regs` | full | 2,407 | 359 | +651.9 | +25.4 | +1289.1 | +28.0 | proved | `make pnr UNIT=rwb_regs` |
+| `rwb_soft_buffer` | full | 5,880 | 12,030 | +879.3 | +75.2 | +1420.8 | +34.1 | proved (x free) | `make pnr UNIT=rwb_soft_buffer` |
+| `rwb_result_writer` | full | 8,279 | 1,088 | +259.0 | +26.6 | +1093.6 | +20.4 | proved (x free) | `make pnr UNIT=rwb_result_writer` |
+| `rwb_scheduler` | full | 17,276 | 2,288 | +808.6 | +30.7 | +1370.5 | +25.8 | proved | `make pnr UNIT=rwb_scheduler` |
+| `rwb_dup_filter` | full | 20,382 | 2,836 | +569.6 | +34.8 | +1468.9 | +26.6 | proved (x free) | `make pnr UNIT=rwb_dup_filter` |
+| `rwb_osd_queue` | full | 23,358 | 3,140 | +276.7 | +45.6 | +1107.1 | +27.0 | proved (x free) | `make pnr UNIT=rwb_osd_queue` |
+| `rwb_job_engine` | full | 20,968 | 2,977 | +641.1 | +44.4 | +1285.0 | +24.6 | proved | `make pnr UNIT=rwb_job_engine` |
+| `rwb_rate_recovery` | full | 20,236 | 2,888 | +1233.6 | +67.3 | +1600.8 | +31.3 | proved | `make pnr UNIT=rwb_rate_recovery` |
+| `rwb_code_construct` | full | 44,643 | 6,510 | +970.7 | +73.8 | +1484.9 | +32.6 | proved | `make pnr UNIT=rwb_code_construct` |
+| `rwb_osd` | full | 160,542 | 21,418 | +758.0 | +68.9 | +1387.8 | +25.1 | proved (x free) | `make pnr UNIT=rwb_osd` |
+| `rwb_decode_path` | not laid out | 473,043 after synthesis | | | | | | not run | `make pnr UNIT=rwb_decode_path` |
 
 ## Known issues
 
@@ -130,9 +172,14 @@ no make target yet and have not been run.
   with score 0. Software programs the values that `doc/quantization.rst`
   gives (1,664 and 128). At those values the AL1, 56-bit false-alarm count
   (8 in 100,000 with eight RNTIs) is close to the limit of 10.
-- Timing is known only from synthesis (slow corner, ideal clock, estimated
-  wires). Layout, hold timing and the equivalence check of a netlist have not
-  been run.
+- The whole top has not been laid out in one piece. Each unit is laid out
+  alone with budgeted port delays, so the paths between units are timed
+  only in synthesis of the top (ideal clock, estimated wires).
+- `rwb_decode_path` (473,043 cells after synthesis, -28.7 ps with an ideal
+  clock and +18 ps against the synthesis estimate) has not been laid out.
+  One run was stopped in global placement for time. Its code length comes
+  from the package (`MaxN`), so it cannot be laid out at a reduced code
+  length until the decode path takes the length as a parameter.
 - The formal proofs do not yet cover the list invariant, the
   one-record-per-candidate rule or the OSD score unit. The OSD parity
   invariant is proved only for the first pass, at four message rows.
