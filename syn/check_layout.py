@@ -118,6 +118,8 @@ def check(work, name):
     faults = []
     for corner in CORNERS:
         setup, hold = signoff["corners"][corner]
+        if max(setup, hold) >= 1e29:
+            faults.append(f"no timed path at {corner}")
         if setup < 0:
             faults.append(f"setup slack {setup} ps at {corner}")
         if hold < 0:
