@@ -119,8 +119,8 @@ pytest, at the versions that `.ci/run` installs.
 | OSD false alarms on noise-only candidates, 100,000 per pair, AL 1, 4, 16, 40 and 56 bits | at most 1 in 10,000 | at most 8 in 100,000 (AL1, 56 bits, eight RNTIs), 0 elsewhere | `make osd-targets` |
 | Frames lost by list decoding that OSD recovers, at list decoding's 10% BLER | at least 20% | 21.7% at AL1 with 56 bits, 0% at the other five pairs | `make osd-targets` |
 | Worst setup slack at 2,353 ps, slow corner, whole design, synthesis only | 0 ps or more | +30.6 ps with an ideal clock, +3 ps against the synthesis layout estimate (774,962 cells) | `make synth` |
-| Layout at 2,353 ps, WC and BC, unit by unit (below) | routed, no DRC violation, setup and hold slack 0 ps or more | 13 of 14 units meet it, at worst +259.0 ps setup (WC, `rwb_result_writer`) and +12.5 ps hold (BC, `rwb_osd_table_store`). `rwb_decode_path` was not laid out | `make pnr` |
-| Routed netlists against their RTL | all proved | 13 of 13 proved | `make equiv` |
+| Layout at 2,353 ps, WC and BC, unit by unit (below) | routed, no DRC violation, setup and hold slack 0 ps or more | all 14 units meet it, at worst +259.0 ps setup (WC, `rwb_result_writer`) and +12.5 ps hold (BC, `rwb_osd_table_store`) | `make pnr` |
+| Routed netlists against their RTL | all proved | 13 of 14 proved, `rwb_decode_path` not yet checked | `make equiv` |
 | Synthesized top, `smoke` from X, control outputs after the reset | passes, all known | passes, none unknown | `make gate` |
 | Top-level tests against the model | all pass | 73 of 73 (67 in the simulator, 6 also in Verilator) | `make test` |
 | Line and branch coverage of `rtl/` | 90% each | not measured since the fast nodes and OSD landed (99.2% of lines and 97.5% of branches before) | `make coverage` |
@@ -132,16 +132,17 @@ The accuracy figures, the node sizes and the OSD settings are in
 
 ### Layout
 
-The whole top (about 775,000 cells) is far past 40,000 cells, so every
-unit below the top is laid out alone at its full size, from the same
-`syn/config.mk` and `syn/rwb_pdcch_top.sdc`, at 2,353 ps. A unit's ports carry the SDC's port
-delays (a fifth of the period for maximum delays, 50 ps and 0 ps for
-minimum delays on inputs and outputs), so the paths between units are
-budgeted rather than measured. Every layout below has every net routed,
-no router DRC violation and a minimum and a maximum delay on every port,
-and its routed netlist is proved equal to its RTL. Where the reference
-holds an x constant, the proof lets it take any value. Cells exclude fill and tap
-cells. Area is the placed cells' area, macros included.
+The whole top (about 775,000 cells) is far past 40,000 cells, so every unit
+below the top is laid out alone at its full size, from the same
+`syn/config.mk` and `syn/rwb_pdcch_top.sdc`, at 2,353 ps. A unit's ports
+carry the SDC's port delays (a fifth of the period for maximum delays, 50 ps
+and 0 ps for minimum delays on inputs and outputs), so the paths between
+units are budgeted rather than measured. Every layout below has every net
+routed, no router DRC violation and a minimum and a maximum delay on every
+port, and, but for `rwb_decode_path`, its routed netlist is proved equal to
+its RTL. Where the reference holds an x constant, the proof lets it take any
+value. Cells exclude fill and tap cells. Area is the placed cells' area,
+macros included.
 
 | Unit | Size | Cells | Area (um²) | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | Equivalence (`make equiv`) | Make target |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -158,7 +159,7 @@ cells. Area is the placed cells' area, macros included.
 | `rwb_rate_recovery` | full | 20,236 | 2,888 | +1233.6 | +67.3 | +1600.8 | +31.3 | proved | `make pnr UNIT=rwb_rate_recovery` |
 | `rwb_code_construct` | full | 44,643 | 6,510 | +970.7 | +73.8 | +1484.9 | +32.6 | proved | `make pnr UNIT=rwb_code_construct` |
 | `rwb_osd` | full | 160,542 | 21,418 | +758.0 | +68.9 | +1387.8 | +25.1 | proved (x free) | `make pnr UNIT=rwb_osd` |
-| `rwb_decode_path` | not laid out | 473,043 after synthesis | | | | | | not run | `make pnr UNIT=rwb_decode_path` |
+| `rwb_decode_path` | full | 568,566 | 74,596 | +339.7 | +50.8 | +1223.0 | +13.4 | not yet checked | `make pnr UNIT=rwb_decode_path` |
 
 ## Known issues
 
@@ -175,11 +176,13 @@ cells. Area is the placed cells' area, macros included.
 - The whole top has not been laid out in one piece. Each unit is laid out
   alone with budgeted port delays, so the paths between units are timed
   only in synthesis of the top (ideal clock, estimated wires).
-- `rwb_decode_path` (473,043 cells after synthesis, -28.7 ps with an ideal
-  clock and +18 ps against the synthesis estimate) has not been laid out.
-  One run was stopped in global placement for time. Its code length comes
-  from the package (`MaxN`), so it cannot be laid out at a reduced code
-  length until the decode path takes the length as a parameter.
+- `rwb_decode_path` misses the clock in synthesis alone (-28.7 ps with an
+  ideal clock, 38 register inputs of `u_list_decoder`, from
+  `parent_select_e` through 33 levels to `g_small[*].stage_q` and the
+  stage banks), although its layout meets it. Its layout took about an
+  hour on two cores, and its routed netlist has not yet been checked for
+  equivalence. Its code length comes from the package (`MaxN`), so it
+  cannot be laid out at a reduced code length.
 - The formal proofs do not yet cover the list invariant, the
   one-record-per-candidate rule or the OSD score unit. The OSD parity
   invariant is proved only for the first pass, at four message rows.
