@@ -179,8 +179,8 @@ macros included.
 - `rwb_decode_path` misses the clock in synthesis alone (-28.7 ps with an
   ideal clock, 38 register inputs of `u_list_decoder`, from
   `parent_select_e` through 33 levels to `g_small[*].stage_q` and the
-  stage banks), although its layout meets it. Its layout took about an
-  hour on two cores, and its routed netlist has not yet been checked for
+  stage banks), although its layout meets it. Its layout took 47 minutes
+  on two cores, and its routed netlist has not yet been checked for
   equivalence. Its code length comes from the package (`MaxN`), so it
   cannot be laid out at a reduced code length.
 - The formal proofs do not yet cover the list invariant, the
