@@ -120,7 +120,7 @@ pytest, at the versions that `.ci/run` installs.
 | Frames lost by list decoding that OSD recovers, at list decoding's 10% BLER | at least 20% | 21.7% at AL1 with 56 bits, 0% at the other five pairs | `make osd-targets` |
 | Worst setup slack at 2,353 ps, slow corner, whole design, synthesis only | 0 ps or more | +30.6 ps with an ideal clock, +3 ps against the synthesis layout estimate (774,962 cells) | `make synth` |
 | Layout at 2,353 ps, WC and BC, unit by unit (below) | routed, no DRC violation, setup and hold slack 0 ps or more | all 14 units meet it, at worst +259.0 ps setup (WC, `rwb_result_writer`) and +12.5 ps hold (BC, `rwb_osd_table_store`) | `make pnr` |
-| Routed netlists against their RTL | all proved | 13 of 14 proved, `rwb_decode_path` not yet checked | `make equiv` |
+| Routed netlists against their RTL | all proved | 14 of 14 proved | `make equiv` |
 | Synthesized top, `smoke` from X, control outputs after the reset | passes, all known | passes, none unknown | `make gate` |
 | Top-level tests against the model | all pass | 73 of 73 (67 in the simulator, 6 also in Verilator) | `make test` |
 | Line and branch coverage of `rtl/` | 90% each | not measured since the fast nodes and OSD landed (99.2% of lines and 97.5% of branches before) | `make coverage` |
@@ -139,8 +139,7 @@ carry the SDC's port delays (a fifth of the period for maximum delays, 50 ps
 and 0 ps for minimum delays on inputs and outputs), so the paths between
 units are budgeted rather than measured. Every layout below has every net
 routed, no router DRC violation and a minimum and a maximum delay on every
-port, and, but for `rwb_decode_path`, its routed netlist is proved equal to
-its RTL. Where the reference holds an x constant, the proof lets it take any
+port, and its routed netlist is proved equal to its RTL. Where the reference holds an x constant, the proof lets it take any
 value. Cells exclude fill and tap cells. Area is the placed cells' area,
 macros included.
 
@@ -159,7 +158,7 @@ macros included.
 | `rwb_rate_recovery` | full | 20,236 | 2,888 | +1233.6 | +67.3 | +1600.8 | +31.3 | proved | `make pnr UNIT=rwb_rate_recovery` |
 | `rwb_code_construct` | full | 44,643 | 6,510 | +970.7 | +73.8 | +1484.9 | +32.6 | proved | `make pnr UNIT=rwb_code_construct` |
 | `rwb_osd` | full | 160,542 | 21,418 | +758.0 | +68.9 | +1387.8 | +25.1 | proved (x free) | `make pnr UNIT=rwb_osd` |
-| `rwb_decode_path` | full | 568,566 | 74,596 | +339.7 | +50.8 | +1223.0 | +13.4 | not yet checked | `make pnr UNIT=rwb_decode_path` |
+| `rwb_decode_path` | full | 568,566 | 74,596 | +339.7 | +50.8 | +1223.0 | +13.4 | proved (x free) | `make pnr UNIT=rwb_decode_path` |
 
 ## Known issues
 
@@ -180,8 +179,7 @@ macros included.
   ideal clock, 38 register inputs of `u_list_decoder`, from
   `parent_select_e` through 33 levels to `g_small[*].stage_q` and the
   stage banks), although its layout meets it. Its layout took 47 minutes
-  on two cores, and its routed netlist has not yet been checked for
-  equivalence. Its code length comes from the package (`MaxN`), so it
+  on two cores, and its equivalence check ten minutes. Its code length comes from the package (`MaxN`), so it
   cannot be laid out at a reduced code length.
 - The formal proofs do not yet cover the list invariant, the
   one-record-per-candidate rule or the OSD score unit. The OSD parity
