@@ -139,9 +139,9 @@ carry the SDC's port delays (a fifth of the period for maximum delays, 50 ps
 and 0 ps for minimum delays on inputs and outputs), so the paths between
 units are budgeted rather than measured. Every layout below has every net
 routed, no router DRC violation and a minimum and a maximum delay on every
-port, and its routed netlist is proved equal to its RTL. Where the reference holds an x constant, the proof lets it take any
-value. Cells exclude fill and tap cells. Area is the placed cells' area,
-macros included.
+port, and its routed netlist is proved equal to its RTL. Where the reference
+holds an x constant, the proof lets it take any value. Cells exclude fill
+and tap cells. Area is the placed cells' area, macros included.
 
 | Unit | Size | Cells | Area (um²) | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | Equivalence (`make equiv`) | Make target |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
