@@ -178,9 +178,8 @@ and tap cells. Area is the placed cells' area, macros included.
 - `rwb_decode_path` misses the clock in synthesis alone (-28.7 ps with an
   ideal clock, 38 register inputs of `u_list_decoder`, from
   `parent_select_e` through 33 levels to `g_small[*].stage_q` and the
-  stage banks), although its layout meets it. Its layout took 47 minutes
-  on two cores, and its equivalence check ten minutes. Its code length comes from the package (`MaxN`), so it
-  cannot be laid out at a reduced code length.
+  stage banks), although its layout meets it (+339.7 ps). Its layout took
+  47 minutes on two cores, and its equivalence check ten minutes.
 - The formal proofs do not yet cover the list invariant, the
   one-record-per-candidate rule or the OSD score unit. The OSD parity
   invariant is proved only for the first pass, at four message rows.
