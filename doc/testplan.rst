@@ -414,6 +414,25 @@ flight.
    * - ``cp_dup_disabled_job``
      - duplicate removal starts for a job that does not enable it
 
+Sign-off runs
+-------------
+
+These run outside CI.
+
+- ``make pnr`` lays out every unit below the top alone, from its own
+  synthesis with the same configuration and SDC, at the slow (WC) and fast
+  (BC) corners. ``syn/check_layout.py`` then fails unless every net is
+  routed, the router reports no DRC violation, setup and hold slack are
+  0 ps or more at both corners, and every port but the clock has its own
+  minimum and maximum delay. A missing report, a missing section or a line
+  that the script cannot read fails as well.
+- ``make equiv`` proves each routed netlist equal to the RTL of its unit.
+  Only a proof passes, and an undecided run fails.
+- ``make gate`` runs ``smoke`` on the synthesized netlist of the top in the
+  simulator. Every register starts at X, and a check bound to the testbench
+  fails the run if any AXI valid or ready output, or ``irq``, is unknown at
+  a clock edge once the reset has fallen.
+
 Planned
 -------
 
@@ -425,11 +444,3 @@ For sign-off:
   OSD parity invariant through the score unit (only the first pass is proved
   today, at four message rows). Each property is also written as concurrent
   SVA and run in the simulator.
-- Layout of the block at 425 MHz to every net routed with no router DRC
-  violation and no negative setup or hold slack at the slow and fast
-  corners.
-- Equivalence of each routed netlist with its RTL.
-- Scenarios that abort and that reset while an OSD attempt is in flight, for
-  the cover points ``cp_abort_during_osd`` and ``cp_reset_during_osd``.
-- A gate-level run, in which the synthesized netlist passes one top-level
-  test and, started from X, leaves reset with every control output known.

@@ -2,10 +2,12 @@ SYN_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
 ROOT_DIR := $(abspath $(SYN_DIR)/..)
 
 export PLATFORM = asap7
-export DESIGN_NAME = rwb_pdcch_top
+export DESIGN_NAME ?= rwb_pdcch_top
 export DESIGN_NICKNAME = rowanberry
 
 # SOURCES
+# Layout starts from the synthesized netlist of DESIGN_NAME, either the top or one unit below it,
+# so the sources are listed for the flow's bookkeeping only.
 RTL_FILES := $(shell sed -e 's/\s*\(\#\|\/\/\).*//' -e '/^\s*$$/d' $(ROOT_DIR)/rtl/rwb_pdcch_top.f)
 export VERILOG_FILES = $(addprefix $(ROOT_DIR)/,$(RTL_FILES))
 export SDC_FILE = $(SYN_DIR)rwb_pdcch_top.sdc
@@ -24,5 +26,15 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # FLOORPLAN
+# The reset synchronizer alone is a few cells, for which a die sized by utilization has no room
+# for the taps and the power grid, so it gets a fixed die.
+ifeq ($(DESIGN_NAME),rwb_reset_sync)
+export DIE_AREA = 0 0 20 20
+export CORE_AREA = 2 2 18 18
+else
 export CORE_UTILIZATION = 40
+endif
 export PLACE_DENSITY = 0.55
+
+# SIGN-OFF
+export POST_FINAL_REPORT_TCL = $(SYN_DIR)final_checks.tcl
