@@ -30,7 +30,8 @@ LINT_CHECKERS := $(ASSERT_FILES)
 
 # UNIT BENCHES
 # A unit bench is a folder dv/unit/NAME holding NAME.f with top tb_NAME. A file named verilator in
-# the folder adds a run in Verilator, with the options it holds.
+# the folder adds a run in Verilator, with the options it holds, unless SIM_ONLY is set. A bench
+# writes its vector files under +unit_dir, which is BUILD/unit/NAME.
 UNITS := $(foreach dir,$(wildcard dv/unit/*/), \
 	$(if $(wildcard $(dir)$(notdir $(dir:/=)).f),$(notdir $(dir:/=))))
 
@@ -45,7 +46,7 @@ require = for tool in $(1); do command -v $$tool >/dev/null || \
 	{ echo "error: $$tool is not on PATH" >&2; exit 1; }; done
 
 .PHONY: all lint lint-verilator lint-slang elab test test-model test-units test-top perf accuracy \
-	osd-targets osd-targets-48 osd-other-rnti coverage formal $(addprefix unit-,$(UNITS))
+	osd-targets osd-targets-48 osd-other-rnti coverage formal pnr equiv gate $(addprefix unit-,$(UNITS))
 
 all: lint test elab
 
@@ -98,19 +99,19 @@ $(addprefix unit-,$(UNITS)): unit-%:
 	  $(call sim_unit_compile,dv/unit/$*/$*.f,tb_$*) > $(BUILD)/unit/$*/sim.log 2>&1 \
 	    || { tail -n 40 $(BUILD)/unit/$*/sim.log; exit 1; }; \
 	else \
-	  timeout $(SIM_TIMEOUT) $(call sim_unit,dv/unit/$*/$*.f,tb_$*,$(SEED)) \
+	  timeout $(SIM_TIMEOUT) $(call sim_unit,dv/unit/$*/$*.f,tb_$*,$(SEED)) +unit_dir=$(BUILD)/unit/$* \
 	    > $(BUILD)/unit/$*/sim.log 2>&1 || { tail -n 40 $(BUILD)/unit/$*/sim.log; exit 1; }; \
 	  tail -n 1 $(BUILD)/unit/$*/sim.log; \
 	fi
-	@if [ -f dv/unit/$*/verilator ]; then \
+	@if [ -z "$(SIM_ONLY)" ] && [ -f dv/unit/$*/verilator ]; then \
 	  $(call require,verilator); \
 	  echo "unit $* in Verilator, seed $(SEED)"; \
 	  $(VERILATOR_SIM) $$(cat dv/unit/$*/verilator) --top-module tb_$* -f dv/unit/$*/$*.f \
 	    -Mdir $(BUILD)/unit/$*/verilator > $(BUILD)/unit/$*/verilator_build.log 2>&1 \
 	    || { tail -n 40 $(BUILD)/unit/$*/verilator_build.log; exit 1; }; \
 	  if [ -z "$(COMPILE_ONLY)" ]; then \
-	    timeout $(SIM_TIMEOUT) $(BUILD)/unit/$*/verilator/Vtb_$* +verilator+seed+$(SEED) \
-	      +verilator+rand+reset+2 > $(BUILD)/unit/$*/verilator.log 2>&1 \
+	    timeout $(SIM_TIMEOUT) $(BUILD)/unit/$*/verilator/Vtb_$* +unit_dir=$(BUILD)/unit/$* \
+	      +verilator+seed+$(SEED) +verilator+rand+reset+2 > $(BUILD)/unit/$*/verilator.log 2>&1 \
 	      || { tail -n 40 $(BUILD)/unit/$*/verilator.log; exit 1; }; \
 	    grep -E '^[0-9]+ passed, [0-9]+ failed' $(BUILD)/unit/$*/verilator.log || true; \
 	  fi; \
@@ -122,12 +123,14 @@ test-top:
 	  bash dv/tests/run_top.sh
 
 # PERFORMANCE
-# Prints the candidate and job latency against their targets; a miss does not fail.
+# Prints the candidate and job latency against their targets, and fails when either is missed.
 perf:
 	@BUILD=$(BUILD) bash dv/tests/perf.sh
 
 # COVERAGE
-# Line and branch coverage of rtl/ in Verilator, over the top-level list and the unit benches.
+# Line and branch coverage of rtl/ and the test plan's cover points in Verilator, over the
+# top-level list and the unit benches. Fails under MIN_LINE or MIN_BRANCH percent (90 each) and
+# on a cover point that no test hits unless dv/coverage/known_misses.txt lists it.
 coverage:
 	@SEED=$(SEED) bash dv/coverage/run.sh $(BUILD)
 
@@ -161,3 +164,79 @@ osd-targets-48:
 osd-other-rnti:
 	@$(PYTHON) dv/model/osd_targets.py --processes 3 --load $(BUILD)/osd_targets.pkl --other 5000 \
 		--reset-values
+
+# LAYOUT
+# make pnr lays out every unit of PNR_UNITS, and make pnr UNIT=NAME one of them, each from its own
+# synthesis with syn/config.mk and the same SDC, at both corners. The whole top is too large for
+# one layout on this machine, so it is laid out unit by unit.
+PNR_UNITS ?= $(if $(filter command line,$(origin UNIT)),$(UNIT),$(call read_list,syn/units.txt))
+PNR_WORK := $(abspath $(BUILD)/pnr)
+PNR_CORES ?= 4
+PNR_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
+	WORK_HOME=$(PNR_WORK) NUM_CORES=$(PNR_CORES) OPENROAD_EXE=$$(command -v $(PNR_TOOL))
+pnr_results = $(PNR_WORK)/results/asap7/rowanberry/$(1)
+
+pnr:
+	@$(call require,$(PNR_TOOL))
+	@test -n "$(FLOW_HOME)" || { echo "error: FLOW_HOME is not set" >&2; exit 1; }
+	@test -n "$(PNR_UNITS)" || { echo "error: no unit to lay out" >&2; exit 1; }
+	@mkdir -p $(PNR_WORK)
+	@for unit in $(PNR_UNITS); do \
+	  $(MAKE) synth UNIT=$$unit SYNTH_THREADS=$(PNR_CORES) || exit 1; \
+	  results=$(call pnr_results,$$unit); \
+	  rm -rf $$results $(PNR_WORK)/logs/asap7/rowanberry/$$unit \
+	    $(PNR_WORK)/reports/asap7/rowanberry/$$unit; \
+	  mkdir -p $$results; \
+	  cp $(BUILD)/synth/$$unit/$$unit.v $$results/1_2_yosys.v; \
+	  cp syn/$(TOP).sdc $$results/1_2_yosys.sdc; \
+	  echo "pnr $$unit"; \
+	  $(PNR_FLOW) DESIGN_NAME=$$unit FLOW_VARIANT=$$unit \
+	    -o $$results/1_2_yosys.v -o $$results/1_2_yosys.sdc finish \
+	    > $(PNR_WORK)/$$unit.log 2>&1 || { tail -n 20 $(PNR_WORK)/$$unit.log; echo "error: pnr $$unit failed"; }; \
+	done
+	@$(PYTHON) syn/check_layout.py $(PNR_WORK) $(PNR_UNITS)
+
+# EQUIVALENCE
+# Each routed netlist of PNR_UNITS is proved equal to its RTL, guided by the stages of the synthesis
+# that the layout started from. Only a proof passes.
+EQUIV_UNITS ?= $(PNR_UNITS)
+
+equiv:
+	@$(call require,$(EQUIV_TOOL))
+	@test -n "$(EQUIV_UNITS)" || { echo "error: no unit to check" >&2; exit 1; }
+	@failed=""; \
+	for unit in $(EQUIV_UNITS); do \
+	  echo "equiv $$unit"; \
+	  libs=$$(sed -n 's/^WC_LIB_FILES: //p' $(BUILD)/synth/$$unit/flow_settings.txt 2>/dev/null); \
+	  $(call equiv_check,$$unit,$(call pnr_results,$$unit)/6_final.v,$(BUILD)/synth/$$unit/stages,$(BUILD)/equiv/$$unit,$$libs,$(filter %_pkg.sv,$(RTL_FILES)) rtl/$$unit.sv) \
+	    || failed="$$failed $$unit"; \
+	done; \
+	[ -z "$$failed" ] || { echo "error: not proved:$$failed" >&2; exit 1; }
+
+# GATE LEVEL
+# The synthesized top runs the smoke test in the simulator from X, with a bound check that fails
+# the run if a control output is unknown once the reset has been applied. The netlist's top is
+# renamed and held by a shell with the testbench's parameters. GATE_NETLIST names an earlier
+# netlist of the top to skip synthesis.
+GATE_DIR := $(BUILD)/gate
+GATE_NETLIST ?=
+GATE_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATE_CELLS = $(wildcard $(GATE_CELL_DIR)/*RVT*.v) $(GATE_CELL_DIR)/empty.v
+GATE_TB := dv/gate/rwb_pdcch_top.sv dv/tb/tb_pkg.sv dv/tb/tb_top.sv dv/gate/tb_reset_known.sv \
+	dv/gate/tb_reset_known_bind.sv
+
+gate:
+	@test -n "$(FLOW_HOME)" || { echo "error: FLOW_HOME is not set" >&2; exit 1; }
+	@if [ -z "$(GATE_NETLIST)" ]; then $(MAKE) synth UNIT=$(TOP); fi
+	@netlist=$(or $(GATE_NETLIST),$(BUILD)/synth/$(TOP)/$(TOP).v); \
+	test -f $$netlist || { echo "error: no netlist $$netlist" >&2; exit 1; }; \
+	mkdir -p $(GATE_DIR); \
+	sed 's/^module $(TOP)\b/module $(TOP)_netlist/' $$netlist > $(GATE_DIR)/netlist.v; \
+	grep -q '^module $(TOP)_netlist\b' $(GATE_DIR)/netlist.v \
+	  || { echo "error: no module $(TOP) in $$netlist" >&2; exit 1; }; \
+	{ echo $(GATE_DIR)/netlist.v; printf '%s\n' $(GATE_CELLS); \
+	  echo "-f $(MACRO_LIST)"; echo "-f dv/bfm/rwb_bfm.f"; \
+	  printf '%s\n' $(GATE_TB); } > $(GATE_DIR)/tb_gate.f
+	@SIM_BATCH=$(GATE_SIM_BATCH) SIM_OPTIONS="$(GATE_SIM_OPTIONS)" SECOND_SIMULATOR= \
+	  BUILD=$(GATE_DIR) FILE_LIST=$(GATE_DIR)/tb_gate.f TEST_LIST=dv/gate/tests.txt \
+	  KNOWN_LIST=/dev/null bash dv/tests/run_top.sh

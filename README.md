@@ -81,7 +81,7 @@ candidate and one status record through a 128-bit AXI4 master.
 The test command, which CI runs through `.ci/run`, is
 
 ```
-make lint test elab perf formal mutants
+make lint test elab perf coverage formal mutants
 ```
 
 - `make lint` runs Verilator `-Wall` and slang on the whole design.
@@ -89,8 +89,13 @@ make lint test elab perf formal mutants
   top-level tests against the model's vector files.
 - `make elab` reads the design in synthesis and fails on a latch, loop,
   undriven or multiply driven net.
-- `make perf` prints the latency figures against their targets and fails
-  only if a run fails.
+- `make perf` prints the latency figures against their targets, and fails
+  when a run fails, a figure cannot be read or either figure is over its
+  target.
+- `make coverage` reruns the top-level tests and the unit benches in
+  Verilator with coverage on, and fails under 90% of the line or of the
+  branch points of `rtl/`, or on a cover point of the test plan that no
+  test hits and that `dv/coverage/known_misses.txt` does not list.
 - `make formal` proves the properties of the FIFO, skid buffer, reset
   synchronizer, registers, result writer and OSD first pass, proves one
   record per candidate in the scheduler, and checks the list invariant of
@@ -99,8 +104,18 @@ make lint test elab perf formal mutants
   `dv/mutants/table.tsv` recorded as killed or equivalent, and fails unless
   each still is.
 
-`make coverage`, `make accuracy`, `make osd-targets`, `make osd-targets-48`, `make osd-other-rnti`
-and `make synth` run outside CI. Which tool runs each step, and its version, is in
+`make accuracy`, `make osd-targets`, `make osd-targets-48`, `make osd-other-rnti`,
+`make synth`, `make pnr`, `make equiv` and `make gate` run outside CI.
+
+- `make pnr` synthesizes and lays out each unit below the top alone, from
+  `syn/config.mk` and `syn/rwb_pdcch_top.sdc`, at the slow (WC) and fast
+  (BC) corners, and `syn/check_layout.py` checks the results.
+  `make pnr UNIT=rwb_scheduler` lays out one unit.
+- `make equiv` proves each routed netlist equal to its RTL.
+- `make gate` synthesizes the top and runs the smoke test on its netlist
+  from X, and fails if a control output is unknown after the reset.
+
+Which tool runs each step, and its version, is in
 `tools/README.rst`. The Python model needs numpy, py3gpp, numba, galois and
 pytest, at the versions that `.ci/run` installs.
 
@@ -114,14 +129,47 @@ pytest, at the versions that `.ci/run` installs.
 | OSD false alarms on noise-only candidates with eight RNTIs, 100,000 per pair, reset values | at most 1 in 10,000 | AL1: 9 in 100,000 (40 bits), 10 (56 bits). AL4: 9, 8. AL16: 10, 8 | `make osd-targets` |
 | Frames lost by list decoding that OSD recovers, at list decoding's 10% BLER, reset values | at least 20% | AL1: 52.1% (40 bits), 12.8% (56 bits). AL4: 1.6%, 0.7%. AL16: 0.9%, 0.2% | `make osd-targets` |
 | Worst setup slack at 2,353 ps, slow corner, whole design, synthesis only | 0 ps or more | +30.6 ps with an ideal clock, +3 ps against the synthesis layout estimate (774,962 cells) | `make synth` |
+| Layout at 2,353 ps, WC and BC, unit by unit (below) | routed, no DRC violation, setup and hold slack 0 ps or more | all 14 units meet it, at worst +259.0 ps setup (WC, `rwb_result_writer`) and +12.5 ps hold (BC, `rwb_osd_table_store`) | `make pnr` |
+| Routed netlists against their RTL | all proved | 14 of 14 proved | `make equiv` |
+| Synthesized top, `smoke` from X, control outputs after the reset | passes, all known | passes, none unknown | `make gate` |
 | Top-level tests against the model | all pass | 84 of 84 in the simulator, and the 9 of them that also run in Verilator pass there | `make test-top` |
-| Line and branch coverage of `rtl/` | 90% each | not measured since the fast nodes and OSD landed (99.2% of lines and 97.5% of branches before) | `make coverage` |
+| Line and branch coverage of `rtl/`, 67 top-level tests and ten unit benches | 90% each | 98.7% of lines, 97.8% of branches | `make coverage` |
+| Test plan cover points | each hit, or listed as a known miss | 38 of 40 hit, 2 known misses | `make coverage` |
 | Formal proofs (9 units, 10 proofs and their cover runs, the list proof bounded at 18 cycles) | all pass | all pass | `make formal` |
 | Mutants | each killed or proved equivalent, at most 2 waived | 42 rows: 35 killed, 5 proved equivalent (4 by eqy, M045 by a lemma under the scheduler's order), 2 waived (M013, M048) | `make mutants` |
 
 The accuracy figures, the node sizes and the OSD settings are in
-`doc/quantization.rst`. Layout and the equivalence check of a netlist have
-no make target yet and have not been run.
+`doc/quantization.rst`.
+
+### Layout
+
+The whole top (about 775,000 cells) is far past 40,000 cells, so every unit
+below the top is laid out alone at its full size, from the same
+`syn/config.mk` and `syn/rwb_pdcch_top.sdc`, at 2,353 ps. A unit's ports
+carry the SDC's port delays (a fifth of the period for maximum delays, 50 ps
+and 0 ps for minimum delays on inputs and outputs), so the paths between
+units are budgeted rather than measured. Every layout below has every net
+routed, no router DRC violation and a minimum and a maximum delay on every
+port, and its routed netlist is proved equal to its RTL. Where the reference
+holds an x constant, the proof lets it take any value. Cells exclude fill
+and tap cells. Area is the placed cells' area, macros included.
+
+| Unit | Size | Cells | Area (um²) | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | Equivalence (`make equiv`) | Make target |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `rwb_reset_sync` | full | 10 | 5 | +1732.4 | +67.0 | +1813.8 | +31.1 | proved | `make pnr UNIT=rwb_reset_sync` |
+| `rwb_result_buffer` | full | 3,168 | 3,452 | +1348.2 | +52.2 | +1378.4 | +18.6 | proved | `make pnr UNIT=rwb_result_buffer` |
+| `rwb_osd_table_store` | full | 4,646 | 6,096 | +1112.5 | +69.6 | +1520.5 | +12.5 | proved (x free) | `make pnr UNIT=rwb_osd_table_store` |
+| `rwb_regs` | full | 2,407 | 359 | +651.9 | +25.4 | +1289.1 | +28.0 | proved | `make pnr UNIT=rwb_regs` |
+| `rwb_soft_buffer` | full | 5,880 | 12,030 | +879.3 | +75.2 | +1420.8 | +34.1 | proved (x free) | `make pnr UNIT=rwb_soft_buffer` |
+| `rwb_result_writer` | full | 8,279 | 1,088 | +259.0 | +26.6 | +1093.6 | +20.4 | proved (x free) | `make pnr UNIT=rwb_result_writer` |
+| `rwb_scheduler` | full | 17,276 | 2,288 | +808.6 | +30.7 | +1370.5 | +25.8 | proved | `make pnr UNIT=rwb_scheduler` |
+| `rwb_dup_filter` | full | 20,382 | 2,836 | +569.6 | +34.8 | +1468.9 | +26.6 | proved (x free) | `make pnr UNIT=rwb_dup_filter` |
+| `rwb_osd_queue` | full | 23,358 | 3,140 | +276.7 | +45.6 | +1107.1 | +27.0 | proved (x free) | `make pnr UNIT=rwb_osd_queue` |
+| `rwb_job_engine` | full | 20,968 | 2,977 | +641.1 | +44.4 | +1285.0 | +24.6 | proved | `make pnr UNIT=rwb_job_engine` |
+| `rwb_rate_recovery` | full | 20,236 | 2,888 | +1233.6 | +67.3 | +1600.8 | +31.3 | proved | `make pnr UNIT=rwb_rate_recovery` |
+| `rwb_code_construct` | full | 44,643 | 6,510 | +970.7 | +73.8 | +1484.9 | +32.6 | proved | `make pnr UNIT=rwb_code_construct` |
+| `rwb_osd` | full | 160,542 | 21,418 | +758.0 | +68.9 | +1387.8 | +25.1 | proved (x free) | `make pnr UNIT=rwb_osd` |
+| `rwb_decode_path` | full | 568,566 | 74,596 | +339.7 | +50.8 | +1223.0 | +13.4 | proved (x free) | `make pnr UNIT=rwb_decode_path` |
 
 ## Known issues
 
@@ -143,17 +191,23 @@ no make target yet and have not been run.
   reset values in 0 to 6 of 5,000 per pair (`make osd-other-rnti`),
   up to 12 times the noise-only limit and about as often as list decoding
   itself passed them (0 to 4).
-- Timing is known only from synthesis (slow corner, ideal clock, estimated
-  wires). Layout, hold timing and the equivalence check of a netlist have not
-  been run.
+- The whole top has not been laid out in one piece. Each unit is laid out
+  alone with budgeted port delays, so the paths between units are timed
+  only in synthesis of the top (ideal clock, estimated wires).
+- `rwb_decode_path` misses the clock in synthesis alone (-28.7 ps with an
+  ideal clock, 38 register inputs of `u_list_decoder`, from
+  `parent_select_e` through 33 levels to `g_small[*].stage_q` and the
+  stage banks), although its layout meets it (+339.7 ps). Its layout took
+  47 minutes on two cores, and its equivalence check ten minutes.
 - The list invariant is proved only to 18 cycles from reset at N = 64,
   which ends before the list can fill, so the full list is checked in
   simulation alone. One record per candidate is proved on the scheduler
   alone, with its neighbours free, and no bound on a job's time in the
   scheduler is proved. The OSD parity invariant is proved only for the
   first pass, at four message rows. The whole OSD engine, with the second
-  pass and the score unit, has no proof, because its units have no size
-  parameters yet.
+  pass and the score unit, has no proof. It elaborates at four message
+  rows, but a bounded trial did not reach one whole attempt in the time
+  limit of a run.
 - For a budget between 0 and one that fits every attempt, the model gives
   both forms of each OSD-eligible record and the testbench accepts either,
   because which attempts fit depends on timing. Only an attempt that costs
@@ -182,10 +236,8 @@ no make target yet and have not been run.
   by ten, because at the normal scale trailing RATE0 nodes never reordered
   the paths in about 40,000 model decodes.
 - The duplicate filter and OSD queue unit benches check against their own
-  behavioural references and run in the simulator only. Both units are
-  checked against the model at the top level.
-- The decode, construction and OSD benches write their vector files under
-  `build/unit/` whatever `BUILD` is, so two runs in one work tree can collide.
+  behavioural references. Both units are checked against the model at the
+  top level.
 - py3gpp 0.6.0 has no DCI encoder and only repetition rate matching, so the
   model checks puncturing, shortening and pre-freezing against its own
   reading of TS 38.212 section 5.4.1.1, and the full encode chain against
@@ -200,10 +252,13 @@ no make target yet and have not been run.
   present RTL, and records and status come out the same for an abort from
   1,100 to 1,925 cycles after the last beat, so a change of decode timing
   beyond that moves the event out of the walk and fails the test.
-- Coverage was not measured again after the fast nodes, OSD and duplicate
-  removal landed. It has no cover points for the test plan yet, and runs
-  outside CI.
+- `make coverage` took 49 minutes with `JOBS=2` on this machine under a
+  load average near 25, and 28 minutes near 16, nearly all of it in Verilator's C++ builds of the
+  testbench and the unit benches (`doc/coverage.rst`). It runs them in
+  parallel, but a build of one bench cannot be split further. The whole CI
+  command has not been timed with coverage in it, so the 30-minute aim is
+  not shown to hold.
 - Two mutants, M013 and M048, are waived with their reasons in
-  `dv/mutants/README.rst`, and M045 in the OSD queue is neither killed nor
-  proved equivalent. We expect it to be equivalent at the top, because every
-  job is handed to the queue before its member results.
+  `dv/mutants/README.rst`. M045 is proved equivalent only under the
+  scheduler's order (a job hand-off before any member result), which the
+  scheduler's checker asserts in simulation and no proof covers.
