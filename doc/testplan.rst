@@ -467,9 +467,13 @@ Planned
 
 For sign-off:
 
-- Formal proofs at small sizes of the requirements' invariants: eight
-  distinct live paths once the list fills with no pointer to a freed entry,
-  and exactly one result per candidate, with none lost or doubled, and the
-  OSD parity invariant through the score unit (only the first pass is proved
-  today, at four message rows). Each property is also written as concurrent
-  SVA and run in the simulator.
+- Proofs of the requirements' invariants beyond what ``make formal`` holds
+  today: eight distinct live paths once the list fills, with no pointer to
+  a freed entry, past the bound of 18 cycles; the OSD parity invariant
+  through the second pass and the score unit (only the first pass is
+  proved, at four message rows); one result per candidate with the
+  duplicate filter, the OSD queue and the result buffer in the composition,
+  and a bound on a job's time in the scheduler. Each property is also
+  written as concurrent SVA and run in the simulator.
+- A layout of the whole top in one piece, so that the paths between units
+  are timed after placement.

@@ -198,8 +198,8 @@ def traffic_jobs(s):
     s.setup["tail"] = jobs
 
 
-@scenario
-def traffic_abort(s):
+def jobs_to_cut(s):
+    """Posts up to two random jobs and then the job that the event cuts."""
     traffic_setup(s)
     rng = s.rng("plan")
     before = int(rng.integers(0, 3))
@@ -217,6 +217,12 @@ def traffic_abort(s):
     desc, occasion, result = cut_job(s, "cut", number)
     lengths.append(post_job(s, desc, occasion, "cut"))
     number = (number + 1) % 256
+    return rng, before, after, number, lengths, result
+
+
+@scenario
+def traffic_abort(s):
+    rng, before, after, number, lengths, result = jobs_to_cut(s)
     for job in range(before + 1, before + 1 + after):
         name = f"job{job}"
         kind = str(rng.choice(BUDGET_KINDS))
@@ -245,23 +251,7 @@ def traffic_abort(s):
 
 @scenario
 def traffic_reset(s):
-    traffic_setup(s)
-    rng = s.rng("plan")
-    before = int(rng.integers(0, 3))
-    after = int(rng.integers(1, 3))
-    number = int(rng.integers(0, 256))
-    lengths = []
-    for job in range(before):
-        name = f"job{job}"
-        kind = str(rng.choice(BUDGET_KINDS))
-        desc, occasion = traffic_job(s, name, number, budget_of(s.rng("budget", job), kind),
-                                     int(rng.integers(4, 13)), duplicate=rng.random() < 0.5)
-        lengths.append(post_job(s, desc, occasion, name))
-        number = (number + 1) % 256
-
-    desc, occasion, result = cut_job(s, "cut", number)
-    lengths.append(post_job(s, desc, occasion, "cut"))
-    number = (number + 1) % 256
+    rng, before, after, number, lengths, result = jobs_to_cut(s)
     delay = cut_delay(s, result)
 
     # after the reset the ring starts again at slot 0, with new descriptors written by the testbench
