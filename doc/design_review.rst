@@ -111,11 +111,11 @@ README.
      - target miss
      - The product is computed one cycle ahead and corrected with the pivot
        taken meanwhile.
-     - synthesis of ``rwb_osd_basis`` alone (+465 ps), the OSD unit bench
-       against galois-checked model pivots at one column a cycle, and the
-       proof of the first pass in ``make formal``. Covered in part: the
-       timing is known from synthesis only (``make synth``), and layout has
-       not been run
+     - synthesis of ``rwb_osd_basis`` alone (+465 ps), the layout of
+       ``rwb_osd`` at both corners (``make pnr UNIT=rwb_osd``, +760.9 ps
+       setup at WC), the OSD unit bench against galois-checked model pivots
+       at one column a cycle, and the proof of the first pass in
+       ``make formal``
    * - R10
      - The OSD column engine needed all table rows every cycle from a
        one-port SRAM, so an N = 512 attempt overran the budget.

@@ -129,7 +129,7 @@ pytest, at the versions that `.ci/run` installs.
 | OSD false alarms on noise-only candidates with eight RNTIs, 100,000 per pair, reset values | at most 1 in 10,000 | AL1: 9 in 100,000 (40 bits), 10 (56 bits). AL4: 9, 8. AL16: 10, 8 | `make osd-targets` |
 | Frames lost by list decoding that OSD recovers, at list decoding's 10% BLER, reset values | at least 20% | AL1: 52.1% (40 bits), 12.8% (56 bits). AL4: 1.6%, 0.7%. AL16: 0.9%, 0.2% | `make osd-targets` |
 | Worst setup slack at 2,353 ps, slow corner, whole design, synthesis only | 0 ps or more | +30.6 ps with an ideal clock, +3 ps against the synthesis layout estimate (774,962 cells) | `make synth` |
-| Layout at 2,353 ps, WC and BC, unit by unit (below) | routed, no DRC violation, setup and hold slack 0 ps or more | all 14 units meet it, at worst +259.0 ps setup (WC, `rwb_result_writer`) and +12.5 ps hold (BC, `rwb_osd_table_store`) | `make pnr` |
+| Layout at 2,353 ps, WC and BC, unit by unit (below) | routed, no DRC violation, setup and hold slack 0 ps or more | all 14 units meet it, at worst +168.8 ps setup (WC, `rwb_osd_queue`) and +12.5 ps hold (BC, `rwb_osd_table_store`) | `make pnr` |
 | Routed netlists against their RTL | all proved | 14 of 14 proved | `make equiv` |
 | Synthesized top, `smoke` from X, control outputs after the reset | passes, all known | passes, none unknown | `make gate` |
 | Top-level tests against the model | all pass | 84 of 84 in the simulator, and the 9 of them that also run in Verilator pass there | `make test-top` |
@@ -152,23 +152,26 @@ units are budgeted rather than measured. Every layout below has every net
 routed, no router DRC violation and a minimum and a maximum delay on every
 port, and its routed netlist is proved equal to its RTL. Where the reference
 holds an x constant, the proof lets it take any value. Cells exclude fill
-and tap cells. Area is the placed cells' area, macros included.
+and tap cells. Area is the placed cells' area, macros included. The
+construction unit is placed at 30% utilization, because at 40% the router
+left about 270 spacing and short faults on M4 after the unit was split into
+its walk and interleaver parts.
 
 | Unit | Size | Cells | Area (um²) | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | Equivalence (`make equiv`) | Make target |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `rwb_reset_sync` | full | 10 | 5 | +1732.4 | +67.0 | +1813.8 | +31.1 | proved | `make pnr UNIT=rwb_reset_sync` |
 | `rwb_result_buffer` | full | 3,168 | 3,452 | +1348.2 | +52.2 | +1378.4 | +18.6 | proved | `make pnr UNIT=rwb_result_buffer` |
 | `rwb_osd_table_store` | full | 4,646 | 6,096 | +1112.5 | +69.6 | +1520.5 | +12.5 | proved (x free) | `make pnr UNIT=rwb_osd_table_store` |
-| `rwb_regs` | full | 2,407 | 359 | +651.9 | +25.4 | +1289.1 | +28.0 | proved | `make pnr UNIT=rwb_regs` |
+| `rwb_regs` | full | 4,151 | 618 | +689.8 | +27.5 | +1309.2 | +25.9 | proved | `make pnr UNIT=rwb_regs` |
 | `rwb_soft_buffer` | full | 5,880 | 12,030 | +879.3 | +75.2 | +1420.8 | +34.1 | proved (x free) | `make pnr UNIT=rwb_soft_buffer` |
 | `rwb_result_writer` | full | 8,279 | 1,088 | +259.0 | +26.6 | +1093.6 | +20.4 | proved (x free) | `make pnr UNIT=rwb_result_writer` |
-| `rwb_scheduler` | full | 17,276 | 2,288 | +808.6 | +30.7 | +1370.5 | +25.8 | proved | `make pnr UNIT=rwb_scheduler` |
+| `rwb_scheduler` | full | 17,673 | 2,307 | +819.1 | +33.3 | +1385.6 | +24.6 | proved | `make pnr UNIT=rwb_scheduler` |
 | `rwb_dup_filter` | full | 20,382 | 2,836 | +569.6 | +34.8 | +1468.9 | +26.6 | proved (x free) | `make pnr UNIT=rwb_dup_filter` |
-| `rwb_osd_queue` | full | 23,358 | 3,140 | +276.7 | +45.6 | +1107.1 | +27.0 | proved (x free) | `make pnr UNIT=rwb_osd_queue` |
+| `rwb_osd_queue` | full | 21,555 | 2,951 | +168.8 | +16.0 | +1058.5 | +17.9 | proved (x free) | `make pnr UNIT=rwb_osd_queue` |
 | `rwb_job_engine` | full | 20,968 | 2,977 | +641.1 | +44.4 | +1285.0 | +24.6 | proved | `make pnr UNIT=rwb_job_engine` |
 | `rwb_rate_recovery` | full | 20,236 | 2,888 | +1233.6 | +67.3 | +1600.8 | +31.3 | proved | `make pnr UNIT=rwb_rate_recovery` |
-| `rwb_code_construct` | full | 44,643 | 6,510 | +970.7 | +73.8 | +1484.9 | +32.6 | proved | `make pnr UNIT=rwb_code_construct` |
-| `rwb_osd` | full | 160,542 | 21,418 | +758.0 | +68.9 | +1387.8 | +25.1 | proved (x free) | `make pnr UNIT=rwb_osd` |
+| `rwb_code_construct` | full, 30% utilization | 44,567 | 6,540 | +955.0 | +73.3 | +1546.7 | +31.2 | proved | `make pnr UNIT=rwb_code_construct` |
+| `rwb_osd` | full | 161,027 | 21,412 | +760.9 | +71.3 | +1397.0 | +29.2 | proved (x free) | `make pnr UNIT=rwb_osd` |
 | `rwb_decode_path` | full | 568,566 | 74,596 | +339.7 | +50.8 | +1223.0 | +13.4 | proved (x free) | `make pnr UNIT=rwb_decode_path` |
 
 ## Known issues
