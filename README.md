@@ -128,7 +128,7 @@ pytest, at the versions that `.ci/run` installs.
 | Bit-exact against floating-point list-8 at 1% BLER (AL 1, 4, 16; 40 and 60 bits) | within 0.2 dB | 0.03 to 0.08 dB | `make accuracy` |
 | OSD false alarms on noise-only candidates with eight RNTIs, 100,000 per pair, reset values | at most 1 in 10,000 | AL1: 9 in 100,000 (40 bits), 10 (56 bits). AL4: 9, 8. AL16: 10, 8 | `make osd-targets` |
 | Frames lost by list decoding that OSD recovers, at list decoding's 10% BLER, reset values | at least 20% | AL1: 52.1% (40 bits), 12.8% (56 bits). AL4: 1.6%, 0.7%. AL16: 0.9%, 0.2% | `make osd-targets` |
-| Worst setup slack at 2,353 ps, slow corner, whole design, synthesis only | 0 ps or more | +30.6 ps with an ideal clock, +3 ps against the synthesis layout estimate (774,962 cells) | `make synth` |
+| Worst setup slack at 2,353 ps, slow corner, whole design, synthesis only | 0 ps or more | -16.6 ps with an ideal clock (`u_osd_queue` `head_q` to `charge_q`, 40 levels), +20 ps against the synthesis layout estimate (776,517 cells) | `make synth` |
 | Layout at 2,353 ps, WC and BC, unit by unit (below) | routed, no DRC violation, setup and hold slack 0 ps or more | all 14 units meet it, at worst +168.8 ps setup (WC, `rwb_osd_queue`) and +12.5 ps hold (BC, `rwb_osd_table_store`) | `make pnr` |
 | Routed netlists against their RTL | all proved | 14 of 14 proved | `make equiv` |
 | Synthesized top, `smoke` from X, control outputs after the reset | passes, all known | passes, none unknown | `make gate` |
@@ -194,6 +194,13 @@ its walk and interleaver parts.
   reset values in 0 to 6 of 5,000 per pair (`make osd-other-rnti`),
   up to 12 times the noise-only limit and about as often as list decoding
   itself passed them (0 to 4).
+- The whole design misses the clock by 16.6 ps in synthesis with an ideal
+  clock (`make synth`, run through `make gate`), on the OSD queue's path
+  from `head_q` to `charge_q` through 40 levels, and meets the synthesis
+  layout estimate by 20 ps. Before the scheduler split and the OSD class
+  table the same path had +30.6 ps. The queue laid out alone meets the
+  clock with +168.8 ps at WC, so the miss comes from how synthesis sizes
+  the whole design, but the path has not been pipelined.
 - The whole top has not been laid out in one piece. Each unit is laid out
   alone with budgeted port delays, so the paths between units are timed
   only in synthesis of the top (ideal clock, estimated wires).
