@@ -107,117 +107,108 @@ figure.
 Results
 -------
 
-``make coverage`` with ``JOBS=2`` ran the 67 top-level tests and the ten unit
-benches, all passing, on this machine's 8 cores while other work kept its
-load average near 25. It took 49 minutes. The top-level part took 36
-minutes, of which the testbench build took 26, vector generation 5 and the
-67 runs 6 (11.5 minutes of run time in all). The unit benches ran one at a
-time until the top-level tests ended, and three at a time after that (we
-raised the pool by hand, and ``UNIT_JOBS`` now defaults to ``JOBS``). Their
-builds took 68 minutes in all (construct 19, osd 12, decode 11, dup_filter 7
-and osd_queue 6), and their runs under 3 minutes. Builds are nearly all of
-the time, because the coverage counters make large C++ files, and ``-j``
-cannot split one file. The run was made before the ``cp_merged_decode``
-cover point was corrected, which changes no line or branch figure.
+``make coverage`` ran in ``.ci/run`` on this machine's 8 cores (``JOBS`` at
+its default, one less than the cores) over the 84 top-level tests and the ten unit
+benches, all passing, and took 347 s. The top-level part took 303 s and
+the unit benches, built and run beside it, 343 s. Builds are nearly all of
+that time, because the coverage counters make large C++ files and ``-j``
+cannot split one file. Under a load average near 25 from other work, an
+earlier run over 67 top-level tests took 49 minutes.
 
-=======================  ========  =====  =====  ==========  =====  =====
-File                     Line hit  Total      %  Branch hit  Total      %
-=======================  ========  =====  =====  ==========  =====  =====
-rwb_osd_score.sv               41     45   91.1          49     52   94.2
-rwb_list_decoder.sv            77     80   96.2          73     78   93.6
-rwb_node_classify.sv           22     24   91.7          22     22  100.0
-rwb_dup_filter.sv              44     45   97.8          49     52   94.2
-rwb_osd_queue.sv               73     74   98.6          79     84   94.0
-rwb_rate_recovery.sv           42     43   97.7          52     54   96.3
-rwb_job_engine.sv              73     74   98.6         111    116   95.7
-rwb_crc_check.sv               31     31  100.0          51     54   94.4
-rwb_osd.sv                     37     38   97.4          64     66   97.0
-rwb_result_writer.sv           41     42   97.6          68     68  100.0
-rwb_node_end.sv                43     43  100.0          47     48   97.9
-rwb_code_construct.sv          79     79  100.0         112    114   98.2
-rwb_list_manager.sv            73     73  100.0          71     72   98.6
-rwb_scheduler.sv              108    109   99.1         136    136  100.0
-rwb_desc_check.sv              45     45  100.0          48     48  100.0
-rwb_fifo.sv                    14     14  100.0          20     20  100.0
-rwb_node_prep.sv               31     31  100.0          14     14  100.0
-rwb_node_sequencer.sv          31     31  100.0          38     38  100.0
-rwb_osd_basis.sv               18     18  100.0          20     20  100.0
-rwb_osd_columns.sv             26     26  100.0          36     36  100.0
-rwb_osd_table_build.sv          9      9  100.0          10     10  100.0
-rwb_osd_table_store.sv         16     16  100.0          16     16  100.0
-rwb_pkg.sv                      5      5  100.0           2      2  100.0
-rwb_position_store.sv           8      8  100.0           8      8  100.0
-rwb_ram_1p.sv                   6      6  100.0           8      8  100.0
-rwb_ram_1r1w.sv                 6      6  100.0          10     10  100.0
-rwb_regs.sv                    59     59  100.0          44     44  100.0
-rwb_reliability_sort.sv        45     45  100.0          52     52  100.0
-rwb_reset_sync.sv               1      1  100.0           2      2  100.0
-rwb_result_buffer.sv            6      6  100.0           8      8  100.0
-rwb_skid_buffer.sv              7      7  100.0          12     12  100.0
-rwb_soft_buffer.sv             32     32  100.0          64     64  100.0
-rwb_soft_gather.sv             24     24  100.0          26     26  100.0
-Total                        1173   1189   98.7        1422   1454   97.8
-=======================  ========  =====  =====  ==========  =====  =====
+===========================  ========  =====  =====  ==========  =====  =====
+File                         Line hit  Total      %  Branch hit  Total      %
+===========================  ========  =====  =====  ==========  =====  =====
+rwb_code_construct.sv              37     37  100.0          53     54   98.1
+rwb_construct_interleave.sv         9      9  100.0          20     20  100.0
+rwb_construct_walk.sv              33     33  100.0          40     40  100.0
+rwb_crc_check.sv                   31     31  100.0          51     54   94.4
+rwb_desc_check.sv                  45     45  100.0          48     48  100.0
+rwb_dup_filter.sv                  44     45   97.8          49     52   94.2
+rwb_fifo.sv                        14     14  100.0          20     20  100.0
+rwb_job_engine.sv                  73     74   98.6         111    116   95.7
+rwb_list_decoder.sv                77     80   96.2          73     78   93.6
+rwb_list_manager.sv                73     73  100.0          71     72   98.6
+rwb_node_classify.sv               22     24   91.7          22     22  100.0
+rwb_node_end.sv                    43     43  100.0          47     48   97.9
+rwb_node_prep.sv                   31     31  100.0          14     14  100.0
+rwb_node_sequencer.sv              31     31  100.0          38     38  100.0
+rwb_osd.sv                         40     41   97.6          68     70   97.1
+rwb_osd_basis.sv                   18     18  100.0          20     20  100.0
+rwb_osd_columns.sv                 26     26  100.0          36     36  100.0
+rwb_osd_queue.sv                   70     71   98.6          76     80   95.0
+rwb_osd_score.sv                   41     45   91.1          49     52   94.2
+rwb_osd_table_build.sv              9      9  100.0          10     10  100.0
+rwb_osd_table_store.sv             16     16  100.0          16     16  100.0
+rwb_pkg.sv                          6      6  100.0           2      2  100.0
+rwb_position_store.sv               8      8  100.0           8      8  100.0
+rwb_ram_1p.sv                       6      6  100.0           8      8  100.0
+rwb_ram_1r1w.sv                     6      6  100.0          10     10  100.0
+rwb_rate_recovery.sv               42     43   97.7          52     54   96.3
+rwb_regs.sv                        58     58  100.0          48     48  100.0
+rwb_reliability_sort.sv            45     45  100.0          52     52  100.0
+rwb_reset_sync.sv                   1      1  100.0           2      2  100.0
+rwb_result_buffer.sv                6      6  100.0           8      8  100.0
+rwb_result_writer.sv               41     42   97.6          68     68  100.0
+rwb_sched_collect.sv               60     60  100.0          62     62  100.0
+rwb_sched_dispatch.sv              52     52  100.0          72     72  100.0
+rwb_skid_buffer.sv                  7      7  100.0          12     12  100.0
+rwb_soft_buffer.sv                 32     32  100.0          64     64  100.0
+rwb_soft_gather.sv                 24     24  100.0          26     26  100.0
+Total                            1177   1192   98.7        1426   1456   97.9
+===========================  ========  =====  =====  ==========  =====  =====
 
-Line points are 98.7% hit and branch points 97.8%, against the target of
-90% for each. ``rwb_construct_rom.sv``, ``rwb_decode_path.sv`` and
-``rwb_pdcch_top.sv`` have no points (the first by exclusion, the other two
-hold only declarations, instances and plain assignments).
+Line points are 98.7% hit and branch points 97.9%, against the target
+of 90% for each. ``rwb_construct_rom.sv``, ``rwb_decode_path.sv``,
+``rwb_scheduler.sv`` and ``rwb_pdcch_top.sv`` have no points (the first by
+exclusion, the others hold only declarations, instances and plain
+assignments).
 
-A later run with the corrected cover point, ``COVERAGE_UNITS="dup_filter
-osd_queue"``, ``JOBS=2`` and ``UNIT_JOBS=1``, passed in 14 minutes at a
-lighter load (testbench build 8 minutes), with 98.5% of the line points and
-97.4% of the branch points hit by the top-level tests and those two benches.
-It hit every cover point but the two known misses below. A last full run
-with every fix in, ``JOBS=2`` and the unit pool again raised from one to
-three when the top-level tests ended, passed in 28 minutes at a load average
-near 16, with the same line and branch figures and the same cover point
-counts. The counts over the 67 top-level tests were:
+Every cover point was hit, with these counts:
 
-=============================  ======  ==========
+=============================  ======  ======
 Cover point                      Hits  Status
-=============================  ======  ==========
+=============================  ======  ======
 ``cp_abort_decoding``               2  hit
-``cp_abort_during_osd``             0  known miss
+``cp_abort_during_osd``             3  hit
 ``cp_abort_idle``                   4  hit
 ``cp_abort_mid_stream``             3  hit
 ``cp_desc_read_error``              1  hit
-``cp_disable_with_job_held``     7001  hit
-``cp_dup_disabled_job``           158  hit
-``cp_dup_removed``                  6  hit
-``cp_invalid_candidate``           34  hit
+``cp_disable_with_job_held``     7045  hit
+``cp_dup_disabled_job``           160  hit
+``cp_dup_removed``                 72  hit
+``cp_invalid_candidate``           42  hit
 ``cp_invalid_fifth_size``           1  hit
-``cp_invalid_k_over_e``            26  hit
-``cp_job_48_candidates``            1  hit
+``cp_invalid_k_over_e``            34  hit
+``cp_job_48_candidates``            7  hit
 ``cp_malformed_header``            12  hit
-``cp_merged_decode``               19  hit
+``cp_merged_decode``               70  hit
 ``cp_multiple_match``               3  hit
-``cp_node_rate0``                4621  hit
-``cp_node_rate1``                2488  hit
-``cp_node_rep``                  5559  hit
-``cp_node_spc``                  4323  hit
+``cp_node_rate0``                7450  hit
+``cp_node_rate1``                3917  hit
+``cp_node_rep``                  8303  hit
+``cp_node_spc``                  6496  hit
 ``cp_occasion_wrap``                1  hit
-``cp_osd_admitted``                92  hit
-``cp_osd_budget_zero``              1  hit
-``cp_osd_pass``                     7  hit
-``cp_osd_refused_budget``          42  hit
+``cp_osd_admitted``               179  hit
+``cp_osd_budget_zero``              6  hit
+``cp_osd_pass``                    21  hit
+``cp_osd_refused_budget``         107  hit
 ``cp_overrun``                      3  hit
-``cp_puncture``                   449  hit
+``cp_puncture``                   596  hit
 ``cp_records_cross_4k``             2  hit
-``cp_repetition``                 108  hit
-``cp_reset_during_osd``             0  known miss
+``cp_repetition``                 219  hit
+``cp_reset_during_osd``            16  hit
 ``cp_reset_in_fetch``              20  hit
 ``cp_reset_in_writeback``           8  hit
 ``cp_reset_mid_stream``            12  hit
 ``cp_ring_wrap``                    3  hit
-``cp_shorten``                    175  hit
+``cp_shorten``                    269  hit
 ``cp_status_addr_misaligned``       1  hit
 ``cp_stream_sync``                  3  hit
 ``cp_stream_timeout``               3  hit
-``cp_two_jobs_held``           238338  hit
+``cp_two_jobs_held``           338094  hit
 ``cp_underrun``                    11  hit
 ``cp_write_error``                  2  hit
-=============================  ======  ==========
+=============================  ======  ======
 
 Points not hit
 --------------
@@ -260,18 +251,5 @@ Known misses
 ------------
 
 A cover point that no test hits fails the target unless
-``dv/coverage/known_misses.txt`` lists it with its reason. The list holds
-only points that a planned scenario will reach, and a line comes off the list
-when its scenario lands. The target notes a listed point that is hit.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Cover point
-     - Reason
-   * - ``cp_abort_during_osd``
-     - No scenario places it yet. The model has no rule for an abort that
-       meets an OSD attempt, so no test aborts while one is in flight.
-   * - ``cp_reset_during_osd``
-     - No scenario places it yet. No reset step of today's tests falls
-       while an OSD attempt is in flight.
+``dv/coverage/known_misses.txt`` lists it with its reason. The list is
+empty today. The target notes a listed point that is hit.

@@ -133,8 +133,8 @@ pytest, at the versions that `.ci/run` installs.
 | Routed netlists against their RTL | all proved | 14 of 14 proved | `make equiv` |
 | Synthesized top, `smoke` from X, control outputs after the reset | passes, all known | passes, none unknown | `make gate` |
 | Top-level tests against the model | all pass | 84 of 84 in the simulator, and the 9 of them that also run in Verilator pass there | `make test-top` |
-| Line and branch coverage of `rtl/`, 67 top-level tests and ten unit benches | 90% each | 98.7% of lines, 97.8% of branches | `make coverage` |
-| Test plan cover points | each hit, or listed as a known miss | 38 of 40 hit, 2 known misses | `make coverage` |
+| Line and branch coverage of `rtl/`, 84 top-level tests and ten unit benches | 90% each | 98.7% of lines, 97.9% of branches | `make coverage` |
+| Test plan cover points | each hit, or listed as a known miss | 40 of 40 hit | `make coverage` |
 | Formal proofs (9 units, 10 proofs and their cover runs, the list proof bounded at 18 cycles) | all pass | all pass | `make formal` |
 | Mutants | each killed or proved equivalent, at most 2 waived | 42 rows: 35 killed, 5 proved equivalent (4 by eqy, M045 by a lemma under the scheduler's order), 2 waived (M013, M048) | `make mutants` |
 
@@ -262,12 +262,6 @@ its walk and interleaver parts.
   present RTL, and records and status come out the same for an abort from
   1,100 to 1,925 cycles after the last beat, so a change of decode timing
   beyond that moves the event out of the walk and fails the test.
-- `make coverage` took 49 minutes with `JOBS=2` on this machine under a
-  load average near 25, and 28 minutes near 16, nearly all of it in Verilator's C++ builds of the
-  testbench and the unit benches (`doc/coverage.rst`). It runs them in
-  parallel, but a build of one bench cannot be split further. The whole CI
-  command has not been timed with coverage in it, so the 30-minute aim is
-  not shown to hold.
 - Two mutants, M013 and M048, are waived with their reasons in
   `dv/mutants/README.rst`. M045 is proved equivalent only under the
   scheduler's order (a job hand-off before any member result), which the
