@@ -84,6 +84,9 @@ The test command, which CI runs through `.ci/run`, is
 make lint test elab perf coverage formal mutants
 ```
 
+On this machine (8 cores) the whole of `.ci/run`, installs included, took
+36 minutes, against an aim of 30.
+
 - `make lint` runs Verilator `-Wall` and slang on the whole design.
 - `make test` runs the model's self-tests, the unit benches and the
   top-level tests against the model's vector files.
