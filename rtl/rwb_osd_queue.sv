@@ -80,16 +80,6 @@ module rwb_osd_queue
     logic                  pass;
   } rnti_pick_t;
 
-  function automatic logic [MaxRnti-1:0] pick_mask(input logic [MaxCand-1:0] one_hot,
-                                                   input logic [MaxCand-1:0][MaxRnti-1:0] masks);
-    logic [MaxRnti-1:0] mask;
-    mask = '0;
-    for (int unsigned i = 0; i < MaxCand; i++) begin
-      mask |= masks[i] & {MaxRnti{one_hot[i]}};
-    end
-    return mask;
-  endfunction
-
   function automatic logic [3:0] count_ones(input logic [MaxRnti-1:0] mask);
     logic [3:0] count;
     count = '0;

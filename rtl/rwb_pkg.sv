@@ -696,4 +696,34 @@ package rwb_pkg;
     return index;
   endfunction
 
+  function automatic pair_key_t pick_pair(input logic [MaxCand-1:0] one_hot,
+                                          input pair_key_t [MaxCand-1:0] pairs);
+    pair_key_t pair;
+    pair = '0;
+    for (int unsigned i = 0; i < MaxCand; i++) begin
+      pair |= pairs[i] & {$bits(pair_key_t) {one_hot[i]}};
+    end
+    return pair;
+  endfunction
+
+  function automatic logic [MaxRnti-1:0] pick_mask(input logic [MaxCand-1:0] one_hot,
+                                                   input logic [MaxCand-1:0][MaxRnti-1:0] masks);
+    logic [MaxRnti-1:0] mask;
+    mask = '0;
+    for (int unsigned i = 0; i < MaxCand; i++) begin
+      mask |= masks[i] & {MaxRnti{one_hot[i]}};
+    end
+    return mask;
+  endfunction
+
+  function automatic logic [CceIndexW-1:0] pick_cce(input logic [MaxCand-1:0] one_hot,
+                                                    input logic [MaxCand-1:0][CceIndexW-1:0] cces);
+    logic [CceIndexW-1:0] cce;
+    cce = '0;
+    for (int unsigned i = 0; i < MaxCand; i++) begin
+      cce |= cces[i] & {CceIndexW{one_hot[i]}};
+    end
+    return cce;
+  endfunction
+
 endpackage

@@ -58,26 +58,6 @@ module rwb_sched_dispatch
     HALF_DECODE
   } half_state_e;
 
-  function automatic pair_key_t pick_pair(input logic [MaxCand-1:0] one_hot,
-                                          input pair_key_t [MaxCand-1:0] pairs);
-    pair_key_t pair;
-    pair = '0;
-    for (int unsigned i = 0; i < MaxCand; i++) begin
-      pair |= pairs[i] & {$bits(pair_key_t) {one_hot[i]}};
-    end
-    return pair;
-  endfunction
-
-  function automatic logic [CceIndexW-1:0] pick_cce(input logic [MaxCand-1:0] one_hot,
-                                                    input logic [MaxCand-1:0][CceIndexW-1:0] cces);
-    logic [CceIndexW-1:0] cce;
-    cce = '0;
-    for (int unsigned i = 0; i < MaxCand; i++) begin
-      cce |= cces[i] & {CceIndexW{one_hot[i]}};
-    end
-    return cce;
-  endfunction
-
   // JOB
   logic job_accept;
   logic job_run;
