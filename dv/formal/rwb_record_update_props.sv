@@ -525,6 +525,7 @@ module rwb_record_update_props
   always_comb begin
     if (rst_n) begin
       c_osd_admitted : cover (osdq_state_q == QueueRecover);
+      c_tail_osd : cover (tail_q && osdq_state_q == QueueRecover);
       c_osd_refused : cover (osdq_state_q == QueueAdmit && !sched_osdq_abort && !osdq_fits_q);
       c_duplicate_removed : cover (dup_update);
       c_abort : cover (sched_eng_done_valid && job_abort_q);
