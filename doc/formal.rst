@@ -88,6 +88,20 @@ Proofs
      - bounded, 18 cycles
      - 6 of ``rwb_list_manager_chk`` and 5 of ``rwb_list_decoder_chk``
      -
+   * - ``record_once``
+     - ``rwb_scheduler``, 48 candidates
+     - k-induction, depth 3
+     - all 3 of ``rwb_record_once_chk``
+     - scheduler invariants (44)
+   * - ``record_path``
+     - ``rwb_scheduler``, ``rwb_dup_filter``, ``rwb_osd_queue`` and
+       ``rwb_result_buffer`` in ``rwb_record_env``, up to 4 candidates and
+       2 RNTIs
+     - k-induction, depth 3
+     - all 3 of ``rwb_record_once_chk`` and all 5 of
+       ``rwb_record_update_chk``
+     - scheduler invariants (44), record path invariants (58), FIFO
+       invariants (5)
 
 The three FIFO depths give a body of one entry with a one-bit pointer, a
 body of three that wraps short of a power of two (the depth in the result
@@ -401,8 +415,13 @@ Not proved
   ``a_renormalized``, ``a_alive_only_live``,
   ``a_rows_ahead`` and the end-of-decode properties of the list manager are
   not in the proof, because the cut metrics and verdicts make them free.
-- The one-result-per-candidate invariant is proved for the scheduler's
-  record writes only (see above), with its neighbours free.
+- One record per candidate is proved with the duplicate filter, OSD queue
+  and result buffer for jobs of up to four candidates and two RNTIs only.
+  At 48 candidates it is proved for the scheduler's own writes, with its
+  neighbours free. The time from the last record to the status is bounded
+  in counted cycles, so a neighbour that never answers is outside the
+  bound, and no bound is proved on the list decoding before the last
+  record.
 - The OSD invariant is proved for the first pass alone. ``rwb_osd``,
   ``rwb_osd_columns`` and ``rwb_osd_score`` now take ``MsgRows`` (default
   ``OsdMsgW``) and pass it to the basis, so the engine elaborates at four
@@ -556,10 +575,11 @@ accepted. The formal twin (``rwb_record_once_props.sv``, bound by
 Together these give one write per candidate between the accept and the
 status. The rule covers the scheduler's own write port. The OSD queue's
 rewrite of a FAIL record and the duplicate filter's marking change a record
-that already exists, and they are not part of this proof.
+that already exists. The ``record_path`` proof below adds the units that make
+those updates.
 
-Composition and assumptions
-~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Scheduler alone
+~~~~~~~~~~~~~~~
 
 The duplicate filter, OSD queue and result buffer are left out. Every input
 from them and from the job engine, construction, gather, rate recovery and
@@ -596,8 +616,8 @@ are free in every cycle:
 Each trace starts with one reset cycle, and ``rst_n`` is free after it, so
 a reset in mid-job is part of the proof.
 
-Induction
-~~~~~~~~~
+Induction of the scheduler proof
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Bounded search does not reach far enough, because a job needs about 35
 cycles to reach its status with one candidate. We prove the rule by
@@ -647,8 +667,163 @@ The cover run reaches, within 40 cycles from reset, the status of a job of
 three candidates, a sweep write in such a job and a member record write in
 the run state.
 
-A bound on the time a job takes to leave the scheduler once its inputs are
-answered is not proved.
+Record path
+~~~~~~~~~~~
+
+The ``record_path`` proof joins ``rwb_scheduler``, ``rwb_dup_filter``,
+``rwb_osd_queue`` and ``rwb_result_buffer`` in ``rwb_record_env.sv``, wired
+as in ``rwb_pdcch_top``. The job engine, gather, construction, rate recovery,
+the decode path, the OSD engine and the result writer's read port are free
+inputs. The widths stay those of the package (48 candidates, eight RNTIs),
+and no RTL parameter was added. Instead the assumptions below limit a job to
+four candidates and two RNTIs. Abort, OSD admission and duplicate removal are
+free, and so is ``rst_n`` after the first cycle.
+
+The scheduler-alone properties and proof aids (``rwb_record_once_props.sv``)
+are proved again in this setting. ``rwb_record_update_chk`` adds the record
+updates and two bounds. It is bound to ``rwb_pdcch_top`` in simulation, and
+its formal twin is ``rwb_record_update_props.sv``, bound by
+``rwb_record_env_bind.sv``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Rule
+   * - ``a_record_half``
+     - A scheduler record write falls between the accept and the status and
+       goes to the job's half.
+   * - ``a_update_in_job``, ``a_dup_update_in_job``
+     - A record rewrite by the OSD queue or the duplicate filter that the
+       result buffer takes falls between the accept and the status, goes to
+       the job's half, to an index below ``num_cand``, and to a record the
+       scheduler has already written.
+   * - ``a_status_bound``
+     - The status follows the duplicate filter's start within
+       4 + n(5n - 1) cycles for a job of n candidates.
+   * - ``a_tail_bound``
+     - Once every candidate has its record and no record write is in
+       flight, the status follows within 5n² + 21n + 8 counted cycles.
+
+With ``a_record_once`` and ``a_record_before_status`` this gives exactly one
+record per candidate in the job's half before the status. Any later change
+to a record rewrites one that exists, so the record count in the half stays
+at ``num_cand``.
+
+Bounds
+^^^^^^
+
+The filter bound needs no assumption, because nothing outside the record
+path can hold the filter. The scheduler writes nothing and the OSD queue is
+idle once the filter runs, so each of its buffer requests is taken at once.
+A row takes four cycles and each beater it reads five more, and a row has at
+most n - 1 beaters. The filter and the hand-back take four cycles more. For
+four candidates the bound is 80 cycles.
+
+The second bound starts in the cycle after the last record write of the job.
+This is when every decode outcome has been delivered, or the load or the
+abort sweep has written the rest. A cycle does not count while the job waits
+on a neighbour:
+
+- a gather or rate recovery request is valid and not ready,
+- an OSD recovery has been taken and its rate recovery done has not come,
+- an OSD start is valid and not ready,
+- an OSD attempt runs (start taken, no done and no flush yet) and the job
+  is not aborted.
+
+The bound of 5n² + 21n + 8 counted cycles (172 for four candidates) allows
+14 cycles for each queued decode, 8 for each waiting member, two for the run
+state, one for each of the two requests that an OSD recovery opens, and the
+filter bound. If every neighbour
+answers within L cycles, the job therefore leaves the scheduler within that
+bound plus 5L for each OSD attempt (gather and recovery taken, recovery
+done, start taken and attempt done), and a job has at most n attempts.
+
+The bounds are proved with a potential function. ``f_filter_left`` and
+``f_tail_left`` require that the cycles counted so far plus the most cycles
+left from the present state stay within the bound, and every counted cycle
+lowers the cycles left.
+
+Assumptions and cuts
+^^^^^^^^^^^^^^^^^^^^
+
+The assumptions of the scheduler-alone proof hold here too, for the units
+that stay free. The record path adds these:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assumption
+     - Reason
+   * - ``f_job_size`` with ``CANDS`` 4
+     - A job holds at most four candidates.
+   * - ``f_job_rntis``, ``f_cand_rntis``, ``f_result_rnti``,
+       ``f_osd_rnti_index``
+     - Only RNTIs 0 and 1 appear in the job's OSD mask, the candidate
+       masks and the RNTI index of every list and OSD result.
+   * - ``f_osd_start_idle``
+     - The OSD engine takes a start only when it is idle (Microarchitecture,
+       OSD engine).
+   * - ``f_osd_done_expected``, ``f_osd_rnti_expected``
+     - The engine gives its RNTI results and its done only for the attempt
+       it took, until the done or a flush.
+
+Four groups of wires are cut to free values. No property reads data, so
+each cut only adds behaviour:
+
+- ``u_result_buffer.half_read_data``, so every record read by the
+  duplicate filter or the OSD queue is free and the two memories drop out.
+  The macro is replaced by ``rwb_record_macro_stub.sv``, whose output the
+  cut covers.
+- ``u_dup_filter.g_key*.record``, the record a key is taken from. Whether a
+  written record is a PASS for the filter, and all its key fields, are then
+  free, which is the free duplicate removal. The key still changes only on
+  a write, so a row never beats itself.
+- ``u_osd_queue.fits_q``, so every attempt may be admitted or refused.
+- ``u_osd_queue.head_q``, the decode at the head of the queue. Its leader
+  picks the members of a walk, which may then be any subset of the waiting
+  members, and its other fields only feed the OSD engine and the recovery
+  request.
+
+Proof aids
+^^^^^^^^^^
+
+The record path adds 58 aids to the 44 of the scheduler:
+
+- A copy of the job (open, parity, size, written records) that equals the
+  scheduler's.
+- The duplicate filter runs only in the scheduler's filter state, with no
+  record write in flight. Its pass bits are a subset of the written records
+  and are clear outside the job. Its rows, its row and its beaters are pass
+  bits of the job, and the row is not among its beaters.
+- The OSD queue is idle with an empty FIFO outside the run and sweep
+  states. Its pending and waiting members are written records, and the
+  member in its walk is one-hot and waiting. A buffer request is valid only
+  in the read and write states and names that member.
+- The FIFO keeps the pointer and level invariants of ``rwb_fifo_inv.sv``,
+  and its level plus the pops of the job equals the pushes of the job, which
+  are never more than the written records.
+- The OSD recovery handshake, the attempt and the flush follow the queue's
+  states, and after the last record no list work is left in the scheduler.
+
+The set is inductive at depth 3. Without the aid that keeps the walk's
+member out of the pending set, induction fails on ``f_pending_wait``.
+
+We checked the proof against three one-line faults in copies of the units.
+A filter that does not drop a beater after a payload mismatch fails
+induction on ``f_filter_left``, an OSD update to the wrong index fails on
+``f_osdq_request_row``, and a filter that never drops a row fails
+``a_status_bound``. With the aids turned into cover statements, a bounded
+run from reset finds the last fault at step 17. A job of one candidate,
+aborted in the load, reaches the filter with one row, which the filter then
+picks again and again.
+
+The cover run reaches, within 28 cycles from reset, a reset in mid-job, the
+status of an aborted job, the status of a job of four candidates, a
+duplicate removed, an OSD attempt refused, and an OSD attempt admitted after
+the job's last record, with the scheduler covers of the proof above. Because
+the key records are cut, the two records of that duplicate need not come
+from passing decodes.
 
 Run time
 ~~~~~~~~
@@ -663,9 +838,19 @@ Run time
      - Seconds
    * - ``record_once``
      - PASS, k-induction depth 3
-     - 120
+     - 151
      - PASS, depth 40
-     - 35
+     - 43
+   * - ``record_path``
+     - PASS, k-induction depth 3
+     - 121
+     - PASS, depth 28
+     - 230
 
-The times are from one run of ``make formal`` with two proofs at a time,
-which took 185 s in all. A simulation ran beside it for part of that time.
+The times are from one run of ``FORMAL_ONLY="record_once record_path" make
+formal`` with both proofs at once, which took 352 s in all, on a machine
+with a load average of about 15 from other work. The record path's two runs
+took 351 s together, which is over the five minutes we aim for by about a
+minute. About 45 s of each record path run is spent reading and preparing
+the design, and its reachability run spends most of its time on the OSD
+covers at steps 25 and 26.

@@ -215,8 +215,10 @@ its walk and interleaver parts.
 - The list invariant is proved only to 18 cycles from reset at N = 64,
   which ends before the list can fill, so the full list is checked in
   simulation alone. One record per candidate is proved on the scheduler
-  alone, with its neighbours free, and no bound on a job's time in the
-  scheduler is proved. The OSD parity invariant is proved only for the
+  alone at 48 candidates, and with the duplicate filter, OSD queue and
+  result buffer only for jobs of up to four candidates and two RNTIs. The
+  bound on a job's time in the scheduler starts at its last record and
+  leaves out the cycles spent waiting on a neighbour. The OSD parity invariant is proved only for the
   first pass, at four message rows. The whole OSD engine, with the second
   pass and the score unit, has no proof. It elaborates at four message
   rows, but a bounded trial did not reach one whole attempt in the time
