@@ -2,8 +2,10 @@
 module rwb_osd_chk
   import rwb_pkg::*;
 #(
-    parameter int unsigned WordW      = 256,
-    parameter int unsigned WordIndexW = 4
+    parameter int unsigned WordW       = 256,
+    parameter int unsigned WordIndexW  = 4,
+    parameter int unsigned MsgRows     = OsdMsgW,
+    parameter int unsigned ScoreIndexW = $clog2(MsgRows + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -26,7 +28,26 @@ module rwb_osd_chk
     input logic [WordIndexW-1:0] otab_osd_word_index,
     input logic [WordW-1:0] otab_osd_word,
     input logic [OsdMsgW-1:0] scr_message,  // winning message of the last RNTI
-    input logic accept_load  // the attempt takes its class entry
+    input logic accept_load,  // the attempt takes its class entry
+
+    // COLUMN FEED AND SCORE
+    input logic                       unit_clear,
+    input logic                       scr_start_valid,       // an RNTI's second pass starts
+    input logic                       stream_request,        // second-pass column request
+    input logic                       col_osd_valid,
+    input logic [        MsgRows-1:0] col_osd_column,
+    input logic                       col_osd_constant,
+    input logic [           PosW-1:0] side_pos_q,
+    input logic                       side_hard_q,
+    input logic                       bas_scr_pivot_valid,
+    input logic [$clog2(MsgRows)-1:0] bas_scr_pivot_row,
+    input logic                       bas_scr_column_valid,
+    input logic [           PosW-1:0] bas_scr_pos,
+    input logic                       scr_valid_q1,          // a column reaches the score sums
+    input logic                       scr_counted_q1,
+    input logic                       scr_discrepancy_q1,
+    input logic [        MsgRows-1:0] scr_product_q1,
+    input logic [    ScoreIndexW-1:0] scr_winner_index
 );
 
   localparam int unsigned TableW = $bits(osd_table_t);
@@ -358,6 +379,111 @@ module rwb_osd_chk
     return "";
   endfunction
 
+  // WINNER PARITY
+  // The word the winner was scored against is the hard decisions with every counted discrepancy
+  // flipped: d_j XOR v_j[p] at a non-basis position, and the flipped pivot's own position. It must
+  // equal the winner re-encoded through the columns fed in the second pass, with their constants,
+  // at every position of the code, so it is a codeword and meets every parity check.
+  logic [MaxN-1:0][MsgRows-1:0] fed_column_q;
+  logic [MaxN-1:0]              fed_constant_q;
+  logic [MaxN-1:0]              fed_sign_q;
+  logic [MaxN-1:0]              scored_q;
+  logic [MaxN-1:0]              counted_q;
+  logic [MaxN-1:0]              discrepancy_q;
+  logic [MaxN-1:0][MsgRows-1:0] product_q;
+  logic [MaxN-1:0]              basis_q;
+  logic [MaxN-1:0][        7:0] basis_row_q;
+  logic                         stream_feed_q;
+  logic [PosW-1:0]              score_pos_q;
+  logic                         winner_parity_holds;
+
+  always_ff @(posedge clk) begin
+    stream_feed_q <= stream_request;
+    if (bas_scr_column_valid) score_pos_q <= bas_scr_pos;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      basis_q  <= '0;
+      scored_q <= '0;
+    end else begin
+      if (unit_clear) begin
+        basis_q <= '0;
+      end else if (bas_scr_pivot_valid) begin
+        basis_q[bas_scr_pos] <= 1'b1;
+      end
+      if (unit_clear || scr_start_valid) begin
+        scored_q <= '0;
+      end else if (scr_valid_q1) begin
+        scored_q[score_pos_q] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (bas_scr_pivot_valid) basis_row_q[bas_scr_pos] <= 8'(bas_scr_pivot_row);
+    if (col_osd_valid && stream_feed_q) begin
+      fed_column_q[side_pos_q]   <= col_osd_column;
+      fed_constant_q[side_pos_q] <= col_osd_constant;
+      fed_sign_q[side_pos_q]     <= side_hard_q;
+    end
+    if (scr_valid_q1) begin
+      counted_q[score_pos_q]     <= scr_counted_q1;
+      discrepancy_q[score_pos_q] <= scr_discrepancy_q1;
+      product_q[score_pos_q]     <= scr_product_q1;
+    end
+  end
+
+  always_comb begin
+    logic error;
+    logic counted_error;
+    logic flip_error;
+    winner_parity_holds = 1'b1;
+    error = 1'b0;
+    counted_error = 1'b0;
+    flip_error = 1'b0;
+    if (osd_sched_rnti_valid) begin
+      for (int unsigned position = 0; position < (1 << table_view.params.n_log2); position++) begin
+        error = (^(MsgRows'(scr_message) & fed_column_q[position])) ^ fed_constant_q[position] ^
+            fed_sign_q[position];
+        counted_error = discrepancy_q[position];
+        flip_error = 1'b0;
+        for (int unsigned row = 0; row < MsgRows; row++) begin
+          if (32'(scr_winner_index) == row + 1) begin
+            counted_error = discrepancy_q[position] ^ product_q[position][row];
+            flip_error    = (32'(basis_row_q[position]) == row);
+          end
+        end
+        if (!scored_q[position]) begin
+          winner_parity_holds = 1'b0;
+        end else if (counted_q[position]) begin
+          if (error != counted_error) winner_parity_holds = 1'b0;
+        end else if (!basis_q[position] || (error != flip_error)) begin
+          winner_parity_holds = 1'b0;
+        end
+      end
+    end
+  end
+
+  a_winner_parity :
+  assert property (@(posedge clk) disable iff (!rst_n) osd_sched_rnti_valid |-> winner_parity_holds);
+
+  c_order0_accepted :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      osd_sched_rnti_valid && (scr_winner_index == '0) && osd_sched_rnti.pass);
+
+  c_order0_rejected :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      osd_sched_rnti_valid && (scr_winner_index == '0) && !osd_sched_rnti.pass);
+
+  c_flip_accepted :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      osd_sched_rnti_valid && (scr_winner_index != '0) && osd_sched_rnti.pass);
+
+  c_flip_rejected :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      osd_sched_rnti_valid && (scr_winner_index != '0) && !osd_sched_rnti.pass);
+
   always @(posedge clk) begin
     if (rst_n && osd_sched_rnti_valid && active_q) begin
       string fault;
@@ -386,7 +512,8 @@ endmodule
 
 bind rwb_osd rwb_osd_chk #(
     .WordW     (WordW),
-    .WordIndexW(WordIndexW)
+    .WordIndexW(WordIndexW),
+    .MsgRows   (MsgRows)
 ) u_rwb_osd_chk (
     .clk                   (clk),
     .rst_n                 (rst_n),
@@ -409,5 +536,22 @@ bind rwb_osd rwb_osd_chk #(
     .otab_osd_word_index   (otab_osd_word_index),
     .otab_osd_word         (otab_osd_word),
     .scr_message           (u_score.message_q),
-    .accept_load           (accept_load)
+    .accept_load           (accept_load),
+    .unit_clear            (unit_clear),
+    .scr_start_valid       (scr_start_valid),
+    .stream_request        (state_q == OSD_STREAM),
+    .col_osd_valid         (col_osd_valid),
+    .col_osd_column        (col_osd_column),
+    .col_osd_constant      (col_osd_constant),
+    .side_pos_q            (side_pos_q),
+    .side_hard_q           (side_hard_q),
+    .bas_scr_pivot_valid   (bas_scr_pivot_valid),
+    .bas_scr_pivot_row     (bas_scr_pivot_row),
+    .bas_scr_column_valid  (bas_scr_column_valid),
+    .bas_scr_pos           (bas_scr_pos),
+    .scr_valid_q1          (u_score.valid_q1),
+    .scr_counted_q1        (u_score.counted_q1),
+    .scr_discrepancy_q1    (u_score.discrepancy_q1),
+    .scr_product_q1        (u_score.product_q1),
+    .scr_winner_index      (u_score.candidate_q[0].index)
 );
