@@ -30,7 +30,12 @@ result_writer|rwb_result_writer||rwb_pkg.sv rwb_fifo.sv rwb_result_writer.sv|\
 ${start} rwb_fifo_props.sv rwb_fifo_inv.sv rwb_result_writer_props.sv \
 rwb_result_writer_env.sv|smtbmc yices 4|24
 osd_basis|rwb_osd_basis|MsgRows=4|rwb_pkg.sv rwb_osd_basis.sv|\
-${start} rwb_osd_basis_props.sv|smtbmc yices 3|12
+${start} rwb_osd_basis_props.sv rwb_osd_basis_bind.sv|smtbmc yices 3|12
+osd|rwb_osd|MsgRows=4|rwb_pkg.sv rwb_reliability_sort.sv rwb_osd_columns.sv rwb_osd_basis.sv \
+rwb_osd_score.sv rwb_osd.sv|${start} rwb_osd_basis_props.sv rwb_osd_env.sv rwb_osd_props.sv \
+rwb_osd_bind.sv|smtbmc bitwuzla 3|44|col_osd_params_valid col_osd_params col_osd_ready col_osd_column \
+col_osd_hits col_osd_constant read_llr osd_sort_mag sort_osd_rank_pos sort_osd_done_valid \
+osd_sort_mag_ready
 list|rwb_list_env|NLog2=6|rwb_pkg.sv rwb_ram_1r1w.sv rwb_node_sequencer.sv rwb_list_decoder.sv \
 rwb_node_prep.sv rwb_node_end.sv rwb_list_manager.sv|${start} rwb_list_env.sv rwb_node_prep_env.sv \
 rwb_list_manager_props.sv rwb_list_decoder_props.sv|bmc smtbmc yices 18|28|\

@@ -2,9 +2,10 @@
 module rwb_osd_basis_props
   import rwb_pkg::*;
 #(
-    parameter int unsigned MsgRows   = 4,
-    parameter int unsigned MsgCountW = $clog2(MsgRows + 1),
-    parameter int unsigned MsgIndexW = $clog2(MsgRows)
+    parameter int unsigned MsgRows    = 4,
+    parameter int unsigned MsgCountW  = $clog2(MsgRows + 1),
+    parameter int unsigned MsgIndexW  = $clog2(MsgRows),
+    parameter bit          EngineFree = 1'b1                  // M_b is an assumption, not a check
 ) (
     input logic                              clk,
     input logic                              rst_n,
@@ -161,9 +162,18 @@ module rwb_osd_basis_props
 
   // ENGINE
   // Checked from the first cycle after reset, because $past in simulation reads the reset cycle.
-  always_comb begin
-    if (rst_n && (osd_bas_msg_bits != past_msg_bits_q)) begin
-      a_msg_bits_held : assume (quiet_q);
+  // Inside the whole engine the rule is proved rather than assumed.
+  if (EngineFree) begin : g_engine_free
+    always_comb begin
+      if (rst_n && (osd_bas_msg_bits != past_msg_bits_q)) begin
+        a_msg_bits_held : assume (quiet_q);
+      end
+    end
+  end else begin : g_engine_checked
+    always_comb begin
+      if (rst_n && (osd_bas_msg_bits != past_msg_bits_q)) begin
+        a_msg_bits_held : assert (quiet_q);
+      end
     end
   end
 
@@ -264,37 +274,3 @@ module rwb_osd_basis_props
   end
 
 endmodule
-
-bind rwb_osd_basis rwb_formal_start u_formal_start (
-    .clk  (clk),
-    .rst_n(rst_n)
-);
-
-bind rwb_osd_basis rwb_osd_basis_props #(
-    .MsgRows  (MsgRows),
-    .MsgCountW(MsgCountW),
-    .MsgIndexW(MsgIndexW)
-) u_osd_basis_props (
-    .clk                 (clk),
-    .rst_n               (rst_n),
-    .osd_bas_clear       (osd_bas_clear),
-    .osd_bas_pivot_enable(osd_bas_pivot_enable),
-    .osd_bas_msg_bits    (osd_bas_msg_bits),
-    .osd_bas_valid       (osd_bas_valid),
-    .osd_bas_column      (osd_bas_column),
-    .osd_bas_hard        (osd_bas_hard),
-    .bas_osd_full        (bas_osd_full),
-    .bas_osd_taken_valid (bas_osd_taken_valid),
-    .bas_scr_column_valid(bas_scr_column_valid),
-    .bas_scr_pivot_valid (bas_scr_pivot_valid),
-    .bas_scr_pivot_row   (bas_scr_pivot_row),
-    .bas_scr_product     (bas_scr_product),
-    .bas_scr_transform   (bas_scr_transform),
-    .pivoted_q           (pivoted_q),
-    .pivot_count_q       (pivot_count_q),
-    .update_row_q        (update_row_q),
-    .valid_q1            (valid_q1),
-    .product             (product),
-    .update_set_q        (update_set_q),
-    .row_limit_q         (row_limit_q)
-);
