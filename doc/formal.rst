@@ -1,7 +1,7 @@
 Formal proofs
 =============
 
-We prove the bound checker properties of six units and the scheduler's
+We prove the bound checker properties of seven units and the scheduler's
 record count for every reachable state, and the list invariant of the
 decode path for a bounded number of cycles from reset, at the parameters
 listed below, with SymbiYosys. ``make formal`` runs
@@ -82,6 +82,14 @@ Proofs
      - k-induction, depth 3
      - 17 of ``rwb_osd_basis_chk``
      - pipeline invariants (8)
+   * - ``osd``
+     - ``rwb_osd`` with its sort, column, basis and score units,
+       ``MsgRows`` 4, eight positions
+     - k-induction, depth 3
+     - ``a_winner_parity`` of ``rwb_osd_chk``, and 18 of
+       ``rwb_osd_basis_chk`` in the basis unit
+     - engine, stream and record invariants (44), pipeline invariants of
+       the basis (8)
    * - ``list``
      - ``rwb_list_decoder`` and ``rwb_list_manager`` in ``rwb_list_env``,
        eight paths, N = 64
@@ -243,6 +251,184 @@ open once ``M_b`` are taken.
 ``a_msg_bits_held`` is assumed from the first cycle after reset, because
 ``$past`` in simulation reads the reset cycle.
 
+OSD engine
+----------
+
+The ``osd`` proof runs the whole engine, ``rwb_osd`` with its sort,
+column, basis and score units, at four message rows and a code of eight
+positions (``n_log2`` 3). The first pass, the drain, the set-up and second
+pass of every RNTI and the flush are all in the model. ``M_b`` takes every
+value of its 3-bit port, as in the basis proof.
+
+Winner parity
+~~~~~~~~~~~~~
+
+For a winner with message ``m`` and index ``c`` (0 for order 0, p + 1 for
+the flip of pivot p), the score unit counts a discrepancy ``e_j`` at every
+position j of the code. At a non-basis position it is ``d_j`` for order 0
+and ``d_j XOR v_j[p]`` for a flip, and at a basis position it is 1 only at
+``b_p``, the flipped pivot's own position. ``a_winner_parity`` requires, for every position j, that
+
+``parity(m & G_j) XOR Q_j XOR y_j = e_j``
+
+where ``G_j``, ``Q_j`` and ``y_j`` are the column, the constant and the hard
+decision fed for j in that RNTI's second pass. It also requires that every
+position reached the score unit, and that a position it did not count is a
+basis position. The word ``y XOR e`` that the score measures is therefore
+the re-encoding ``x_j = parity(m & G_j) XOR Q_j`` of the winner through the
+columns fed in. It is a word of the code those columns span, offset by the
+RNTI's constants, so it satisfies every parity check of the candidate's
+code, and the score is the weighted distance from the hard decisions to that
+word. The check is made at every result the engine reports, accepted or not,
+and the winner index is read from the score unit's first accumulator.
+
+The rule holds position by position for any weights, so it is the
+weight-free form of the score check in ``a_codeword``. The simulation form
+in ``rwb_osd_chk`` records the fed columns and the counted discrepancies of
+every position and checks all of them at each result. The formal form
+follows one position, which the solver picks at the start and never
+changes, so it covers every position of the code. It reads the column,
+hits and sign of that position from the environment's generator (below),
+which is what the column unit feeds in every pass.
+
+Environment and cut wires
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The column unit's table copy, the LLR buffer and the sorter's rank table
+are replaced by free values, and ``rwb_osd_env.sv`` states what the engine
+may rely on. The cuts are listed in ``run.sh``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cut wires
+     - Model
+     - Why the cut is sound
+   * - ``col_osd_column``, ``col_osd_hits``, ``col_osd_constant``
+     - A free generator: one 4-bit column and 16 CRC hit bits for each
+       position, drawn at every clear and held to the next. The answer
+       comes a cycle after the request, from the generator as it stood at
+       the request, and its constant is the parity of the hits and the
+       requested constant.
+     - The property is stated against the columns fed in, so any
+       generator will do, and the columns of a real table are one case.
+       Rows at or above ``M_b``, which a real column never sets, are free
+       too.
+   * - ``col_osd_params``, ``col_osd_params_valid``, ``col_osd_ready``
+     - Free parameters with ``n_log2`` 3. They change only with
+       ``col_osd_params_valid``, which comes once after a clear and only
+       while a table request is open. Ready comes only after the
+       parameters and after the last table word.
+     - This is how the column unit loads its table, and every other field
+       (size, padding, E, the rate-matching mode, the CRC offset and the
+       level) stays free.
+   * - ``read_llr``, ``osd_sort_mag``
+     - The sign of each position's LLR is a free bit held through an
+       attempt, as the LLR buffer is. The magnitudes are free at every
+       read.
+     - The weights and so the scores are free. Scores decide only which
+       candidate wins, and the property must hold for any winner.
+   * - ``sort_osd_rank_pos``, ``sort_osd_done_valid``,
+       ``osd_sort_mag_ready``
+     - Any position below eight for every rank, not even a permutation,
+       and a free done and ready.
+     - The order decides only which columns form the basis, and the
+       property must hold for any basis the first pass finds. The sort
+       itself is checked by ``rwb_reliability_sort_chk`` and its unit
+       bench.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assumption
+     - Contract
+   * - ``f_column_fed``, ``f_hits_fed``, ``f_constant_fed``
+     - The column unit answers from the generator.
+   * - ``f_sign_fed``
+     - Every read of a position's LLR has the same sign within an attempt.
+   * - ``f_eight_columns``, ``f_params_held``, ``f_params_loaded``,
+       ``f_ready_after_table``
+     - The table load, as above.
+   * - ``f_rank_in_code``
+     - The sorter returns a position of the code.
+
+The basis transform is not assumed. The basis proof's properties and proof
+aids are bound into the engine's basis unit and proved again here, and
+``a_msg_bits_held``, an assumption in the basis proof, is an assertion
+here, so the engine is shown to hold ``M_b`` through every attempt.
+
+Induction
+~~~~~~~~~
+
+The first report of a flip winner comes 40 cycles after reset, too far
+for a bounded proof in the time of a run. We prove the property by
+k-induction with 44 proof aids in ``rwb_osd_props.sv``:
+
+- The table request, the load and the sort start lie between a clear and
+  the first column, so ``M_b`` changes only while the basis is quiet.
+- In the first pass the in-flight count equals the ranks, columns and
+  products in the pipeline. Between RNTIs and after the last one the
+  pipeline is empty, so no pivot lands after an RNTI's set-up.
+- The engine and the score unit are in step, and every column of the
+  second pass is at its place in a gapless stream in ascending position,
+  with the last flag on position 7.
+- Every column in flight carries the generator's column, hits, sign and
+  constant for its position, and the score unit's discrepancy is the
+  parity of ``z`` and the transformed column, with the hard decision and
+  constant.
+- The followed position, once a pivot, keeps the unit vector of its row
+  under the transform, its row's hard decision and hits in the score unit,
+  its basis map bit and its order-0 value in ``z``.
+- The order-0 message is the transform times ``z`` from the end of the
+  stream, and the winner is that message with the winner's row.
+
+The stage aids also cover the basis unit's second pass, which the basis
+proof reaches only through the shared properties: every second-pass
+product is the held transform times the column fed.
+
+The set is inductive at depth 2, and at depth 1 induction fails on
+``f_load_empty``. We run at depth 3 for margin. Bitwuzla closes the
+induction step in about 20 s where Yices took over three minutes, so this
+proof names Bitwuzla in ``run.sh``.
+
+We checked the proof against six one-line faults in copies of the units:
+the winner taking the row above its own, a discrepancy without the
+order-0 term, ``z`` without the RNTI's constants, second-pass columns
+without their constants, a drain that does not wait for columns in flight,
+and an order-0 message taken at set-up. Each fails induction, on
+``f_message``, ``f_score_stage``, ``f_base_pivot``, ``f_feed_stage``,
+``f_flight_empty`` and ``f_message0`` in turn. A bounded run from reset
+with the proof aids turned into cover statements, which would show
+``a_winner_parity`` failing on its own, slowed to over a minute a step by
+cycle 20 and was stopped. In the unit bench (``make unit-osd``) the first
+fault fails ``a_winner_parity`` in the simulator, beside ``a_codeword``.
+
+The cover run reaches, within 44 cycles from reset, a reported order-0
+winner that is accepted and one that is not (``c_order0_accepted`` and
+``c_order0_rejected``, cycle 33), and a reported flip winner that is
+accepted and one that is not (``c_flip_accepted`` and ``c_flip_rejected``,
+cycle 40), together with the basis proof's cover points. The same four
+cover points are in ``rwb_osd_chk``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Proof run
+     - Seconds
+     - Reachability run
+     - Seconds
+   * - ``osd``
+     - PASS, k-induction depth 3
+     - 35
+     - PASS, depth 44
+     - 82
+
+The times are from one run of ``FORMAL_ONLY="osd_basis osd" make formal``,
+which took 117 s in all, on a shared machine. An earlier run of the same
+proof with a load average of about 17 on the eight cores took 73 s and
+207 s.
+
 List invariant
 --------------
 
@@ -403,29 +589,16 @@ Not proved
   not in the proof, because the cut metrics and verdicts make them free.
 - The one-result-per-candidate invariant is proved for the scheduler's
   record writes only (see above), with its neighbours free.
-- The OSD invariant is proved for the first pass alone. ``rwb_osd``,
-  ``rwb_osd_columns`` and ``rwb_osd_score`` now take ``MsgRows`` (default
-  ``OsdMsgW``) and pass it to the basis, so the engine elaborates at four
-  message rows, but the whole engine, with the column feed, the second pass
-  and the score unit, has no proof. We ran a bounded trial at four rows and
-  a code of eight positions, with the columns, the sort order, the channel
-  values, the scores and the transform cut to free values under their
-  contracts, and one followed position. The winner of an attempt with all
-  four rows pivoted is first checked at cycle 38 and reported three cycles
-  later. ABC's bmc3 reached cycle 38 after about 160 s on a loaded machine,
-  and each further cycle took longer than the one before, so the trial was
-  not added to ``run.sh``. The score unit's forming of the order-0 and flipped messages, the
-  choice of the lowest score, the free CRC bits and the threshold are
-  checked in simulation by ``a_codeword`` of ``rwb_osd_chk``, which
-  re-encodes every winner through generator columns built from the table
-  and checks every frozen position and, for a pass, the CRC. So is the
-  engine's request loop, which stops asking for columns when
+- The OSD invariant is proved at four message rows and eight positions,
+  and only in its weight-free form. The scores, the choice of the lowest
+  one, the free CRC bits and the threshold are free in the ``osd`` proof.
+  They are checked in simulation by ``a_codeword`` of ``rwb_osd_chk``,
+  which re-encodes every winner through generator columns built from the
+  table and checks every frozen position, the score and, for a pass, the
+  CRC. So are the column unit's table conversion and the sort order, and
+  the engine's request loop, which stops asking for columns when
   ``bas_osd_full`` rises or every rank has been asked.
-- The second pass of the basis is proved only through the shared
-  properties. A non-basis column keeps its transformed value once it is
-  passed over, because later pivots fall in rows where that value is 0, but
-  no property states this for the second pass.
-- The other twenty checkers have no formal form and run in simulation
+- The other nineteen checkers have no formal form and run in simulation
   only.
 - Checks for unknown values have no meaning in a two-valued proof. The
   ``a_known`` properties, ``a_out_data_known`` and ``a_rdata_known`` have no

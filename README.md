@@ -100,8 +100,9 @@ On this machine (8 cores) the whole of `.ci/run`, installs included, took
   branch points of `rtl/`, or on a cover point of the test plan that no
   test hits and that `dv/coverage/known_misses.txt` does not list.
 - `make formal` proves the properties of the FIFO, skid buffer, reset
-  synchronizer, registers, result writer and OSD first pass, proves one
-  record per candidate in the scheduler, and checks the list invariant of
+  synchronizer, registers, result writer and OSD first pass, proves the
+  winner parity of the whole OSD engine, proves one record per candidate
+  in the scheduler, and checks the list invariant of
   the list decoder and list manager to a bound of 18 cycles from reset.
 - `make mutants` reruns every deliberate one-line fault of
   `dv/mutants/table.tsv` recorded as killed or equivalent, and fails unless
@@ -138,7 +139,7 @@ pytest, at the versions that `.ci/run` installs.
 | Top-level tests against the model | all pass | 84 of 84 in the simulator, and the 9 of them that also run in Verilator pass there | `make test-top` |
 | Line and branch coverage of `rtl/`, 84 top-level tests and ten unit benches | 90% each | 98.7% of lines, 97.9% of branches | `make coverage` |
 | Test plan cover points | each hit, or listed as a known miss | 40 of 40 hit | `make coverage` |
-| Formal proofs (9 units, 10 proofs and their cover runs, the list proof bounded at 18 cycles) | all pass | all pass | `make formal` |
+| Formal proofs (10 units, 11 proofs and their cover runs, the list proof bounded at 18 cycles) | all pass | all pass | `make formal` |
 | Mutants | each killed or proved equivalent, at most 2 waived | 42 rows: 35 killed, 5 proved equivalent (4 by eqy, M045 by a lemma under the scheduler's order), 2 waived (M013, M048) | `make mutants` |
 
 The accuracy figures, the node sizes and the OSD settings are in
@@ -216,11 +217,10 @@ its walk and interleaver parts.
   which ends before the list can fill, so the full list is checked in
   simulation alone. One record per candidate is proved on the scheduler
   alone, with its neighbours free, and no bound on a job's time in the
-  scheduler is proved. The OSD parity invariant is proved only for the
-  first pass, at four message rows. The whole OSD engine, with the second
-  pass and the score unit, has no proof. It elaborates at four message
-  rows, but a bounded trial did not reach one whole attempt in the time
-  limit of a run.
+  scheduler is proved. The OSD parity invariant is proved for the whole
+  engine at four message rows and eight positions, with the scores, the
+  sort order and the table contents free, so the score values, the CRC
+  check and the threshold of a winner are checked in simulation alone.
 - For a budget between 0 and one that fits every attempt, the model gives
   both forms of each OSD-eligible record and the testbench accepts either,
   because which attempts fit depends on timing. Only an attempt that costs
