@@ -33,7 +33,7 @@ osd_basis|rwb_osd_basis|MsgRows=4|rwb_pkg.sv rwb_osd_basis.sv|\
 ${start} rwb_osd_basis_props.sv rwb_osd_basis_bind.sv|smtbmc yices 3|12
 osd|rwb_osd|MsgRows=4|rwb_pkg.sv rwb_reliability_sort.sv rwb_osd_columns.sv rwb_osd_basis.sv \
 rwb_osd_score.sv rwb_osd.sv|${start} rwb_osd_basis_props.sv rwb_osd_env.sv rwb_osd_props.sv \
-rwb_osd_bind.sv|smtbmc bitwuzla 3|44|col_osd_params_valid col_osd_params col_osd_ready col_osd_column \
+rwb_osd_bind.sv|smtbmc bitwuzla 3|46|col_osd_params_valid col_osd_params col_osd_ready col_osd_column \
 col_osd_hits col_osd_constant read_llr osd_sort_mag sort_osd_rank_pos sort_osd_done_valid \
 osd_sort_mag_ready
 list|rwb_list_env|NLog2=6|rwb_pkg.sv rwb_ram_1r1w.sv rwb_node_sequencer.sv rwb_list_decoder.sv \

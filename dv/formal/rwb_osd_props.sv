@@ -443,10 +443,12 @@ module rwb_osd_props
   end
 
   // REACHABILITY
+  // An order-0 winner counts only with at least one message row, as M_b is never 0 in use.
   always_comb begin
     if (rst_n && osd_sched_rnti_valid) begin
-      c_order0_accepted : cover ((scr_winner_index == '0) && result_pass);
-      c_order0_rejected : cover ((scr_winner_index == '0) && !result_pass);
+      c_order0_accepted : cover ((scr_winner_index == '0) && (msg_bits != '0) && result_pass);
+      c_order0_rejected : cover ((scr_winner_index == '0) && (msg_bits != '0) && !result_pass);
+      f_four_rows : cover (msg_bits == MsgCountW'(MsgRows));
       c_flip_accepted : cover ((scr_winner_index != '0) && result_pass);
       c_flip_rejected : cover ((scr_winner_index != '0) && !result_pass);
     end
