@@ -403,12 +403,14 @@ with the proof aids turned into cover statements, which would show
 cycle 20 and was stopped. In the unit bench (``make unit-osd``) the first
 fault fails ``a_winner_parity`` in the simulator, beside ``a_codeword``.
 
-The cover run reaches, within 44 cycles from reset, a reported order-0
+The cover run reaches, within 46 cycles from reset, a reported order-0
 winner that is accepted and one that is not (``c_order0_accepted`` and
-``c_order0_rejected``, cycle 33), and a reported flip winner that is
-accepted and one that is not (``c_flip_accepted`` and ``c_flip_rejected``,
-cycle 40), together with the basis proof's cover points. The same four
-cover points are in ``rwb_osd_chk``.
+``c_order0_rejected``), and a reported flip winner that is accepted and one
+that is not (``c_flip_accepted`` and ``c_flip_rejected``), all four at cycle
+40, and a report with all four message rows (``f_four_rows``) at cycle 43.
+The formal order-0 cover points also require ``M_b`` above 0, because an
+order-0 winner with no message row is empty, and ``M_b`` is at least 8 in
+use. The same four cover points are in ``rwb_osd_chk``.
 
 .. list-table::
    :header-rows: 1
@@ -420,14 +422,14 @@ cover points are in ``rwb_osd_chk``.
      - Seconds
    * - ``osd``
      - PASS, k-induction depth 3
-     - 35
-     - PASS, depth 44
+     - 33
+     - PASS, depth 46
      - 82
 
 The times are from one run of ``FORMAL_ONLY="osd_basis osd" make formal``,
-which took 117 s in all, on a shared machine. An earlier run of the same
-proof with a load average of about 17 on the eight cores took 73 s and
-207 s.
+which took 114 s in all, on a shared machine. Under a load average of
+about 17 on the eight cores, an earlier form of the proof with the same
+engine took 73 s and 207 s.
 
 List invariant
 --------------
