@@ -383,7 +383,8 @@ module rwb_osd_chk
   // The word the winner was scored against is the hard decisions with every counted discrepancy
   // flipped: d_j XOR v_j[p] at a non-basis position, and the flipped pivot's own position. It must
   // equal the winner re-encoded through the columns fed in the second pass, with their constants,
-  // at every position of the code, so it is a codeword and meets every parity check.
+  // at every position of the code, so it is a codeword and meets every parity check. The reported
+  // payload must be the winner's message below A.
   logic [MaxN-1:0][MsgRows-1:0] fed_column_q;
   logic [MaxN-1:0]              fed_constant_q;
   logic [MaxN-1:0]              fed_sign_q;
@@ -443,6 +444,12 @@ module rwb_osd_chk
     counted_error = 1'b0;
     flip_error = 1'b0;
     if (osd_sched_rnti_valid) begin
+      for (int unsigned bit_index = 0; bit_index < OsdMaxA; bit_index++) begin
+        if (osd_sched_rnti.payload[bit_index] !=
+            ((bit_index < 32'(table_view.params.dci_size)) && scr_message[bit_index])) begin
+          winner_parity_holds = 1'b0;
+        end
+      end
       for (int unsigned position = 0; position < (1 << table_view.params.n_log2); position++) begin
         error = (^(MsgRows'(scr_message) & fed_column_q[position])) ^ fed_constant_q[position] ^
             fed_sign_q[position];
