@@ -27,6 +27,7 @@ module rwb_osd_props
     input logic                  sort_done_q,
     input logic                  osd_sched_rnti_valid,
     input logic                  result_pass,
+    input logic [   OsdMaxA-1:0] result_payload,
 
     // TABLE AND COLUMNS
     input logic                          col_osd_params_valid,
@@ -78,6 +79,8 @@ module rwb_osd_props
     input logic [    MsgRows-1:0]                 scr_message0,
     input logic [    MsgRows-1:0]                 scr_message0_q,
     input logic [    MsgRows-1:0]                 scr_message_q,
+    input logic [    OsdMaxA-1:0]                 scr_payload_q,
+    input logic [    OsdMaxA-1:0]                 scr_result_payload,
     input logic [ScoreIndexW-1:0]                 scr_winner_index,
     input logic                                   scr_valid_q1,
     input logic                                   scr_counted_q1,
@@ -227,11 +230,21 @@ module rwb_osd_props
     winner_error = (^(scr_message_q & followed_column)) ^ followed_constant ^ followed_sign;
   end
 
+  // The reported payload is the winner's message below A.
+  logic [OsdMaxA-1:0] winner_payload;
+
+  always_comb begin
+    for (int unsigned bit_index = 0; bit_index < OsdMaxA; bit_index++) begin
+      winner_payload[bit_index] = (bit_index < MsgRows) &&
+          (bit_index < 32'(col_osd_params.dci_size)) && scr_message_q[bit_index%MsgRows];
+    end
+  end
+
   always_comb begin
     if (rst_n && osd_sched_rnti_valid) begin
       a_winner_parity :
       assert (scored_q && (counted_q ? (winner_error == counted_error) :
-          (basis_q && (winner_error == flip_error))));
+          (basis_q && (winner_error == flip_error))) && (result_payload == winner_payload));
     end
   end
 
@@ -438,6 +451,12 @@ module rwb_osd_props
       if ((scr_state_q == ScoreAlign) || (scr_state_q == ScoreCheck) || scr_osd_result_valid ||
           osd_sched_rnti_valid) begin
         f_message : assert (scr_message_q == (scr_message0_q ^ winner_flip));
+      end
+      if (scr_state_q == ScoreCheck) begin
+        f_payload_aligned : assert (scr_payload_q == winner_payload);
+      end
+      if (scr_osd_result_valid) begin
+        f_payload_result : assert (scr_result_payload == winner_payload);
       end
     end
   end
