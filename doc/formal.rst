@@ -88,7 +88,7 @@ Proofs
      - k-induction, depth 3
      - ``a_winner_parity`` of ``rwb_osd_chk``, and 18 of
        ``rwb_osd_basis_chk`` in the basis unit
-     - engine, stream and record invariants (44), pipeline invariants of
+     - engine, stream and record invariants (46), pipeline invariants of
        the basis (8)
    * - ``list``
      - ``rwb_list_decoder`` and ``rwb_list_manager`` in ``rwb_list_env``,
@@ -280,7 +280,9 @@ columns fed in. It is a word of the code those columns span, offset by the
 RNTI's constants, so it satisfies every parity check of the candidate's
 code, and the score is the weighted distance from the hard decisions to that
 word. The check is made at every result the engine reports, accepted or not,
-and the winner index is read from the score unit's first accumulator.
+and the winner index is read from the score unit's first accumulator. The
+property also requires the reported payload to be the winner's message
+bits below A, with 0 above, so it speaks of the result at the port.
 
 The rule holds position by position for any weights, so it is the
 weight-free form of the score check in ``a_codeword``. The simulation form
@@ -362,7 +364,7 @@ Induction
 
 The first report of a flip winner comes 40 cycles after reset, too far
 for a bounded proof in the time of a run. We prove the property by
-k-induction with 44 proof aids in ``rwb_osd_props.sv``:
+k-induction with 46 proof aids in ``rwb_osd_props.sv``:
 
 - The table request, the load and the sort start lie between a clear and
   the first column, so ``M_b`` changes only while the basis is quiet.
@@ -380,7 +382,8 @@ k-induction with 44 proof aids in ``rwb_osd_props.sv``:
   under the transform, its row's hard decision and hits in the score unit,
   its basis map bit and its order-0 value in ``z``.
 - The order-0 message is the transform times ``z`` from the end of the
-  stream, and the winner is that message with the winner's row.
+  stream, the winner is that message with the winner's row, and the
+  aligned and reported payloads are the winner's bits below A.
 
 The stage aids also cover the basis unit's second pass, which the basis
 proof reaches only through the shared properties: every second-pass
@@ -422,12 +425,12 @@ use. The same four cover points are in ``rwb_osd_chk``.
      - Seconds
    * - ``osd``
      - PASS, k-induction depth 3
-     - 33
+     - 32
      - PASS, depth 46
-     - 82
+     - 106
 
 The times are from one run of ``FORMAL_ONLY="osd_basis osd" make formal``,
-which took 114 s in all, on a shared machine. Under a load average of
+which took 138 s in all, on a shared machine. Under a load average of
 about 17 on the eight cores, an earlier form of the proof with the same
 engine took 73 s and 207 s.
 
