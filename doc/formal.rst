@@ -689,9 +689,9 @@ proofs run at once (2), and ``FORMAL_TIMEOUT`` the limit in seconds for each
 run (480), after which the run is undecided. Each proof leaves its ``.sby``
 file and the logs in its work folder, and a failed proof leaves its trace in
 the engine folder there. An undecided result from a k-induction proof (the
-result writer, the OSD basis or the record count) means that induction failed. Raising its
-depth in the table of ``run.sh`` searches further from reset for a real
-trace. A bounded proof (``bmc`` and its depth in the engine field) that
+result writer, the OSD basis, the OSD engine or the record count) means
+that induction failed. Raising its depth in the table of ``run.sh``
+searches further from reset for a real trace. A bounded proof (``bmc`` and its depth in the engine field) that
 runs out of time is undecided too, and fails the target.
 
 The last field of a table line lists wires that become free values in the
