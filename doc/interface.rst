@@ -836,10 +836,15 @@ A job in write-back completes as it was.
      - as without the abort
      - as without the abort
      - as without the abort
-   * - reset
+   * - reset before write-back
      - none written
      - none written
      - attempt cleared, entry contents never read again
+   * - reset in write-back
+     - each line holds the job's line if the memory stored a W beat of the
+       job in it before the reset, and its earlier contents otherwise
+     - as the records
+     - no attempt left, entry contents never read again
 
 Duplicate removal compares the records of one job only. No record of an
 earlier job, whether complete, aborted or lost to a reset, can mark a record
@@ -871,3 +876,19 @@ keeps its SRAM contents through a reset, and an entry whose write was cut is
 undefined, but no job reads a table that it did not build itself, so nothing
 written before the reset is used. The first job fetched after the reset runs
 as it would after the first reset.
+
+A reset during write-back cuts the job's writes, and the job is lost like
+any other held job: the head is 0 after the reset and no counter keeps it.
+Every W beat of the job that the memory accepted before the reset carries
+the line that the job writes without the reset. The beats go out in the
+order of the write-back, records in candidate order and then the status
+record once every record has its response, so the accepted lines form a
+prefix of that order and the block writes no other line of the job. Which
+accepted lines the memory keeps when their response is lost depends on the
+memory. A line of the job therefore holds the job's line where the memory
+stored a W beat of the job in it, and its earlier contents everywhere else.
+The rule covers a reset at any point, because before write-back no beat has
+been sent, and once the status response has arrived every line is written.
+Software must treat the records and status of every job at or past
+``RING_HEAD`` as lost after a reset, even where its status record reached
+memory.
