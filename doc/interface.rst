@@ -792,6 +792,14 @@ that meets ``osd_rnti_mask`` in an eligible decode. That member's outcome is
 final when the decode's OSD attempt has reported or the budget has skipped
 it.
 
+Decodes run one at a time in the order that the decoder specification gives,
+and eligible decodes queue for OSD in the order their list decodes end, so
+outcomes become final in a fixed order. At the abort, the decodes whose list
+decoding has ended are the first ones in decode order, and the eligible
+decodes whose attempt has reported or been skipped are the first ones in
+queue order, all among those. The attempt in flight, if any, belongs to the
+next eligible decode in the queue.
+
 For a job that the abort ends:
 
 - An OSD attempt in flight is abandoned and reports nothing. Its eligible
