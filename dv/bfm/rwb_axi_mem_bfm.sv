@@ -75,6 +75,7 @@ module rwb_axi_mem_bfm
   } beat_t;
 
   logic [127:0] lines[longint unsigned];
+  longint unsigned stored_cycle[longint unsigned];  // last cycle a W beat was stored in the line
   bit read_error_lines[longint unsigned];
   bit write_error_lines[longint unsigned];
 
@@ -213,8 +214,12 @@ module rwb_axi_mem_bfm
                     burst.beats,
                     item.last
                     ));
-        if (write_error_lines.exists(line)) burst.response = RESP_SLVERR;
-        else lines[line] = item.data;
+        if (write_error_lines.exists(line)) begin
+          burst.response = RESP_SLVERR;
+        end else begin
+          lines[line] = item.data;
+          stored_cycle[line] = cycle;
+        end
       end
       burst.ready_cycle = cycle + latency();
       answer_queue.push_back(burst);

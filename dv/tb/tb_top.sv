@@ -27,6 +27,8 @@ module tb_top;
   localparam logic [11:0] REG_OSD_ACCEPT = 12'h080;  // threshold of class c at 8c, floor at 8c + 4
   localparam int unsigned OSD_CLASSES = 10;
   localparam logic [11:0] REG_CNT_PASSES = 12'h048;
+  localparam logic [11:0] REG_CNT_OSD_ATTEMPTS = 12'h054;
+  localparam logic [11:0] REG_CNT_OSD_PASSES = 12'h058;
   localparam logic [31:0] BLOCK_ID = 32'h5257_4231;
   localparam logic [31:0] CTRL_ENABLE = 32'h1;
   localparam logic [31:0] STATUS_IDLE = 32'h1;
@@ -298,6 +300,7 @@ module tb_top;
     logic [127:0]    other;      // OSD-skipped form of a record line
     bit              has_other;
     int unsigned     group;      // lines of one decode take the same form
+    bit              cut;        // a reset in write-back may leave the line as it was
   } expect_line_t;
 
   typedef struct {
@@ -333,6 +336,9 @@ module tb_top;
   step_t steps[$];
   expect_line_t expect_lines[$];
   expect_register_t expect_registers[$];
+  logic [127:0] initial_lines[longint unsigned];
+  int decode_number[int unsigned];  // decode of candidate c of ring index i at key 64i + c
+  bit decided_by_osd[int unsigned];
   int unsigned expected_head;
   bit expected_head_known;
 
@@ -412,7 +418,46 @@ module tb_top;
               words[0]
           ) % 16 != 0)
         load_error(path, line, $sformatf("bad line: %s", text));
-      else u_mem.poke(longint'(hex_value(words[0])), hex_value(words[1]));
+      else begin
+        u_mem.poke(longint'(hex_value(words[0])), hex_value(words[1]));
+        initial_lines[longint'(hex_value(words[0]))] = hex_value(words[1]);
+      end
+    end
+    $fclose(handle);
+  endfunction
+
+  // Decodes of the jobs that an abort may cut, in the order the decodes run
+  function automatic void read_decodes();
+    string path = {vector_dir, "/decodes.txt"};
+    int handle = open_file("decodes.txt", 1'b1);
+    string text;
+    string words[$];
+    int line = 0;
+    if (handle == 0) return;
+    while ($fgets(
+        text, handle
+    ) != 0) begin
+      int unsigned key;
+      line++;
+      split_words(text, words);
+      if (words.size() == 0) continue;
+      if (words.size() != 4 || !is_decimal(
+              words[0]
+          ) || !is_decimal(
+              words[1]
+          ) || !is_decimal(
+              words[2]
+          ) || !(words[3] inside {"list", "osd"}) || decimal_value(
+              words[0]
+          ) >= 32 || decimal_value(
+              words[1]
+          ) >= 64'(MAX_CANDIDATES)) begin
+        load_error(path, line, $sformatf("bad line: %s", text));
+        continue;
+      end
+      key = 64 * int'(decimal_value(words[0])) + int'(decimal_value(words[1]));
+      decode_number[key] = int'(decimal_value(words[2]));
+      decided_by_osd[key] = words[3] == "osd";
     end
     $fclose(handle);
   endfunction
@@ -491,7 +536,7 @@ module tb_top;
       line++;
       split_words(text, words);
       if (words.size() == 0) continue;
-      if (!(words.size() == 3 || words.size() == 5) || !is_hex(
+      if (!(words.size() == 3 || words.size() == 5 || (words.size() == 4 && words[3] == "cut")) || !is_hex(
               words[0], 16
           ) || !is_hex(
               words[1]
@@ -507,10 +552,12 @@ module tb_top;
       item.data = hex_value(words[1]);
       item.mask = hex_value(words[2]);
       item.has_other = words.size() == 5;
+      item.cut = words.size() == 4;
       if (item.has_other) begin
         item.other = hex_value(words[3]);
         item.group = words[4].atoi();
       end
+      expect_index[item.address] = expect_lines.size();
       expect_lines.push_back(item);
     end
     $fclose(handle);
@@ -560,6 +607,7 @@ module tb_top;
     read_events();
     read_expect();
     read_expect_registers();
+    read_decodes();
     beats = u_stream.load({vector_dir, "/stream.hex"});
     if (beats < 0) load_errors++;
   endfunction
@@ -588,6 +636,7 @@ module tb_top;
   // Address bits 1:0 are ignored by the block, so the shadows ignore them too.
   task automatic reg_write(logic [11:0] offset, logic [31:0] value, logic [3:0] strobe = 4'hF);
     bit done;
+    longint unsigned issue_cycle;
     longint unsigned answer_cycle;
     logic [11:0] register = offset & 12'hFFC;
 
@@ -601,11 +650,20 @@ module tb_top;
       default: ;
     endcase
 
+    issue_cycle = cycle;
     u_axil.write(offset, value, strobe, done, answer_cycle);
     if (!done) begin
       fail($sformatf("register write %h = %h cut short by a reset", offset, value));
       return;
     end
+    if (register == REG_CTRL && value[1] && strobe[0])
+      $display(
+          "[%0d] abort: CTRL write of %h from cycle %0d answered in cycle %0d",
+          cycle,
+          value,
+          issue_cycle,
+          answer_cycle
+      );
 
     case (register)
       REG_RING_BASE_LO: begin
@@ -778,6 +836,35 @@ module tb_top;
 
   always @(negedge clk) if (rst_n) drain_bus_log();
 
+  // RESET POINT
+  // Where a reset fell in the held job, as the bus log shows it. No port
+  // shows a running OSD attempt, and the reset clears the job and the
+  // counters, so the point is told only as before or in write-back.
+  int unsigned jobs_at_reset;  // completed jobs before the last event reset
+  int unsigned resets_in_writeback;
+
+  function automatic int unsigned status_field(job_t job, int unsigned low);
+    logic [127:0] line = u_mem.peek(job.status_address);
+    return int'(line[low+:8]);
+  endfunction
+
+  function automatic void report_reset_point();
+    job_t job;
+    if (job_checker.posted() == 0 || !job_checker.fetched.exists(job_checker.head)) begin
+      $display("[%0d] reset point: no job held", cycle);
+    end else begin
+      job = job_checker.fetched[job_checker.head];
+      if (job_checker.beat_writes.size() != 0 || job_checker.status_issued) begin
+        resets_in_writeback++;
+        $display("[%0d] reset point: job %0d in write-back, %0d of %0d record lines issued%s",
+                 cycle, job.index, job_checker.beat_writes.size(), 2 * job.candidates,
+                 job_checker.status_issued ? " and its status" : "");
+      end else begin
+        $display("[%0d] reset point: job %0d held before its write-back", cycle, job.index);
+      end
+    end
+  endfunction
+
   // RESET
   // Reset is asserted and released between clock edges. The register read
   // is driven at the first edge after the release, where the stream and
@@ -795,6 +882,7 @@ module tb_top;
 
     @(negedge clk);
     drain_bus_log();
+    report_reset_point();
     writes_open  = u_mem.writes_open();
     answers_open = u_mem.answers_open();
     reads_open   = u_mem.reads_open();
@@ -816,6 +904,7 @@ module tb_top;
     answers_wanted = 0;
     reads_wanted = 0;
     rst_n = 1'b0;
+    jobs_at_reset = job_checker.completed_jobs.size();
     job_checker.reset();
     irq_enable_shadow  = '0;
     irq_enable_changed = cycle;
@@ -1051,8 +1140,30 @@ module tb_top;
   endfunction
 
   // A record matches the model or is ABORTED with only its size and level kept.
+  // An outcome that was final when the abort took effect is kept: INVALID from
+  // the header check, UNDERRUN once the occasion ended, a list outcome once its
+  // decode's list decoding ended, and a member that OSD decides once its
+  // decode's attempt reported or was skipped. Decodes run one at a time in the
+  // model's order and queue for OSD in that order, so the ended decodes form a
+  // prefix of that order and the decodes that OSD finished a prefix of those
+  // that queue. Only the first queued decode that OSD had not finished can
+  // have its attempt abandoned, and that attempt counts once in the status.
   // ABORTED records take no part in duplicate removal, so the duplicate flag
   // and kept index are taken from the records left rather than from the model.
+  localparam int unsigned OSD_SKIPPED_BIT = 39;
+  localparam logic [3:0] OUTCOME_UNDERRUN = 4'd3;
+
+  typedef struct {
+    int unsigned list_kept;
+    int unsigned list_aborted;
+    int unsigned osd_kept;
+    int unsigned osd_aborted;
+    int unsigned osd_skipped;   // kept members decided by OSD, in the skipped form
+  } decode_tally_t;
+
+  int unsigned aborts_in_attempts;
+  int unsigned aborted_kept_duplicates;
+
   function automatic void check_abortable_job(int unsigned index);
     job_t job = ring_job(index);
     bit must_abort = setup["aborted_jobs"][index];
@@ -1061,26 +1172,55 @@ module tb_top;
     int unsigned passes = 0;
     int unsigned osd_passes = 0;
     int unsigned duplicates = 0;
+    int unsigned decodes = 0;
+    int unsigned first_open_list;  // first decode whose list decoding had not ended
+    int unsigned first_open_osd;  // first queued decode that OSD had not finished
+    int last_ended = -1;
+    int last_osd_final = -1;
+    int unsigned attempts_done = 0;
+    int abandoned;
     logic [127:0] lines_seen[MAX_CANDIDATES][2];
+    logic [127:0] model_second[MAX_CANDIDATES];
     bit left[MAX_CANDIDATES];  // PASS records that are not ABORTED
+    bit record_aborted[MAX_CANDIDATES];
+    decode_tally_t tally[MAX_CANDIDATES];
     expect_line_t first;
     expect_line_t second;
+    expect_line_t status_line;
     logic [127:0] status_first;
     logic [127:0] status_second;
     logic [31:0] expected_word;
+    bit all_cces;
 
+    if (!expected_line(job.status_address, status_line)) return;
+    status_first = u_mem.peek(job.status_address);
+    status_second = u_mem.peek(job.status_address + 16);
+    all_cces = status_first[63:56] == status_line.data[63:56];
+    foreach (tally[d]) tally[d] = '{0, 0, 0, 0, 0};
+
+    // RECORDS
     for (int unsigned candidate = 0; candidate < job.candidates && job.header_ok; candidate++) begin
       longint unsigned address = job.result_address + 64'(RECORD_BYTES) * candidate;
+      int unsigned key = 64 * index + candidate;
       logic [31:0] entry = memory_word(descriptor_address(index) + 64 + 4 * candidate);
       logic [127:0] aborted_second = {
         5'b0, entry[10:8], entry[23:16], 16'b0, 32'b0, 28'b0, OUTCOME_ABORTED, 32'b0
       };
       logic [127:0] seen_first = u_mem.peek(address);
       logic [127:0] seen_second = u_mem.peek(address + 16);
+      bit decoded = decode_number.exists(key);
+      int unsigned decode = decoded ? decode_number[key] : 0;
       if (!expected_line(address, first) || !expected_line(address + 16, second)) return;
       lines_seen[candidate][0] = seen_first;
       lines_seen[candidate][1] = seen_second;
+      model_second[candidate] = second.data;
       left[candidate] = 1'b0;
+      record_aborted[candidate] = 1'b0;
+      if (!decoded && second.data[35:32] inside {OUTCOME_PASS, 4'd0}) begin
+        fail($sformatf("decodes.txt gives no decode for job %0d record %0d", index, candidate));
+        return;
+      end
+      if (decoded && decode + 1 > decodes) decodes = decode + 1;
       second.mask[DUPLICATE_BIT] = 1'b0;
       second.mask[KEPT_INDEX_LOW+:6] = '0;
       if (expected_form(first, seen_first) && expected_form(second, seen_second)) begin
@@ -1088,20 +1228,34 @@ module tb_top;
         if (seen_second[35:32] == OUTCOME_PASS) passes++;
         if (seen_second[35:32] == OUTCOME_PASS && seen_second[36]) osd_passes++;
         if (seen_second[DUPLICATE_BIT]) duplicates++;
-      end else if (u_mem.peek(address) == '0 && u_mem.peek(address + 16) == aborted_second) begin
+        if (decoded && decided_by_osd[key]) begin
+          tally[decode].osd_kept++;
+          tally[decode].osd_skipped += int'(seen_second[OSD_SKIPPED_BIT]);
+        end else if (decoded) begin
+          tally[decode].list_kept++;
+        end
+      end else if (seen_first == '0 && seen_second == aborted_second) begin
         aborted++;
+        record_aborted[candidate] = 1'b1;
+        if (decoded && decided_by_osd[key]) tally[decode].osd_aborted++;
+        else if (decoded) tally[decode].list_aborted++;
+        else if (!(second.data[35:32] == OUTCOME_UNDERRUN && !all_cces)) begin
+          memory_mismatches++;
+          fail($sformatf(
+               "job %0d record %0d is ABORTED, but its outcome %0d was final before the abort",
+               index,
+               candidate,
+               second.data[35:32]
+               ));
+        end
       end else begin
         memory_mismatches++;
         fail($sformatf(
              "job %0d record %0d is %h %h, neither the model's %h %h nor ABORTED",
              index,
              candidate,
-             u_mem.peek(
-                 address + 16
-             ),
-             u_mem.peek(
-                 address
-             ),
+             seen_second,
+             seen_first,
              second.data,
              first.data
              ));
@@ -1112,26 +1266,69 @@ module tb_top;
       check_duplicate_flag(index, candidate, job.candidates, dup_enable, lines_seen, left);
     end
 
-    if (!expected_line(
-            job.status_address, first
-        ) || !expected_line(
-            job.status_address + 16, second
-        ))
-      return;
-    status_first  = u_mem.peek(job.status_address);
-    status_second = u_mem.peek(job.status_address + 16);
+    // ORDER OF FINAL OUTCOMES
+    first_open_list = decodes;
+    first_open_osd  = decodes;
+    for (int unsigned d = 0; d < decodes; d++) begin
+      decode_tally_t t = tally[d];
+      if ((t.list_kept != 0 && t.list_aborted != 0) || (t.osd_kept != 0 && t.osd_aborted != 0))
+        fail($sformatf("job %0d decode %0d has members both kept and ABORTED", index, d));
+      if (t.osd_kept != 0 && t.list_aborted != 0)
+        fail($sformatf(
+             "job %0d decode %0d has OSD outcomes final before its list outcomes", index, d));
+      if (t.osd_skipped != 0 && t.osd_skipped != t.osd_kept)
+        fail($sformatf("job %0d decode %0d mixes attempted and skipped records", index, d));
+      if (t.list_aborted != 0 && first_open_list == decodes) first_open_list = d;
+      if (t.osd_aborted != 0 && first_open_osd == decodes) first_open_osd = d;
+      if (t.list_kept != 0 || t.osd_kept != 0) last_ended = int'(d);
+      if (t.osd_kept != 0) last_osd_final = int'(d);
+      if (t.osd_kept != 0 && t.osd_skipped == 0) attempts_done++;
+    end
+    if (last_ended > int'(first_open_list)) begin
+      memory_mismatches++;
+      fail($sformatf(
+           "job %0d decode %0d kept its outcomes, but decode %0d before it is ABORTED in list decoding",
+           index,
+           last_ended,
+           first_open_list
+           ));
+    end
+    if (last_osd_final > int'(first_open_osd)) begin
+      memory_mismatches++;
+      fail($sformatf(
+           "job %0d decode %0d kept its OSD outcomes, but decode %0d queued before it is ABORTED",
+           index,
+           last_osd_final,
+           first_open_osd
+           ));
+    end
+    for (int unsigned candidate = 0; candidate < job.candidates && job.header_ok; candidate++) begin
+      int unsigned kept = int'(model_second[candidate][KEPT_INDEX_LOW+:6]);
+      if (!record_aborted[candidate] && model_second[candidate][DUPLICATE_BIT] &&
+          kept < job.candidates && record_aborted[kept]) begin
+        aborted_kept_duplicates++;
+        $display(
+            "job %0d record %0d keeps its PASS while record %0d, kept over it without the abort, is ABORTED",
+            index, candidate, kept);
+      end
+    end
+
+    // STATUS
+    if (!expected_line(job.status_address + 16, second)) return;
+    first = status_line;
     if (status_first[18:16] == COMPLETION_ABORTED) begin
       aborted_jobs++;
+      abandoned = int'(status_first[79:72]) - int'(attempts_done);
       expected_word = first.data[31:0];
       expected_word[18:16] = COMPLETION_ABORTED;
       if (status_first[31:0] !== expected_word || status_first[55:32] !== first.data[55:32] ||
           status_first[63:56] > first.data[63:56] || status_first[71:64] != 8'(passes) ||
-          status_first[79:72] > first.data[79:72] || status_first[87:80] != 8'(osd_passes) ||
+          abandoned < 0 || abandoned > 1 || status_first[87:80] != 8'(osd_passes) ||
           status_first[95:88] != 8'(duplicates) ||
           ((status_second ^ second.data) & second.mask) != '0) begin
         memory_mismatches++;
         fail($sformatf(
-             "job %0d aborted status %h %h, expected %h %h with %0d passes, %0d OSD passes, %0d duplicates, at most %0d CCEs and %0d OSD attempts",
+             "job %0d aborted status %h %h, expected %h %h with %0d passes, %0d OSD passes, %0d duplicates, at most %0d CCEs and %0d or %0d OSD attempts",
              index,
              status_second,
              status_first,
@@ -1141,9 +1338,20 @@ module tb_top;
              osd_passes,
              duplicates,
              first.data[63:56],
-             first.data[79:72]
+             attempts_done,
+             attempts_done + 1
+             ));
+      end else if (abandoned == 1 && (first_open_osd == decodes || first_open_list <= first_open_osd)) begin
+        memory_mismatches++;
+        fail($sformatf(
+             "job %0d counts an abandoned OSD attempt, but no decode was queued for one when the abort came",
+             index
              ));
       end
+      if (abandoned == 1) aborts_in_attempts++;
+      $display(
+          "job %0d aborted: decodes %0d of %0d ended list decoding, %0d OSD attempts reported, %0d abandoned, %0d records ABORTED",
+          index, first_open_list, decodes, attempts_done, abandoned, aborted);
     end else if (must_abort || aborted != 0 || !line_matches(first) || !line_matches(second)) begin
       memory_mismatches++;
       fail($sformatf(
@@ -1157,12 +1365,17 @@ module tb_top;
     end
   endfunction
 
-  // CNT_PASSES is checked against the PASS records in memory.
-  task automatic check_pass_count();
-    logic [31:0] value;
+  // CNT_PASSES, CNT_OSD_ATTEMPTS and CNT_OSD_PASSES are checked against the
+  // PASS records and the status records in memory of the jobs completed since
+  // the last reset.
+  task automatic check_counts();
     int unsigned passes = 0;
-    foreach (job_checker.completed_jobs[i]) begin
+    int unsigned attempts = 0;
+    int unsigned osd_passes = 0;
+    for (int i = jobs_at_reset; i < job_checker.completed_jobs.size(); i++) begin
       job_t job = job_checker.completed_jobs[i];
+      attempts += status_field(job, 72);
+      osd_passes += status_field(job, 80);
       if (!job.header_ok) continue;
       for (int unsigned candidate = 0; candidate < job.candidates; candidate++)
       if (memory_word(
@@ -1170,11 +1383,18 @@ module tb_top;
           ) [3:0] == OUTCOME_PASS)
         passes++;
     end
-    reg_read(REG_CNT_PASSES, value);
+    check_count(REG_CNT_PASSES, "CNT_PASSES", passes, "PASS records are");
+    check_count(REG_CNT_OSD_ATTEMPTS, "CNT_OSD_ATTEMPTS", attempts, "OSD attempts are counted");
+    check_count(REG_CNT_OSD_PASSES, "CNT_OSD_PASSES", osd_passes, "OSD passes are counted");
+  endtask
+
+  task automatic check_count(logic [11:0] offset, string name, int unsigned expected, string what);
+    logic [31:0] value;
+    reg_read(offset, value);
     registers_compared++;
-    if (value != passes) begin
+    if (value != expected) begin
       register_mismatches++;
-      fail($sformatf("CNT_PASSES is %0d, %0d PASS records are in memory", value, passes));
+      fail($sformatf("%s is %0d, %0d %s in memory", name, value, expected, what));
     end
   endtask
 
@@ -1190,13 +1410,44 @@ module tb_top;
     return other_form[item.group] == second;
   endfunction
 
+  // A line of a job that a reset may have cut holds the job's line when the
+  // memory stored a W beat in it, and its contents from before the run
+  // otherwise.
+  int unsigned cut_lines;
+  int unsigned cut_lines_stored;
+
+  function automatic bit cut_line_matches(expect_line_t item, logic [127:0] seen);
+    cut_lines++;
+    if (u_mem.stored_cycle.exists(item.address)) begin
+      cut_lines_stored++;
+      return ((seen ^ item.data) & item.mask) == '0;
+    end
+    return seen === (initial_lines.exists(item.address) ? initial_lines[item.address] : '0);
+  endfunction
+
   task automatic compare_memory();
     if (setup["abortable_jobs"] != 0) mark_rule_lines();
     foreach (expect_lines[i]) begin
       logic [127:0] seen = u_mem.peek(expect_lines[i].address);
       if (rule_lines.exists(expect_lines[i].address)) continue;
       lines_compared++;
-      if (!expected_form(expect_lines[i], seen)) begin
+      if (expect_lines[i].cut) begin
+        if (!cut_line_matches(expect_lines[i], seen)) begin
+          memory_mismatches++;
+          fail($sformatf(
+               "memory %h is %h, expected %s",
+               expect_lines[i].address,
+               seen,
+               u_mem.stored_cycle.exists(
+                   expect_lines[i].address
+               ) ? $sformatf(
+                   "%h under mask %h, because a W beat was stored there",
+                   expect_lines[i].data,
+                   expect_lines[i].mask
+               ) : "its contents from before the run, because no W beat was stored there"
+               ));
+        end
+      end else if (!expected_form(expect_lines[i], seen)) begin
         memory_mismatches++;
         if (memory_mismatches <= MISMATCH_REPORTS)
           fail($sformatf(
@@ -1215,10 +1466,12 @@ module tb_top;
     end
     if (memory_mismatches > MISMATCH_REPORTS)
       $display("%0d more memory lines differ", memory_mismatches - MISMATCH_REPORTS);
+    if (cut_lines != 0)
+      $display("lines of a job cut by a reset: %0d of %0d written", cut_lines_stored, cut_lines);
     for (int unsigned index = 0; index < 32; index++)
       if (setup["abortable_jobs"][index]) check_abortable_job(index);
     if (setup["abortable_jobs"] != 0) begin
-      check_pass_count();
+      check_counts();
       $display("abortable jobs: %0d ended ABORTED, %0d records ABORTED", aborted_jobs,
                aborted_records);
     end
@@ -1273,12 +1526,42 @@ module tb_top;
              $sformatf("irq_checks=%0d resets=%0d dropped=%0d writes_cut=%0d release=%0d/%0d/%0d",
                        irq_checks_done, resets_applied, u_mem.dropped, writes_cut, release_reads,
                        release_beats, release_ready),
-             $sformatf("span=%0d errors=%0d mem_diff=%0d reg_diff=%0d%s",
+             $sformatf("span=%0d errors=%0d mem_diff=%0d reg_diff=%0d%s%s",
                        request_seen ? last_response_cycle - first_request_cycle : 0,
-                       total_errors(), memory_mismatches, register_mismatches, reason));
+                       total_errors(), memory_mismatches, register_mismatches,
+                       $sformatf(" abort_in_attempt=%0d aborted_kept=%0d", aborts_in_attempts,
+                                 aborted_kept_duplicates),
+                       $sformatf(" reset_in_writeback=%0d cut_lines=%0d/%0d%s",
+                                 resets_in_writeback, cut_lines_stored, cut_lines, reason)));
     if (total_errors() != 0) $fatal(1, "%s failed", test_name);
     $finish;
   endtask
+
+  // COVER POINTS OF THE CHECKS
+  // Each is hit in the cycle after its count grows.
+  int unsigned aborts_in_attempts_q;
+  int unsigned aborted_kept_duplicates_q;
+  int unsigned resets_in_writeback_q;
+  int unsigned cut_lines_stored_q;
+
+  always @(posedge clk) begin
+    aborts_in_attempts_q <= aborts_in_attempts;
+    aborted_kept_duplicates_q <= aborted_kept_duplicates;
+    resets_in_writeback_q <= resets_in_writeback;
+    cut_lines_stored_q <= cut_lines_stored;
+  end
+
+  cp_abort_abandons_attempt :
+  cover property (@(posedge clk) aborts_in_attempts != aborts_in_attempts_q);
+
+  cp_abort_kept_duplicate :
+  cover property (@(posedge clk) aborted_kept_duplicates != aborted_kept_duplicates_q);
+
+  cp_reset_cuts_writeback :
+  cover property (@(posedge clk) resets_in_writeback != resets_in_writeback_q);
+
+  cp_reset_leaves_lines :
+  cover property (@(posedge clk) cut_lines_stored != cut_lines_stored_q);
 
   // WATCHDOG
   task automatic watchdog(longint unsigned limit);

@@ -75,6 +75,7 @@ class JobLog:
     outcome: str
     records: list = field(default_factory=list)
     status: object = None
+    decodes: dict = field(default_factory=dict)  # candidate index: (decode number, kind)
 
 
 class _Blocked(Exception):
@@ -116,6 +117,7 @@ class Block:
         self.reads_point = 0
         self.stream_point = None  # beats taken before an abort or reset of a held job
         self.alternatives = {}  # line address: (skipped form, decode group)
+        self.cut_lines = set()  # lines that a reset in write-back may leave unwritten
         self.loose_status = set()
         self.loose_duplicates = set()
         self.osd_groups = 0
@@ -266,6 +268,7 @@ class Block:
                 continue
             self.memory[line] = bytes(data[offset: offset + 16])
             self.written[line] = self.memory[line]
+            self.cut_lines.discard(line)
         return errors
 
     # STREAM
@@ -404,6 +407,7 @@ class Block:
             self.log.append(JobLog(index, desc, "STATUS_ADDR"))
             return
 
+        decodes = {}
         fault = header_fault(desc)
         if fault:
             self._receive_malformed(desc.occasion)
@@ -418,6 +422,7 @@ class Block:
                                 self.setup.get("osd_sure_budget"), self.abort_attempt)
             result_records = result.records
             status = result.status
+            decodes = result.decode_of
             self._note_alternatives(result, result_addr, status_addr)
 
         if self.writes_point is not None:
@@ -451,7 +456,7 @@ class Block:
         if write_error or status_error:
             self._halt(ERROR_WRITE, index)
         outcome = "MALFORMED" if fault else "ABORTED" if self.abort_attempt is not None else "OK"
-        self.log.append(JobLog(index, desc, outcome, result_records, status))
+        self.log.append(JobLog(index, desc, outcome, result_records, status, decodes))
 
     def _note_alternatives(self, result, result_addr, status_addr):
         """Record lines that may take the OSD-skipped form instead, one group per decode."""
@@ -489,7 +494,8 @@ class Block:
             raise ScenarioError(f"head never reaches {head}, stops at {self.head}")
 
     def _cut_in_writeback(self, index, desc, records, status):
-        """Reset point with the job's writes in flight. Whatever it wrote is undefined."""
+        """Reset point with the job's writes in flight. Each of its lines holds either the job's
+        line or its earlier contents, as the testbench saw the writes."""
         result_addr = desc.result_addr & self.addr_mask
         status_addr = desc.status_addr & self.addr_mask
         bursts = len(record_bursts(result_addr, len(records)))
@@ -502,12 +508,24 @@ class Block:
                                 "reset, so a wait_reads must hold the reset inside its read")
         if self.reads_point and not others:
             raise ScenarioError("wait_reads with no further job posted to fetch")
-        for offset in range(0, RECORD_BYTES * len(records), 16):
-            self.written[(result_addr + offset) & self.addr_mask] = None
-        for offset in range(0, RECORD_BYTES, 16):
-            self.written[(status_addr + offset) & self.addr_mask] = None
+        self._write_bytes(result_addr, b"".join(record.to_bytes() for record in records))
+        self._write_bytes(status_addr, status.to_bytes())
+        self._mark_cut(desc, len(records))
         self.log.append(JobLog(index, desc, "CUT_IN_WRITEBACK", records, status))
         raise _ResetPoint()
+
+    def _mark_cut(self, desc, records):
+        result_addr = desc.result_addr & self.addr_mask
+        status_addr = desc.status_addr & self.addr_mask
+        lines = [(result_addr + offset) & self.addr_mask for offset in range(0, RECORD_BYTES * records, 16)]
+        lines += [(status_addr + offset) & self.addr_mask for offset in range(0, RECORD_BYTES, 16)]
+        for line in lines:
+            if line in self.alternatives or status_addr in self.loose_status:
+                raise ScenarioError("a job cut by a reset needs exact records, so a budget of 0 or "
+                                    "one that fits every attempt")
+            if line in self.write_errors:
+                raise ScenarioError("a job cut by a reset with a write error")
+        self.cut_lines.update(lines)
 
     def _held_job(self):
         if not (self.enable and self._posted_jobs() == 1):
@@ -530,6 +548,8 @@ class Block:
         """Abort with the head job held in an OSD attempt, or with every outcome of it final."""
         self._held_job()
         kind, attempt = self.hold
+        if kind == "cut":
+            raise ScenarioError("a cut hold places a reset, not an abort")
         self.hold = None
         self.abort_attempt = attempt if kind == "osd" else 0
         try:
@@ -545,19 +565,32 @@ class Block:
 
     def _reset_held(self):
         """Reset with the head job decoding after its occasion, before its write-back. The job
-        writes nothing, whether it is in list decoding, OSD or duplicate removal."""
+        writes nothing, whether it is in list decoding, OSD or duplicate removal. A cut hold puts
+        the reset anywhere after the occasion, write-back and completion included, so each line of
+        the job may hold the job's line or its earlier contents."""
         self._held_job()
+        kind = self.hold[0]
         self.hold = None
-        self.cut_before_writeback = True
-        try:
-            self._run_job()
-            raise ScenarioError("the held job never reaches its decode")
-        except _ResetPoint:
-            pass
-        except _Blocked:
-            raise ScenarioError("the held job's occasion never ends")
-        finally:
-            self.cut_before_writeback = False
+        if kind == "cut":
+            try:
+                self._run_job()
+            except _Blocked:
+                raise ScenarioError("the held job's occasion never ends")
+            entry = self.log[-1]
+            if entry.status is None or entry.outcome == "MALFORMED":
+                raise ScenarioError("a cut hold needs an accepted job")
+            self._mark_cut(entry.descriptor, len(entry.records))
+        else:
+            self.cut_before_writeback = True
+            try:
+                self._run_job()
+                raise ScenarioError("the held job never reaches its decode")
+            except _ResetPoint:
+                pass
+            except _Blocked:
+                raise ScenarioError("the held job's occasion never ends")
+            finally:
+                self.cut_before_writeback = False
         self._check_held_point()
         self.log.append(JobLog(self.head, None, "RESET"))
         self._reset_state()
@@ -602,6 +635,8 @@ class Block:
                 if self.writes_point is not None:
                     raise ScenarioError("wait_beats between wait_writes and its reset")
                 self.beat_limit = beats_base + args[0]
+            elif name in ("wait_writes", "wait_answers") and self.hold and self.hold[0] == "cut":
+                pass
             elif name == "wait_writes":
                 if self.beat_limit is not None or self.writes_point is not None:
                     raise ScenarioError("a second reset point before the reset")
@@ -621,7 +656,7 @@ class Block:
                     raise ScenarioError("one descriptor read at most is open during write-back")
                 self.reads_point = args[0]
             elif name == "hold":
-                if args[0] not in ("osd", "final"):
+                if args[0] not in ("osd", "final", "cut"):
                     raise ValueError(f"unknown hold {args[0]}")
                 self.hold = (args[0], args[1] if len(args) > 1 else 0)
             elif name == "reset":

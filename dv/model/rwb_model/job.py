@@ -77,6 +77,7 @@ class JobResult:
     loose: bool = False                                # status counts depend on the OSD budget
     loose_duplicates: bool = False                     # and so does the duplicate count
     attempt_cycles: list = field(default_factory=list)  # admission cost of each attempt run
+    decode_of: dict = field(default_factory=dict)      # candidate index: (decode number, kind)
 
 
 def malformed_status(desc, fault, ring_index):
@@ -148,8 +149,9 @@ def decode_job(desc, values, cces_arrived, flags, ring_index, osd_accept=None, s
     rnti_values = list(desc.rnti)
     osd = OsdTally(SURE_OSD_BUDGET if sure_budget is None else sure_budget)
     order = decode_order(desc, groups)
+    decode_of = {}
     aborted = False
-    for first_cce, al_log2, dci_size in order:
+    for number, (first_cce, al_log2, dci_size) in enumerate(order):
         members = groups[(first_cce, al_log2, dci_size)]
         code = build_code(dci_size, al_log2)
         union = 0
@@ -163,6 +165,8 @@ def decode_job(desc, values, cces_arrived, flags, ring_index, osd_accept=None, s
         masks = [desc.candidates[i].rnti_mask for i in members]
         attempted, skipped = osd_records(desc, dci_size, al_log2, channel, masks,
                                          [records[i] for i in members], osd_accept)
+        for k, i in enumerate(members):
+            decode_of[i] = (number, "osd" if skipped is not None and skipped[k] is not None else "list")
         if aborted:
             # Later list decodes may end either side of the abort, which is why every member of
             # them must be one that an attempt would take.
@@ -206,7 +210,7 @@ def decode_job(desc, values, cces_arrived, flags, ring_index, osd_accept=None, s
         status.duplicates = remove_duplicates(records, desc.candidates[: desc.num_cand])
         loose_duplicates = duplicates_of_other_forms(desc, records, osd.alternatives, status.duplicates)
     return JobResult(records, status, len(groups), osd.alternatives, bool(osd.alternatives),
-                     loose_duplicates, osd.cycles)
+                     loose_duplicates, osd.cycles, decode_of)
 
 
 def attempt_cost(desc, n_size, masks, records):

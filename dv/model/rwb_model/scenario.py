@@ -5,7 +5,7 @@ from .channel import Occasion, named_rng
 from .construct import CCE_VALUES, build_code, info_size, rate_matched_size
 from .layout import (DESCRIPTOR_BYTES, OUTCOME_NAMES, RECORD_BYTES, CandidateEntry, Descriptor, Record,
                      Status)
-from .vectors import STATUS_CYCLES_MASK, STATUS_OSD_DUPLICATES_MASK, STATUS_OSD_MASK
+from .vectors import CUT, STATUS_CYCLES_MASK, STATUS_OSD_DUPLICATES_MASK, STATUS_OSD_MASK
 
 RING_BASE = 0x0010_0000
 RESULT_BASE = 0x0200_0000
@@ -163,7 +163,9 @@ class Scenario:
                 mask = STATUS_OSD_MASK
             if addr in model.loose_duplicates:
                 mask = STATUS_OSD_DUPLICATES_MASK
-            if addr in model.alternatives:
+            if addr in model.cut_lines:
+                lines.append((addr, data, mask, CUT))
+            elif addr in model.alternatives:
                 lines.append((addr, data, mask) + model.alternatives[addr])
             else:
                 lines.append((addr, data, mask))
@@ -182,6 +184,17 @@ class Scenario:
                 if record.outcome in (0, 1) and info_size(record.dci_size) <= rate_matched_size(record.al_log2):
                     cycles += 8 * build_code(record.dci_size, record.al_log2).n_size
         return 4 * cycles
+
+    def decodes(self):
+        """(ring index, candidate, decode number, kind) of every decoded candidate of the jobs
+        that an abort may cut, from their last run."""
+        abortable = self.setup.get("abortable_jobs", 0)
+        last = {}
+        for entry in self.model.log:
+            if (abortable >> entry.ring_index) & 1 and entry.status is not None:
+                last[entry.ring_index] = entry
+        return [(index, cand, number, kind) for index, entry in sorted(last.items())
+                for cand, (number, kind) in sorted(entry.decodes.items())]
 
     def summary(self):
         out = [f"# {self.name} seed {self.seed}"]

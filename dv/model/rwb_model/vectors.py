@@ -18,6 +18,8 @@ STATUS_CYCLES_MASK = bytes([0xFF] * 12 + [0] * 4)
 STATUS_OSD_MASK = bytes([0xFF] * 8 + [0] * 3 + [0xFF] + [0] * 4)
 # and the duplicate count, where a decode's form decides whether its record is removed
 STATUS_OSD_DUPLICATES_MASK = bytes([0xFF] * 8 + [0] * 8)
+# marks an expected line that a reset in write-back may leave at its earlier contents
+CUT = "cut"
 COUNT_EVENTS = ("wait_beats", "wait_head", "wait_cycles", "wait_stream", "wait_writes", "wait_answers",
                 "wait_reads", "tail")
 
@@ -79,7 +81,8 @@ def _lines(path):
                 yield text.split()
 
 
-def write_folder(out_dir, setup, memory, beats, events, expect_lines, expect_regs, summary=None):
+def write_folder(out_dir, setup, memory, beats, events, expect_lines, expect_regs, summary=None,
+                 decodes=()):
     os.makedirs(out_dir, exist_ok=True)
     with open(os.path.join(out_dir, "setup.txt"), "w") as handle:
         for key in SETUP_KEYS + [key for key in OPTIONAL_SETUP_KEYS if key in setup]:
@@ -99,12 +102,18 @@ def write_folder(out_dir, setup, memory, beats, events, expect_lines, expect_reg
     with open(os.path.join(out_dir, "expect.hex"), "w") as handle:
         for addr, data, mask, *other in expect_lines:
             text = f"{addr:x} {line_hex(data)} {line_hex(mask)}"
-            if other:
+            if other == [CUT]:
+                text += f" {CUT}"
+            elif other:
                 text += f" {line_hex(other[0])} {other[1]}"
             handle.write(text + "\n")
     with open(os.path.join(out_dir, "expect_regs.txt"), "w") as handle:
         for offset, value, mask in expect_regs:
             handle.write(f"{offset:x} {value:x} {mask:x}\n")
+    if decodes:
+        with open(os.path.join(out_dir, "decodes.txt"), "w") as handle:
+            for index, cand, number, kind in decodes:
+                handle.write(f"{index} {cand} {number} {kind}\n")
     if summary is not None:
         with open(os.path.join(out_dir, "summary.txt"), "w") as handle:
             handle.write(summary)
@@ -135,6 +144,8 @@ def read_folder(in_dir):
         line = (int(fields[0], 16), hex_line(fields[1]), hex_line(fields[2]))
         if len(fields) == 5:
             line += (hex_line(fields[3]), int(fields[4]))
+        elif len(fields) == 4 and fields[3] == CUT:
+            line += (CUT,)
         elif len(fields) != 3:
             raise ValueError(f"bad expect line {' '.join(fields)}")
         expect.append(line)

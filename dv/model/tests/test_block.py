@@ -7,7 +7,7 @@ from rwb_model.layout import (FLAG_OVERRUN, FLAG_SYNC, FLAG_TIMEOUT, FLAG_UNDERR
                               PASS, UNDERRUN, CandidateEntry, Descriptor, Record, Status)
 from rwb_model.scenario import DEFAULT_SETUP, RESULT_BASE, STATUS_BASE, Scenario
 from rwb_model.scenarios import SCENARIOS
-from rwb_model.vectors import read_folder, write_folder
+from rwb_model.vectors import CUT, read_folder, write_folder
 
 RING = 0x10000
 RESULT = 0x20000
@@ -184,7 +184,7 @@ def writeback_run(events, descs=None):
     return run(descs or [cut, fetched], beats, events=events, tail=0)
 
 
-def test_reset_in_writeback_leaves_the_cut_job_undefined():
+def test_reset_in_writeback_marks_the_cut_job_lines():
     _, _, rewrite = writeback_jobs()
     events = [("tail", 1), ("wait_writes", 1), ("tail", 2), ("wait_reads", 1), ("wait_answers", 1),
               ("reset",)] + rewrite + [("tail", 2)]
@@ -193,19 +193,41 @@ def test_reset_in_writeback_leaves_the_cut_job_undefined():
     assert [status_of(block, i).job_tag for i in (2, 3)] == [0x0201, 0x0102]
     assert status_of(block, 2).flags == 0 and status_of(block, 2).cces_arrived == 2
     cut_lines = [RESULT + 16 * i for i in range(4)] + [STATUS, STATUS + 16]
-    assert all(block.written[line] is None and line not in block.memory for line in cut_lines)
+    assert block.cut_lines == set(cut_lines)
+    records = block.log[0].records
+    assert block.memory[RESULT + 32] == records[1].to_bytes()[:16]
+    assert block.memory[STATUS] == block.log[0].status.to_bytes()[:16]
     assert block.written[RESULT + 0x200] is not None and block.written[STATUS + 32] is not None
     assert block.read_reg(0x01C) == 2 and block.read_reg(0x040) == 2 and block.read_reg(0x044) == 2
 
 
-def test_reset_in_writeback_scenario_compares_only_later_jobs():
+def test_reset_in_writeback_scenario_marks_the_cut_job_lines():
     s = Scenario("reset_in_writeback", 1)
     SCENARIOS["reset_in_writeback"](s)
     _, _, _, events, lines, _ = s.build()
-    compared = {addr for addr, _, _ in lines}
-    cut_lines = {RESULT_BASE + 16 * i for i in range(48)} | {STATUS_BASE, STATUS_BASE + 16}
-    assert not compared & cut_lines and len(compared) == 16
+    cut = {line[0] for line in lines if line[3:] == (CUT,)}
+    assert cut == {RESULT_BASE + 16 * i for i in range(48)} | {STATUS_BASE, STATUS_BASE + 16}
+    assert len(lines) - len(cut) == 16
     assert events.index(("wait_answers", 1)) < events.index(("reset",))
+
+
+@pytest.mark.parametrize("events", [
+    [("tail", 1), ("wait_stream", 14), ("hold", "cut"), ("wait_cycles", 300), ("reset",)],
+    [("tail", 1), ("wait_stream", 14), ("hold", "cut"), ("wait_writes", 1), ("wait_answers", 1),
+     ("reset",)],
+])
+def test_cut_hold_marks_every_line_of_the_job(events):
+    block, lines = decode_cut_run(events)
+    assert [entry.outcome for entry in block.log] == ["OK", "RESET", "OK"]
+    assert block.cut_lines == set(lines)
+    assert block.memory[RESULT] == block.log[0].records[0].to_bytes()[:16]
+    assert status_of(block, 2).job_tag == 0x0201 and block.read_reg(0x01C) == 1
+
+
+def test_cut_hold_is_refused_for_an_abort():
+    events = [("tail", 1), ("wait_stream", 14), ("hold", "cut"), ("write_reg", 0x004, 3)]
+    with pytest.raises(ScenarioError):
+        decode_cut_run(events)
 
 
 @pytest.mark.parametrize("events", [
