@@ -1,6 +1,6 @@
 import numpy as np
 
-from .block import REG_CTRL
+from .block import COUNTERS, REG_CTRL
 from .channel import quantize, transmit
 from .construct import CCE_VALUES
 from .encode import encode_dci
@@ -184,6 +184,51 @@ def reset_in_dup(s):
     s.notes.append(f"reset {DUP_HOLD_CYCLES} cycles after job 0's last beat, in its duplicate "
                    "removal, so job 0 writes nothing; a new descriptor in slot 0 runs on the next "
                    "occasion and must flag no duplicate")
+
+
+# KEPT DUPLICATE ABORTED
+# Job 0 decodes an AL8 candidate first, then seven AL16 fillers at N = 512, then the AL16 candidate
+# that is kept over the AL8 one. The fillers hold the two list decodes about seven decodes apart,
+# and the abort falls after the last beat at a delay drawn across that stretch, so the AL8 record
+# is final and its kept partner is ABORTED in most seeds. Where the abort lands is reported by the
+# testbench, and the records are checked by the abort rules in every case.
+KEPT_DUPLICATE_DELAYS = (1500, 4500)
+
+
+@scenario
+def abort_kept_duplicate(s):
+    rntis = rnti_list(s, 2)
+    fillers = [(16 * k, 4, 100, 0x01) for k in range(1, 8)]
+    entries = [(0, 3, 40, 0x01)] + fillers + [(0, 4, 40, 0x01)]
+    desc = s.descriptor(128, entries, rntis, dup_enable=1)
+    for attempt in range(200):
+        occasion = s.occasion(128, 2.0, "job0", attempt)
+        payload = s.rng("payload", "job0", attempt).integers(0, 2, 40).astype(np.uint8)
+        occasion.place_dci(0, 4, payload, rntis[0], -2.0)
+        records = dup_members(s, desc, occasion.values, [0, len(entries) - 1])
+        if (all(r.outcome == PASS and np.array_equal(r.payload, payload) for r in records)
+                and records[1].confidence > records[0].confidence):
+            break
+    else:
+        raise RuntimeError("job0: no draw where the AL16 record is kept over the AL8 one")
+    s.sent.setdefault(desc.job_tag, []).append((0, 4, 40, rntis[0], payload))
+    for k, (first, level, size, mask) in enumerate(fillers):
+        if k % 2 == 0:
+            s.send_dci(occasion, desc.job_tag, first, level, size, rntis[0])
+    s.place(desc)
+    beats = len(s.add_occasion(occasion, "job0"))
+    s.place(dup_next_job(s, rntis, payload))
+
+    delay = int(s.rng("delay").integers(*KEPT_DUPLICATE_DELAYS))
+    s.setup["tail"] = 1
+    s.setup["abortable_jobs"] = 1
+    s.events += [("wait_stream", beats), ("wait_cycles", delay), ("write_reg", REG_CTRL, CTRL_ABORT_ENABLE),
+                 ("wait_head", 1), ("tail", 2)]
+    s.model_setup = {"tail": 2}
+    s.model_events = []
+    s.register_masks[COUNTERS["passes"]] = 0
+    s.notes.append(f"abort {delay} cycles after job 0's last beat, between the list decodes of the "
+                   "AL8 record and of the AL16 record kept over it; job 1 sends the DCI again at AL8")
 
 
 # LIST PASS AGAINST OSD PASS

@@ -14,8 +14,11 @@ BUDGET_KINDS = ("zero", "tight", "partial", "open")
 # every attempt costs at least 928 cycles with the reserve, so a tight budget refuses many for sure
 TIGHT_BUDGET = 4000
 PARTIAL_BUDGET = 30000
-# a cut job whose attempts take fewer cycles gives too narrow a window to aim at
+# a cut job whose attempts take fewer cycles would leave few events in its OSD attempts
 CUT_OSD_CYCLES = 12000
+# the event may fall this far past the admission cost of the attempts, in duplicate removal,
+# write-back or after the job
+CUT_LATE_CYCLES = 2500
 # the AL8 half of an AL16 codeword at this Es/N0 still passes in most draws
 DUPLICATE_SNR_DB = -1.0
 
@@ -169,9 +172,9 @@ def cut_job(s, name, number):
 
 
 def cut_delay(s, result):
-    """Cycles after the cut job's last beat, inside the run of its attempts."""
-    total = sum(result.attempt_cycles)
-    return int(s.rng("delay").integers(1500 + total // 20, 3 * total // 5))
+    """Cycles after the cut job's last beat, anywhere from its list decoding to past its end.
+    The testbench reports where the event fell."""
+    return int(s.rng("delay").integers(0, sum(result.attempt_cycles) + CUT_LATE_CYCLES))
 
 
 # TRAFFIC
@@ -245,14 +248,22 @@ def traffic_abort(s):
     for counter in ("passes", "osd_attempts", "osd_passes"):
         s.register_masks[COUNTERS[counter]] = 0
     s.notes.append(f"abort {delay} cycles after the last beat of job {before}, whose "
-                   f"{len(result.attempt_cycles)} OSD attempts take {sum(result.attempt_cycles)} "
+                   f"{len(result.attempt_cycles)} OSD attempts cost {sum(result.attempt_cycles)} "
                    f"cycles by the admission rule; {after} jobs follow")
 
 
-@scenario
-def traffic_reset(s):
+def reset_plan(s):
+    """The cut job and the jobs after it, and where the reset falls: a delay after the last beat,
+    or a write of the first record burst."""
     rng, before, after, number, lengths, result = jobs_to_cut(s)
     delay = cut_delay(s, result)
+    writeback = s.rng("place").random() < 1 / 3
+    if writeback:
+        # the first record burst's address taken, or its data in and only its response awaited
+        place = [("wait_writes", 1)] + ([("wait_answers", 1)] if s.rng("answer").random() < 0.5 else [])
+        delay = sum(result.attempt_cycles) + CUT_LATE_CYCLES
+    else:
+        place = [("wait_cycles", delay)]
 
     # after the reset the ring starts again at slot 0, with new descriptors written by the testbench
     rewrite = []
@@ -268,13 +279,39 @@ def traffic_reset(s):
 
     s.setup["tail"] = 0
     s.events += [("tail", before), ("wait_head", before), ("tail", before + 1),
-                 ("wait_stream", sum(lengths)), ("wait_cycles", delay)]
-    s.model_events = s.events + [("hold", "osd")]
-    s.events.append(("reset",))
-    s.model_events.append(("reset",))
+                 ("wait_stream", sum(lengths))]
+    where = (" and ".join(f"{name} {count}" for name, count in place) if writeback
+             else f"{delay} cycles")
+    return before, after, result, place, rewrite, where
+
+
+@scenario
+def traffic_reset(s):
+    before, after, result, place, rewrite, where = reset_plan(s)
+    s.model_events = s.events + [("hold", "cut")] + place + [("reset",)]
+    s.events += place + [("reset",)]
     s.events += rewrite + [("tail", after)]
     s.model_events += rewrite + [("tail", after)]
-    s.notes.append(f"reset {delay} cycles after the last beat of job {before}, whose "
-                   f"{len(result.attempt_cycles)} OSD attempts take {sum(result.attempt_cycles)} "
-                   f"cycles by the admission rule, so it writes nothing; {after} new jobs follow "
-                   f"from slot 0")
+    s.notes.append(f"reset after {where} from the last beat of job {before}, whose "
+                   f"{len(result.attempt_cycles)} OSD attempts cost {sum(result.attempt_cycles)} "
+                   f"cycles by the admission rule; each of its lines holds its record where the "
+                   f"memory stored a W beat before the reset; {after} new jobs follow from slot 0")
+
+
+@scenario
+def traffic_reset_probe(s):
+    """traffic_reset of the same seed with an abort in place of the reset and nothing after it.
+    Up to the event both runs see the same cycles, so the probe's status record tells whether the
+    reset met an OSD attempt."""
+    name, s.name = s.name, "traffic_reset"
+    before, _, result, place, _, where = reset_plan(s)
+    s.name = name
+    s.events += place + [("write_reg", REG_CTRL, 3), ("wait_head", before + 1)]
+    s.setup["abortable_jobs"] = 1 << before
+    s.model_setup = {"tail": before + 1}
+    s.model_events = []
+    for counter in ("passes", "osd_attempts", "osd_passes"):
+        s.register_masks[COUNTERS[counter]] = 0
+    s.notes.append(f"abort after {where} from the last beat of job {before}, where traffic_reset of "
+                   f"this seed resets; its {len(result.attempt_cycles)} OSD attempts cost "
+                   f"{sum(result.attempt_cycles)} cycles by the admission rule")

@@ -135,3 +135,40 @@ def test_flag_that_depends_on_another_decode_is_refused():
     alternatives = {0: (Record(outcome=FAIL, osd_skipped=1), 1), 1: (Record(outcome=FAIL, osd_skipped=1), 2)}
     with pytest.raises(ScenarioError):
         duplicates_of_other_forms(desc, records, alternatives, removed)
+
+
+# ORDER OF FINAL OUTCOMES
+def test_decodes_are_numbered_in_order_with_their_osd_members():
+    desc = osd_job([(4, 1, 60, 0x01), (0, 2, 40, 0x0F), (0, 2, 40, 0x30), (6, 1, 24, 0x01)])
+    result = decode_job(desc, noise(4), 8, 0, 0, uniform_accept(1664, 128))
+    numbers = {i: number for i, (number, _) in result.decode_of.items()}
+    assert numbers == {0: 0, 1: 1, 2: 1, 3: 2}
+    kinds = {i: kind for i, (_, kind) in result.decode_of.items()}
+    assert kinds[0] == "list"
+    for i in (1, 2, 3):
+        assert kinds[i] == ("osd" if result.records[i].outcome != PASS or result.records[i].osd
+                            else "list")
+
+
+def test_abortable_runs_write_the_decodes():
+    s = Scenario("traffic_abort", 1)
+    SCENARIOS["traffic_abort"](s)
+    s.build()
+    index = s.setup["abortable_jobs"].bit_length() - 1
+    decodes = s.decodes()
+    cut = next(entry for entry in reversed(s.model.log) if entry.ring_index == index)
+    assert {cand for i, cand, _, _ in decodes if i == index} == set(range(len(cut.records)))
+    assert {kind for *_, kind in decodes} == {"list", "osd"}
+
+
+def test_reset_probe_shares_the_run_up_to_the_event():
+    runs = {}
+    for name in ("traffic_reset", "traffic_reset_probe"):
+        s = Scenario(name, 2)
+        SCENARIOS[name](s)
+        setup, memory, beats, events, _, _ = s.build()
+        runs[name] = (memory, beats, events)
+    reset, probe = runs["traffic_reset"], runs["traffic_reset_probe"]
+    assert reset[0] == probe[0] and reset[1] == probe[1]
+    point = reset[2].index(("reset",))
+    assert reset[2][:point] == probe[2][:point] and probe[2][point][0] == "write_reg"
