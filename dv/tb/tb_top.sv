@@ -336,6 +336,7 @@ module tb_top;
   step_t steps[$];
   expect_line_t expect_lines[$];
   expect_register_t expect_registers[$];
+  int expect_index[longint unsigned];
   logic [127:0] initial_lines[longint unsigned];
   int decode_number[int unsigned];  // decode of candidate c of ring index i at key 64i + c
   bit decided_by_osd[int unsigned];
@@ -1046,7 +1047,6 @@ module tb_top;
   // Jobs listed in abortable_jobs are checked by rule, because which of
   // their candidates end ABORTED depends on timing. The model's lines for
   // them describe the run without the abort.
-  int expect_index[longint unsigned];
   bit rule_lines[longint unsigned];
   int unsigned aborted_records;
   int unsigned aborted_jobs;
@@ -1079,7 +1079,6 @@ module tb_top;
   endfunction
 
   function automatic void mark_rule_lines();
-    foreach (expect_lines[i]) expect_index[expect_lines[i].address] = i;
     for (int unsigned index = 0; index < 32; index++) begin
       job_t job;
       if (!setup["abortable_jobs"][index]) continue;
