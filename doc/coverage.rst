@@ -82,8 +82,8 @@ stand-ins for the memory macros, so ``dv/coverage/coverage.vlt`` turns their
 instrumentation off. Code in a generate branch that no bench elaborates has no
 points and is not counted.
 
-The cover points are the ``cp_*`` labels of ``dv/tb/tb_cover.sv``, listed in
-the test plan. Verilator counts a cover property as a user point whatever
+The cover points are the ``cp_*`` labels of ``dv/tb/tb_cover.sv`` and
+``dv/tb/tb_top.sv``, listed in the test plan. Verilator counts a cover property as a user point whatever
 ``coverage.vlt`` says, and a label's count is the sum over all runs. The
 unlabelled cover properties of the bound checkers are not reported.
 

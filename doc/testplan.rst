@@ -73,7 +73,12 @@ Model self-tests
   in list decoding, OSD or duplicate removal writes nothing. Runs are
   refused where the held job is not the only one posted, where its occasion
   does not end at the ``wait_stream`` beat, or where a reset after the
-  occasion has no hold;
+  occasion has no hold. A cut hold, and a reset in write-back placed by the
+  bus, mark every record and status line of the job as a line that may keep
+  its earlier contents;
+- the decodes of an abortable job numbered in the order they run, with the
+  members that OSD decides, and the reset probe's vectors equal to those of
+  its reset run up to the event;
 - duplicate removal applied to both forms of a budget-dependent record, an
   OSD form in a pair taking its own flag, and a scenario refused where one
   decode's form would change another decode's flag.
@@ -203,8 +208,10 @@ Top-level scenarios
    * - ``reset_in_writeback``
      - a reset while job 0 writes its records under heavy B and W
        backpressure, with three writes open, one of them waiting only for
-       B, and a descriptor read in flight. The next jobs must complete
-       exactly, and no response from before the reset may be taken (R5)
+       B, and a descriptor read in flight. Each line of job 0 must hold its
+       record where the memory stored a W beat and the fill elsewhere, the
+       next jobs must complete exactly, and no response from before the
+       reset may be taken (R5)
    * - ``all_zero_cce``
      - an all-zero CCE inside a candidate and as a whole AL1 candidate (R1,
        R13). The generator requires both DCIs to pass and the all-zero
@@ -324,14 +331,33 @@ Top-level scenarios
        AL16 that its AL8 candidate on the same first CCE also decodes
    * - ``traffic_abort``
      - up to two random jobs, then a job of eight RNTIs and short DCIs with an
-       open budget, aborted at a random cycle aimed inside its OSD attempts,
-       then one or two jobs compared exactly (seeds 1 and 2). The aborted
-       job and the jobs after it each hold a DCI at AL8 and AL16, and the
-       aborted one is checked by the abort rules
+       open budget, aborted at a random delay after its last beat, from 0 to
+       2,500 cycles past the admission cost of its attempts, then one or two
+       jobs compared exactly. The aborted job and the jobs after it each hold
+       a DCI at AL8 and AL16, and the aborted one is checked by the abort
+       rules. Seeds 1 and 2 and seed 5, whose abort meets both list decoding
+       and an OSD attempt
    * - ``traffic_reset``
-     - as ``traffic_abort`` with a reset in place of the abort. The model
-       holds the cut job in its OSD attempts, so none of its lines may be
-       written, and one or two new jobs then run from slot 0 (seeds 1 and 2)
+     - as ``traffic_abort`` with a reset in place of the abort, then one or
+       two new jobs from slot 0. On a third of the seeds the reset is placed
+       by the bus instead: once the first record burst's address is taken,
+       and on half of those once its data is in. Every line of the cut job
+       must hold its record where the memory stored a W beat and its fill
+       elsewhere. Seed 1 resets after the job completed, seed 2 in an OSD
+       attempt (see ``traffic_reset_probe``), seed 3 with the first record
+       burst stored and seed 6 with only its address taken
+   * - ``traffic_reset_probe``
+     - ``traffic_reset`` of the same seed with an abort in place of the reset
+       and no job after it. The vectors and stalls are the same up to the
+       event, so the abort falls within a few cycles of the reset, and its
+       status record shows whether the reset met an OSD attempt. On seed 2
+       the attempt in flight is abandoned
+   * - ``abort_kept_duplicate``
+     - a DCI found at AL8 and AL16, with the AL16 record kept, and seven
+       AL16 decodes at N = 512 between the two in decode order. The abort
+       falls 1,500 to 4,500 cycles after the last beat, so the AL8 record is
+       final and the AL16 record ABORTED, and the AL8 record must then lose
+       its duplicate flag. The next job sends the DCI again at AL8
    * - ``abort_idle``
      - abort with no job held, while enabled and while disabled with a
        descriptor posted, each followed by stray beats (one with ``tlast``)
@@ -381,7 +407,9 @@ The rows of the top-level table are also written as SVA cover points in
 and the links between its units. Both simulators compile them, and
 ``make coverage`` counts their hits in Verilator (``doc/coverage.rst``).
 A reset cover point is hit when ``rst_n`` falls while the event is in
-flight.
+flight. The last four points of the table sit in ``dv/tb/tb_top.sv`` and
+count what the testbench's own checks found at the ports, so they show that
+a case was checked, where the others show that the design saw it.
 
 .. list-table::
    :header-rows: 1
@@ -438,6 +466,18 @@ flight.
    * - ``cp_abort_during_osd``, ``cp_reset_during_osd``
      - an abort arrives, or a reset falls, while an OSD attempt is in
        flight
+   * - ``cp_abort_abandons_attempt``
+     - the testbench finds an aborted job whose status counts one OSD
+       attempt more than its records show reported
+   * - ``cp_abort_kept_duplicate``
+     - the testbench finds a PASS record whose kept partner without the
+       abort ended ABORTED
+   * - ``cp_reset_cuts_writeback``
+     - a reset falls after the address of the held job's first record burst
+       was taken and before its status response, as the bus log shows
+   * - ``cp_reset_leaves_lines``
+     - a line of a job cut by a reset holds a W beat that the memory stored
+       before the reset
    * - ``cp_dup_removed``
      - a duplicate is marked in the result buffer
    * - ``cp_dup_disabled_job``

@@ -86,7 +86,17 @@ a key says otherwise, and ``#`` starts a comment.
    decode's form. The status record's passes, OSD attempts and OSD passes of
    such a job are masked out, and so are ``CNT_PASSES``,
    ``CNT_OSD_ATTEMPTS`` and ``CNT_OSD_PASSES``. Its duplicates removed are
-   masked too where the form decides whether a record is removed.
+   masked too where the form decides whether a record is removed. A line of
+   a job that a reset may cut in write-back carries the word ``cut`` as its
+   fourth field. It must equal DATA under MASK where the memory model
+   stored a W beat in it, and its value in ``memory.hex`` everywhere else.
+
+``decodes.txt``
+   Written when ``abortable_jobs`` is set: ``INDEX CANDIDATE DECODE KIND``
+   for every decoded candidate of those jobs, with the ring index, the
+   decode's place in the order decodes run, and ``osd`` for a member that
+   OSD decides (failed with a mask that meets ``osd_rnti_mask`` in an
+   eligible decode) or ``list`` for the others.
 
 ``expect_regs.txt``
    ``OFFSET VALUE MASK`` per line, read and compared at the end of the run.
@@ -101,25 +111,48 @@ Aborted jobs
 Which candidates of an aborted job end ABORTED depends on timing, so the
 model cannot write their records. An abort test instead describes the run
 without the aborts, and the testbench checks the jobs in
-``abortable_jobs`` by rule. Each record of such a job must either equal the
-model's record, in either form where the budget decides, or be ABORTED, with
-words 0 to 6 zero apart from the outcome (4) and word 7 holding only
-``dci_size`` and ``al_log2`` from the descriptor. The status record must
-either equal the model's, with no ABORTED record in the job, or have
-completion ABORTED. An ABORTED status keeps the model's tag, flags, check
-code, check index and ``num_cand``, counts exactly the PASS records, the OSD
-passes and the duplicates that were written, shows at most the model's OSD
-attempts, and may show fewer CCEs arrived than the model. ABORTED records
-take no part in duplicate removal, so a kept record that ends ABORTED
-clears its partner's flag. The testbench therefore compares the
+``abortable_jobs`` by the interface specification's rules. Each record of
+such a job must either equal the model's record, in either form where the
+budget decides, or be ABORTED, with words 0 to 6 zero apart from the
+outcome (4) and word 7 holding only ``dci_size`` and ``al_log2`` from the
+descriptor. An outcome that was final when the abort took effect must be
+kept, and the testbench holds the records to the order in which outcomes
+become final:
+
+- INVALID is never ABORTED, and UNDERRUN only where the status shows fewer
+  CCEs arrived than the model, because the abort ended the occasion.
+- The list members of one decode are all kept or all ABORTED, and so are its
+  members that OSD decides. These are never kept while the list members are
+  ABORTED, and kept members that OSD decides all take one form.
+- A decode whose records show it ended its list decoding (any member kept)
+  has no decode before it with an ABORTED list member.
+- A decode whose OSD members are kept has no eligible decode before it with
+  ABORTED OSD members.
+
+The status record must either equal the model's, with no ABORTED record in
+the job, or have completion ABORTED. An ABORTED status keeps the model's tag,
+flags, check code, check index and ``num_cand``, counts exactly the PASS
+records, the OSD passes and the duplicates that were written, and may show
+fewer CCEs arrived than the model. Its OSD attempts are the kept decodes in
+the attempted form plus at most one abandoned attempt, and an abandoned one
+needs a first eligible decode with ABORTED OSD members and no ABORTED list
+member at or before it. The testbench reports each aborted job with the
+decodes that ended, the attempts reported and abandoned, and counts an
+abandoned attempt in ``cp_abort_abandons_attempt``.
+
+ABORTED records take no part in duplicate removal, so a kept record that
+ends ABORTED clears its partner's flag. The testbench therefore compares the
 ``duplicate`` flag and kept index of such a job's records with the
 duplicate removal that it redoes over the PASS records left, and every
-other field with the model. ``CNT_PASSES`` is masked in
-``expect_regs.txt`` for these tests, and the testbench compares it with the
-PASS records found in memory. An abort that can meet an OSD attempt also
-masks ``CNT_OSD_ATTEMPTS`` and ``CNT_OSD_PASSES``. Every other
-job is compared line by line as usual, so a job that follows an abort shows
-whether the stream was dropped up to the next ``tuser`` beat.
+other field with the model. It reports a PASS record whose partner, kept
+over it without the abort, ended ABORTED, and counts it in
+``cp_abort_kept_duplicate``. ``CNT_PASSES`` is masked in ``expect_regs.txt``
+for these tests, and so are ``CNT_OSD_ATTEMPTS`` and ``CNT_OSD_PASSES``
+where an abort can meet an OSD attempt. The testbench compares all three
+with the PASS records and the status records found in memory for the jobs
+completed since the last reset. Every other job is compared line by line as
+usual, so a job that follows an abort shows whether the stream was dropped
+up to the next ``tuser`` beat.
 
 A scenario may instead hold a job at a known point of its decode, and then
 the model writes its exact records. The testbench places the abort or reset
@@ -131,8 +164,9 @@ own must consist of failed members that OSD would take, because such a
 member is ABORTED whether its list decode or its place in the OSD queue
 meets the abort. An abort there gives the records of the interface
 specification's abort rules, and a reset leaves every line of the job at its
-fill. A reset needs no attempt number, so a random traffic test may hold its
-job anywhere in the run of its OSD attempts. The model checks that the job is
+fill. A cut hold places a reset anywhere after the occasion, in write-back
+and past the job's end included. The model then writes the job's records as
+without the reset and marks its lines ``cut``. The model checks that the job is
 the only one posted and that its occasion ends exactly at the ``wait_stream``
 beat. The next occasion may be sent before the event, since its beats wait
 while ``tready`` is low with no bound job waiting. The scenario says how the
@@ -144,12 +178,24 @@ scenario keeps every ``gap`` inside an occasion either below half of
 completing, and posts a tail only after the errors and memory writes that the
 fetch must see. The exceptions are the held jobs above and a reset during
 write-back, which is placed by ``wait_writes`` and ``wait_answers`` on the
-first job to write its records. That job's record and status lines are left
-out of ``expect.hex``, and every later job is compared in full. At each
-``reset`` step the testbench prints the writes and reads open in the memory
-model and fails the test when fewer are open than the preceding wait steps
-asked for, so a reset that misses its window cannot pass. The model refuses to write a folder that breaks these
-rules.
+first job to write its records. That job's record and status lines are
+marked ``cut``, and every later job is compared in full. At each ``reset``
+step the testbench prints the writes and reads open in the memory model and
+where the reset fell in the job at the head (none held, held before its
+write-back, or in write-back with the record lines issued), and fails the
+test when fewer are open than the preceding wait steps asked for, so a reset
+that misses its window cannot pass. A reset after a record or status
+address of the held job was taken counts in ``cp_reset_cuts_writeback``,
+and a ``cut`` line that holds a stored beat in ``cp_reset_leaves_lines``.
+The model refuses to write a folder that breaks these rules.
+
+No port shows a running OSD attempt, and a reset clears the job and the
+counters, so a reset run cannot tell by itself whether it met an attempt.
+``traffic_reset_probe`` repeats a ``traffic_reset`` seed with an abort at the
+same step, and the testbench prints the cycle of each event. Both runs
+take the same steps and stalls up to the event, so the abort's status
+record tells what the reset met, within the few cycles that the ``CTRL``
+write takes.
 
 A run ends when ``RING_HEAD`` equals the expected head in
 ``expect_regs.txt`` and ``STATUS.IDLE`` is set, or when the watchdog

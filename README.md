@@ -135,7 +135,7 @@ pytest, at the versions that `.ci/run` installs.
 | Layout at 2,353 ps, WC and BC, unit by unit (below) | routed, no DRC violation, setup and hold slack 0 ps or more | all 14 units meet it, at worst +168.8 ps setup (WC, `rwb_osd_queue`) and +12.5 ps hold (BC, `rwb_osd_table_store`) | `make pnr` |
 | Routed netlists against their RTL | all proved | 14 of 14 proved | `make equiv` |
 | Synthesized top, `smoke` from X, control outputs after the reset | passes, all known | passes, none unknown | `make gate` |
-| Top-level tests against the model | all pass | 84 of 84 in the simulator, and the 9 of them that also run in Verilator pass there | `make test-top` |
+| Top-level tests against the model | all pass | 89 of 89 in the simulator, and the 11 of them that also run in Verilator pass there | `make test-top` |
 | Line and branch coverage of `rtl/`, 84 top-level tests and ten unit benches | 90% each | 98.7% of lines, 97.9% of branches | `make coverage` |
 | Test plan cover points | each hit, or listed as a known miss | 40 of 40 hit | `make coverage` |
 | Formal proofs (9 units, 10 proofs and their cover runs, the list proof bounded at 18 cycles) | all pass | all pass | `make formal` |
@@ -232,15 +232,15 @@ its walk and interleaver parts.
   confidence, as every list pass does against an OSD pass unless its
   confidence is 0, so no test tells the list-before-OSD rule from the
   confidence rule.
-- Whether an abort or a reset of the random traffic tests meets a running
-  OSD attempt is aimed by the admission rule's cycle counts, not checked by
-  the test itself. A reset that comes once write-back has begun fails the
-  test, because the model expects none of the job's lines written. An abort that misses does
-  not, because the testbench checks the aborted job by rule and accepts an
-  ABORTED record for any candidate, not only for those whose outcome was
-  still open at the abort. The aim keeps the abort clear of list decoding,
-  so the case of a kept duplicate that ends ABORTED is checked by rule but
-  has not been seen.
+- No port shows a running OSD attempt, and a reset clears the job and the
+  counters, so a traffic reset run cannot tell by itself whether it met an
+  attempt. `traffic_reset_probe` repeats a reset seed with an abort at the
+  same step, and its status record shows that seed 2 meets one, but the two
+  runs are paired only by their seed and the abort takes effect a few cycles
+  after the reset would have. `CNT_OSD_ATTEMPTS` counts attempts started, but
+  the interface specification does not say when a counter moves, and in the
+  traffic reset runs it had not moved thousands of cycles into a job's
+  attempts, so it cannot place a reset either.
 - The noise-only and all-zero false-alarm counts no longer tell a
   selection key that ranks dead paths last (design review R13) from the
   specified one, because with fast nodes both give no false pass. The decode
