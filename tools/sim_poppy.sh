@@ -2,7 +2,8 @@
 set -euo pipefail
 
 usage() {
-  echo "usage: $0 --compile FILELIST TOP | $0 FILELIST TOP JOBLIST OUTDIR [JOBS]" >&2
+  echo "usage: $0 --compile FILELIST TOP | $0 --prebuild FILELIST TOP OUTDIR [JOBS] |" \
+    "$0 FILELIST TOP JOBLIST OUTDIR [JOBS]" >&2
   exit 2
 }
 
@@ -12,6 +13,12 @@ if [ "${1:-}" = --compile ]; then
   [ $# -eq 3 ] || usage
   # shellcheck disable=SC2086
   exec poppy sim --timescale 1ns/1ps --lint-only ${SIM_OPTIONS:-} -f "$2" --top "$3"
+fi
+
+# The batch compiles for itself, so there is nothing to build ahead.
+if [ "${1:-}" = --prebuild ]; then
+  [ $# -eq 4 ] || [ $# -eq 5 ] || usage
+  exit 0
 fi
 
 [ $# -ge 4 ] || usage

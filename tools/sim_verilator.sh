@@ -2,7 +2,8 @@
 set -euo pipefail
 
 usage() {
-  echo "usage: $0 --compile FILELIST TOP OBJDIR | $0 FILELIST TOP JOBLIST OUTDIR [JOBS]" >&2
+  echo "usage: $0 --compile FILELIST TOP OBJDIR | $0 --prebuild FILELIST TOP OUTDIR [JOBS] |" \
+    "$0 FILELIST TOP JOBLIST OUTDIR [JOBS]" >&2
   exit 2
 }
 
@@ -23,6 +24,15 @@ build() {
 if [ "${1:-}" = --compile ]; then
   [ $# -eq 4 ] || usage
   build "$2" "$3" "$4" "$(nproc)"
+  exit
+fi
+
+# A build ahead of the runs, with the same arguments, which the run's own build then finds
+# up to date. The run builds again after a failure here and reports it.
+if [ "${1:-}" = --prebuild ]; then
+  [ $# -eq 4 ] || [ $# -eq 5 ] || usage
+  mkdir -p "$4"
+  build "$2" "$3" "$4/obj" "${5:-$(nproc)}" > "$4/prebuild.log" 2>&1
   exit
 fi
 
