@@ -76,6 +76,18 @@ while read -r scenario seed flags; do
 done < "$TEST_LIST"
 [ "${#names[@]}" -gt 0 ] || fail_setup "$TEST_LIST holds no test"
 
+# EARLY BUILDS
+# A build needs no vectors, so it starts beside their generation. A wrapper whose batch
+# compiles for itself builds nothing here. A failure here is not judged, because the run
+# builds again and reports it.
+"$SIMULATOR" --prebuild "$FILE_LIST" "$TOP" "$OUT/sim" "$JOBS" &
+first_build=$!
+second_build=
+if [ -s "$OUT/jobs_second.txt" ]; then
+  "$SECOND_SIMULATOR" --prebuild "$FILE_LIST" "$TOP" "$OUT/verilator" "$JOBS" &
+  second_build=$!
+fi
+
 # VECTORS
 generate() {
   rm -rf "$3"
@@ -85,11 +97,36 @@ generate() {
 export -f generate
 xargs -P "$JOBS" -L 1 bash -c 'generate "$0" "$@"' < "$OUT/generate.txt"
 
+# LONGEST FIRST
+# Runs from a random start state take about twice as long, and otherwise a run's length
+# follows the size of its vector folder. The longest start first, so that the batch does
+# not end on a few long runs. Verdicts are reported in the list's order.
+longest_first() {
+  local name seed init rest size
+  while read -r name seed init rest; do
+    size=$(du -sk "$OUT/$name" 2> /dev/null | cut -f1) || size=0
+    echo "$([ "$init" = - ] && echo 0 || echo 1) ${size:-0} $name $seed $init $rest"
+  done < "$1" | sort -s -k1,1nr -k2,2nr | cut -d' ' -f3- > "$1.sorted"
+  mv "$1.sorted" "$1"
+}
+longest_first "$OUT/jobs.txt"
+longest_first "$OUT/jobs_second.txt"
+
 # SIMULATION
-"$SIMULATOR" "$FILE_LIST" "$TOP" "$OUT/jobs.txt" "$OUT/sim" "$JOBS"
-if [ -s "$OUT/jobs_second.txt" ]; then
-  "$SECOND_SIMULATOR" "$FILE_LIST" "$TOP" "$OUT/jobs_second.txt" "$OUT/verilator" "$JOBS"
+# The second simulator runs beside the first one's batch.
+first_rc=0
+second_rc=0
+wait "$first_build" || true
+"$SIMULATOR" "$FILE_LIST" "$TOP" "$OUT/jobs.txt" "$OUT/sim" "$JOBS" &
+first_pid=$!
+if [ -n "$second_build" ]; then
+  wait "$second_build" || true
+  "$SECOND_SIMULATOR" "$FILE_LIST" "$TOP" "$OUT/jobs_second.txt" "$OUT/verilator" "$JOBS" ||
+    second_rc=$?
 fi
+wait "$first_pid" || first_rc=$?
+[ "$first_rc" -eq 0 ] || exit "$first_rc"
+[ "$second_rc" -eq 0 ] || exit "$second_rc"
 
 # RESULTS
 # Each run must print exactly one result line and agree with its exit code.
