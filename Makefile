@@ -8,6 +8,7 @@ BUILD ?= build
 SEED ?= 1
 PYTHON ?= python3
 SIM_TIMEOUT ?= 900
+JOBS ?= $(shell nproc)
 
 RTL_LIST := rtl/$(TOP).f
 ASSERT_LIST := rtl/rwb_pdcch_assert.f
@@ -45,23 +46,26 @@ include dv/mutants/mutants.mk
 require = for tool in $(1); do command -v $$tool >/dev/null || \
 	{ echo "error: $$tool is not on PATH" >&2; exit 1; }; done
 
-.PHONY: all lint lint-verilator lint-slang elab test test-model test-units test-top perf accuracy \
-	osd-targets osd-targets-48 osd-other-rnti coverage formal pnr equiv gate $(addprefix unit-,$(UNITS))
+.PHONY: all lint lint-verilator lint-verilator-design lint-verilator-checkers lint-slang elab test \
+	test-model test-units test-top perf accuracy osd-targets osd-targets-48 osd-other-rnti coverage \
+	formal pnr equiv gate $(addprefix unit-,$(UNITS))
 
 all: lint test elab
 
 # LINT
-lint: lint-verilator lint-slang
+# The three reads are independent and each runs on one core, so they run at once.
+lint:
+	@$(MAKE) -j$(JOBS) --output-sync=target lint-verilator lint-slang
 
-lint-verilator:
+lint-verilator: lint-verilator-design lint-verilator-checkers
+
+lint-verilator-design lint-verilator-checkers: lint-verilator-%:
 	@$(call require,verilator)
 	@$(if $(RTL_MISSING),echo "error: missing design files: $(RTL_MISSING)" >&2; exit 1)
 	@for top in $(LINT_TOPS); do \
-	  echo "verilator lint $$top"; \
+	  echo "verilator lint $$top, $*"; \
 	  verilator --lint-only -Wall $(LINT_WAIVERS) --top-module $$top \
-	    $(LINT_FILES) $(MACRO_MODELS); \
-	  verilator --lint-only -Wall $(LINT_WAIVERS) --top-module $$top \
-	    $(LINT_FILES) $(MACRO_MODELS) $(LINT_CHECKERS); \
+	    $(LINT_FILES) $(MACRO_MODELS) $(if $(filter checkers,$*),$(LINT_CHECKERS)); \
 	done
 
 lint-slang:
