@@ -36,8 +36,22 @@ LINT_CHECKERS := $(ASSERT_FILES)
 UNITS := $(foreach dir,$(wildcard dv/unit/*/), \
 	$(if $(wildcard $(dir)$(notdir $(dir:/=)).f),$(notdir $(dir:/=))))
 
-VERILATOR_SIM := verilator --binary --assert --timing --timescale 1ns/1ps \
-	--x-assign unique --x-initial unique -j 0
+# The three slowest benches start first when the benches run side by side.
+UNITS_FIRST := decode osd construct
+UNITS_ORDERED := $(filter $(UNITS_FIRST),$(UNITS)) $(filter-out $(UNITS_FIRST),$(UNITS))
+
+# Build jobs of one Verilator bench, where 0 takes every core
+UNIT_BUILD_JOBS ?= 0
+VERILATOR_SIM = verilator --binary --assert --timing --timescale 1ns/1ps \
+	--x-assign unique --x-initial unique -j $(UNIT_BUILD_JOBS)
+
+# Verilator's C++ builds go through ccache where it is installed, with the cache in the build
+# folder. Most objects, the Verilator runtime above all, are then compiled once per run
+# however often a bench is rebuilt.
+ifneq ($(shell command -v ccache),)
+export OBJCACHE ?= ccache
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+endif
 
 include tools/tools.mk
 include tools/synth.mk
@@ -85,15 +99,16 @@ elab:
 	done
 
 # TESTS
+# The three parts run side by side on JOBS cores, the top-level runner first because it takes
+# longest, and the output of each target is printed whole when the target ends. The benches
+# build on two cores each, because several build at once.
 test:
-	@$(MAKE) test-model
-	@$(MAKE) test-units
-	@$(MAKE) test-top
+	@$(MAKE) -j$(JOBS) --output-sync=target UNIT_BUILD_JOBS=2 test-top test-units test-model
 
 test-model:
 	@$(PYTHON) -m pytest -p no:cacheprovider dv/model -q
 
-test-units: $(addprefix unit-,$(UNITS))
+test-units: $(addprefix unit-,$(UNITS_ORDERED))
 
 $(addprefix unit-,$(UNITS)): unit-%:
 	@$(call require,$(SIM_TOOL))
