@@ -7,12 +7,25 @@ BUILD=${BUILD:-build}
 OUT=$BUILD/perf
 mkdir -p "$OUT"
 
-# CANDIDATE
+# RUNS
 # The decode bench times each perf case from the decoder's start to its
-# verdict. The N=512, K=164 candidate is held to the latency target, and the
-# test plan's (N, K) pairs and the split loop are printed beside it.
-make --no-print-directory unit-decode BUILD="$OUT" SIM_ONLY=1 > "$OUT/decode.log" 2>&1 ||
-  { tail -n 20 "$OUT/decode.log"; echo "perf: decode bench failed" >&2; exit 1; }
+# verdict, and runs in the background beside the job runs. The test plan's job
+# runs alone, so the span from the descriptor request to the last write
+# response is the job time. The same job with OSD disabled is printed for
+# comparison and has no target.
+make --no-print-directory unit-decode BUILD="$OUT" SIM_ONLY=1 > "$OUT/decode.log" 2>&1 &
+decode_pid=$!
+printf 'perf_job 1\nperf_job_no_osd 1\n' > "$OUT/list.txt"
+top_rc=0
+TEST_LIST=$OUT/list.txt KNOWN_LIST=/dev/null BUILD=$OUT bash dv/tests/run_top.sh > "$OUT/top.log" 2>&1 ||
+  top_rc=$?
+decode_rc=0
+wait "$decode_pid" || decode_rc=$?
+
+# CANDIDATE
+# The N=512, K=164 candidate is held to the latency target, and the test
+# plan's (N, K) pairs and the split loop are printed beside it.
+[ "$decode_rc" -eq 0 ] || { tail -n 20 "$OUT/decode.log"; echo "perf: decode bench failed" >&2; exit 1; }
 log=$OUT/unit/decode/sim.log
 candidate=$(grep -ho 'PERF candidate_cycles=[0-9]*' "$log" | head -n 1 | cut -d= -f2)
 [ -n "$candidate" ] || { echo "perf: no candidate figure in $log" >&2; exit 1; }
@@ -22,12 +35,7 @@ grep -q 'PERF case=perf_n[0-9]*_k[0-9]*_al' "$log" ||
   { echo "perf: no test plan decode figures in $log" >&2; exit 1; }
 
 # JOB
-# The test plan's job runs alone, so the span from the descriptor request to
-# the last write response is the job time.
-# The same job with OSD disabled is printed for comparison and has no target.
-printf 'perf_job 1\nperf_job_no_osd 1\n' > "$OUT/list.txt"
-TEST_LIST=$OUT/list.txt KNOWN_LIST=/dev/null BUILD=$OUT bash dv/tests/run_top.sh > "$OUT/top.log" 2>&1 ||
-  { tail -n 20 "$OUT/top.log"; echo "perf: job run failed" >&2; exit 1; }
+[ "$top_rc" -eq 0 ] || { tail -n 20 "$OUT/top.log"; echo "perf: job run failed" >&2; exit 1; }
 job=$(grep -o 'PASS perf_job_1 .*span=[0-9]*' "$OUT/top.log" | head -n 1 | grep -o 'span=[0-9]*' | cut -d= -f2)
 [ -n "$job" ] || { echo "perf: no job figure in $OUT/top.log" >&2; exit 1; }
 job_no_osd=$(grep -o 'PASS perf_job_no_osd_1 .*span=[0-9]*' "$OUT/top.log" | head -n 1 |
