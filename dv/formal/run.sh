@@ -6,7 +6,7 @@ here="${root}/dv/formal"
 mkdir -p "${BUILD:-build}/formal"
 build="$(cd "${BUILD:-build}/formal" && pwd)"
 timeout_s="${FORMAL_TIMEOUT:-480}"
-parallel="${FORMAL_JOBS:-2}"
+parallel="${FORMAL_JOBS:-$(nproc)}"
 only="${FORMAL_ONLY:-}"
 
 for tool in sby yosys yosys-abc yosys-smtbmc yices-smt2; do
@@ -130,15 +130,20 @@ SBY
 }
 
 # RUN
+# Bounded proofs start first, then k-induction, then PDR, which is about the order of their run
+# times, so that the longest proof does not start last. The report keeps the table's order.
 begin="$(date +%s)"
 names=()
+while IFS='|' read -r name _; do
+  if [[ -z "${only}" || " ${only} " == *" ${name} "* ]]; then names+=("${name}"); fi
+done <<< "${table}"
 while IFS='|' read -r name top parameters design extras prover cover_depth cuts; do
   [[ -z "${only}" || " ${only} " == *" ${name} "* ]] || continue
   while (($(jobs -rp | wc -l) >= parallel)); do wait -n || true; done
   run_proof "${name}" "${top}" "${parameters}" "${design}" "${extras}" "${prover}" \
     "${cover_depth}" "${cuts}" &
-  names+=("${name}")
-done <<< "${table}"
+done < <(awk -F'|' '{ print ($6 ~ /^bmc/ ? 0 : $6 ~ /^smtbmc/ ? 1 : 2) "|" $0 }' <<< "${table}" |
+  sort -s -t'|' -k1,1n | cut -d'|' -f2-)
 wait || true
 
 # REPORT
