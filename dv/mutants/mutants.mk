@@ -1,8 +1,9 @@
 # MUTANTS
-# Runs every row recorded as killed or equivalent and fails unless each still is.
-MUTANT_JOBS ?= 4
+# Runs every row recorded as killed or equivalent and fails unless each still is. Rows run on
+# every core, so each bench builds on two.
+MUTANT_JOBS ?= $(JOBS)
 
 .PHONY: mutants
 
 mutants:
-	@bash dv/mutants/run.sh --check -j $(MUTANT_JOBS)
+	@UNIT_BUILD_JOBS=2 bash dv/mutants/run.sh --check -j $(MUTANT_JOBS)

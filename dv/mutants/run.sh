@@ -234,6 +234,19 @@ for test in "${tests[@]}"; do
   tasks=("base ${test}" "${tasks[@]}")
 done
 
+# The proofs are the longest runs, so they start first.
+proofs=()
+others=()
+for task in "${tasks[@]}"; do
+  read -r kind name <<< "${task}"
+  if [[ "${kind}" == mutant && "${row_test[${name}]}" =~ ^(equiv|lemma-) ]]; then
+    proofs+=("${task}")
+  else
+    others+=("${task}")
+  fi
+done
+tasks=("${proofs[@]}" "${others[@]}")
+
 running=0
 for task in "${tasks[@]}"; do
   read -r kind name <<< "${task}"
