@@ -60,11 +60,23 @@ include dv/mutants/mutants.mk
 require = for tool in $(1); do command -v $$tool >/dev/null || \
 	{ echo "error: $$tool is not on PATH" >&2; exit 1; }; done
 
-.PHONY: all lint lint-verilator lint-verilator-design lint-verilator-checkers lint-slang elab test \
-	test-model test-units test-top perf accuracy osd-targets osd-targets-48 osd-other-rnti coverage \
-	formal pnr equiv gate $(addprefix unit-,$(UNITS))
+.PHONY: all ci ci-checks lint lint-verilator lint-verilator-design lint-verilator-checkers \
+	lint-slang elab test test-model test-units test-top perf accuracy osd-targets osd-targets-48 \
+	osd-other-rnti coverage formal pnr equiv gate $(addprefix unit-,$(UNITS))
 
 all: lint test elab
+
+# CI
+# The proofs keep few cores busy for most of their time, so CI runs them beside the other
+# checks, which follow one another and each spread over every core. The output of each target
+# is printed whole when it ends, and any failure fails the run.
+CI_CHECKS := lint test elab perf coverage mutants
+
+ci:
+	@$(MAKE) -j2 --output-sync=target formal ci-checks
+
+ci-checks:
+	@for target in $(CI_CHECKS); do $(MAKE) $$target; done
 
 # LINT
 # The three reads are independent and each runs on one core, so they run at once.
