@@ -98,17 +98,18 @@ prepare_copy() {
 # TEST TARGETS
 # unit-NAME is the unit bench. top-NAME runs the top-level tests of lists/NAME.txt, and builds
 # only in the simulator unless a line of the list also asks for the second one. equiv compares
-# the unit with its mutant, and lemma-ID proves lemma/ID.sv on the unchanged unit.
+# the unit with its mutant, and lemma-ID proves lemma/ID.sv on the unchanged unit. Each copy
+# builds in its own build folder, whatever BUILD the caller has set.
 build_test() {
   local work="$1" test="$2" simulator
   case "${test}" in
     equiv | lemma-*) ;;
     unit-*)
-      make -C "${work}" "${test}" COMPILE_ONLY=1
+      make -C "${work}" "${test}" BUILD=build COMPILE_ONLY=1
       ;;
     top-*)
       if grep -q -E '^[^#]*[[:space:]]verilator([[:space:]]|$)' "${lists}/${test#top-}.txt"; then
-        make -C "${work}" test-top COMPILE_ONLY=1
+        make -C "${work}" test-top BUILD=build COMPILE_ONLY=1
       else
         simulator="$(sed -n 's/^SIM_BATCH[[:space:]]*:\?=[[:space:]]*//p' "${work}/tools/tools.mk")"
         (cd "${work}" && "${simulator}" --compile dv/tb/tb_top.f tb_top)
@@ -128,10 +129,11 @@ run_test() {
         "${root}/dv/mutants/lemma/${test#lemma-}.sv" "${work}/lemma"
       ;;
     unit-*)
-      timeout "${timeout_s}" make -C "${work}" "${test}"
+      timeout "${timeout_s}" make -C "${work}" "${test}" BUILD=build
       ;;
     top-*)
-      TEST_LIST="${lists}/${test#top-}.txt" JOBS=1 timeout "${timeout_s}" make -C "${work}" test-top
+      TEST_LIST="${lists}/${test#top-}.txt" JOBS=1 timeout "${timeout_s}" \
+        make -C "${work}" test-top BUILD=build
       ;;
   esac
 }
