@@ -8,6 +8,7 @@ BUILD ?= build
 SEED ?= 1
 PYTHON ?= python3
 SIM_TIMEOUT ?= 900
+JOBS ?= $(shell nproc)
 
 RTL_LIST := rtl/$(TOP).f
 ASSERT_LIST := rtl/rwb_pdcch_assert.f
@@ -35,8 +36,22 @@ LINT_CHECKERS := $(ASSERT_FILES)
 UNITS := $(foreach dir,$(wildcard dv/unit/*/), \
 	$(if $(wildcard $(dir)$(notdir $(dir:/=)).f),$(notdir $(dir:/=))))
 
-VERILATOR_SIM := verilator --binary --assert --timing --timescale 1ns/1ps \
-	--x-assign unique --x-initial unique -j 0
+# The three slowest benches start first when the benches run side by side.
+UNITS_FIRST := decode osd construct
+UNITS_ORDERED := $(filter $(UNITS_FIRST),$(UNITS)) $(filter-out $(UNITS_FIRST),$(UNITS))
+
+# Build jobs of one Verilator bench, where 0 takes every core
+UNIT_BUILD_JOBS ?= 0
+VERILATOR_SIM = verilator --binary --assert --timing --timescale 1ns/1ps \
+	--x-assign unique --x-initial unique -j $(UNIT_BUILD_JOBS)
+
+# Verilator's C++ builds go through ccache where it is installed, with the cache in the build
+# folder. Most objects, the Verilator runtime above all, are then compiled once per run
+# however often a bench is rebuilt.
+ifneq ($(shell command -v ccache),)
+export OBJCACHE ?= ccache
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+endif
 
 include tools/tools.mk
 include tools/synth.mk
@@ -45,23 +60,38 @@ include dv/mutants/mutants.mk
 require = for tool in $(1); do command -v $$tool >/dev/null || \
 	{ echo "error: $$tool is not on PATH" >&2; exit 1; }; done
 
-.PHONY: all lint lint-verilator lint-slang elab test test-model test-units test-top perf accuracy \
-	osd-targets osd-targets-48 osd-other-rnti coverage formal pnr equiv gate $(addprefix unit-,$(UNITS))
+.PHONY: all ci ci-checks lint lint-verilator lint-verilator-design lint-verilator-checkers \
+	lint-slang elab test test-model test-units test-top perf accuracy osd-targets osd-targets-48 \
+	osd-other-rnti coverage formal pnr equiv gate $(addprefix unit-,$(UNITS))
 
 all: lint test elab
 
-# LINT
-lint: lint-verilator lint-slang
+# CI
+# The proofs keep few cores busy for most of their time, so CI runs them beside the other
+# checks, which follow one another and each spread over every core. The output of each target
+# is printed whole when it ends, and any failure fails the run.
+CI_CHECKS := lint test elab perf coverage mutants
 
-lint-verilator:
+ci:
+	@$(MAKE) -j2 --output-sync=target formal ci-checks
+
+ci-checks:
+	@for target in $(CI_CHECKS); do $(MAKE) $$target; done
+
+# LINT
+# The three reads are independent and each runs on one core, so they run at once.
+lint:
+	@$(MAKE) -j$(JOBS) --output-sync=target lint-verilator lint-slang
+
+lint-verilator: lint-verilator-design lint-verilator-checkers
+
+lint-verilator-design lint-verilator-checkers: lint-verilator-%:
 	@$(call require,verilator)
 	@$(if $(RTL_MISSING),echo "error: missing design files: $(RTL_MISSING)" >&2; exit 1)
 	@for top in $(LINT_TOPS); do \
-	  echo "verilator lint $$top"; \
+	  echo "verilator lint $$top, $*"; \
 	  verilator --lint-only -Wall $(LINT_WAIVERS) --top-module $$top \
-	    $(LINT_FILES) $(MACRO_MODELS); \
-	  verilator --lint-only -Wall $(LINT_WAIVERS) --top-module $$top \
-	    $(LINT_FILES) $(MACRO_MODELS) $(LINT_CHECKERS); \
+	    $(LINT_FILES) $(MACRO_MODELS) $(if $(filter checkers,$*),$(LINT_CHECKERS)); \
 	done
 
 lint-slang:
@@ -81,15 +111,16 @@ elab:
 	done
 
 # TESTS
+# The three parts run side by side on JOBS cores, the top-level runner first because it takes
+# longest, and the output of each target is printed whole when the target ends. The benches
+# build on two cores each, because several build at once.
 test:
-	@$(MAKE) test-model
-	@$(MAKE) test-units
-	@$(MAKE) test-top
+	@$(MAKE) -j$(JOBS) --output-sync=target UNIT_BUILD_JOBS=2 test-top test-units test-model
 
 test-model:
 	@$(PYTHON) -m pytest -p no:cacheprovider dv/model -q
 
-test-units: $(addprefix unit-,$(UNITS))
+test-units: $(addprefix unit-,$(UNITS_ORDERED))
 
 $(addprefix unit-,$(UNITS)): unit-%:
 	@$(call require,$(SIM_TOOL))
