@@ -1,5 +1,7 @@
 #!/usr/bin/env bash
 set -euo pipefail
+# Cut wire names hold wildcards for the formal front end, never for the shell.
+set -f
 
 root="$(cd "$(dirname "$0")/../.." && pwd)"
 here="${root}/dv/formal"
@@ -9,7 +11,7 @@ timeout_s="${FORMAL_TIMEOUT:-480}"
 parallel="${FORMAL_JOBS:-$(nproc)}"
 only="${FORMAL_ONLY:-}"
 
-for tool in sby yosys yosys-abc yosys-smtbmc yices-smt2; do
+for tool in sby yosys yosys-abc yosys-smtbmc yices-smt2 bitwuzla; do
   command -v "${tool}" > /dev/null || { echo "error: ${tool} is not on PATH" >&2; exit 1; }
 done
 
@@ -161,8 +163,8 @@ failed=0
 [[ ${#names[@]} -gt 0 ]] || { echo "error: no proof matches '${only}'" >&2; exit 1; }
 printf '%-14s %-6s %-20s %-10s %8s\n' proof task engine verdict seconds
 for name in "${names[@]}"; do
-  if [[ ! -s "${build}/${name}/result" ]]; then
-    printf '%-14s %-6s %-20s %-10s %8s  %s\n' "${name}" - - FAIL - "no result"
+  if [[ "$(wc -l < "${build}/${name}/result" 2> /dev/null || echo 0)" -ne 2 ]]; then
+    printf '%-14s %-6s %-20s %-10s %8s  %s\n' "${name}" - - FAIL - "a task left no result"
     failed=1
     continue
   fi
