@@ -166,8 +166,8 @@ coverage:
 	@SEED=$(SEED) bash dv/coverage/run.sh $(BUILD)
 
 # FORMAL
-# Proofs of the library, register, result writer, OSD first pass, list and record count properties,
-# about eight minutes.
+# Proofs of the library, register, result writer, OSD, list and record count properties, about
+# eight minutes on eight cores.
 formal:
 	@$(call require,sby yosys)
 	@BUILD=$(BUILD) bash dv/formal/run.sh

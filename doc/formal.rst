@@ -1,12 +1,14 @@
 Formal proofs
 =============
 
-We prove the bound checker properties of seven units and the scheduler's
-record count for every reachable state, and the list invariant of the
-decode path for a bounded number of cycles from reset, at the parameters
-listed below, with SymbiYosys. ``make formal`` runs
-``dv/formal/run.sh``, which runs each proof and a reachability run beside it,
-prints one line per run and fails unless every run passes. A run that cannot
+We prove the properties of eleven bound checkers with SymbiYosys, at the
+parameters listed below, in twelve proofs. Nine of them take one unit each,
+and three take a group of units: the whole OSD engine, the list decoder with
+the list manager, and the scheduler with the duplicate filter, the OSD queue
+and the result buffer. Every proof but the list proof holds for traces of any
+length. ``make formal`` runs ``dv/formal/run.sh``, which runs each proof and
+a reachability run beside it, prints one line per run and fails unless every
+run passes. A run that cannot
 start, ends in an error or ends undecided counts as a failure. The files are
 in ``dv/formal`` and the work folders in ``$(BUILD)/formal``.
 
@@ -622,7 +624,7 @@ Not proved
   CRC. So are the column unit's table conversion and the sort order, and
   the engine's request loop, which stops asking for columns when
   ``bas_osd_full`` rises or every rank has been asked.
-- The other nineteen checkers have no formal form and run in simulation
+- The other 22 checkers have no formal form and run in simulation
   only.
 - Checks for unknown values have no meaning in a two-valued proof. The
   ``a_known`` properties, ``a_out_data_known`` and ``a_rdata_known`` have no
@@ -704,7 +706,7 @@ Running the proofs
 ------------------
 
 ``FORMAL_ONLY`` takes a list of proof names, ``FORMAL_JOBS`` the number of
-proofs run at once (2), and ``FORMAL_TIMEOUT`` the limit in seconds for each
+proofs run at once (the number of cores), and ``FORMAL_TIMEOUT`` the limit in seconds for each
 run (480), after which the run is undecided. Each proof leaves its ``.sby``
 file and the logs in its work folder, and a failed proof leaves its trace in
 the engine folder there. An undecided result from a k-induction proof (the

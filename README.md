@@ -100,10 +100,11 @@ On this machine (8 cores) the whole of `.ci/run`, installs included, took
   branch points of `rtl/`, or on a cover point of the test plan that no
   test hits and that `dv/coverage/known_misses.txt` does not list.
 - `make formal` proves the properties of the FIFO, skid buffer, reset
-  synchronizer, registers, result writer and OSD first pass, proves the
-  winner parity of the whole OSD engine, proves one record per candidate
-  in the scheduler, and checks the list invariant of
-  the list decoder and list manager to a bound of 18 cycles from reset.
+  synchronizer, registers, result writer and OSD first pass, the winner
+  parity of the whole OSD engine, and one record per candidate in the
+  scheduler alone and together with the duplicate filter, OSD queue and
+  result buffer, and checks the list invariant of the list decoder and list
+  manager to a bound of 18 cycles from reset.
 - `make mutants` reruns every deliberate one-line fault of
   `dv/mutants/table.tsv` recorded as killed or equivalent, and fails unless
   each still is.
@@ -139,7 +140,7 @@ pytest, at the versions that `.ci/run` installs.
 | Top-level tests against the model | all pass | 89 of 89 in the simulator, and the 11 of them that also run in Verilator pass there | `make test-top` |
 | Line and branch coverage of `rtl/`, 84 top-level tests and ten unit benches | 90% each | 98.7% of lines, 97.9% of branches | `make coverage` |
 | Test plan cover points | each hit, or listed as a known miss | 40 of 40 hit | `make coverage` |
-| Formal proofs (10 units, 11 proofs and their cover runs, the list proof bounded at 18 cycles) | all pass | all pass | `make formal` |
+| Formal proofs (11 checkers, 12 proofs and their cover runs, the list proof bounded at 18 cycles) | all pass | all pass | `make formal` |
 | Mutants | each killed or proved equivalent, at most 2 waived | 42 rows: 35 killed, 5 proved equivalent (4 by eqy, M045 by a lemma under the scheduler's order), 2 waived (M013, M048) | `make mutants` |
 
 The accuracy figures, the node sizes and the OSD settings are in
