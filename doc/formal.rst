@@ -706,8 +706,10 @@ Running the proofs
 ------------------
 
 ``FORMAL_ONLY`` takes a list of proof names, ``FORMAL_JOBS`` the number of
-proofs run at once (the number of cores), and ``FORMAL_TIMEOUT`` the limit in seconds for each
-run (480), after which the run is undecided. Each proof leaves its ``.sby``
+proofs run at once (the number of cores), and ``FORMAL_TIMEOUT`` the limit
+in seconds for each run (1,200), after which the run is undecided. In CI the
+longest runs took about 450 s beside the other checks, so the limit leaves
+room for a slower machine. Each proof leaves its ``.sby``
 file and the logs in its work folder, and a failed proof leaves its trace in
 the engine folder there. An undecided result from a k-induction proof (the
 result writer, the OSD basis, the OSD engine or the record count) means

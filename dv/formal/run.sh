@@ -7,7 +7,7 @@ root="$(cd "$(dirname "$0")/../.." && pwd)"
 here="${root}/dv/formal"
 mkdir -p "${BUILD:-build}/formal"
 build="$(cd "${BUILD:-build}/formal" && pwd)"
-timeout_s="${FORMAL_TIMEOUT:-480}"
+timeout_s="${FORMAL_TIMEOUT:-1200}"
 parallel="${FORMAL_JOBS:-$(nproc)}"
 only="${FORMAL_ONLY:-}"
 
