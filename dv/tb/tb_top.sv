@@ -1537,30 +1537,20 @@ module tb_top;
   endtask
 
   // COVER POINTS OF THE CHECKS
-  // Each is hit in the cycle after its count grows.
-  int unsigned aborts_in_attempts_q;
-  int unsigned aborted_kept_duplicates_q;
-  int unsigned resets_in_writeback_q;
-  int unsigned cut_lines_stored_q;
-
-  always @(posedge clk) begin
-    aborts_in_attempts_q <= aborts_in_attempts;
-    aborted_kept_duplicates_q <= aborted_kept_duplicates;
-    resets_in_writeback_q <= resets_in_writeback;
-    cut_lines_stored_q <= cut_lines_stored;
-  end
-
+  // Most counts grow in the checks after the last job, and Verilator did not
+  // see a cover of the step from one cycle to the next there, so each point
+  // is hit in every cycle from the one after its count leaves zero.
   cp_abort_abandons_attempt :
-  cover property (@(posedge clk) aborts_in_attempts != aborts_in_attempts_q);
+  cover property (@(posedge clk) aborts_in_attempts != 0);
 
   cp_abort_kept_duplicate :
-  cover property (@(posedge clk) aborted_kept_duplicates != aborted_kept_duplicates_q);
+  cover property (@(posedge clk) aborted_kept_duplicates != 0);
 
   cp_reset_cuts_writeback :
-  cover property (@(posedge clk) resets_in_writeback != resets_in_writeback_q);
+  cover property (@(posedge clk) resets_in_writeback != 0);
 
   cp_reset_leaves_lines :
-  cover property (@(posedge clk) cut_lines_stored != cut_lines_stored_q);
+  cover property (@(posedge clk) cut_lines_stored != 0);
 
   // WATCHDOG
   task automatic watchdog(longint unsigned limit);
