@@ -86,6 +86,9 @@ def traffic_job(s, name, number, budget, count, duplicate=False, heavy=False, re
     else:
         num_rnti = int(rng.integers(1, 9))
         num_cce = int(rng.choice([c for c in CCE_COUNTS if c >= (64 if count > 24 else 16)]))
+        # the lost AL1 DCI needs a CCE outside the pair's sixteen
+        if duplicate and recovered:
+            num_cce = max(num_cce, 32)
         sizes = {OSD_MAX_DCI_SIZE if recovered else int(rng.integers(12, OSD_MAX_DCI_SIZE + 1))}
         sizes |= {int(x) for x in rng.integers(1, 141, int(rng.integers(0, 4)))}
         sizes = sorted(sizes)
@@ -99,10 +102,11 @@ def traffic_job(s, name, number, budget, count, duplicate=False, heavy=False, re
         size = int(rng.choice([x for x in sizes if fits(x, 3)]))
         rnti_index = int(rng.integers(0, num_rnti))
         masks = [int(rng.integers(0, 1 << num_rnti)) | (1 << rnti_index) for _ in range(2)]
-        slots = sorted(rng.choice(count, 2, replace=False))
-        entries.insert(int(slots[0]), (first, 3, size, masks[0]))
-        entries.insert(int(slots[1]), (first, 4, size, masks[1]))
-        pair = [int(slot) for slot in slots]
+        # A slot past the end appends, so the pair takes the places where the entries landed.
+        pair = []
+        for slot, level, mask in zip(sorted(rng.choice(count, 2, replace=False)), (3, 4), masks):
+            pair.append(min(int(slot), len(entries)))
+            entries.insert(pair[-1], (first, level, size, mask))
 
     lost = None
     if recovered:
