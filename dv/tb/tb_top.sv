@@ -1537,30 +1537,43 @@ module tb_top;
   endtask
 
   // COVER POINTS OF THE CHECKS
-  // Each is hit in the cycle after its count grows.
+  // Each is hit at the second rising edge after its count grows. The checks count in the
+  // time step of a rising edge, where a flop of the count sampled on that edge may already see
+  // the new value, so the counts are taken on the falling edge first.
+  int unsigned aborts_in_attempts_n;
+  int unsigned aborted_kept_duplicates_n;
+  int unsigned resets_in_writeback_n;
+  int unsigned cut_lines_stored_n;
   int unsigned aborts_in_attempts_q;
   int unsigned aborted_kept_duplicates_q;
   int unsigned resets_in_writeback_q;
   int unsigned cut_lines_stored_q;
 
+  always @(negedge clk) begin
+    aborts_in_attempts_n <= aborts_in_attempts;
+    aborted_kept_duplicates_n <= aborted_kept_duplicates;
+    resets_in_writeback_n <= resets_in_writeback;
+    cut_lines_stored_n <= cut_lines_stored;
+  end
+
   always @(posedge clk) begin
-    aborts_in_attempts_q <= aborts_in_attempts;
-    aborted_kept_duplicates_q <= aborted_kept_duplicates;
-    resets_in_writeback_q <= resets_in_writeback;
-    cut_lines_stored_q <= cut_lines_stored;
+    aborts_in_attempts_q <= aborts_in_attempts_n;
+    aborted_kept_duplicates_q <= aborted_kept_duplicates_n;
+    resets_in_writeback_q <= resets_in_writeback_n;
+    cut_lines_stored_q <= cut_lines_stored_n;
   end
 
   cp_abort_abandons_attempt :
-  cover property (@(posedge clk) aborts_in_attempts != aborts_in_attempts_q);
+  cover property (@(posedge clk) aborts_in_attempts_n != aborts_in_attempts_q);
 
   cp_abort_kept_duplicate :
-  cover property (@(posedge clk) aborted_kept_duplicates != aborted_kept_duplicates_q);
+  cover property (@(posedge clk) aborted_kept_duplicates_n != aborted_kept_duplicates_q);
 
   cp_reset_cuts_writeback :
-  cover property (@(posedge clk) resets_in_writeback != resets_in_writeback_q);
+  cover property (@(posedge clk) resets_in_writeback_n != resets_in_writeback_q);
 
   cp_reset_leaves_lines :
-  cover property (@(posedge clk) cut_lines_stored != cut_lines_stored_q);
+  cover property (@(posedge clk) cut_lines_stored_n != cut_lines_stored_q);
 
   // WATCHDOG
   task automatic watchdog(longint unsigned limit);
