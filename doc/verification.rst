@@ -86,7 +86,11 @@ a key says otherwise, and ``#`` starts a comment.
    decode's form. The status record's passes, OSD attempts and OSD passes of
    such a job are masked out, and so are ``CNT_PASSES``,
    ``CNT_OSD_ATTEMPTS`` and ``CNT_OSD_PASSES``. Its duplicates removed are
-   masked too where the form decides whether a record is removed. A line of
+   masked too where the form decides whether a record is removed. The
+   testbench instead checks these counts against the job's records as found,
+   with one OSD attempt for each group in the attempted form. It compares
+   the three counters with the records and status records in memory, as for
+   an aborted job. A line of
    a job that a reset may cut in write-back carries the word ``cut`` as its
    fourth field. It must equal DATA under MASK where the memory model
    stored a W beat in it, and its value in ``memory.hex`` everywhere else.

@@ -1162,6 +1162,7 @@ module tb_top;
 
   int unsigned aborts_in_attempts;
   int unsigned aborted_kept_duplicates;
+  int unsigned open_count_jobs;
 
   function automatic void check_abortable_job(int unsigned index);
     job_t job = ring_job(index);
@@ -1424,6 +1425,73 @@ module tb_top;
     return seen === (initial_lines.exists(item.address) ? initial_lines[item.address] : '0);
   endfunction
 
+  // COUNTS OF A JOB WHOSE FORMS THE BUDGET DECIDES
+  // The model leaves the status counts of such a job open, so they are checked against its
+  // records as found: the PASS records, the OSD passes, one attempt per decode in the attempted
+  // form and, where that is open too, the duplicates.
+  localparam int unsigned STATUS_COUNTS_LOW = 64;
+
+  function automatic void check_open_counts(job_t job);
+    expect_line_t status_line;
+    logic [127:0] status;
+    logic [127:0] second;
+    int unsigned passes = 0;
+    int unsigned osd_passes = 0;
+    int unsigned duplicates = 0;
+    bit attempted[int unsigned];
+    bit open_duplicates;
+    if (!job.header_ok || !job.status_ok || setup["abortable_jobs"][job.index] ||
+        !expect_index.exists(job.status_address))
+      return;
+    status_line = expect_lines[expect_index[job.status_address]];
+    if (status_line.cut || status_line.mask[STATUS_COUNTS_LOW+:24] != '0 || !line_matches(status_line))
+      return;
+    status = u_mem.peek(job.status_address);
+    open_duplicates = status_line.mask[STATUS_COUNTS_LOW+24+:8] == '0;
+    for (int unsigned candidate = 0; candidate < job.candidates; candidate++) begin
+      longint unsigned address = job.result_address + 64'(RECORD_BYTES) * candidate;
+      second = u_mem.peek(address + 16);
+      if (second[35:32] == OUTCOME_PASS) passes++;
+      if (second[35:32] == OUTCOME_PASS && second[36]) osd_passes++;
+      if (second[DUPLICATE_BIT]) duplicates++;
+      for (int unsigned half = 0; half < 2; half++) begin
+        expect_line_t item;
+        if (!expect_index.exists(address + 16 * half)) continue;
+        item = expect_lines[expect_index[address+16*half]];
+        if (item.has_other && other_form.exists(item.group) && !other_form[item.group])
+          attempted[item.group] = 1'b1;
+      end
+    end
+    if (status[STATUS_COUNTS_LOW+:8] != 8'(passes) ||
+        status[STATUS_COUNTS_LOW+8+:8] != 8'(attempted.size()) ||
+        status[STATUS_COUNTS_LOW+16+:8] != 8'(osd_passes) ||
+        (open_duplicates && status[STATUS_COUNTS_LOW+24+:8] != 8'(duplicates))) begin
+      memory_mismatches++;
+      fail($sformatf(
+           "job %0d status counts %0d passes, %0d OSD attempts, %0d OSD passes and %0d duplicates, its records give %0d, %0d, %0d and %0d",
+           job.index,
+           status[STATUS_COUNTS_LOW+:8],
+           status[STATUS_COUNTS_LOW+8+:8],
+           status[STATUS_COUNTS_LOW+16+:8],
+           status[STATUS_COUNTS_LOW+24+:8],
+           passes,
+           attempted.size(),
+           osd_passes,
+           duplicates
+           ));
+    end
+    open_count_jobs++;
+  endfunction
+
+  // True when the model leaves a counter of check_counts open
+  function automatic bit counters_open();
+    foreach (expect_registers[i])
+    if (expect_registers[i].offset inside {REG_CNT_PASSES, REG_CNT_OSD_ATTEMPTS, REG_CNT_OSD_PASSES} &&
+        expect_registers[i].mask == '0)
+      return 1'b1;
+    return 1'b0;
+  endfunction
+
   task automatic compare_memory();
     if (setup["abortable_jobs"] != 0) mark_rule_lines();
     foreach (expect_lines[i]) begin
@@ -1467,13 +1535,15 @@ module tb_top;
       $display("%0d more memory lines differ", memory_mismatches - MISMATCH_REPORTS);
     if (cut_lines != 0)
       $display("lines of a job cut by a reset: %0d of %0d written", cut_lines_stored, cut_lines);
+    foreach (job_checker.completed_jobs[i]) check_open_counts(job_checker.completed_jobs[i]);
+    if (open_count_jobs != 0)
+      $display("status counts of %0d jobs checked against their records", open_count_jobs);
     for (int unsigned index = 0; index < 32; index++)
       if (setup["abortable_jobs"][index]) check_abortable_job(index);
-    if (setup["abortable_jobs"] != 0) begin
-      check_counts();
+    if (setup["abortable_jobs"] != 0 || counters_open()) check_counts();
+    if (setup["abortable_jobs"] != 0)
       $display("abortable jobs: %0d ended ABORTED, %0d records ABORTED", aborted_jobs,
                aborted_records);
-    end
   endtask
 
   task automatic compare_registers();
