@@ -322,13 +322,15 @@ Top-level scenarios
        record's line is checked in the form the timing gives, with the
        duplicate count of the status left open
    * - ``traffic_jobs``
-     - four random jobs per seed (seeds 1 to 3) with OSD enabled at the
+     - four random jobs per seed (seeds 1 to 3, 11 and 12) with OSD enabled at the
        threshold 1,664 and floor 128, ``dup_enable`` set, random stalls on
        every channel and random memory latency. Each seed has a budget of
        0 or under 4,000 cycles, where most attempts cost more than the whole
        budget, one between 4,000 and 30,000, and one open budget whose job
        also holds an AL1 DCI of 56 bits that only OSD recovers. One job has 48 candidates, and at least one holds a DCI at
-       AL16 that its AL8 candidate on the same first CCE also decodes
+       AL16 that its AL8 candidate on the same first CCE also decodes.
+       Seeds 11 and 12 place that pair among entries that the job draws
+       later, and in a job of 16 CCEs beside the OSD-only DCI
    * - ``traffic_abort``
      - up to two random jobs, then a job of eight RNTIs and short DCIs with an
        open budget, aborted at a random delay after its last beat, from 0 to
