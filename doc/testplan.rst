@@ -329,8 +329,9 @@ Top-level scenarios
        budget, one between 4,000 and 30,000, and one open budget whose job
        also holds an AL1 DCI of 56 bits that only OSD recovers. One job has 48 candidates, and at least one holds a DCI at
        AL16 that its AL8 candidate on the same first CCE also decodes.
-       Seeds 11 and 12 place that pair among entries that the job draws
-       later, and in a job of 16 CCEs beside the OSD-only DCI
+       Seeds 11 and 12 draw a place for that pair past the end of the
+       entries, and a job of 16 CCEs that also holds the OSD-only DCI,
+       which then takes 32 CCEs
    * - ``traffic_abort``
      - up to two random jobs, then a job of eight RNTIs and short DCIs with an
        open budget, aborted at a random delay after its last beat, from 0 to
