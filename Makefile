@@ -167,7 +167,7 @@ coverage:
 
 # FORMAL
 # Proofs of the library, register, result writer, OSD, list and record count properties, about
-# eight minutes on eight cores.
+# eleven minutes beside the other CI checks.
 formal:
 	@$(call require,sby yosys)
 	@BUILD=$(BUILD) bash dv/formal/run.sh

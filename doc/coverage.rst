@@ -108,9 +108,9 @@ Results
 -------
 
 ``make coverage`` ran in ``.ci/run`` on this machine's 8 cores (``JOBS`` at
-its default, one less than the cores) over the 84 top-level tests and the ten unit
-benches, all passing, and took 347 s. The top-level part took 303 s and
-the unit benches, built and run beside it, 343 s. Builds are nearly all of
+its default, one less than the cores) over the 89 top-level tests and the ten unit
+benches, all passing, and took 418 s. The top-level part took 416 s and
+the unit benches, built and run beside it, 418 s. Builds are nearly all of
 that time, because the coverage counters make large C++ files and ``-j``
 cannot split one file. Under a load average near 25 from other work, an
 earlier run over 67 top-level tests took 49 minutes.
@@ -135,11 +135,11 @@ rwb_node_sequencer.sv              31     31  100.0          38     38  100.0
 rwb_osd.sv                         40     41   97.6          68     70   97.1
 rwb_osd_basis.sv                   18     18  100.0          20     20  100.0
 rwb_osd_columns.sv                 26     26  100.0          36     36  100.0
-rwb_osd_queue.sv                   70     71   98.6          76     80   95.0
+rwb_osd_queue.sv                   68     69   98.6          76     80   95.0
 rwb_osd_score.sv                   41     45   91.1          49     52   94.2
 rwb_osd_table_build.sv              9      9  100.0          10     10  100.0
 rwb_osd_table_store.sv             16     16  100.0          16     16  100.0
-rwb_pkg.sv                          6      6  100.0           2      2  100.0
+rwb_pkg.sv                         12     12  100.0           2      2  100.0
 rwb_position_store.sv               8      8  100.0           8      8  100.0
 rwb_ram_1p.sv                       6      6  100.0           8      8  100.0
 rwb_ram_1r1w.sv                     6      6  100.0          10     10  100.0
@@ -149,12 +149,12 @@ rwb_reliability_sort.sv            45     45  100.0          52     52  100.0
 rwb_reset_sync.sv                   1      1  100.0           2      2  100.0
 rwb_result_buffer.sv                6      6  100.0           8      8  100.0
 rwb_result_writer.sv               41     42   97.6          68     68  100.0
-rwb_sched_collect.sv               60     60  100.0          62     62  100.0
-rwb_sched_dispatch.sv              52     52  100.0          72     72  100.0
+rwb_sched_collect.sv               54     54  100.0          62     62  100.0
+rwb_sched_dispatch.sv              48     48  100.0          72     72  100.0
 rwb_skid_buffer.sv                  7      7  100.0          12     12  100.0
 rwb_soft_buffer.sv                 32     32  100.0          64     64  100.0
 rwb_soft_gather.sv                 24     24  100.0          26     26  100.0
-Total                            1177   1192   98.7        1426   1456   97.9
+Total                            1171   1186   98.7        1426   1456   97.9
 ===========================  ========  =====  =====  ==========  =====  =====
 
 Line points are 98.7% hit and branch points 97.9%, against the target
@@ -168,44 +168,48 @@ Every cover point was hit, with these counts:
 =============================  ======  ======
 Cover point                      Hits  Status
 =============================  ======  ======
-``cp_abort_decoding``               2  hit
-``cp_abort_during_osd``             3  hit
-``cp_abort_idle``                   4  hit
+``cp_abort_abandons_attempt``     627  hit
+``cp_abort_decoding``               4  hit
+``cp_abort_during_osd``             4  hit
+``cp_abort_idle``                   5  hit
+``cp_abort_kept_duplicate``       206  hit
 ``cp_abort_mid_stream``             3  hit
 ``cp_desc_read_error``              1  hit
 ``cp_disable_with_job_held``     7045  hit
 ``cp_dup_disabled_job``           160  hit
-``cp_dup_removed``                 72  hit
-``cp_invalid_candidate``           42  hit
+``cp_dup_removed``                 85  hit
+``cp_invalid_candidate``           47  hit
 ``cp_invalid_fifth_size``           1  hit
-``cp_invalid_k_over_e``            34  hit
+``cp_invalid_k_over_e``            39  hit
 ``cp_job_48_candidates``            7  hit
 ``cp_malformed_header``            12  hit
-``cp_merged_decode``               70  hit
+``cp_merged_decode``               83  hit
 ``cp_multiple_match``               3  hit
-``cp_node_rate0``                7450  hit
-``cp_node_rate1``                3917  hit
-``cp_node_rep``                  8303  hit
-``cp_node_spc``                  6496  hit
+``cp_node_rate0``                8455  hit
+``cp_node_rate1``                4369  hit
+``cp_node_rep``                  9303  hit
+``cp_node_spc``                  7270  hit
 ``cp_occasion_wrap``                1  hit
-``cp_osd_admitted``               179  hit
-``cp_osd_budget_zero``              6  hit
+``cp_osd_admitted``               211  hit
+``cp_osd_budget_zero``              8  hit
 ``cp_osd_pass``                    21  hit
-``cp_osd_refused_budget``         107  hit
+``cp_osd_refused_budget``         127  hit
 ``cp_overrun``                      3  hit
-``cp_puncture``                   596  hit
+``cp_puncture``                   638  hit
 ``cp_records_cross_4k``             2  hit
-``cp_repetition``                 219  hit
-``cp_reset_during_osd``            16  hit
+``cp_repetition``                 268  hit
+``cp_reset_cuts_writeback``     40295  hit
+``cp_reset_during_osd``            12  hit
 ``cp_reset_in_fetch``              20  hit
-``cp_reset_in_writeback``           8  hit
+``cp_reset_in_writeback``          16  hit
+``cp_reset_leaves_lines``         768  hit
 ``cp_reset_mid_stream``            12  hit
 ``cp_ring_wrap``                    3  hit
-``cp_shorten``                    269  hit
+``cp_shorten``                    301  hit
 ``cp_status_addr_misaligned``       1  hit
 ``cp_stream_sync``                  3  hit
 ``cp_stream_timeout``               3  hit
-``cp_two_jobs_held``           338094  hit
+``cp_two_jobs_held``           362051  hit
 ``cp_underrun``                    11  hit
 ``cp_write_error``                  2  hit
 =============================  ======  ======

@@ -640,9 +640,10 @@ Not proved
 Results
 -------
 
-Measured by ``make formal`` with two proofs at a time, on a shared machine
-with a third solver running beside it. The times are per run, and the whole
-target took 326 s, most of it in the list proof.
+Measured by ``make formal`` inside ``make ci`` in a clean clone, beside the
+other CI checks on this machine's 8 cores, with two other jobs of about two
+cores each running. The times are per run, and the whole target took 657 s
+of wall time.
 
 .. list-table::
    :header-rows: 1
@@ -654,49 +655,64 @@ target took 326 s, most of it in the list proof.
      - Seconds
    * - ``fifo_d2``
      - PASS
-     - 1.9
+     - 2.0
      - PASS, depth 8
-     - 1.1
+     - 1.6
    * - ``fifo_d4``
      - PASS
-     - 5.6
+     - 4.0
      - PASS, depth 10
-     - 1.0
+     - 1.3
    * - ``fifo_d5``
      - PASS
-     - 7.1
+     - 5.3
      - PASS, depth 12
-     - 1.8
+     - 1.5
    * - ``skid_buffer``
      - PASS
-     - 1.8
+     - 1.2
      - PASS, depth 8
-     - 1.5
+     - 1.2
    * - ``reset_sync``
      - PASS
-     - 0.8
+     - 1.0
      - PASS, depth 8
-     - 1.8
+     - 1.3
    * - ``regs``
      - PASS
-     - 3.3
+     - 4.1
      - PASS, depth 10
-     - 2.4
+     - 3.7
    * - ``result_writer``
      - PASS
-     - 5.0
+     - 5.4
      - PASS, depth 24
-     - 5.3
+     - 4.7
    * - ``osd_basis``
      - PASS
-     - 56.0
+     - 40.8
      - PASS, depth 12
-     - 2.4
+     - 1.7
+   * - ``osd``
+     - PASS
+     - 39.0
+     - PASS, depth 46
+     - 425.4
    * - ``list``
      - PASS, 18 cycles
-     - 206.2
+     - 483.0
      - PASS, depth 28
-     - 96.4
+     - 173.6
+   * - ``record_once``
+     - PASS
+     - 108.8
+     - PASS, depth 40
+     - 113.1
+   * - ``record_path``
+     - PASS
+     - 109.7
+     - PASS, depth 28
+     - 502.4
 
 About 90 s of each list run is spent reading and preparing the design. The
 list proof's time grows steeply with its bound. In a trial with a bound of
@@ -708,7 +724,7 @@ Running the proofs
 ``FORMAL_ONLY`` takes a list of proof names, ``FORMAL_JOBS`` the number of
 proofs run at once (the number of cores), and ``FORMAL_TIMEOUT`` the limit
 in seconds for each run (1,200), after which the run is undecided. In CI the
-longest runs took about 450 s beside the other checks, so the limit leaves
+longest runs took about 500 s beside the other checks, so the limit leaves
 room for a slower machine. Each proof leaves its ``.sby``
 file and the logs in its work folder, and a failed proof leaves its trace in
 the engine folder there. An undecided result from a k-induction proof (the

@@ -81,11 +81,11 @@ candidate and one status record through a 128-bit AXI4 master.
 The test command, which CI runs through `.ci/run`, is
 
 ```
-make lint test elab perf coverage formal mutants
+make ci
 ```
 
-On this machine (8 cores) the whole of `.ci/run`, installs included, took
-36 minutes, against an aim of 30.
+which runs `make lint test elab perf coverage mutants` in that order, with
+`make formal` beside them (see "How CI uses the cores" below).
 
 - `make lint` runs Verilator `-Wall` and slang on the whole design.
 - `make test` runs the model's self-tests, the unit benches and the
@@ -124,6 +124,44 @@ Which tool runs each step, and its version, is in
 `tools/README.rst`. The Python model needs numpy, py3gpp, numba, galois and
 pytest, at the versions that `.ci/run` installs.
 
+### How CI uses the cores
+
+In a clean clone on this machine (8 cores), the whole of `.ci/run`,
+installs included, took 29 minutes against an aim of 30, with two other
+jobs of about two cores each running beside it. Before the checks were
+spread over the cores it took 36 minutes.
+
+`make formal` keeps one or two cores busy for most of its time, in the list
+proof, so `make ci` runs it beside the other checks. These follow one
+another, and each spreads its own work over every core. `JOBS` sets how many
+jobs a target runs at once and defaults to the number of cores, as do
+`FORMAL_JOBS` and `MUTANT_JOBS`. The output of each target is printed whole
+when the target ends.
+
+- `make lint` runs the two Verilator reads (without and with the checkers)
+  and slang at once.
+- `make test` runs the top-level runner, the unit benches and the model's
+  self-tests side by side. The decode, OSD and construct benches start
+  first, and each bench builds on two cores.
+- The top-level runner builds the testbench in Verilator while the model
+  writes the vector files, then runs the simulator's batch and the Verilator
+  tests at once. Tests that start from a random state start first, and then
+  those with the most vector data.
+- `make perf` runs the decode bench beside the two job runs.
+- `make coverage` runs the top-level tests on all cores but one, with the
+  unit benches beside them.
+- `make formal` runs one proof per core, the bounded list proof first. That
+  proof runs its proof and its reachability run one after the other, and
+  sets the length of the target.
+- `make mutants` runs one row per core, the eqy and lemma proofs first.
+- Verilator's C++ builds go through ccache when it is installed (`.ci/run`
+  installs it), with the cache in `build/ccache`. The Verilator runtime is
+  then compiled once for each set of options, and a mutant's bench compiles
+  only the objects that its fault changes.
+
+Each test, bench, proof and mutant row is judged as when it runs alone, and
+any failure fails its target and the run.
+
 ## Measured results
 
 | Figure | Target | Measured | Make target |
@@ -138,8 +176,8 @@ pytest, at the versions that `.ci/run` installs.
 | Routed netlists against their RTL | all proved | 14 of 14 proved | `make equiv` |
 | Synthesized top, `smoke` from X, control outputs after the reset | passes, all known | passes, none unknown | `make gate` |
 | Top-level tests against the model | all pass | 89 of 89 in the simulator, and the 11 of them that also run in Verilator pass there | `make test-top` |
-| Line and branch coverage of `rtl/`, 84 top-level tests and ten unit benches | 90% each | 98.7% of lines, 97.9% of branches | `make coverage` |
-| Test plan cover points | each hit, or listed as a known miss | 40 of 40 hit | `make coverage` |
+| Line and branch coverage of `rtl/`, 91 top-level tests and ten unit benches | 90% each | 98.7% of lines, 97.9% of branches | `make coverage` |
+| Test plan cover points | each hit, or listed as a known miss | 44 of 44 hit | `make coverage` |
 | Formal proofs (11 checkers, 12 proofs and their cover runs, the list proof bounded at 18 cycles) | all pass | all pass | `make formal` |
 | Mutants | each killed or proved equivalent, at most 2 waived | 42 rows: 35 killed, 5 proved equivalent (4 by eqy, M045 by a lemma under the scheduler's order), 2 waived (M013, M048) | `make mutants` |
 
