@@ -175,7 +175,7 @@ any failure fails its target and the run.
 | Layout at 2,353 ps, WC and BC, unit by unit (below) | routed, no DRC violation, setup and hold slack 0 ps or more | all 14 units meet it, at worst +168.8 ps setup (WC, `rwb_osd_queue`) and +12.5 ps hold (BC, `rwb_osd_table_store`) | `make pnr` |
 | Routed netlists against their RTL | all proved | 14 of 14 proved | `make equiv` |
 | Synthesized top, `smoke` from X, control outputs after the reset | passes, all known | passes, none unknown | `make gate` |
-| Top-level tests against the model | all pass | 89 of 89 in the simulator, and the 11 of them that also run in Verilator pass there | `make test-top` |
+| Top-level tests against the model | all pass | 91 of 91 in the simulator, and the 11 of them that also run in Verilator pass there | `make test-top` |
 | Line and branch coverage of `rtl/`, 91 top-level tests and ten unit benches | 90% each | 98.7% of lines, 97.9% of branches | `make coverage` |
 | Test plan cover points | each hit, or listed as a known miss | 44 of 44 hit | `make coverage` |
 | Formal proofs (11 checkers, 12 proofs and their cover runs, the list proof bounded at 18 cycles) | all pass | all pass | `make formal` |
