@@ -106,6 +106,18 @@ module rwb_list_decoder_props
     end
   end
 
+  logic clone_onehot;
+
+  always_comb begin
+    clone_onehot = 1'b1;
+    for (int unsigned slot = 0; slot < Paths; slot++) begin
+      if (lm_ld_clone.source[slot] == '0 ||
+          (lm_ld_clone.source[slot] & (lm_ld_clone.source[slot] - 1'b1)) != '0) begin
+        clone_onehot = 1'b0;
+      end
+    end
+  end
+
   logic past_rst_n_q;
 
   always_ff @(posedge clk) past_rst_n_q <= rst_n;
@@ -120,6 +132,7 @@ module rwb_list_decoder_props
         assert (lm_ld_clone.source == identity && lm_ld_clone.decision == '0);
       end
       a_update_exclusive : assert (!(frozen_pending_q && lm_ld_clone_valid));
+      if (lm_ld_clone_valid) a_clone_onehot : assert (clone_onehot);
     end
   end
 

@@ -126,8 +126,12 @@ module rwb_list_env
   // REACHABILITY
   logic decode_seen_q;
   logic open_before_q = 1'b0;  // formal start only
+  logic full_before_q = 1'b0;  // formal start only
 
-  always_ff @(posedge clk) open_before_q <= decode_open_q;
+  always_ff @(posedge clk) begin
+    open_before_q <= decode_open_q;
+    full_before_q <= u_list_manager.active_q == '1;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -139,8 +143,10 @@ module rwb_list_env
 
   always_comb begin
     f_reset_in_decode : cover (!rst_n && open_before_q);
+    f_reset_full : cover (!rst_n && open_before_q && full_before_q);
     if (rst_n) begin
       f_stop : cover (lm_ld_stop_valid);
+      f_stop_full : cover (lm_ld_stop_valid && full_before_q);
       f_restart : cover (start_valid && decode_seen_q);
     end
   end

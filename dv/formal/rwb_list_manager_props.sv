@@ -10,6 +10,9 @@ module rwb_list_manager_props
     input logic                         valid_m2,
     input logic                         valid_m3,
     input logic                         end_pending_q,
+    input logic                         lm_ld_stop_valid,
+    input logic                         lm_crc_final_valid,
+    input logic                         lm_crc_final_early,
     input logic [ Paths-1:0][Paths-1:0] place_source,
     input logic [ Paths-1:0]            place_active,
     input logic [ Paths-1:0]            active_q,
@@ -79,6 +82,7 @@ module rwb_list_manager_props
         a_full_stays_full : assert (active_q == '1);
       end
       a_one_split : assert ((split_stages & (split_stages - 1'b1)) == '0);
+      if (lm_ld_stop_valid) a_stop_is_early_end : assert (lm_crc_final_valid && lm_crc_final_early);
       if (valid_m2) begin
         a_place_from_live : assert (!source_twice);
         a_list_grows :
@@ -108,6 +112,9 @@ bind rwb_list_manager rwb_list_manager_props u_list_manager_props (
     .valid_m2          (valid_m2),
     .valid_m3          (valid_m3),
     .end_pending_q     (end_pending_q),
+    .lm_ld_stop_valid  (lm_ld_stop_valid),
+    .lm_crc_final_valid(lm_crc_final_valid),
+    .lm_crc_final_early(lm_crc_final_early),
     .place_source      (place_source),
     .place_active      (place_active),
     .active_q          (active_q),
