@@ -94,9 +94,9 @@ Proofs
        the basis (8)
    * - ``list``
      - ``rwb_list_decoder`` and ``rwb_list_manager`` in ``rwb_list_env``,
-       eight paths, N = 64
-     - bounded, 18 cycles
-     - 6 of ``rwb_list_manager_chk`` and 5 of ``rwb_list_decoder_chk``
+       eight paths, N = 32
+     - bounded, 21 cycles
+     - 7 of ``rwb_list_manager_chk`` and 6 of ``rwb_list_decoder_chk``
      -
    * - ``record_once``
      - ``rwb_scheduler``, 48 candidates
@@ -457,9 +457,12 @@ The list proof joins ``rwb_list_decoder``, with its node sequencer, and
 ``rwb_list_manager``, with its node preparation and node end, as
 ``rwb_decode_path`` does (``rwb_list_env.sv``). The environment takes the
 place of the CRC check and of construction. It keeps eight paths and 32
-processing elements, and starts every decode with N = 64, so the root is two
-chunks and every stage below it is one word in flops. The widths stay those
-of N = 512.
+processing elements, and starts every decode with N = 32, the shortest code
+the decoder takes, so the root is one chunk and every stage below it is one
+word in flops. The widths stay those of N = 512. Nodes of N = 32 are at most
+16 bits, which still allows a RATE1 or SPC node with seven splits, so one
+node can fill the list. The list fills in the same cycle as at N = 64, and
+each bounded step costs about a third of the time.
 
 The proof follows the invariant as the architecture states it:
 
@@ -482,10 +485,13 @@ The proof follows the invariant as the architecture states it:
        the data the pointer was set to, so no pointer in use names a freed
        or overwritten entry.
      - ``a_pointer_current``, ``a_pointer_held`` (new)
-   * - Clone commands come only while the datapath waits on a node, and
-       read as the identity between them.
-     - ``a_clone_when_waiting``, ``a_clone_idle_identity``,
-       ``a_update_exclusive``
+   * - Clone commands come only while the datapath waits on a node, take
+       every slot from exactly one source slot, and read as the identity
+       between them.
+     - ``a_clone_when_waiting``, ``a_clone_onehot``,
+       ``a_clone_idle_identity``, ``a_update_exclusive``
+   * - The datapath is stopped only together with an early final list.
+     - ``a_stop_is_early_end``
 
 ``a_paths_distinct`` reads the manager's origin and decided bits. A path
 is its node-start path with its node's decisions, so distinct pairs of
@@ -551,29 +557,48 @@ Assumptions
 Starts after the first, stops and resets are free otherwise, so a trace can
 fill the list, stop at any node end, start again and reset in mid-decode.
 
-The proof is bounded at 18 cycles from reset, which is what fits the time
-limit of a run. The first node's LLRs reach the manager in cycle 8 at the
-earliest, and its splits place survivors in cycles 14, 17 and 20. The bound
-therefore covers the program fetch, the first steps and their pointer
-reads, the first two splits (one path to two, two to four), and every stop,
-reset and second start that fits in 18 cycles. The list is full from cycle
-21 at the earliest, so the bound ends before it. The reachability run shows
-a split and a node end on a full list (cycles 23 and 24), a stop, a second
-start after a finished decode and a reset in mid-decode, all within 28
-cycles.
+The proof is bounded at 21 cycles from reset (cycles 0 to 20), and a run
+takes about four minutes. The first node's LLRs reach the manager in cycle 8
+at the earliest, and its splits compare in cycles 13, 16 and 19 and place
+survivors in cycles 14, 17 and 20. The bound therefore covers the program
+fetch, the first steps and their pointer reads, all three splits up to the
+placement that fills the list (one path to two, two to four and four to
+eight), and every stop, reset and second start that fits in 21 cycles. The
+list is full from cycle 21 at the earliest, one cycle past the bound, so no
+cycle of a full list is checked. The reachability run shows the list full
+from cycle 21, a split on a full list that places in cycle 23, a node end on
+a full list with its clone in cycle 24, a reset of a full list in cycle 22, a
+stop after a full list in cycle 26, a second start after a finished decode
+and a reset in mid-decode, all within 27 cycles.
 
-We checked the proof against one fault in a copy of the list manager, a
+We checked the proof against two faults in a copy of the list manager. A
 placement that gives a surviving second child the same decision as its
-sibling. ``a_paths_distinct`` fails on it in cycle 15. During the
-development of the environment the proof also found the clone that a start
-in mid-decode lets through, which is why ``f_start_idle`` is assumed.
+sibling fails ``a_paths_distinct`` in cycle 15. A survivor limit of seven
+in place of eight, which drops a child only in the split that fills the
+list, fails ``a_list_grows`` in cycle 19. The earlier bound of 18 cycles at
+N = 64 ended before that split. During the development of the environment
+the proof also found the clone that a start in mid-decode lets through,
+which is why ``f_start_idle`` is assumed.
 
-Induction was not tried to the end. It would need invariants for the split
-loop's registered compare matrix and placement, and for the preparation
-outputs held across a node. PDR on the same model ran for 15 minutes and
-closed one property of the eleven. A bounded step takes about a second up to the
-first split and over a minute from cycle 16 on, when the solver first has
-to count ranks over a placement.
+Neither induction nor a longer bound fits the time limit of a run. We wrote
+an inductive set of about 60 proof aids for this model: the node walk from
+the sequencer's queue to execute, the place of each information node
+between its leaf step and its clone, the split loop's registered compares
+and placement against the held keys, and the decided and undecided lanes of
+slots that share a node-start slot. The first induction step at depth 2
+gave no answer in 12 minutes. PDR gave no answer in six minutes with only
+``a_paths_distinct`` asserted, nor with only ``a_ranks_distinct``. In a
+bounded run the aids made every step from cycle 10 on twenty or more times
+slower, so they are not part of the proof.
+
+Without them a bounded step takes a few seconds up to cycle 16, and each
+later step about twice as long as the one before, 95 s for cycle 20. Cycle
+21, the first with a full list, gave no answer in five minutes, and
+``a_ranks_distinct`` alone stalls there as well, where the solver has to
+show that the counted ranks of eight survivors are distinct. With
+``a_paths_distinct`` alone the run reaches cycle 24 and stalls on the first
+placement on a full list. Bitwuzla, Boolector and ABC's ``bmc3`` grew at
+the same rate as yices over the first 18 cycles.
 
 Formal-only checks
 ------------------
@@ -602,9 +627,11 @@ Not proved
 ----------
 
 - The list invariant is proved only to the bound of the ``list`` proof,
-  which ends before the list can fill. The full list itself (eight active
-  slots kept through later splits and node ends) is therefore checked in
-  simulation alone, by the same properties in the two checkers.
+  which takes in the split that fills the list and ends one cycle before
+  the list can first be full. The full list itself (eight active slots
+  kept through later splits, node ends, stops and new starts) is therefore
+  checked in simulation alone, by the same properties in the two
+  checkers. Its reachability is shown by the cover run.
   ``a_renormalized``, ``a_alive_only_live``,
   ``a_rows_ahead`` and the end-of-decode properties of the list manager are
   not in the proof, because the cut metrics and verdicts make them free.
@@ -693,14 +720,16 @@ target took 326 s, most of it in the list proof.
      - PASS, depth 12
      - 2.4
    * - ``list``
-     - PASS, 18 cycles
-     - 206.2
-     - PASS, depth 28
-     - 96.4
+     - PASS, 21 cycles
+     - 197.9
+     - PASS, depth 27
+     - 61.7
 
-About 90 s of each list run is spent reading and preparing the design. The
-list proof's time grows steeply with its bound. In a trial with a bound of
-26, the solver spent over three minutes on cycle 19 alone.
+The ``list`` row is from a run of ``FORMAL_ONLY=list`` on its own, beside
+another solver, with a load average of about 10 on the eight cores. About
+30 s of each list run is spent reading and preparing the design. The list
+proof's time about doubles with each cycle added to its bound from cycle
+17 on, and cycle 21 gave no answer in five minutes (see List invariant).
 
 Running the proofs
 ------------------
@@ -719,7 +748,7 @@ The last field of a table line lists wires that become free values in the
 proof. The script cuts them after ``proc`` and drops the logic that only
 fed them before ``prep``, so the list proof never builds the LLR datapath
 or the sort. The list proof reads the decoder in full first, which takes
-about a minute and a half of its time.
+about half a minute of each run.
 
 A new property goes into the unit's checker as SVA and into
 ``dv/formal/NAME_props.sv`` under the same label. A new proof is one line of
