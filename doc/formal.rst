@@ -95,7 +95,7 @@ Proofs
    * - ``list``
      - ``rwb_list_decoder`` and ``rwb_list_manager`` in ``rwb_list_env``,
        eight paths, N = 32
-     - bounded, 21 cycles
+     - bounded, 22 cycles
      - 7 of ``rwb_list_manager_chk`` and 6 of ``rwb_list_decoder_chk``
      -
    * - ``record_once``
@@ -557,19 +557,21 @@ Assumptions
 Starts after the first, stops and resets are free otherwise, so a trace can
 fill the list, stop at any node end, start again and reset in mid-decode.
 
-The proof is bounded at 21 cycles from reset (cycles 0 to 20), and a run
-takes about four minutes. The first node's LLRs reach the manager in cycle 8
+The proof is bounded at 22 cycles from reset (cycles 0 to 21), with
+Bitwuzla as the solver. The first node's LLRs reach the manager in cycle 8
 at the earliest, and its splits compare in cycles 13, 16 and 19 and place
-survivors in cycles 14, 17 and 20. The bound therefore covers the program
-fetch, the first steps and their pointer reads, all three splits up to the
-placement that fills the list (one path to two, two to four and four to
-eight), and every stop, reset and second start that fits in 21 cycles. The
-list is full from cycle 21 at the earliest, one cycle past the bound, so no
-cycle of a full list is checked. The reachability run shows the list full
-from cycle 21, a split on a full list that places in cycle 23, a node end on
-a full list with its clone in cycle 24, a reset of a full list in cycle 22, a
-stop after a full list in cycle 26, a second start after a finished decode
-and a reset in mid-decode, all within 27 cycles.
+survivors in cycles 14, 17 and 20. The list is full from cycle 21 at the
+earliest. The bound therefore covers the program fetch, the first steps and
+their pointer reads, all three splits up to the placement that fills the
+list (one path to two, two to four and four to eight), the first cycle of a
+full list with the ranks, paths and pointers of all eight slots, and every
+stop, reset and second start that fits in 22 cycles. A split on a full list
+compares in cycle 22 at the earliest, and a node end on a full list clones
+in cycle 24, so both lie past the bound. The reachability run shows the
+list full from cycle 21, a split on a full list that places in cycle 23, a
+node end on a full list with its clone in cycle 24, a reset of a full list
+in cycle 22, a stop after a full list in cycle 26, a second start after a
+finished decode and a reset in mid-decode, all within 27 cycles.
 
 We checked the proof against two faults in a copy of the list manager. A
 placement that gives a surviving second child the same decision as its
@@ -592,12 +594,15 @@ bounded run the aids made every step from cycle 10 on twenty or more times
 slower, so they are not part of the proof.
 
 Without them a bounded step takes a few seconds up to cycle 16, and each
-later step about twice as long as the one before, 95 s for cycle 20. Cycle
-21, the first with a full list, gave no answer in five minutes, and
-``a_ranks_distinct`` alone stalls there as well, where the solver has to
-show that the counted ranks of eight survivors are distinct. With
-``a_paths_distinct`` alone the run reaches cycle 24 and stalls on the first
-placement on a full list. Bitwuzla, Boolector and ABC's ``bmc3`` grew at
+later step takes longer. With yices, cycle 20 took 95 s and cycle 21, the
+first with a full list, gave no answer in five minutes, where the solver has
+to show that the counted ranks of eight survivors are distinct. Bitwuzla
+takes cycle 21 in one to one and a half minutes, but gave no answer on
+cycle 22, the compares of a split on a full list, in eight minutes.
+``a_list_grows`` and ``a_place_from_live`` hold it there, since they count
+the survivors of 16 children. Without them cycles 22 and 23 take under a
+minute and a half each, and cycle 24, the first after a placement on a full
+list, gave no answer in five minutes. Boolector and ABC's ``bmc3`` grew at
 the same rate as yices over the first 18 cycles.
 
 Formal-only checks
@@ -627,11 +632,10 @@ Not proved
 ----------
 
 - The list invariant is proved only to the bound of the ``list`` proof,
-  which takes in the split that fills the list and ends one cycle before
-  the list can first be full. The full list itself (eight active slots
-  kept through later splits, node ends, stops and new starts) is therefore
-  checked in simulation alone, by the same properties in the two
-  checkers. Its reachability is shown by the cover run.
+  which takes in the split that fills the list and the first cycle of a
+  full list. The full list kept through later splits, node ends, stops and
+  new starts is therefore checked in simulation alone, by the same
+  properties in the two checkers. The cover run shows it reachable.
   ``a_renormalized``, ``a_alive_only_live``,
   ``a_rows_ahead`` and the end-of-decode properties of the list manager are
   not in the proof, because the cut metrics and verdicts make them free.
@@ -720,16 +724,16 @@ target took 326 s, most of it in the list proof.
      - PASS, depth 12
      - 2.4
    * - ``list``
-     - PASS, 21 cycles
-     - 197.9
+     - PASS, 22 cycles
+     - 227.3
      - PASS, depth 27
-     - 61.7
+     - 61.0
 
 The ``list`` row is from a run of ``FORMAL_ONLY=list`` on its own, beside
-another solver, with a load average of about 10 on the eight cores. About
-30 s of each list run is spent reading and preparing the design. The list
-proof's time about doubles with each cycle added to its bound from cycle
-17 on, and cycle 21 gave no answer in five minutes (see List invariant).
+another solver, with a load average of about 2 on the eight cores. About
+35 s of each list run is spent reading and preparing the design, and about
+70 s of the proof run on its last cycle. A bound of 23 cycles gave no answer
+in eight minutes (see List invariant).
 
 Running the proofs
 ------------------
