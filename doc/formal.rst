@@ -605,6 +605,13 @@ minute and a half each, and cycle 24, the first after a placement on a full
 list, gave no answer in five minutes. Boolector and ABC's ``bmc3`` grew at
 the same rate as yices over the first 18 cycles.
 
+We also ran the proof without those two properties to a bound of 24 cycles,
+which passed in 327 s. It did not find a fault in a copy of the list manager
+that keeps only seven survivors in a split on a full list, because that
+split's placement reaches the active slots in cycle 24, past the bound. The
+run adds no checked cycle after a placement on a full list, so it is not
+part of ``make formal``.
+
 Formal-only checks
 ------------------
 
