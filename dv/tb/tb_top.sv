@@ -1441,10 +1441,14 @@ module tb_top;
     bit attempted[int unsigned];
     bit open_duplicates;
     if (!job.header_ok || !job.status_ok || setup["abortable_jobs"][job.index] ||
-        !expect_index.exists(job.status_address))
+        !expect_index.exists(
+            job.status_address
+        ))
       return;
     status_line = expect_lines[expect_index[job.status_address]];
-    if (status_line.cut || status_line.mask[STATUS_COUNTS_LOW+:24] != '0 || !line_matches(status_line))
+    if (status_line.cut || status_line.mask[STATUS_COUNTS_LOW+:24] != '0 || !line_matches(
+            status_line
+        ))
       return;
     status = u_mem.peek(job.status_address);
     open_duplicates = status_line.mask[STATUS_COUNTS_LOW+24+:8] == '0;
@@ -1542,8 +1546,9 @@ module tb_top;
       if (setup["abortable_jobs"][index]) check_abortable_job(index);
     if (setup["abortable_jobs"] != 0 || counters_open()) check_counts();
     if (setup["abortable_jobs"] != 0)
-      $display("abortable jobs: %0d ended ABORTED, %0d records ABORTED", aborted_jobs,
-               aborted_records);
+      $display(
+          "abortable jobs: %0d ended ABORTED, %0d records ABORTED", aborted_jobs, aborted_records
+      );
   endtask
 
   task automatic compare_registers();
