@@ -273,8 +273,9 @@ its walk and interleaver parts.
   more than the whole budget is known to be refused. Duplicate removal is
   applied to each form, but a scenario where one decode's form changes
   another decode's duplicate flag cannot be written and the model refuses
-  it. Where the form decides the job's duplicate count, that count is not
-  compared. In `dup_list_and_osd` the list pass also has the higher
+  it. Where the form decides the job's status counts and counters, the
+  testbench checks them against the records found in memory rather than
+  against the model. In `dup_list_and_osd` the list pass also has the higher
   confidence, as every list pass does against an OSD pass unless its
   confidence is 0, so no test tells the list-before-OSD rule from the
   confidence rule.
@@ -286,7 +287,9 @@ its walk and interleaver parts.
   after the reset would have. `CNT_OSD_ATTEMPTS` counts attempts started, but
   the interface specification does not say when a counter moves, and in the
   traffic reset runs it had not moved thousands of cycles into a job's
-  attempts, so it cannot place a reset either.
+  attempts, so it cannot place a reset either. Of 35 traffic abort seeds
+  tried, none aborted a job in duplicate removal, which only the directed
+  `abort_in_dup` test reaches.
 - The noise-only and all-zero false-alarm counts no longer tell a
   selection key that ranks dead paths last (design review R13) from the
   specified one, because with fast nodes both give no false pass. The decode
