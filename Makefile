@@ -167,7 +167,7 @@ coverage:
 
 # FORMAL
 # Proofs of the library, register, result writer, OSD, list and record count properties, about
-# eleven minutes beside the other CI checks.
+# eight to eleven minutes beside the other CI checks.
 formal:
 	@$(call require,sby yosys)
 	@BUILD=$(BUILD) bash dv/formal/run.sh

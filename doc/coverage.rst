@@ -108,9 +108,9 @@ Results
 -------
 
 ``make coverage`` ran in ``.ci/run`` on this machine's 8 cores (``JOBS`` at
-its default, one less than the cores) over the 89 top-level tests and the ten unit
-benches, all passing, and took 418 s. The top-level part took 416 s and
-the unit benches, built and run beside it, 418 s. Builds are nearly all of
+its default, one less than the cores) over the 91 top-level tests and the ten unit
+benches, all passing, and took 435 s. The top-level part took 433 s and
+the unit benches, built and run beside it, 435 s. Builds are nearly all of
 that time, because the coverage counters make large C++ files and ``-j``
 cannot split one file. Under a load average near 25 from other work, an
 earlier run over 67 top-level tests took 49 minutes.
@@ -177,39 +177,39 @@ Cover point                      Hits  Status
 ``cp_desc_read_error``              1  hit
 ``cp_disable_with_job_held``     7045  hit
 ``cp_dup_disabled_job``           160  hit
-``cp_dup_removed``                 85  hit
+``cp_dup_removed``                 94  hit
 ``cp_invalid_candidate``           47  hit
 ``cp_invalid_fifth_size``           1  hit
 ``cp_invalid_k_over_e``            39  hit
-``cp_job_48_candidates``            7  hit
+``cp_job_48_candidates``            9  hit
 ``cp_malformed_header``            12  hit
-``cp_merged_decode``               83  hit
+``cp_merged_decode``              103  hit
 ``cp_multiple_match``               3  hit
-``cp_node_rate0``                8455  hit
-``cp_node_rate1``                4369  hit
-``cp_node_rep``                  9303  hit
-``cp_node_spc``                  7270  hit
+``cp_node_rate0``                9481  hit
+``cp_node_rate1``                4880  hit
+``cp_node_rep``                 10362  hit
+``cp_node_spc``                  8088  hit
 ``cp_occasion_wrap``                1  hit
-``cp_osd_admitted``               211  hit
-``cp_osd_budget_zero``              8  hit
-``cp_osd_pass``                    21  hit
-``cp_osd_refused_budget``         127  hit
+``cp_osd_admitted``               254  hit
+``cp_osd_budget_zero``             11  hit
+``cp_osd_pass``                    24  hit
+``cp_osd_refused_budget``         157  hit
 ``cp_overrun``                      3  hit
-``cp_puncture``                   638  hit
+``cp_puncture``                   707  hit
 ``cp_records_cross_4k``             2  hit
-``cp_repetition``                 268  hit
-``cp_reset_cuts_writeback``     40295  hit
+``cp_repetition``                 302  hit
+``cp_reset_cuts_writeback``     40321  hit
 ``cp_reset_during_osd``            12  hit
 ``cp_reset_in_fetch``              20  hit
 ``cp_reset_in_writeback``          16  hit
-``cp_reset_leaves_lines``         768  hit
+``cp_reset_leaves_lines``         594  hit
 ``cp_reset_mid_stream``            12  hit
 ``cp_ring_wrap``                    3  hit
-``cp_shorten``                    301  hit
+``cp_shorten``                    332  hit
 ``cp_status_addr_misaligned``       1  hit
 ``cp_stream_sync``                  3  hit
 ``cp_stream_timeout``               3  hit
-``cp_two_jobs_held``           362051  hit
+``cp_two_jobs_held``           396460  hit
 ``cp_underrun``                    11  hit
 ``cp_write_error``                  2  hit
 =============================  ======  ======

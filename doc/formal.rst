@@ -679,9 +679,8 @@ Results
 -------
 
 Measured by ``make formal`` inside ``make ci`` in a clean clone, beside the
-other CI checks on this machine's 8 cores, with two other jobs of about two
-cores each running. The times are per run, and the whole target took 657 s
-of wall time.
+other CI checks on this machine's 8 cores. The times are per run, and the
+whole target took 494 s of wall time, most of it in the list proof.
 
 .. list-table::
    :header-rows: 1
@@ -693,70 +692,68 @@ of wall time.
      - Seconds
    * - ``fifo_d2``
      - PASS
-     - 2.0
+     - 1.2
      - PASS, depth 8
-     - 1.6
+     - 1.5
    * - ``fifo_d4``
      - PASS
-     - 4.0
+     - 2.4
      - PASS, depth 10
-     - 1.3
+     - 1.1
    * - ``fifo_d5``
      - PASS
-     - 5.3
+     - 3.5
      - PASS, depth 12
-     - 1.5
+     - 1.2
    * - ``skid_buffer``
      - PASS
-     - 1.2
+     - 0.9
      - PASS, depth 8
-     - 1.2
+     - 1.0
    * - ``reset_sync``
      - PASS
-     - 1.0
+     - 0.7
      - PASS, depth 8
-     - 1.3
+     - 1.0
    * - ``regs``
      - PASS
-     - 4.1
+     - 2.0
      - PASS, depth 10
-     - 3.7
+     - 1.5
    * - ``result_writer``
      - PASS
-     - 5.4
+     - 3.2
      - PASS, depth 24
-     - 4.7
+     - 4.0
    * - ``osd_basis``
      - PASS
-     - 40.8
+     - 19.6
      - PASS, depth 12
-     - 1.7
+     - 1.0
    * - ``osd``
      - PASS
-     - 39.0
+     - 18.6
      - PASS, depth 46
-     - 425.4
+     - 191.6
    * - ``list``
      - PASS, 22 cycles
-     - 227.3
+     - 419.4
      - PASS, depth 27
-     - 61.0
+     - 74.3
    * - ``record_once``
      - PASS
-     - 108.8
+     - 56.0
      - PASS, depth 40
-     - 113.1
+     - 52.3
    * - ``record_path``
      - PASS
-     - 109.7
+     - 66.3
      - PASS, depth 28
-     - 502.4
+     - 225.9
 
-The ``list`` row is from a run of ``FORMAL_ONLY=list`` on its own, beside
-another solver, with a load average of about 2 on the eight cores. About
-35 s of each list run is spent reading and preparing the design, and about
-70 s of the proof run on its last cycle. A bound of 23 cycles gave no answer
-in eight minutes (see List invariant).
+About 35 s of each list run is spent reading and preparing the design, and
+over a minute of the proof run on its last cycle. A bound of 23 cycles gave
+no answer in eight minutes (see List invariant).
 
 Running the proofs
 ------------------
@@ -764,7 +761,7 @@ Running the proofs
 ``FORMAL_ONLY`` takes a list of proof names, ``FORMAL_JOBS`` the number of
 proofs run at once (the number of cores), and ``FORMAL_TIMEOUT`` the limit
 in seconds for each run (1,200), after which the run is undecided. In CI the
-longest runs took about 500 s beside the other checks, so the limit leaves
+longest runs took up to about 500 s beside the other checks, so the limit leaves
 room for a slower machine. Each proof leaves its ``.sby``
 file and the logs in its work folder, and a failed proof leaves its trace in
 the engine folder there. An undecided result from a k-induction proof (the

@@ -127,9 +127,9 @@ pytest, at the versions that `.ci/run` installs.
 ### How CI uses the cores
 
 In a clean clone on this machine (8 cores), the whole of `.ci/run`,
-installs included, took 29 minutes against an aim of 30, with two other
-jobs of about two cores each running beside it. Before the checks were
-spread over the cores it took 36 minutes.
+installs included, took 19 minutes against an aim of 30, and 29 minutes
+with two other jobs of about two cores each running beside it. Before the
+checks were spread over the cores it took 36 minutes.
 
 `make formal` keeps one or two cores busy for most of its time, in the list
 proof, so `make ci` runs it beside the other checks. These follow one
