@@ -511,12 +511,14 @@ Planned
 For sign-off:
 
 - Proofs of the requirements' invariants beyond what ``make formal`` holds
-  today: eight distinct live paths once the list fills, with no pointer to
-  a freed entry, past the bound of 18 cycles; the OSD parity invariant
-  through the second pass and the score unit (only the first pass is
-  proved, at four message rows); one result per candidate with the
-  duplicate filter, the OSD queue and the result buffer in the composition,
-  and a bound on a job's time in the scheduler. Each property is also
-  written as concurrent SVA and run in the simulator.
+  today: eight distinct live paths kept through later splits, node ends,
+  stops and new starts once the list has filled, past the bound of 22
+  cycles at N = 32; the OSD invariant with the scores, the CRC check and
+  the threshold in the proof (they are free today); one result per
+  candidate for jobs of more than four candidates with the duplicate
+  filter, the OSD queue and the result buffer in the composition, and a
+  bound on a job's time in the scheduler that counts the cycles spent
+  waiting on a neighbour. Each property is also written as concurrent SVA
+  and run in the simulator.
 - A layout of the whole top in one piece, so that the paths between units
   are timed after placement.
