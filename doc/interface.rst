@@ -242,7 +242,61 @@ value.
      - see below
      - [19:0] minimum total magnitude of class c
 
-Counters are 32 bits, wrap, and are cleared only by reset.
+Counters
+~~~~~~~~
+
+Counters are 32 bits, wrap, and are cleared only by reset. They move once
+per job, all in the same cycle, when the job's status record has its write
+response. Each then adds what the job's status record reports, so between
+jobs the counters always agree with the status records written since the
+reset. Nothing is counted while a job runs: an OSD attempt, a record's write
+response or a PASS record adds nothing until the job's status write has been
+answered.
+
+.. list-table:: What a job adds to each counter
+   :header-rows: 1
+
+   * - Counter
+     - Added at the job's end
+   * - ``CNT_JOBS``
+     - 1, whatever the completion
+   * - ``CNT_RECORDS``
+     - ``num_cand`` as decoded (status word 1, bits [23:16]), 0 for
+       MALFORMED
+   * - ``CNT_PASSES``
+     - PASS records (status word 2, bits [7:0]), 0 for MALFORMED
+   * - ``CNT_MALFORMED``
+     - 1 for completion MALFORMED, else 0, so an aborted job with a
+       malformed header is not counted
+   * - ``CNT_STREAM_ERRORS``
+     - 1 if the status record has any of the stream flags ``UNDERRUN``,
+       ``TIMEOUT``, ``OVERRUN`` and ``SYNC`` and the job's header passed its
+       checks, else 0. ``WRITE_ERROR`` is not counted
+   * - ``CNT_OSD_ATTEMPTS``
+     - OSD attempts (status word 2, bits [15:8]), 0 for MALFORMED
+   * - ``CNT_OSD_PASSES``
+     - OSD passes (status word 2, bits [23:16]), 0 for MALFORMED
+
+A job whose header failed its checks adds 0 to the counts of records,
+passes and OSD attempts and passes, also when it ends ABORTED.
+
+The cycles are counted from the one in which the status record's write
+response is taken (``m_axi_bvalid`` and ``m_axi_bready`` both high), as
+cycle 0:
+
+- ``RING_HEAD`` holds the advanced index from cycle 2.
+- The counters hold their new values from cycle 3, the cycle in which
+  ``IRQ_STATUS.JOB_DONE``, ``STREAM`` and ``MALFORMED`` are set.
+- A register read returns the values held in the cycle after its AR
+  handshake. A read whose AR handshake is in cycle 2 or later therefore
+  returns the new counts, and one in cycle 1 returns the new head with the
+  old counts.
+
+An aborted job adds what its status record reports, in the same cycles: its
+records, including the ABORTED ones, its PASS records and OSD passes, and an
+abandoned OSD attempt as one attempt. A reset clears every counter, and a job
+that the reset cuts, in write-back or earlier, adds nothing, even where some
+of its records reached memory.
 
 OSD acceptance
 ~~~~~~~~~~~~~~
