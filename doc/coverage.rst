@@ -31,10 +31,11 @@ What runs
   ``decode``, ``dup_filter``, ``lib``, ``osd``, ``osd_queue``, ``otab``,
   ``soft_buffer`` and ``sort``, so every unit bench.
 
-The unit benches are built and run one after the other in the background
-while the top-level runner generates its vectors, builds the testbench and
-runs its tests. ``JOBS`` sets the top-level runner's parallel jobs (one less
-than the cores by default) and ``UNIT_JOBS`` the unit benches' (1 by
+Each unit bench is built and run as one task in the background, the
+decode, construct and OSD benches first, while the top-level runner
+generates its vectors, builds the testbench and runs its tests. ``JOBS``
+sets the top-level runner's parallel jobs (one less than the cores by
+default) and ``UNIT_JOBS`` how many bench tasks run at once (``JOBS`` by
 default). ``TEST_LIST`` and ``COVERAGE_UNITS`` can be set to run a subset.
 
 A run counts only when it passes by the rules of ``make test`` and leaves its
@@ -217,8 +218,9 @@ Cover point                      Hits  Status
 Points not hit
 --------------
 
-No miss is a gap in the tests that a figure needs. They fall into these
-groups:
+The misses fall into these groups. The waits and the saturations are logic
+that no test reaches. The other groups either cannot be reached or run
+where Verilator does not count them.
 
 - The default arm of a state case that names every state, in the job
   engine, dup filter, OSD queue, OSD, OSD score, rate recovery, result writer
@@ -239,7 +241,8 @@ groups:
   first. The job engine's ``FETCH_END``, ``FETCH_BIND``, ``JOB_FETCH``,
   ``JOB_BIND`` and ``JOB_READY`` always find their partner ready, and
   ``CHECK_DRAIN`` in the CRC check and ``BUILD_FINISH`` in construction never
-  wait.
+  wait. The logic of these waits is therefore not tested, and a change of
+  timing in a neighbouring unit can make it run.
 - Saturations that the inputs never reach: the OSD queue's elapsed-cycle
   counter (2^32 cycles), the list manager's metric offset, the record metric
   at 0xFFFF and the confidence of a single live path in the CRC check, and

@@ -326,8 +326,11 @@ when another RNTI of its mask also passed. A member with no passing RNTI
 keeps its FAIL record. Every attempt adds 1 to the status record's OSD
 attempts and every member that passes by OSD adds 1 to its OSD passes.
 
-**Budget.** The job's cycle budget counts from the later of its first
-accepted stream beat and the cycle the previous job left the scheduler.
+**Budget.** The job's cycle budget counts from the later of the cycle in
+which its first beat starts its occasion and the cycle the previous job left
+the scheduler. A first beat that was kept after it ended an earlier occasion
+or a skipped job counts from the cycle it starts this job's occasion, not
+the cycle it crossed the port.
 Eligible decodes queue in the order their list decodes end, and one attempt
 runs at a time. When the OSD is free, the decode at the head of the queue is
 taken. Its attempt of R RNTIs on a code of length N starts when ``elapsed +
@@ -340,8 +343,9 @@ the queued ones, and their eligible failed members get ABORTED records.
 
 Which attempts fit depends on timing, so the model gives both records of
 every eligible decode, attempted and skipped, and the testbench accepts
-either for each decode. A budget of 0, and a budget that fits every
-attempt of the job, give exact records.
+either for each decode. Records are exact for a budget of 0, for a budget
+that fits every attempt of the job, and for an attempt whose cost plus the
+reserve alone exceeds the budget, which is always skipped.
 
 The table store keeps 40 entries, 20 for each job parity, so two held jobs
 with 20 eligible pairs each never share one.

@@ -111,7 +111,8 @@ README.
      - target miss
      - The product is computed one cycle ahead and corrected with the pivot
        taken meanwhile.
-     - synthesis of ``rwb_osd_basis`` alone (+465 ps), the layout of
+     - synthesis of ``rwb_osd_basis`` alone (``make synth
+       UNIT=rwb_osd_basis``, +465 ps setup slack), the layout of
        ``rwb_osd`` at both corners (``make pnr UNIT=rwb_osd``, +760.9 ps
        setup at WC), the OSD unit bench against galois-checked model pivots
        at one column a cycle, and the proof of the first pass in
@@ -140,6 +141,7 @@ README.
      - minor
      - Split into two halves of 256 entries.
      - ``dv/unit/sort``, and synthesis of ``rwb_reliability_sort`` alone
+       (``make synth UNIT=rwb_reliability_sort``)
 
 A second reading of the plan found five more faults:
 

@@ -37,7 +37,8 @@ soft value into the LLR domain with a scale of 1 and saturates every LLR at
 where repetition and many ``g`` stages add up large magnitudes. A small RMS
 loses resolution at AL1. The sweep below decodes the same soft values with
 the bit-exact decoder and with min-sum float, so a gap between the two is the
-cost of the 8-bit saturation alone.
+cost of the 8-bit saturation alone. ``make accuracy`` runs it first, with
+4,000 trials per cell (``--sweep-trials``).
 
 .. list-table:: Block errors in 4,000 trials against the quantizer RMS, bit-exact / min-sum float
    :header-rows: 1
@@ -72,8 +73,9 @@ cost of the 8-bit saturation alone.
      - 19 / 12
 
 With fast nodes the saturation costs little even at RMS 11, where AL16
-loses 19 frames against 12. The bit-level decoder lost 121 frames against
-27 at RMS 8 in an 8,000-trial run of this sweep. We expect the difference
+loses 19 frames against 12. Before the fast nodes, when the bit-exact
+decoder took one leaf at a time, the same sweep with 8,000 trials per cell
+lost 121 frames against 27 at AL16 and RMS 8. We expect the difference
 comes from the ``g`` stages below each node, which the fast nodes skip and
 where the sums saturate, but we have not measured that alone. We keep RMS
 5, which costs nothing at AL16 and leaves AL1 within 0.1 dB of the
@@ -98,7 +100,7 @@ Fixed-point choices
      - 8 bits, saturated at ±127 after every repetition addition and every
        ``g``
      - unbounded
-     - none at AL1 and AL4, 4 of 30 errors at AL16 (sweep, RMS 5)
+     - none at AL1 and AL16, 1 frame in 92 at AL4 (sweep, RMS 5)
    * - Punctured and shortened positions
      - 0 and +127
      - 0 and 10\ :sup:`6`
@@ -106,7 +108,7 @@ Fixed-point choices
    * - Check node
      - min-sum
      - exact ``f``
-     - 0.00 to 0.05 dB (min-sum float column)
+     - -0.01 to 0.05 dB (min-sum float column)
    * - Path metric update
      - ``|λ|`` when the decision disagrees with ``h(λ)``
      - ``ln(1 + exp(-(1-2u)λ))``
@@ -243,7 +245,7 @@ OSD
 The OSD accepts its winner for an RNTI when the free CRC bits match,
 ``score * 65536 <= OSD_THRESHOLD[c] * total`` and ``total >= OSD_FLOOR[c]``,
 where c is the class of the code, ``2 * log2(AL) + (A > 40 ? 1 : 0)``. The
-two DCI sizes that the requirements measure, 40 and 56 bits, so fall in
+two DCI sizes of the OSD target run, 40 and 56 bits, therefore fall in
 different classes at every level. Each class has its own pair of
 registers, and they reset to the settings we recommend:
 
@@ -938,8 +940,8 @@ Not measured
   to other RNTIs beyond the 5,000 per pair given above.
 - False alarms of the floating-point OSD. Its recovery is taken at the
   bit-exact threshold.
-- AL2 and AL8, DCI sizes other than 40 and 60 bits, and block error rates
-  other than 1%.
+- The accuracy at AL2 and AL8, at DCI sizes other than 40 and 60 bits, and
+  at block error rates other than 1%.
 - The 12-bit metric saturation and the punctured and shortened values on
   their own.
 - Channels other than AWGN with QPSK, and a real demapper's scaling.

@@ -144,6 +144,12 @@ Unit benches
        engine and the budget and record rules, over 160 jobs: budgets of 0,
        all ones and in between, aborts, resets in mid-job, stalled rate
        recovery, and attempt, skip and abort records checked field by field
+   * - ``dv/unit/otab``
+     - the OSD table store against a copy of the tables written: every
+       entry of both parities written and read back, writes and reads that
+       always wait on each other with neither waiting more than 24 cycles,
+       random traffic with gaps, a reset in a write and in a read, and a
+       write and a read of one entry in the first cycle after the release
 
 Top-level scenarios
 -------------------
@@ -375,8 +381,9 @@ Top-level scenarios
      - the test plan's job: 48 candidates of 40 and 60 bits over all five
        levels on 128 CCEs, eight RNTIs tested on every candidate, three
        DCIs, no stalls and a fixed memory latency of 16 cycles. Its
-       descriptor enables OSD with a budget of 24,000 cycles. ``perf_job_no_osd``
-       is the same job with OSD disabled
+       descriptor enables OSD with a budget of 24,000 cycles.
+       ``perf_job_no_osd``, the same job with OSD disabled, runs only in
+       ``make perf``
 
 Runs marked ``random-init`` in ``dv/tests/top_tests.txt`` start the block
 from a random state, and runs marked ``verilator`` also run in the second
@@ -390,17 +397,16 @@ The memory model checks every burst for ID 0, 16-byte beats, INCR, at most
 of every job's records into bursts and that its status record is one burst
 of two beats at ``status_addr``.
 
-The duplicate scenarios other than ``dup_disabled`` fail until duplicate
-removal is built, and are listed in ``dv/tests/known_failing.txt``.
-
 ``make perf`` runs ``perf_job`` alone at the top level and reports its span
 from the first descriptor request to the last write response against the
 24,000-cycle target. It takes the candidate figure from the decode bench
 case ``perf_n512_k164`` (N = 512, K = 164), timed from the decoder's start
-to its verdict, against the 1,100-cycle target. Both targets are met today,
-so the target fails when either figure is over its target or cannot be
-read, after printing every figure. The decode bench also prints ``PERF case=NAME`` lines for
-the job's candidate types (``perf_n128_k64_al1`` to ``perf_n512_k84_al16``).
+to its verdict, against the 1,100-cycle target. It prints every figure and
+then fails when either is over its target or cannot be read. The same job
+with OSD disabled (``perf_job_no_osd``) and the decode bench's
+``PERF case=NAME`` lines for the job's candidate types
+(``perf_n128_k64_al1`` to ``perf_n512_k84_al16``) are printed beside them
+with no target.
 
 Cover points
 ------------
