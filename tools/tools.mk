@@ -26,6 +26,8 @@ elab_check = gatesyn lint --top $(1) --rules chip --no-latches $(ELAB_MACROS) $(
 # LAYOUT
 # The stock flow runs with the router in place of OpenROAD.
 PNR_TOOL := laypnr
+# The sign-off hook takes its wiring count from this file.
+PNR_WIRING_HOOK := $(abspath tools/pnr_wiring.tcl)
 
 # EQUIVALENCE
 # $(call equiv_check,UNIT,NETLIST,STAGES,OUT_DIR,LIBERTY_FILES,SOURCES)
