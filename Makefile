@@ -203,7 +203,7 @@ osd-other-rnti:
 PNR_UNITS ?= $(if $(filter command line,$(origin UNIT)),$(UNIT),$(call read_list,syn/units.txt))
 PNR_WORK := $(abspath $(BUILD)/pnr)
 PNR_CORES ?= 4
-PNR_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
+PNR_FLOW = WIRING_HOOK=$(PNR_WIRING_HOOK) $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
 	WORK_HOME=$(PNR_WORK) NUM_CORES=$(PNR_CORES) OPENROAD_EXE=$$(command -v $(PNR_TOOL))
 pnr_results = $(PNR_WORK)/results/asap7/rowanberry/$(1)
 

@@ -19,7 +19,12 @@ foreach net [[ord::get_db_block] getNets] {
   }
 }
 puts $report "unrouted_nets $unrouted"
-puts $report "wiring_faults [check_wiring]"
+# The wiring count comes from a hook of the router's own, and is left out without one, which
+# fails the layout check.
+if {[info exists ::env(WIRING_HOOK)] && $::env(WIRING_HOOK) ne ""} {
+  source $::env(WIRING_HOOK)
+  puts $report "wiring_faults [wiring_faults]"
+}
 
 # PORTS
 # The port delays are checked against this list in the written SDC, because a port that drives
