@@ -165,7 +165,8 @@ value.
      - ``RING_SIZE``
      - RW
      - 0
-     - [3:0] log2 of the number of ring entries (1 to 32,768 entries)
+     - [3:0] log2 of the number of ring entries (1 to 32,768 entries).
+       With 0 the ring is always empty and no descriptor is fetched
    * - 0x01C
      - ``RING_HEAD``
      - RO
@@ -458,16 +459,20 @@ A descriptor is a 64-byte header followed by 48 four-byte candidate entries.
      - ``num_rnti``, 1 to 8
    * - 1
      - [8]
-     - ``osd_enable``
+     - ``osd_enable``, lets failed candidates of up to 56 bits take an OSD
+       attempt (Decoder algorithm, OSD)
    * - 1
      - [9]
-     - ``dup_enable``
+     - ``dup_enable``, turns on duplicate removal (Decoder algorithm,
+       Duplicate removal)
    * - 1
      - [23:16]
-     - ``osd_rnti_mask``
+     - ``osd_rnti_mask``, bit r lets OSD test ``rnti[r]``
    * - 2
      - [31:0]
-     - ``cycle_budget``
+     - ``cycle_budget``, the job's cycle budget, against which each OSD
+       attempt is admitted (Decoder algorithm, OSD, Budget). 0 admits no
+       attempt
    * - 3
      - [7:0]
      - ``occasion``, number of the occasion this job expects
