@@ -4,25 +4,41 @@ Microarchitecture
 The block is a chain of units joined by valid/ready handshakes, pulses that
 the receiver must always take, and registered read ports with a fixed
 latency of one cycle. Unit outputs are registered, so no combinational path
-crosses a unit boundary. Payload types are the structs of ``rwb_pkg``.
+crosses a unit boundary, except through the two update readies of the result
+buffer. Payload types are the structs of ``rwb_pkg``.
 
 .. code-block:: text
 
-   s_axil ──> rwb_regs ──cfg──> every unit
-                 ^
-                 │ head, events, errors
+    s_axil ──> rwb_regs ──cfg──> soft buffer, OSD
+                  ^ │
+                  │ v cfg, abort, head, events, errors
    m_axi AR/R <─> rwb_job_engine ──bind──> rwb_soft_buffer <── s_axis
-                 │  ^  cand table            │ gather
-                 │  │                        v
-                 │  └── rwb_scheduler ──> rwb_rate_recovery
-                 │        │   │   │            │ 16 LLRs/cycle
-                 │        │   │   v            v
-                 │        │   │ rwb_code_construct ──nodes, positions──> rwb_decode_path
-                 │        │   └──────────── start, members ──────────^
-                 │        v
-                 │   rwb_result_buffer
-                 v        v
-             rwb_result_writer ──> m_axi AW/W/B
+                  │  ^  cand table            │ gather
+                  │  │                        v
+                  │  └── rwb_scheduler ──> rwb_rate_recovery ──OSD LLRs──> rwb_osd
+                  │       │ │ │ │ │           │                              ^ ^ │
+                  │       │ │ │ │ │           └── 16 LLRs/cycle ──┐          │ │ v
+                  │       │ │ │ │ v                               v          │ │ rwb_reliability_sort
+                  │       │ │ │ │ rwb_code_construct ──> rwb_decode_path     │ │
+                  │       │ │ │ │   │ tables                ^                │ │
+                  │       │ │ │ │   v                       │                │ │
+                  │       │ │ │ │ rwb_osd_table_store ──────┼── table words ─┘ │
+                  │       │ │ │ └──── start, members ───────┘                  │
+                  │       │ │ └──> rwb_osd_queue <──── start, results ─────────┘
+                  │       │ │        │ updates
+                  │       │ v        v
+                  │       │ rwb_result_buffer <── updates ── rwb_dup_filter
+                  │       │   │                               ^
+                  │       └───┼──────── start, keys ──────────┘
+                  v           v
+              rwb_result_writer ──> m_axi AW/W/B
+
+Memories sit behind two wrappers with a registered read, ``rwb_ram_1p`` with
+one port and ``rwb_ram_1r1w`` with a read and a write port. An array of
+4,096 bits or fewer is built from flops and a larger one from SRAM macros,
+and read data holds until the next read. All units take their reset from
+``rwb_reset_sync``, which passes the assertion of ``rst_n`` at once and its
+release on ``clk``.
 
 Job life
 --------
@@ -173,6 +189,173 @@ Unit interfaces
      - read port
      - one record of (half, index) one cycle later
 
+Registers
+---------
+
+The register file (``rwb_regs``) holds the configuration, ``ENABLE`` and
+``HALTED``, the interrupt status and enable bits, the error latch, the seven
+job counters and the ten threshold and floor pairs of the OSD acceptance
+table, all in flops. The map and the timing seen at the port are given in
+Interface, section Registers.
+
+The AXI4-Lite slave keeps AW and W in separate holding registers, so they
+may arrive in either order. A write commits in the cycle in which both are
+held, and B is raised in the next. A read registers its address, selects the
+value in the following cycle and registers it, so RVALID comes two cycles
+after the AR handshake. One write and one read are served at a time, and all
+readies and valids are flops.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Interface
+     - Kind
+     - Rule
+   * - ``regs_cfg``
+     - level
+     - the configuration straight from its flops. The engine reads the ring
+       fields and ``ENABLE``, the soft buffer the timeout and the OSD engine
+       the acceptance table (``regs_osd_accept``)
+   * - ``regs_eng_abort``, ``regs_eng_enable_set``
+     - pulse
+     - a write of ``ABORT`` or of ``ENABLE`` = 1, in the cycle after the
+       write commits
+   * - ``eng_regs_head``, ``eng_regs_idle``, ``eng_regs_jobs_held``
+     - level
+     - read back in ``RING_HEAD`` and ``STATUS``
+   * - ``eng_regs_job``
+     - pulse
+     - one completed job (``job_event_t``). The counters and interrupt bits
+       hold their new values from the next cycle
+   * - ``eng_regs_error``
+     - pulse
+     - a halting error with its code and ring index
+
+A halting error clears ``ENABLE`` and sets ``HALTED``. When it meets a write
+of ``ENABLE`` = 1 in the same cycle the error wins and no enable pulse is
+sent, so the engine stays halted together with ``HALTED``. The engine also
+halts itself when it reports the error, because ``ENABLE`` falls only two
+cycles after the error. ``irq`` is registered from the status and enable
+bits.
+
+Job engine
+----------
+
+The job engine (``rwb_job_engine``) keeps two job contexts in flops, one for
+each parity. A context holds the job state, the header (``desc_header_t``),
+the check code and index, the ring index, the start and first-beat cycles,
+the stream's flags and CCE count, and the scheduler's result. The checked
+candidates of both contexts sit in one table of 24 rows of four
+``cand_entry_t`` (140 bits a row) in flops. The row address is the candidate
+row with the parity as its low bit, so no adder sits on the scheduler's read
+address. The engine also keeps the free-running 32-bit cycle counter
+(``eng_wr_cycle``) that the scheduler, the OSD queue and the result writer
+read.
+
+Three parity pointers, for fetch, scheduler and writer, each toggle once per
+job, which keeps the hand-offs in ring order. A context leaves each state
+(``job_state_e``) as follows:
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Left when
+   * - ``JOB_FREE``
+     - a fetch starts for its parity
+   * - ``JOB_FETCH``
+     - the descriptor is checked. A read error or a misaligned status
+       address frees the context again
+   * - ``JOB_BIND``
+     - the soft buffer takes the bind
+   * - ``JOB_STREAM``
+     - ``sbuf_eng_done`` reports its bank
+   * - ``JOB_READY``
+     - the job is loaded for the scheduler. A MALFORMED job goes straight
+       to ``JOB_DONE``
+   * - ``JOB_SCHED``
+     - ``sched_eng_done`` reports its parity
+   * - ``JOB_DONE``
+     - the job is loaded for the writer
+   * - ``JOB_WRITE``
+     - ``wr_eng_done`` reports its parity
+
+The fetch is one 16-beat read, and its beats go to ``rwb_desc_check``, which
+registers each beat. The engine takes the header fields from that register,
+and the header checks are made there as the header beats arrive. The twelve
+candidate beats then pass two stages. The first checks the four entries of
+a beat (codes 0x10 to 0x14). The second keeps the set of up to four distinct
+sizes and compares the beat's four sizes with the set and with the earlier
+lanes of the beat in one cycle, which gives code 0x15, and the row is written
+into the table. The result (``desc_check_t``) comes three cycles after the
+last beat, and the bind is offered two cycles later.
+
+- An abort is held until the fetch sequence is idle, so a descriptor read in
+  flight completes and binds first and both held jobs see the abort alike.
+  The engine then pulses ``eng_sbuf_abort`` and ``eng_sched_abort`` and
+  marks each held job that is not in write-back or entering it. A marked
+  job that the scheduler takes later gets ``eng_sched_abort`` again in the
+  cycle after its hand-off, so the scheduler ends it with ABORTED records.
+- A write error reported in the same cycle as a fetch error holds the fetch
+  result back for one cycle, because the error port carries one report at a
+  time.
+- A MALFORMED job never reaches the scheduler, so its result fields are
+  stale. They are masked in its status record and its job event.
+
+Soft buffer
+-----------
+
+The soft buffer (``rwb_soft_buffer``) holds two banks, one for each parity,
+each a single-port SRAM of 864 words of 96 bits. Word w of a bank holds
+values 16w to 16w+15 of the occasion, so a bank takes 128 CCEs of 108
+values. Only bits 5:0 of each stream byte are kept.
+
+Binds wait in a queue of two entries (head and next), and
+``eng_sbuf_bind_ready`` is high while the next entry is free. An entry holds
+its ``bind_t``, the index of its expected last beat,
+``(27 * num_cce - 1) / 4``, and an aborted bit. The head's occasion state is
+a running bit, the beat count, the CCE count and the phase within the
+current CCE (0 to 107), so a CCE counts as arrived once its last value is
+taken. A 24-bit counter measures the gap since the last beat against
+``STREAM_TIMEOUT - 1``, which is registered, so the occasion ends in the
+cycle that completes the timeout. Two drop modes, up to a first beat and up
+to a ``tlast`` beat or a first beat, cover the stream between occasions.
+
+A beat that is taken is registered with its bank and address and written
+into the bank in the next cycle. A first beat that ends the head's occasion
+or arrives ahead of it is kept in a pending register, with its ``tlast``
+and occasion number, until a bind that is not aborted is at the head. It is
+then used before the port, and ``s_axis_tready`` is low meanwhile.
+
+- Both readies are flops, so neither depends on the port's inputs in the
+  same cycle. They are formed as if there were no abort and then cleared by
+  it, which keeps the abort off the long paths.
+- An abort marks every held bind, one taken in the same cycle included, and
+  each marked bind then reports done from the head, one a cycle.
+- ``sbuf_eng_done`` carries the bank, the stream flags and the CCEs arrived,
+  a cycle after the occasion ends.
+
+The gather (``rwb_soft_gather``) reads one candidate at a time and holds one
+more request, so ``sched_sbuf_gather_ready`` is high while its hold register
+is free. A candidate starts at word ``27 * first_cce / 4``, and the remainder
+puts its first value at lane 0, 4, 8 or 12 of that word. The gather reads
+7, 14, 27, 54 or 108 words by level and builds each beat from the word just
+read and the upper lanes of the word before, so a candidate that does not
+start at lane 0 takes one read more to prime the realigner. A read past the
+top of the bank is skipped and gives zeros. Lanes past the candidate's last
+value are cleared on its final beat, which leaves 12 lanes at AL1 and 8 at
+AL2.
+
+Beats leave through a four-entry FIFO. A read is issued only while fewer
+than four beats are issued and not yet taken by rate recovery, so the FIFO
+cannot overflow and the gather keeps one beat a cycle. The first beat
+is offered four cycles after the request is taken, or five when the
+realigner is primed.
+
+The stream and the gather do not use one bank in the same cycle, because the
+scheduler gathers only from a job whose occasion has ended. The checker
+asserts it, and a write would win.
+
 Scheduler
 ---------
 
@@ -263,14 +446,17 @@ Duplicate removal
 The duplicate filter (``rwb_dup_filter``) keeps a compact key for every
 record the scheduler writes: outcome, OSD flag, size, level, CCE range,
 RNTI index, confidence and a 16-bit fold of the payload. The OSD queue's
-rewrites update the key. When the job's records are final, the filter walks
-the PASS records in index order. For each one it compares the key against
-all 48 keys in one cycle, which gives the set of records that would beat it
-if their payloads are equal. The lowest of them is read and its payload
-compared with the row's own. A match rewrites the row with ``duplicate`` and
-``kept_index``, and a fold collision drops that record from the set and
-tries the next. A job costs four cycles per PASS record plus about six per
-payload read, so 48 PASS records with no duplicate take about 200 cycles.
+rewrites (``osdq_dup_wr``) update the key, and the CCE range
+(``sched_dup_wr_cce``) is taken from the scheduler's write only. When the
+job's records are final, the filter walks the PASS records in index order.
+For each one it compares the key against all 48 keys in one cycle, which
+gives the set of records that would beat it if their payloads are equal.
+The row and the lowest of them are read and their payloads compared. A match
+rewrites the row with ``duplicate`` and ``kept_index``, and a fold collision
+drops that record from the set and reads the row again with the next. A row
+takes four cycles and each record read against it five more, when the result
+buffer takes each request at once, so 48 PASS records with no duplicate
+take about 200 cycles.
 
 The scheduler and the writer never use the same result half at once, because
 a half belongs to one job from fetch to status response and the job is
@@ -341,10 +527,50 @@ The OSD table lists the K information positions in ascending order, each
 with its entry, so a padding position appears as FROZEN. Entries past K are
 FROZEN at position 0, and bits A and above of every CRC row are 0.
 
-A pair with N = 512 and K = 164 builds in about 400 cycles before its table
-is offered. The position port reads the slot's word in the first cycle and
-looks up ``r_k`` in a table of ``x^(24+d) mod g`` with ``d = A' - 1 - k`` in
-the second, so no CRC rows are stored per slot.
+From these step counts we estimate that a pair with N = 512 and K = 164
+(48 nodes) builds in about 400 cycles, that is 4 + 82 + 256 + 49 and a cycle
+or two between steps. The construction unit bench (``make unit-construct``)
+prints the measured build time of each such pair.
+
+The position port reads the slot's word in the first cycle and looks up
+``r_k`` in a table of ``x^(24+d) mod g`` with ``d = A' - 1 - k`` in the
+second, so no CRC rows are stored per slot.
+
+Rate recovery
+-------------
+
+Rate recovery (``rwb_rate_recovery``) turns the gathered values of one
+candidate into the N channel LLRs of a channel-buffer half, or of the OSD
+buffer when the request has ``osd`` set. It holds an accumulation array of
+32 rows of 16 LLRs of 8 bits (4,096 bits in flops), in which row r holds
+``v_16r`` to ``v_16r+15`` in rate-matched order, and it holds the request and
+the output word. A request passes these states (``recover_state_e``):
+
+- ``RECOVER_SETUP`` takes one cycle to form N - E for puncturing, the row
+  and lane at which ``y_0`` lands, and the shifts for N.
+- ``RECOVER_LOAD`` takes one beat a cycle in two stages. The first
+  sign-extends the six-bit values, clears the lanes past E, rotates the beat
+  so that each value sits in the lane of its k modulo 16, and reads the row
+  for a repeated pass. The second writes the row, as the saturating sum for a
+  repeated pass and otherwise with the lanes below the rotation taken from
+  the previous beat, whose values spilled into this row.
+- ``RECOVER_DRAIN`` waits for the last row write, which lands a cycle after
+  the last beat.
+- ``RECOVER_READ`` reads one block of N/32 positions a cycle, 32 blocks
+  whatever N is. Position block q holds k-block ``P^-1(q)``, which a
+  32-entry table of the sub-block interleaver gives. The block's punctured values
+  (k < N - E) are set to 0, its shortened values (k >= E) to +127, and the
+  block is placed in the output word. A word is written once its last block
+  is in, so N = 512 writes a word each cycle and N = 32 one every 16 cycles.
+- ``RECOVER_FLUSH`` waits for ``rr_sched_done``, which follows the last
+  write by a cycle.
+
+Repeated passes over one row are N/16 beats apart, at least two, so the row
+read of a repeated pass does not meet the pending write of the same row and no
+bypass is needed. With beats at full rate, done comes B + 38 cycles after
+the request is taken, where B is the candidate's beat count (7 to 108), so
+45 cycles at AL1 and 146 at AL16. ``rr_osd_llr`` shares the address and data
+flops of ``rr_dec_llr``, and only the valid differs.
 
 Reliability sort
 ----------------
@@ -445,7 +671,37 @@ read count as frozen.
 A RATE0 node costs only its steps. Any other node costs its steps, one cycle
 for the node event, three for preparation, three per split and one for the
 node end, so an N = 512, K = 164 candidate (48 nodes, 126 steps and 112
-splits) decodes in 645 cycles from start to verdict.
+splits) decodes in 645 cycles from start to verdict (``make perf``).
+
+CRC check
+---------
+
+The CRC check (``rwb_crc_check``) starts and ends each decode and answers
+the member queries. The syndromes and alive masks are updated at each node
+end in ``rwb_node_end``, so this unit only reads the final list from the
+list manager: the metric, rank, live bit, alive mask and payload of each
+slot, and the decode's offset. These hold until the next start. Its states
+(``check_state_e``) are:
+
+- ``CHECK_IDLE`` and ``CHECK_RESULTS`` take a start. A start taken in
+  ``CHECK_RESULTS`` waits in ``CHECK_DRAIN`` for the queries in flight,
+  because they read the list that the start clears. The start then goes to
+  the list decoder and the list manager (``crc_list_start``).
+- ``CHECK_RUN`` lasts until the list manager reports the final list
+  (``lm_crc_final``). In that cycle each live slot counts the live slots
+  ahead of it by (metric, rank), which gives its place in the final order,
+  or takes its rank after an early end.
+- ``CHECK_RANK`` registers the metrics at places 0 and 1, and
+  ``dec_sched_done`` follows.
+- ``CHECK_RESULTS`` takes one member query a cycle.
+
+A query runs in two stages. The first finds the paths whose alive mask meets
+the member's mask, the first of them in the final order, and their count.
+The second takes the lowest matched RNTI index and the number of matches,
+adds the offset to the metric with saturation and forms the confidence. The
+result is registered, so ``dec_sched_result`` comes three cycles after its
+query is taken. The RNTIs and a payload mask of A bits are registered with
+the start, so a result needs no look-up.
 
 OSD table store
 ---------------
@@ -625,13 +881,14 @@ Cycles and timing
 ~~~~~~~~~~~~~~~~~
 
 The checker asserts the budget's bound of ``256 + 2N + R * (N + 64)``
-cycles from the start handshake. Over the unit bench's 331 attempts the
-longest took 4,600 cycles (N = 512, R = 8) and the smallest margin to the
-bound was 389 cycles. At N = 512 the table load and the sort take about 290
-cycles before the first pass starts.
+cycles from the start handshake. Over the 331 attempts of the OSD unit bench
+(``make unit-osd``) the longest took 4,600 cycles (N = 512, R = 8) and the
+smallest margin to the bound was 389 cycles. By the cycle counts above, the
+table load and the sort take about 290 cycles at N = 512 before the first
+pass starts.
 
 Each unit was synthesized alone at 2,353 ps at the slow corner, and the
-whole engine as one unit:
+whole engine as one unit (``make synth UNIT=NAME``):
 
 .. list-table::
    :header-rows: 1
@@ -656,3 +913,76 @@ whole engine as one unit:
      - 144,845
      - 25,951
      - 351
+
+Result buffer
+-------------
+
+The result buffer (``rwb_result_buffer``) holds two halves of 48 records of
+256 bits, one for each parity, each in a single-port SRAM. Four units use
+it:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Kind
+     - Use
+   * - ``sched_rbuf_wr``
+     - write, always taken
+     - each record of the job, once
+   * - ``osdq_rbuf_req``
+     - valid/ready, read or write
+     - OSD results and skips of failed members, and the abort sweep
+   * - ``dup_rbuf_req``
+     - valid/ready, read or write
+     - payload reads and duplicate rewrites
+   * - ``wr_rbuf_rd``
+     - read, always taken
+     - write-back of the job in the other half
+
+A scheduler write wins over both updates, and the OSD queue wins over the
+filter, although the two do not work on one job at the same time. The two
+update readies are decoded from ``sched_rbuf_wr_valid`` and
+``osdq_rbuf_req_valid`` without a flop. Both are flops in the units that drive
+them, so the path is short.
+
+The writer's reads are not arbitrated against the updates. The scheduler
+side and the writer use different halves, because the job in the scheduler
+and the job in write-back have different parities, and the checker asserts
+this. If they met on one half, the update would take the port and the writer
+would read the wrong row. Read data comes a cycle after the read and holds
+until the next read of that half. The OSD queue and the filter share one
+read select, which is safe because the filter runs only once the queue is
+idle.
+
+Result writer
+-------------
+
+The result writer (``rwb_result_writer``) writes one job at a time, through
+the states ``WR_IDLE``, ``WR_RECORDS``, ``WR_STATUS_AW`` and
+``WR_STATUS_RESP``. It holds the job's status record, status address and
+start cycle, a four-entry FIFO of prefetched records (256 bits each) and a
+four-entry FIFO of bursts whose address has been taken (status flag and last
+beat index).
+
+- Records are read from the job's half one a cycle while fewer than four
+  are in flight or queued, so the record FIFO cannot overflow.
+- A record burst is loaded into AW when the AW register is free and fewer
+  than four bursts wait for their W beats. Its length is the least of 16
+  beats, the beats left and the beats to the next 4 KiB boundary.
+- A burst enters the burst FIFO at its AW handshake, so W never leads AW. W
+  sends each record as two beats, low half first, one beat a cycle while
+  ``m_axi_wready`` is high.
+- ``m_axi_bready`` is high from the first cycle after reset. Responses before
+  the status AW count down the open record bursts, at most seven, and an
+  error response sets the job's ``WRITE_ERROR``.
+- The status AW is loaded once all record AWs have been taken and all
+  record responses have arrived. The cycle count is taken in its first valid
+  cycle, from ``eng_wr_cycle`` and ``start_cycle``, and the status record
+  follows as one burst of two beats.
+- ``wr_eng_done`` follows the status response, with both error flags and
+  the parity.
+
+The next burst's address is formed beside the length logic. Its page number
+is incremented in parallel and picked by the carry out of the beat offset,
+so the burst length does not feed a carry chain as wide as the address.
