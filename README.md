@@ -52,9 +52,10 @@ candidate and one status record through a 128-bit AXI4 master.
   of the reliabilities, basis by a 64 x 64 GF(2) transform at one column per
   cycle, 65 scores in parallel over the transmitted positions, free CRC bits,
   and a threshold and floor for each of ten code classes (aggregation level,
-  and A up to 40 bits or 41 to 56), reset to the recommended settings. Attempts overlap list
-  decoding and are admitted by the job's cycle budget, counted from the
-  first stream beat.
+  and A up to 40 bits or 41 to 56), reset to the recommended settings.
+  Attempts overlap list decoding and are admitted by the job's cycle budget,
+  counted from the later of the job's first stream beat and the cycle the
+  previous job left the scheduler.
 - Duplicate removal of a DCI found at two levels on overlapping CCEs.
 - Result writer with several INCR bursts outstanding, never across 4 KiB.
 
