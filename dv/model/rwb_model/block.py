@@ -4,7 +4,7 @@ from .construct import CCE_VALUES
 from .job import ScenarioError, decode_job, header_fault, malformed_status, soft_values_from_beats
 from .osd import ACCEPT_CLASSES, RESET_ACCEPT
 from .layout import (COMPLETION_MALFORMED, DESCRIPTOR_BYTES, FLAG_OVERRUN, FLAG_SYNC, FLAG_TIMEOUT,
-                     FLAG_UNDERRUN, FLAG_WRITE_ERROR, PASS, RECORD_BYTES, STREAM_FLAGS, Descriptor)
+                     FLAG_UNDERRUN, FLAG_WRITE_ERROR, RECORD_BYTES, STREAM_FLAGS, Descriptor)
 
 BLOCK_ID = 0x52574231
 
@@ -55,6 +55,10 @@ ERROR_WRITE = 3
 # a gap this close to the timeout could go either way once stalls are added
 TIMEOUT_MARGIN = 2
 
+# Registers that a job's end moves, with the cycle from which each holds its new value, counted
+# from the status write response as cycle 0. A read returns the cycle after its AR handshake.
+END_REGISTERS = {REG_RING_HEAD: 2, REG_IRQ_STATUS: 3, **dict.fromkeys(COUNTERS.values(), 3)}
+
 
 OCCASION_NUMBERS = 256
 
@@ -84,6 +88,21 @@ class _Blocked(Exception):
 
 class _ResetPoint(Exception):
     pass
+
+
+def job_counts(status, header_ok):
+    """What a job adds to each counter at its end, from its status record. A job whose header
+    failed its checks adds no records, passes or attempts, also when it ends ABORTED."""
+    accepted = int(bool(header_ok))
+    return {
+        "jobs": 1,
+        "records": status.num_cand * accepted,
+        "passes": status.passes * accepted,
+        "malformed": int(status.completion == COMPLETION_MALFORMED),
+        "stream_errors": int(bool(status.flags & STREAM_FLAGS)) * accepted,
+        "osd_attempts": status.osd_attempts * accepted,
+        "osd_passes": status.osd_passes * accepted,
+    }
 
 
 def record_bursts(result_addr, records):
@@ -144,6 +163,7 @@ class Block:
         self.fetch_opened = False
         self.confirmed_jobs = 0
         self.completed_jobs = 0
+        self.ends = []  # (ring index, registers before, registers after) of each job's end
 
     def _apply_setup(self):
         s = self.setup
@@ -232,6 +252,9 @@ class Block:
         for name, counter_offset in COUNTERS.items():
             values[counter_offset] = self.counters[name] & 0xFFFFFFFF
         return values.get(offset, 0)
+
+    def _end_registers(self):
+        return {offset: self.read_reg(offset) for offset in END_REGISTERS}
 
     def register_offsets(self):
         return [REG_ID, REG_CTRL, REG_STATUS, REG_RING_BASE_LO, REG_RING_BASE_HI, REG_RING_SIZE,
@@ -439,22 +462,19 @@ class Block:
             status.flags |= FLAG_WRITE_ERROR
         status_error = self._write_bytes(status_addr, status.to_bytes())
 
+        before = self._end_registers()
         self.head = (self.head + 1) % self._ring_entries()
         self.completed_jobs += 1
-        self.counters["jobs"] += 1
-        self.counters["records"] += len(result_records)
-        self.counters["passes"] += sum(1 for r in result_records if r.outcome == PASS)
-        self.counters["osd_attempts"] += status.osd_attempts
-        self.counters["osd_passes"] += status.osd_passes
+        for name, count in job_counts(status, not fault).items():
+            self.counters[name] = (self.counters[name] + count) & 0xFFFFFFFF
         self.irq_status |= IRQ_JOB_DONE
         if status.completion == COMPLETION_MALFORMED:
-            self.counters["malformed"] += 1
             self.irq_status |= IRQ_MALFORMED
         if status.flags & STREAM_FLAGS:
-            self.counters["stream_errors"] += 1
             self.irq_status |= IRQ_STREAM
         if write_error or status_error:
             self._halt(ERROR_WRITE, index)
+        self.ends.append((index, before, self._end_registers()))
         outcome = "MALFORMED" if fault else "ABORTED" if self.abort_attempt is not None else "OK"
         self.log.append(JobLog(index, desc, outcome, result_records, status, decodes))
 
@@ -620,6 +640,36 @@ class Block:
         self._reset_state()
         self._apply_setup()
 
+    # READS PLACED AGAINST A JOB'S END
+    def _read_at_status(self, cycle, offset):
+        """Ring index of the next job to end, and what a read returns whose AR handshake falls the
+        given number of cycles after that job's status write response."""
+        if offset not in END_REGISTERS:
+            raise ScenarioError(f"register {offset:03x} does not move at a fixed cycle of a job's end")
+        if cycle < 1:
+            raise ScenarioError("a read placed at a job's end is driven after the response is seen, "
+                                "so from cycle 1 on")
+        if self.completed_jobs == self.confirmed_jobs:
+            if not (self.enable and self._has_posted_job()):
+                raise ScenarioError("a read placed at a job's end with no job posted")
+            self._run_until(head=(self.head + 1) % self._ring_entries())
+        if self.completed_jobs != self.confirmed_jobs + 1:
+            raise ScenarioError("a read placed at a job's end needs exactly one job to end first")
+        index, before, after = self.ends[-1]
+        if (before[REG_IRQ_STATUS] ^ after[REG_IRQ_STATUS]) & IRQ_ERROR:
+            raise ScenarioError(f"job {index} halts the engine, whose error has no fixed cycle")
+        self.confirmed_jobs = self.completed_jobs
+        return index, after[offset] if cycle + 1 >= END_REGISTERS[offset] else before[offset]
+
+    def _read_held(self, offset):
+        """Ring index of the job at the head and what a read returns before its status write
+        response. Nothing is counted while a job runs."""
+        if self.completed_jobs != self.confirmed_jobs:
+            raise ScenarioError("a read during a job that may come after the job's end")
+        if not (self.enable and self._has_posted_job()):
+            raise ScenarioError("a read during a job with no job posted")
+        return self.head, self.read_reg(offset)
+
     # EVENTS
     def run(self):
         self._apply_setup()
@@ -663,11 +713,17 @@ class Block:
                 self._reset()
             elif name == "wait_stream":
                 self.stream_point = args[0]
-            elif name in ("wait_cycles", "forbid_fetch", "allow_fetch"):
+            elif name in ("wait_cycles", "wait_responses", "forbid_fetch", "allow_fetch"):
                 pass
             elif name == "read_reg":
                 if args[1] is None:
                     self.events[number] = (name, args[0], self.read_reg(args[0]))
+            elif name == "read_at_status":
+                index, value = self._read_at_status(args[1], args[2])
+                self.events[number] = (name, index, args[1], args[2], value)
+            elif name == "read_held":
+                index, value = self._read_held(args[1])
+                self.events[number] = (name, index, args[1], value)
             elif name == "write_reg":
                 self.write_reg(args[0], args[1])
             elif name == "write_strb":

@@ -148,7 +148,7 @@ class Scenario:
         events = self.events if self.model_events is None else self.model_events
         self.model = Block(setup, self.memory, beats, events).run()
         if self.model_events is None:
-            self.events = list(self.model.events)
+            self.events = [event for event in self.model.events if event[0] != "hold"]
         return self.model
 
     def expectations(self):

@@ -21,7 +21,7 @@ STATUS_OSD_DUPLICATES_MASK = bytes([0xFF] * 8 + [0] * 8)
 # marks an expected line that a reset in write-back may leave at its earlier contents
 CUT = "cut"
 COUNT_EVENTS = ("wait_beats", "wait_head", "wait_cycles", "wait_stream", "wait_writes", "wait_answers",
-                "wait_reads", "tail")
+                "wait_reads", "wait_responses", "tail")
 
 
 def beat_tuser(beat):
@@ -47,6 +47,12 @@ def format_event(event):
         return f"{name} {args[0]:x} {args[1]:x}"
     if name == "write_strb":
         return f"write_strb {args[0]:x} {args[1]:x} {args[2]:x}"
+    if name in ("read_at_status", "read_held") and None in args:
+        raise ValueError(f"{name} has no ring index or expected value")
+    if name == "read_at_status":
+        return f"read_at_status {args[0]} {args[1]} {args[2]:x} {args[3]:x}"
+    if name == "read_held":
+        return f"read_held {args[0]} {args[1]:x} {args[2]:x}"
     if name in ("read_error", "write_error"):
         return f"{name} {args[0]:x}"
     if name == "write_mem":
@@ -64,6 +70,10 @@ def parse_event(fields):
         return (name, int(fields[1], 16), int(fields[2], 16))
     if name == "write_strb":
         return (name, int(fields[1], 16), int(fields[2], 16), int(fields[3], 16))
+    if name == "read_at_status":
+        return (name, int(fields[1]), int(fields[2]), int(fields[3], 16), int(fields[4], 16))
+    if name == "read_held":
+        return (name, int(fields[1]), int(fields[2], 16), int(fields[3], 16))
     if name in ("read_error", "write_error"):
         return (name, int(fields[1], 16))
     if name == "write_mem":
