@@ -72,6 +72,22 @@ a key says otherwise, and ``#`` starts a comment.
    testbench writes one 16-byte line into the memory model, in the format of
    ``memory.hex``, as software rewrites a ring entry).
 
+   Three steps place register reads against a job's end, with INDEX the
+   job's ring index, CYCLE decimal and OFFSET and VALUE in hex.
+   ``read_at_status INDEX CYCLE OFFSET VALUE`` waits for the status write
+   response of job INDEX and drives the read so that its AR handshake falls
+   exactly CYCLE cycles after the response, CYCLE being 1 or more. The test
+   fails if INDEX is not the running job when the step starts, or if the
+   handshake misses its cycle. ``read_held INDEX OFFSET VALUE`` reads while
+   job INDEX runs and fails if the job's status response came at or before
+   the read's AR handshake. ``wait_responses N`` waits until N record bursts
+   of the job in write-back have their write response, and fails if the job
+   ends first. The model gives each value from the registers before and
+   after the job's end and the cycles of the interface specification. It
+   refuses a placed read of any register other than ``RING_HEAD``,
+   ``IRQ_STATUS`` and the counters, a read against a job that halts the
+   engine, and a read that could fall against another job's end.
+
 ``expect.hex``
    Memory after the run: ``ADDR DATA MASK`` per 16-byte line, compared where
    MASK has a 1. Every line of every record and status area of the test is
@@ -89,8 +105,8 @@ a key says otherwise, and ``#`` starts a comment.
    masked too where the form decides whether a record is removed. The
    testbench instead checks these counts against the job's records as found,
    with one OSD attempt for each group in the attempted form. It compares
-   the three counters with the records and status records in memory, as for
-   an aborted job. A line of
+   the counters with the status records in memory, as for an aborted job.
+   A line of
    a job that a reset may cut in write-back carries the word ``cut`` as its
    fourth field. It must equal DATA under MASK where the memory model
    stored a W beat in it, and its value in ``memory.hex`` everywhere else.
@@ -152,9 +168,10 @@ other field with the model. It reports a PASS record whose partner, kept
 over it without the abort, ended ABORTED, and counts it in
 ``cp_abort_kept_duplicate``. ``CNT_PASSES`` is masked in ``expect_regs.txt``
 for these tests, and so are ``CNT_OSD_ATTEMPTS`` and ``CNT_OSD_PASSES``
-where an abort can meet an OSD attempt. The testbench compares all three
-with the PASS records and the status records found in memory for the jobs
-completed since the last reset. Every other job is compared line by line as
+where an abort can meet an OSD attempt. The testbench compares every
+counter with the status records found in memory for the jobs completed
+since the last reset, by the interface specification's rules for what each
+job adds. Every other job is compared line by line as
 usual, so a job that follows an abort shows whether the stream was dropped
 up to the next ``tuser`` beat.
 

@@ -152,6 +152,14 @@ module rwb_axi_mem_bfm
     return read_queue.size();
   endfunction
 
+  // Address of the write whose response is offered in this cycle
+  function automatic bit response_offered(output longint unsigned address);
+    address = 0;
+    if (!bvalid || answer_queue.size() == 0) return 1'b0;
+    address = answer_queue[0].address;
+    return 1'b1;
+  endfunction
+
   function automatic void violation(string message);
     violations++;
     if (quiet_violations) $display("[%0d] mem: expected violation: %s", cycle, message);

@@ -62,6 +62,7 @@ package tb_pkg;
     // Job in write-back
     int unsigned beat_writes[int unsigned];
     int unsigned records_open;
+    int unsigned records_answered;
     longint unsigned last_record_answer;
     bit status_issued;
     int unsigned status_beats_answered;
@@ -96,6 +97,7 @@ package tb_pkg;
     function void clear_job();
       beat_writes.delete();
       records_open = 0;
+      records_answered = 0;
       last_record_answer = 0;
       status_issued = 1'b0;
       status_beats_answered = 0;
@@ -296,6 +298,7 @@ package tb_pkg;
       role = roles[item.serial];
       if (role == ROLE_RECORD) begin
         records_open--;
+        records_answered++;
         last_record_answer = item.cycle;
       end else if (role == ROLE_STATUS) begin
         status_beats_answered += role_beats[item.serial];

@@ -26,7 +26,11 @@ module tb_top;
   localparam logic [11:0] REG_STREAM_TIMEOUT = 12'h02C;
   localparam logic [11:0] REG_OSD_ACCEPT = 12'h080;  // threshold of class c at 8c, floor at 8c + 4
   localparam int unsigned OSD_CLASSES = 10;
+  localparam logic [11:0] REG_CNT_JOBS = 12'h040;
+  localparam logic [11:0] REG_CNT_RECORDS = 12'h044;
   localparam logic [11:0] REG_CNT_PASSES = 12'h048;
+  localparam logic [11:0] REG_CNT_MALFORMED = 12'h04C;
+  localparam logic [11:0] REG_CNT_STREAM_ERRORS = 12'h050;
   localparam logic [11:0] REG_CNT_OSD_ATTEMPTS = 12'h054;
   localparam logic [11:0] REG_CNT_OSD_PASSES = 12'h058;
   localparam logic [31:0] BLOCK_ID = 32'h5257_4231;
@@ -34,6 +38,7 @@ module tb_top;
   localparam logic [31:0] STATUS_IDLE = 32'h1;
   localparam logic [3:0] OUTCOME_PASS = 4'd1;
   localparam logic [3:0] OUTCOME_ABORTED = 4'd4;
+  localparam logic [2:0] COMPLETION_MALFORMED = 3'd1;
   localparam logic [2:0] COMPLETION_ABORTED = 3'd2;
 
   logic clk;
@@ -290,6 +295,8 @@ module tb_top;
     longint unsigned first;
     longint unsigned second;
     logic [127:0]    data;
+    int unsigned     ring_index;  // job of a read placed against its end
+    int unsigned     cycles;      // from that job's status response to the read's AR handshake
     int              line;
   } step_t;
 
@@ -483,7 +490,7 @@ module tb_top;
       // Counts are decimal, as the model writes them; addresses and values are hex.
       case (words[0])
         "wait_beats", "wait_head", "wait_cycles", "wait_stream", "wait_writes", "wait_answers",
-        "wait_reads", "tail": begin
+        "wait_reads", "wait_responses", "tail": begin
           ok = words.size() == 2 && is_decimal(words[1]);
           if (ok) step.first = decimal_value(words[1]);
         end
@@ -502,6 +509,26 @@ module tb_top;
             step.first  = longint'(hex_value(words[1]));
             step.second = longint'(hex_value(words[2]));
             step.data   = hex_value(words[3]);
+          end
+        end
+        "read_at_status": begin
+          ok = words.size() == 5 && is_decimal(words[1]) && is_decimal(words[2]) &&
+              is_hex(words[3], 3) && is_hex(words[4], 8);
+          if (ok) begin
+            step.ring_index = int'(decimal_value(words[1]));
+            step.cycles = int'(decimal_value(words[2]));
+            step.first = longint'(hex_value(words[3]));
+            step.second = longint'(hex_value(words[4]));
+            ok = step.cycles >= 1;
+          end
+        end
+        "read_held": begin
+          ok = words.size() == 4 && is_decimal(words[1]) && is_hex(words[2], 3) &&
+              is_hex(words[3], 8);
+          if (ok) begin
+            step.ring_index = int'(decimal_value(words[1]));
+            step.first = longint'(hex_value(words[2]));
+            step.second = longint'(hex_value(words[3]));
           end
         end
         "read_error", "write_error": begin
@@ -687,12 +714,15 @@ module tb_top;
     endcase
   endtask
 
+  longint unsigned read_address_cycle;  // AR handshake of the last register read
+
   task automatic reg_read(logic [11:0] offset, output logic [31:0] value,
                           input bit immediate = 1'b0);
     bit done;
     longint unsigned address_cycle;
     longint unsigned answer_cycle;
     u_axil.read(offset, value, done, address_cycle, answer_cycle, immediate);
+    read_address_cycle = address_cycle;
     if (!done) begin
       fail($sformatf("register read %h cut short by a reset", offset));
       return;
@@ -966,6 +996,105 @@ module tb_top;
     end
   endtask
 
+  // READS AGAINST A JOB'S END
+  function automatic void compare_read(step_t step, logic [31:0] value, string when);
+    registers_compared++;
+    if (value !== 32'(step.second)) begin
+      register_mismatches++;
+      fail($sformatf(
+           "events.txt:%0d: register %h read %h %s, expected %h",
+           step.line,
+           12'(step.first),
+           value,
+           when,
+           32'(step.second)
+           ));
+    end
+  endfunction
+
+  task automatic check_running(step_t step, output bit running);
+    drain_bus_log();
+    running = job_checker.posted() != 0 && job_checker.head == step.ring_index;
+    if (!running)
+      fail($sformatf(
+           "events.txt:%0d: job %0d is not running, the head is %0d with %0d jobs posted",
+           step.line,
+           step.ring_index,
+           job_checker.head,
+           job_checker.posted()
+           ));
+  endtask
+
+  // The job's status response must come after the read's AR handshake, or the read does not
+  // show the registers of a running job and the step fails.
+  task automatic read_held(step_t step);
+    logic [31:0] value;
+    int unsigned ends;
+    bit running;
+    check_running(step, running);
+    if (!running) return;
+    ends = job_checker.completions.size();
+    reg_read(12'(step.first), value);
+    drain_bus_log();
+    if (job_checker.completions.size() > ends &&
+        job_checker.completions[ends] <= read_address_cycle) begin
+      fail($sformatf(
+           "events.txt:%0d: read missed its window, AR in cycle %0d and job %0d answered in cycle %0d",
+           step.line,
+           read_address_cycle,
+           step.ring_index,
+           job_checker.completions[ends]
+           ));
+      return;
+    end
+    compare_read(step, value, "during its job");
+  endtask
+
+  function automatic bit status_answered(job_t job);
+    longint unsigned address;
+    bit offered;
+    offered = u_mem.response_offered(address);
+    return offered && m_axi_bready && address == job.status_address;
+  endfunction
+
+  // The response is seen mid-cycle, so the read's AR is driven from the next clock edge on and
+  // its handshake can fall in cycle 1 at the earliest.
+  task automatic read_at_status(step_t step);
+    job_t job;
+    longint unsigned response_cycle;
+    logic [31:0] value;
+    bit running;
+    @(negedge clk);
+    check_running(step, running);
+    if (!running) return;
+    job = ring_job(step.ring_index);
+    while (!status_answered(job)) begin
+      @(negedge clk);
+      if (!rst_n) begin
+        fail($sformatf("events.txt:%0d: reset before job %0d ended", step.line, step.ring_index));
+        return;
+      end
+    end
+    response_cycle = cycle;
+    repeat (step.cycles - 1) @(posedge clk);
+    reg_read(12'(step.first), value, 1'b1);
+    if (read_address_cycle != response_cycle + 64'(step.cycles)) begin
+      fail($sformatf(
+           "events.txt:%0d: AR of %h taken in cycle %0d, %0d cycles after the status response of job %0d, wanted %0d",
+           step.line,
+           12'(step.first),
+           read_address_cycle,
+           read_address_cycle - response_cycle,
+           step.ring_index,
+           step.cycles
+           ));
+      return;
+    end
+    $display("[%0d] job %0d: %h read %h with AR %0d cycles after the status response",
+             read_address_cycle, step.ring_index, 12'(step.first), value, step.cycles);
+    compare_read(step, value, $sformatf("%0d cycles after the status response", step.cycles));
+  endtask
+
   task automatic run_step(step_t step);
     logic [31:0] value;
     case (step.name)
@@ -988,6 +1117,22 @@ module tb_top;
         reads_wanted = int'(step.first);
         wait_memory();
       end
+      "wait_responses": begin
+        int unsigned ends = job_checker.completions.size();
+        while (64'(job_checker.records_answered) < step.first) begin
+          @(posedge clk);
+          if (job_checker.completions.size() != ends) begin
+            fail($sformatf(
+                 "events.txt:%0d: the job ended before %0d record responses were seen",
+                 step.line,
+                 step.first
+                 ));
+            break;
+          end
+        end
+      end
+      "read_at_status": read_at_status(step);
+      "read_held": read_held(step);
       "reset": begin
         apply_reset(EVENT_RESET_CYCLES);
         if (setup["register_setup"] != 0) setup_registers();
@@ -1365,25 +1510,35 @@ module tb_top;
     end
   endfunction
 
-  // CNT_PASSES, CNT_OSD_ATTEMPTS and CNT_OSD_PASSES are checked against the
-  // PASS records and the status records in memory of the jobs completed since
-  // the last reset.
+  // Every counter is checked against the status records in memory of the jobs completed since
+  // the last reset. A job whose header failed its checks adds only to CNT_JOBS and, when it
+  // completed MALFORMED, to CNT_MALFORMED. WRITE_ERROR is no stream flag.
   task automatic check_counts();
+    int unsigned jobs = 0;
+    int unsigned records = 0;
     int unsigned passes = 0;
+    int unsigned malformed = 0;
+    int unsigned stream_errors = 0;
     int unsigned attempts = 0;
     int unsigned osd_passes = 0;
     for (int i = jobs_at_reset; i < job_checker.completed_jobs.size(); i++) begin
       job_t job = job_checker.completed_jobs[i];
+      logic [127:0] status = u_mem.peek(job.status_address);
+      jobs++;
+      if (status[18:16] == COMPLETION_MALFORMED) malformed++;
+      if (!job.header_ok) continue;
+      records += status_field(job, 48);
+      passes += status_field(job, 64);
       attempts += status_field(job, 72);
       osd_passes += status_field(job, 80);
-      if (!job.header_ok) continue;
-      for (int unsigned candidate = 0; candidate < job.candidates; candidate++)
-      if (memory_word(
-              job.result_address + 64'(RECORD_BYTES) * candidate + 20
-          ) [3:0] == OUTCOME_PASS)
-        passes++;
+      if (status[27:24] != '0) stream_errors++;
     end
-    check_count(REG_CNT_PASSES, "CNT_PASSES", passes, "PASS records are");
+    check_count(REG_CNT_JOBS, "CNT_JOBS", jobs, "status records are");
+    check_count(REG_CNT_RECORDS, "CNT_RECORDS", records, "records are counted");
+    check_count(REG_CNT_PASSES, "CNT_PASSES", passes, "PASS records are counted");
+    check_count(REG_CNT_MALFORMED, "CNT_MALFORMED", malformed, "MALFORMED completions are");
+    check_count(REG_CNT_STREAM_ERRORS, "CNT_STREAM_ERRORS", stream_errors,
+                "status records with a stream flag are");
     check_count(REG_CNT_OSD_ATTEMPTS, "CNT_OSD_ATTEMPTS", attempts, "OSD attempts are counted");
     check_count(REG_CNT_OSD_PASSES, "CNT_OSD_PASSES", osd_passes, "OSD passes are counted");
   endtask
