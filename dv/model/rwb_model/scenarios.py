@@ -1205,3 +1205,4 @@ def reset_in_writeback(s):
 
 from . import osd_scenarios, abort_scenarios  # noqa: E402,F401  registers the OSD and abort scenarios
 from . import traffic_scenarios  # noqa: E402,F401  registers the random traffic scenarios
+from . import counter_scenarios  # noqa: E402,F401  registers the counter timing scenarios

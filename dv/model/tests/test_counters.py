@@ -226,3 +226,16 @@ def test_placed_reads_round_trip(tmp_path):
     assert read_folder(tmp_path)[3] == events
     with open(tmp_path / "events.txt") as handle:
         assert handle.read().splitlines()[1:] == ["read_at_status 3 2 54 1f", "read_held 5 44 20"]
+
+
+@pytest.mark.parametrize("name", ["counter_timing", "counter_abort", "counter_reset"])
+def test_counter_scenarios_place_every_read(name):
+    s = Scenario(name, 1)
+    SCENARIOS[name](s)
+    _, _, _, events, _, _ = s.build()
+    placed = [e for e in events if e[0] == "read_at_status"]
+    assert all(None not in e for e in placed) and not any(e[0] == "hold" for e in events)
+    if name != "counter_reset":
+        assert {(e[2], e[3]) for e in placed} == {(cycle, offset) for cycle in (1, 2)
+                                                  for offset in list(COUNTERS.values()) + [0x01C, 0x024]}
+    assert counters(s.model) == summed(s.model)
