@@ -81,7 +81,15 @@ Model self-tests
   its reset run up to the event;
 - duplicate removal applied to both forms of a budget-dependent record, an
   OSD form in a pair taking its own flag, and a scenario refused where one
-  decode's form would change another decode's flag.
+  decode's form would change another decode's flag;
+- the counters: what a job adds from its status record (each stream flag
+  once, ``WRITE_ERROR`` never, a header that failed its checks adding only
+  the job and, for completion MALFORMED alone, the malformed count, an
+  abandoned OSD attempt counted once), the 32-bit wrap, every counter at 0
+  after a reset with the cut job adding nothing, and the counters of every
+  counter scenario equal to the sum over its status records. The values of
+  reads placed 1, 2 and 5 cycles after a status response and during a job,
+  and the refusal of placed reads that depend on timing.
 
 Unit benches
 ------------
@@ -355,6 +363,30 @@ Top-level scenarios
        event, so the abort falls within a few cycles of the reset, and its
        status record shows whether the reset met an OSD attempt. On seed 2
        the attempt in flight is abandoned
+   * - ``counter_timing``
+     - job 0 of 48 AL1 candidates, with ``CNT_RECORDS``, ``CNT_PASSES`` and
+       ``CNT_JOBS`` read after its first record write response and before
+       its status response. Then 54 jobs posted one at a time, in turn a
+       clean job (an AL4 list pass and an AL1 56-bit frame that only OSD
+       recovers), the same job with OVERRUN, and a MALFORMED job whose
+       occasion ends early at ``tlast``. ``IRQ_STATUS`` is cleared before
+       each job, and every counter, ``RING_HEAD`` and ``IRQ_STATUS`` is read
+       with its AR handshake 1 cycle (new head, old counts and interrupt
+       bits) and 2 cycles (new counts and bits) after the status write
+       response of each kind of job. ``CNT_RECORDS`` is also read after the
+       last beat of each OSD job
+   * - ``counter_abort``
+     - a counted job, then 18 jobs aborted in their first OSD attempt as in
+       ``abort_in_osd``. ``CNT_OSD_ATTEMPTS`` and ``CNT_RECORDS`` are read in
+       the attempt before each abort, and after it one register of
+       ``counter_timing`` is read 1 or 2 cycles after the status response.
+       The abandoned attempt counts once in the status and the counter
+   * - ``counter_reset``
+     - two counted jobs, then a reset in the OSD attempt of a third as in
+       ``reset_in_osd``, after which every counter and ``RING_HEAD`` read 0.
+       Two jobs then count from 0, one read 1 cycle and one 2 cycles after
+       its status response. A reset follows in the write-back of a job of
+       48 records, placed by ``wait_writes``, and one more job counts from 0
    * - ``abort_kept_duplicate``
      - a DCI found at AL8 and AL16, with the AL16 record kept, and seven
        AL16 decodes at N = 512 between the two in decode order. The abort
