@@ -85,7 +85,8 @@ Model self-tests
 - the counters: what a job adds from its status record (each stream flag
   once, ``WRITE_ERROR`` never, a header that failed its checks adding only
   the job and, for completion MALFORMED alone, the malformed count, an
-  abandoned OSD attempt counted once), the 32-bit wrap, every counter at 0
+  abandoned OSD attempt counted once), a MALFORMED job aborted while it
+  waits for its occasion, the 32-bit wrap, every counter at 0
   after a reset with the cut job adding nothing, and the counters of every
   counter scenario equal to the sum over its status records. The values of
   reads placed 1, 2 and 5 cycles after a status response and during a job,
@@ -376,8 +377,11 @@ Top-level scenarios
        response of each kind of job. ``CNT_RECORDS`` is also read after the
        last beat of each OSD job
    * - ``counter_abort``
-     - a counted job, then 18 jobs aborted in their first OSD attempt as in
-       ``abort_in_osd``. ``CNT_OSD_ATTEMPTS`` and ``CNT_RECORDS`` are read in
+     - a counted job, then two MALFORMED jobs aborted while they wait for an
+       occasion that comes 20,000 cycles later, with ``CNT_MALFORMED`` and
+       ``IRQ_STATUS`` read 2 cycles after their status responses, which
+       must show neither counted as MALFORMED. Then 18 jobs aborted in their
+       first OSD attempt as in ``abort_in_osd``. ``CNT_OSD_ATTEMPTS`` and ``CNT_RECORDS`` are read in
        the attempt before each abort, and after it one register of
        ``counter_timing`` is read 1 or 2 cycles after the status response.
        The abandoned attempt counts once in the status and the counter

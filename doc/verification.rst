@@ -193,6 +193,13 @@ beat. The next occasion may be sent before the event, since its beats wait
 while ``tready`` is low with no bound job waiting. The scenario says how the
 point was chosen.
 
+A job whose header fails its checks can also be held while it waits for the
+first beat of its occasion. The model then requires that the job has taken
+no beat at the ``wait_stream`` point and that the next beat is a first beat
+after a gap of at least 20,000 cycles, so that the abort comes first. The
+job writes its status with completion ABORTED, its header code and no flag,
+and the next occasion is bound to the next job.
+
 The model predicts results from the order of beats and events alone. A
 scenario keeps every ``gap`` inside an occasion either below half of
 ``STREAM_TIMEOUT`` or above twice it, never resets while a job could be

@@ -3,7 +3,7 @@ from dataclasses import dataclass, field
 from .construct import CCE_VALUES
 from .job import ScenarioError, decode_job, header_fault, malformed_status, soft_values_from_beats
 from .osd import ACCEPT_CLASSES, RESET_ACCEPT
-from .layout import (COMPLETION_MALFORMED, DESCRIPTOR_BYTES, FLAG_OVERRUN, FLAG_SYNC, FLAG_TIMEOUT,
+from .layout import (COMPLETION_ABORTED, COMPLETION_MALFORMED, DESCRIPTOR_BYTES, FLAG_OVERRUN, FLAG_SYNC, FLAG_TIMEOUT,
                      FLAG_UNDERRUN, FLAG_WRITE_ERROR, RECORD_BYTES, STREAM_FLAGS, Descriptor)
 
 BLOCK_ID = 0x52574231
@@ -54,6 +54,9 @@ ERROR_WRITE = 3
 
 # a gap this close to the timeout could go either way once stalls are added
 TIMEOUT_MARGIN = 2
+
+# An abort of a job waiting for its occasion needs the occasion this many cycles away
+WAITING_GAP = 20000
 
 # Registers that a job's end moves, with the cycle from which each holds its new value, counted
 # from the status write response as cycle 0. A read returns the cycle after its AR handshake.
@@ -454,7 +457,13 @@ class Block:
             self.log.append(JobLog(index, desc, "CUT_BEFORE_WRITEBACK", result_records, status))
             raise _ResetPoint()
 
-        # write-back
+        outcome = "MALFORMED" if fault else "ABORTED" if self.abort_attempt is not None else "OK"
+        self._write_back(JobLog(index, desc, outcome, result_records, status, decodes), not fault)
+
+    def _write_back(self, entry, header_ok):
+        index, desc, result_records, status = entry.ring_index, entry.descriptor, entry.records, entry.status
+        result_addr = desc.result_addr & self.addr_mask
+        status_addr = desc.status_addr & self.addr_mask
         write_error = False
         for i, record in enumerate(result_records):
             write_error |= self._write_bytes(result_addr + RECORD_BYTES * i, record.to_bytes())
@@ -465,7 +474,7 @@ class Block:
         before = self._end_registers()
         self.head = (self.head + 1) % self._ring_entries()
         self.completed_jobs += 1
-        for name, count in job_counts(status, not fault).items():
+        for name, count in job_counts(status, header_ok).items():
             self.counters[name] = (self.counters[name] + count) & 0xFFFFFFFF
         self.irq_status |= IRQ_JOB_DONE
         if status.completion == COMPLETION_MALFORMED:
@@ -475,8 +484,7 @@ class Block:
         if write_error or status_error:
             self._halt(ERROR_WRITE, index)
         self.ends.append((index, before, self._end_registers()))
-        outcome = "MALFORMED" if fault else "ABORTED" if self.abort_attempt is not None else "OK"
-        self.log.append(JobLog(index, desc, outcome, result_records, status, decodes))
+        self.log.append(entry)
 
     def _note_alternatives(self, result, result_addr, status_addr):
         """Record lines that may take the OSD-skipped form instead, one group per decode."""
@@ -570,6 +578,9 @@ class Block:
         kind, attempt = self.hold
         if kind == "cut":
             raise ScenarioError("a cut hold places a reset, not an abort")
+        if kind == "waiting":
+            self._abort_waiting()
+            return
         self.hold = None
         self.abort_attempt = attempt if kind == "osd" else 0
         try:
@@ -581,6 +592,30 @@ class Block:
         if self.log[-1].outcome != "ABORTED":
             raise ScenarioError("a held job must be an accepted job")
         self._check_held_point()
+        self.drop_mode = "to_tuser"
+
+    def _abort_waiting(self):
+        """Abort with the head job, whose header failed its checks, bound and waiting for the first
+        beat of its occasion. It writes its status with completion ABORTED and its header code."""
+        self.hold = None
+        index = self.head
+        address = (self.ring_base + DESCRIPTOR_BYTES * index) & self.addr_mask
+        desc = Descriptor.from_bytes(b"".join(self._read_line(address + line)
+                                              for line in range(0, DESCRIPTOR_BYTES, 16)))
+        fault = header_fault(desc)
+        if not fault or desc.status_addr & 0x1F:
+            raise ScenarioError("a waiting hold needs a job whose header fails its checks")
+        self._drop()
+        beat = self._next_beat()
+        if self.position != self.stream_point or beat is None or not beat.tuser:
+            raise ScenarioError("a waiting job must have taken no beat, with a first beat next")
+        if beat.gap_before < WAITING_GAP:
+            raise ScenarioError(f"the occasion after a waiting hold needs a gap of {WAITING_GAP} "
+                                "cycles, so that it comes after the abort")
+        status = malformed_status(desc, fault, index)
+        status.completion = COMPLETION_ABORTED
+        self._write_back(JobLog(index, desc, "ABORTED", [], status), False)
+        self.stream_point = None
         self.drop_mode = "to_tuser"
 
     def _reset_held(self):
@@ -706,7 +741,7 @@ class Block:
                     raise ScenarioError("one descriptor read at most is open during write-back")
                 self.reads_point = args[0]
             elif name == "hold":
-                if args[0] not in ("osd", "final", "cut"):
+                if args[0] not in ("osd", "final", "cut", "waiting"):
                     raise ValueError(f"unknown hold {args[0]}")
                 self.hold = (args[0], args[1] if len(args) > 1 else 0)
             elif name == "reset":

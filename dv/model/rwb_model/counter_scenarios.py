@@ -1,5 +1,5 @@
 from .abort_scenarios import CTRL_ABORT_ENABLE, OSD_HOLD_CYCLES
-from .block import COUNTERS, REG_CTRL, REG_IRQ_STATUS, REG_RING_HEAD
+from .block import COUNTERS, REG_CTRL, REG_IRQ_STATUS, REG_RING_HEAD, WAITING_GAP
 from .layout import FAIL, PASS
 from .osd_scenarios import OPEN_BUDGET, RECOVERY_DB, osd_defaults, place_recovered
 from .scenarios import decode_members, read_regs, rnti_list, scenario
@@ -156,9 +156,19 @@ def counter_abort(s):
     stream_position = counted.beats()
     s.events += [("tail", 1), ("wait_head", 1)]
 
+    # two MALFORMED jobs aborted while they wait for their occasions, which are never sent
+    malformed = malformed_job(s, rntis)
+    for index, offset in ((1, COUNTERS["malformed"]), (2, REG_IRQ_STATUS)):
+        malformed.place()
+        s.events += [("write_reg", REG_IRQ_STATUS, IRQ_ALL), ("tail", index + 1),
+                     ("wait_stream", stream_position), ("wait_cycles", 1000), ("hold", "waiting"),
+                     ("write_reg", REG_CTRL, CTRL_ABORT_ENABLE), read_at_status(2, offset),
+                     ("wait_head", index + 1)]
+    s.gap(WAITING_GAP)
+
     # one abort per end read, each in the job's first OSD attempt
     held = held_job(s, rntis)
-    for index, (cycle, offset) in enumerate(END_READS, start=1):
+    for index, (cycle, offset) in enumerate(END_READS, start=3):
         held.place()
         stream_position += held.beats()
         s.events += [("write_reg", REG_IRQ_STATUS, IRQ_ALL), ("tail", index + 1),
@@ -169,7 +179,7 @@ def counter_abort(s):
                      ("wait_head", index + 1)]
     read_regs(s, *COUNTERS.values())
     osd_defaults(s)
-    s.notes.append(f"a counted job, then jobs aborted {OSD_HOLD_CYCLES} cycles after their last "
+    s.notes.append(f"a counted job, two MALFORMED jobs aborted while waiting, then jobs aborted {OSD_HOLD_CYCLES} cycles after their last "
                    "beat in their first OSD attempt, each with one register read 1 or 2 cycles "
                    "after its status response; the abandoned attempt counts once")
 

@@ -1,6 +1,7 @@
 import pytest
 
-from rwb_model.block import COUNTERS, Beat, Block, ScenarioError, job_counts
+from rwb_model.block import COUNTERS, WAITING_GAP, Beat, Block, ScenarioError, job_counts
+from rwb_model.job import header_fault
 from rwb_model.layout import (COMPLETION_ABORTED, COMPLETION_MALFORMED, COMPLETION_OK, FLAG_OVERRUN,
                               FLAG_SYNC, FLAG_TIMEOUT, FLAG_UNDERRUN, FLAG_WRITE_ERROR, CandidateEntry,
                               Descriptor, Status)
@@ -56,8 +57,7 @@ def summed(block):
         if entry.outcome == "RESET":
             total = dict.fromkeys(COUNTERS, 0)
         elif entry.status is not None and not entry.outcome.startswith("CUT"):
-            header_ok = entry.outcome != "MALFORMED"
-            for name, count in job_counts(entry.status, header_ok).items():
+            for name, count in job_counts(entry.status, not header_fault(entry.descriptor)).items():
                 total[name] += count
     return total
 
@@ -137,6 +137,34 @@ def test_reset_clears_every_counter_and_the_cut_job_adds_nothing():
     assert block.events[2][2] == 1 and block.events[6][2] == 0
     assert counters(block) == summed(block) == dict(jobs=1, records=2, passes=0, malformed=0,
                                                     stream_errors=0, osd_attempts=0, osd_passes=0)
+
+
+def waiting_run(desc, gap=WAITING_GAP):
+    after = occasion_beats()
+    after[0].gap_before = gap
+    events = [("tail", 1), ("wait_head", 1), ("tail", 2), ("wait_stream", 14), ("hold", "waiting"),
+              ("write_reg", 0x004, 3), ("read_at_status", None, 2, COUNTERS["malformed"], None),
+              ("tail", 3)]
+    return run([descriptor(0), desc, descriptor(2)], occasion_beats() + after, events=events, tail=0)
+
+
+def test_aborted_malformed_job_waiting_for_its_occasion():
+    block = waiting_run(descriptor(1, num_rnti=9))
+    assert [entry.outcome for entry in block.log] == ["OK", "ABORTED", "OK"]
+    status = block.log[1].status
+    assert (status.completion, status.check_code, status.check_index, status.num_cand) == (
+        COMPLETION_ABORTED, 2, 0xFF, 0)
+    assert block.events[6] == ("read_at_status", 1, 2, COUNTERS["malformed"], 0)
+    assert block.log[2].status.flags == 0 and block.log[2].status.cces_arrived == 2
+    assert counters(block) == summed(block) == dict(jobs=3, records=4, passes=0, malformed=0,
+                                                    stream_errors=0, osd_attempts=0, osd_passes=0)
+    assert block.read_reg(REG_IRQ_STATUS) == 0x1
+
+
+@pytest.mark.parametrize("desc, gap", [(descriptor(1), WAITING_GAP), (descriptor(1, num_rnti=9), 100)])
+def test_waiting_hold_needs_a_bad_header_and_a_late_occasion(desc, gap):
+    with pytest.raises(ScenarioError):
+        waiting_run(desc, gap)
 
 
 def test_abort_in_an_attempt_counts_the_abandoned_attempt():
