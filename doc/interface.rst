@@ -774,10 +774,12 @@ has received its write response.
      - index of that candidate, 0xFF for a header fault or none
    * - 1
      - [23:16]
-     - ``num_cand`` as decoded, 0 for MALFORMED
+     - ``num_cand`` as decoded, 0 when the header failed its checks, also
+       for a job that ends ABORTED
    * - 1
      - [31:24]
-     - CCEs arrived, 0 for MALFORMED
+     - CCEs arrived, 0 when the header failed its checks, also for a job
+       that ends ABORTED
    * - 2
      - [7:0]
      - PASS records
