@@ -229,17 +229,22 @@ mask and the decode's leader for every candidate, and a FIFO of eligible
 decodes in the order their last member result arrived. The leader is the
 decode's lowest member index and names the decode.
 
-For the head of the FIFO the queue works out the attempt cost from N and the
-number of attempt RNTIs with shifts, and compares the elapsed count plus the
-cost with the budget in a cycle of its own. The scheduler hands over the
-budget's origin with the job. It is the later of the job's first stream beat
-and the cycle the previous job left the scheduler, both taken from the job
-engine's cycle counter. The queue counts from the hand-off and adds the lag
-from the origin to every attempt's cost, so the count needs no load from the
-counter. The queue keeps a register of its own for the origin only, because
-the lag's 32-bit subtract from the port misses the clock when the queue is
-synthesized alone (``make synth UNIT=rwb_osd_queue``). An admitted decode then
-takes these steps:
+The attempt cost is worked out from N and the number of attempt RNTIs with
+shifts. It is taken from the FIFO's output register and loaded together with
+the head, so that the count of the RNTI mask and the shifts have a cycle of
+their own. The cycle after the pop adds the lag to the cost, and the next one
+compares the elapsed count plus that charge with the budget. The admission
+decision therefore comes three cycles after the pop.
+
+The scheduler hands over the budget's origin with the job. It is the later
+of the job's first stream beat and the cycle the previous job left the
+scheduler, both taken from the job engine's cycle counter. The queue counts
+from the hand-off and adds the lag from the origin to every attempt's cost,
+so the count needs no load from the counter. The origin and the counter are
+both registered at the hand-off and the lag is taken from these registers a
+cycle later, because a 32-bit subtract from the ports leaves little margin
+when the queue is synthesized alone (``make synth UNIT=rwb_osd_queue``). An
+admitted decode then takes these steps:
 
 1. Its values are gathered and recovered again through the scheduler's
    request registers. The list side keeps priority. The scheduler offers the

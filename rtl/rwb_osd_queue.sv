@@ -103,6 +103,7 @@ module rwb_osd_queue
   logic             [     CycleW-1:0]              lag_q;
   logic             [       CycleW:0]              charge_q;  // cost plus lag
   logic             [     CycleW-1:0]              origin_q;
+  logic             [     CycleW-1:0]              handoff_cycle_q;
   logic             [            7:0]              attempts_q;
   logic             [            7:0]              passes_q;
 
@@ -128,6 +129,7 @@ module rwb_osd_queue
   logic                                            queue_empty;
   osd_queue_entry_t                                head_q;
   logic             [   OsdCostW-1:0]              cost_d;
+  logic             [   OsdCostW-1:0]              cost_q;
   logic                                            fits_q;
 
   // RESULTS
@@ -156,8 +158,8 @@ module rwb_osd_queue
   // the hand-off until the next job, after this one has gone idle.
 
   // The count runs from the hand-off and saturates, so that a long job skips every later attempt.
-  // The lag from the budget's origin to the hand-off is taken a cycle later from the counter of
-  // that cycle and added to each attempt's cost, so the compare stays a single add.
+  // The lag from the budget's origin to the cycle after the hand-off is added to each attempt's
+  // cost, so the compare stays a single add.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       elapsed_q <= '0;
@@ -168,15 +170,19 @@ module rwb_osd_queue
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      origin_valid_q <= 1'b0;
-      origin_q       <= '0;
-      lag_q          <= '0;
+      origin_valid_q  <= 1'b0;
+      origin_q        <= '0;
+      handoff_cycle_q <= '0;
+      lag_q           <= '0;
     end else begin
       origin_valid_q <= sched_osdq_job_valid;
-      // The origin keeps its own register, because the lag's subtract from the port misses the
-      // clock by 20 ps when the queue is timed alone.
-      if (sched_osdq_job_valid) origin_q <= sched_osdq_job.origin;
-      if (origin_valid_q) lag_q <= eng_osdq_cycle - origin_q;
+      // The origin and the counter are registered at the hand-off, so that no subtract starts at a
+      // port. The counter advances every cycle, so the lag to the next cycle is one more.
+      if (sched_osdq_job_valid) begin
+        origin_q        <= sched_osdq_job.origin;
+        handoff_cycle_q <= eng_osdq_cycle;
+      end
+      if (origin_valid_q) lag_q <= handoff_cycle_q - origin_q + 1'b1;
     end
   end
 
@@ -241,12 +247,15 @@ module rwb_osd_queue
 
   // ADMISSION
   // The cost is 256 + 2N + R * (N + 64) + 512, with N a power of two and R at most 8, so it
-  // needs only shifts.
+  // needs only shifts. It is formed from the FIFO's output register and loaded with the head, so
+  // that the charge a cycle later is a single add.
   always_comb begin
+    osd_queue_entry_t next_entry;
     logic [3:0] rnti_count;
-    rnti_count = count_ones(head_q.rnti_mask);
-    cost_d = OsdCostW'(OsdFixedCost) + (OsdCostW'(2) << head_q.decode.n_log2) +
-        (OsdCostW'(rnti_count) << head_q.decode.n_log2) + (OsdCostW'(rnti_count) << 6);
+    next_entry = osd_queue_entry_t'(queue_out_data);
+    rnti_count = count_ones(next_entry.rnti_mask);
+    cost_d = (OsdCostW'(rnti_count + 4'd2) << next_entry.decode.n_log2) +
+        (OsdCostW'(rnti_count) << 6) + OsdCostW'(OsdFixedCost);
   end
 
   // The compare is registered a cycle before the admission, so the charge carries that cycle.
@@ -256,8 +265,11 @@ module rwb_osd_queue
   end
 
   always_ff @(posedge clk) begin
-    if (queue_pop) head_q <= osd_queue_entry_t'(queue_out_data);
-    if (state_q == QUEUE_COST) charge_q <= (CycleW + 1)'(cost_d) + (CycleW + 1)'(lag_q) + 1'b1;
+    if (queue_pop) begin
+      head_q <= osd_queue_entry_t'(queue_out_data);
+      cost_q <= cost_d;
+    end
+    if (state_q == QUEUE_COST) charge_q <= (CycleW + 1)'(cost_q) + (CycleW + 1)'(lag_q) + 1'b1;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
