@@ -172,7 +172,7 @@ any failure fails its target and the run.
 | OSD false alarms on noise-only candidates with eight RNTIs, 100,000 per pair, reset values | at most 1 in 10,000 | AL1: 9 in 100,000 (40 bits), 10 (56 bits). AL4: 9, 8. AL16: 10, 8 | `make osd-targets` |
 | Frames lost by list decoding that OSD recovers, at list decoding's 10% BLER, reset values | at least 20% | AL1: 52.1% (40 bits), 12.8% (56 bits). AL4: 1.6%, 0.7%. AL16: 0.9%, 0.2% | `make osd-targets` |
 | Worst setup slack at 2,353 ps, slow corner, whole design, synthesis only | 0 ps or more | -16.6 ps with an ideal clock (`u_osd_queue` `head_q` to `charge_q`, 40 levels), +20 ps against the synthesis layout estimate (776,517 cells) | `make synth` |
-| Layout at 2,353 ps, WC and BC, unit by unit (below) | routed, no DRC violation, setup and hold slack 0 ps or more | all 14 units meet it, at worst +168.8 ps setup (WC, `rwb_osd_queue`) and +12.5 ps hold (BC, `rwb_osd_table_store`) | `make pnr` |
+| Layout at 2,353 ps, WC and BC, unit by unit (below) | routed, no DRC violation, setup and hold slack 0 ps or more | all 14 units meet it, at worst +259.0 ps setup (WC, `rwb_result_writer`) and +12.5 ps hold (BC, `rwb_osd_table_store`) | `make pnr` |
 | Routed netlists against their RTL | all proved | 14 of 14 proved | `make equiv` |
 | Synthesized top, `smoke` from X, control outputs after the reset | passes, all known | passes, none unknown | `make gate` |
 | Top-level tests against the model | all pass | 91 of 91 in the simulator, and the 11 of them that also run in Verilator pass there | `make test-top` |
@@ -210,7 +210,7 @@ its walk and interleaver parts.
 | `rwb_result_writer` | full | 8,279 | 1,088 | +259.0 | +26.6 | +1093.6 | +20.4 | proved (x free) | `make pnr UNIT=rwb_result_writer` |
 | `rwb_scheduler` | full | 17,673 | 2,307 | +819.1 | +33.3 | +1385.6 | +24.6 | proved | `make pnr UNIT=rwb_scheduler` |
 | `rwb_dup_filter` | full | 20,382 | 2,836 | +569.6 | +34.8 | +1468.9 | +26.6 | proved (x free) | `make pnr UNIT=rwb_dup_filter` |
-| `rwb_osd_queue` | full | 21,555 | 2,951 | +168.8 | +16.0 | +1058.5 | +17.9 | proved (x free) | `make pnr UNIT=rwb_osd_queue` |
+| `rwb_osd_queue` | full | 21,753 | 2,990 | +394.6 | +40.0 | +1324.2 | +26.5 | proved (x free) | `make pnr UNIT=rwb_osd_queue` |
 | `rwb_job_engine` | full | 20,968 | 2,977 | +641.1 | +44.4 | +1285.0 | +24.6 | proved | `make pnr UNIT=rwb_job_engine` |
 | `rwb_rate_recovery` | full | 20,236 | 2,888 | +1233.6 | +67.3 | +1600.8 | +31.3 | proved | `make pnr UNIT=rwb_rate_recovery` |
 | `rwb_code_construct` | full, 30% utilization | 44,567 | 6,540 | +955.0 | +73.3 | +1546.7 | +31.2 | proved | `make pnr UNIT=rwb_code_construct` |
