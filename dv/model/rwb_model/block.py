@@ -419,7 +419,8 @@ class Block:
             cces_arrived = min(count // CCE_VALUES, desc.num_cce)
             result = decode_job(desc, values, cces_arrived, flags, index,
                                 [tuple(entry) for entry in self.osd_accept],
-                                self.setup.get("osd_sure_budget"), self.abort_attempt)
+                                self.setup.get("osd_sure_budget"), self.abort_attempt,
+                                self.setup.get("osd_elapsed_floor", 0))
             result_records = result.records
             status = result.status
             decodes = result.decode_of

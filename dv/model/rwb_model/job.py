@@ -127,11 +127,12 @@ def decode_order(desc, groups):
 
 
 def decode_job(desc, values, cces_arrived, flags, ring_index, osd_accept=None, sure_budget=None,
-               abort_attempt=None):
+               abort_attempt=None, elapsed_floor=0):
     """Records and status of an accepted job, given the values that arrived. osd_accept holds the
     OSD (threshold, floor) by class, all 0 when not given. With abort_attempt n, the job is aborted
     while its n-th OSD attempt runs, and with 0 once every outcome is final but before its
-    write-back."""
+    write-back. elapsed_floor is a count of cycles that the budget has surely spent before any
+    attempt, such as a gap inside the occasion."""
     if osd_accept is None:
         osd_accept = uniform_accept(0, 0)
     codes = candidate_checks(desc)
@@ -147,7 +148,7 @@ def decode_job(desc, values, cces_arrived, flags, ring_index, osd_accept=None, s
             groups.setdefault(key, []).append(i)
 
     rnti_values = list(desc.rnti)
-    osd = OsdTally(SURE_OSD_BUDGET if sure_budget is None else sure_budget)
+    osd = OsdTally(SURE_OSD_BUDGET if sure_budget is None else sure_budget, elapsed_floor)
     order = decode_order(desc, groups)
     decode_of = {}
     aborted = False
@@ -259,8 +260,9 @@ OSD_RESERVE_CYCLES = 512
 class OsdTally:
     """Chooses each eligible decode's records by the budget and counts the attempts."""
 
-    def __init__(self, sure_budget):
+    def __init__(self, sure_budget, elapsed_floor=0):
         self.sure_budget = sure_budget
+        self.elapsed_floor = elapsed_floor
         self.attempts = 0
         self.passes = 0
         self.alternatives = {}
@@ -272,8 +274,9 @@ class OsdTally:
             return
         self.decodes += 1
 
-        # elapsed is never negative, so an attempt that costs more than the whole budget never starts
-        refused = budget == 0 or cost > budget
+        # elapsed is never below the floor, so an attempt that costs more than the rest of the
+        # budget never starts
+        refused = budget == 0 or cost + self.elapsed_floor > budget
         primary, other = (skipped, None) if refused else (attempted, skipped)
         if other is not None and budget < self.sure_budget:
             for i, record in zip(members, other):
