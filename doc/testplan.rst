@@ -232,6 +232,12 @@ Top-level scenarios
        the re-rank would change a record of the decode's three members.
        Shortened tails add nothing at the usual soft-value scale, so no
        other scenario reaches this
+   * - ``stop_before_rate0``
+     - 16 noise candidates of one RNTI over all five levels, each drawn until
+       its decode ends early at a node that a RATE0 node follows and whose
+       FAIL metric that node's penalty would change. The generator compares
+       the model with a copy of it that lets the RATE0 node's metric update
+       through after the stop
    * - ``repetition``, ``punct_short_switch``, ``smallest_dci``
      - rate-matching corner cases of the requirements. The generator
        requires repetition for every candidate of ``repetition``, the mode
@@ -306,6 +312,28 @@ Top-level scenarios
      - no OSD register written, with an AL1 40-bit frame that OSD recovers
        only through class 0's reset threshold of 4,096 and an AL1 56-bit
        frame recovered at class 1's reset threshold of 1,536
+   * - ``osd_write_in_attempt``
+     - an AL1 56-bit frame lost by list decoding that OSD recovers only for
+       RNTI 7 of eight, with class 1 loose (threshold 65,535, floor 0). Class
+       1 is made strict 1,100 cycles after the last beat, after the attempt
+       has taken its setting and before its last RNTI is scored, so the
+       frame must still pass. The next job repeats the frame and must fail
+   * - ``osd_queue_full``
+     - 48 AL1 decodes of eight RNTIs on 48 CCEs, all eligible, with an open
+       budget. The list decodes end several times faster than the attempts,
+       so most of the decodes wait in the queue at once, and all 48 are
+       attempted. The last one queued recovers a frame that list decoding
+       lost
+   * - ``osd_budget_wide``, ``osd_budget_behind_job``
+     - four jobs with budgets of 2\ :sup:`25`, 2\ :sup:`28`, 2\ :sup:`31`
+       and 0xC000_0000, each with a frame that only OSD recovers, and a job
+       with a budget of 12,000 cycles held behind four attempts of about
+       5,000 cycles each, so that its attempt fits only when the budget
+       counts from the previous job's exit
+   * - ``osd_budget_slow_occasion``
+     - a job whose occasion pauses 140,000 cycles (over 2\ :sup:`17`) after
+       its first beat, with a budget of 100,000, so its attempt must be
+       skipped, after a job that recovers the same frame with an open budget
    * - ``dup_al8_al16``
      - one DCI sent at AL16 and found again by two AL8 candidates on the
        same first CCE, which form one decode and are not duplicates of each
@@ -367,6 +395,22 @@ Top-level scenarios
        falls 1,500 to 4,500 cycles after the last beat, so the AL8 record is
        final and the AL16 record ABORTED, and the AL8 record must then lose
        its duplicate flag. The next job sends the DCI again at AL8
+   * - ``abort_in_osd_recovery``, ``reset_in_osd_recovery``
+     - an abort, and a reset, after the last beat of a job whose first
+       decode is an eligible AL16 noise candidate of eight RNTIs, followed by
+       three AL16 list passes. Seed n places the event 400 + 20(n - 1)
+       cycles after the last beat. The eligible decode's list decoding has
+       ended at 400 and its attempt starts between 960 and 980, so the
+       recovery, during which list dispatch waits for its done, lies between.
+       The abort runs seeds 10, 20, 29 and 30 (580 to 980 cycles) and the
+       reset seeds 13 and 29. The next job decodes four AL16 DCIs
+   * - ``abort_at_osd_report``
+     - an abort about the report of the only attempt of a job, which
+       recovers an AL1 56-bit frame, checked by the abort rules, with the
+       frame repeated by the next job. Seed n above 100 places the abort
+       895 + (n - 101) cycles after the last beat. Seed 115 meets the attempt
+       just before its report, seed 116 keeps its PASS record with an
+       ABORTED status, and seed 144 lands in the last cycle before write-back
    * - ``abort_idle``
      - abort with no job held, while enabled and while disabled with a
        descriptor posted, each followed by stray beats (one with ``tlast``)

@@ -275,3 +275,124 @@ def dup_list_and_osd(s):
     s.setup["tail"] = 3
     s.notes.append("one DCI passed by list decoding at AL4 and by OSD at AL1 on an overlapping CCE; "
                    "the OSD record is the duplicate, and in jobs 1 and 2 it may be skipped by the budget")
+
+
+# ABORT IN AN OSD RECOVERY
+# Job 0's eligible AL16 decode comes first, and its attempt's 1,728 values are gathered and
+# recovered again while the list decodes behind it wait for the recovery's done. The seed sets
+# the abort's delay after the last beat in steps of 20 cycles from 400. In a sweep of seeds 1 to
+# 80 the eligible decode's list decoding had ended at 400, no attempt had started up to 960 and
+# one was abandoned from 980 on, so the recovery lies between 400 and 980.
+RECOVERY_ABORT_FIRST = 400
+RECOVERY_ABORT_STEP = 20
+
+
+def recovery_jobs(s, rntis):
+    """Job 0 with the eligible AL16 decode first and three list decodes behind it, and the job
+    after the event with four AL16 DCIs. Returns job 0's beat count and the next descriptor."""
+    entries = [(0, 4, 56, 0xFF)] + [(16 * k, 4, 100, 0x01) for k in range(1, 4)]
+    desc = s.descriptor(64, entries, rntis, osd_enable=1, osd_rnti_mask=0xFF,
+                        cycle_budget=OPEN_BUDGET)
+    occasion = s.occasion(64, 2.0, "job0")
+    for k in range(1, 4):
+        s.send_dci(occasion, desc.job_tag, 16 * k, 4, 100, rntis[0])
+    s.place(desc)
+    beats = len(s.add_occasion(occasion, "job0"))
+
+    after = s.descriptor(64, [(16 * k, 4, 100, 0x01) for k in range(4)], rntis)
+    occasion = s.occasion(64, 2.0, "job1")
+    for k in range(4):
+        s.send_dci(occasion, after.job_tag, 16 * k, 4, 100, rntis[0])
+    s.add_occasion(occasion, "job1")
+    osd_defaults(s)
+    s.setup.update(stream_stall=0, mem_latency_min=8, mem_latency_max=8)
+    return beats, after
+
+
+def recovery_delay(s):
+    return RECOVERY_ABORT_FIRST + RECOVERY_ABORT_STEP * ((s.seed - 1) % 100)
+
+
+@scenario
+def abort_in_osd_recovery(s):
+    rntis = rnti_list(s, 8)
+    beats, after = recovery_jobs(s, rntis)
+    s.place(after)
+    delay = recovery_delay(s)
+    s.setup["tail"] = 1
+    s.setup["abortable_jobs"] = 1
+    s.events += [("wait_stream", beats), ("wait_cycles", delay), ("write_reg", REG_CTRL, CTRL_ABORT_ENABLE),
+                 ("wait_head", 1), ("tail", 2)]
+    s.model_setup = {"tail": 2}
+    s.model_events = []
+    s.register_masks[COUNTERS["passes"]] = 0
+    s.register_masks[COUNTERS["osd_attempts"]] = 0
+    s.register_masks[COUNTERS["osd_passes"]] = 0
+    s.notes.append(f"abort {delay} cycles after job 0's last beat, about its OSD recovery; job 1 "
+                   "decodes four AL16 DCIs right after and must see no done of job 0's recovery")
+
+
+@scenario
+def reset_in_osd_recovery(s):
+    rntis = rnti_list(s, 8)
+    beats, after = recovery_jobs(s, rntis)
+    delay = recovery_delay(s)
+    s.setup["tail"] = 0
+    s.events += [("tail", 1), ("wait_stream", beats), ("wait_cycles", delay)]
+    s.model_events = s.events + [("hold", "osd", 1), ("reset",)]
+    s.events.append(("reset",))
+    after_events = [("write_mem", addr, data) for addr, data in s.descriptor_lines(after, 0)]
+    after_events.append(("tail", 1))
+    s.events += after_events
+    s.model_events += after_events
+    s.notes.append(f"reset {delay} cycles after job 0's last beat, about its OSD recovery, so job 0 "
+                   "writes nothing; a new descriptor in slot 0 decodes four AL16 DCIs")
+
+
+# ABORT AT AN OSD REPORT
+# Seeds up to 100 place the abort in steps of 50 cycles from 300 after job 0's last beat, and
+# seeds from 101 cycle by cycle from 895. With no stream stall the attempt ran from about 550, and
+# the job went to write-back between 916 and 945, so seeds 101 to 161 cover the report, the record
+# update and the hand-off. Seed 115 aborts just before the report, 116 just after it and 144 in
+# the last cycle before the hand-off.
+REPORT_ABORT_COARSE = (300, 50)
+REPORT_ABORT_FINE = 895
+
+
+@scenario
+def abort_at_osd_report(s):
+    rntis = rnti_list(s, 2)
+    frame = None
+    for job in range(2):
+        desc = s.descriptor(4, [(0, 0, 56, 0x01)], rntis, osd_enable=1, osd_rnti_mask=0x01,
+                            cycle_budget=OPEN_BUDGET)
+        occasion = s.occasion(4, 2.0, "report")
+        if frame is None:
+            recovered_at(s, occasion, desc, 0, rntis[0],
+                         s.rng("payload", "report").integers(0, 2, 56).astype(np.uint8), "report")
+            frame = occasion.values.copy()
+            sent = s.sent[desc.job_tag]
+        else:
+            occasion.values[:] = frame
+            s.sent[desc.job_tag] = list(sent)
+        s.place(desc)
+        beats = len(s.add_occasion(occasion, f"job{job}"))
+        if job == 0:
+            first_beats = beats
+    if s.seed <= 100:
+        delay = REPORT_ABORT_COARSE[0] + REPORT_ABORT_COARSE[1] * (s.seed - 1)
+    else:
+        delay = REPORT_ABORT_FINE + (s.seed - 101)
+    osd_defaults(s)
+    s.setup.update(stream_stall=0, mem_latency_min=8, mem_latency_max=8)
+    s.setup["tail"] = 1
+    s.setup["abortable_jobs"] = 1
+    s.events += [("wait_stream", first_beats), ("wait_cycles", delay),
+                 ("write_reg", REG_CTRL, CTRL_ABORT_ENABLE), ("wait_head", 1), ("tail", 2)]
+    s.model_setup = {"tail": 2}
+    s.model_events = []
+    s.register_masks[COUNTERS["passes"]] = 0
+    s.register_masks[COUNTERS["osd_attempts"]] = 0
+    s.register_masks[COUNTERS["osd_passes"]] = 0
+    s.notes.append(f"abort {delay} cycles after job 0's last beat, near the report of its only "
+                   "attempt, which recovers a frame; job 1 repeats the frame")

@@ -1,5 +1,6 @@
 import numpy as np
 
+from .block import reg_osd_floor, reg_osd_threshold
 from .channel import quantize, transmit
 from .construct import CCE_VALUES, build_code
 from .encode import encode_dci
@@ -323,3 +324,158 @@ def osd_reset_values(s):
     s.setup["tail"] = 1
     s.notes.append("OSD registers left at their reset values, and both AL1 candidates recovered "
                    "by OSD")
+
+
+# QUEUE, BUDGET AND CLASS WRITES
+@scenario
+def osd_queue_full(s):
+    # 48 AL1 decodes of eight RNTIs each, every one eligible. A list decode at N = 128 takes a few
+    # hundred cycles and an attempt about 1,400, so most of the decodes wait in the queue at once.
+    rntis = rnti_list(s, 8)
+    entries = [(cce, 0, OSD_SIZES[cce % 4], 0xFF) for cce in range(48)]
+    desc = s.descriptor(48, entries, rntis, osd_enable=1, osd_rnti_mask=0xFF,
+                        cycle_budget=OPEN_BUDGET)
+    occasion = s.occasion(48, 2.0, "job0")
+    place_recovered(s, occasion, desc, 47, rntis[5], RECOVERY_DB, "job0")
+    s.place(desc)
+    s.add_occasion(occasion, "job0")
+    osd_defaults(s)
+    s.setup["tail"] = 1
+    s.notes.append("48 eligible decodes with an open budget, so every one is attempted, and the "
+                   "last one queued recovers a frame that list decoding lost")
+
+
+@scenario
+def osd_budget_wide(s):
+    # Every budget fits each attempt, and each one would skip it if the budget lost its high bits
+    # or were compared as a signed number.
+    rntis = rnti_list(s, 2)
+    budgets = (1 << 25, 1 << 28, 1 << 31, 0xC000_0000)
+    for job, budget in enumerate(budgets):
+        desc = s.descriptor(4, [(0, 0, 56, 0x03)], rntis, osd_enable=1, osd_rnti_mask=0x03,
+                            cycle_budget=budget)
+        occasion = s.occasion(4, 2.0, f"job{job}")
+        place_recovered(s, occasion, desc, 0, rntis[job % 2], RECOVERY_DB, f"job{job}")
+        s.place(desc)
+        s.add_occasion(occasion, f"job{job}")
+    osd_defaults(s)
+    s.setup["tail"] = len(budgets)
+    s.notes.append("four jobs whose budgets set bits 25, 28 and 31 alone and 31 with 30, each "
+                   "with one frame that only OSD recovers")
+
+
+@scenario
+def osd_budget_behind_job(s):
+    # Job 1's occasion follows job 0's at once, so its first beat comes while job 0 runs four
+    # attempts of about 5,000 cycles each. Its budget of 12,000 cycles then holds only when it
+    # counts from job 0's exit. From there job 1 builds one AL1 pair, decodes it and runs one
+    # attempt of at most 1,216 cycles with the reserve, far inside the budget.
+    rntis = rnti_list(s, 8)
+    entries = [(16 * decode, 4, 56, 0xFF) for decode in range(4)]
+    desc = s.descriptor(64, entries, rntis, osd_enable=1, osd_rnti_mask=0xFF,
+                        cycle_budget=OPEN_BUDGET)
+    occasion = s.occasion(64, 2.0, "job0")
+    s.place(desc)
+    s.add_occasion(occasion, "job0")
+
+    desc = s.descriptor(4, [(0, 0, 56, 0x01)], rntis, osd_enable=1, osd_rnti_mask=0x01,
+                        cycle_budget=12000)
+    occasion = s.occasion(4, 2.0, "job1")
+    place_recovered(s, occasion, desc, 0, rntis[0], RECOVERY_DB, "job1")
+    s.place(desc)
+    s.add_occasion(occasion, "job1")
+    s.model_setup["osd_sure_budget"] = 12000
+    osd_defaults(s)
+    s.setup["tail"] = 2
+    s.notes.append("job 1 waits behind four long attempts of job 0, and its attempt must still "
+                   "run within its 12,000-cycle budget, counted from job 0's exit")
+
+
+SLOW_OCCASION_GAP = 140000
+
+
+@scenario
+def osd_budget_slow_occasion(s):
+    # Job 1's occasion starts 20,000 cycles after job 0 has left and stops for 140,000 cycles
+    # after its first beat, more than 2**17, so its budget of 100,000 cycles is spent before any
+    # attempt. Job 0 has the same frame and an open budget, and recovers it.
+    rntis = rnti_list(s, 2)
+    occasion = s.occasion(4, 2.0, "slow")
+    for job, budget in enumerate((OPEN_BUDGET, 100000)):
+        desc = s.descriptor(4, [(0, 0, 56, 0x01)], rntis, osd_enable=1, osd_rnti_mask=0x01,
+                            cycle_budget=budget)
+        if job == 0:
+            place_recovered(s, occasion, desc, 0, rntis[0], RECOVERY_DB, "slow")
+            sent = s.sent[desc.job_tag]
+        else:
+            s.sent[desc.job_tag] = list(sent)
+        s.place(desc)
+        beats = s.beats_for(occasion.values, f"job{job}")
+        if job == 1:
+            s.gap(20000)
+        s.add_beats(beats[:1])
+        if job == 1:
+            s.gap(SLOW_OCCASION_GAP)
+        s.add_beats(beats[1:])
+    s.model_setup["osd_elapsed_floor"] = SLOW_OCCASION_GAP
+    osd_defaults(s)
+    s.setup["tail"] = 2
+    s.notes.append(f"job 1's occasion pauses {SLOW_OCCASION_GAP} cycles after its first beat, so "
+                   "its attempt is skipped; job 0 recovers the same frame with an open budget")
+
+
+# Job 0's attempt (N = 128, eight RNTIs) takes its class's setting between 600 and 700 cycles
+# after the last beat: a sweep of the write gave the strict setting up to 600 and the loose one
+# from 700 on. The job ends about 1,950 cycles after the last beat, so the last RNTI is scored
+# after 1,700, and a write at 1,100 falls between the two with wide margins.
+WRITE_IN_ATTEMPT_CYCLES = 1100
+
+
+def only_last_rnti(rntis, loose):
+    def wanted(channel, payload):
+        outcomes = osd_decode(56, 0, channel, rntis, 0xFF, *loose).outcomes
+        passed = [o for o in outcomes if o.passed]
+        return (len(passed) == 1 and passed[0].rnti_index == 7
+                and np.array_equal(passed[0].payload, payload))
+    return wanted
+
+
+@scenario
+def osd_write_in_attempt(s):
+    # Job 0's attempt takes the loose setting of its class when its table arrives. The strict
+    # setting is written while the attempt works through its eight RNTIs, so only the last
+    # RNTI, which alone passes, tells whether the attempt kept what it took. Job 1 repeats the
+    # frame and must take the strict setting.
+    rntis = rnti_list(s, 8)
+    osd_class_index = osd_class(0, 56)
+    loose = (0xFFFF, 0)
+    strict = (0, 0xFFFFF)
+    accept = list(UNIFORM_ACCEPT)
+    accept[osd_class_index] = loose
+    entries = [(0, 0, 56, 0xFF)]
+    first = s.descriptor(4, entries, rntis, osd_enable=1, osd_rnti_mask=0xFF,
+                         cycle_budget=OPEN_BUDGET)
+    occasion = s.occasion(4, 2.0, "job0")
+    place_recovered(s, occasion, first, 0, rntis[7], RECOVERY_DB, "job0", accept,
+                    only_last_rnti(rntis, loose))
+    s.place(first)
+    beats = len(s.add_occasion(occasion, "job0"))
+
+    second = s.descriptor(4, entries, rntis, osd_enable=1, osd_rnti_mask=0xFF,
+                          cycle_budget=OPEN_BUDGET)
+    s.place(second)
+    s.sent[second.job_tag] = list(s.sent[first.job_tag])
+    s.add_occasion(occasion, "job1")
+
+    osd_defaults(s)
+    s.setup[f"osd_threshold_{osd_class_index}"] = loose[0]
+    s.setup[f"osd_floor_{osd_class_index}"] = loose[1]
+    s.setup["tail"] = 1
+    writes = [("write_reg", reg_osd_threshold(osd_class_index), strict[0]),
+              ("write_reg", reg_osd_floor(osd_class_index), strict[1])]
+    after = [("wait_head", 1), ("tail", 2)]
+    s.events += [("wait_stream", beats), ("wait_cycles", WRITE_IN_ATTEMPT_CYCLES)] + writes + after
+    s.model_events = [("wait_head", 1)] + writes + [("tail", 2)]
+    s.notes.append(f"class {osd_class_index} is made strict {WRITE_IN_ATTEMPT_CYCLES} cycles after "
+                   "job 0's last beat, inside its attempt, which must keep its loose setting; "
+                   "job 1 sends the same frame and must take the strict one")

@@ -1203,5 +1203,76 @@ def reset_in_writeback(s):
                    "records and status are not compared, and after the reset a new descriptor in slot 0 "
                    "and descriptor 1 run on the next two occasions")
 
+# STOP BEFORE A RATE0 NODE
+_leaky_decoder = []
+
+
+def leaky_decode(code, channel, rnti_values, union_mask):
+    """The bit-exact decode, except that an early end lets one RATE0 node that follows it add
+    its penalty first, as a list manager would that took the node's metric update after the
+    stop. Built once from the model's own source, so that both decoders differ in that alone."""
+    if not _leaky_decoder:
+        from . import fast_decoder
+        with open(fast_decoder.__file__) as source_file:
+            source = source_file.read()
+        source = source.replace("from .", "from rwb_model.").replace("cache=True", "cache=False")
+        loop = "    for node in range(node_kind.size):\n        node_type = node_kind[node]\n"
+        stop = "            early_end = True\n            break\n"
+        require(loop in source and stop in source, "leaky_decode: the decoder loop has changed")
+        source = source.replace(loop, "    stop_pending = False\n    stop_leaked = False\n" + loop
+                                + "        if stop_pending:\n"
+                                + "            if node_type != RATE0 or stop_leaked:\n"
+                                + "                break\n"
+                                + "            stop_leaked = True\n")
+        source = source.replace(stop, "            early_end = True\n            stop_pending = True\n"
+                                      "            continue\n")
+        namespace = {"__name__": "rwb_model.leaky_decoder"}
+        exec(compile(source, "leaky_decoder", "exec"), namespace)
+        _leaky_decoder.append(namespace)
+    from .crc import rnti_mask_word
+    namespace = _leaky_decoder[0]
+    masks = np.array([rnti_mask_word(int(r)) for r in rnti_values], dtype=np.int64)
+    metrics, alive, payloads, offset, early_end, order = namespace["fast_list_decode"](
+        np.asarray(channel, dtype=np.int64), code.n_log2, code.kind, code.index,
+        code.payload_rows, code.crc_offset, masks, union_mask, code.dci_size,
+        *namespace["code_program_arrays"](code))
+    return DecodeResult(metrics, alive, payloads, offset, early_end, order)
+
+
+# Pairs where such draws are common, from one in 20 noise draws (AL1, 64 bits) to one in four
+STOP_CANDIDATES = ([(cce, 0, 64) for cce in range(8)] + [(8, 1, 24), (10, 1, 12), (12, 1, 24), (14, 1, 24)]
+                   + [(16, 2, 140), (20, 2, 140), (24, 3, 140), (32, 4, 140)])
+
+
+@scenario
+def stop_before_rate0(s):
+    # 16 noise candidates of one RNTI over all five levels. Each draw is kept when its decode ends
+    # early at a node followed by a RATE0 node whose penalty would change the FAIL record's
+    # metric, so a stop that let that node's metric update through shows in the record.
+    rntis = rnti_list(s, 1)
+    entries = [(first, level, size, 0x01) for first, level, size in STOP_CANDIDATES]
+    desc = s.descriptor(48, entries, rntis)
+    occasion = s.occasion(48, 2.0, "job0")
+    for cand, (first, level, size) in enumerate(STOP_CANDIDATES):
+        code = build_code(size, level)
+        span = slice(CCE_VALUES * first, CCE_VALUES * (first + (1 << level)))
+        for attempt in range(1000):
+            draw = s.occasion(48, 2.0, "stop", cand, attempt)
+            occasion.values[span] = draw.values[span]
+            channel = recover_fixed(code, candidate_values(occasion.values, desc.candidates[cand]))
+            result = decode(code, channel, desc.rnti, 0x01)
+            leaked = leaky_decode(code, channel, desc.rnti, 0x01)
+            if (result.early_end and select_member(result, 0x01, desc.rnti, size).metric
+                    != select_member(leaked, 0x01, desc.rnti, size).metric):
+                break
+        else:
+            raise RuntimeError(f"stop_before_rate0: no draw for candidate {cand}")
+    s.place(desc)
+    s.add_occasion(occasion, "job0")
+    s.setup["tail"] = 1
+    s.notes.append("every candidate ends early just before a RATE0 node whose penalty would "
+                   "change its FAIL metric")
+
+
 from . import osd_scenarios, abort_scenarios  # noqa: E402,F401  registers the OSD and abort scenarios
 from . import traffic_scenarios  # noqa: E402,F401  registers the random traffic scenarios
