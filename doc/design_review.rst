@@ -193,10 +193,9 @@ A second reading of the plan found five more faults:
        OSD).
      - ``osd_late_occasion``, whose occasion comes 60,000 cycles after the
        previous job with a budget of 20,000 that fits only from its first
-       beat, and ``make perf`` for the test plan's job end to end. Covered
-       in part: no test holds a job with a finite budget behind a long job,
-       so the start at the cycle the previous job left the scheduler is
-       exercised only with open budgets (``osd_two_jobs_held``)
+       beat, ``osd_budget_behind_job``, whose budget of 12,000 fits only
+       from the exit of a job of four long attempts, and ``make perf`` for
+       the test plan's job end to end
    * - R16
      - The expected last beat came without ``tlast`` and the next beat was
        the next occasion's ``tuser`` beat. Dropping up to ``tlast`` threw
@@ -216,3 +215,90 @@ A second reading of the plan found five more faults:
      - ``osd_two_jobs_held`` and the table store bench. ``abort_in_osd``
        and ``reset_in_osd`` cut an attempt of job 0 and then recover a frame
        by OSD in the next job, which must not read job 0's table
+
+A reading of the later changes
+------------------------------
+
+Three changes to the architecture came after the readings above: the
+fast-node list decoder, the OSD class table, and the split of the scheduler
+with the OSD queue's admission by budget. We read them in the same way,
+against the requirements and the plan as it stands, and found one fault:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 10 30 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R18
+     - Job j leaves the scheduler at cycle 0xFFFF_0000 of the 32-bit
+       counter, and job j+1's first beat starts its occasion 425,000 cycles
+       (1 ms) later, at 0x0005_7C28 after the wrap. Taken as the larger
+       value, the later of the two is the exit, so the budget counts from
+       1 ms before the occasion and a budget of 24,000 skips every attempt
+       of the job. A compare modulo 2\ :sup:`32` fails in the same way when
+       the gap passes 2\ :sup:`31` cycles (5.05 s), as after an idle
+       carrier.
+     - minor
+     - The origin is chosen by the order of the events, not by comparing
+       counter values: the first beat's cycle when the previous job had
+       left the scheduler before that beat, and the exit cycle otherwise.
+       Open, because the design was not run against it
+     - no run. The counter wraps only after 2\ :sup:`32` cycles (10.1 s),
+       and no port shows the origin
+
+The fast-node decoder showed no fault. We worked a full list into every node
+kind at its smallest and largest size, a stop at the end of a node that is
+followed by a RATE0 node, CRC bits inside RATE1 and SPC nodes, more RATE1
+splits than the list needs, saturated metrics, and an abort or a reset in a
+split loop. The node program has at most 50 nodes over every allowed pair
+(140 bits at AL8 and AL16), within its 64 entries. The largest RATE1 and SPC
+nodes read eight position words, which are in ten cycles after their LLRs,
+while their preparation and splits take 24 cycles. The plan's figure of 645
+cycles for N = 512 and K = 164 (48 nodes, 126 steps and 112 splits) is the
+AL4 code. The AL8 and AL16 codes of that size have 50 nodes and 132 steps,
+which the plan's costs put at about 656 cycles, well within 1,100. These
+cases are covered by ``stop_before_rate0``, by the decode bench cases
+``smallest_nodes``, ``largest_nodes_crc_in_rate1``,
+``largest_rate0_smallest_dci``, ``crc_in_spc_even``, ``crc_in_spc_odd``,
+``rate1_splits_exceed_list``, ``all_dead_early_end`` and
+``metric_saturation``, by the list proof with its covers of a stop and a
+reset of a full list, by the model's check of every allowed pair, and by
+``abort_decoding``, ``traffic_reset`` and ``make perf``.
+
+The OSD class table showed no fault. A write of a class's threshold and
+floor was placed inside an attempt of that class, after the attempt had
+taken its setting and before its last RNTI, the only one that passes, was
+scored. The attempt kept the setting it had taken. Placed before the
+attempt, the same write took effect for it, and the next job's attempt took
+it too. The acceptance test stays within 32 bits, because score and total
+are at most 512 x 127 = 65,024, so a floor above that rejects every attempt.
+Covered by ``osd_write_in_attempt``, ``osd_class_thresholds``,
+``osd_reset_values``, ``registers``, ``abort_in_osd`` and ``reset_in_osd``.
+
+Apart from R18 the scheduler split showed no fault. We worked these cases:
+
+- 48 eligible decodes of eight RNTIs, whose list decodes end several times
+  faster than their attempts, so that most of them wait in the queue at once
+  (``osd_queue_full``, all 48 attempted);
+- a finite budget held behind a long job (``osd_budget_behind_job``);
+- budgets with only high bits set (``osd_budget_wide``) and a pause of
+  140,000 cycles after a first beat that must spend a budget of 100,000
+  (``osd_budget_slow_occasion``). An attempt costs at most 6,400 cycles with
+  the reserve, so the elapsed count plus the cost fits in the budget's 32
+  bits unless the origin is wrong as in R18;
+- an abort swept in 20-cycle steps over 80 runs, and a reset over 20, from
+  the eligible decode's list end through the OSD recovery, while list
+  dispatch waits for the recovery's done, to the attempt
+  (``abort_in_osd_recovery``, ``reset_in_osd_recovery``), each followed by a
+  job whose decodes would show a stray done;
+- an abort swept cycle by cycle over 61 runs across the report of an
+  attempt that passes, its record update and the job's hand-off to
+  write-back (``abort_at_osd_report``);
+- the 40 table entries, which hold two jobs of 20 eligible pairs, the most
+  that four sizes of up to 56 bits at five levels give
+  (``osd_two_jobs_held``).
+
