@@ -39,8 +39,9 @@ rwb_osd_bind.sv|smtbmc bitwuzla 3|46|col_osd_params_valid col_osd_params col_osd
 col_osd_hits col_osd_constant read_llr osd_sort_mag sort_osd_rank_pos sort_osd_done_valid \
 osd_sort_mag_ready
 list|rwb_list_env|NLog2=5|rwb_pkg.sv rwb_ram_1r1w.sv rwb_node_sequencer.sv rwb_list_decoder.sv \
-rwb_node_prep.sv rwb_node_end.sv rwb_list_manager.sv|${start} rwb_list_env.sv rwb_node_prep_env.sv \
-rwb_list_manager_props.sv rwb_list_decoder_props.sv|bmc smtbmc bitwuzla 22|27|\
+rwb_node_prep.sv rwb_node_end.sv rwb_list_manager.sv|${start} rwb_clone_contract_props.sv \
+rwb_list_env.sv rwb_node_prep_env.sv rwb_list_manager_props.sv rwb_list_decoder_props.sv|\
+bmc smtbmc bitwuzla 22|27|\
 u_list_decoder.lane_out u_list_manager.u_node_prep.hard_p2 u_list_manager.u_node_prep.magnitude_p2 \
 u_list_manager.u_node_prep.sorted_magnitude u_list_manager.u_node_prep.sorted_onehot \
 u_list_manager.child_metric u_list_manager.end_lm_dead

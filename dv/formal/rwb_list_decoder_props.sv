@@ -34,15 +34,10 @@ module rwb_list_decoder_props
   logic                                      writes_stage;
   logic                                      writes_node_stage;
   logic [NLog2W-1:0]                         parent_stage;
-  logic [ Paths-1:0][  Paths-1:0]            identity;
 
   assign writes_stage = exec_e && !op_leaf_e && op_chunk_e == '0;
   assign writes_node_stage = exec_e && op_leaf_e && op_chunk_e == '0;
   assign parent_stage = op_stage_e + 1'b1;
-
-  for (genvar slot = 0; slot < Paths; slot++) begin : g_identity
-    assign identity[slot] = Paths'(1) << slot;
-  end
 
   always_comb begin
     for (int unsigned slot = 0; slot < Paths; slot++) begin
@@ -106,18 +101,6 @@ module rwb_list_decoder_props
     end
   end
 
-  logic clone_onehot;
-
-  always_comb begin
-    clone_onehot = 1'b1;
-    for (int unsigned slot = 0; slot < Paths; slot++) begin
-      if (lm_ld_clone.source[slot] == '0 ||
-          (lm_ld_clone.source[slot] & (lm_ld_clone.source[slot] - 1'b1)) != '0) begin
-        clone_onehot = 1'b0;
-      end
-    end
-  end
-
   logic past_rst_n_q;
 
   always_ff @(posedge clk) past_rst_n_q <= rst_n;
@@ -127,12 +110,7 @@ module rwb_list_decoder_props
       if (exec_e && !op_root_e) a_pointer_current : assert (lane_ok == '1);
       if (past_rst_n_q) a_pointer_held : assert (pointers_held);
       if (lm_ld_clone_valid) a_clone_when_waiting : assert (node_wait_q);
-      if (!lm_ld_clone_valid) begin
-        a_clone_idle_identity :
-        assert (lm_ld_clone.source == identity && lm_ld_clone.decision == '0);
-      end
       a_update_exclusive : assert (!(frozen_pending_q && lm_ld_clone_valid));
-      if (lm_ld_clone_valid) a_clone_onehot : assert (clone_onehot);
     end
   end
 

@@ -96,6 +96,20 @@ module rwb_list_env
       .lm_crc_offset       (lm_crc_offset)
   );
 
+  // CLONE COMMANDS
+  rwb_clone_contract_props #(
+      .ASSUMED(1'b0)
+  ) u_clone_contract (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .start_valid(start_valid),
+      .stop_valid (lm_ld_stop_valid),
+      .node_valid (ld_lm_node_valid),
+      .node       (ld_lm_node),
+      .clone_valid(lm_ld_clone_valid),
+      .clone      (lm_ld_clone)
+  );
+
   // READ PORT TIMING
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -11,7 +11,7 @@ module rwb_list_decoder_chk
     input logic                                                crc_ld_start_valid,
     input logic                                                lm_ld_stop_valid,
     input logic                                                lm_ld_clone_valid,
-    input clone_cmd_t                                          lm_ld_clone,
+    input logic        [    Paths-1:0][  Paths-1:0]            lm_ld_clone_source,
     input logic                                                ld_lm_node_valid,
     input leaf_event_t                                         ld_lm_node,
     input logic                                                seq_ld_op_valid,
@@ -46,47 +46,19 @@ module rwb_list_decoder_chk
   logic [ Paths-1:0][PtrStages:1][PathW-1:0] shadow_slot_source;
   logic [ Paths-1:0][PtrStages:1][ GenW-1:0] shadow_gen_q;
   logic [ Paths-1:0][PtrStages:1][ GenW-1:0] shadow_gen_source;
-  logic [ Paths-1:0][  Paths-1:0]            identity;
   logic                                      writes_stage;
   logic [NLog2W-1:0]                         parent_stage;
   logic [ Paths-1:0]                         lane_ok;
-
-  for (genvar slot = 0; slot < Paths; slot++) begin : g_identity
-    assign identity[slot] = Paths'(1) << slot;
-  end
 
   // RESET
   a_quiet_in_reset :
   assert property (@(posedge clk) 1'b1 ##1 !rst_n |-> !ld_lm_node_valid);
 
   // CLONE COMMANDS
-  // A placement arrives only while a step waits on an information node, and reads as the
-  // identity between placements.
+  // A placement arrives only while a step waits on an information node. The list manager's
+  // checker holds the same rule on the ports.
   a_clone_when_waiting :
   assert property (@(posedge clk) disable iff (!rst_n) lm_ld_clone_valid |-> node_wait_q);
-
-  a_clone_idle_identity :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !lm_ld_clone_valid |-> lm_ld_clone.source == identity && lm_ld_clone.decision == '0);
-
-  a_clone_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n) lm_ld_clone_valid |-> $onehot(
-      lm_ld_clone.source[0]
-  ) && $onehot(
-      lm_ld_clone.source[1]
-  ) && $onehot(
-      lm_ld_clone.source[2]
-  ) && $onehot(
-      lm_ld_clone.source[3]
-  ) && $onehot(
-      lm_ld_clone.source[4]
-  ) && $onehot(
-      lm_ld_clone.source[5]
-  ) && $onehot(
-      lm_ld_clone.source[6]
-  ) && $onehot(
-      lm_ld_clone.source[7]
-  ));
 
   a_update_exclusive :
   assert property (@(posedge clk) disable iff (!rst_n) !(frozen_pending_q && lm_ld_clone_valid));
@@ -129,7 +101,7 @@ module rwb_list_decoder_chk
       shadow_gen_source[slot]  = shadow_gen_q[slot];
       if (update_valid) begin
         for (int unsigned source = 0; source < Paths; source++) begin
-          if (lm_ld_clone.source[slot][source]) begin
+          if (lm_ld_clone_source[slot][source]) begin
             shadow_slot_source[slot] = shadow_slot_q[source];
             shadow_gen_source[slot]  = shadow_gen_q[source];
           end
@@ -171,7 +143,7 @@ module rwb_list_decoder_chk
       lane_ok[lane] = 1'b1;
       read_onehot   = '0;
       for (int unsigned source = 0; source < Paths; source++) begin
-        if (lm_ld_clone.source[lane][source]) read_onehot |= parent_pointer_e[source];
+        if (lm_ld_clone_source[lane][source]) read_onehot |= parent_pointer_e[source];
       end
       for (int unsigned stage = 1; stage <= PtrStages; stage++) begin
         if (parent_stage == NLog2W'(stage)) begin
@@ -246,7 +218,7 @@ bind rwb_list_decoder rwb_list_decoder_chk u_rwb_list_decoder_chk (
     .crc_ld_start_valid(crc_ld_start_valid),
     .lm_ld_stop_valid  (lm_ld_stop_valid),
     .lm_ld_clone_valid (lm_ld_clone_valid),
-    .lm_ld_clone       (lm_ld_clone),
+    .lm_ld_clone_source(lm_ld_clone.source),
     .ld_lm_node_valid  (ld_lm_node_valid),
     .ld_lm_node        (ld_lm_node),
     .seq_ld_op_valid   (seq_ld_op_valid),

@@ -2,36 +2,39 @@
 module rwb_list_manager_chk
   import rwb_pkg::*;
 (
-    input logic                                     clk,
-    input logic                                     rst_n,
-    input logic                                     crc_lm_start_valid,
-    input logic                                     ld_lm_node_valid,
-    input logic                                     busy_q,
-    input logic                                     prep_lm_valid,
-    input logic                                     split_go_q,
-    input logic                                     valid_m2,
-    input logic                                     valid_m3,
-    input logic                                     end_pending_q,
-    input logic                                     node_end,
-    input logic                                     node_start,
-    input logic                                     rate0_take,
-    input logic                                     lm_ld_clone_valid,
-    input logic                                     lm_ld_stop_valid,
-    input logic [ Paths-1:0][  Paths-1:0]           place_source,
-    input logic [ Paths-1:0]                        place_active,
-    input logic [ Paths-1:0]                        active_q,
-    input logic [ Paths-1:0][  PathW-1:0]           rank_q,
-    input logic [ Paths-1:0][MetricW-1:0]           metric_q,
-    input logic [ Paths-1:0][MaxRnti-1:0]           alive_q,
-    input logic [ Paths-1:0][  PathW-1:0]           origin_q,
-    input logic [ Paths-1:0][    Pes-1:0]           bits_q,
-    input logic [NLog2W-1:0]                        size_log2_q,
-    input logic                                     end_lm_rows_ready,
-    input logic                                     update_done_q,
-    input logic [ Paths-1:0][  Paths-1:0][MagW-1:0] prep_lm_sorted_magnitude,
-    input logic [ Paths-1:0][  Paths-1:0][ Pes-1:0] prep_lm_sorted_onehot,
-    input logic                                     lm_crc_final_valid,
-    input logic                                     lm_crc_final_early
+    input logic                                           clk,
+    input logic                                           rst_n,
+    input logic                                           crc_lm_start_valid,
+    input logic                                           ld_lm_node_valid,
+    input node_kind_e                                     ld_lm_node_kind,
+    input logic                                           ld_lm_node_last_chunk,
+    input logic                                           busy_q,
+    input logic                                           prep_lm_valid,
+    input logic                                           split_go_q,
+    input logic                                           valid_m2,
+    input logic                                           valid_m3,
+    input logic                                           end_pending_q,
+    input logic                                           node_end,
+    input logic                                           node_start,
+    input logic                                           rate0_take,
+    input logic                                           lm_ld_clone_valid,
+    input clone_cmd_t                                     lm_ld_clone,
+    input logic                                           lm_ld_stop_valid,
+    input logic       [ Paths-1:0][  Paths-1:0]           place_source,
+    input logic       [ Paths-1:0]                        place_active,
+    input logic       [ Paths-1:0]                        active_q,
+    input logic       [ Paths-1:0][  PathW-1:0]           rank_q,
+    input logic       [ Paths-1:0][MetricW-1:0]           metric_q,
+    input logic       [ Paths-1:0][MaxRnti-1:0]           alive_q,
+    input logic       [ Paths-1:0][  PathW-1:0]           origin_q,
+    input logic       [ Paths-1:0][    Pes-1:0]           bits_q,
+    input logic       [NLog2W-1:0]                        size_log2_q,
+    input logic                                           end_lm_rows_ready,
+    input logic                                           update_done_q,
+    input logic       [ Paths-1:0][  Paths-1:0][MagW-1:0] prep_lm_sorted_magnitude,
+    input logic       [ Paths-1:0][  Paths-1:0][ Pes-1:0] prep_lm_sorted_onehot,
+    input logic                                           lm_crc_final_valid,
+    input logic                                           lm_crc_final_early
 );
 
   logic [  Paths-1:0] rank_seen;
@@ -118,6 +121,58 @@ module rwb_list_manager_chk
   a_rows_ahead :
   assert property (@(posedge clk) disable iff (!rst_n) end_pending_q |-> end_lm_rows_ready);
 
+  // CLONE COMMANDS
+  // An information node waits for its clone from the event of its last chunk. A start or stop in
+  // the cycle before that event has already ended the node in the datapath, so it opens no wait.
+  logic                        restart_q;
+  logic                        node_waiting_q;
+  logic                        node_waiting;
+  logic [Paths-1:0][Paths-1:0] identity;
+
+  assign node_waiting = node_waiting_q || (ld_lm_node_valid && ld_lm_node_last_chunk &&
+                                           ld_lm_node_kind != NODE_RATE0 && !restart_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      restart_q      <= 1'b0;
+      node_waiting_q <= 1'b0;
+    end else begin
+      restart_q <= crc_lm_start_valid || lm_ld_stop_valid;
+      node_waiting_q <= node_waiting && !lm_ld_clone_valid && !crc_lm_start_valid &&
+          !lm_ld_stop_valid;
+    end
+  end
+
+  for (genvar slot = 0; slot < Paths; slot++) begin : g_identity
+    assign identity[slot] = Paths'(1) << slot;
+  end
+
+  a_clone_answers_node :
+  assert property (@(posedge clk) disable iff (!rst_n) lm_ld_clone_valid |-> node_waiting);
+
+  a_clone_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) lm_ld_clone_valid |-> $onehot(
+      lm_ld_clone.source[0]
+  ) && $onehot(
+      lm_ld_clone.source[1]
+  ) && $onehot(
+      lm_ld_clone.source[2]
+  ) && $onehot(
+      lm_ld_clone.source[3]
+  ) && $onehot(
+      lm_ld_clone.source[4]
+  ) && $onehot(
+      lm_ld_clone.source[5]
+  ) && $onehot(
+      lm_ld_clone.source[6]
+  ) && $onehot(
+      lm_ld_clone.source[7]
+  ));
+
+  a_clone_idle_identity :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !lm_ld_clone_valid |-> lm_ld_clone.source == identity && lm_ld_clone.decision == '0);
+
   // PLACEMENT
   a_place_from_live :
   assert property (@(posedge clk) disable iff (!rst_n) valid_m2 |-> !source_twice);
@@ -178,6 +233,8 @@ bind rwb_list_manager rwb_list_manager_chk u_rwb_list_manager_chk (
     .rst_n                   (rst_n),
     .crc_lm_start_valid      (crc_lm_start_valid),
     .ld_lm_node_valid        (ld_lm_node_valid),
+    .ld_lm_node_kind         (ld_lm_node.kind),
+    .ld_lm_node_last_chunk   (ld_lm_node.last_chunk),
     .busy_q                  (busy_q),
     .prep_lm_valid           (prep_lm_valid),
     .split_go_q              (split_go_q),
@@ -188,6 +245,7 @@ bind rwb_list_manager rwb_list_manager_chk u_rwb_list_manager_chk (
     .node_start              (node_start),
     .rate0_take              (rate0_take),
     .lm_ld_clone_valid       (lm_ld_clone_valid),
+    .lm_ld_clone             (lm_ld_clone),
     .lm_ld_stop_valid        (lm_ld_stop_valid),
     .place_source            (place_source),
     .place_active            (place_active),
