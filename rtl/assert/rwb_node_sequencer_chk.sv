@@ -5,6 +5,7 @@ module rwb_node_sequencer_chk
     input logic                     clk,
     input logic                     rst_n,
     input logic                     ld_seq_start_valid,
+    input logic        [NLog2W-1:0] ld_seq_start_n_log2,
     input logic                     ld_seq_flush_valid,
     input logic                     dec_cc_node_req_valid,
     input logic                     cc_dec_node_valid,
@@ -22,6 +23,12 @@ module rwb_node_sequencer_chk
   // RESET
   a_quiet_in_reset :
   assert property (@(posedge clk) 1'b1 ##1 !rst_n |-> !dec_cc_node_req_valid && !seq_ld_op_valid);
+
+  // START
+  a_start_code_size :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ld_seq_start_valid |-> ld_seq_start_n_log2 >= NLog2W'(MinNLog2) &&
+      ld_seq_start_n_log2 <= NLog2W'(MaxNLog2));
 
   // NODE PORT
   // The node program answers every request one cycle later.
@@ -97,6 +104,7 @@ bind rwb_node_sequencer rwb_node_sequencer_chk u_rwb_node_sequencer_chk (
     .clk                  (clk),
     .rst_n                (rst_n),
     .ld_seq_start_valid   (ld_seq_start_valid),
+    .ld_seq_start_n_log2  (ld_seq_start_n_log2),
     .ld_seq_flush_valid   (ld_seq_flush_valid),
     .dec_cc_node_req_valid(dec_cc_node_req_valid),
     .cc_dec_node_valid    (cc_dec_node_valid),
