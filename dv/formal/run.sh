@@ -5,6 +5,8 @@ set -f
 
 root="$(cd "$(dirname "$0")/../.." && pwd)"
 here="${root}/dv/formal"
+# A fault copy of rtl/ is proved in place of the design (see faults.sh).
+rtl="${FORMAL_RTL:-${root}/rtl}"
 mkdir -p "${BUILD:-build}/formal"
 build="$(cd "${BUILD:-build}/formal" && pwd)"
 timeout_s="${FORMAL_TIMEOUT:-1200}"
@@ -67,7 +69,7 @@ run_proof() {
   rm -rf "${work}"
   mkdir -p "${work}"
 
-  for file in ${design}; do sources+=("${root}/rtl/${file}"); done
+  for file in ${design}; do sources+=("${rtl}/${file}"); done
   for file in ${extras}; do sources+=("${here}/${file}"); done
 
   for parameter in ${parameters}; do options+=(-G "${parameter}"); done
