@@ -2,10 +2,10 @@ Formal proofs
 =============
 
 We prove the properties of eleven bound checkers with SymbiYosys, at the
-parameters listed below, in twelve proofs. Nine of them take one unit each,
-and three take a group of units: the whole OSD engine, the list decoder with
-the list manager, and the scheduler with the duplicate filter, the OSD queue
-and the result buffer. Every proof but the list proof holds for traces of any
+parameters listed below, in thirteen proofs. Nine of them take one unit
+each, and four take a group of units: the whole OSD engine, the list decoder
+with its node sequencer, the list decoder with the list manager, and the
+scheduler with the duplicate filter, the OSD queue and the result buffer. Every proof but the list proof holds for traces of any
 length. ``make formal`` runs ``dv/formal/run.sh``, which runs each proof and
 a reachability run beside it, prints one line per run and fails unless every
 run passes. A run that cannot
@@ -96,8 +96,15 @@ Proofs
      - ``rwb_list_decoder`` and ``rwb_list_manager`` in ``rwb_list_env``,
        eight paths, N = 32
      - bounded, 22 cycles
-     - 7 of ``rwb_list_manager_chk`` and 6 of ``rwb_list_decoder_chk``
+     - 10 of ``rwb_list_manager_chk`` and 4 of ``rwb_list_decoder_chk``
      -
+   * - ``list_pointer``
+     - ``rwb_list_decoder`` with its node sequencer in
+       ``rwb_list_pointer_env``, eight paths, N = 32 to 512, clone commands
+       free under the list manager's contract
+     - k-induction, depth 3
+     - 4 of ``rwb_list_decoder_chk``
+     - walk and pointer invariants (19)
    * - ``record_once``
      - ``rwb_scheduler``, 48 candidates
      - k-induction, depth 3
@@ -484,12 +491,14 @@ The proof follows the invariant as the architecture states it:
    * - Every read of a stage goes through a pointer whose entry still holds
        the data the pointer was set to, so no pointer in use names a freed
        or overwritten entry.
-     - ``a_pointer_current``, ``a_pointer_held`` (new)
+     - ``a_pointer_current``, ``a_pointer_held`` (new), also proved for
+       any length by ``list_pointer`` (below)
    * - Clone commands come only while the datapath waits on a node, take
        every slot from exactly one source slot, and read as the identity
        between them.
-     - ``a_clone_when_waiting``, ``a_clone_onehot``,
-       ``a_clone_idle_identity``, ``a_update_exclusive``
+     - ``a_clone_answers_node``, ``a_clone_onehot`` and
+       ``a_clone_idle_identity`` on the manager's ports,
+       ``a_clone_when_waiting`` and ``a_update_exclusive`` in the decoder
    * - The datapath is stopped only together with an early final list.
      - ``a_stop_is_early_end``
 
@@ -612,6 +621,140 @@ split's placement reaches the active slots in cycle 24, past the bound. The
 run adds no checked cycle after a placement on a full list, so it is not
 part of ``make formal``.
 
+Pointers by assume-guarantee
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The pointer rule is proved for traces of any length in a proof of its own,
+``list_pointer``, on the list decoder without the list manager
+(``rwb_list_pointer_env.sv``). The decoder keeps its node sequencer, so the
+walk of the tree is the real one. The list manager's clone commands are free
+inputs under the manager's contract below, and so are its stop, every start,
+the start's code size and the node program entries under the sequencer
+checker's rules. A clone can therefore name any one-hot sources at the end
+of any information node, which includes every clone that a full list can
+give, where a slot takes another path's pointers and the entry it held is
+freed. A single proof covers N = 32 to 512, because each start takes a free
+code size. Stages 6 to 8 of the larger codes sit in the banks and take two
+to eight chunks a step, which N = 32 never reaches.
+
+The step results are cut as in the ``list`` proof, and so are the partial
+sums and decided bits (``beta_q``, ``decision_q``), which feed only the step
+results. The pointer rule does not read any of them, nor the operand select
+(``parent_select_e``). It reads the pointers, the one-hot parent pointers
+taken on entry to execute, the clone sources and the step fields.
+
+The proof proves ``a_pointer_current`` and ``a_pointer_held``, and
+``a_clone_when_waiting`` and ``a_update_exclusive`` of
+``rwb_list_decoder_chk``, which follow from the contract and the decoder's
+own state. The contract is assumed in the form that
+``rwb_list_manager_chk`` checks on the manager's ports. It follows the
+manager's view of a node, which waits for its clone from the event of its
+last chunk, unless a start or stop in the cycle before that event has
+already ended it in the datapath.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assumption of ``list_pointer``
+     - Rule
+     - Discharged by
+   * - ``a_clone_answers_node``
+     - A clone comes only while an information node waits for it.
+     - ``a_clone_answers_node`` of ``rwb_list_manager_chk``
+   * - ``a_clone_onehot``
+     - Every slot of a clone takes exactly one source.
+     - ``a_clone_onehot`` of ``rwb_list_manager_chk``
+   * - ``a_clone_idle_identity``
+     - Between clones the command reads as the identity with zero bits.
+     - ``a_clone_idle_identity`` of ``rwb_list_manager_chk``
+   * - ``a_start_code_size``
+     - A start gives N from 32 to 512.
+     - ``a_start_code_size`` of ``rwb_node_sequencer_chk``
+   * - ``a_node_answered``, ``a_node_in_code``, ``a_nodes_contiguous``,
+       ``a_last_ends_code``
+     - Construction answers every request a cycle later with the next node
+       of a valid program.
+     - the same labels of ``rwb_node_sequencer_chk``
+
+The stop needs no assumption, because it only flushes the sequencer and
+the datapath, so ``a_stop_is_early_end`` is not used. A start may come at
+any time, even in mid-node, so ``f_start_idle`` of the ``list`` proof is not
+needed either. The first three
+rules were in ``rwb_list_decoder_chk`` before, stated against the decoder's
+``node_wait_q``. They now sit in the manager's checker on its ports, and
+their formal forms are in ``rwb_clone_contract_props.sv``, which the
+``list`` proof asserts on the manager and ``list_pointer`` assumes. The
+decoder's checker keeps ``a_clone_when_waiting`` on ``node_wait_q``, which
+``list_pointer`` proves equal to the manager's view.
+
+The proof aids are in ``rwb_list_pointer_env.sv``:
+
+- Every stage is written for all eight slots at once, so the shadow bit of
+  a stage is the same in every slot. No stage at or above the code's top
+  stage is current, and every pointer whose bit is set names its shadow
+  slot, also in the first cycle after a reset.
+- The step in execute, the step in the read stage and the sequencer's open
+  node have well-formed fields (stage below the top, root and leaf flags,
+  chunk in range, node no larger than the stage). The queued nodes are
+  aligned, follow one another without a gap up to the next node to be
+  fetched, and carry the entry stage of their first position. The queue
+  and the requests in flight hold at most four nodes.
+- Each of those steps, and the first step of the next node while no node
+  is open, finds every stage above its own current once the steps ahead of
+  it have run. After the first chunk of a stage it also finds its own stage
+  current with the shadows on the slots' own entries, and a later chunk of
+  a leaf finds its own stage stale.
+- The one-hot parent pointer taken on entry to execute equals each slot's
+  pointer at the parent stage.
+- ``node_wait_q`` equals the manager's view of a waiting node, and the step
+  that waits, or that follows a RATE0 node, is the first chunk of its node.
+
+The walk aids hold across a node end because a node that ends at stage k
+leaves every stage above k current, and the next node enters at the
+trailing zeros of its first position, which is at least k since nodes are
+aligned to their size.
+
+The set is inductive at depth 2. Depth 1 fails on ``f_read_current`` and
+``f_walk_current``. We run at depth 3 for margin, with Bitwuzla, because
+yices did not close the induction step of an earlier form of the set, at
+N = 32 and depth 2, in ten minutes. The reachability run reaches within 18
+cycles a clone that frees a slot, in execute with the first step of the
+next node (``f_clone_frees_slot``, cycle 8), a second such clone (cycle 9),
+two slots reading one parent entry after a clone (cycle 11), a
+read from a banked stage after a clone (cycle 11) and a read in a later
+chunk of a stage (cycle 12).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Proof run
+     - Seconds
+     - Reachability run
+     - Seconds
+   * - ``list_pointer``
+     - PASS, k-induction depth 3
+     - 169
+     - PASS, depth 18
+     - 83
+
+The times are from one run of ``FORMAL_ONLY=list_pointer make formal`` on
+one core, on a machine with a load average of 30 to 40 from other work, so
+they are pessimistic. About 70 s of each run went to reading the design,
+and the induction step took a minute and a half.
+
+We checked the proof against a fault copy of the list decoder, row F1 of
+``dv/formal/faults.tsv``, in which the last slot keeps its own pointers on a
+clone. The manager fills free slots in slot order and the list grows 1, 2,
+4 and 8, so slot 7 takes another slot's pointers only in a clone of a full
+list, and the fault acts there alone. With it, ``list_pointer`` fails
+induction on ``a_pointer_current`` at depth 3, and a bounded run of the same
+model from reset fails ``a_pointer_current`` in cycle 9 (N = 64), in the
+first clone that gives slot 7 another slot's pointers, while the first step
+of the next node reads through them. The ``list`` proof passes with the
+fault (``dv/formal/faults.sh F1 list``), because the first clone of a full
+list comes in cycle 24, past its bound.
+
 Formal-only checks
 ------------------
 
@@ -638,11 +781,14 @@ Formal-only checks
 Not proved
 ----------
 
-- The list invariant is proved only to the bound of the ``list`` proof,
-  which takes in the split that fills the list and the first cycle of a
-  full list. The full list kept through later splits, node ends, stops and
-  new starts is therefore checked in simulation alone, by the same
-  properties in the two checkers. The cover run shows it reachable.
+- The list properties of the manager are proved only to the bound of the
+  ``list`` proof, which takes in the split that fills the list and the
+  first cycle of a full list. The full list kept through later splits, node
+  ends, stops and new starts is therefore checked in simulation alone, by
+  the same properties in the two checkers. The cover run shows it
+  reachable. The pointer rule holds for any length (``list_pointer``), but
+  only as long as the manager keeps its clone contract, which the manager's
+  checker tests in simulation and the ``list`` proof to its bound.
   ``a_renormalized``, ``a_alive_only_live``,
   ``a_rows_ahead`` and the end-of-decode properties of the list manager are
   not in the proof, because the cut metrics and verdicts make them free.
@@ -765,7 +911,8 @@ longest runs took up to about 500 s beside the other checks, so the limit leaves
 room for a slower machine. Each proof leaves its ``.sby``
 file and the logs in its work folder, and a failed proof leaves its trace in
 the engine folder there. An undecided result from a k-induction proof (the
-result writer, the OSD basis, the OSD engine or the record count) means
+result writer, the OSD basis, the OSD engine, the record count or the list
+pointers) means
 that induction failed. Raising its depth in the table of ``run.sh``
 searches further from reset for a real trace. A bounded proof (``bmc`` and its depth in the engine field) that
 runs out of time is undecided too, and fails the target.
@@ -775,6 +922,14 @@ proof. The script cuts them after ``proc`` and drops the logic that only
 fed them before ``prep``, so the list proof never builds the LLR datapath
 or the sort. The list proof reads the decoder in full first, which takes
 about half a minute of each run.
+
+A fault copy checks that a proof can fail. ``dv/formal/faults.sh ID``
+copies ``rtl/`` to ``$(BUILD)/formal-faults/ID``, replaces the one line
+that row ID of ``dv/formal/faults.tsv`` gives (the old text must occur
+exactly once), and runs the row's proof on the copy through ``run.sh``,
+whose ``FORMAL_RTL`` names the design folder. The script passes when the
+proof does not, and further arguments name other proofs to run on the same
+copy.
 
 A new property goes into the unit's checker as SVA and into
 ``dv/formal/NAME_props.sv`` under the same label. A new proof is one line of

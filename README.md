@@ -104,7 +104,10 @@ which runs `make lint test elab perf coverage mutants` in that order, with
   parity of the whole OSD engine, and one record per candidate in the
   scheduler alone and together with the duplicate filter, OSD queue and
   result buffer, and checks the list invariant of the list decoder and list
-  manager to a bound of 22 cycles from reset at N = 32.
+  manager to a bound of 22 cycles from reset at N = 32. The list decoder's
+  pointer rule is also proved for traces of any length at every N, on the
+  decoder and its node sequencer with the list manager's clone commands
+  free under the manager's contract.
 - `make mutants` reruns every deliberate one-line fault of
   `dv/mutants/table.tsv` recorded as killed or equivalent, and fails unless
   each still is.
@@ -178,7 +181,7 @@ any failure fails its target and the run.
 | Top-level tests against the model | all pass | 91 of 91 in the simulator, and the 11 of them that also run in Verilator pass there | `make test-top` |
 | Line and branch coverage of `rtl/`, 91 top-level tests and ten unit benches | 90% each | 98.7% of lines, 97.9% of branches | `make coverage` |
 | Test plan cover points | each hit, or listed as a known miss | 44 of 44 hit | `make coverage` |
-| Formal proofs (11 checkers, 12 proofs and their cover runs, the list proof bounded at 22 cycles at N = 32) | all pass | all pass | `make formal` |
+| Formal proofs (11 checkers, 13 proofs and their cover runs, the list proof bounded at 22 cycles at N = 32) | all pass | all pass | `make formal` |
 | Mutants | each killed or proved equivalent, at most 2 waived | 42 rows: 35 killed, 5 proved equivalent (4 by eqy, M045 by a lemma under the scheduler's order), 2 waived (M013, M048) | `make mutants` |
 
 The accuracy figures, the node sizes and the OSD settings are in
@@ -255,7 +258,8 @@ its walk and interleaver parts.
 - The list invariant is proved only to 22 cycles from reset at N = 32,
   which takes in the split that fills the list and the first cycle of a
   full list but no later split or node end, so the full list is checked in
-  simulation alone.
+  simulation alone. The pointer rule alone holds for any length, given the
+  list manager's clone contract, which is checked in simulation.
   Induction with an inductive set of proof aids, PDR and longer bounds did
   not fit the time of a run (see `doc/formal.rst`). One record per
   candidate is proved on the scheduler alone at 48 candidates, and with
