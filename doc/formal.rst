@@ -734,14 +734,14 @@ chunk of a stage (cycle 12).
      - Seconds
    * - ``list_pointer``
      - PASS, k-induction depth 3
-     - 169
+     - 86
      - PASS, depth 18
-     - 83
+     - 58
 
 The times are from one run of ``FORMAL_ONLY=list_pointer make formal`` on
-one core, on a machine with a load average of 30 to 40 from other work, so
-they are pessimistic. About 70 s of each run went to reading the design,
-and the induction step took a minute and a half.
+one core, on a machine with a load average of about 20 from other work, so
+they are pessimistic. About 40 s of each run went to reading the design. An
+earlier run at a load average of 30 to 40 took 169 s and 83 s.
 
 We checked the proof against a fault copy of the list decoder, row F1 of
 ``dv/formal/faults.tsv``, in which the last slot keeps its own pointers on a
