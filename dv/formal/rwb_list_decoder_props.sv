@@ -15,6 +15,7 @@ module rwb_list_decoder_props
     input logic       [NLog2W-1:0]                         op_stage_e,
     input logic       [ChunkW-1:0]                         op_chunk_e,
     input logic                                            node_wait_q,
+    input logic                                            ld_lm_node_valid,
     input logic                                            frozen_pending_q,
     input logic                                            update_valid,
     input logic       [ Paths-1:0][PtrStages:1][PathW-1:0] pointer_q,
@@ -102,14 +103,19 @@ module rwb_list_decoder_props
   end
 
   logic past_rst_n_q;
+  logic past_waiting_q;
 
-  always_ff @(posedge clk) past_rst_n_q <= rst_n;
+  always_ff @(posedge clk) begin
+    past_rst_n_q   <= rst_n;
+    past_waiting_q <= node_wait_q && !lm_ld_clone_valid;
+  end
 
   always_comb begin
     if (rst_n) begin
       if (exec_e && !op_root_e) a_pointer_current : assert (lane_ok == '1);
       if (past_rst_n_q) a_pointer_held : assert (pointers_held);
       if (lm_ld_clone_valid) a_clone_when_waiting : assert (node_wait_q);
+      if (past_rst_n_q && past_waiting_q) a_node_after_clone : assert (!ld_lm_node_valid);
       a_update_exclusive : assert (!(frozen_pending_q && lm_ld_clone_valid));
     end
   end
@@ -128,6 +134,7 @@ bind rwb_list_decoder rwb_list_decoder_props u_list_decoder_props (
     .op_stage_e        (op_e.stage),
     .op_chunk_e        (op_e.chunk),
     .node_wait_q       (node_wait_q),
+    .ld_lm_node_valid  (ld_lm_node_valid),
     .frozen_pending_q  (frozen_pending_q),
     .update_valid      (update_valid),
     .pointer_q         (pointer_q),

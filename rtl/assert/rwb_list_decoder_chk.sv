@@ -60,6 +60,11 @@ module rwb_list_decoder_chk
   a_clone_when_waiting :
   assert property (@(posedge clk) disable iff (!rst_n) lm_ld_clone_valid |-> node_wait_q);
 
+  // No node event reaches the list manager while a node waits for its placement.
+  a_node_after_clone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      node_wait_q && !lm_ld_clone_valid |=> !ld_lm_node_valid);
+
   a_update_exclusive :
   assert property (@(posedge clk) disable iff (!rst_n) !(frozen_pending_q && lm_ld_clone_valid));
 
