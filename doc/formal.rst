@@ -96,14 +96,14 @@ Proofs
      - ``rwb_list_decoder`` and ``rwb_list_manager`` in ``rwb_list_env``,
        eight paths, N = 32
      - bounded, 22 cycles
-     - 10 of ``rwb_list_manager_chk`` and 4 of ``rwb_list_decoder_chk``
+     - 10 of ``rwb_list_manager_chk`` and 5 of ``rwb_list_decoder_chk``
      -
    * - ``list_pointer``
      - ``rwb_list_decoder`` with its node sequencer in
        ``rwb_list_pointer_env``, eight paths, N = 32 to 512, clone commands
        free under the list manager's contract
      - k-induction, depth 3
-     - 4 of ``rwb_list_decoder_chk``
+     - 5 of ``rwb_list_decoder_chk``
      - walk and pointer invariants (19)
    * - ``record_once``
      - ``rwb_scheduler``, 48 candidates
@@ -495,10 +495,11 @@ The proof follows the invariant as the architecture states it:
        any length by ``list_pointer`` (below)
    * - Clone commands come only while the datapath waits on a node, take
        every slot from exactly one source slot, and read as the identity
-       between them.
+       between them. No node event comes while a node waits.
      - ``a_clone_answers_node``, ``a_clone_onehot`` and
        ``a_clone_idle_identity`` on the manager's ports,
-       ``a_clone_when_waiting`` and ``a_update_exclusive`` in the decoder
+       ``a_clone_when_waiting``, ``a_node_after_clone`` and
+       ``a_update_exclusive`` in the decoder
    * - The datapath is stopped only together with an early final list.
      - ``a_stop_is_early_end``
 
@@ -644,9 +645,13 @@ results. The pointer rule does not read any of them, nor the operand select
 taken on entry to execute, the clone sources and the step fields.
 
 The proof proves ``a_pointer_current`` and ``a_pointer_held``, and
-``a_clone_when_waiting`` and ``a_update_exclusive`` of
-``rwb_list_decoder_chk``, which follow from the contract and the decoder's
-own state. The contract is assumed in the form that
+``a_clone_when_waiting``, ``a_node_after_clone`` and ``a_update_exclusive``
+of ``rwb_list_decoder_chk``, which follow from the contract and the
+decoder's own state. ``a_node_after_clone`` is the decoder's side of the
+contract, because no node event reaches the manager while a node waits for
+its placement. Together with ``f_wait_tracked``, which makes ``node_wait_q``
+the manager's view of a waiting node, it can stand for an assumption on the
+decoder's node events in a proof of the manager alone. The contract is assumed in the form that
 ``rwb_list_manager_chk`` checks on the manager's ports. It follows the
 manager's view of a node, which waits for its clone from the event of its
 last chunk, unless a start or stop in the cycle before that event has
