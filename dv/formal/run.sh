@@ -5,6 +5,8 @@ set -f
 
 root="$(cd "$(dirname "$0")/../.." && pwd)"
 here="${root}/dv/formal"
+# A fault copy of rtl/ is proved in place of the design (see faults.sh).
+rtl="${FORMAL_RTL:-${root}/rtl}"
 mkdir -p "${BUILD:-build}/formal"
 build="$(cd "${BUILD:-build}/formal" && pwd)"
 timeout_s="${FORMAL_TIMEOUT:-1200}"
@@ -39,11 +41,16 @@ rwb_osd_bind.sv|smtbmc bitwuzla 3|46|col_osd_params_valid col_osd_params col_osd
 col_osd_hits col_osd_constant read_llr osd_sort_mag sort_osd_rank_pos sort_osd_done_valid \
 osd_sort_mag_ready
 list|rwb_list_env|NLog2=5|rwb_pkg.sv rwb_ram_1r1w.sv rwb_node_sequencer.sv rwb_list_decoder.sv \
-rwb_node_prep.sv rwb_node_end.sv rwb_list_manager.sv|${start} rwb_list_env.sv rwb_node_prep_env.sv \
-rwb_list_manager_props.sv rwb_list_decoder_props.sv|bmc smtbmc bitwuzla 22|27|\
+rwb_node_prep.sv rwb_node_end.sv rwb_list_manager.sv|${start} rwb_clone_contract_props.sv \
+rwb_list_env.sv rwb_node_prep_env.sv rwb_list_manager_props.sv rwb_list_decoder_props.sv|\
+bmc smtbmc bitwuzla 22|27|\
 u_list_decoder.lane_out u_list_manager.u_node_prep.hard_p2 u_list_manager.u_node_prep.magnitude_p2 \
 u_list_manager.u_node_prep.sorted_magnitude u_list_manager.u_node_prep.sorted_onehot \
 u_list_manager.child_metric u_list_manager.end_lm_dead
+list_pointer|rwb_list_pointer_env||rwb_pkg.sv rwb_ram_1r1w.sv rwb_node_sequencer.sv \
+rwb_list_decoder.sv|${start} rwb_clone_contract_props.sv rwb_node_sequencer_props.sv \
+rwb_list_decoder_props.sv rwb_list_pointer_env.sv|smtbmc bitwuzla 3|18|u_list_decoder.lane_out \
+u_list_decoder.beta_q* u_list_decoder.decision_q
 record_once|rwb_scheduler||rwb_pkg.sv rwb_sched_dispatch.sv rwb_sched_collect.sv \
 rwb_scheduler.sv|${start} rwb_record_once_props.sv rwb_record_once_bind.sv|smtbmc yices 3|40
 record_path|rwb_record_env||rwb_pkg.sv rwb_ram_1p.sv rwb_fifo.sv rwb_sched_dispatch.sv \
@@ -62,7 +69,7 @@ run_proof() {
   rm -rf "${work}"
   mkdir -p "${work}"
 
-  for file in ${design}; do sources+=("${root}/rtl/${file}"); done
+  for file in ${design}; do sources+=("${rtl}/${file}"); done
   for file in ${extras}; do sources+=("${here}/${file}"); done
 
   for parameter in ${parameters}; do options+=(-G "${parameter}"); done

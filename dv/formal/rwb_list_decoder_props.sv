@@ -15,6 +15,7 @@ module rwb_list_decoder_props
     input logic       [NLog2W-1:0]                         op_stage_e,
     input logic       [ChunkW-1:0]                         op_chunk_e,
     input logic                                            node_wait_q,
+    input logic                                            ld_lm_node_valid,
     input logic                                            frozen_pending_q,
     input logic                                            update_valid,
     input logic       [ Paths-1:0][PtrStages:1][PathW-1:0] pointer_q,
@@ -34,15 +35,10 @@ module rwb_list_decoder_props
   logic                                      writes_stage;
   logic                                      writes_node_stage;
   logic [NLog2W-1:0]                         parent_stage;
-  logic [ Paths-1:0][  Paths-1:0]            identity;
 
   assign writes_stage = exec_e && !op_leaf_e && op_chunk_e == '0;
   assign writes_node_stage = exec_e && op_leaf_e && op_chunk_e == '0;
   assign parent_stage = op_stage_e + 1'b1;
-
-  for (genvar slot = 0; slot < Paths; slot++) begin : g_identity
-    assign identity[slot] = Paths'(1) << slot;
-  end
 
   always_comb begin
     for (int unsigned slot = 0; slot < Paths; slot++) begin
@@ -106,33 +102,21 @@ module rwb_list_decoder_props
     end
   end
 
-  logic clone_onehot;
-
-  always_comb begin
-    clone_onehot = 1'b1;
-    for (int unsigned slot = 0; slot < Paths; slot++) begin
-      if (lm_ld_clone.source[slot] == '0 ||
-          (lm_ld_clone.source[slot] & (lm_ld_clone.source[slot] - 1'b1)) != '0) begin
-        clone_onehot = 1'b0;
-      end
-    end
-  end
-
   logic past_rst_n_q;
+  logic past_waiting_q;
 
-  always_ff @(posedge clk) past_rst_n_q <= rst_n;
+  always_ff @(posedge clk) begin
+    past_rst_n_q   <= rst_n;
+    past_waiting_q <= node_wait_q && !lm_ld_clone_valid;
+  end
 
   always_comb begin
     if (rst_n) begin
       if (exec_e && !op_root_e) a_pointer_current : assert (lane_ok == '1);
       if (past_rst_n_q) a_pointer_held : assert (pointers_held);
       if (lm_ld_clone_valid) a_clone_when_waiting : assert (node_wait_q);
-      if (!lm_ld_clone_valid) begin
-        a_clone_idle_identity :
-        assert (lm_ld_clone.source == identity && lm_ld_clone.decision == '0);
-      end
+      if (past_rst_n_q && past_waiting_q) a_node_after_clone : assert (!ld_lm_node_valid);
       a_update_exclusive : assert (!(frozen_pending_q && lm_ld_clone_valid));
-      if (lm_ld_clone_valid) a_clone_onehot : assert (clone_onehot);
     end
   end
 
@@ -150,6 +134,7 @@ bind rwb_list_decoder rwb_list_decoder_props u_list_decoder_props (
     .op_stage_e        (op_e.stage),
     .op_chunk_e        (op_e.chunk),
     .node_wait_q       (node_wait_q),
+    .ld_lm_node_valid  (ld_lm_node_valid),
     .frozen_pending_q  (frozen_pending_q),
     .update_valid      (update_valid),
     .pointer_q         (pointer_q),
