@@ -104,7 +104,7 @@ module rwb_list_decoder
   logic                                               op_valid_e;
   tree_op_t                                           op_e;
   logic                                               exec_e;
-  logic      [ SmallStages:0]                         parent_select_e;
+  logic      [ SmallStages:0]                         parent_select_e     [Paths];
   logic                                               node_wait_q;
   logic                                               frozen_pending_q;
   logic                                               node_end_e;
@@ -154,6 +154,8 @@ module rwb_list_decoder
   llr_word_t                                          slot_upper_e        [Paths];
   llr_word_t                                          source_lower_e      [Paths];
   llr_word_t                                          source_upper_e      [Paths];
+  logic      [     Paths-1:0][  Paths-1:0]            parent_pointer_r;
+  logic      [     Paths-1:0]                         slot_read_r;
   logic      [     Paths-1:0][  Paths-1:0]            parent_pointer_e;
   llr_word_t                                          lane_lower          [Paths];
   logic      [       Pes-1:0]                         lane_beta           [Paths];
@@ -207,15 +209,18 @@ module rwb_list_decoder
   // in the same cycle as the clone with the new pointers and partial sums bypassed to it.
   assign exec_e = op_valid_e && (!node_wait_q || lm_ld_clone_valid) && !lm_ld_stop_valid;
 
-  // The operand select by parent stage is decoded on entry to execute, because it fans out to
-  // every operand bit.
+  // The operand select by parent stage is decoded on entry to execute, one copy for each slot,
+  // because it fans out to every operand bit. A copy is cleared when no path reads its slot. The
+  // copies then differ, so synthesis does not join them back into one heavily loaded register.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      parent_select_e <= '0;
+      parent_select_e <= '{default: '0};
     end else if (seq_ld_op_valid && seq_ld_op_ready) begin
-      parent_select_e[0] <= read_stage_r > NLog2W'(SmallStages);
-      for (int unsigned stage = 1; stage <= SmallStages; stage++) begin
-        parent_select_e[stage] <= read_stage_r == NLog2W'(stage);
+      for (int unsigned slot = 0; slot < Paths; slot++) begin
+        parent_select_e[slot][0] <= slot_read_r[slot] && (read_stage_r > NLog2W'(SmallStages));
+        for (int unsigned stage = 1; stage <= SmallStages; stage++) begin
+          parent_select_e[slot][stage] <= slot_read_r[slot] && (read_stage_r == NLog2W'(stage));
+        end
       end
     end
   end
@@ -519,22 +524,18 @@ module rwb_list_decoder
   end
 
   // OPERANDS BY SLOT
-  // Operands of a small parent are its two halves, widened to a full word.
+  // Operands of a small parent are its two halves, widened to a full word. The select is one-hot,
+  // so it is written as a flat AND-OR rather than a chain of choices.
   for (genvar slot = 0; slot < Paths; slot++) begin : g_operands
     always_comb begin
-      slot_lower_e[slot] = '0;
-      slot_upper_e[slot] = '0;
-      if (parent_select_e[0]) begin
-        slot_lower_e[slot] = bank_rdata[slot][0];
-        slot_upper_e[slot] = bank_rdata[slot][1];
-      end else begin
-        for (int unsigned stage = 1; stage <= SmallStages; stage++) begin
-          if (parent_select_e[stage]) begin
-            for (int unsigned value = 0; value < (1 << (stage - 1)); value++) begin
-              slot_lower_e[slot][value] = small_word[slot][stage][value];
-              slot_upper_e[slot][value] = small_word[slot][stage][value+(1<<(stage-1))];
-            end
-          end
+      slot_lower_e[slot] = bank_rdata[slot][0] & {(Pes * LlrW) {parent_select_e[slot][0]}};
+      slot_upper_e[slot] = bank_rdata[slot][1] & {(Pes * LlrW) {parent_select_e[slot][0]}};
+      for (int unsigned stage = 1; stage <= SmallStages; stage++) begin
+        for (int unsigned value = 0; value < (1 << (stage - 1)); value++) begin
+          slot_lower_e[slot][value] |=
+              small_word[slot][stage][value] & {LlrW{parent_select_e[slot][stage]}};
+          slot_upper_e[slot][value] |=
+              small_word[slot][stage][value+(1<<(stage-1))] & {LlrW{parent_select_e[slot][stage]}};
         end
       end
     end
@@ -544,18 +545,28 @@ module rwb_list_decoder
   // Each slot's pointer at the parent stage of the step entering execute is taken one-hot from
   // the pointers as they stand after this cycle, so execute needs only the clone source to find
   // it.
+  always_comb begin
+    parent_pointer_r = '0;
+    for (int unsigned slot = 0; slot < Paths; slot++) begin
+      parent_pointer_r[slot] = Paths'(1) << slot;
+      for (int unsigned stage = 1; stage <= PtrStages; stage++) begin
+        if (read_stage_r == NLog2W'(stage)) begin
+          parent_pointer_r[slot] = Paths'(1) << pointer_d[slot][stage];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    slot_read_r = '0;
+    for (int unsigned source = 0; source < Paths; source++) slot_read_r |= parent_pointer_r[source];
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       parent_pointer_e <= '0;
     end else if (seq_ld_op_valid && seq_ld_op_ready) begin
-      for (int unsigned slot = 0; slot < Paths; slot++) begin
-        parent_pointer_e[slot] <= Paths'(1) << slot;
-        for (int unsigned stage = 1; stage <= PtrStages; stage++) begin
-          if (read_stage_r == NLog2W'(stage)) begin
-            parent_pointer_e[slot] <= Paths'(1) << pointer_d[slot][stage];
-          end
-        end
-      end
+      parent_pointer_e <= parent_pointer_r;
     end
   end
 
