@@ -215,7 +215,7 @@ its walk and interleaver parts.
 | `rwb_rate_recovery` | full | 20,236 | 2,888 | +1233.6 | +67.3 | +1600.8 | +31.3 | proved | `make pnr UNIT=rwb_rate_recovery` |
 | `rwb_code_construct` | full, 30% utilization | 44,567 | 6,540 | +955.0 | +73.3 | +1546.7 | +31.2 | proved | `make pnr UNIT=rwb_code_construct` |
 | `rwb_osd` | full | 161,027 | 21,412 | +760.9 | +71.3 | +1397.0 | +29.2 | proved (x free) | `make pnr UNIT=rwb_osd` |
-| `rwb_decode_path` | full | 568,566 | 74,596 | +339.7 | +50.8 | +1223.0 | +13.4 | proved (x free) | `make pnr UNIT=rwb_decode_path` |
+| `rwb_decode_path` | full | 583,809 | 74,902 | +229.3 | +42.0 | +1182.7 | +16.6 | proved (x free) | `make pnr UNIT=rwb_decode_path` |
 
 ## Known issues
 
