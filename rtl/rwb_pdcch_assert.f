@@ -2,6 +2,7 @@ rtl/assert/rwb_scheduler_chk.sv
 rtl/assert/rwb_record_once_chk.sv
 rtl/assert/rwb_record_update_chk.sv
 rtl/assert/rwb_sched_dispatch_chk.sv
+rtl/assert/rwb_budget_origin_chk.sv
 rtl/assert/rwb_fifo_chk.sv
 rtl/assert/rwb_skid_buffer_chk.sv
 rtl/assert/rwb_reset_sync_chk.sv

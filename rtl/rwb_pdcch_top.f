@@ -8,6 +8,7 @@ rtl/rwb_regs.sv
 rtl/rwb_job_engine.sv
 rtl/rwb_soft_buffer.sv
 rtl/rwb_sched_dispatch.sv
+rtl/rwb_budget_origin.sv
 rtl/rwb_sched_collect.sv
 rtl/rwb_scheduler.sv
 rtl/rwb_construct_rom.sv

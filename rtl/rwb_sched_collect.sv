@@ -87,8 +87,6 @@ module rwb_sched_collect
   logic job_dup_enable_q;
   logic job_osd_enable_q;
   logic [7:0] job_osd_rnti_mask_q;
-  logic [CycleW-1:0] exit_cycle_q;  // cycle the previous job left
-  logic [CycleW-1:0] job_origin;
   logic [CycleW-1:0] job_origin_q;
   logic [31:0] job_budget_q;
   logic [CandW-1:0] job_num_cand_q;
@@ -195,7 +193,6 @@ module rwb_sched_collect
     if (job_accept) begin
       job_rnti_q   <= eng_sched_job.rnti;
       job_budget_q <= eng_sched_job.cycle_budget;
-      job_origin_q <= job_origin;
     end
   end
 
@@ -441,19 +438,16 @@ module rwb_sched_collect
     end
   end
 
-  // The budget counts from the later of the first stream beat and the previous job's exit. The
-  // compare is on the difference, because the counter wraps.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      exit_cycle_q <= '0;
-    end else if (sched_state_d == SCHED_DONE) begin
-      exit_cycle_q <= eng_sched_cycle;
-    end
-  end
-
-  assign job_origin =
-      (eng_sched_job.first_beat_cycle - exit_cycle_q) < (CycleW'(1) << (CycleW - 1)) ?
-      eng_sched_job.first_beat_cycle : exit_cycle_q;
+  // The budget counts from the later of the first stream beat and the previous job's exit.
+  rwb_budget_origin u_budget_origin (
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .eng_origin_cycle           (eng_sched_cycle),
+      .collect_origin_exit        (sched_state_d == SCHED_DONE),
+      .collect_origin_take        (job_accept),
+      .eng_origin_first_beat_cycle(eng_sched_job.first_beat_cycle),
+      .origin_collect_cycle       (job_origin_q)
+  );
 
   // The OSD queue reads the job's RNTIs, budget and parity from these registers.
   assign sched_osdq_job = '{
