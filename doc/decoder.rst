@@ -328,9 +328,10 @@ attempts and every member that passes by OSD adds 1 to its OSD passes.
 
 **Budget.** The job's cycle budget counts from the later of the cycle in
 which its first beat starts its occasion and the cycle the previous job left
-the scheduler. A first beat that was kept after it ended an earlier occasion
-or a skipped job counts from the cycle it starts this job's occasion, not
-the cycle it crossed the port.
+the scheduler, however long the block was idle between the two. A first
+beat that was kept after it ended an earlier occasion or a skipped job
+counts from the cycle it starts this job's occasion, not the cycle it
+crossed the port.
 Eligible decodes queue in the order their list decodes end, and one attempt
 runs at a time. When the OSD is free, the decode at the head of the queue is
 taken. Its attempt of R RNTIs on a code of length N starts when ``elapsed +

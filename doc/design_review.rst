@@ -243,12 +243,16 @@ against the requirements and the plan as it stands, and found one fault:
        the gap passes 2\ :sup:`31` cycles (5.05 s), as after an idle
        carrier.
      - minor
-     - The origin is chosen by the order of the events, not by comparing
-       counter values: the first beat's cycle when the previous job had
-       left the scheduler before that beat, and the exit cycle otherwise.
-       Open, because the design was not run against it
-     - no run. The counter wraps only after 2\ :sup:`32` cycles (10.1 s),
-       and no port shows the origin
+     - Fixed. ``rwb_budget_origin`` compares modulo 2\ :sup:`32` while the
+       exit is less than 2\ :sup:`30` cycles old, which the 1 ms case
+       above is. A stale flag, set 2\ :sup:`30` cycles after the exit and
+       at reset, then makes the first beat the origin. A first beat
+       precedes the exit by the previous job's decode time at most
+       (Microarchitecture, Cycle budget)
+     - the ``budget_origin`` proof, from a free counter value with gaps of
+       any length by k-induction, and ``a_origin_later`` of
+       ``rwb_budget_origin_chk`` in every simulation. No simulation comes
+       near a gap of 2\ :sup:`30` cycles
 
 The fast-node decoder showed no fault. We worked a full list into every node
 kind at its smallest and largest size, a stop at the end of a node that is

@@ -1,8 +1,8 @@
 Formal proofs
 =============
 
-We prove the properties of eleven bound checkers with SymbiYosys, at the
-parameters listed below, in twelve proofs. Nine of them take one unit each,
+We prove the properties of twelve bound checkers with SymbiYosys, at the
+parameters listed below, in thirteen proofs. Ten of them take one unit each,
 and three take a group of units: the whole OSD engine, the list decoder with
 the list manager, and the scheduler with the duplicate filter, the OSD queue
 and the result buffer. Every proof but the list proof holds for traces of any
@@ -98,6 +98,11 @@ Proofs
      - bounded, 22 cycles
      - 7 of ``rwb_list_manager_chk`` and 6 of ``rwb_list_decoder_chk``
      -
+   * - ``budget_origin``
+     - ``rwb_budget_origin`` in ``rwb_budget_origin_env``
+     - k-induction, depth 2
+     - both of ``rwb_budget_origin_chk``
+     - event age and order invariants (7)
    * - ``record_once``
      - ``rwb_scheduler``, 48 candidates
      - k-induction, depth 3
@@ -740,6 +745,11 @@ whole target took 494 s of wall time, most of it in the list proof.
      - 419.4
      - PASS, depth 27
      - 74.3
+   * - ``budget_origin``
+     - PASS
+     - 4.4
+     - PASS, depth 12
+     - 1.6
    * - ``record_once``
      - PASS
      - 56.0
@@ -750,6 +760,9 @@ whole target took 494 s of wall time, most of it in the list proof.
      - 66.3
      - PASS, depth 28
      - 225.9
+
+The ``budget_origin`` times are from a run of that proof alone, which was
+added after the measurement above.
 
 About 35 s of each list run is spent reading and preparing the design, and
 over a minute of the proof run on its last cycle. A bound of 23 cycles gave
@@ -785,9 +798,9 @@ One record per candidate
 
 The scheduler writes one record for every candidate of an accepted job
 before it reports the job done. We prove this rule on ``rwb_scheduler``
-(``rwb_sched_dispatch`` and ``rwb_sched_collect``) at full size, with
-``MaxCand`` 48 from the package, so a job may hold 0 to 48 candidates. No
-parameter is reduced.
+(``rwb_sched_dispatch``, and ``rwb_sched_collect`` with its
+``rwb_budget_origin``) at full size, with ``MaxCand`` 48 from the package,
+so a job may hold 0 to 48 candidates. No parameter is reduced.
 
 The checker ``rwb_record_once_chk`` keeps a 2-bit count of record writes
 for every candidate index, which saturates at 3 and is cleared when a job is
@@ -1089,3 +1102,64 @@ took 351 s together, which is over the five minutes we aim for by about a
 minute. About 45 s of each record path run is spent reading and preparing
 the design, and its reachability run spends most of its time on the OSD
 covers at steps 25 and 26.
+
+Budget origin
+-------------
+
+The ``budget_origin`` proof takes ``rwb_budget_origin`` alone, in
+``rwb_budget_origin_env.sv``, which adds the next job's first beat as a
+free input. The cycle counter starts at a free value and steps by one every
+cycle, through reset too. The previous job's exit, the first beat and the
+hand-off come at free times, with gaps of any length. ``a_origin_later``
+requires that the origin loaded at a hand-off is the cycle of the later of
+the exit and the first beat, or the first beat when no job has left since
+reset. A beat in the cycle of an exit names the same cycle, so either may
+count as the later.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assumption
+     - Reason
+   * - ``f_counter_step``
+     - The engine's counter steps by one every cycle. It restarts at 0 at
+       reset, which a free value covers.
+   * - ``f_take_after_beat``
+     - A job is handed off after its first beat, and ``first_beat_cycle``
+       names that beat. The engine hands a job over only once its stream
+       has ended, and a job that ended with no first beat names the cycle
+       its stream ended, which stands for the beat here.
+   * - ``f_beat_recent``
+     - A first beat that precedes the exit is handed off less than
+       2\ :sup:`30` cycles after that beat (Microarchitecture, Cycle
+       budget). It follows the previous occasion's last beat, so it precedes
+       the exit by the previous job's decode time at most, and its job is
+       handed off when its own occasion ends.
+   * - ``a_exit_apart``
+     - The scheduler takes a job only in its idle state, so an exit and a
+       hand-off never fall in one cycle. It is an assertion in the checker.
+
+The environment keeps the cycle of each event, an age that counts from 1 in
+the cycle after the event and stops at 2\ :sup:`30` + 1, and a bit that
+says which came last. Stopped ages let induction cover gaps of
+2\ :sup:`31` cycles and more, as after a long idle time, and gaps that
+span several wraps of the counter. The proof aids state that an age that
+has not stopped is the distance from its event to the counter, that the
+unit's stored exit cycle is the exit's, that the stale flag is set exactly
+when no job has left since reset or the exit's age has stopped, and that
+the ages keep the order of the events. With them the set is inductive at
+depth 1, and we run at depth 2. Without the aids induction fails on
+``a_origin_later`` at depth 6.
+
+With the stale flag taken out of the choice, as the unit was before,
+induction fails on ``a_origin_later``. Within four cycles from reset the
+cover run reaches a hand-off whose first beat is later, one whose exit is later, one whose later event
+has the smaller counter value because the counter wrapped between the two,
+and one with no exit since reset. A stale exit lies 2\ :sup:`30` cycles
+from reset, beyond any cover depth, so only induction reaches it.
+
+The simulation checker ``rwb_budget_origin_chk`` extends the counter to 64
+bits so that it never wraps, takes the first beat to lie less than
+2\ :sup:`32` cycles before its hand-off, and checks the same rule under the
+same condition. No simulation comes near a gap of 2\ :sup:`30` cycles, so
+the stale flag is exercised by the proof alone.

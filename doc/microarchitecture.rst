@@ -488,6 +488,33 @@ left the buffer, not the cycle it crossed the port. A job that ended with no
 first beat (a skipped occasion or an abort) takes the cycle its stream
 ended.
 
+The choice is made in ``rwb_budget_origin``, which keeps the exit cycle and
+loads the origin at the hand-off. The counter wraps every 2\ :sup:`32`
+cycles (10.1 s), so the difference of the two cycles shows their order only
+while they lie less than 2\ :sup:`31` cycles apart. After a longer idle
+time, as in a long DRX cycle, a stale exit would be taken as the origin and
+every attempt of the next job skipped. The unit therefore keeps a stale
+flag, which is set once the counter has moved 2\ :sup:`30` cycles past the
+exit and cleared at the next exit. It is also set at reset, when no job has
+left. While the flag is set the first beat is the origin, and otherwise the
+sign of the 32-bit difference decides.
+
+This is safe because a first beat never precedes the exit by 2\ :sup:`30`
+cycles (2.5 s). A job's first beat comes after the previous occasion's last
+beat, and the previous job enters the scheduler only after that last beat,
+so the first beat can precede the exit by that job's decode time at most.
+With every attempt admitted, 48 candidates take under 400,000 cycles. The
+job is then handed off when its own occasion ends, while the flag is still
+clear. The flag is set when the low 30 bits of the counter equal those of
+the exit cycle. Because the counter steps by one every cycle, this first
+happens exactly 2\ :sup:`30` cycles after the exit, and an equality costs
+less than a subtract.
+
+Note that an occasion whose first beat came before the exit and whose
+stream then stalls for more than 2\ :sup:`30` cycles, which only a
+disabled stream timeout allows, counts from its first beat. Its origin is
+then early by at most the previous job's decode time.
+
 Overlap
 -------
 

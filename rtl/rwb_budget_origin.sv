@@ -28,10 +28,9 @@ module rwb_budget_origin
   end
 
   // STALE EXIT
-  // The difference of the two cycles tells their order only while they lie less than 2**31
-  // apart, which a long idle gap breaks. The flag marks an exit 2**30 or more cycles old, and
-  // because the counter steps by one, its low bits meet the exit's again exactly 2**30 cycles
-  // after the exit. An equality costs less than a subtract.
+  // The difference of two cycles shows their order only within 2**31 cycles, which a long idle
+  // gap breaks. The counter steps by one, so its low bits first meet the exit's again exactly
+  // 2**30 cycles after the exit, and an equality costs less than a subtract.
   // The flag is set at reset, when no job has left and the first beat is the origin.
   assign exit_stale_set = (eng_origin_cycle[StaleW-1:0] == exit_cycle_q[StaleW-1:0]);
 

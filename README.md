@@ -102,7 +102,8 @@ which runs `make lint test elab perf coverage mutants` in that order, with
   test hits and that `dv/coverage/known_misses.txt` does not list.
 - `make formal` proves the properties of the FIFO, skid buffer, reset
   synchronizer, registers, result writer and OSD first pass, the winner
-  parity of the whole OSD engine, and one record per candidate in the
+  parity of the whole OSD engine, the budget origin after idle gaps of any
+  length, and one record per candidate in the
   scheduler alone and together with the duplicate filter, OSD queue and
   result buffer, and checks the list invariant of the list decoder and list
   manager to a bound of 22 cycles from reset at N = 32.
@@ -179,7 +180,7 @@ any failure fails its target and the run.
 | Top-level tests against the model | all pass | 91 of 91 in the simulator, and the 11 of them that also run in Verilator pass there | `make test-top` |
 | Line and branch coverage of `rtl/`, 91 top-level tests and ten unit benches | 90% each | 98.7% of lines, 97.9% of branches | `make coverage` |
 | Test plan cover points | each hit, or listed as a known miss | 44 of 44 hit | `make coverage` |
-| Formal proofs (11 checkers, 12 proofs and their cover runs, the list proof bounded at 22 cycles at N = 32) | all pass | all pass | `make formal` |
+| Formal proofs (12 checkers, 13 proofs and their cover runs, the list proof bounded at 22 cycles at N = 32) | all pass | all pass | `make formal` |
 | Mutants | each killed or proved equivalent, at most 2 waived | 42 rows: 35 killed, 5 proved equivalent (4 by eqy, M045 by a lemma under the scheduler's order), 2 waived (M013, M048) | `make mutants` |
 
 The accuracy figures, the node sizes and the OSD settings are in
