@@ -102,7 +102,8 @@ which runs `make lint test elab perf coverage mutants` in that order, with
   test hits and that `dv/coverage/known_misses.txt` does not list.
 - `make formal` proves the properties of the FIFO, skid buffer, reset
   synchronizer, registers, result writer and OSD first pass, the winner
-  parity of the whole OSD engine, and one record per candidate in the
+  parity of the whole OSD engine, the budget origin after idle gaps of any
+  length, and one record per candidate in the
   scheduler alone and together with the duplicate filter, OSD queue and
   result buffer, and checks the list invariant of the list decoder and list
   manager to a bound of 22 cycles from reset at N = 32. The list decoder's
@@ -182,7 +183,7 @@ any failure fails its target and the run.
 | Top-level tests against the model | all pass | 91 of 91 in the simulator, and the 11 of them that also run in Verilator pass there | `make test-top` |
 | Line and branch coverage of `rtl/`, 91 top-level tests and ten unit benches | 90% each | 98.7% of lines, 97.9% of branches | `make coverage` |
 | Test plan cover points | each hit, or listed as a known miss | 44 of 44 hit | `make coverage` |
-| Formal proofs (11 checkers, 13 proofs and their cover runs, the list proof bounded at 22 cycles at N = 32) | all pass | all pass | `make formal` |
+| Formal proofs (12 checkers, 14 proofs and their cover runs, the list proof bounded at 22 cycles at N = 32) | all pass | all pass | `make formal` |
 | Mutants | each killed or proved equivalent, at most 2 waived | 42 rows: 35 killed, 5 proved equivalent (4 by eqy, M045 by a lemma under the scheduler's order), 2 waived (M013, M048) | `make mutants` |
 
 The accuracy figures, the node sizes and the OSD settings are in
@@ -212,7 +213,7 @@ its walk and interleaver parts.
 | `rwb_regs` | full | 4,151 | 618 | +689.8 | +27.5 | +1309.2 | +25.9 | proved | `make pnr UNIT=rwb_regs` |
 | `rwb_soft_buffer` | full | 5,880 | 12,030 | +879.3 | +75.2 | +1420.8 | +34.1 | proved (x free) | `make pnr UNIT=rwb_soft_buffer` |
 | `rwb_result_writer` | full | 8,279 | 1,088 | +259.0 | +26.6 | +1093.6 | +20.4 | proved (x free) | `make pnr UNIT=rwb_result_writer` |
-| `rwb_scheduler` | full | 17,673 | 2,307 | +819.1 | +33.3 | +1385.6 | +24.6 | proved | `make pnr UNIT=rwb_scheduler` |
+| `rwb_scheduler` | full | 18,095 | 2,323 | +791.1 | +38.3 | +1357.7 | +24.4 | proved | `make pnr UNIT=rwb_scheduler` |
 | `rwb_dup_filter` | full | 20,382 | 2,836 | +569.6 | +34.8 | +1468.9 | +26.6 | proved (x free) | `make pnr UNIT=rwb_dup_filter` |
 | `rwb_osd_queue` | full | 21,753 | 2,990 | +394.6 | +40.0 | +1324.2 | +26.5 | proved (x free) | `make pnr UNIT=rwb_osd_queue` |
 | `rwb_job_engine` | full | 20,968 | 2,977 | +641.1 | +44.4 | +1285.0 | +24.6 | proved | `make pnr UNIT=rwb_job_engine` |
