@@ -84,6 +84,20 @@ module rwb_crc_check_chk
   a_final_after_launch :
   assert property (@(posedge clk) disable iff (!rst_n) lm_crc_final_valid |-> open_q == 2'd1);
 
+  // A list decode starts only once the last one has given its final list.
+  logic list_open_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      list_open_q <= 1'b0;
+    end else if (crc_list_start_valid || lm_crc_final_valid) begin
+      list_open_q <= crc_list_start_valid;
+    end
+  end
+
+  a_list_start_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) !(crc_list_start_valid && list_open_q));
+
   // ONE RESULT PER MEMBER
   a_result_follows_member :
   assert property (@(posedge clk) disable iff (!rst_n) member_take |-> ##3 dec_sched_result_valid);

@@ -91,6 +91,42 @@ module rwb_list_decoder_chk
   a_update_exclusive :
   assert property (@(posedge clk) disable iff (!rst_n) !(frozen_pending_q && lm_ld_clone_valid));
 
+  // NODE EVENTS
+  // The wait on a placement and the pending RATE0 update as the list manager sees them at the
+  // ports. The list manager proof assumes a_node_after_clone and a_node_kind_size, and proves its
+  // clone properties against this view.
+  logic wait_hold_q;
+  logic wait_port;
+  logic frozen_port;
+
+  assign wait_port = (ld_lm_node_valid && ld_lm_node.kind != NODE_RATE0) || wait_hold_q;
+  assign frozen_port = ld_lm_node_valid && ld_lm_node.kind == NODE_RATE0 && ld_lm_node.last_chunk;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_hold_q <= 1'b0;
+    end else begin
+      wait_hold_q <= wait_port && !lm_ld_clone_valid && !crc_ld_start_valid && !lm_ld_stop_valid;
+    end
+  end
+
+  a_wait_at_port :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      node_wait_q == wait_port && frozen_pending_q == frozen_port);
+
+  a_node_after_clone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wait_port && !lm_ld_clone_valid |=> !ld_lm_node_valid);
+
+  a_node_kind_size :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ld_lm_node_valid |-> (ld_lm_node.kind == NODE_RATE0) ||
+      (ld_lm_node.kind == NODE_RATE1 && ld_lm_node.size_log2 <= NLog2W'(MaxFastLog2)) ||
+      (ld_lm_node.kind == NODE_REP && ld_lm_node.size_log2 >= NLog2W'(1) &&
+       ld_lm_node.size_log2 <= NLog2W'(MaxFastLog2)) ||
+      (ld_lm_node.kind == NODE_SPC && ld_lm_node.size_log2 >= NLog2W'(2) &&
+       ld_lm_node.size_log2 <= NLog2W'(MaxFastLog2)));
+
   // STEPS
   a_op_held :
   assert property (@(posedge clk) disable iff (!rst_n)
