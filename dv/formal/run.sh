@@ -40,10 +40,17 @@ col_osd_hits col_osd_constant read_llr osd_sort_mag sort_osd_rank_pos sort_osd_d
 osd_sort_mag_ready
 list|rwb_list_env|NLog2=5|rwb_pkg.sv rwb_ram_1r1w.sv rwb_node_sequencer.sv rwb_list_decoder.sv \
 rwb_node_prep.sv rwb_node_end.sv rwb_list_manager.sv|${start} rwb_list_env.sv rwb_node_prep_env.sv \
-rwb_list_manager_props.sv rwb_list_decoder_props.sv|bmc smtbmc bitwuzla 22|27|\
+rwb_list_manager_props.sv rwb_list_invariant_props.sv rwb_list_decoder_props.sv|\
+bmc smtbmc bitwuzla 22|27|\
 u_list_decoder.lane_out u_list_manager.u_node_prep.hard_p2 u_list_manager.u_node_prep.magnitude_p2 \
 u_list_manager.u_node_prep.sorted_magnitude u_list_manager.u_node_prep.sorted_onehot \
 u_list_manager.child_metric u_list_manager.end_lm_dead
+list_manager|rwb_list_manager_env||rwb_pkg.sv rwb_node_prep.sv rwb_node_end.sv \
+rwb_list_manager.sv|${start} rwb_list_manager_env.sv rwb_node_prep_env.sv rwb_list_manager_props.sv \
+rwb_list_manager_inv.sv|smtbmc bitwuzla 2|24|u_list_manager.u_node_prep.hard_p2 \
+u_list_manager.u_node_prep.magnitude_p2 u_list_manager.u_node_prep.sorted_magnitude \
+u_list_manager.u_node_prep.sorted_onehot u_list_manager.child_metric u_list_manager.ahead \
+u_list_manager.child_rank u_list_manager.end_lm_dead
 record_once|rwb_scheduler||rwb_pkg.sv rwb_sched_dispatch.sv rwb_sched_collect.sv \
 rwb_scheduler.sv|${start} rwb_record_once_props.sv rwb_record_once_bind.sv|smtbmc yices 3|40
 record_path|rwb_record_env||rwb_pkg.sv rwb_ram_1p.sv rwb_fifo.sv rwb_sched_dispatch.sv \
