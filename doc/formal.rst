@@ -2,10 +2,11 @@ Formal proofs
 =============
 
 We prove the properties of eleven bound checkers with SymbiYosys, at the
-parameters listed below, in twelve proofs. Nine of them take one unit each,
-and three take a group of units: the whole OSD engine, the list decoder with
-the list manager, and the scheduler with the duplicate filter, the OSD queue
-and the result buffer. Every proof but the list proof holds for traces of any
+parameters listed below, in thirteen proofs. Nine of them take one unit each,
+and four take a group of units: the whole OSD engine, the list decoder with
+the list manager, the list manager with its node preparation and node end,
+and the scheduler with the duplicate filter, the OSD queue and the result
+buffer. Every proof but the list proof holds for traces of any
 length. ``make formal`` runs ``dv/formal/run.sh``, which runs each proof and
 a reachability run beside it, prints one line per run and fails unless every
 run passes. A run that cannot
@@ -98,6 +99,14 @@ Proofs
      - bounded, 22 cycles
      - 7 of ``rwb_list_manager_chk`` and 6 of ``rwb_list_decoder_chk``
      -
+   * - ``list_manager``
+     - ``rwb_list_manager`` with its node preparation and node end in
+       ``rwb_list_manager_env``, the datapath free
+     - k-induction, depth 2
+     - ``a_one_split``, ``a_place_from_live`` and ``a_stop_is_early_end``
+       of ``rwb_list_manager_chk``, and the port forms of 4 of
+       ``rwb_list_decoder_chk``
+     - node, split and path invariants (20)
    * - ``record_once``
      - ``rwb_scheduler``, 48 candidates
      - k-induction, depth 3
@@ -541,9 +550,10 @@ Assumptions
        otherwise free, and so are the position rows.
    * - ``f_start_idle``
      - The CRC check starts a decode only after the previous one has given
-       its final list (Microarchitecture, ``sched_dec_start``). A start
-       between the two would let the clone of the old decode's last node
-       reach the new one.
+       its final list (Microarchitecture, ``sched_dec_start``), which
+       ``a_list_start_idle`` of ``rwb_crc_check_chk`` asserts in simulation.
+       A start between the two would let the clone of the old decode's last
+       node reach the new one.
    * - ``f_prep_order``
      - Node preparation keeps the first ``min(8, m)`` places of each path's
        order one-hot over distinct lanes of the node (Microarchitecture,
@@ -611,6 +621,127 @@ that keeps only seven survivors in a split on a full list, because that
 split's placement reaches the active slots in cycle 24, past the bound. The
 run adds no checked cycle after a placement on a full list, so it is not
 part of ``make formal``.
+
+Split by assume-guarantee
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+We split the list proof in two at the ports between the list decoder and
+the list manager. The first part takes the list manager with its node
+preparation and node end alone, and leaves the datapath free under the rules
+that the list decoder's checker asserts. The second part takes the list
+decoder with its pointer memory and stage banks, and leaves the clone and
+stop commands free under the list manager's rules. Each assumption of one
+part is an assertion of the other side's checker, so the decode bench checks
+every assumption in simulation, and a part that proves the other's
+assumptions closes the loop. A violation at the ports in cycle t needs a
+violation by the other side before t, so the circular argument holds.
+
+The datapath's wait on a placement is internal to the list decoder
+(``node_wait_q``). The list manager sees it at its ports as a wait that
+starts with the LLRs of an information node and ends with the clone, a
+start or a stop. The decoder checker keeps the same port view and asserts
+that it equals ``node_wait_q``, and that the pending RATE0 update equals the
+LLRs of a RATE0 node's last chunk (``a_wait_at_port``). The manager's clone
+properties are proved against the port view, so with ``a_wait_at_port`` they
+give the properties in terms of the decoder's own state.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assumed by
+     - Assumption
+     - Asserted in simulation by
+   * - list manager
+     - ``a_list_start_idle``
+     - ``rwb_crc_check_chk``
+   * - list manager
+     - ``a_node_after_clone``, no node LLRs while the datapath waits and no
+       clone has come
+     - ``rwb_list_decoder_chk``, with ``a_wait_at_port``
+   * - list manager
+     - ``a_node_kind_size``, the program's node kinds and sizes
+     - ``rwb_list_decoder_chk``
+   * - list manager
+     - ``f_prep_order``, the order fixed where the sort is cut
+     - ``rwb_node_prep_chk`` (``a_order``), see ``f_prep_order`` above
+   * - list decoder
+     - ``a_clone_when_waiting``, ``a_clone_onehot``,
+       ``a_clone_idle_identity``, ``a_update_exclusive``
+     - ``rwb_list_decoder_chk``, port forms in
+       ``rwb_list_manager_inv.sv``
+   * - list decoder
+     - ``a_stop_is_early_end``
+     - ``rwb_list_manager_chk``
+
+The list decoder proof adds its own rows to this table.
+
+The environment of the first part (``rwb_list_manager_env.sv``) drives any
+sequence of starts, node LLRs, stops and resets that these rules allow, and
+answers the position port two cycles after each request.
+``rwb_list_manager_inv.sv``, bound to the list manager, holds the port view
+of the wait, the three assumptions, the port forms of the clone properties
+and the proof aids:
+
+- one information node in flight from its LLRs to its clone, in one stage at
+  a time, with nothing behind it in the preparation,
+- the node's kind, size, split range and flip lanes held from its start to
+  its end,
+- each active slot's bits against the hard decisions of its origin, with
+  only the lanes of the splits so far changed, and for SPC the parity flip
+  equal to lane 0 and to the parity of the other changed lanes,
+- the placement in stage 3, where every placed slot takes one distinct
+  child of an active parent.
+
+The stage 1 compares (``ahead``) and the stage 2 ranks (``child_rank``) are
+cut to free values, so any set of children may survive. Every property of
+the ``list_manager`` proof holds for any survivor set, so the cut only adds
+behaviour. The proof covers the manager's side of the contract and the
+split and placement rules, but not yet the list invariant itself:
+
+- ``a_paths_distinct`` needs one more aid, ``f_histories``: two active slots
+  of one node-start slot differ in the lanes decided by the node's splits
+  so far. Given it as an assumption, the set with ``a_paths_distinct`` is
+  inductive at depth 1 in 65 s with Bitwuzla, but ``f_histories`` itself
+  gave no answer in 3 to 5 minutes, nor ``a_paths_distinct`` without it in
+  10 minutes.
+- ``a_ranks_distinct``, ``a_list_grows`` and ``a_full_stays_full`` rest on
+  the ranks of 16 children being a permutation. The stage 2 count alone,
+  taken out of the design with 16 free keys and the ranks of a full list,
+  gave no answer in 4 to 10 minutes with Bitwuzla, nor with 1-bit or 2-bit
+  metrics, nor with an abstract transitive order in place of the keys
+  (Bitwuzla and ABC PDR). Given distinct ranks that cover 0 to 15, the
+  survivor count alone gave no answer in 4 minutes. Bit-level solvers do not
+  find this counting argument, so these three properties need a proof of the
+  count by other means.
+- A bounded run of the manager alone with every property gave no answer on
+  cycle 16, the first with a full list, in 15 minutes. With the cuts above
+  it reached cycle 16 in about 3 minutes and stalled there.
+
+These four properties therefore stay in the bounded ``list`` proof
+(``rwb_list_invariant_props.sv``) and in simulation.
+
+The ``list_manager`` set is inductive at depth 1, and we run at depth 2 for
+margin. The proof took 77 s and its reachability run 63 s, with the
+``list`` proof running beside them. The reachability run reaches, within 24
+cycles from reset, the last split of a node pending on a full list in cycle
+15, a clone on a full list in cycle 16, a split on a full list in cycle 17,
+a stop after a full list in cycle 18, a new start after a full list in
+cycle 19, a second split on a full list in cycle 20 and a split after a
+clone on a full list in cycle 23. The list fills about six cycles earlier
+than in the joined model, because the datapath answers at once. All times
+here are from a machine shared with other work, two runs at a time, so they
+are pessimistic.
+
+``dv/formal/faults.sh`` applies one of three faults to a copy of the RTL and
+runs the named proofs on it (``BUILD=build dv/formal/faults.sh
+sibling_decision list``). ``sibling_decision`` and ``seven_survivors`` are
+the two faults of the list proof above. ``full_freed_source`` acts only on
+a full list, where a slot freed by a split takes itself as its source, so
+the clone copies a path that the same split dropped. The list proof cannot
+see it, because it lies past the bound. ``sibling_decision`` and
+``full_freed_source`` each fail the induction step of the ``list_manager``
+proof on ``f_places``. ``seven_survivors`` changes only the count, which
+that proof cuts, so only the list proof finds it.
 
 Formal-only checks
 ------------------
@@ -680,7 +811,9 @@ Results
 
 Measured by ``make formal`` inside ``make ci`` in a clean clone, beside the
 other CI checks on this machine's 8 cores. The times are per run, and the
-whole target took 494 s of wall time, most of it in the list proof.
+whole target took 494 s of wall time, most of it in the list proof. The
+``list_manager`` times are from a run of that proof alone (see List
+invariant).
 
 .. list-table::
    :header-rows: 1
@@ -740,6 +873,11 @@ whole target took 494 s of wall time, most of it in the list proof.
      - 419.4
      - PASS, depth 27
      - 74.3
+   * - ``list_manager``
+     - PASS, k-induction depth 2
+     - 77.1
+     - PASS, depth 24
+     - 62.8
    * - ``record_once``
      - PASS
      - 56.0

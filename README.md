@@ -104,7 +104,11 @@ which runs `make lint test elab perf coverage mutants` in that order, with
   parity of the whole OSD engine, and one record per candidate in the
   scheduler alone and together with the duplicate filter, OSD queue and
   result buffer, and checks the list invariant of the list decoder and list
-  manager to a bound of 22 cycles from reset at N = 32.
+  manager to a bound of 22 cycles from reset at N = 32. The list manager
+  alone, with the datapath free under the rules that its checker asserts,
+  is proved to keep one split at a time, to place from live parents, to
+  stop only with an early end and to send clone commands only as the
+  datapath expects them.
 - `make mutants` reruns every deliberate one-line fault of
   `dv/mutants/table.tsv` recorded as killed or equivalent, and fails unless
   each still is.
@@ -257,7 +261,11 @@ its walk and interleaver parts.
   full list but no later split or node end, so the full list is checked in
   simulation alone.
   Induction with an inductive set of proof aids, PDR and longer bounds did
-  not fit the time of a run (see `doc/formal.rst`). One record per
+  not fit the time of a run (see `doc/formal.rst`). The proof of the list
+  manager alone does not take in the list invariant either: distinct paths
+  are inductive given one proof aid that gave no answer in five minutes,
+  and no solver we tried proves that the ranks of 16 children are a
+  permutation. One record per
   candidate is proved on the scheduler alone at 48 candidates, and with
   the duplicate filter, OSD queue and result buffer only for jobs of up to
   four candidates and two RNTIs. The
