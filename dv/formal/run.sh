@@ -42,7 +42,8 @@ col_osd_hits col_osd_constant read_llr osd_sort_mag sort_osd_rank_pos sort_osd_d
 osd_sort_mag_ready
 list|rwb_list_env|NLog2=5|rwb_pkg.sv rwb_ram_1r1w.sv rwb_node_sequencer.sv rwb_list_decoder.sv \
 rwb_node_prep.sv rwb_node_end.sv rwb_list_manager.sv|${start} rwb_clone_contract_props.sv \
-rwb_list_env.sv rwb_node_prep_env.sv rwb_list_manager_props.sv rwb_list_decoder_props.sv|\
+rwb_list_env.sv rwb_node_prep_env.sv rwb_list_manager_props.sv rwb_list_invariant_props.sv \
+rwb_list_decoder_props.sv|\
 bmc smtbmc bitwuzla 22|27|\
 u_list_decoder.lane_out u_list_manager.u_node_prep.hard_p2 u_list_manager.u_node_prep.magnitude_p2 \
 u_list_manager.u_node_prep.sorted_magnitude u_list_manager.u_node_prep.sorted_onehot \
@@ -51,6 +52,12 @@ list_pointer|rwb_list_pointer_env||rwb_pkg.sv rwb_ram_1r1w.sv rwb_node_sequencer
 rwb_list_decoder.sv|${start} rwb_clone_contract_props.sv rwb_node_sequencer_props.sv \
 rwb_list_decoder_props.sv rwb_list_pointer_env.sv|smtbmc bitwuzla 3|18|u_list_decoder.lane_out \
 u_list_decoder.beta_q* u_list_decoder.decision_q
+list_manager|rwb_list_manager_env||rwb_pkg.sv rwb_node_prep.sv rwb_node_end.sv \
+rwb_list_manager.sv|${start} rwb_list_manager_env.sv rwb_node_prep_env.sv rwb_list_manager_props.sv \
+rwb_list_manager_inv.sv|smtbmc bitwuzla 2|24|u_list_manager.u_node_prep.hard_p2 \
+u_list_manager.u_node_prep.magnitude_p2 u_list_manager.u_node_prep.sorted_magnitude \
+u_list_manager.u_node_prep.sorted_onehot u_list_manager.child_metric u_list_manager.ahead \
+u_list_manager.child_rank u_list_manager.end_lm_dead
 budget_origin|rwb_budget_origin_env||rwb_pkg.sv rwb_budget_origin.sv|\
 ${start} rwb_budget_origin_props.sv rwb_budget_origin_env.sv|smtbmc yices 2|12
 record_once|rwb_scheduler||rwb_pkg.sv rwb_sched_dispatch.sv rwb_budget_origin.sv \
