@@ -166,7 +166,11 @@ module rwb_code_construct
   logic [3:0] n_min;
   logic [NLog2W-1:0] n_log2_q;
   logic [NLog2W-1:0] n_log2_d;
-  logic [EW-1:0] n_size;
+  logic [EW-1:0] n_size_d;
+  logic [EW-1:0] n_size_q;
+  logic [LongW-1:0] n_times_3_q;
+  logic [EW-1:0] puncture_base_high_q;  // N/2 + N/4
+  logic [EW-1:0] puncture_base_low_q;  // N/2 + N/16
   rm_mode_e rm_mode_q;
   rm_mode_e rm_mode_d;
   logic [PosW-1:0] puncture_count_q;  // N - E
@@ -218,15 +222,24 @@ module rwb_code_construct
     n_log2_d = NLog2W'(n_min);
   end
 
+  // The code size and the sums that rate matching takes from it are registered with n, so that
+  // the mode step starts from flops.
+  assign n_size_d = EW'(1) << n_log2_d;
+
   always_ff @(posedge clk) begin
-    if (params_n_en) n_log2_q <= n_log2_d;
+    if (params_n_en) begin
+      n_log2_q             <= n_log2_d;
+      n_size_q             <= n_size_d;
+      n_times_3_q          <= (LongW'(n_size_d) << 1) + LongW'(n_size_d);
+      puncture_base_high_q <= (n_size_d >> 1) + (n_size_d >> 2);
+      puncture_base_low_q  <= (n_size_d >> 1) + (n_size_d >> 4);
+    end
   end
 
-  assign n_size = EW'(1) << n_log2_q;
   assign e_times_7 = e_times_8_q - LongW'(e_q);
 
   always_comb begin
-    if (e_q >= n_size) begin
+    if (e_q >= n_size_q) begin
       rm_mode_d = RM_REPETITION;
     end else if (k_times_16_q <= e_times_7) begin
       rm_mode_d = RM_PUNCTURE;
@@ -235,20 +248,20 @@ module rwb_code_construct
     end
 
     // Both limits are exact ceilings because N is a power of two.
-    if ((LongW'(e_q) << 2) >= (LongW'(n_size) << 1) + LongW'(n_size)) begin
-      puncture_low_d = PosW'((n_size >> 1) + (n_size >> 2) - (e_q >> 1));
+    if ((LongW'(e_q) << 2) >= n_times_3_q) begin
+      puncture_low_d = PosW'(puncture_base_high_q - (e_q >> 1));
     end else begin
-      puncture_low_d = PosW'((n_size >> 1) + (n_size >> 4) - (e_q >> 2));
+      puncture_low_d = PosW'(puncture_base_low_q - (e_q >> 2));
     end
   end
 
   always_ff @(posedge clk) begin
     if (params_mode_en) begin
       rm_mode_q        <= rm_mode_d;
-      puncture_count_q <= PosW'(n_size - e_q);
+      puncture_count_q <= PosW'(n_size_q - e_q);
       puncture_low_q   <= puncture_low_d;
       subblock_shift_q <= 3'(n_log2_q - NLog2W'(MinNLog2));
-      subblock_mask_q  <= PosW'((n_size >> MinNLog2) - EW'(1));
+      subblock_mask_q  <= PosW'((n_size_q >> MinNLog2) - EW'(1));
     end
   end
 
