@@ -6,7 +6,7 @@ or from the specification, and a test that cannot run fails. ``make test``
 runs the model self-tests, the unit benches and the top-level scenarios
 below with fixed seeds and assertions on, and each top-level run adds random
 stalls on every port unless the scenario turns them off. The checks listed
-under Planned are not implemented yet.
+under Not done are not in this release.
 
 Model self-tests
 ----------------
@@ -591,20 +591,21 @@ These run outside CI.
   fails the run if any AXI valid or ready output, or ``irq``, is unknown at
   a clock edge once the reset has fallen.
 
-Planned
--------
+Not done
+--------
 
-For sign-off:
+These items are not in this release. Each is a line of the README's Known
+issues, with its reason.
 
-- Proofs of the requirements' invariants beyond what ``make formal`` holds
-  today: eight distinct live paths kept through later splits, node ends,
-  stops and new starts once the list has filled, past the bound of 22
-  cycles at N = 32; the OSD invariant with the scores, the CRC check and
-  the threshold in the proof (they are free today); one result per
-  candidate for jobs of more than four candidates with the duplicate
-  filter, the OSD queue and the result buffer in the composition, and a
-  bound on a job's time in the scheduler that counts the cycles spent
-  waiting on a neighbour. Each property is also written as concurrent SVA
-  and run in the simulator.
+- The list properties (eight distinct live paths, ranks and growth) kept
+  through later splits, node ends, stops and new starts once the list has
+  filled, past the bound of 22 cycles at N = 32. The manager's own rules
+  and the decoder's pointer rule are proved for any length.
+- The OSD invariant with the scores, the CRC check and the threshold in the
+  proof, which are free today.
+- One result per candidate for jobs of more than four candidates with the
+  duplicate filter, the OSD queue and the result buffer in the composition,
+  and a bound on a job's time in the scheduler that counts the cycles spent
+  waiting on a neighbour.
 - A layout of the whole top in one piece, so that the paths between units
   are timed after placement.
