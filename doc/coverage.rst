@@ -108,10 +108,11 @@ figure.
 Results
 -------
 
-``make coverage`` ran in ``.ci/run`` on this machine's 8 cores (``JOBS`` at
-its default, one less than the cores) over the 91 top-level tests and the ten unit
-benches, all passing, and took 435 s. The top-level part took 433 s and
-the unit benches, built and run beside it, 435 s. Builds are nearly all of
+``make coverage`` ran in ``.ci/run`` of the release candidate on this
+machine's 8 cores (``JOBS`` at its default, one less than the cores) over
+the 109 top-level tests and the ten unit benches, all passing, and took
+1,120 s while layout runs loaded the machine as well. A run over 91 tests on
+a machine with no other load took 435 s. Builds are nearly all of
 that time, because the coverage counters make large C++ files and ``-j``
 cannot split one file. Under a load average near 25 from other work, an
 earlier run over 67 top-level tests took 49 minutes.
@@ -119,6 +120,8 @@ earlier run over 67 top-level tests took 49 minutes.
 ===========================  ========  =====  =====  ==========  =====  =====
 File                         Line hit  Total      %  Branch hit  Total      %
 ===========================  ========  =====  =====  ==========  =====  =====
+Points                            are  Verilator's:      a        line  point     is
+rwb_budget_origin.sv                5      5  100.0           8      8  100.0
 rwb_code_construct.sv              37     37  100.0          53     54   98.1
 rwb_construct_interleave.sv         9      9  100.0          20     20  100.0
 rwb_construct_walk.sv              33     33  100.0          40     40  100.0
@@ -127,7 +130,7 @@ rwb_desc_check.sv                  45     45  100.0          48     48  100.0
 rwb_dup_filter.sv                  44     45   97.8          49     52   94.2
 rwb_fifo.sv                        14     14  100.0          20     20  100.0
 rwb_job_engine.sv                  73     74   98.6         111    116   95.7
-rwb_list_decoder.sv                77     80   96.2          73     78   93.6
+rwb_list_decoder.sv                81     84   96.4          69     74   93.2
 rwb_list_manager.sv                73     73  100.0          71     72   98.6
 rwb_node_classify.sv               22     24   91.7          22     22  100.0
 rwb_node_end.sv                    43     43  100.0          47     48   97.9
@@ -150,12 +153,12 @@ rwb_reliability_sort.sv            45     45  100.0          52     52  100.0
 rwb_reset_sync.sv                   1      1  100.0           2      2  100.0
 rwb_result_buffer.sv                6      6  100.0           8      8  100.0
 rwb_result_writer.sv               41     42   97.6          68     68  100.0
-rwb_sched_collect.sv               54     54  100.0          62     62  100.0
+rwb_sched_collect.sv               52     52  100.0          58     58  100.0
 rwb_sched_dispatch.sv              48     48  100.0          72     72  100.0
 rwb_skid_buffer.sv                  7      7  100.0          12     12  100.0
 rwb_soft_buffer.sv                 32     32  100.0          64     64  100.0
 rwb_soft_gather.sv                 24     24  100.0          26     26  100.0
-Total                            1171   1186   98.7        1426   1456   97.9
+Total                            1178   1193   98.7        1426   1456   97.9
 ===========================  ========  =====  =====  ==========  =====  =====
 
 Line points are 98.7% hit and branch points 97.9%, against the target

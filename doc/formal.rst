@@ -966,11 +966,13 @@ Not proved
 Results
 -------
 
-Measured by ``make formal`` inside ``make ci`` in a clean clone, beside the
-other CI checks on this machine's 8 cores. The times are per run, and the
-whole target took 494 s of wall time, most of it in the list proof. The
-``list_manager`` times are from a run of that proof alone (see List
-invariant).
+Measured by ``make formal`` inside ``make ci`` in a clean clone of the
+release candidate, beside the other CI checks on this machine's 8 cores
+while layout and synthesis runs loaded the machine as well. The times are
+per run, and the whole target took 1,252 s of wall time, most of it in the
+list proof. On a machine with no other load the list proof took 419 s
+before the list manager proof was added, so these times are pessimistic,
+and the list proof's 1,078 s is close to the 1,200 s that a run may take.
 
 .. list-table::
    :header-rows: 1
@@ -982,77 +984,79 @@ invariant).
      - Seconds
    * - ``fifo_d2``
      - PASS
-     - 1.2
+     - 2.6
      - PASS, depth 8
-     - 1.5
+     - 1.9
    * - ``fifo_d4``
      - PASS
-     - 2.4
+     - 7.9
      - PASS, depth 10
-     - 1.1
+     - 2.8
    * - ``fifo_d5``
      - PASS
-     - 3.5
+     - 9.3
      - PASS, depth 12
-     - 1.2
+     - 2.7
    * - ``skid_buffer``
      - PASS
-     - 0.9
+     - 2.4
      - PASS, depth 8
-     - 1.0
+     - 1.5
    * - ``reset_sync``
      - PASS
-     - 0.7
+     - 1.2
      - PASS, depth 8
-     - 1.0
+     - 1.7
    * - ``regs``
      - PASS
-     - 2.0
+     - 8.2
      - PASS, depth 10
-     - 1.5
+     - 4.8
    * - ``result_writer``
-     - PASS
-     - 3.2
+     - PASS, k-induction depth 4
+     - 7.9
      - PASS, depth 24
-     - 4.0
+     - 7.7
    * - ``osd_basis``
-     - PASS
-     - 19.6
+     - PASS, k-induction depth 3
+     - 82.0
      - PASS, depth 12
-     - 1.0
+     - 5.7
    * - ``osd``
-     - PASS
-     - 18.6
+     - PASS, k-induction depth 3
+     - 63.7
      - PASS, depth 46
-     - 191.6
+     - 475.6
    * - ``list``
      - PASS, 22 cycles
-     - 419.4
+     - 1077.5
      - PASS, depth 27
-     - 74.3
-   * - ``budget_origin``
-     - PASS
-     - 4.4
-     - PASS, depth 12
-     - 1.6
+     - 174.6
+   * - ``list_pointer``
+     - PASS, k-induction depth 3
+     - 224.8
+     - PASS, depth 18
+     - 169.0
    * - ``list_manager``
      - PASS, k-induction depth 2
-     - 77.1
+     - 245.1
      - PASS, depth 24
-     - 62.8
+     - 273.9
+   * - ``budget_origin``
+     - PASS, k-induction depth 2
+     - 7.9
+     - PASS, depth 12
+     - 2.1
    * - ``record_once``
-     - PASS
-     - 56.0
+     - PASS, k-induction depth 3
+     - 256.7
      - PASS, depth 40
-     - 52.3
+     - 77.6
    * - ``record_path``
-     - PASS
-     - 66.3
+     - PASS, k-induction depth 3
+     - 209.4
      - PASS, depth 28
-     - 225.9
-
-The ``budget_origin`` times are from a run of that proof alone, which was
-added after the measurement above.
+     - 612.2
 
 About 35 s of each list run is spent reading and preparing the design, and
 over a minute of the proof run on its last cycle. A bound of 23 cycles gave
@@ -1064,7 +1068,7 @@ Running the proofs
 ``FORMAL_ONLY`` takes a list of proof names, ``FORMAL_JOBS`` the number of
 proofs run at once (the number of cores), and ``FORMAL_TIMEOUT`` the limit
 in seconds for each run (1,200), after which the run is undecided. In CI the
-longest runs took up to about 500 s beside the other checks, so the limit leaves
+longest runs took up to about 1,080 s beside the other checks on a loaded machine, so the limit leaves
 room for a slower machine. Each proof leaves its ``.sby``
 file and the logs in its work folder, and a failed proof leaves its trace in
 the engine folder there. An undecided result from a k-induction proof (the
