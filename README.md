@@ -8,6 +8,13 @@ candidates against up to eight RNTIs, with an order-1 OSD retry for failed
 candidates of up to 56 payload bits. It writes one 32-byte record per
 candidate and one status record through a 128-bit AXI4 master.
 
+This is release 1.0. It holds the RTL of the whole block (`rtl/`), its
+testbench, bus models, Python reference model and unit benches (`dv/`), the
+specifications and notes (`doc/`), the constraints and layout settings
+(`syn/`), the register header (`include/`) and the scripts that build and
+check it. Every feature of the requirements is in it. The misses and limits
+that remain are listed under Known issues below.
+
 ```
  s_axil ──> rwb_regs ──────────── cfg, irq
                ^
@@ -67,7 +74,7 @@ candidate and one status record through a 128-bit AXI4 master.
   budget and duplicate removal.
 - `doc/microarchitecture.rst`: units and the interfaces between them.
 - `doc/verification.rst`: testbench and vector files.
-- `doc/testplan.rst`: what each test covers and what is still planned.
+- `doc/testplan.rst`: what each test covers and what is not done.
 - `doc/quantization.rst`: fixed-point choices and their measured loss, the
   OSD threshold and floor per class, and where the frames that list
   decoding loses go.
@@ -103,17 +110,16 @@ which runs `make lint test elab perf coverage mutants` in that order, with
 - `make formal` proves the properties of the FIFO, skid buffer, reset
   synchronizer, registers, result writer and OSD first pass, the winner
   parity of the whole OSD engine, the budget origin after idle gaps of any
-  length, and one record per candidate in the
-  scheduler alone and together with the duplicate filter, OSD queue and
-  result buffer, and checks the list invariant of the list decoder and list
-  manager to a bound of 22 cycles from reset at N = 32. The list decoder's
-  pointer rule is also proved for traces of any length at every N, on the
-  decoder and its node sequencer with the list manager's clone commands
-  free under the manager's contract. The list manager
-  alone, with the datapath free under the rules that its checker asserts,
-  is proved to keep one split at a time, to place from live parents, to
-  stop only with an early end and to send clone commands only as the
-  datapath expects them.
+  length, and one record per candidate in the scheduler alone and together
+  with the duplicate filter, OSD queue and result buffer. It checks the
+  list invariant of the list decoder and list manager to a bound of 22
+  cycles from reset at N = 32. The list decoder's pointer rule is also
+  proved for traces of any length at every N, on the decoder and its node
+  sequencer with the list manager's clone commands free under the
+  manager's contract. The list manager alone, with the datapath free under
+  the rules that its checker asserts, is proved to keep one split at a
+  time, to place from live parents, to stop only with an early end and to
+  send clone commands only as the datapath expects them.
 - `make mutants` reruns every deliberate one-line fault of
   `dv/mutants/table.tsv` recorded as killed or equivalent, and fails unless
   each still is.
@@ -136,9 +142,11 @@ pytest, at the versions that `.ci/run` installs.
 ### How CI uses the cores
 
 In a clean clone on this machine (8 cores), the whole of `.ci/run`,
-installs included, took 19 minutes against an aim of 30, and 29 minutes
-with two other jobs of about two cores each running beside it. Before the
-checks were spread over the cores it took 36 minutes.
+installs included, took 19 minutes against an aim of 30 on an earlier
+commit with three proofs fewer, and 29 minutes with two other jobs of about
+two cores each running beside it. The release candidate's run took 53
+minutes while layout, synthesis and equivalence runs used most of the cores.
+Before the checks were spread over the cores it took 36 minutes.
 
 `make formal` keeps one or two cores busy for most of its time, in the list
 proof, so `make ci` runs it beside the other checks. These follow one
@@ -173,29 +181,39 @@ any failure fails its target and the run.
 
 ## Measured results
 
+The figures below were measured on commit 3569b55, the release candidate,
+except where a row says otherwise. The release commit differs from it only
+in documents and in the construction unit's layout settings, with which
+that unit's layout was run. The other 13 units were synthesized (the
+`rwb_decode_path` row included), laid out and checked for equivalence on
+commit 1f0487a, whose RTL of those units is that of the release candidate,
+which changed only the construction unit's RTL and the checkers.
+
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
 | One candidate, N = 512, K = 164, decoder start to verdict | 1,100 cycles | 645 cycles | `make perf` |
 | Test plan job of 48 candidates, OSD enabled, budget 24,000, descriptor request to status response | 24,000 cycles | 22,438 cycles (16,789 with OSD disabled) | `make perf` |
-| Bit-exact against floating-point list-8 at 1% BLER (AL 1, 4, 16; 40 and 60 bits) | within 0.2 dB | 0.03 to 0.08 dB | `make accuracy` |
-| OSD false alarms on noise-only candidates with eight RNTIs, 100,000 per pair, reset values | at most 1 in 10,000 | AL1: 9 in 100,000 (40 bits), 10 (56 bits). AL4: 9, 8. AL16: 10, 8 | `make osd-targets` |
-| Frames lost by list decoding that OSD recovers, at list decoding's 10% BLER, reset values | at least 20% | AL1: 52.1% (40 bits), 12.8% (56 bits). AL4: 1.6%, 0.7%. AL16: 0.9%, 0.2% | `make osd-targets` |
-| Worst setup slack at 2,353 ps, slow corner, whole design, synthesis only | 0 ps or more | -16.6 ps with an ideal clock (`u_osd_queue` `head_q` to `charge_q`, 40 levels), +20 ps against the synthesis layout estimate (776,517 cells) | `make synth` |
-| Layout at 2,353 ps, WC and BC, unit by unit (below) | routed, no DRC violation, setup and hold slack 0 ps or more | all 14 units meet it, at worst +259.0 ps setup (WC, `rwb_result_writer`) and +12.5 ps hold (BC, `rwb_osd_table_store`) | `make pnr` |
+| Bit-exact against floating-point list-8 at 1% BLER (AL 1, 4, 16; 40 and 60 bits) | within 0.2 dB | 0.03 to 0.08 dB, on commit 33207f8, whose decoding model is that of the release | `make accuracy` |
+| OSD false alarms on noise-only candidates with eight RNTIs, 100,000 per pair, reset values | at most 1 in 10,000 | 8 to 10 in 100,000 at every pair. AL1: 9 (40 bits), 10 (56 bits). AL2: 10, 9. AL4: 9, 8. AL8: 9, 9. AL16: 10, 8. On commit 33207f8, as above | `make osd-targets` |
+| Frames lost by list decoding that OSD recovers, at list decoding's 10% BLER, reset values | at least 20% | met at AL1 with 40 bits only. AL1: 52.1% (40 bits), 12.8% (56 bits). AL2: 15.4%, 15.8%. AL4: 1.6%, 0.7%. AL8: 1.0%, 0.2%. AL16: 0.9%, 0.2%. On commit 33207f8, as above | `make osd-targets` |
+| Worst setup slack at 2,353 ps, slow corner, whole design, synthesis only | 0 ps or more | +71.9 ps with an ideal clock and +63 ps against the synthesis layout estimate (777,663 cells). Worst path `u_job_engine.eng_wr_cycle` to `u_result_writer.status_cycles_q`, 37 levels | `make synth`, run through `make gate` |
+| Worst setup slack at 2,353 ps, slow corner, `rwb_decode_path` alone, synthesis only | 0 ps or more | +75.6 ps with an ideal clock and +5 ps against the layout estimate (482,236 cells). Worst path `u_list_manager.u_node_end.answer_word_q` to `row_q`, 24 levels | `make synth UNIT=rwb_decode_path`, run through `make pnr` |
+| Layout at 2,353 ps, WC and BC, unit by unit (below) | routed, no DRC violation, setup and hold slack 0 ps or more | all 14 units meet it, at worst +229.3 ps setup (WC, `rwb_decode_path`) and +12.5 ps hold (BC, `rwb_osd_table_store`) | `make pnr` |
 | Routed netlists against their RTL | all proved | 14 of 14 proved | `make equiv` |
 | Synthesized top, `smoke` from X, control outputs after the reset | passes, all known | passes, none unknown | `make gate` |
-| Top-level tests against the model | all pass | 91 of 91 in the simulator, and the 11 of them that also run in Verilator pass there | `make test-top` |
-| Line and branch coverage of `rtl/`, 91 top-level tests and ten unit benches | 90% each | 98.7% of lines, 97.9% of branches | `make coverage` |
+| Top-level tests against the model | all pass | 109 of 109 in the simulator, and the 13 of them that also run in Verilator pass there | `make test-top` |
+| Line and branch coverage of `rtl/`, 109 top-level tests and ten unit benches | 90% each | 98.7% of lines, 97.9% of branches | `make coverage` |
 | Test plan cover points | each hit, or listed as a known miss | 44 of 44 hit | `make coverage` |
-| Formal proofs (12 checkers, 14 proofs and their cover runs, the list proof bounded at 22 cycles at N = 32) | all pass | all pass | `make formal` |
-| Mutants | each killed or proved equivalent, at most 2 waived | 42 rows: 35 killed, 5 proved equivalent (4 by eqy, M045 by a lemma under the scheduler's order), 2 waived (M013, M048) | `make mutants` |
+| Formal proofs (12 checkers, 15 proofs and their cover runs, the list proof bounded at 22 cycles at N = 32) | all pass | all pass, the list proof in 1,078 s of the 1,200 s a run may take, on a loaded machine | `make formal` |
+| Mutants | each killed or proved equivalent, at most 2 waived | 42 rows: 35 killed, 5 proved equivalent (4 by eqy, M045 by a lemma under the scheduler's order), 2 waived (M013, M048). All 40 that run still behave as recorded | `make mutants` |
+| The whole check, `.ci/run` in a clean clone with an empty `HOME` | passes, about 30 minutes | passes, in 53 minutes (3,192 s) while layout and equivalence runs loaded the machine. An earlier commit with three proofs fewer took 19 minutes on a quiet machine | `.ci/run` (`make ci`) |
 
 The accuracy figures, the node sizes and the OSD settings are in
 `doc/quantization.rst`.
 
 ### Layout
 
-The whole top (about 775,000 cells) is far past 40,000 cells, so every unit
+The whole top (about 778,000 cells) is far past 40,000 cells, so every unit
 below the top is laid out alone at its full size, from the same
 `syn/config.mk` and `syn/rwb_pdcch_top.sdc`, at 2,353 ps. A unit's ports
 carry the SDC's port delays (a fifth of the period for maximum delays, 50 ps
@@ -205,9 +223,9 @@ routed, no router DRC violation and a minimum and a maximum delay on every
 port, and its routed netlist is proved equal to its RTL. Where the reference
 holds an x constant, the proof lets it take any value. Cells exclude fill
 and tap cells. Area is the placed cells' area, macros included. The
-construction unit is placed at 30% utilization, because at 40% the router
-left about 270 spacing and short faults on M4 after the unit was split into
-its walk and interleaver parts.
+construction unit is placed at 25% utilization and a density of 0.40,
+because at 40%, and at 30% once its code size was registered, the router
+left about 270 to 280 spacing and short faults.
 
 | Unit | Size | Cells | Area (um²) | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | Equivalence (`make equiv`) | Make target |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -215,120 +233,132 @@ its walk and interleaver parts.
 | `rwb_result_buffer` | full | 3,168 | 3,452 | +1348.2 | +52.2 | +1378.4 | +18.6 | proved | `make pnr UNIT=rwb_result_buffer` |
 | `rwb_osd_table_store` | full | 4,646 | 6,096 | +1112.5 | +69.6 | +1520.5 | +12.5 | proved (x free) | `make pnr UNIT=rwb_osd_table_store` |
 | `rwb_regs` | full | 4,151 | 618 | +689.8 | +27.5 | +1309.2 | +25.9 | proved | `make pnr UNIT=rwb_regs` |
-| `rwb_soft_buffer` | full | 5,880 | 12,030 | +879.3 | +75.2 | +1420.8 | +34.1 | proved (x free) | `make pnr UNIT=rwb_soft_buffer` |
+| `rwb_soft_buffer` | full | 5,673 | 12,016 | +1029.2 | +65.5 | +1496.0 | +26.3 | proved (x free) | `make pnr UNIT=rwb_soft_buffer` |
 | `rwb_result_writer` | full | 8,279 | 1,088 | +259.0 | +26.6 | +1093.6 | +20.4 | proved (x free) | `make pnr UNIT=rwb_result_writer` |
 | `rwb_scheduler` | full | 18,095 | 2,323 | +791.1 | +38.3 | +1357.7 | +24.4 | proved | `make pnr UNIT=rwb_scheduler` |
 | `rwb_dup_filter` | full | 20,382 | 2,836 | +569.6 | +34.8 | +1468.9 | +26.6 | proved (x free) | `make pnr UNIT=rwb_dup_filter` |
 | `rwb_osd_queue` | full | 21,753 | 2,990 | +394.6 | +40.0 | +1324.2 | +26.5 | proved (x free) | `make pnr UNIT=rwb_osd_queue` |
-| `rwb_job_engine` | full | 20,968 | 2,977 | +641.1 | +44.4 | +1285.0 | +24.6 | proved | `make pnr UNIT=rwb_job_engine` |
+| `rwb_job_engine` | full | 21,185 | 2,984 | +634.1 | +54.4 | +1288.4 | +25.1 | proved | `make pnr UNIT=rwb_job_engine` |
 | `rwb_rate_recovery` | full | 20,236 | 2,888 | +1233.6 | +67.3 | +1600.8 | +31.3 | proved | `make pnr UNIT=rwb_rate_recovery` |
-| `rwb_code_construct` | full, 30% utilization | 44,567 | 6,540 | +955.0 | +73.3 | +1546.7 | +31.2 | proved | `make pnr UNIT=rwb_code_construct` |
+| `rwb_code_construct` | full, 25% utilization | 44,911 | 6,568 | +948.6 | +65.7 | +1471.7 | +22.9 | proved | `make pnr UNIT=rwb_code_construct` |
 | `rwb_osd` | full | 161,027 | 21,412 | +760.9 | +71.3 | +1397.0 | +29.2 | proved (x free) | `make pnr UNIT=rwb_osd` |
 | `rwb_decode_path` | full | 583,809 | 74,902 | +229.3 | +42.0 | +1182.7 | +16.6 | proved (x free) | `make pnr UNIT=rwb_decode_path` |
 
 ## Known issues
 
-- OSD recovers at least a fifth of the frames that list decoding loses only
-  at AL1 with 40 bits (52.1% at the reset threshold of 4,096). Five of the
-  six required pairs miss it at their reset values, which are the largest
-  thresholds within the false-alarm limit (`make osd-targets`):
-  - AL4 with 40 and 56 bits (1.6%, 0.7%) and AL16 with 40 and 56 bits
-    (0.9%, 0.2%). At least 98% of these lost frames have more than one
-    wrong decision among the basis positions, which order 1 cannot repair,
-    and a floating-point OSD does no better.
-  - AL1 with 56 bits (12.8%). The sent word is the winner in 82% of the
-    lost frames, but with eight RNTIs and only eight free CRC bits noise
-    finds a matching winner so often that the threshold must stay at 1,536
-    to hold the false-alarm limit. The lowest winner among the words whose
-    free bits match gains nothing.
-- The false-alarm requirement covers noise-only candidates. DCIs sent to
-  another RNTI and tested against eight others were accepted by OSD at the
-  reset values in 0 to 6 of 5,000 per pair (`make osd-other-rnti`),
-  up to 12 times the noise-only limit and about as often as list decoding
-  itself passed them (0 to 4).
-- The whole design misses the clock by 16.6 ps in synthesis with an ideal
-  clock (`make synth`, run through `make gate`), on the OSD queue's path
-  from `head_q` to `charge_q` through 40 levels, and meets the synthesis
-  layout estimate by 20 ps. Before the scheduler split and the OSD class
-  table the same path had +30.6 ps. The queue laid out alone meets the
-  clock with +168.8 ps at WC, so the miss comes from how synthesis sizes
-  the whole design, but the path has not been pipelined.
-- The whole top has not been laid out in one piece. Each unit is laid out
-  alone with budgeted port delays, so the paths between units are timed
-  only in synthesis of the top (ideal clock, estimated wires).
-- `rwb_decode_path` misses the clock in synthesis alone (-28.7 ps with an
-  ideal clock, 38 register inputs of `u_list_decoder`, from
-  `parent_select_e` through 33 levels to `g_small[*].stage_q` and the
-  stage banks), although its layout meets it (+339.7 ps). Its layout took
-  47 minutes on two cores, and its equivalence check ten minutes.
-- The list invariant is proved only to 22 cycles from reset at N = 32,
-  which takes in the split that fills the list and the first cycle of a
-  full list but no later split or node end, so the full list is checked in
-  simulation alone. The pointer rule alone holds for any length, given the
-  list manager's clone contract, which is checked in simulation.
-  Induction with an inductive set of proof aids, PDR and longer bounds did
-  not fit the time of a run (see `doc/formal.rst`). The proof of the list
-  manager alone does not take in the list invariant either: distinct paths
-  are inductive given one proof aid that gave no answer in five minutes,
-  and no solver we tried proves that the ranks of 16 children are a
-  permutation. One record per
-  candidate is proved on the scheduler alone at 48 candidates, and with
-  the duplicate filter, OSD queue and result buffer only for jobs of up to
-  four candidates and two RNTIs. The
-  bound on a job's time in the scheduler starts at its last record and
-  leaves out the cycles spent waiting on a neighbour. The OSD parity
-  invariant is proved for the whole engine at four message rows and eight
-  positions, with the scores, the sort order and the table contents free,
-  so the score values, the CRC check and the threshold of a winner are
-  checked in simulation alone.
-- For a budget between 0 and one that fits every attempt, the model gives
-  both forms of each OSD-eligible record and the testbench accepts either,
-  because which attempts fit depends on timing. Only an attempt that costs
-  more than the whole budget is known to be refused. Duplicate removal is
-  applied to each form, but a scenario where one decode's form changes
-  another decode's duplicate flag cannot be written and the model refuses
-  it. Where the form decides the job's status counts and counters, the
-  testbench checks them against the records found in memory rather than
-  against the model. In `dup_list_and_osd` the list pass also has the higher
-  confidence, as every list pass does against an OSD pass unless its
-  confidence is 0, so no test tells the list-before-OSD rule from the
-  confidence rule.
-- No port shows a running OSD attempt, and a reset clears the job and the
-  counters, so a traffic reset run cannot tell by itself whether it met an
-  attempt. `traffic_reset_probe` repeats a reset seed with an abort at the
-  same step, and its status record shows that seed 2 meets one, but the two
-  runs are paired only by their seed and the abort takes effect a few cycles
-  after the reset would have. `CNT_OSD_ATTEMPTS` counts attempts started, but
-  the interface specification does not say when a counter moves, and in the
-  traffic reset runs it had not moved thousands of cycles into a job's
-  attempts, so it cannot place a reset either. Of 35 traffic abort seeds
-  tried, none aborted a job in duplicate removal, which only the directed
-  `abort_in_dup` test reaches.
-- The noise-only and all-zero false-alarm counts no longer tell a
-  selection key that ranks dead paths last (design review R13) from the
-  specified one, because with fast nodes both give no false pass. The decode
-  bench's path-by-path comparison with the model is what catches it.
-- The top-level re-rank case (design review R8) scales the DCI's soft values
-  by ten, because at the normal scale trailing RATE0 nodes never reordered
-  the paths in about 40,000 model decodes.
-- The duplicate filter and OSD queue unit benches check against their own
-  behavioural references. Both units are checked against the model at the
-  top level.
-- py3gpp 0.6.0 has no DCI encoder and only repetition rate matching, so the
-  model checks puncturing, shortening and pre-freezing against its own
-  reading of TS 38.212 section 5.4.1.1, and the full encode chain against
-  py3gpp only at AL8 and AL16.
-- Abort in the stream and in list decoding (`abort`, `abort_decoding`) is
-  checked by properties, not against exact records, because which candidates
-  end ABORTED depends on timing. The exact abort and reset cases in an OSD
-  attempt and in duplicate removal are placed by a cycle count after the
-  job's last beat. In the OSD cases the event falls about 1,700 cycles
-  after the list verdict and 2,300 cycles before the attempt's end, as
-  measured on the present RTL. The duplicate-removal cases rest on a distance measured on the
-  present RTL, and records and status come out the same for an abort from
-  1,100 to 1,925 cycles after the last beat, so a change of decode timing
-  beyond that moves the event out of the walk and fails the test.
-- Two mutants, M013 and M048, are waived with their reasons in
+No test fails and no test plan cover point is missed (`dv/tests/known_failing.txt`
+and `dv/coverage/known_misses.txt` are empty). Each line below gives the
+issue, then its reason.
+
+Missed targets
+
+- **OSD recovery is met at 1 of 10 pairs.** Only AL1 with 40 bits recovers
+  a fifth of the lost frames (52.1%); AL1/56 gives 12.8%, AL2 15.4% and
+  15.8%, AL4 1.6% and 0.7%, AL8 1.0% and 0.2%, AL16 0.9% and 0.2%
+  (`make osd-targets`). At AL2 and above most lost frames have several
+  wrong basis decisions (3.0 to 6.8 on average), which order 1 cannot
+  repair, and a floating-point OSD does no better. At AL1/56 the
+  false-alarm limit holds the threshold at 1,536, although the sent word is
+  the winner in 82% of the lost frames.
+
+Limits of the measurements
+
+- **The false-alarm margin is small.** The reset values give 8 to 10 false
+  alarms in 100,000 against a limit of 10, because each threshold is the
+  largest within the limit on the same seeded trials.
+- **DCIs sent to other RNTIs are accepted by OSD in up to 6 of 5,000 per
+  pair** (`make osd-other-rnti`, last run before this release on the same
+  model), about as often as list decoding passes them (up to 4). The
+  requirement covers noise-only candidates only.
+- **Class settings are measured at 40 and 56 bits, and at 48 bits for AL1
+  and AL2 only** (`make osd-targets-48`). Other sizes of a class are taken
+  to be no worse.
+- **Accuracy, thresholds and the floor assume soft values at an RMS of 5
+  LSB.** A real demapper's scaling has not been measured.
+- **False alarms are counted on the model only**, not at the top level,
+  because 100,000 trials per pair take too long in simulation. The model is
+  bit-exact to the RTL on every test.
+- **The whole top is not laid out in one piece.** It is about 780,000
+  cells, so each unit is laid out alone with budgeted port delays, and the
+  paths between units are timed only in synthesis with estimated wires.
+
+Limits of the proofs
+
+- **The list properties are bounded at 22 cycles from reset at N = 32.**
+  Ranks, distinct paths and the growth of the list are proved only up to
+  the first cycle of a full list. Later splits, node ends and clones on a
+  full list are checked in simulation. The manager's own rules and the
+  decoder's pointer rule are proved for any length, but the counting
+  properties need the 16 children's ranks to be a permutation, which no
+  engine closed by induction, and a bounded run of the manager alone
+  stalled at its first full list.
+- **The bounded list proof is slow.** It took 1,078 s of the 1,200 s that
+  a proof may take in a CI run on a heavily loaded machine (419 s on a
+  quiet one), so a much slower machine can time it out, which fails CI.
+- **One record per candidate is proved with the duplicate filter, OSD
+  queue and result buffer only for jobs of up to 4 candidates and 2
+  RNTIs**, because larger models do not close. The scheduler alone is
+  proved at 48. Its time bound starts at a job's last record and leaves out
+  cycles spent waiting on a neighbour.
+- **The OSD parity is proved at 4 rows and 8 positions with the scores, the
+  sort order and the tables free.** Scores, the CRC check and the threshold
+  of a winner are checked in simulation.
+- **The budget origin after an idle gap rests on one assumption**: a first
+  beat that came before the previous job's exit is handed off within 2^30
+  cycles. Only a stream stalled for 2.5 s with the timeout off breaks it,
+  and then the origin is early by at most the previous job's decode time.
+- **A few properties have no twin in the other form.** The skid buffer's
+  data order and `f_status_after_responses` are checked in proofs only,
+  the soft gather FIFO's input-side properties are assumed and not proved
+  for that instance, and the result writer proof leaves out
+  `a_out_data_order`.
+
+Limits of the tests
+
+- **For a budget between 0 and one that fits every attempt, the testbench
+  accepts either form of each OSD-eligible record**, because which attempts
+  fit depends on timing. Status counts and counters are then checked
+  against the records found in memory.
+- **Abort and reset cases in an OSD attempt and in duplicate removal are
+  placed by cycle counts measured on this RTL.** A change of decode timing
+  can move the event out of its window and fail the test. `abort` and
+  `abort_decoding` are checked by properties, not exact records.
+- **No port shows a running OSD attempt**, and counters move only when a
+  job's status write is answered, so a traffic reset run cannot tell by
+  itself whether it met an attempt. `traffic_reset_probe` pairs a reset
+  seed with an abort only by its seed.
+- **No traffic abort seed lands in duplicate removal** (35 tried). Only the
+  directed `abort_in_dup` test reaches it.
+- **Some waits never happen in any test**: refused result-buffer requests of
+  the duplicate filter and OSD queue, the job engine's `FETCH_END`,
+  `FETCH_BIND`, `JOB_FETCH`, `JOB_BIND` and `JOB_READY` waits,
+  `CHECK_DRAIN` and `BUILD_FINISH`. Their partners are always ready.
+- **A counter read with its AR handshake in the cycle of the status
+  response is not tested**, because the testbench sees that response only
+  during the cycle.
+- **In `dup_list_and_osd` the list pass also has the higher confidence**, so
+  no test tells the list-before-OSD rule from the confidence rule.
+- **The false-alarm counts no longer tell the design review's faulty
+  selection key (R13) from the specified one**, because with fast nodes
+  both give no false pass. The decode bench's path-by-path comparison with
+  the model catches it.
+- **The re-rank case (R8) scales its soft values by ten**, because at the
+  normal scale trailing RATE0 nodes never reordered the paths in about
+  40,000 model decodes.
+- **The duplicate filter and OSD queue benches check against their own
+  behavioural references.** Both units are checked against the model at
+  the top level.
+- **py3gpp 0.6.0 has no DCI encoder and only repetition rate matching**, so
+  puncturing, shortening and pre-freezing are checked against the model's
+  own reading of TS 38.212 section 5.4.1.1, and the whole encode chain
+  against py3gpp only at AL8 and AL16.
+- **Mutants M013 and M048 are waived**, with their reasons in
   `dv/mutants/README.rst`. M045 is proved equivalent only under the
-  scheduler's order (a job hand-off before any member result), which the
-  scheduler's checker asserts in simulation and no proof covers.
+  scheduler's order, which the scheduler's checker asserts in simulation.
+
+Behaviour to note
+
+- **A descriptor that lists one RNTI twice can keep a duplicate**, because
+  duplicate removal compares matched RNTI indices (Decoder algorithm,
+  Duplicate removal), and two candidates can match the same value at
+  different indices.
