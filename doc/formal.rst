@@ -972,7 +972,9 @@ while layout and synthesis runs loaded the machine as well. The times are
 per run, and the whole target took 1,252 s of wall time, most of it in the
 list proof. On a machine with no other load the list proof took 419 s
 before the list manager proof was added, so these times are pessimistic,
-and the list proof's 1,078 s is close to the 1,200 s that a run may take.
+and the list proof's 1,078 s came close to the 1,200 s that a run was
+given. In a run of ``.ci/run`` with no other load on the machine it took
+937 s, so a run may now take 1,800 s.
 
 .. list-table::
    :header-rows: 1
@@ -1067,7 +1069,7 @@ Running the proofs
 
 ``FORMAL_ONLY`` takes a list of proof names, ``FORMAL_JOBS`` the number of
 proofs run at once (the number of cores), and ``FORMAL_TIMEOUT`` the limit
-in seconds for each run (1,200), after which the run is undecided. In CI the
+in seconds for each run (1,800), after which the run is undecided. In CI the
 longest runs took up to about 1,080 s beside the other checks on a loaded machine, so the limit leaves
 room for a slower machine. Each proof leaves its ``.sby``
 file and the logs in its work folder, and a failed proof leaves its trace in

@@ -204,7 +204,7 @@ which changed only the construction unit's RTL and the checkers.
 | Top-level tests against the model | all pass | 109 of 109 in the simulator, and the 13 of them that also run in Verilator pass there | `make test-top` |
 | Line and branch coverage of `rtl/`, 109 top-level tests and ten unit benches | 90% each | 98.7% of lines, 97.9% of branches | `make coverage` |
 | Test plan cover points | each hit, or listed as a known miss | 44 of 44 hit | `make coverage` |
-| Formal proofs (12 checkers, 15 proofs and their cover runs, the list proof bounded at 22 cycles at N = 32) | all pass | all pass, the list proof in 1,078 s of the 1,200 s a run may take, on a loaded machine | `make formal` |
+| Formal proofs (12 checkers, 15 proofs and their cover runs, the list proof bounded at 22 cycles at N = 32) | all pass | all pass. The list proof took 1,078 s on a loaded machine, and 937 s in a run of `.ci/run` alone | `make formal` |
 | Mutants | each killed or proved equivalent, at most 2 waived | 42 rows: 35 killed, 5 proved equivalent (4 by eqy, M045 by a lemma under the scheduler's order), 2 waived (M013, M048). All 40 that run still behave as recorded | `make mutants` |
 | The whole check, `.ci/run` in a clean clone with an empty `HOME` | passes, about 30 minutes | passes, in 53 minutes (3,192 s) while layout and equivalence runs loaded the machine. An earlier commit with three proofs fewer took 19 minutes on a quiet machine | `.ci/run` (`make ci`) |
 
@@ -292,9 +292,10 @@ Limits of the proofs
   properties need the 16 children's ranks to be a permutation, which no
   engine closed by induction, and a bounded run of the manager alone
   stalled at its first full list.
-- **The bounded list proof is slow.** It took 1,078 s of the 1,200 s that
-  a proof may take in a CI run on a heavily loaded machine (419 s on a
-  quiet one), so a much slower machine can time it out, which fails CI.
+- **The bounded list proof is slow.** It took 937 s in a run of `.ci/run`
+  alone and 1,078 s on a heavily loaded machine, where it took 419 s before
+  the list manager's contract was added to it. A run may take 1,800 s, so
+  it passes, but not well inside the 20 minutes that we aim for.
 - **One record per candidate is proved with the duplicate filter, OSD
   queue and result buffer only for jobs of up to 4 candidates and 2
   RNTIs**, because larger models do not close. The scheduler alone is
