@@ -144,8 +144,10 @@ pytest, at the versions that `.ci/run` installs.
 In a clean clone on this machine (8 cores), the whole of `.ci/run`,
 installs included, took 19 minutes against an aim of 30 on an earlier
 commit with three proofs fewer, and 29 minutes with two other jobs of about
-two cores each running beside it. The release candidate's run took 53
-minutes while layout, synthesis and equivalence runs used most of the cores.
+two cores each running beside it. With the three proofs added since, a run
+alone on the machine took 39 minutes, and the release candidate's run took
+53 minutes while layout, synthesis and equivalence runs used most of the
+cores.
 Before the checks were spread over the cores it took 36 minutes.
 
 `make formal` keeps one or two cores busy for most of its time, in the list
@@ -206,7 +208,7 @@ which changed only the construction unit's RTL and the checkers.
 | Test plan cover points | each hit, or listed as a known miss | 44 of 44 hit | `make coverage` |
 | Formal proofs (12 checkers, 15 proofs and their cover runs, the list proof bounded at 22 cycles at N = 32) | all pass | all pass. The list proof took 1,078 s on a loaded machine, and 937 s in a run of `.ci/run` alone | `make formal` |
 | Mutants | each killed or proved equivalent, at most 2 waived | 42 rows: 35 killed, 5 proved equivalent (4 by eqy, M045 by a lemma under the scheduler's order), 2 waived (M013, M048). All 40 that run still behave as recorded | `make mutants` |
-| The whole check, `.ci/run` in a clean clone with an empty `HOME` | passes, about 30 minutes | passes, in 53 minutes (3,192 s) while layout and equivalence runs loaded the machine. An earlier commit with three proofs fewer took 19 minutes on a quiet machine | `.ci/run` (`make ci`) |
+| The whole check, `.ci/run` in a clean clone with an empty `HOME` | passes, about 30 minutes | passes, in 39 minutes (2,357 s) alone on the machine, on commit 4ceab35 (the release but for the proofs' time limit), and in 53 minutes on the release candidate while layout runs loaded the machine | `.ci/run` (`make ci`) |
 
 The accuracy figures, the node sizes and the OSD settings are in
 `doc/quantization.rst`.
@@ -295,7 +297,9 @@ Limits of the proofs
 - **The bounded list proof is slow.** It took 937 s in a run of `.ci/run`
   alone and 1,078 s on a heavily loaded machine, where it took 419 s before
   the list manager's contract was added to it. A run may take 1,800 s, so
-  it passes, but not well inside the 20 minutes that we aim for.
+  it passes, but not well inside the 20 minutes that we aim for. The
+  whole `.ci/run` took 39 minutes alone on the machine, against an aim of
+  30.
 - **One record per candidate is proved with the duplicate filter, OSD
   queue and result buffer only for jobs of up to 4 candidates and 2
   RNTIs**, because larger models do not close. The scheduler alone is
