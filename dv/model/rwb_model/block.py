@@ -475,12 +475,13 @@ class Block:
         before = self._end_registers()
         self.head = (self.head + 1) % self._ring_entries()
         self.completed_jobs += 1
-        for name, count in job_counts(status, header_ok).items():
+        counts = job_counts(status, header_ok)
+        for name, count in counts.items():
             self.counters[name] = (self.counters[name] + count) & 0xFFFFFFFF
         self.irq_status |= IRQ_JOB_DONE
-        if status.completion == COMPLETION_MALFORMED:
+        if counts["malformed"]:
             self.irq_status |= IRQ_MALFORMED
-        if status.flags & STREAM_FLAGS:
+        if counts["stream_errors"]:
             self.irq_status |= IRQ_STREAM
         if write_error or status_error:
             self._halt(ERROR_WRITE, index)
