@@ -254,6 +254,60 @@ Scheduling rules that affect records
   pair's first appearance in candidate order, and within a pair by the
   lowest member index. The order changes timing only.
 
+Adaptive list escalation
+------------------------
+
+A job with the descriptor bit ``adaptive`` decodes every decode first with a
+list of two paths and decodes again with eight paths only a decode that
+fails at two paths with a metric that looks like a codeword. A job without
+the bit decodes every decode with eight paths exactly as the sections above
+give.
+
+**Two-path decoding.** A two-path decode follows every rule of List
+decoding with ``L = 2``. A split keeps the first ``min(2P, 2)`` children,
+a RATE1 node takes ``min(L - 1, m)`` splits and an SPC node ``min(L, m) -
+1``, so REP, RATE1 and SPC nodes all have exactly one split. Ranks are 0
+and 1. Metrics, the accumulated offset, the alive masks, ``seen``, the early
+end, the re-rank after the last node and the member selection are those of
+the sections above, over the list of two. A decode's outcome at two paths
+therefore depends only on its own code, values and masks.
+
+**Escalation.** A two-path decode escalates when every path of its list is
+dead at its end (early end or last node) and its best metric ``min(65535,
+offset + metric(0))``, the metric its FAIL records carry, is at most
+``ESC_THRESHOLD[c]`` of its class ``c = 2 * al_log2 + (A > 40 ? 1 : 0)``.
+Every member of an escalated decode takes its record from an eight-path
+decode of the same values with the same members, by the rules above, and
+the two-path result reaches no record. A decode that does not escalate keeps
+its two-path records, PASS or FAIL. A decode with one member passed and
+another failed never escalates, because a path is still alive. With a
+threshold of 0 a decode escalates only with a best metric of 0, and with
+65,535 every failed two-path decode escalates.
+
+A record of an adaptive job whose outcome comes from list decoding carries
+``two_path`` when it came from the two-path decode and ``escalated`` when it
+came from the eight-path decode. An OSD record keeps the flag of the list
+decode that failed, and INVALID, UNDERRUN and ABORTED records carry
+neither. The status record counts the job's escalated decodes whose
+eight-path decode ended, once per decode however many members it has.
+
+**Groups and lanes.** The decodes of an adaptive job are taken pair by pair
+in the decode order above. The decodes of one pair form groups of
+``lanes = min(4, 512 / N)`` consecutive decodes, so four at N = 128, two at
+N = 256 and one at N = 512, and the last group of a pair may be short. A
+group never holds two pairs. The decode at place g of its group (its lane,
+g = 0 to ``lanes - 1``) runs in lane g. The grouping depends only on the
+candidate table. The lanes of a group run their two-path decodes together
+and each gives its own outcome, exactly that of the decode alone.
+
+**Order of final outcomes.** The outcomes of a group become final in this
+order: at the end of the group's two-path decode, the decodes that do not
+escalate in lane order, then each escalated decode in lane order as its
+eight-path decode ends. Groups follow one another in decode order. This is
+the order in which eligible decodes queue for OSD, and the order that the
+abort rules of the interface specification use. Within a decode the
+members become final together.
+
 OSD
 ---
 
@@ -332,8 +386,9 @@ the scheduler, however long the block was idle between the two. A first
 beat that was kept after it ended an earlier occasion or a skipped job
 counts from the cycle it starts this job's occasion, not the cycle it
 crossed the port.
-Eligible decodes queue in the order their list decodes end, and one attempt
-runs at a time. When the OSD is free, the decode at the head of the queue is
+Eligible decodes queue in the order their list outcomes become final, which
+is decode order in a job without ``adaptive`` (Adaptive list escalation,
+Order of final outcomes), and one attempt runs at a time. When the OSD is free, the decode at the head of the queue is
 taken. Its attempt of R RNTIs on a code of length N starts when ``elapsed +
 256 + 2N + R * (N + 64) + 512 <= cycle_budget``, where the last term is the
 reserve for the job's write-back and one descriptor fetch. Otherwise it is

@@ -232,6 +232,11 @@ value.
      - RO
      - 0
      - candidates passed by OSD
+   * - 0x05C
+     - ``CNT_ESCALATIONS``
+     - RO
+     - 0
+     - decodes escalated from two to eight paths
    * - 0x080 + 8c
      - ``OSD_THRESHOLD[c]``
      - RW
@@ -242,6 +247,12 @@ value.
      - RW
      - see below
      - [19:0] minimum total magnitude of class c
+   * - 0x100 + 4c
+     - ``ESC_THRESHOLD[c]``
+     - RW
+     - see below
+     - [15:0] largest best metric at which a failed two-path decode of
+       class c escalates
 
 Counters
 ~~~~~~~~
@@ -277,6 +288,9 @@ answered.
      - OSD attempts (status word 2, bits [15:8]), 0 for MALFORMED
    * - ``CNT_OSD_PASSES``
      - OSD passes (status word 2, bits [23:16]), 0 for MALFORMED
+   * - ``CNT_ESCALATIONS``
+     - escalations (status word 4, bits [23:16]), 0 for MALFORMED and for
+       a job without ``adaptive``
 
 A job whose header failed its checks adds 0 to the counts of records,
 passes and OSD attempts and passes, also when it ends ABORTED.
@@ -294,8 +308,9 @@ cycle 0:
   old counts.
 
 An aborted job adds what its status record reports, in the same cycles: its
-records, including the ABORTED ones, its PASS records and OSD passes, and an
-abandoned OSD attempt as one attempt. A reset clears every counter, and a job
+records, including the ABORTED ones, its PASS records and OSD passes, an
+abandoned OSD attempt as one attempt, and its escalations whose eight-path
+decode ended (an escalation cut by the abort adds nothing). A reset clears every counter, and a job
 that the reset cuts, in write-back or earlier, adds nothing, even where some
 of its records reached memory.
 
@@ -387,6 +402,60 @@ follows:
 Software that needs exact settings for a job writes the table while
 ``STATUS.IDLE`` is set, or before it posts the job.
 
+Escalation thresholds
+~~~~~~~~~~~~~~~~~~~~~
+
+``ESC_THRESHOLD[c]`` decides, for a job with ``adaptive`` set, which failed
+two-path decodes of class c are decoded again with eight paths (Decoder
+algorithm, Adaptive list escalation). The class is that of the OSD table.
+The reset values are the recommended settings, each the smallest threshold
+at which adaptive decoding loses at most one frame in 1,000 that eight-path
+decoding decodes, on the model's trials at the SNRs of eight-path
+decoding's 1% and 10% block error rates for the class (``make
+esc-thresholds``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class c
+     - Level
+     - A
+     - Offset
+     - Reset
+   * - 0, 1
+     - 1
+     - 1 to 40, 41 to 140
+     - 0x100, 0x104
+     - 448, 448
+   * - 2, 3
+     - 2
+     - 1 to 40, 41 to 140
+     - 0x108, 0x10C
+     - 704, 704
+   * - 4, 5
+     - 4
+     - 1 to 40, 41 to 140
+     - 0x110, 0x114
+     - 1,216, 1,216
+   * - 6, 7
+     - 8
+     - 1 to 40, 41 to 140
+     - 0x118, 0x11C
+     - 2,240, 2,240
+   * - 8, 9
+     - 16
+     - 1 to 40, 41 to 140
+     - 0x120, 0x124
+     - 4,288, 4,288
+
+A group of decodes takes the thresholds of its class once, in the cycle its
+two-path decode starts, so a write whose B response came before software
+posted the job applies to every decode of that job, and a write during an
+adaptive job's decoding applies from a group whose two-path decode starts
+after the write, which depends on timing. Software that needs exact
+settings writes them while ``STATUS.IDLE`` is set, or before it posts the
+job.
+
 Ring indices run modulo ``2**RING_SIZE``, so the ring is empty when
 ``RING_HEAD`` equals ``RING_TAIL`` and software may post at most
 ``2**RING_SIZE - 1`` descriptors. Descriptor ``i`` sits at
@@ -465,6 +534,10 @@ A descriptor is a 64-byte header followed by 48 four-byte candidate entries.
      - [9]
      - ``dup_enable``, turns on duplicate removal (Decoder algorithm,
        Duplicate removal)
+   * - 1
+     - [10]
+     - ``adaptive``, decodes with two paths first and escalates to eight
+       (Decoder algorithm, Adaptive list escalation)
    * - 1
      - [23:16]
      - ``osd_rnti_mask``, bit r lets OSD test ``rnti[r]``
@@ -682,6 +755,13 @@ Record ``i`` is written at ``result_addr + 32*i`` for every candidate
      - [10:8]
      - matched RNTI index
    * - 5
+     - [11]
+     - ``two_path``, the list outcome came from a two-path decode
+   * - 5
+     - [12]
+     - ``escalated``, the list outcome came from an eight-path decode
+       after escalation
+   * - 5
      - [31:16]
      - matched RNTI value
    * - 6
@@ -798,8 +878,12 @@ has received its write response.
    * - 4
      - [15:0]
      - ring index of the descriptor
+   * - 4
+     - [23:16]
+     - escalations: decodes escalated from two to eight paths whose
+       eight-path decode ended, 0 for a job without ``adaptive``
 
-Words 5 to 7 are 0. The cycle count depends on bus timing and is the only
+Words 5 to 7 and the unlisted bits of word 4 are 0. The cycle count depends on bus timing and is the only
 field that a testbench cannot predict.
 
 Ordering
@@ -853,13 +937,23 @@ that meets ``osd_rnti_mask`` in an eligible decode. That member's outcome is
 final when the decode's OSD attempt has reported or the budget has skipped
 it.
 
-Decodes run one at a time in the order that the decoder specification gives,
-and eligible decodes queue for OSD in the order their list decodes end, so
-outcomes become final in a fixed order. At the abort, the decodes whose list
-decoding has ended are the first ones in decode order, and the eligible
-decodes whose attempt has reported or been skipped are the first ones in
-queue order, all among those. The attempt in flight, if any, belongs to the
-next eligible decode in the queue.
+List outcomes become final in a fixed order, which the decoder
+specification gives (Adaptive list escalation, Order of final outcomes).
+In a job without ``adaptive`` it is decode order. In an adaptive job it is
+group by group, and in a group first the decodes that do not escalate, in
+lane order, at the end of the group's two-path decode, then each escalated
+decode in lane order as its eight-path decode ends. Eligible decodes queue
+for OSD in the same order. At the abort, the decodes whose list outcome is
+final are the first ones in that order, and the eligible decodes whose
+attempt has reported or been skipped are the first ones in queue order, all
+among those. The attempt in flight, if any, belongs to the next eligible
+decode in the queue.
+
+In an adaptive job an abort during a group's two-path decode leaves every
+decode of the group ABORTED. An abort after its end leaves the decodes that
+did not escalate final, and the escalated decodes whose eight-path decode
+had not ended ABORTED, with their pending escalations cancelled. ABORTED
+records carry neither ``two_path`` nor ``escalated``.
 
 For a job that the abort ends:
 

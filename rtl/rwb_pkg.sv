@@ -82,7 +82,9 @@ package rwb_pkg;
   localparam logic [11:0] RegCntStreamErrors = 12'h050;
   localparam logic [11:0] RegCntOsdAttempts = 12'h054;
   localparam logic [11:0] RegCntOsdPasses = 12'h058;
+  localparam logic [11:0] RegCntEscalations = 12'h05C;
   localparam logic [11:0] RegOsdAccept = 12'h080;  // threshold and floor of class c at 8c, 8c + 4
+  localparam logic [11:0] RegEscThreshold = 12'h100;  // class c at 4c
   localparam logic [31:0] BlockId = 32'h5257_4231;
 
   // IRQ BITS
@@ -167,6 +169,25 @@ package rwb_pkg;
       9: '{floor: 20'd128, threshold: 16'd17920}
   };
 
+  // ADAPTIVE LIST ESCALATION
+  localparam int unsigned ListLanes = 4;  // lanes of two slots in a two-path decode
+  localparam int unsigned ListLaneW = 2;
+  localparam int unsigned EscThresholdW = 16;
+
+  // Reset values, the recommended settings of the escalation threshold run, by class
+  localparam logic [OsdClasses-1:0][EscThresholdW-1:0] EscThresholdReset = '{
+      9: 16'd4288,  // AL16, A > 40
+      8: 16'd4288,  // AL16, A <= 40
+      7: 16'd2240,
+      6: 16'd2240,  // AL8
+      5: 16'd1216,
+      4: 16'd1216,  // AL4
+      3: 16'd704,
+      2: 16'd704,  // AL2
+      1: 16'd448,
+      0: 16'd448  // AL1
+  };
+
   function automatic logic [OsdClassW-1:0] osd_class(input logic [AlW-1:0] al_log2,
                                                      input logic [SizeW-1:0] dci_size);
     return (OsdClassW'(al_log2) << 1) | OsdClassW'(dci_size > SizeW'(OsdClassSplitA));
@@ -180,6 +201,7 @@ package rwb_pkg;
     logic [RingIndexW-1:0]        ring_tail;
     logic [TimeoutW-1:0]          stream_timeout;
     osd_accept_t [OsdClasses-1:0] osd_accept;
+    logic [OsdClasses-1:0][EscThresholdW-1:0] esc_threshold;
   } cfg_t;
 
   // One completed job, for the counters and interrupt bits
@@ -190,6 +212,7 @@ package rwb_pkg;
     logic [7:0]       passes;
     logic [7:0]       osd_attempts;
     logic [7:0]       osd_passes;
+    logic [7:0]       escalations;
   } job_event_t;
 
   // DESCRIPTOR
@@ -200,6 +223,7 @@ package rwb_pkg;
     logic [OccasionW-1:0]          occasion;
     logic [31:0]                   cycle_budget;
     logic [7:0]                    osd_rnti_mask;
+    logic                          adaptive;
     logic                          dup_enable;
     logic                          osd_enable;
     logic [3:0]                    num_rnti;
@@ -246,6 +270,7 @@ package rwb_pkg;
     logic [CycleW-1:0]             start_cycle;
     logic [CycleW-1:0]             first_beat_cycle;  // cycle of the occasion's first beat
     logic [7:0]                    osd_rnti_mask;
+    logic                          adaptive;
     logic                          dup_enable;
     logic                          osd_enable;
     logic [CceW-1:0]               cce_arrived;
@@ -276,6 +301,7 @@ package rwb_pkg;
 
   typedef struct packed {
     logic       aborted;
+    logic [7:0] escalations;
     logic [7:0] duplicates;
     logic [7:0] osd_passes;
     logic [7:0] osd_attempts;
@@ -295,7 +321,9 @@ package rwb_pkg;
     logic [ConfidenceW-1:0]   confidence;
     logic [RecordMetricW-1:0] metric;
     logic [RntiW-1:0]         rnti_value;
-    logic [4:0]               reserved5;
+    logic [2:0]               reserved5;
+    logic                     escalated;
+    logic                     two_path;
     logic [RntiIndexW-1:0]    rnti_index;
     logic                     osd_skipped;
     logic                     multiple_match;
@@ -307,7 +335,8 @@ package rwb_pkg;
 
   typedef struct packed {
     logic [95:0]           reserved5_7;
-    logic [15:0]           reserved4;
+    logic [7:0]            reserved4;
+    logic [7:0]            escalations;
     logic [RingIndexW-1:0] ring_index;
     logic [CycleW-1:0]     cycles;
     logic [7:0]            duplicates;
@@ -389,6 +418,7 @@ package rwb_pkg;
   } gather_req_t;
 
   typedef struct packed {
+    logic [ListLaneW-1:0] lane;  // channel LLRs at lane * N in the half
     logic              osd;      // LLRs to the OSD buffer instead of a channel half
     rm_mode_e          rm_mode;
     logic [NLog2W-1:0] n_log2;
@@ -397,7 +427,14 @@ package rwb_pkg;
   } recover_req_t;
 
   // DECODE PATH
+  // A two-path decode runs the lanes of lane_valid, lane g reading its root at g * N in the half
+  // with lane_mask[g] as its union mask. An eight-path decode reads its root at lane * N.
   typedef struct packed {
+    logic [EscThresholdW-1:0]                esc_threshold;
+    logic                                    two_path;
+    logic [ListLanes-1:0]                    lane_valid;
+    logic [ListLanes-1:0][MaxRnti-1:0]       lane_mask;
+    logic [ListLaneW-1:0]                    lane;
     logic [MaxRnti-1:0][RntiW-1:0] rnti;
     logic [MaxRnti-1:0]            union_mask;
     code_params_t                  params;

@@ -497,6 +497,7 @@ module rwb_sched_collect
     if (sched_state_d == SCHED_DONE) begin
       sched_eng_done <= '{
           aborted: job_abort_q || eng_sched_abort,
+          escalations: '0,
           duplicates: dup_sched_done_count,
           osd_passes: osdq_sched_passes,
           osd_attempts: osdq_sched_attempts,

@@ -403,6 +403,7 @@ module rwb_sched_dispatch
           bank: job_parity
       };
       sched_rr_req <= '{
+          lane: '0,
           osd: 1'b1,
           rm_mode: osdq_sched_recover.rm_mode,
           n_log2: osdq_sched_recover.n_log2,
@@ -416,6 +417,7 @@ module rwb_sched_dispatch
           bank: job_parity
       };
       sched_rr_req <= '{
+          lane: '0,
           osd: 1'b0,
           rm_mode: slot_params_q[dispatch_slot_q].rm_mode,
           n_log2: slot_params_q[dispatch_slot_q].n_log2,
@@ -486,6 +488,11 @@ module rwb_sched_dispatch
   always_ff @(posedge clk) begin
     if (start_launch) begin
       sched_dec_start <= '{
+          esc_threshold: '0,
+          two_path: 1'b0,
+          lane_valid: ListLanes'(1),
+          lane_mask: '0,
+          lane: '0,
           rnti: collect_dispatch_job.rnti,
           union_mask: half_union_q[start_half_q],
           params: slot_params_q[half_slot_q[start_half_q]],
