@@ -261,7 +261,9 @@ class DecodeResult:
     order: np.ndarray       # rank before the final re-ranking, by final position
 
 
-def decode(code, channel, rnti_values, union_mask, exact=False, mode=None):
+def decode(code, channel, rnti_values, union_mask, exact=False, mode=None, list_size=LIST_SIZE):
+    """list_size 2 gives the two-path decode of adaptive jobs, which only the fixed-point mode
+    has."""
     from .fast_decoder import code_program_arrays, fast_list_decode
 
     if mode is None:
@@ -272,8 +274,10 @@ def decode(code, channel, rnti_values, union_mask, exact=False, mode=None):
         metrics, alive, payloads, offset, early_end, order = fast_list_decode(
             np.asarray(channel, dtype=np.int64), code.n_log2, code.kind, code.index,
             code.payload_rows, code.crc_offset, masks, union_mask, code.dci_size, node_kind,
-            node_size_log2, node_first)
+            node_size_log2, node_first, list_size)
     else:
+        if list_size != LIST_SIZE:
+            raise ValueError("the floating-point decoder has eight paths only")
         metrics, alive, payloads, offset, early_end, order = list_decode(
             np.asarray(channel, dtype=np.float64), code.n_log2, code.kind, code.index,
             code.payload_rows, code.crc_offset, masks, union_mask, code.dci_size, mode)

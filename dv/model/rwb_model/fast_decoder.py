@@ -80,7 +80,7 @@ def _sort_order(magnitude, size, order):
 
 @njit(cache=True)
 def _split(paths, metric, word, origin, delta0, delta1, flip, child_metric, child_order,
-           next_metric, next_word, next_origin):
+           next_metric, next_word, next_origin, list_size):
     children = 2 * paths
     for c in range(children):
         p = c >> 1
@@ -94,7 +94,7 @@ def _split(paths, metric, word, origin, delta0, delta1, flip, child_metric, chil
             if child_metric[d] < child_metric[c] or (child_metric[d] == child_metric[c] and d < c):
                 position += 1
         child_order[position] = c
-    survivors = min(children, LIST_SIZE)
+    survivors = min(children, list_size)
 
     for q in range(survivors):
         c = child_order[q]
@@ -112,7 +112,8 @@ def _split(paths, metric, word, origin, delta0, delta1, flip, child_metric, chil
 
 @njit(cache=True)
 def fast_list_decode(channel, n_log2, kind, index, payload_rows, crc_offset, rnti_masks,
-                     union_mask, dci_size, node_kind, node_size_log2, node_first):
+                     union_mask, dci_size, node_kind, node_size_log2, node_first,
+                     list_size=LIST_SIZE):
     n_size = 1 << n_log2
     width = max(dci_size, 1)
 
@@ -196,10 +197,10 @@ def fast_list_decode(channel, n_log2, kind, index, payload_rows, crc_offset, rnt
                 flip[p] = (1 << size) - 1
             paths, lowest = _split(paths, metric, word, origin, delta0, delta1, flip,
                                    child_metric, child_order, next_metric, next_word,
-                                   next_origin)
+                                   next_origin, list_size)
             offset = min(OFFSET_LIMIT, offset + lowest)
         elif node_type == RATE1:
-            for t in range(min(LIST_SIZE - 1, size)):
+            for t in range(min(list_size - 1, size)):
                 for q in range(paths):
                     o = origin[q]
                     position = order[o, t]
@@ -208,7 +209,7 @@ def fast_list_decode(channel, n_log2, kind, index, payload_rows, crc_offset, rnt
                     flip[q] = 1 << position
                 paths, lowest = _split(paths, metric, word, origin, delta0, delta1, flip,
                                        child_metric, child_order, next_metric, next_word,
-                                       next_origin)
+                                       next_origin, list_size)
                 offset = min(OFFSET_LIMIT, offset + lowest)
         elif node_type == SPC:
             for p in range(paths):
@@ -219,7 +220,7 @@ def fast_list_decode(channel, n_log2, kind, index, payload_rows, crc_offset, rnt
                     least = order[p, 0]
                     metric[p] = min(METRIC_LIMIT, metric[p] + magnitude[p, least])
                     word[p] ^= 1 << least
-            for t in range(1, min(LIST_SIZE, size)):
+            for t in range(1, min(list_size, size)):
                 for q in range(paths):
                     o = origin[q]
                     least = order[o, 0]
@@ -232,7 +233,7 @@ def fast_list_decode(channel, n_log2, kind, index, payload_rows, crc_offset, rnt
                     flip[q] = (1 << position) | (1 << least)
                 paths, lowest = _split(paths, metric, word, origin, delta0, delta1, flip,
                                        child_metric, child_order, next_metric, next_word,
-                                       next_origin)
+                                       next_origin, list_size)
                 offset = min(OFFSET_LIMIT, offset + lowest)
 
         # SURVIVORS TAKE THEIR ORIGIN STATE
