@@ -24,15 +24,17 @@ module rwb_decode_path
     input  pos_row_t    [  PosLanes-1:0] cc_dec_pos,
 
     // SCHEDULER
-    input  logic                         sched_dec_start_valid,
-    output logic                         sched_dec_start_ready,
-    input  decode_req_t                  sched_dec_start,
-    output logic                         dec_sched_done_valid,
-    input  logic                         sched_dec_member_valid,
-    output logic                         sched_dec_member_ready,
-    input  logic           [MaxRnti-1:0] sched_dec_member_mask,
-    output logic                         dec_sched_result_valid,
-    output member_result_t               dec_sched_result
+    input  logic                           sched_dec_start_valid,
+    output logic                           sched_dec_start_ready,
+    input  decode_req_t                    sched_dec_start,
+    output logic                           dec_sched_done_valid,
+    output logic           [ListLanes-1:0] dec_sched_done_escalate,
+    input  logic                           sched_dec_member_valid,
+    output logic                           sched_dec_member_ready,
+    input  logic           [  MaxRnti-1:0] sched_dec_member_mask,
+    input  logic           [ListLaneW-1:0] sched_dec_member_lane,
+    output logic                           dec_sched_result_valid,
+    output member_result_t                 dec_sched_result
 );
 
   logic                                    crc_list_start_valid;
@@ -50,6 +52,9 @@ module rwb_decode_path
   logic        [  Paths-1:0][ MaxRnti-1:0] lm_crc_alive;
   logic        [  Paths-1:0][PayloadW-1:0] lm_crc_payload;
   logic        [OffsetW-1:0]               lm_crc_offset;
+
+  // Two-path lanes are not built yet, so no decode escalates.
+  assign dec_sched_done_escalate = '0;
 
   rwb_list_decoder u_list_decoder (
       .clk                  (clk),

@@ -159,9 +159,11 @@ module rwb_pdcch_top
   logic                                           sched_dec_start_ready;
   decode_req_t                                    sched_dec_start;
   logic                                           dec_sched_done_valid;
+  logic             [    ListLanes-1:0]           dec_sched_done_escalate;
   logic                                           sched_dec_member_valid;
   logic                                           sched_dec_member_ready;
   logic             [      MaxRnti-1:0]           sched_dec_member_mask;
+  logic             [    ListLaneW-1:0]           sched_dec_member_lane;
   logic                                           dec_sched_result_valid;
   member_result_t                                 dec_sched_result;
 
@@ -383,9 +385,12 @@ module rwb_pdcch_top
       .sched_dec_start_ready    (sched_dec_start_ready),
       .sched_dec_start          (sched_dec_start),
       .dec_sched_done_valid     (dec_sched_done_valid),
+      .dec_sched_done_escalate  (dec_sched_done_escalate),
       .sched_dec_member_valid   (sched_dec_member_valid),
       .sched_dec_member_ready   (sched_dec_member_ready),
       .sched_dec_member_mask    (sched_dec_member_mask),
+      .sched_dec_member_lane    (sched_dec_member_lane),
+      .regs_sched_esc_threshold (regs_cfg.esc_threshold),
       .dec_sched_result_valid   (dec_sched_result_valid),
       .dec_sched_result         (dec_sched_result),
       .sched_rbuf_wr_valid      (sched_rbuf_wr_valid),
@@ -457,31 +462,33 @@ module rwb_pdcch_top
   );
 
   rwb_decode_path u_decode_path (
-      .clk                   (clk),
-      .rst_n                 (rst_sync_n),
-      .rr_dec_llr_valid      (rr_dec_llr_valid),
-      .rr_dec_llr_half       (rr_dec_llr_half),
-      .rr_dec_llr_addr       (rr_dec_llr_addr),
-      .rr_dec_llr_data       (rr_dec_llr_data),
-      .dec_cc_node_req_valid (dec_cc_node_req_valid),
-      .dec_cc_node_req_slot  (dec_cc_node_req_slot),
-      .dec_cc_node_req_index (dec_cc_node_req_index),
-      .cc_dec_node_valid     (cc_dec_node_valid),
-      .cc_dec_node           (cc_dec_node),
-      .dec_cc_pos_req_valid  (dec_cc_pos_req_valid),
-      .dec_cc_pos_req_slot   (dec_cc_pos_req_slot),
-      .dec_cc_pos_req_word   (dec_cc_pos_req_word),
-      .cc_dec_pos_valid      (cc_dec_pos_valid),
-      .cc_dec_pos            (cc_dec_pos),
-      .sched_dec_start_valid (sched_dec_start_valid),
-      .sched_dec_start_ready (sched_dec_start_ready),
-      .sched_dec_start       (sched_dec_start),
-      .dec_sched_done_valid  (dec_sched_done_valid),
-      .sched_dec_member_valid(sched_dec_member_valid),
-      .sched_dec_member_ready(sched_dec_member_ready),
-      .sched_dec_member_mask (sched_dec_member_mask),
-      .dec_sched_result_valid(dec_sched_result_valid),
-      .dec_sched_result      (dec_sched_result)
+      .clk                    (clk),
+      .rst_n                  (rst_sync_n),
+      .rr_dec_llr_valid       (rr_dec_llr_valid),
+      .rr_dec_llr_half        (rr_dec_llr_half),
+      .rr_dec_llr_addr        (rr_dec_llr_addr),
+      .rr_dec_llr_data        (rr_dec_llr_data),
+      .dec_cc_node_req_valid  (dec_cc_node_req_valid),
+      .dec_cc_node_req_slot   (dec_cc_node_req_slot),
+      .dec_cc_node_req_index  (dec_cc_node_req_index),
+      .cc_dec_node_valid      (cc_dec_node_valid),
+      .cc_dec_node            (cc_dec_node),
+      .dec_cc_pos_req_valid   (dec_cc_pos_req_valid),
+      .dec_cc_pos_req_slot    (dec_cc_pos_req_slot),
+      .dec_cc_pos_req_word    (dec_cc_pos_req_word),
+      .cc_dec_pos_valid       (cc_dec_pos_valid),
+      .cc_dec_pos             (cc_dec_pos),
+      .sched_dec_start_valid  (sched_dec_start_valid),
+      .sched_dec_start_ready  (sched_dec_start_ready),
+      .sched_dec_start        (sched_dec_start),
+      .dec_sched_done_valid   (dec_sched_done_valid),
+      .dec_sched_done_escalate(dec_sched_done_escalate),
+      .sched_dec_member_valid (sched_dec_member_valid),
+      .sched_dec_member_ready (sched_dec_member_ready),
+      .sched_dec_member_mask  (sched_dec_member_mask),
+      .sched_dec_member_lane  (sched_dec_member_lane),
+      .dec_sched_result_valid (dec_sched_result_valid),
+      .dec_sched_result       (dec_sched_result)
   );
 
   rwb_result_buffer u_result_buffer (

@@ -37,15 +37,18 @@ module rwb_scheduler
     input  logic            rr_sched_done_half,
 
     // DECODE PATH
-    output logic                         sched_dec_start_valid,
-    input  logic                         sched_dec_start_ready,
-    output decode_req_t                  sched_dec_start,
-    input  logic                         dec_sched_done_valid,
-    output logic                         sched_dec_member_valid,
-    input  logic                         sched_dec_member_ready,
-    output logic           [MaxRnti-1:0] sched_dec_member_mask,
-    input  logic                         dec_sched_result_valid,
-    input  member_result_t               dec_sched_result,
+    output logic                                               sched_dec_start_valid,
+    input  logic                                               sched_dec_start_ready,
+    output decode_req_t                                        sched_dec_start,
+    input  logic                                               dec_sched_done_valid,
+    input  logic           [ ListLanes-1:0]                    dec_sched_done_escalate,
+    output logic                                               sched_dec_member_valid,
+    input  logic                                               sched_dec_member_ready,
+    output logic           [   MaxRnti-1:0]                    sched_dec_member_mask,
+    output logic           [ ListLaneW-1:0]                    sched_dec_member_lane,
+    input  logic           [OsdClasses-1:0][EscThresholdW-1:0] regs_sched_esc_threshold,
+    input  logic                                               dec_sched_result_valid,
+    input  member_result_t                                     dec_sched_result,
 
     // RESULT BUFFER
     output logic                       sched_rbuf_wr_valid,
@@ -83,6 +86,9 @@ module rwb_scheduler
   sched_slots_t   dispatch_collect_slots;
 
   // CANDIDATE LOAD, PAIRS AND DISPATCH
+  // Two-path lanes are not built yet, so every query names lane 0.
+  assign sched_dec_member_lane = '0;
+
   rwb_sched_dispatch u_dispatch (
       .clk                     (clk),
       .rst_n                   (rst_n),
