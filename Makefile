@@ -196,6 +196,15 @@ osd-other-rnti:
 	@$(PYTHON) dv/model/osd_targets.py --processes 3 --load $(BUILD)/osd_targets.pkl --other 5000 \
 		--reset-values
 
+# ESCALATION THRESHOLDS
+# The smallest ESC_THRESHOLD of each class at which adaptive decoding loses at most one frame in
+# 1,000 that eight-path decoding decodes, at the SNRs of eight-path decoding's 10% and 1% BLER,
+# with the noise-only candidates that escalate there. QUICK=1 gives a first look in minutes.
+.PHONY: esc-thresholds
+esc-thresholds:
+	@$(PYTHON) dv/model/esc_thresholds.py --processes 3 $(if $(QUICK),,--full) \
+		--save $(BUILD)/esc_thresholds.pkl
+
 # LAYOUT
 # make pnr lays out every unit of PNR_UNITS, and make pnr UNIT=NAME one of them, each from its own
 # synthesis with syn/config.mk and the same SDC, at both corners. The whole top is too large for
