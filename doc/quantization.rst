@@ -931,6 +931,251 @@ accepted 54 and 142 at AL1, so we do not use it. Where OSD recovers little
 threshold below the last column, or leave OSD off for those classes. The
 counts are too small to set a threshold from them.
 
+Escalation thresholds
+---------------------
+
+A two-path decode of an adaptive job is decoded again with eight paths when
+every path of its list died and its best metric ``min(65535, offset +
+metric(0))`` is at most ``ESC_THRESHOLD[c]``. A frame is lost to adaptive
+decoding when eight-path decoding gives the sent payload, the two-path
+decode does not, and the decode does not escalate, because the two-path
+decode passed a wrong payload, kept a path alive or failed with a metric
+over the threshold. We recommend for each class the smallest threshold at
+which adaptive decoding loses at most one frame in 1,000 of those that
+eight-path decoding decodes. The rule must hold at each of two SNRs, those
+of eight-path decoding's 10% and 1% block error rates, so the recommended
+value is the larger of the two thresholds found there. These values are the
+reset values of ``ESC_THRESHOLD``.
+
+Method
+~~~~~~
+
+``make esc-thresholds`` runs ``python3 dv/model/esc_thresholds.py --full``
+on 3 processes on the bit-exact model and keeps its trials in the build
+folder, from which ``--load`` reprints the tables. Each class is measured
+at one DCI size, 40 bits for the lower class and 60 bits for the upper, the
+sizes of the accuracy table. For each class the run contains:
+
+- A search for the Es/N0 of eight-path decoding's 10% and 1% block error
+  rates, with one RNTI. Eleven points 0.25 dB apart run 4,000 frames each,
+  and each crossing is interpolated in log BLER between its two neighbours.
+- 100,000 frames at each of the two points, with a random payload and a
+  random RNTI, tested against that RNTI only. Every frame is decoded at two
+  and at eight paths from the same soft values. The run keeps the two-path
+  outcome (PASS with the sent payload, PASS with another payload, FAIL), the
+  best metric of a failed decode and whether every path was dead, and the
+  eight-path outcome.
+- 50,000 noise-only candidates, quantized with the gain of the class's 10%
+  point as in the OSD target run, each decoded at two paths against eight
+  random RNTIs. The table gives the fraction that escalates at the
+  recommended threshold.
+
+The seeds are named ``esc_thresholds/search/AL/A/ES_N0/CHUNK``,
+``esc_thresholds/frames/AL/A/ES_N0/CHUNK`` and
+``esc_thresholds/noise/AL/A/CHUNK``, in chunks of 2,500 trials. The last run
+took 2,742 s on a machine shared with other jobs (load average about 20 on
+8 cores). ``make esc-thresholds QUICK=1`` runs 5,000 frames per point,
+1,000 per search point and 2,500 noise-only candidates, in a few minutes,
+for a first look. It is not part of CI.
+
+Results
+~~~~~~~
+
+.. list-table:: Recommended escalation thresholds, ``make esc-thresholds``, 100,000 frames per point
+   :header-rows: 1
+
+   * - Class
+     - AL
+     - A
+     - Es/N0 at 10% (dB)
+     - Es/N0 at 1% (dB)
+     - Smallest threshold at 1%
+     - ESC_THRESHOLD
+     - Lost at 10%
+     - Lost at 1%
+     - Noise-only candidates escalated
+   * - 0
+     - 1
+     - 40
+     - 2.17
+     - 3.02
+     - 30
+     - 33
+     - 87 of 90,262
+     - 30 of 98,647
+     - 1.000
+   * - 1
+     - 1
+     - 60
+     - 4.25
+     - 5.12
+     - 16
+     - 17
+     - 69 of 89,707
+     - 23 of 98,913
+     - 1.000
+   * - 2
+     - 2
+     - 40
+     - -1.77
+     - -0.86
+     - 144
+     - 157
+     - 80 of 90,265
+     - 14 of 98,912
+     - 1.000
+   * - 3
+     - 2
+     - 60
+     - -0.23
+     - 0.64
+     - 107
+     - 118
+     - 81 of 89,414
+     - 7 of 98,929
+     - 1.000
+   * - 4
+     - 4
+     - 40
+     - -5.19
+     - -4.26
+     - 444
+     - 466
+     - 89 of 89,948
+     - 17 of 98,919
+     - 1.000
+   * - 5
+     - 4
+     - 60
+     - -3.89
+     - -3.09
+     - 391
+     - 409
+     - 81 of 89,485
+     - 15 of 98,737
+     - 1.000
+   * - 6
+     - 8
+     - 40
+     - -8.27
+     - -7.37
+     - 759
+     - 785
+     - 87 of 89,510
+     - 16 of 98,730
+     - 1.000
+   * - 7
+     - 8
+     - 60
+     - -6.97
+     - -6.12
+     - 683
+     - 704
+     - 87 of 89,323
+     - 30 of 98,918
+     - 1.000
+   * - 8
+     - 16
+     - 40
+     - -11.29
+     - -10.36
+     - 1,135
+     - 1,158
+     - 89 of 89,609
+     - 36 of 98,905
+     - 1.000
+   * - 9
+     - 16
+     - 60
+     - -10.02
+     - -9.10
+     - 1,025
+     - 1,057
+     - 85 of 89,033
+     - 23 of 99,078
+     - 1.000
+
+The losses are counted at the recommended threshold, against the frames
+that eight-path decoding decodes at that point. The 10% point sets the
+threshold of every class, because its failed two-path decodes reach higher
+metrics. No two-path decode passed a wrong payload and no failed one kept a
+path alive, so every loss is a failed two-path decode whose metric is over
+the threshold. Adaptive decoding also gains a few frames, which pass at two
+paths and fail at eight (39 to 64 per 100,000 at the 10% point, 4 to 11 at
+the 1% point).
+
+Every noise-only candidate escalates at the recommended values, so the
+metric does not tell noise from a codeword here. A two-path list on noise
+ends early with less metric than the list of a failed codeword. We expect
+that noise lists die at an earlier CRC check, but we have not measured where
+the lists end. The table below gives the metrics of the noise-only
+candidates and the losses at the threshold that escalates half of them:
+
+.. list-table:: Two-path metrics of noise-only candidates against the losses
+   :header-rows: 1
+
+   * - Class
+     - Median noise metric
+     - Largest noise metric
+     - ESC_THRESHOLD
+     - Lost at the median, 10% / 1% point
+   * - 0
+     - 12
+     - 25
+     - 33
+     - 13,573 / 4,389
+   * - 1
+     - 3
+     - 10
+     - 17
+     - 15,553 / 4,903
+   * - 2
+     - 96
+     - 145
+     - 157
+     - 14,356 / 3,840
+   * - 3
+     - 67
+     - 106
+     - 118
+     - 15,428 / 4,304
+   * - 4
+     - 361
+     - 459
+     - 466
+     - 14,270 / 3,908
+   * - 5
+     - 303
+     - 391
+     - 409
+     - 15,396 / 4,433
+   * - 6
+     - 631
+     - 778
+     - 785
+     - 13,653 / 3,811
+   * - 7
+     - 549
+     - 690
+     - 704
+     - 13,682 / 3,568
+   * - 8
+     - 938
+     - 1,150
+     - 1,158
+     - 12,856 / 3,649
+   * - 9
+     - 826
+     - 1,046
+     - 1,057
+     - 13,635 / 3,077
+
+At a threshold that escalates half the noise-only candidates, adaptive
+decoding loses 14% to 17% of the frames at the 10% point and 3% to 5% at the
+1% point. In adaptive mode an empty candidate therefore costs a two-path and
+an eight-path decode at any threshold that meets the loss limit, and the
+saving comes from the candidates that pass at two paths.
+
 Not measured
 ------------
 
