@@ -205,6 +205,20 @@ esc-thresholds:
 	@$(PYTHON) dv/model/esc_thresholds.py --processes 3 $(if $(QUICK),,--full) \
 		--save $(BUILD)/esc_thresholds.pkl
 
+# The 1% BLER of adaptive decoding at ESC_THRESHOLDS (classes 0 to 9) against float list-8, and
+# the OSD false alarms of noise-only candidates decoded in adaptive mode at the reset OSD values
+ESC_THRESHOLDS ?= 33 17 157 118 466 409 785 704 1158 1057
+ADAPTIVE_PROCESSES ?= 3
+OSD_ADAPTIVE_TRIALS ?= 100000
+.PHONY: accuracy-adaptive osd-targets-adaptive
+accuracy-adaptive:
+	@$(PYTHON) dv/model/accuracy.py --processes $(ADAPTIVE_PROCESSES) --adaptive $(ESC_THRESHOLDS)
+
+osd-targets-adaptive:
+	@$(PYTHON) dv/model/osd_targets.py --processes $(ADAPTIVE_PROCESSES) --reset-values \
+		--adaptive $(ESC_THRESHOLDS) --trials $(OSD_ADAPTIVE_TRIALS) --frames 2500 \
+		--save $(BUILD)/osd_targets_adaptive.pkl
+
 # LAYOUT
 # make pnr lays out every unit of PNR_UNITS, and make pnr UNIT=NAME one of them, each from its own
 # synthesis with syn/config.mk and the same SDC, at both corners. The whole top is too large for

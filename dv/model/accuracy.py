@@ -15,10 +15,13 @@ from rwb_model.decoder import BIT_FIXED, EXACT, FIXED, MIN_SUM, decode  # noqa: 
 from rwb_model.encode import encode_dci  # noqa: E402
 from rwb_model.job import select_member  # noqa: E402
 from rwb_model.layout import PASS  # noqa: E402
+from rwb_model.osd import osd_class  # noqa: E402
 from rwb_model.rate_recovery import recover_fixed, recover_float  # noqa: E402
 
 MODES = {"fixed": FIXED, "bitlevel": BIT_FIXED, "float": EXACT, "minsum": MIN_SUM}
 QUANTIZED = (FIXED, BIT_FIXED)
+ADAPTIVE = "adaptive"
+ADAPTIVE_NAMES = ("fixed", "float", ADAPTIVE)
 PROCESSES = min(4, os.cpu_count())
 CASES = [(0, 40), (0, 60), (2, 40), (2, 60), (4, 40), (4, 60)]
 # rough Es/N0 (dB) at 1% BLER, only to place the first grid
@@ -29,22 +32,42 @@ MAX_WIDENINGS = 4
 
 
 def run_chunk(task):
-    al_log2, size, snr_db, chunk, trials, rms = task
+    """Block errors per decoder, and the frames that adaptive decoding escalated."""
+    al_log2, size, snr_db, chunk, trials, rms, names, thresholds = task
     rng = named_rng("accuracy", al_log2, size, f"{snr_db:.2f}", chunk)
     code = build_code(size, al_log2)
-    errors = dict.fromkeys(MODES, 0)
+    errors = dict.fromkeys(names, 0)
+    escalated = 0
     for _ in range(trials):
         payload = rng.integers(0, 2, size).astype(np.uint8)
         received = transmit(encode_dci(payload, RNTI, al_log2), snr_db, rng)
-        for name, mode in MODES.items():
-            if mode in QUANTIZED:
+        records = {}
+        for name in names:
+            if name == ADAPTIVE:
+                continue
+            if MODES[name] in QUANTIZED:
                 llr = recover_fixed(code, quantize(received, snr_db, rms))
             else:
                 llr = recover_float(code, channel_llr(received, snr_db))
-            record = select_member(decode(code, llr, [RNTI], 1, mode=mode), 1, [RNTI], size)
+            records[name] = select_member(decode(code, llr, [RNTI], 1, mode=MODES[name]), 1, [RNTI],
+                                          size)
+
+        # two paths first, eight for a dead list within the class's threshold
+        if ADAPTIVE in names:
+            llr = recover_fixed(code, quantize(received, snr_db, rms))
+            result = decode(code, llr, [RNTI], 1, list_size=2)
+            record = select_member(result, 1, [RNTI], size)
+            dead = result.early_end or not np.any(np.asarray(result.alive) != 0)
+            if record.outcome != PASS and dead and \
+                    record.metric <= thresholds[osd_class(al_log2, size)]:
+                record = records["fixed"]
+                escalated += 1
+            records[ADAPTIVE] = record
+
+        for name, record in records.items():
             if record.outcome != PASS or not np.array_equal(record.payload, payload):
                 errors[name] += 1
-    return (al_log2, size, snr_db), trials, errors
+    return (al_log2, size, snr_db), trials, errors, escalated
 
 
 SWEEP_POINTS = [(0, 40, 3.0), (2, 40, -4.5), (4, 40, -10.0)]
@@ -90,32 +113,33 @@ def rms_sweep(pool, trials):
     return lines
 
 
-def measure(pool, points, rms, min_errors, max_trials, chunk_trials):
+def measure(pool, points, rms, min_errors, max_trials, chunk_trials, names, thresholds):
     """Trials at every point until each mode has min_errors errors or max_trials are spent."""
-    totals = {p: [0, dict.fromkeys(MODES, 0), 0] for p in points}
+    totals = {p: [0, dict.fromkeys(names, 0), 0, 0] for p in points}
     while True:
         tasks = []
-        for point, (trials, errors, chunks) in totals.items():
+        for point, (trials, errors, chunks, _) in totals.items():
             if trials >= max_trials or min(errors.values()) >= min_errors:
                 continue
             # far below the target in every mode
             if trials >= 4000 and max(errors.values()) * 8 <= trials * TARGET_BLER:
                 continue
-            tasks.append((*point, chunks, chunk_trials, rms))
+            tasks.append((*point, chunks, chunk_trials, rms, names, thresholds))
             totals[point][2] += 1
         if not tasks:
             return totals
-        for point, trials, errors in pool.imap_unordered(run_chunk, tasks):
+        for point, trials, errors, escalated in pool.imap_unordered(run_chunk, tasks):
             totals[point][0] += trials
-            for name in MODES:
+            totals[point][3] += escalated
+            for name in names:
                 totals[point][1][name] += errors[name]
 
 
-def widen(grids, totals, step):
+def widen(grids, totals, step, names):
     """Extend by three points each grid that misses the target in any mode; True if one grew."""
     grown = False
     for (al_log2, size), grid in grids.items():
-        for name in MODES:
+        for name in names:
             blers = [totals[(al_log2, size, snr)][1][name] / totals[(al_log2, size, snr)][0] for snr in grid]
             if blers[0] < TARGET_BLER:
                 grid[:0] = [round(grid[0] - (i + 1) * step, 2) for i in range(3)][::-1]
@@ -128,7 +152,7 @@ def widen(grids, totals, step):
     return grown
 
 
-def measure_grids(grids, measure_points, step):
+def measure_grids(grids, measure_points, step, names):
     """Totals of every grid point, after at most MAX_WIDENINGS widenings, each one measured."""
     totals = {}
     for widening in range(MAX_WIDENINGS + 1):
@@ -139,7 +163,7 @@ def measure_grids(grids, measure_points, step):
         if missing:
             text = ", ".join(f"AL{1 << a} A={s} {snr:.2f} dB" for a, s, snr in missing)
             raise RuntimeError(f"grid points never measured: {text}")
-        if widening == MAX_WIDENINGS or not widen(grids, totals, step):
+        if widening == MAX_WIDENINGS or not widen(grids, totals, step, names):
             break
     return totals
 
@@ -168,13 +192,21 @@ def main():
     parser.add_argument("--quick", action="store_true", help="fewer trials, for a first look")
     parser.add_argument("--sweep-trials", type=int, default=4000, help="trials per cell of the RMS sweep")
     parser.add_argument("--sweep-only", action="store_true")
+    parser.add_argument("--adaptive", type=int, nargs=10, metavar="T",
+                        help="ESC_THRESHOLD of classes 0 to 9: decode in adaptive mode beside the "
+                             "float and bit-exact decoders only, without the RMS sweep")
     args = parser.parse_args()
     if args.quick:
         args.min_errors, args.max_trials, args.step = 30, 6000, 0.5
+    names = ADAPTIVE_NAMES if args.adaptive else tuple(MODES)
+    if args.adaptive:
+        args.sweep_trials = 0
+        if args.out == parser.get_default("out"):
+            args.out = "build/model/accuracy_adaptive.rst"
 
     start = time.time()
     for al_log2, size in CASES:
-        run_chunk((al_log2, size, 0.0, 0, 1, args.rms))
+        run_chunk((al_log2, size, 0.0, 0, 1, args.rms, names, args.adaptive))
 
     with multiprocessing.Pool(args.processes) as pool:
         sweep = rms_sweep(pool, args.sweep_trials) if args.sweep_trials else []
@@ -187,7 +219,7 @@ def main():
         for al_log2, size in CASES:
             coarse[(al_log2, size)] = [GUESS_DB[al_log2] + d for d in np.arange(-3.0, 3.01, 1.0)]
         points = [(a, s, snr) for (a, s), grid in coarse.items() for snr in grid]
-        rough = measure(pool, points, args.rms, 20, 1000, 250)
+        rough = measure(pool, points, args.rms, 20, 1000, 250, names, args.adaptive)
         grids = {}
         for (al_log2, size), grid in coarse.items():
             blers = [rough[(al_log2, size, snr)][1]["float"] / rough[(al_log2, size, snr)][0] for snr in grid]
@@ -197,14 +229,15 @@ def main():
             grids[(al_log2, size)] = [round(low + i * args.step, 2) for i in range(10)]
 
         totals = measure_grids(
-            grids, lambda points: measure(pool, points, args.rms, args.min_errors, args.max_trials, 500),
-            args.step)
+            grids, lambda points: measure(pool, points, args.rms, args.min_errors, args.max_trials, 500,
+                                          names, args.adaptive),
+            args.step, names)
 
     rows = []
     detail = []
     for (al_log2, size), grid in grids.items():
         found = {}
-        for name in MODES:
+        for name in names:
             blers = [totals[(al_log2, size, snr)][1][name] / totals[(al_log2, size, snr)][0] for snr in grid]
             found[name] = crossing(grid, blers)
             detail.append((al_log2, size, name, grid, blers, [totals[(al_log2, size, snr)][0] for snr in grid]))
@@ -213,10 +246,27 @@ def main():
     def fmt(value):
         return "n/a" if value is None else f"{value:.2f}"
 
-    lines = [".. list-table:: Es/N0 (dB) at 1% BLER, list 8, AWGN, QPSK",
-             "   :header-rows: 1", "",
-             "   * - AL", "     - A", "     - float", "     - min-sum float", "     - bit-level",
-             "     - bit-exact", "     - node loss (dB)", "     - loss (dB)"]
+    def gap(found, name):
+        return None if None in (found[name], found["float"]) else found[name] - found["float"]
+
+    if args.adaptive:
+        lines = [".. list-table:: Es/N0 (dB) at 1% BLER, adaptive decoding, AWGN, QPSK",
+                 "   :header-rows: 1", "",
+                 "   * - AL", "     - A", "     - ESC_THRESHOLD", "     - float, list 8",
+                 "     - bit-exact, list 8", "     - adaptive", "     - loss, list 8 (dB)",
+                 "     - loss, adaptive (dB)"]
+        for al_log2, size, found in rows:
+            lines += [f"   * - {1 << al_log2}", f"     - {size}",
+                      f"     - {args.adaptive[osd_class(al_log2, size)]}",
+                      f"     - {fmt(found['float'])}", f"     - {fmt(found['fixed'])}",
+                      f"     - {fmt(found[ADAPTIVE])}", f"     - {fmt(gap(found, 'fixed'))}",
+                      f"     - {fmt(gap(found, ADAPTIVE))}"]
+        rows = []
+    else:
+        lines = [".. list-table:: Es/N0 (dB) at 1% BLER, list 8, AWGN, QPSK",
+                 "   :header-rows: 1", "",
+                 "   * - AL", "     - A", "     - float", "     - min-sum float", "     - bit-level",
+                 "     - bit-exact", "     - node loss (dB)", "     - loss (dB)"]
     for al_log2, size, found in rows:
         loss = None if None in (found["fixed"], found["float"]) else found["fixed"] - found["float"]
         node_loss = None if None in (found["fixed"], found["bitlevel"]) else \
@@ -236,6 +286,11 @@ def main():
     for al_log2, size, name, grid, blers, trials in detail:
         points = ", ".join(f"{snr:.2f}:{b:.4f}/{n}" for snr, b, n in zip(grid, blers, trials))
         lines.append(f"AL{1 << al_log2} A={size} {name}: {points}")
+    if args.adaptive:
+        for (al_log2, size), grid in grids.items():
+            fractions = [totals[(al_log2, size, snr)][3] / totals[(al_log2, size, snr)][0] for snr in grid]
+            points = ", ".join(f"{snr:.2f}:{f:.4f}" for snr, f in zip(grid, fractions))
+            lines.append(f"AL{1 << al_log2} A={size} escalated fraction: {points}")
     text = "\n".join(lines) + "\n"
     os.makedirs(os.path.dirname(os.path.abspath(args.out)), exist_ok=True)
     with open(args.out, "w") as handle:

@@ -14,7 +14,7 @@ from rwb_model.channel import named_rng, noise_only, quantize, transmit  # noqa:
 from rwb_model.construct import build_code  # noqa: E402
 from rwb_model.decoder import decode  # noqa: E402
 from rwb_model.encode import encode_dci  # noqa: E402
-from rwb_model.job import select_member  # noqa: E402
+from rwb_model.job import PATH_METRIC_LIMIT, select_member  # noqa: E402
 from rwb_model.layout import PASS  # noqa: E402
 from rwb_model.construct import REPETITION  # noqa: E402
 from rwb_model.encode import crc_attached, polar_input, polar_transform  # noqa: E402
@@ -63,6 +63,23 @@ def random_rntis(rng):
     return [int(r) for r in rng.integers(1, 1 << 16, RNTIS)]
 
 
+def list_result(code, llr, rnti, mask, al_log2, thresholds):
+    """Eight-path list decoding, or with thresholds adaptive decoding: two paths, and eight when
+    every path died with a metric within the class's threshold. Also tells whether it escalated."""
+    if thresholds is None:
+        return decode(code, llr, rnti, mask), False
+    result = decode(code, llr, rnti, mask, list_size=2)
+    dead = result.early_end or not np.any(np.asarray(result.alive) != 0)
+    metric = min(PATH_METRIC_LIMIT, int(result.offset + result.metrics[0]))
+    if dead and metric <= thresholds[osd_class(al_log2, code.dci_size)]:
+        return decode(code, llr, rnti, mask), True
+    return result, False
+
+
+def list_passed(result):
+    return bool(np.any(result.alive != 0)) and not result.early_end
+
+
 # OSD TEST WORDS
 def attempt_basis(osd_code, llr):
     """Hard decisions, weights and basis of one attempt, shared by its RNTIs."""
@@ -104,8 +121,9 @@ def sent_index(wrong_basis):
 # NOISE-ONLY CANDIDATES
 def noise_chunk(task):
     """Per trial: list decoding passed, total, and per RNTI the winning score, its free-bit match
-    and the lowest score with matching free bits (NONE when no test word matches)."""
-    al_log2, size, chunk, trials, es_n0_db = task
+    and the lowest score with matching free bits (NONE when no test word matches). In adaptive
+    mode also whether the decode escalated and whether eight-path decoding alone passed."""
+    al_log2, size, chunk, trials, es_n0_db, thresholds = task
     rng = named_rng("osd_targets", "noise", al_log2, size, chunk)
     code = build_code(size, al_log2)
     osd_code = build_osd_code(size, al_log2)
@@ -114,11 +132,17 @@ def noise_chunk(task):
     scores = np.zeros((trials, RNTIS), dtype=np.int64)
     crc_ok = np.zeros((trials, RNTIS), dtype=bool)
     consistent = np.full((trials, RNTIS), NONE, dtype=np.int64)
+    escalated = np.zeros(trials, dtype=bool)
+    eight_pass = np.zeros(trials, dtype=bool)
     for trial in range(trials):
         rnti = random_rntis(rng)
         llr = recover(code, quantize(noise_only(code.e_size, es_n0_db, rng), es_n0_db), trial)
-        result = decode(code, llr, rnti, (1 << RNTIS) - 1)
-        list_pass[trial] = bool(np.any(result.alive != 0)) and not result.early_end
+        result, escalated[trial] = list_result(code, llr, rnti, (1 << RNTIS) - 1, al_log2,
+                                               thresholds)
+        list_pass[trial] = list_passed(result)
+        if thresholds is not None:
+            eight_pass[trial] = (list_pass[trial] if escalated[trial]
+                                 else list_passed(decode(code, llr, rnti, (1 << RNTIS) - 1)))
         totals[trial] = int(np.abs(llr)[osd_code.transmitted].sum())
         state = attempt_basis(osd_code, llr)
         for r in range(RNTIS):
@@ -127,7 +151,8 @@ def noise_chunk(task):
             scores[trial, r] = word_scores[best]
             if best_consistent != NONE:
                 consistent[trial, r] = word_scores[best_consistent]
-    return (al_log2, size), chunk, list_pass, totals, scores, crc_ok, consistent
+    return (al_log2, size), chunk, list_pass, totals, scores, crc_ok, consistent, escalated, \
+        eight_pass
 
 
 # FRAMES AT 10% BLER
@@ -183,7 +208,7 @@ def lost_frame(osd_code, float_code, llr, received, es_n0_db, payload, rnti, lis
 
 def frame_chunk(task):
     """Every frame that list decoding loses, through both OSDs."""
-    al_log2, size, es_n0_db, chunk, trials = task
+    al_log2, size, es_n0_db, chunk, trials, thresholds = task
     rng = named_rng("osd_targets", "frames", al_log2, size, chunk)
     code = build_code(size, al_log2)
     osd_code = build_osd_code(size, al_log2)
@@ -194,7 +219,8 @@ def frame_chunk(task):
         rnti = int(rng.integers(1, 1 << 16))
         received = transmit(encode_dci(payload, rnti, al_log2), es_n0_db, rng)
         llr = recover(code, quantize(received, es_n0_db), trial)
-        record = select_member(decode(code, llr, [rnti], 1), 1, [rnti], size)
+        result, _ = list_result(code, llr, [rnti], 1, al_log2, thresholds)
+        record = select_member(result, 1, [rnti], size)
         if record.outcome == PASS and np.array_equal(record.payload, payload):
             continue
         lost.append(lost_frame(osd_code, float_code, llr, received, es_n0_db, payload, rnti,
@@ -390,9 +416,9 @@ def simulate(args):
     points = {key: ten_percent_point(curve) for key, curve in curves.items()}
 
     # noise and frames, each pair quantized with the gain of its own 10% point
-    noise_tasks = [(al, size, chunk, CHUNK, points[(al, size)]) for al, size in pairs
+    noise_tasks = [(al, size, chunk, CHUNK, points[(al, size)], args.adaptive) for al, size in pairs
                    for chunk in range(-(-args.trials // CHUNK))]
-    frame_tasks = [(al, size, points[(al, size)], chunk, CHUNK) for al, size in pairs
+    frame_tasks = [(al, size, points[(al, size)], chunk, CHUNK, args.adaptive) for al, size in pairs
                    for chunk in range(-(-args.frames // CHUNK))]
     noise_parts = {}
     for key, chunk, *arrays in pool.imap_unordered(noise_chunk, noise_tasks):
@@ -406,10 +432,14 @@ def simulate(args):
     for key, parts in noise_parts.items():
         parts.sort(key=lambda part: part[0])
         noise[key] = tuple(np.concatenate([arrays[i] for _, arrays in parts]) for i in range(5))
+    adaptive = {}
+    if args.adaptive:
+        adaptive = {key: tuple(np.concatenate([arrays[i] for _, arrays in parts]) for i in (5, 6))
+                    for key, parts in noise_parts.items()}
     for key, parts in frames.items():
         parts.sort(key=lambda part: part[0])
         frames[key] = (sum(part[1] for part in parts), [f for part in parts for f in part[2]])
-    return points, noise, frames
+    return points, noise, frames, adaptive
 
 
 # REPORT
@@ -555,6 +585,20 @@ def report_reset(noise, frames, floors, settings):
                                                 if c not in measured) or "none"))
 
 
+def report_adaptive(noise, adaptive, settings, thresholds):
+    print("adaptive decoding of the noise-only candidates, OSD on the final outcome: "
+          f"ESC_THRESHOLD of the class, escalated decodes, list passes in adaptive mode and of "
+          f"eight-path decoding alone on the same candidates, and OSD false alarms at the pair's "
+          f"setting ({RNTIS} RNTIs)")
+    print("AL  A   threshold  candidates  escalated  adaptive passes  eight-path passes  alarms")
+    for key in sorted(adaptive):
+        escalated, eight_pass = adaptive[key]
+        threshold, floor, _ = settings[key]["design"]
+        print(f"{label(key)} {thresholds[osd_class(*key)]:9d}  {escalated.size:10d}  "
+              f"{int(escalated.sum()):9d}  {int(noise[key][0].sum()):15d}  "
+              f"{int(eight_pass.sum()):17d}  {false_alarms(noise[key], threshold, floor, RNTIS):6d}")
+
+
 def report(points, noise, frames, floors, settings):
     print("osd targets: seeds named osd_targets/noise/AL/A/CHUNK and "
           f"osd_targets/frames/AL/A/CHUNK, {CHUNK} trials per chunk")
@@ -601,21 +645,29 @@ def main():
                         help="only check this many DCIs sent to other RNTIs per pair")
     parser.add_argument("--save", help="keep the trial data in this file")
     parser.add_argument("--load", help="report from trial data saved by an earlier run")
+    parser.add_argument("--adaptive", type=int, nargs=10, metavar="T",
+                        help="ESC_THRESHOLD of classes 0 to 9: list decoding in adaptive mode, "
+                             "with OSD on its final outcome")
     args = parser.parse_args()
     start = time.time()
     if args.load:
         with open(args.load, "rb") as handle:
-            points, noise, frames = pickle.load(handle)
+            saved = pickle.load(handle)
+        points, noise, frames = saved[:3]
+        adaptive, thresholds = saved[3:] if len(saved) > 3 else ({}, None)
     else:
-        points, noise, frames = simulate(args)
+        points, noise, frames, adaptive = simulate(args)
+        thresholds = args.adaptive
         if args.save:
             os.makedirs(os.path.dirname(os.path.abspath(args.save)), exist_ok=True)
             with open(args.save, "wb") as handle:
-                pickle.dump((points, noise, frames), handle)
+                pickle.dump((points, noise, frames, adaptive, thresholds), handle)
     floors, settings = choose_settings(noise, frames, args)
     if args.other:
         report_other(points, noise, frames, settings, args)
     else:
+        if adaptive:
+            report_adaptive(noise, adaptive, settings, thresholds)
         report(points, noise, frames, floors, settings)
     print(f"run time {time.time() - start:.0f} s on {args.processes} processes")
 
