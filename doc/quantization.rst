@@ -1098,7 +1098,9 @@ Results
 The losses are counted at the recommended threshold, against the frames
 that eight-path decoding decodes at that point. The 10% point sets the
 threshold of every class, because its failed two-path decodes reach higher
-metrics. No two-path decode passed a wrong payload and no failed one kept a
+metrics. At AL1 the metrics are small integers, so one step of the
+threshold moves the loss by far more than elsewhere (87 frames at 33 and 137
+at 32 with 40 bits). No two-path decode passed a wrong payload and no failed one kept a
 path alive, so every loss is a failed two-path decode whose metric is over
 the threshold. Adaptive decoding also gains a few frames, which pass at two
 paths and fail at eight (39 to 64 per 100,000 at the 10% point, 4 to 11 at
@@ -1176,6 +1178,110 @@ decoding loses 14% to 17% of the frames at the 10% point and 3% to 5% at the
 an eight-path decode at any threshold that meets the loss limit, and the
 saving comes from the candidates that pass at two paths.
 
+OSD in adaptive mode
+~~~~~~~~~~~~~~~~~~~~
+
+``make osd-targets-adaptive`` runs the OSD target run with ``--adaptive``
+at the thresholds of ``ESC_THRESHOLDS`` (the recommended values by default)
+and at the reset OSD values. Every noise-only candidate takes the two-path
+decode, the eight-path decode when it escalates, and OSD on the final
+outcome when that fails, as an adaptive job does. The candidates of a pair
+share their seeds with the OSD target run. We ran 20,000 candidates and
+2,500 frames per pair instead of 100,000 and 20,000
+(``OSD_ADAPTIVE_TRIALS=20000 ADAPTIVE_PROCESSES=1``), because the full run
+did not fit in the time beside the accuracy run. It took 979 s on 1
+process.
+
+.. list-table:: Noise-only candidates in adaptive mode at the reset OSD values, 20,000 per pair, 8 RNTIs
+   :header-rows: 1
+
+   * - AL
+     - A
+     - ESC_THRESHOLD
+     - Escalated
+     - List passes, adaptive
+     - List passes, eight paths alone
+     - OSD false alarms
+   * - 1
+     - 40
+     - 33
+     - 20,000
+     - 0
+     - 0
+     - 2
+   * - 1
+     - 56
+     - 17
+     - 20,000
+     - 1
+     - 1
+     - 2
+   * - 2
+     - 40
+     - 157
+     - 20,000
+     - 0
+     - 0
+     - 3
+   * - 2
+     - 56
+     - 118
+     - 20,000
+     - 0
+     - 0
+     - 1
+   * - 4
+     - 40
+     - 466
+     - 19,999
+     - 0
+     - 0
+     - 1
+   * - 4
+     - 56
+     - 409
+     - 20,000
+     - 0
+     - 0
+     - 0
+   * - 8
+     - 40
+     - 785
+     - 20,000
+     - 0
+     - 0
+     - 2
+   * - 8
+     - 56
+     - 704
+     - 20,000
+     - 0
+     - 0
+     - 2
+   * - 16
+     - 40
+     - 1,158
+     - 20,000
+     - 0
+     - 0
+     - 1
+   * - 16
+     - 56
+     - 1,057
+     - 20,000
+     - 0
+     - 0
+     - 1
+
+All candidates but one escalate, and every candidate ends with the list
+outcome that eight-path decoding alone gives it. OSD therefore sees the same
+candidates as in a job without ``adaptive``, and its false alarms are those
+of the OSD target run on the same candidates. The limit at 20,000
+candidates is 2. AL2 with 40 bits has 3, where the run of 100,000 gives 10,
+exactly at the limit. The 2,500 frames per pair at the 10% point, decoded the
+same way, recover OSD fractions within the spread of the OSD target run
+(0.568 of 241 lost frames at AL1 with 40 bits, against 0.521 of 2,065).
+
 Not measured
 ------------
 
@@ -1186,7 +1292,12 @@ Not measured
 - False alarms of the floating-point OSD. Its recovery is taken at the
   bit-exact threshold.
 - The accuracy at AL2 and AL8, at DCI sizes other than 40 and 60 bits, and
-  at block error rates other than 1%.
+  at block error rates other than 1%, in either mode.
+- Escalation thresholds at DCI sizes other than 40 and 60 bits, for decodes
+  with several RNTIs or members, and at SNRs other than the 10% and 1%
+  points.
+- OSD false alarms in adaptive mode beyond 20,000 noise-only candidates per
+  pair, and OSD recovery in adaptive mode beyond 2,500 frames per pair.
 - The 12-bit metric saturation and the punctured and shortened values on
   their own.
 - Channels other than AWGN with QPSK, and a real demapper's scaling.
