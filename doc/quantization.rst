@@ -1100,9 +1100,9 @@ that eight-path decoding decodes at that point. The 10% point sets the
 threshold of every class, because its failed two-path decodes reach higher
 metrics. At AL1 the metrics are small integers, so one step of the
 threshold moves the loss by far more than elsewhere (87 frames at 33 and 137
-at 32 with 40 bits). No two-path decode passed a wrong payload and no failed one kept a
-path alive, so every loss is a failed two-path decode whose metric is over
-the threshold. Adaptive decoding also gains a few frames, which pass at two
+at 32 with 40 bits). No two-path decode passed a wrong payload and no
+failed one kept a path alive, so every loss is a failed two-path decode
+whose metric is over the threshold. Adaptive decoding also gains a few frames, which pass at two
 paths and fail at eight (39 to 64 per 100,000 at the 10% point, 4 to 11 at
 the 1% point).
 
@@ -1177,6 +1177,91 @@ decoding loses 14% to 17% of the frames at the 10% point and 3% to 5% at the
 1% point. In adaptive mode an empty candidate therefore costs a two-path and
 an eight-path decode at any threshold that meets the loss limit, and the
 saving comes from the candidates that pass at two paths.
+
+Accuracy in adaptive mode
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make accuracy-adaptive`` runs ``python3 dv/model/accuracy.py --adaptive``
+at the thresholds of ``ESC_THRESHOLDS`` (the recommended values by
+default). Each frame is decoded at two paths and takes the eight-path
+result when it escalates. The run decodes in floating point, at eight paths
+bit-exact and in adaptive mode only, with the grid, seeds and stopping
+rules of the accuracy run, so it sees the same received values as the table
+in Accuracy and repeats its float and bit-exact crossings. The last run took
+2,009 s on 2 processes, with 439,500 trials on the grid.
+
+.. list-table:: Es/N0 (dB) at 1% BLER in adaptive mode at the recommended thresholds, ``make accuracy-adaptive``
+   :header-rows: 1
+
+   * - AL
+     - A
+     - ESC_THRESHOLD
+     - Float, list 8
+     - Bit-exact, list 8
+     - Adaptive
+     - Loss, list 8 (dB)
+     - Loss, adaptive (dB)
+     - Escalated frames near the crossing
+   * - 1
+     - 40
+     - 33
+     - 3.05
+     - 3.13
+     - 3.14
+     - 0.07
+     - 0.08
+     - 0.042 at 3.25 dB
+   * - 1
+     - 60
+     - 17
+     - 5.05
+     - 5.13
+     - 5.14
+     - 0.08
+     - 0.09
+     - 0.049 at 5.25 dB
+   * - 4
+     - 40
+     - 466
+     - -4.32
+     - -4.25
+     - -4.24
+     - 0.06
+     - 0.08
+     - 0.074 at -4.25 dB
+   * - 4
+     - 60
+     - 409
+     - -3.06
+     - -3.01
+     - -3.01
+     - 0.05
+     - 0.06
+     - 0.075 at -3.00 dB
+   * - 16
+     - 40
+     - 1,158
+     - -10.37
+     - -10.34
+     - -10.33
+     - 0.03
+     - 0.04
+     - 0.061 at -10.25 dB
+   * - 16
+     - 60
+     - 1,057
+     - -9.21
+     - -9.14
+     - -9.13
+     - 0.07
+     - 0.07
+     - 0.091 at -9.25 dB
+
+Every adaptive loss is within the 0.2 dB target, and adaptive decoding
+costs at most 0.02 dB against eight-path decoding. The losses here are
+taken from the unrounded crossings, so they can differ by 0.01 dB from the
+table in Accuracy. The last column gives the fraction of frames that
+escalated at the grid point nearest the adaptive crossing.
 
 OSD in adaptive mode
 ~~~~~~~~~~~~~~~~~~~~
