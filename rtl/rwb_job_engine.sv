@@ -353,6 +353,7 @@ module rwb_job_engine
       eng_sched_job.start_cycle      <= job_start_cycle_q[sched_parity_q];
       eng_sched_job.first_beat_cycle <= job_first_cycle_q[sched_parity_q];
       eng_sched_job.osd_rnti_mask    <= job_header_q[sched_parity_q].osd_rnti_mask;
+      eng_sched_job.adaptive         <= job_header_q[sched_parity_q].adaptive;
       eng_sched_job.dup_enable       <= job_header_q[sched_parity_q].dup_enable;
       eng_sched_job.osd_enable       <= job_header_q[sched_parity_q].osd_enable;
       eng_sched_job.cce_arrived      <= job_cce_arrived_q[sched_parity_q];
@@ -401,6 +402,7 @@ module rwb_job_engine
       write_status.osd_attempts = job_result_q[write_parity_q].osd_attempts;
       write_status.osd_passes   = job_result_q[write_parity_q].osd_passes;
       write_status.duplicates   = job_result_q[write_parity_q].duplicates;
+      write_status.escalations  = job_result_q[write_parity_q].escalations;
     end
   end
 
@@ -525,6 +527,7 @@ module rwb_job_engine
         job_header_q[p].num_rnti      <= check_beat_data[35:32];
         job_header_q[p].osd_enable    <= check_beat_data[40];
         job_header_q[p].dup_enable    <= check_beat_data[41];
+        job_header_q[p].adaptive      <= check_beat_data[42];
         job_header_q[p].osd_rnti_mask <= check_beat_data[55:48];
         job_header_q[p].cycle_budget  <= check_beat_data[95:64];
         job_header_q[p].occasion      <= check_beat_data[103:96];
@@ -616,6 +619,7 @@ module rwb_job_engine
       done_event.passes       = job_result_q[done_parity].passes;
       done_event.osd_attempts = job_result_q[done_parity].osd_attempts;
       done_event.osd_passes   = job_result_q[done_parity].osd_passes;
+      done_event.escalations  = job_result_q[done_parity].escalations;
     end
   end
 

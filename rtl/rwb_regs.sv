@@ -50,6 +50,7 @@ module rwb_regs
   localparam int unsigned BaseHighW = ADDR_W - 32;
   localparam int unsigned WordW = 10;
   localparam logic [WordW-1:0] AcceptWord = RegOsdAccept[11:2];
+  localparam logic [WordW-1:0] EscalationWord = RegEscThreshold[11:2];
 
   if (ADDR_W <= 32 || ADDR_W > HostAddrW) begin : g_bad_addr_w
     $error("rwb_regs: ADDR_W %0d must be 33 to %0d", ADDR_W, HostAddrW);
@@ -116,6 +117,7 @@ module rwb_regs
   logic write_timeout;
   logic [OsdClasses-1:0] write_threshold;
   logic [OsdClasses-1:0] write_floor;
+  logic [OsdClasses-1:0] write_escalation;
 
   assign write_ctrl       = write_commit && (write_word_q == RegCtrl[11:2]);
   assign write_base_low   = write_commit && (write_word_q == RegRingBaseLo[11:2]);
@@ -127,8 +129,9 @@ module rwb_regs
   assign write_timeout    = write_commit && (write_word_q == RegStreamTimeout[11:2]);
 
   for (genvar c = 0; c < OsdClasses; c++) begin : g_accept_decode
-    assign write_threshold[c] = write_commit && (write_word_q == AcceptWord + WordW'(2 * c));
-    assign write_floor[c]     = write_commit && (write_word_q == AcceptWord + WordW'(2 * c + 1));
+    assign write_threshold[c]  = write_commit && (write_word_q == AcceptWord + WordW'(2 * c));
+    assign write_floor[c]      = write_commit && (write_word_q == AcceptWord + WordW'(2 * c + 1));
+    assign write_escalation[c] = write_commit && (write_word_q == EscalationWord + WordW'(c));
   end
 
   // CONFIGURATION
@@ -205,6 +208,20 @@ module rwb_regs
       end else if (write_floor[c]) begin
         osd_accept_q[c].floor <= (osd_accept_q[c].floor & ~write_mask[OsdFloorW-1:0]) |
             write_bits[OsdFloorW-1:0];
+      end
+    end
+  end
+
+  // ESCALATION THRESHOLDS
+  logic [OsdClasses-1:0][EscThresholdW-1:0] esc_threshold_q;
+
+  for (genvar c = 0; c < OsdClasses; c++) begin : g_escalation
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        esc_threshold_q[c] <= EscThresholdReset[c];
+      end else if (write_escalation[c]) begin
+        esc_threshold_q[c] <= (esc_threshold_q[c] & ~write_mask[EscThresholdW-1:0]) |
+            write_bits[EscThresholdW-1:0];
       end
     end
   end
@@ -324,6 +341,7 @@ module rwb_regs
   logic [31:0] count_stream_errors_q;
   logic [31:0] count_osd_attempts_q;
   logic [31:0] count_osd_passes_q;
+  logic [31:0] count_escalations_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -334,6 +352,7 @@ module rwb_regs
       count_stream_errors_q <= '0;
       count_osd_attempts_q  <= '0;
       count_osd_passes_q    <= '0;
+      count_escalations_q   <= '0;
     end else if (eng_regs_job_valid) begin
       count_jobs_q          <= count_jobs_q + 32'd1;
       count_records_q       <= count_records_q + 32'(eng_regs_job.records);
@@ -342,6 +361,7 @@ module rwb_regs
       count_stream_errors_q <= count_stream_errors_q + 32'(eng_regs_job.stream_error);
       count_osd_attempts_q  <= count_osd_attempts_q + 32'(eng_regs_job.osd_attempts);
       count_osd_passes_q    <= count_osd_passes_q + 32'(eng_regs_job.osd_passes);
+      count_escalations_q   <= count_escalations_q + 32'(eng_regs_job.escalations);
     end
   end
 
@@ -395,11 +415,13 @@ module rwb_regs
       RegCntStreamErrors[11:2]: read_value = count_stream_errors_q;
       RegCntOsdAttempts[11:2]:  read_value = count_osd_attempts_q;
       RegCntOsdPasses[11:2]:    read_value = count_osd_passes_q;
+      RegCntEscalations[11:2]:  read_value = count_escalations_q;
       default:                  read_value = '0;
     endcase
     for (int unsigned c = 0; c < OsdClasses; c++) begin
       if (read_word_q == AcceptWord + WordW'(2 * c)) read_value = 32'(osd_accept_q[c].threshold);
       if (read_word_q == AcceptWord + WordW'(2 * c + 1)) read_value = 32'(osd_accept_q[c].floor);
+      if (read_word_q == EscalationWord + WordW'(c)) read_value = 32'(esc_threshold_q[c]);
     end
   end
 
@@ -418,6 +440,7 @@ module rwb_regs
     regs_cfg.ring_tail      = ring_tail_q;
     regs_cfg.stream_timeout = stream_timeout_q;
     regs_cfg.osd_accept     = osd_accept_q;
+    regs_cfg.esc_threshold  = esc_threshold_q;
   end
 
 endmodule
