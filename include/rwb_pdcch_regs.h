@@ -23,11 +23,15 @@
 #define RWB_REG_CNT_STREAM_ERRORS  0x050u
 #define RWB_REG_CNT_OSD_ATTEMPTS   0x054u
 #define RWB_REG_CNT_OSD_PASSES     0x058u
+#define RWB_REG_CNT_ESCALATIONS    0x05Cu
 
 /* OSD acceptance table, one threshold and one floor per code class */
 #define RWB_OSD_CLASSES            10u
 #define RWB_REG_OSD_THRESHOLD(c)   (0x080u + 8u * (uint32_t)(c))
 #define RWB_REG_OSD_FLOOR(c)       (0x084u + 8u * (uint32_t)(c))
+
+/* Escalation thresholds, one per code class */
+#define RWB_REG_ESC_THRESHOLD(c)   (0x100u + 4u * (uint32_t)(c))
 
 #define RWB_ID_VALUE               0x52574231u
 
@@ -55,6 +59,7 @@
 #define RWB_STREAM_TIMEOUT_MASK    0x00FFFFFFu
 #define RWB_OSD_THRESHOLD_MASK     0x0000FFFFu
 #define RWB_OSD_FLOOR_MASK         0x000FFFFFu
+#define RWB_ESC_THRESHOLD_MASK     0x0000FFFFu
 
 /* Class of a code of AL = 2^al_log2 and payload size a, for a <= 56 */
 #define RWB_OSD_CLASS(al_log2, a)  (2u * (uint32_t)(al_log2) + ((uint32_t)(a) > 40u ? 1u : 0u))
@@ -77,6 +82,17 @@ struct rwb_osd_accept {
   {17536u, 128u}, \
   {19648u, 128u}, /* AL16 */ \
   {17920u, 128u} \
+}
+
+/* Reset values by class, the recommended settings of the last escalation threshold run, as an
+   initializer of uint16_t[RWB_OSD_CLASSES]. The RTL package holds the same table
+   (EscThresholdReset), and a new run changes both. */
+#define RWB_ESC_THRESHOLD_RESET { \
+  448u, 448u, /* AL1 */ \
+  704u, 704u, /* AL2 */ \
+  1216u, 1216u, /* AL4 */ \
+  2240u, 2240u, /* AL8 */ \
+  4288u, 4288u /* AL16 */ \
 }
 
 #define RWB_ERROR_CODE_SHIFT       0
@@ -103,7 +119,7 @@ enum rwb_engine_error {
  * Memory is little-endian, so these layouts hold on a little-endian host. */
 struct rwb_desc_header {
   uint32_t word0;          /* job_tag, num_cce, num_cand */
-  uint32_t word1;          /* num_rnti, osd_enable, dup_enable, osd_rnti_mask */
+  uint32_t word1;          /* num_rnti, osd_enable, dup_enable, adaptive, osd_rnti_mask */
   uint32_t cycle_budget;
   uint32_t word3;          /* occasion */
   uint64_t result_addr;
@@ -128,6 +144,7 @@ struct rwb_desc {
 #define RWB_DESC_NUM_RNTI_MASK         (0xFu << RWB_DESC_NUM_RNTI_SHIFT)
 #define RWB_DESC_OSD_ENABLE            (1u << 8)
 #define RWB_DESC_DUP_ENABLE            (1u << 9)
+#define RWB_DESC_ADAPTIVE              (1u << 10)
 #define RWB_DESC_OSD_RNTI_MASK_SHIFT   16
 #define RWB_DESC_OSD_RNTI_MASK_MASK    (0xFFu << RWB_DESC_OSD_RNTI_MASK_SHIFT)
 
@@ -193,6 +210,8 @@ struct rwb_result_record {
 #define RWB_REC_OSD_SKIPPED            (1u << 7)
 #define RWB_REC_RNTI_INDEX_SHIFT       8
 #define RWB_REC_RNTI_INDEX_MASK        (0x7u << RWB_REC_RNTI_INDEX_SHIFT)
+#define RWB_REC_TWO_PATH               (1u << 11)
+#define RWB_REC_ESCALATED              (1u << 12)
 #define RWB_REC_RNTI_VALUE_SHIFT       16
 #define RWB_REC_RNTI_VALUE_MASK        (0xFFFFu << RWB_REC_RNTI_VALUE_SHIFT)
 
@@ -224,7 +243,7 @@ struct rwb_status_record {
   uint32_t word1;          /* check code and index, num_cand, CCEs arrived */
   uint32_t word2;          /* passes, OSD attempts, OSD passes, duplicates */
   uint32_t cycles;
-  uint32_t ring_index;
+  uint32_t word4;          /* ring index, escalations */
   uint32_t reserved5[3];
 };
 
@@ -256,7 +275,10 @@ struct rwb_status_record {
 #define RWB_STS_DUPLICATES_SHIFT       24
 #define RWB_STS_DUPLICATES_MASK        (0xFFu << RWB_STS_DUPLICATES_SHIFT)
 
-#define RWB_STS_RING_INDEX_MASK        0xFFFFu
+#define RWB_STS_RING_INDEX_SHIFT       0
+#define RWB_STS_RING_INDEX_MASK        (0xFFFFu << RWB_STS_RING_INDEX_SHIFT)
+#define RWB_STS_ESCALATIONS_SHIFT      16
+#define RWB_STS_ESCALATIONS_MASK       (0xFFu << RWB_STS_ESCALATIONS_SHIFT)
 
 enum rwb_completion {
   RWB_COMPLETION_OK = 0,
