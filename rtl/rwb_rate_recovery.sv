@@ -114,19 +114,22 @@ module rwb_rate_recovery
   end
 
   // SETUP
-  logic [   PosW:0] n_size;
-  logic [   PosW:0] puncture_count;
-  logic [ RowW-1:0] row_base_q;  // first row of a punctured candidate
-  logic [LaneW-1:0] rotate_q;  // lane of y_0 in that row
-  logic [ RowW-1:0] row_mask_q;
-  logic [      2:0] wrap_shift_q;  // log2(N/16)
-  logic [      2:0] block_shift_q;  // log2(N/32)
-  logic [ PosW-1:0] puncture_count_q;
-  logic             setup_en;
+  logic [          PosW:0] n_size;
+  logic [          PosW:0] puncture_count;
+  logic [        RowW-1:0] row_base_q;  // first row of a punctured candidate
+  logic [       LaneW-1:0] rotate_q;  // lane of y_0 in that row
+  logic [        RowW-1:0] row_mask_q;
+  logic [             2:0] wrap_shift_q;  // log2(N/16)
+  logic [             2:0] block_shift_q;  // log2(N/32)
+  logic [        PosW-1:0] puncture_count_q;
+  logic [LlrWordAddrW-1:0] lane_word_q;  // first word of the lane, 0 for OSD
+  logic [LlrWordAddrW-1:0] lane_word;
+  logic                    setup_en;
 
   assign setup_en = (state_q == RECOVER_SETUP);
   assign n_size = (PosW + 1)'(1) << req_q.n_log2;
   assign puncture_count = (req_q.rm_mode == RM_PUNCTURE) ? n_size - (PosW + 1)'(req_q.e) : '0;
+  assign lane_word = req_q.osd ? '0 : LlrWordAddrW'(req_q.lane) << (req_q.n_log2 - NLog2W'(LaneW));
 
   always_ff @(posedge clk) begin
     if (setup_en) begin
@@ -136,6 +139,7 @@ module rwb_rate_recovery
       row_mask_q       <= RowW'((n_size >> LaneW) - (PosW + 1)'(1));
       wrap_shift_q     <= 3'(req_q.n_log2 - NLog2W'(LaneW));
       block_shift_q    <= 3'(req_q.n_log2 - NLog2W'(BlockW));
+      lane_word_q      <= lane_word;
     end
   end
 
@@ -375,7 +379,7 @@ module rwb_rate_recovery
 
   always_ff @(posedge clk) begin
     if (read_valid_r1) begin
-      rr_dec_llr_addr <= LlrWordAddrW'(read_position_r1 >> LaneW);
+      rr_dec_llr_addr <= lane_word_q + LlrWordAddrW'(read_position_r1 >> LaneW);
       rr_dec_llr_half <= req_q.half;
     end
   end

@@ -27,19 +27,20 @@ module rwb_rate_recovery_chk
     input logic                            read_re
 );
 
-  logic              req_accept;
-  logic              beat_accept;
-  logic              active_q;
-  logic              loaded_q;
-  logic [    EW-1:0] req_e_q;
-  logic [NLog2W-1:0] req_n_log2_q;
-  logic              req_half_q;
-  logic              req_osd_q;
-  logic [       7:0] beats_q;
-  logic [       7:0] beats_expected;
-  logic [       5:0] writes_q;
-  logic [       5:0] writes_expected;
-  logic [       6:0] drain_age_q;
+  logic                    req_accept;
+  logic                    beat_accept;
+  logic                    active_q;
+  logic                    loaded_q;
+  logic [          EW-1:0] req_e_q;
+  logic [      NLog2W-1:0] req_n_log2_q;
+  logic                    req_half_q;
+  logic                    req_osd_q;
+  logic [LlrWordAddrW-1:0] req_lane_word_q;
+  logic [             7:0] beats_q;
+  logic [             7:0] beats_expected;
+  logic [             5:0] writes_q;
+  logic [             5:0] writes_expected;
+  logic [             6:0] drain_age_q;
 
   assign req_accept = sched_rr_req_valid && sched_rr_req_ready;
   assign beat_accept = sbuf_rr_valid && sbuf_rr_ready;
@@ -48,26 +49,28 @@ module rwb_rate_recovery_chk
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      active_q     <= 1'b0;
-      loaded_q     <= 1'b0;
-      req_e_q      <= '0;
-      req_n_log2_q <= '0;
-      req_half_q   <= 1'b0;
-      req_osd_q    <= 1'b0;
-      beats_q      <= '0;
-      writes_q     <= '0;
-      drain_age_q  <= '0;
+      active_q        <= 1'b0;
+      loaded_q        <= 1'b0;
+      req_e_q         <= '0;
+      req_n_log2_q    <= '0;
+      req_half_q      <= 1'b0;
+      req_osd_q       <= 1'b0;
+      req_lane_word_q <= '0;
+      beats_q         <= '0;
+      writes_q        <= '0;
+      drain_age_q     <= '0;
     end else begin
       if (req_accept) begin
-        active_q     <= 1'b1;
-        loaded_q     <= 1'b0;
-        req_e_q      <= sched_rr_req.e;
-        req_n_log2_q <= sched_rr_req.n_log2;
-        req_half_q   <= sched_rr_req.half;
-        req_osd_q    <= sched_rr_req.osd;
-        beats_q      <= '0;
-        writes_q     <= '0;
-        drain_age_q  <= '0;
+        active_q        <= 1'b1;
+        loaded_q        <= 1'b0;
+        req_e_q         <= sched_rr_req.e;
+        req_n_log2_q    <= sched_rr_req.n_log2;
+        req_half_q      <= sched_rr_req.half;
+        req_osd_q       <= sched_rr_req.osd;
+        req_lane_word_q <= LlrWordAddrW'((11'(sched_rr_req.lane) << sched_rr_req.n_log2) >> 4);
+        beats_q         <= '0;
+        writes_q        <= '0;
+        drain_age_q     <= '0;
       end else if (rr_sched_done_valid) begin
         active_q <= 1'b0;
       end
@@ -115,6 +118,11 @@ module rwb_rate_recovery_chk
        (sched_rr_req.e >= (EW'(1) << sched_rr_req.n_log2))) &&
       (sched_rr_req.rm_mode inside {RM_REPETITION, RM_PUNCTURE, RM_SHORTEN}));
 
+  // A decoder recovery must fit its lane in the half.
+  a_lane_in_half :
+  assert property (@(posedge clk) disable iff (!rst_n) sched_rr_req_valid && !sched_rr_req.osd |->
+      ((11'(sched_rr_req.lane) + 11'd1) << sched_rr_req.n_log2) <= 11'(MaxN));
+
   a_beat_held :
   assert property (@(posedge clk) disable iff (!rst_n) sbuf_rr_valid && !sbuf_rr_ready |=>
       sbuf_rr_valid && $stable(
@@ -133,7 +141,8 @@ module rwb_rate_recovery_chk
   // OUTPUT
   a_writes_in_order :
   assert property (@(posedge clk) disable iff (!rst_n) rr_dec_llr_valid |-> active_q && loaded_q
-      && (rr_dec_llr_addr == LlrWordAddrW'(writes_q)) && (writes_q < writes_expected) &&
+      && (rr_dec_llr_addr == req_lane_word_q + LlrWordAddrW'(writes_q)) &&
+      (writes_q < writes_expected) &&
       (rr_dec_llr_half == req_half_q));
 
   a_osd_writes_in_order :
