@@ -36,6 +36,10 @@ module rwb_rate_recovery
   localparam int unsigned BeatIndexW = 7;  // up to 108 beats
   localparam int unsigned WordW = Lanes * LlrW;
   localparam logic signed [LlrW-1:0] ShortenLlr = LlrW'(LlrMax);
+  localparam int unsigned Banks = 2;
+  localparam int unsigned BankRowW = RowW - 1;
+  localparam int unsigned ReadBlocks = 2;
+  localparam int unsigned PairReadMaxNLog2 = 8;
 
   typedef enum logic [2:0] {
     RECOVER_IDLE  = 3'd0,
@@ -124,6 +128,7 @@ module rwb_rate_recovery
   logic [        PosW-1:0] puncture_count_q;
   logic [LlrWordAddrW-1:0] lane_word_q;  // first word of the lane, 0 for OSD
   logic [LlrWordAddrW-1:0] lane_word;
+  logic                    pair_read_q;  // two blocks a cycle
   logic                    setup_en;
 
   assign setup_en = (state_q == RECOVER_SETUP);
@@ -140,6 +145,7 @@ module rwb_rate_recovery
       wrap_shift_q     <= 3'(req_q.n_log2 - NLog2W'(LaneW));
       block_shift_q    <= 3'(req_q.n_log2 - NLog2W'(BlockW));
       lane_word_q      <= lane_word;
+      pair_read_q      <= (req_q.n_log2 <= NLog2W'(PairReadMaxNLog2));
     end
   end
 
@@ -205,12 +211,12 @@ module rwb_rate_recovery
   // LOAD, SECOND STAGE
   // A repeated pass adds to the row read in the first stage. Otherwise lanes below the rotation
   // come from the previous beat, whose values spilled into this row.
-  logic [Lanes-1:0][LlrW-1:0] spill_q;
-  logic [Lanes-1:0][LlrW-1:0] accumulate_rdata;
-  logic [Lanes-1:0][LlrW-1:0] load_wdata_l1;
-  logic [WordW-1:0]           array_rdata;
+  logic [Lanes-1:0][ LlrW-1:0] spill_q;
+  logic [Lanes-1:0][ LlrW-1:0] accumulate_rdata;
+  logic [Lanes-1:0][ LlrW-1:0] load_wdata_l1;
+  logic [Banks-1:0][WordW-1:0] bank_rdata;
 
-  assign accumulate_rdata = array_rdata;
+  assign accumulate_rdata = bank_rdata[load_row_l1[0]];
 
   always_comb begin
     for (int unsigned lane = 0; lane < Lanes; lane++) begin
@@ -229,24 +235,32 @@ module rwb_rate_recovery
   end
 
   // READOUT, FIRST STAGE
-  // Position block q of N/32 positions holds k-block P^-1(q), so one block is read a cycle.
-  logic [BlockW-1:0] read_block_q;
-  logic [BlockW-1:0] read_block_inverse;
-  logic [  PosW-1:0] read_k_start;
-  logic [  PosW-1:0] read_k_start_r1;
-  logic [BlockW-1:0] read_block_r1;
-  logic              read_re;
-  logic              read_start;
-  logic              read_issue_en;
+  // Position block q of N/32 positions holds k-block P^-1(q). Up to N = 256 two blocks fit in
+  // one output word, so blocks 2m and 2m+1 are read together, one from each bank.
+  logic [    BlockW-1:0]             read_block_q;
+  logic [    BlockW-1:0]             read_block_step;
+  logic [    BlockW-1:0]             read_block_final;  // first block of the last read
+  logic [ReadBlocks-1:0][BlockW-1:0] read_blocks;
+  logic [ReadBlocks-1:0][BlockW-1:0] read_block_inverse;
+  logic [ReadBlocks-1:0][  PosW-1:0] read_k_start;
+  logic [ReadBlocks-1:0][  RowW-1:0] read_row;
+  logic [ReadBlocks-1:0][  PosW-1:0] read_k_start_r1;
+  logic [ReadBlocks-1:0]             read_bank_r1;
+  logic [    BlockW-1:0]             read_block_r1;
+  logic                              read_re;
+  logic                              read_start;
+  logic                              read_issue_en;
 
   assign read_start = (state_q == RECOVER_DRAIN) && !load_valid_l1;
   assign read_issue_en = read_start || read_issue_q;
+  assign read_block_step = pair_read_q ? BlockW'(2) : BlockW'(1);
+  assign read_block_final = BlockW'(Blocks) - read_block_step;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_issue_q <= 1'b0;
     end else if (read_issue_en) begin
-      read_issue_q <= read_start || (read_block_q != BlockW'(Blocks - 1));
+      read_issue_q <= read_start || (read_block_q != read_block_final);
     end
   end
 
@@ -254,20 +268,27 @@ module rwb_rate_recovery
     if (read_start) begin
       read_block_q <= '0;
     end else if (read_issue_q) begin
-      read_block_q <= read_block_q + BlockW'(1);
+      read_block_q <= read_block_q + read_block_step;
     end
   end
 
+  assign read_blocks[0] = read_block_q;
+  assign read_blocks[1] = read_block_q | BlockW'(1);
+
   rwb_construct_rom #(
       .TABLE(ROM_SUBBLOCK_INVERSE),
-      .PORTS(1),
+      .PORTS(ReadBlocks),
       .WIDTH(BlockW)
   ) u_subblock_rom (
-      .index(read_block_q),
+      .index(read_blocks),
       .value(read_block_inverse)
   );
 
-  assign read_k_start = PosW'(read_block_inverse) << block_shift_q;
+  for (genvar block = 0; block < ReadBlocks; block++) begin : g_read_block
+    assign read_k_start[block] = PosW'(read_block_inverse[block]) << block_shift_q;
+    assign read_row[block] = RowW'(read_k_start[block] >> LaneW);
+  end
+
   assign read_re = read_issue_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -282,72 +303,104 @@ module rwb_rate_recovery
     if (read_issue_q) begin
       read_k_start_r1 <= read_k_start;
       read_block_r1   <= read_block_q;
+      for (int unsigned block = 0; block < ReadBlocks; block++) begin
+        read_bank_r1[block] <= read_row[block][0];
+      end
     end
   end
 
-  assign read_last_r1 = read_valid_r1 && (read_block_r1 == BlockW'(Blocks - 1));
+  assign read_last_r1 = read_valid_r1 && (read_block_r1 == read_block_final);
 
   // ACCUMULATION ARRAY
-  // 32 rows of 16 values in rate-matched order. Repeated passes of one row are N/16 beats apart,
-  // so a read never meets the write of the same row.
-  logic [RowW-1:0] array_raddr;
+  // 32 rows of 16 values in rate-matched order, even rows in bank 0 and odd rows in bank 1. The
+  // two rows of a paired read differ by 1 or 3 for N = 32 to 256, so they are never in one bank.
+  // Repeated passes of one row are N/16 beats apart, so a read never meets the write of the same
+  // row.
+  for (genvar bank = 0; bank < Banks; bank++) begin : g_bank
+    logic                bank_we;
+    logic                bank_re;
+    logic [BankRowW-1:0] bank_raddr;
 
-  assign array_raddr = read_issue_q ? RowW'(read_k_start >> LaneW) : load_row;
+    assign bank_we = load_valid_l1 && (load_row_l1[0] == 1'(bank));
 
-  rwb_ram_1r1w #(
-      .DEPTH(Rows),
-      .WIDTH(WordW)
-  ) u_array (
-      .clk  (clk),
-      .we   (load_valid_l1),
-      .waddr(load_row_l1),
-      .wdata(load_wdata_l1),
-      .re   (load_re || read_re),
-      .raddr(array_raddr),
-      .rdata(array_rdata)
-  );
+    always_comb begin
+      bank_re    = load_re && (load_row[0] == 1'(bank));
+      bank_raddr = load_row[RowW-1:1];
+      if (read_re) begin
+        bank_re    = 1'b1;
+        bank_raddr = read_row[0][RowW-1:1];
+        if (pair_read_q && (read_row[0][0] != 1'(bank))) begin
+          bank_raddr = read_row[1][RowW-1:1];
+        end
+      end
+    end
+
+    rwb_ram_1r1w #(
+        .DEPTH(Rows / Banks),
+        .WIDTH(WordW)
+    ) u_array (
+        .clk  (clk),
+        .we   (bank_we),
+        .waddr(load_row_l1[RowW-1:1]),
+        .wdata(load_wdata_l1),
+        .re   (bank_re),
+        .raddr(bank_raddr),
+        .rdata(bank_rdata[bank])
+    );
+  end
 
   // READOUT, SECOND STAGE
-  logic [Lanes-1:0][LlrW-1:0] read_row_r1;
-  logic [Lanes-1:0][LlrW-1:0] read_block_values_r1;
-  logic [Lanes-1:0][LlrW-1:0] read_filled_r1;
-  logic [Lanes-1:0][LlrW-1:0] read_placed_r1;
-  logic [Lanes-1:0]           read_lane_en_r1;
-  logic [LaneW-1:0]           read_source_lane_r1;
-  logic [ PosW-1:0]           read_position_r1;
-  logic [LaneW-1:0]           read_dest_lane_r1;
-  logic [   PosW:0]           block_size_r1;
-  logic                       read_word_end_r1;
+  // Each block is taken from its row and filled, and the blocks are then placed side by side in
+  // the output word.
+  logic [ReadBlocks-1:0][Lanes-1:0][LlrW-1:0] read_filled_r1;
+  logic [     Lanes-1:0][ LlrW-1:0]           read_placed_r1;
+  logic [     Lanes-1:0]                      read_lane_en_r1;
+  logic [      PosW-1:0]                      read_position_r1;
+  logic [     LaneW-1:0]                      read_dest_lane_r1;
+  logic [        PosW:0]                      block_size_r1;
+  logic [        PosW:0]                      read_size_r1;
+  logic                                       read_word_end_r1;
 
-  assign read_row_r1 = array_rdata;
-  assign read_source_lane_r1 = LaneW'(read_k_start_r1);
   assign read_position_r1 = PosW'(read_block_r1) << block_shift_q;
   assign read_dest_lane_r1 = LaneW'(read_position_r1);
   assign block_size_r1 = (PosW + 1)'(1) << block_shift_q;
-  assign read_word_end_r1 = (LaneW'(read_position_r1 + PosW'(block_size_r1)) == '0);
+  assign read_size_r1 = pair_read_q ? block_size_r1 << 1 : block_size_r1;
+  assign read_word_end_r1 = (LaneW'(read_position_r1 + PosW'(read_size_r1)) == '0);
 
   always_comb begin
-    for (int unsigned lane = 0; lane < Lanes; lane++) begin
-      logic [PosW:0] k;
+    for (int unsigned block = 0; block < ReadBlocks; block++) begin
+      logic [Lanes-1:0][LlrW-1:0] row;
+      logic [LaneW-1:0] source_lane;
 
-      read_block_values_r1[lane] = read_row_r1[LaneW'(lane+read_source_lane_r1)];
-      k = (PosW + 1)'(read_k_start_r1) + (PosW + 1)'(lane);
-      if (k < (PosW + 1)'(puncture_count_q)) begin
-        read_filled_r1[lane] = '0;
-      end else if ((req_q.rm_mode == RM_SHORTEN) && (EW'(k) >= req_q.e)) begin
-        read_filled_r1[lane] = ShortenLlr;
-      end else begin
-        read_filled_r1[lane] = read_block_values_r1[lane];
+      row = bank_rdata[read_bank_r1[block]];
+      source_lane = LaneW'(read_k_start_r1[block]);
+      for (int unsigned lane = 0; lane < Lanes; lane++) begin
+        logic [PosW:0] k;
+
+        k = (PosW + 1)'(read_k_start_r1[block]) + (PosW + 1)'(lane);
+        if (k < (PosW + 1)'(puncture_count_q)) begin
+          read_filled_r1[block][lane] = '0;
+        end else if ((req_q.rm_mode == RM_SHORTEN) && (EW'(k) >= req_q.e)) begin
+          read_filled_r1[block][lane] = ShortenLlr;
+        end else begin
+          read_filled_r1[block][lane] = row[LaneW'(lane+source_lane)];
+        end
       end
     end
 
     for (int unsigned lane = 0; lane < Lanes; lane++) begin
-      logic [LaneW:0] offset;
+      logic [  LaneW:0] offset;
+      logic [LaneW-1:0] second_offset;
 
       offset = (LaneW + 1)'(lane) - (LaneW + 1)'(read_dest_lane_r1);
-      read_placed_r1[lane] = read_filled_r1[LaneW'(offset)];
+      second_offset = LaneW'(offset - (LaneW + 1)'(block_size_r1));
+      if ((PosW + 1)'(offset) < block_size_r1) begin
+        read_placed_r1[lane] = read_filled_r1[0][LaneW'(offset)];
+      end else begin
+        read_placed_r1[lane] = read_filled_r1[1][second_offset];
+      end
       read_lane_en_r1[lane] = read_valid_r1 && !offset[LaneW] &&
-          ((PosW + 1)'(offset) < block_size_r1);
+          ((PosW + 1)'(offset) < read_size_r1);
     end
   end
 
