@@ -2,50 +2,81 @@
 module rwb_regs_props
   import rwb_pkg::*;
 (
-    input logic            clk,
-    input logic            rst_n,
-    input logic            s_axil_awready,
-    input logic            s_axil_wready,
-    input logic [     1:0] s_axil_bresp,
-    input logic            s_axil_bvalid,
-    input logic            s_axil_bready,
-    input logic            s_axil_arready,
-    input logic [    31:0] s_axil_rdata,
-    input logic [     1:0] s_axil_rresp,
-    input logic            s_axil_rvalid,
-    input logic            s_axil_rready,
-    input logic            regs_eng_abort,
-    input logic            regs_eng_enable_set,
-    input logic            eng_regs_error_valid,
-    input logic            enable_q,
-    input logic            halted_q,
-    input logic [IrqW-1:0] irq_status_q,
-    input logic [IrqW-1:0] irq_enable_q,
-    input logic            irq
+    input logic                                           clk,
+    input logic                                           rst_n,
+    input logic                                           s_axil_awready,
+    input logic                                           s_axil_wready,
+    input logic       [           1:0]                    s_axil_bresp,
+    input logic                                           s_axil_bvalid,
+    input logic                                           s_axil_bready,
+    input logic                                           s_axil_arready,
+    input logic       [          31:0]                    s_axil_rdata,
+    input logic       [           1:0]                    s_axil_rresp,
+    input logic                                           s_axil_rvalid,
+    input logic                                           s_axil_rready,
+    input logic                                           regs_eng_abort,
+    input logic                                           regs_eng_enable_set,
+    input logic                                           eng_regs_error_valid,
+    input logic                                           enable_q,
+    input logic                                           halted_q,
+    input logic       [      IrqW-1:0]                    irq_status_q,
+    input logic       [      IrqW-1:0]                    irq_enable_q,
+    input logic                                           irq,
+    input cfg_t                                           regs_cfg,
+    input logic                                           eng_regs_job_valid,
+    input job_event_t                                     eng_regs_job,
+    input logic       [OsdClasses-1:0]                    write_escalation,
+    input logic       [          31:0]                    write_mask,
+    input logic       [          31:0]                    write_bits,
+    input logic       [OsdClasses-1:0][EscThresholdW-1:0] esc_threshold_q,
+    input logic       [          31:0]                    count_escalations_q,
+    input logic                                           read_pending_q,
+    input logic       [           9:0]                    read_word_q
 );
+
+  localparam logic [9:0] EscalationWord = RegEscThreshold[11:2];
+  localparam logic [9:0] CountWord = RegCntEscalations[11:2];
 
   // HISTORY
   // A property that spans two cycles is checked only if rst_n was high in both, as disable iff
   // drops the attempt otherwise.
-  logic        past_rst_n_q;
-  logic        past_b_stalled_q;
-  logic        past_r_stalled_q;
-  logic [31:0] past_rdata_q;
-  logic        past_error_valid_q;
-  logic        past_enable_set_q;
-  logic        past_abort_q;
-  logic        past_irq_pending_q;
-  logic        running;
+  logic                                     past_rst_n_q;
+  logic                                     past_b_stalled_q;
+  logic                                     past_r_stalled_q;
+  logic [          31:0]                    past_rdata_q;
+  logic                                     past_error_valid_q;
+  logic                                     past_enable_set_q;
+  logic                                     past_abort_q;
+  logic                                     past_irq_pending_q;
+  logic [OsdClasses-1:0]                    past_write_escalation_q;
+  logic [          31:0]                    past_write_mask_q;
+  logic [          31:0]                    past_write_bits_q;
+  logic [OsdClasses-1:0][EscThresholdW-1:0] past_esc_threshold_q;
+  logic                                     past_job_valid_q;
+  logic [           7:0]                    past_job_escalations_q;
+  logic [          31:0]                    past_count_escalations_q;
+  logic                                     past_read_pending_q;
+  logic [           9:0]                    past_read_word_q;
+  logic                                     running;
 
   always_ff @(posedge clk) begin
-    past_rst_n_q       <= rst_n;
-    past_b_stalled_q   <= s_axil_bvalid && !s_axil_bready;
-    past_r_stalled_q   <= s_axil_rvalid && !s_axil_rready;
-    past_rdata_q       <= s_axil_rdata;
-    past_error_valid_q <= eng_regs_error_valid;
-    past_enable_set_q  <= regs_eng_enable_set;
-    past_abort_q       <= regs_eng_abort;
-    past_irq_pending_q <= |(irq_status_q & irq_enable_q);
+    past_rst_n_q             <= rst_n;
+    past_b_stalled_q         <= s_axil_bvalid && !s_axil_bready;
+    past_r_stalled_q         <= s_axil_rvalid && !s_axil_rready;
+    past_rdata_q             <= s_axil_rdata;
+    past_error_valid_q       <= eng_regs_error_valid;
+    past_enable_set_q        <= regs_eng_enable_set;
+    past_abort_q             <= regs_eng_abort;
+    past_irq_pending_q       <= |(irq_status_q & irq_enable_q);
+    past_write_escalation_q  <= write_escalation;
+    past_write_mask_q        <= write_mask;
+    past_write_bits_q        <= write_bits;
+    past_esc_threshold_q     <= esc_threshold_q;
+    past_job_valid_q         <= eng_regs_job_valid;
+    past_job_escalations_q   <= eng_regs_job.escalations;
+    past_count_escalations_q <= count_escalations_q;
+    past_read_pending_q      <= read_pending_q;
+    past_read_word_q         <= read_word_q;
   end
 
   assign running = rst_n && past_rst_n_q;
@@ -56,6 +87,8 @@ module rwb_regs_props
       a_quiet_in_reset :
       assert (!s_axil_awready && !s_axil_wready && !s_axil_arready && !s_axil_bvalid &&
           !s_axil_rvalid && !regs_eng_abort && !regs_eng_enable_set && !irq);
+      a_escalation_reset : assert (esc_threshold_q == EscThresholdReset);
+      a_count_escalations_reset : assert (count_escalations_q == '0);
     end
   end
 
@@ -97,6 +130,39 @@ module rwb_regs_props
     end
   end
 
+  // ESCALATION THRESHOLDS
+  // A write keeps the bits outside its strobes, and a read returns the value before the read.
+  always_comb begin
+    if (rst_n) begin
+      a_escalation_cfg : assert (regs_cfg.esc_threshold == esc_threshold_q);
+    end
+    for (int unsigned c = 0; c < OsdClasses; c++) begin
+      if (running && past_write_escalation_q[c]) begin
+        a_escalation_write :
+        assert (esc_threshold_q[c] == ((past_esc_threshold_q[c] &
+            ~past_write_mask_q[EscThresholdW-1:0]) | past_write_bits_q[EscThresholdW-1:0]));
+      end
+      if (running && !past_write_escalation_q[c]) begin
+        a_escalation_held : assert (esc_threshold_q[c] == past_esc_threshold_q[c]);
+      end
+      if (running && past_read_pending_q && (past_read_word_q == EscalationWord + 10'(c))) begin
+        a_escalation_read : assert (s_axil_rdata == 32'(past_esc_threshold_q[c]));
+      end
+    end
+  end
+
+  // ESCALATION COUNTER
+  always_comb begin
+    if (running) begin
+      a_count_escalations :
+      assert (count_escalations_q == past_count_escalations_q +
+          (past_job_valid_q ? 32'(past_job_escalations_q) : 32'd0));
+    end
+    if (running && past_read_pending_q && (past_read_word_q == CountWord)) begin
+      a_count_escalations_read : assert (s_axil_rdata == past_count_escalations_q);
+    end
+  end
+
   // INTERRUPT
   always_comb begin
     if (running) begin
@@ -114,6 +180,10 @@ module rwb_regs_props
       c_abort : cover (regs_eng_abort);
       c_halted : cover (halted_q);
       c_irq : cover (irq);
+      c_escalation_written : cover (write_escalation[OsdClasses-1]);
+      c_escalation_read :
+      cover (past_read_pending_q && (past_read_word_q == EscalationWord + 10'(OsdClasses - 1)));
+      c_escalations_counted : cover (count_escalations_q != '0);
     end
   end
 
@@ -144,5 +214,15 @@ bind rwb_regs rwb_regs_props u_regs_props (
     .halted_q            (halted_q),
     .irq_status_q        (irq_status_q),
     .irq_enable_q        (irq_enable_q),
-    .irq                 (irq)
+    .irq                 (irq),
+    .regs_cfg            (regs_cfg),
+    .eng_regs_job_valid  (eng_regs_job_valid),
+    .eng_regs_job        (eng_regs_job),
+    .write_escalation    (write_escalation),
+    .write_mask          (write_mask),
+    .write_bits          (write_bits),
+    .esc_threshold_q     (esc_threshold_q),
+    .count_escalations_q (count_escalations_q),
+    .read_pending_q      (read_pending_q),
+    .read_word_q         (read_word_q)
 );
