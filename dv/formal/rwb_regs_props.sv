@@ -2,36 +2,36 @@
 module rwb_regs_props
   import rwb_pkg::*;
 (
-    input logic                                           clk,
-    input logic                                           rst_n,
-    input logic                                           s_axil_awready,
-    input logic                                           s_axil_wready,
-    input logic       [           1:0]                    s_axil_bresp,
-    input logic                                           s_axil_bvalid,
-    input logic                                           s_axil_bready,
-    input logic                                           s_axil_arready,
-    input logic       [          31:0]                    s_axil_rdata,
-    input logic       [           1:0]                    s_axil_rresp,
-    input logic                                           s_axil_rvalid,
-    input logic                                           s_axil_rready,
-    input logic                                           regs_eng_abort,
-    input logic                                           regs_eng_enable_set,
-    input logic                                           eng_regs_error_valid,
-    input logic                                           enable_q,
-    input logic                                           halted_q,
-    input logic       [      IrqW-1:0]                    irq_status_q,
-    input logic       [      IrqW-1:0]                    irq_enable_q,
-    input logic                                           irq,
-    input cfg_t                                           regs_cfg,
-    input logic                                           eng_regs_job_valid,
-    input job_event_t                                     eng_regs_job,
-    input logic       [OsdClasses-1:0]                    write_escalation,
-    input logic       [          31:0]                    write_mask,
-    input logic       [          31:0]                    write_bits,
-    input logic       [OsdClasses-1:0][EscThresholdW-1:0] esc_threshold_q,
-    input logic       [          31:0]                    count_escalations_q,
-    input logic                                           read_pending_q,
-    input logic       [           9:0]                    read_word_q
+    input logic                                        clk,
+    input logic                                        rst_n,
+    input logic                                        s_axil_awready,
+    input logic                                        s_axil_wready,
+    input logic [              1:0]                    s_axil_bresp,
+    input logic                                        s_axil_bvalid,
+    input logic                                        s_axil_bready,
+    input logic                                        s_axil_arready,
+    input logic [             31:0]                    s_axil_rdata,
+    input logic [              1:0]                    s_axil_rresp,
+    input logic                                        s_axil_rvalid,
+    input logic                                        s_axil_rready,
+    input logic                                        regs_eng_abort,
+    input logic                                        regs_eng_enable_set,
+    input logic                                        eng_regs_error_valid,
+    input logic                                        enable_q,
+    input logic                                        halted_q,
+    input logic [         IrqW-1:0]                    irq_status_q,
+    input logic [         IrqW-1:0]                    irq_enable_q,
+    input logic                                        irq,
+    input logic [   OsdClasses-1:0][EscThresholdW-1:0] cfg_esc_threshold,
+    input logic                                        eng_regs_job_valid,
+    input logic [              7:0]                    eng_regs_job_escalations,
+    input logic [   OsdClasses-1:0]                    write_escalation,
+    input logic [EscThresholdW-1:0]                    write_mask,
+    input logic [EscThresholdW-1:0]                    write_bits,
+    input logic [   OsdClasses-1:0][EscThresholdW-1:0] esc_threshold_q,
+    input logic [             31:0]                    count_escalations_q,
+    input logic                                        read_pending_q,
+    input logic [              9:0]                    read_word_q
 );
 
   localparam logic [9:0] EscalationWord = RegEscThreshold[11:2];
@@ -40,24 +40,24 @@ module rwb_regs_props
   // HISTORY
   // A property that spans two cycles is checked only if rst_n was high in both, as disable iff
   // drops the attempt otherwise.
-  logic                                     past_rst_n_q;
-  logic                                     past_b_stalled_q;
-  logic                                     past_r_stalled_q;
-  logic [          31:0]                    past_rdata_q;
-  logic                                     past_error_valid_q;
-  logic                                     past_enable_set_q;
-  logic                                     past_abort_q;
-  logic                                     past_irq_pending_q;
-  logic [OsdClasses-1:0]                    past_write_escalation_q;
-  logic [          31:0]                    past_write_mask_q;
-  logic [          31:0]                    past_write_bits_q;
-  logic [OsdClasses-1:0][EscThresholdW-1:0] past_esc_threshold_q;
-  logic                                     past_job_valid_q;
-  logic [           7:0]                    past_job_escalations_q;
-  logic [          31:0]                    past_count_escalations_q;
-  logic                                     past_read_pending_q;
-  logic [           9:0]                    past_read_word_q;
-  logic                                     running;
+  logic                                        past_rst_n_q;
+  logic                                        past_b_stalled_q;
+  logic                                        past_r_stalled_q;
+  logic [             31:0]                    past_rdata_q;
+  logic                                        past_error_valid_q;
+  logic                                        past_enable_set_q;
+  logic                                        past_abort_q;
+  logic                                        past_irq_pending_q;
+  logic [   OsdClasses-1:0]                    past_write_escalation_q;
+  logic [EscThresholdW-1:0]                    past_write_mask_q;
+  logic [EscThresholdW-1:0]                    past_write_bits_q;
+  logic [   OsdClasses-1:0][EscThresholdW-1:0] past_esc_threshold_q;
+  logic                                        past_job_valid_q;
+  logic [              7:0]                    past_job_escalations_q;
+  logic [             31:0]                    past_count_escalations_q;
+  logic                                        past_read_pending_q;
+  logic [              9:0]                    past_read_word_q;
+  logic                                        running;
 
   always_ff @(posedge clk) begin
     past_rst_n_q             <= rst_n;
@@ -73,7 +73,7 @@ module rwb_regs_props
     past_write_bits_q        <= write_bits;
     past_esc_threshold_q     <= esc_threshold_q;
     past_job_valid_q         <= eng_regs_job_valid;
-    past_job_escalations_q   <= eng_regs_job.escalations;
+    past_job_escalations_q   <= eng_regs_job_escalations;
     past_count_escalations_q <= count_escalations_q;
     past_read_pending_q      <= read_pending_q;
     past_read_word_q         <= read_word_q;
@@ -134,13 +134,16 @@ module rwb_regs_props
   // A write keeps the bits outside its strobes, and a read returns the value before the read.
   always_comb begin
     if (rst_n) begin
-      a_escalation_cfg : assert (regs_cfg.esc_threshold == esc_threshold_q);
+      a_escalation_cfg : assert (cfg_esc_threshold == esc_threshold_q);
     end
-    for (int unsigned c = 0; c < OsdClasses; c++) begin
+  end
+
+  for (genvar c = 0; c < OsdClasses; c++) begin : g_escalation
+    always_comb begin
       if (running && past_write_escalation_q[c]) begin
         a_escalation_write :
         assert (esc_threshold_q[c] == ((past_esc_threshold_q[c] &
-            ~past_write_mask_q[EscThresholdW-1:0]) | past_write_bits_q[EscThresholdW-1:0]));
+            ~past_write_mask_q) | past_write_bits_q));
       end
       if (running && !past_write_escalation_q[c]) begin
         a_escalation_held : assert (esc_threshold_q[c] == past_esc_threshold_q[c]);
@@ -195,34 +198,34 @@ bind rwb_regs rwb_formal_start u_formal_start (
 );
 
 bind rwb_regs rwb_regs_props u_regs_props (
-    .clk                 (clk),
-    .rst_n               (rst_n),
-    .s_axil_awready      (s_axil_awready),
-    .s_axil_wready       (s_axil_wready),
-    .s_axil_bresp        (s_axil_bresp),
-    .s_axil_bvalid       (s_axil_bvalid),
-    .s_axil_bready       (s_axil_bready),
-    .s_axil_arready      (s_axil_arready),
-    .s_axil_rdata        (s_axil_rdata),
-    .s_axil_rresp        (s_axil_rresp),
-    .s_axil_rvalid       (s_axil_rvalid),
-    .s_axil_rready       (s_axil_rready),
-    .regs_eng_abort      (regs_eng_abort),
-    .regs_eng_enable_set (regs_eng_enable_set),
-    .eng_regs_error_valid(eng_regs_error_valid),
-    .enable_q            (enable_q),
-    .halted_q            (halted_q),
-    .irq_status_q        (irq_status_q),
-    .irq_enable_q        (irq_enable_q),
-    .irq                 (irq),
-    .regs_cfg            (regs_cfg),
-    .eng_regs_job_valid  (eng_regs_job_valid),
-    .eng_regs_job        (eng_regs_job),
-    .write_escalation    (write_escalation),
-    .write_mask          (write_mask),
-    .write_bits          (write_bits),
-    .esc_threshold_q     (esc_threshold_q),
-    .count_escalations_q (count_escalations_q),
-    .read_pending_q      (read_pending_q),
-    .read_word_q         (read_word_q)
+    .clk                     (clk),
+    .rst_n                   (rst_n),
+    .s_axil_awready          (s_axil_awready),
+    .s_axil_wready           (s_axil_wready),
+    .s_axil_bresp            (s_axil_bresp),
+    .s_axil_bvalid           (s_axil_bvalid),
+    .s_axil_bready           (s_axil_bready),
+    .s_axil_arready          (s_axil_arready),
+    .s_axil_rdata            (s_axil_rdata),
+    .s_axil_rresp            (s_axil_rresp),
+    .s_axil_rvalid           (s_axil_rvalid),
+    .s_axil_rready           (s_axil_rready),
+    .regs_eng_abort          (regs_eng_abort),
+    .regs_eng_enable_set     (regs_eng_enable_set),
+    .eng_regs_error_valid    (eng_regs_error_valid),
+    .enable_q                (enable_q),
+    .halted_q                (halted_q),
+    .irq_status_q            (irq_status_q),
+    .irq_enable_q            (irq_enable_q),
+    .irq                     (irq),
+    .cfg_esc_threshold       (regs_cfg.esc_threshold),
+    .eng_regs_job_valid      (eng_regs_job_valid),
+    .eng_regs_job_escalations(eng_regs_job.escalations),
+    .write_escalation        (write_escalation),
+    .write_mask              (write_mask[EscThresholdW-1:0]),
+    .write_bits              (write_bits[EscThresholdW-1:0]),
+    .esc_threshold_q         (esc_threshold_q),
+    .count_escalations_q     (count_escalations_q),
+    .read_pending_q          (read_pending_q),
+    .read_word_q             (read_word_q)
 );

@@ -2,33 +2,52 @@
 module rwb_regs_chk
   import rwb_pkg::*;
 (
-    input logic            clk,
-    input logic            rst_n,
-    input logic            s_axil_awready,
-    input logic            s_axil_wready,
-    input logic [     1:0] s_axil_bresp,
-    input logic            s_axil_bvalid,
-    input logic            s_axil_bready,
-    input logic            s_axil_arready,
-    input logic [    31:0] s_axil_rdata,
-    input logic [     1:0] s_axil_rresp,
-    input logic            s_axil_rvalid,
-    input logic            s_axil_rready,
-    input logic            regs_eng_abort,
-    input logic            regs_eng_enable_set,
-    input logic            eng_regs_error_valid,
-    input logic            enable_q,
-    input logic            halted_q,
-    input logic [IrqW-1:0] irq_status_q,
-    input logic [IrqW-1:0] irq_enable_q,
-    input logic            irq
+    input logic                                        clk,
+    input logic                                        rst_n,
+    input logic                                        s_axil_awready,
+    input logic                                        s_axil_wready,
+    input logic [              1:0]                    s_axil_bresp,
+    input logic                                        s_axil_bvalid,
+    input logic                                        s_axil_bready,
+    input logic                                        s_axil_arready,
+    input logic [             31:0]                    s_axil_rdata,
+    input logic [              1:0]                    s_axil_rresp,
+    input logic                                        s_axil_rvalid,
+    input logic                                        s_axil_rready,
+    input logic                                        regs_eng_abort,
+    input logic                                        regs_eng_enable_set,
+    input logic                                        eng_regs_error_valid,
+    input logic                                        enable_q,
+    input logic                                        halted_q,
+    input logic [         IrqW-1:0]                    irq_status_q,
+    input logic [         IrqW-1:0]                    irq_enable_q,
+    input logic                                        irq,
+    input logic [   OsdClasses-1:0][EscThresholdW-1:0] cfg_esc_threshold,
+    input logic                                        eng_regs_job_valid,
+    input logic [              7:0]                    eng_regs_job_escalations,
+    input logic [   OsdClasses-1:0]                    write_escalation,
+    input logic [EscThresholdW-1:0]                    write_mask,
+    input logic [EscThresholdW-1:0]                    write_bits,
+    input logic [   OsdClasses-1:0][EscThresholdW-1:0] esc_threshold_q,
+    input logic [             31:0]                    count_escalations_q,
+    input logic                                        read_pending_q,
+    input logic [              9:0]                    read_word_q
 );
+
+  localparam logic [9:0] EscalationWord = RegEscThreshold[11:2];
+  localparam logic [9:0] CountWord = RegCntEscalations[11:2];
 
   // RESET
   a_quiet_in_reset :
   assert property (@(posedge clk) 1'b1 ##1 !rst_n |-> !s_axil_awready && !s_axil_wready &&
       !s_axil_arready && !s_axil_bvalid && !s_axil_rvalid && !regs_eng_abort &&
       !regs_eng_enable_set && !irq);
+
+  a_escalation_reset :
+  assert property (@(posedge clk) 1'b1 ##1 !rst_n |-> esc_threshold_q == EscThresholdReset);
+
+  a_count_escalations_reset :
+  assert property (@(posedge clk) 1'b1 ##1 !rst_n |-> count_escalations_q == '0);
 
   a_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
@@ -79,6 +98,52 @@ module rwb_regs_chk
   assert property (@(posedge clk) disable iff (!rst_n) regs_eng_enable_set |-> enable_q &&
       !halted_q);
 
+  // ESCALATION THRESHOLDS
+  a_escalation_cfg :
+  assert property (@(posedge clk) disable iff (!rst_n) cfg_esc_threshold == esc_threshold_q);
+
+  for (genvar c = 0; c < OsdClasses; c++) begin : g_escalation
+    a_escalation_write :
+    assert property (@(posedge clk) disable iff (!rst_n) write_escalation[c] |=>
+        esc_threshold_q[c] == (($past(
+        esc_threshold_q[c]
+    ) & ~$past(
+        write_mask
+    )) | $past(
+        write_bits
+    )));
+
+    a_escalation_held :
+    assert property (@(posedge clk) disable iff (!rst_n) !write_escalation[c] |=> $stable(
+        esc_threshold_q[c]
+    ));
+
+    a_escalation_read :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        read_pending_q && (read_word_q == EscalationWord + 10'(c)) |=>
+        s_axil_rdata == 32'($past(
+        esc_threshold_q[c]
+    )));
+  end
+
+  // ESCALATION COUNTER
+  a_count_escalations :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> count_escalations_q == $past(
+      count_escalations_q
+  ) + ($past(
+      eng_regs_job_valid
+  ) ? 32'($past(
+      eng_regs_job_escalations
+  )) : 32'd0));
+
+  a_count_escalations_read :
+  assert property (@(posedge clk) disable iff (!rst_n) read_pending_q && (read_word_q == CountWord)
+      |=> s_axil_rdata == $past(
+      count_escalations_q
+  ));
+
   // INTERRUPT
   a_irq_level :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
@@ -90,24 +155,34 @@ module rwb_regs_chk
 endmodule
 
 bind rwb_regs rwb_regs_chk u_rwb_regs_chk (
-    .clk                 (clk),
-    .rst_n               (rst_n),
-    .s_axil_awready      (s_axil_awready),
-    .s_axil_wready       (s_axil_wready),
-    .s_axil_bresp        (s_axil_bresp),
-    .s_axil_bvalid       (s_axil_bvalid),
-    .s_axil_bready       (s_axil_bready),
-    .s_axil_arready      (s_axil_arready),
-    .s_axil_rdata        (s_axil_rdata),
-    .s_axil_rresp        (s_axil_rresp),
-    .s_axil_rvalid       (s_axil_rvalid),
-    .s_axil_rready       (s_axil_rready),
-    .regs_eng_abort      (regs_eng_abort),
-    .regs_eng_enable_set (regs_eng_enable_set),
-    .eng_regs_error_valid(eng_regs_error_valid),
-    .enable_q            (enable_q),
-    .halted_q            (halted_q),
-    .irq_status_q        (irq_status_q),
-    .irq_enable_q        (irq_enable_q),
-    .irq                 (irq)
+    .clk                     (clk),
+    .rst_n                   (rst_n),
+    .s_axil_awready          (s_axil_awready),
+    .s_axil_wready           (s_axil_wready),
+    .s_axil_bresp            (s_axil_bresp),
+    .s_axil_bvalid           (s_axil_bvalid),
+    .s_axil_bready           (s_axil_bready),
+    .s_axil_arready          (s_axil_arready),
+    .s_axil_rdata            (s_axil_rdata),
+    .s_axil_rresp            (s_axil_rresp),
+    .s_axil_rvalid           (s_axil_rvalid),
+    .s_axil_rready           (s_axil_rready),
+    .regs_eng_abort          (regs_eng_abort),
+    .regs_eng_enable_set     (regs_eng_enable_set),
+    .eng_regs_error_valid    (eng_regs_error_valid),
+    .enable_q                (enable_q),
+    .halted_q                (halted_q),
+    .irq_status_q            (irq_status_q),
+    .irq_enable_q            (irq_enable_q),
+    .irq                     (irq),
+    .cfg_esc_threshold       (regs_cfg.esc_threshold),
+    .eng_regs_job_valid      (eng_regs_job_valid),
+    .eng_regs_job_escalations(eng_regs_job.escalations),
+    .write_escalation        (write_escalation),
+    .write_mask              (write_mask[EscThresholdW-1:0]),
+    .write_bits              (write_bits[EscThresholdW-1:0]),
+    .esc_threshold_q         (esc_threshold_q),
+    .count_escalations_q     (count_escalations_q),
+    .read_pending_q          (read_pending_q),
+    .read_word_q             (read_word_q)
 );
