@@ -1277,3 +1277,4 @@ def stop_before_rate0(s):
 from . import osd_scenarios, abort_scenarios  # noqa: E402,F401  registers the OSD and abort scenarios
 from . import traffic_scenarios  # noqa: E402,F401  registers the random traffic scenarios
 from . import counter_scenarios  # noqa: E402,F401  registers the counter timing scenarios
+from . import adaptive_scenarios  # noqa: E402,F401  registers the adaptive decoding scenarios
