@@ -2,6 +2,7 @@ from dataclasses import dataclass, field
 
 from .construct import CCE_VALUES
 from .job import ScenarioError, decode_job, header_fault, malformed_status, soft_values_from_beats
+from .escalation import ESC_CLASSES, ESC_THRESHOLD_BITS, ESC_THRESHOLD_RESET
 from .osd import ACCEPT_CLASSES, RESET_ACCEPT
 from .layout import (COMPLETION_ABORTED, COMPLETION_MALFORMED, DESCRIPTOR_BYTES, FLAG_OVERRUN, FLAG_SYNC, FLAG_TIMEOUT,
                      FLAG_UNDERRUN, FLAG_WRITE_ERROR, RECORD_BYTES, STREAM_FLAGS, Descriptor)
@@ -23,7 +24,7 @@ REG_STREAM_TIMEOUT = 0x02C
 REG_ERROR = 0x030
 COUNTERS = {
     "jobs": 0x040, "records": 0x044, "passes": 0x048, "malformed": 0x04C,
-    "stream_errors": 0x050, "osd_attempts": 0x054, "osd_passes": 0x058,
+    "stream_errors": 0x050, "osd_attempts": 0x054, "osd_passes": 0x058, "escalations": 0x05C,
 }
 
 # OSD_THRESHOLD of class c at 0x080 + 8c, OSD_FLOOR at 0x084 + 8c
@@ -42,6 +43,16 @@ def reg_osd_floor(osd_class):
 
 OSD_ACCEPT_REGS = [offset for c in range(ACCEPT_CLASSES)
                    for offset in (reg_osd_threshold(c), reg_osd_floor(c))]
+
+# ESC_THRESHOLD of class c at 0x100 + 4c
+REG_ESC_THRESHOLD = 0x100
+
+
+def reg_esc_threshold(esc_class):
+    return REG_ESC_THRESHOLD + 4 * esc_class
+
+
+ESC_THRESHOLD_REGS = [reg_esc_threshold(c) for c in range(ESC_CLASSES)]
 
 IRQ_JOB_DONE = 1
 IRQ_ERROR = 2
@@ -105,6 +116,7 @@ def job_counts(status, header_ok):
         "stream_errors": int(bool(status.flags & STREAM_FLAGS)) * accepted,
         "osd_attempts": status.osd_attempts * accepted,
         "osd_passes": status.osd_passes * accepted,
+        "escalations": status.escalations * accepted,
     }
 
 
@@ -145,6 +157,7 @@ class Block:
         self.osd_groups = 0
         self.hold = None  # where the next abort or reset meets the head job
         self.abort_attempt = None
+        self.abort_after_final = None
         self.cut_before_writeback = False
         self._reset_state()
 
@@ -161,6 +174,7 @@ class Block:
         self.stream_timeout = 0
         self.error = 0
         self.osd_accept = [list(entry) for entry in RESET_ACCEPT]
+        self.esc_threshold = list(ESC_THRESHOLD_RESET)
         self.counters = {name: 0 for name in COUNTERS}
         self.drop_mode = "to_tuser"
         self.fetch_opened = False
@@ -186,6 +200,9 @@ class Block:
                 self.write_reg(reg_osd_threshold(c), s[f"osd_threshold_{c}"])
             if f"osd_floor_{c}" in s:
                 self.write_reg(reg_osd_floor(c), s[f"osd_floor_{c}"])
+        for c in range(ESC_CLASSES):
+            if f"esc_threshold_{c}" in s or "esc_threshold" in s:
+                self.write_reg(reg_esc_threshold(c), s.get(f"esc_threshold_{c}", s.get("esc_threshold")))
         self.write_reg(REG_IRQ_ENABLE, s.get("irq_enable", 0))
         self.write_reg(REG_CTRL, 1)
         self.write_reg(REG_RING_TAIL, s.get("tail", 0))
@@ -230,6 +247,8 @@ class Block:
         elif offset in OSD_ACCEPT_REGS:
             index = (offset - REG_OSD_ACCEPT) // 4
             self.osd_accept[index // 2][index % 2] = value & (FLOOR_BITS if index % 2 else THRESHOLD_BITS)
+        elif offset in ESC_THRESHOLD_REGS:
+            self.esc_threshold[(offset - REG_ESC_THRESHOLD) // 4] = value & ESC_THRESHOLD_BITS
         if self.enable and self._has_posted_job():
             self.fetch_opened = True
 
@@ -252,6 +271,8 @@ class Block:
         for c, (threshold, floor) in enumerate(self.osd_accept):
             values[reg_osd_threshold(c)] = threshold
             values[reg_osd_floor(c)] = floor
+        for c, threshold in enumerate(self.esc_threshold):
+            values[reg_esc_threshold(c)] = threshold
         for name, counter_offset in COUNTERS.items():
             values[counter_offset] = self.counters[name] & 0xFFFFFFFF
         return values.get(offset, 0)
@@ -262,7 +283,7 @@ class Block:
     def register_offsets(self):
         return [REG_ID, REG_CTRL, REG_STATUS, REG_RING_BASE_LO, REG_RING_BASE_HI, REG_RING_SIZE,
                 REG_RING_HEAD, REG_RING_TAIL, REG_IRQ_STATUS, REG_IRQ_ENABLE, REG_STREAM_TIMEOUT,
-                REG_ERROR] + list(COUNTERS.values()) + OSD_ACCEPT_REGS + [0x0FC]
+                REG_ERROR] + list(COUNTERS.values()) + OSD_ACCEPT_REGS + ESC_THRESHOLD_REGS + [0x0FC]
 
     def _abort(self, enable_too):
         # Posted descriptors that ENABLE never let the engine see are not held.
@@ -446,7 +467,8 @@ class Block:
             result = decode_job(desc, values, cces_arrived, flags, index,
                                 [tuple(entry) for entry in self.osd_accept],
                                 self.setup.get("osd_sure_budget"), self.abort_attempt,
-                                self.setup.get("osd_elapsed_floor", 0))
+                                self.setup.get("osd_elapsed_floor", 0), list(self.esc_threshold),
+                                self.abort_after_final)
             result_records = result.records
             status = result.status
             decodes = result.decode_of
@@ -458,7 +480,8 @@ class Block:
             self.log.append(JobLog(index, desc, "CUT_BEFORE_WRITEBACK", result_records, status))
             raise _ResetPoint()
 
-        outcome = "MALFORMED" if fault else "ABORTED" if self.abort_attempt is not None else "OK"
+        aborting = self.abort_attempt is not None or self.abort_after_final is not None
+        outcome = "MALFORMED" if fault else "ABORTED" if aborting else "OK"
         self._write_back(JobLog(index, desc, outcome, result_records, status, decodes), not fault)
 
     def _write_back(self, entry, header_ok):
@@ -575,22 +598,29 @@ class Block:
         self.stream_point = None
 
     def _abort_held(self):
-        """Abort with the head job held in an OSD attempt, or with every outcome of it final."""
+        """Abort with the head job held in an OSD attempt, with every outcome of it final, or with
+        a number of its decodes final in the order of final outcomes (a list hold, whose second
+        argument may name an OSD attempt then in flight)."""
         self._held_job()
-        kind, attempt = self.hold
+        kind, attempt, in_flight = self.hold
         if kind == "cut":
             raise ScenarioError("a cut hold places a reset, not an abort")
         if kind == "waiting":
             self._abort_waiting()
             return
         self.hold = None
-        self.abort_attempt = attempt if kind == "osd" else 0
+        if kind == "list":
+            self.abort_after_final = attempt
+            self.abort_attempt = in_flight
+        else:
+            self.abort_attempt = attempt if kind == "osd" else 0
         try:
             self._run_job()
         except _Blocked:
             raise ScenarioError("the held job's occasion never ends")
         finally:
             self.abort_attempt = None
+            self.abort_after_final = None
         if self.log[-1].outcome != "ABORTED":
             raise ScenarioError("a held job must be an accepted job")
         self._check_held_point()
@@ -743,9 +773,9 @@ class Block:
                     raise ScenarioError("one descriptor read at most is open during write-back")
                 self.reads_point = args[0]
             elif name == "hold":
-                if args[0] not in ("osd", "final", "cut", "waiting"):
+                if args[0] not in ("osd", "final", "cut", "waiting", "list"):
                     raise ValueError(f"unknown hold {args[0]}")
-                self.hold = (args[0], args[1] if len(args) > 1 else 0)
+                self.hold = (args[0], args[1] if len(args) > 1 else 0, args[2] if len(args) > 2 else None)
             elif name == "reset":
                 self._reset()
             elif name == "wait_stream":

@@ -4,6 +4,8 @@ import numpy as np
 
 from .construct import CCE_VALUES, MAX_DCI_SIZE, build_code, info_size, rate_matched_size
 from .decoder import METRIC_LIMIT, decode
+from .escalation import (ESC_THRESHOLD_RESET, TWO_PATHS, escalates, escalation_class, form_groups,
+                         lanes_for)
 from .duplicates import remove_duplicates
 from .layout import (ABORTED, COMPLETION_ABORTED, COMPLETION_MALFORMED, COMPLETION_OK, FAIL, INVALID,
                      MAX_CANDIDATES, MAX_CCES, MAX_RNTIS, PASS, UNDERRUN, Record, Status)
@@ -77,7 +79,39 @@ class JobResult:
     loose: bool = False                                # status counts depend on the OSD budget
     loose_duplicates: bool = False                     # and so does the duplicate count
     attempt_cycles: list = field(default_factory=list)  # admission cost of each attempt run
-    decode_of: dict = field(default_factory=dict)      # candidate index: (decode number, kind)
+    decode_of: dict = field(default_factory=dict)      # candidate index: (final place, kind)
+    decode_info: list = field(default_factory=list)    # DecodeInfo in decode order
+    final_order: list = field(default_factory=list)    # decode numbers in the order of final outcomes
+    abort_points: list = field(default_factory=list)   # final places at which an abort can fall
+
+
+@dataclass
+class DecodeInfo:
+    """One decode of an accepted job. In a job without adaptive every decode is a group of its
+    own in lane 0, two_path is None and result is the eight-path result.
+
+    final_place is the decode's place in the order of final outcomes, which is also its place in
+    the OSD queue when it is eligible. list_records are its members' records as list decoding
+    leaves them, with the two_path or escalated flag, and records those of the job's result."""
+    number: int             # place in decode order
+    members: list           # candidate indices, ascending
+    key: tuple              # (first_cce, al_log2, dci_size)
+    group: int              # in decode order over the job
+    lane: int
+    escalated: bool = False
+    two_path: object = None  # DecodeResult of the two-path decode
+    eight_path: object = None  # DecodeResult of the eight-path decode, None when it never ran
+    final_place: int = 0
+    eligible: bool = False  # queues for OSD
+    list_records: list = field(default_factory=list)
+    records: list = field(default_factory=list)
+    channel: np.ndarray = None
+    code: object = None
+
+    @property
+    def result(self):
+        """The list result that gives the members' records."""
+        return self.eight_path if self.eight_path is not None else self.two_path
 
 
 def malformed_status(desc, fault, ring_index):
@@ -126,15 +160,13 @@ def decode_order(desc, groups):
     return sorted(groups, key=lambda key: (pairs.index((key[2], key[1])), groups[key][0]))
 
 
-def decode_job(desc, values, cces_arrived, flags, ring_index, osd_accept=None, sure_budget=None,
-               abort_attempt=None, elapsed_floor=0):
-    """Records and status of an accepted job, given the values that arrived. osd_accept holds the
-    OSD (threshold, floor) by class, all 0 when not given. With abort_attempt n, the job is aborted
-    while its n-th OSD attempt runs, and with 0 once every outcome is final but before its
-    write-back. elapsed_floor is a count of cycles that the budget has surely spent before any
-    attempt, such as a gap inside the occasion."""
-    if osd_accept is None:
-        osd_accept = uniform_accept(0, 0)
+def list_outcomes(desc, values, cces_arrived, esc_thresholds=None):
+    """List decoding of an accepted job. Returns the check codes, the records that list decoding
+    never reaches (INVALID and UNDERRUN, None elsewhere), the DecodeInfo of every decode in decode
+    order and the decode numbers in the order of final outcomes. esc_thresholds holds
+    ESC_THRESHOLD by class, ESC_THRESHOLD_RESET when not given."""
+    if esc_thresholds is None:
+        esc_thresholds = ESC_THRESHOLD_RESET
     codes = candidate_checks(desc)
     records = [None] * desc.num_cand
     groups = {}
@@ -148,48 +180,158 @@ def decode_job(desc, values, cces_arrived, flags, ring_index, osd_accept=None, s
             groups.setdefault(key, []).append(i)
 
     rnti_values = list(desc.rnti)
-    osd = OsdTally(SURE_OSD_BUDGET if sure_budget is None else sure_budget, elapsed_floor)
     order = decode_order(desc, groups)
-    decode_of = {}
-    aborted = False
-    for number, (first_cce, al_log2, dci_size) in enumerate(order):
-        members = groups[(first_cce, al_log2, dci_size)]
-        code = build_code(dci_size, al_log2)
+    codes_of = {key: build_code(key[2], key[1]) for key in order}
+    if desc.adaptive:
+        places = form_groups([(key[2], key[1]) for key in order],
+                             [lanes_for(codes_of[key].n_size) for key in order])
+    else:
+        places = [(number, 0) for number in range(len(order))]
+
+    infos = []
+    for number, key in enumerate(order):
+        first_cce, al_log2, dci_size = key
+        members = groups[key]
+        code = codes_of[key]
         union = 0
         for i in members:
             union |= desc.candidates[i].rnti_mask
         soft = candidate_values(values, desc.candidates[members[0]])
         channel = recover_fixed(code, soft)
-        result = decode(code, channel, rnti_values, union)
+        info = DecodeInfo(number, members, key, *places[number], channel=channel, code=code)
+        if desc.adaptive:
+            info.two_path = decode(code, channel, rnti_values, union, list_size=TWO_PATHS)
+            threshold = esc_thresholds[escalation_class(al_log2, dci_size)]
+            info.escalated = escalates(info.two_path, threshold)
+        if info.escalated or not desc.adaptive:
+            info.eight_path = decode(code, channel, rnti_values, union)
         for i in members:
-            records[i] = select_member(result, desc.candidates[i].rnti_mask, rnti_values, dci_size)
+            record = select_member(info.result, desc.candidates[i].rnti_mask, rnti_values, dci_size)
+            if desc.adaptive:
+                record.two_path = int(not info.escalated)
+                record.escalated = int(info.escalated)
+            info.list_records.append(record)
+        infos.append(info)
+
+    # ORDER OF FINAL OUTCOMES
+    final = []
+    for group in sorted({info.group for info in infos}):
+        lanes = [info for info in infos if info.group == group]
+        final += [info.number for info in lanes if not info.escalated]
+        final += [info.number for info in lanes if info.escalated]
+    for place, number in enumerate(final):
+        infos[number].final_place = place
+    return codes, records, infos, final
+
+
+def abort_points(infos):
+    """Counts of decodes, first in the order of final outcomes, that can be final at an abort.
+    The decodes of a group that do not escalate become final together at the end of the group's
+    two-path decode, so no abort leaves only some of them final."""
+    points = {0}
+    for group in sorted({info.group for info in infos}):
+        lanes = [info for info in infos if info.group == group]
+        start = min(info.final_place for info in lanes)
+        settled = start + sum(1 for info in lanes if not info.escalated)
+        points.update(range(settled, start + len(lanes) + 1))
+        points.add(start)
+    return sorted(points)
+
+
+def decode_job(desc, values, cces_arrived, flags, ring_index, osd_accept=None, sure_budget=None,
+               abort_attempt=None, elapsed_floor=0, esc_thresholds=None, abort_after_final=None):
+    """Records and status of an accepted job, given the values that arrived. osd_accept holds the
+    OSD (threshold, floor) by class, all 0 when not given, and esc_thresholds ESC_THRESHOLD by
+    class, the reset values when not given. elapsed_floor is a count of cycles that the budget has
+    surely spent before any attempt, such as a gap inside the occasion.
+
+    Aborts. With abort_attempt n, the job is aborted while its n-th OSD attempt runs, and with 0
+    once every outcome is final but before its write-back. With abort_after_final k, the job is
+    aborted when exactly the first k decodes in the order of final outcomes (JobResult.final_order)
+    have their list outcomes final. Those keep their records, with every OSD attempt among them
+    reported or skipped, unless abort_attempt n names an attempt of theirs that is then in flight;
+    the later decodes get ABORTED records. k must be one of JobResult.abort_points."""
+    codes, records, infos, final = list_outcomes(desc, values, cces_arrived, esc_thresholds)
+    return finish_job(desc, cces_arrived, flags, ring_index, codes, records, infos, final,
+                      osd_accept, sure_budget, abort_attempt, elapsed_floor, abort_after_final)
+
+
+def abort_outcomes(desc, values, cces_arrived, flags, ring_index, osd_accept=None, sure_budget=None,
+                   elapsed_floor=0, esc_thresholds=None):
+    """JobResult of an abort at every point of the order of final outcomes, by the count of final
+    decodes k, with no OSD attempt in flight. The job's list decoding runs once."""
+    codes, records, infos, final = list_outcomes(desc, values, cces_arrived, esc_thresholds)
+    return {k: finish_job(desc, cces_arrived, flags, ring_index, codes, records, infos, final,
+                          osd_accept, sure_budget, None, elapsed_floor, k)
+            for k in abort_points(infos)}
+
+
+def finish_job(desc, cces_arrived, flags, ring_index, codes, list_records, infos, final,
+               osd_accept=None, sure_budget=None, abort_attempt=None, elapsed_floor=0,
+               abort_after_final=None):
+    """OSD, aborts, duplicate removal and status after list_outcomes. The inputs are not changed."""
+    if osd_accept is None:
+        osd_accept = uniform_accept(0, 0)
+    if abort_after_final is not None and abort_after_final not in abort_points(infos):
+        raise ScenarioError(f"no abort leaves exactly {abort_after_final} decodes final")
+    records = [None if record is None else replace(record) for record in list_records]
+    infos = [replace(info, list_records=list(info.list_records), records=[]) for info in infos]
+    rnti_values = list(desc.rnti)
+    osd = OsdTally(SURE_OSD_BUDGET if sure_budget is None else sure_budget, elapsed_floor)
+    decode_of = {}
+    aborted = False
+    aborted_place = None
+    for number in final:
+        info = infos[number]
+        members = info.members
+        _, al_log2, dci_size = info.key
+        for i, record in zip(members, info.list_records):
+            records[i] = replace(record)
         masks = [desc.candidates[i].rnti_mask for i in members]
-        attempted, skipped = osd_records(desc, dci_size, al_log2, channel, masks,
+        attempted, skipped = osd_records(desc, dci_size, al_log2, info.channel, masks,
                                          [records[i] for i in members], osd_accept)
+        info.eligible = attempted is not None
         for k, i in enumerate(members):
-            decode_of[i] = (number, "osd" if skipped is not None and skipped[k] is not None else "list")
+            decode_of[i] = (info.final_place,
+                            "osd" if skipped is not None and skipped[k] is not None else "list")
+        if abort_after_final is not None and info.final_place >= abort_after_final:
+            for i in members:
+                records[i] = Record(outcome=ABORTED)
+            continue
         if aborted:
             # Later list decodes may end either side of the abort, which is why every member of
             # them must be one that an attempt would take.
-            if skipped is None or any(record is None for record in skipped):
+            if abort_after_final is None and (skipped is None or any(r is None for r in skipped)):
                 raise ScenarioError("a decode after an aborted OSD attempt needs every member "
                                     "failed and eligible, or its records depend on timing")
-            for i in members:
-                records[i] = Record(outcome=ABORTED)
+            for i, record in zip(members, skipped or [None] * len(members)):
+                if record is not None:
+                    records[i] = Record(outcome=ABORTED)
             continue
         if abort_attempt is not None and attempted is not None and osd.attempts + 1 == abort_attempt:
             if desc.cycle_budget < osd.sure_budget:
                 raise ScenarioError("an abort in an OSD attempt needs a budget that fits every attempt")
             osd.attempts += 1
             aborted = True
+            aborted_place = info.final_place
             for i, record in zip(members, skipped):
                 if record is not None:
                     records[i] = Record(outcome=ABORTED)
             continue
         osd.add(members, records, attempted, skipped, desc.cycle_budget,
-                attempt_cost(desc, code.n_size, masks, [records[i] for i in members]))
+                attempt_cost(desc, info.code.n_size, masks,
+                             [records[i] for i in members]))
     if abort_attempt is not None and osd.attempts < abort_attempt:
         raise ScenarioError(f"the job has no OSD attempt {abort_attempt} to abort")
+
+    # An escalation ends with its eight-path decode, so the count is fixed only where the decodes
+    # final at the abort are.
+    ended = len(final) if abort_after_final is None else abort_after_final
+    if aborted and abort_after_final is None and any(
+            infos[number].escalated for number in final[aborted_place + 1:]):
+        raise ScenarioError("an escalated decode after an aborted OSD attempt may or may not end "
+                            "its eight-path decode before the abort")
+    escalations = sum(1 for number in final[:ended] if infos[number].escalated)
 
     for i, entry in enumerate(desc.candidates[: desc.num_cand]):
         alternative = osd.alternatives.get(i)
@@ -198,20 +340,24 @@ def decode_job(desc, values, cces_arrived, flags, ring_index, osd_accept=None, s
             record.al_log2 = entry.al_log2
 
     first_invalid = next((i for i, c in enumerate(codes) if c), None)
+    aborting = abort_attempt is not None or abort_after_final is not None
     status = Status(job_tag=desc.job_tag,
-                    completion=COMPLETION_OK if abort_attempt is None else COMPLETION_ABORTED,
+                    completion=COMPLETION_ABORTED if aborting else COMPLETION_OK,
                     flags=flags,
                     check_code=codes[first_invalid] if first_invalid is not None else 0,
                     check_index=first_invalid if first_invalid is not None else 0xFF,
                     num_cand=desc.num_cand, cces_arrived=cces_arrived,
                     passes=sum(1 for r in records if r.outcome == PASS), ring_index=ring_index,
-                    osd_attempts=osd.attempts, osd_passes=osd.passes)
+                    osd_attempts=osd.attempts, osd_passes=osd.passes,
+                    escalations=escalations if desc.adaptive else 0)
     loose_duplicates = False
     if desc.dup_enable:
         status.duplicates = remove_duplicates(records, desc.candidates[: desc.num_cand])
         loose_duplicates = duplicates_of_other_forms(desc, records, osd.alternatives, status.duplicates)
-    return JobResult(records, status, len(groups), osd.alternatives, bool(osd.alternatives),
-                     loose_duplicates, osd.cycles, decode_of)
+    for info in infos:
+        info.records = [records[i] for i in info.members]
+    return JobResult(records, status, len(infos), osd.alternatives, bool(osd.alternatives),
+                     loose_duplicates, osd.cycles, decode_of, infos, list(final), abort_points(infos))
 
 
 def attempt_cost(desc, n_size, masks, records):

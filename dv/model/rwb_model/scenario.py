@@ -207,7 +207,8 @@ class Scenario:
             out.append(f"index {entry.ring_index} tag {status.job_tag:04x} "
                        f"occasion {entry.descriptor.occasion}: {entry.outcome} "
                        f"flags {status.flags >> 24:02x} check {status.check_code:02x}@{status.check_index} "
-                       f"cces {status.cces_arrived} passes {status.passes} duplicates {status.duplicates}")
+                       f"cces {status.cces_arrived} passes {status.passes} duplicates {status.duplicates}"
+                       + (f" escalations {status.escalations}" if entry.descriptor.adaptive else ""))
             sent = {(f, a, s): (r, p) for f, a, s, r, p in self.sent.get(status.job_tag, [])}
             for i, record in enumerate(entry.records):
                 entry_fields = entry.descriptor.candidates[i]
@@ -226,6 +227,10 @@ class Scenario:
                     text += " osd"
                 if record.osd_skipped:
                     text += " osd_skipped"
+                if record.two_path:
+                    text += " two_path"
+                if record.escalated:
+                    text += " escalated"
                 if record.duplicate:
                     text += f" duplicate of {record.kept_index}"
                 if record.check_code:

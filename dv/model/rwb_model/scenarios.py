@@ -1,7 +1,7 @@
 import numpy as np
 
-from .block import (COUNTERS, OSD_ACCEPT_REGS, Beat, IRQ_ERROR, IRQ_MALFORMED, IRQ_STREAM, REG_CTRL,
-                    REG_ERROR, REG_ID, REG_IRQ_ENABLE, REG_IRQ_STATUS, REG_RING_BASE_HI,
+from .block import (COUNTERS, ESC_THRESHOLD_REGS, OSD_ACCEPT_REGS, Beat, IRQ_ERROR, IRQ_MALFORMED,
+                    IRQ_STREAM, REG_CTRL, REG_ERROR, REG_ID, REG_IRQ_ENABLE, REG_IRQ_STATUS, REG_RING_BASE_HI,
                     REG_RING_BASE_LO, REG_RING_HEAD, REG_RING_SIZE, REG_RING_TAIL, REG_STATUS,
                     REG_STREAM_TIMEOUT, reg_osd_floor, reg_osd_threshold)
 from .construct import CCE_VALUES, CRC, PUNCTURING, REPETITION, SHORTENING, build_code
@@ -989,11 +989,12 @@ def registers(s):
 
     listed = ([REG_ID, REG_CTRL, REG_STATUS, REG_RING_BASE_LO, REG_RING_BASE_HI, REG_RING_SIZE,
                REG_RING_HEAD, REG_RING_TAIL, REG_IRQ_STATUS, REG_IRQ_ENABLE, REG_STREAM_TIMEOUT,
-               REG_ERROR] + list(COUNTERS.values()) + OSD_ACCEPT_REGS)
-    # 0x034 and 0x038 held the single OSD threshold and floor, and the class table ends at 0x0CC
-    unlisted = [0x00C, 0x034, 0x038, 0x03C, 0x05C, 0x060, 0x07C, 0x0D0, 0x100, 0x7FC, 0xFFC]
+               REG_ERROR] + list(COUNTERS.values()) + OSD_ACCEPT_REGS + ESC_THRESHOLD_REGS)
+    # 0x034 and 0x038 held the single OSD threshold and floor, the OSD class table ends at 0x0CC
+    # and the escalation table at 0x124
+    unlisted = [0x00C, 0x034, 0x038, 0x03C, 0x060, 0x07C, 0x0D0, 0x0FC, 0x128, 0x7FC, 0xFFC]
     read_write = [REG_RING_BASE_LO, REG_RING_BASE_HI, REG_RING_SIZE, REG_RING_TAIL, REG_IRQ_ENABLE,
-                  REG_STREAM_TIMEOUT] + OSD_ACCEPT_REGS
+                  REG_STREAM_TIMEOUT] + OSD_ACCEPT_REGS + ESC_THRESHOLD_REGS
     read_only = [REG_ID, REG_STATUS, REG_RING_HEAD, REG_ERROR] + list(COUNTERS.values())
 
     # reset values

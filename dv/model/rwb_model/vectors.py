@@ -1,6 +1,7 @@
 import os
 
 from .block import Beat
+from .escalation import ESC_CLASSES
 from .osd import ACCEPT_CLASSES
 
 SETUP_KEYS = [
@@ -9,9 +10,11 @@ SETUP_KEYS = [
     "stream_stall", "watchdog",
 ]
 # osd_threshold and osd_floor write every class, osd_threshold_C and osd_floor_C then class C
+# esc_threshold writes every class of ESC_THRESHOLD, esc_threshold_C then class C
 OPTIONAL_SETUP_KEYS = (["register_setup", "abortable_jobs", "aborted_jobs", "osd_threshold", "osd_floor"]
                        + [f"osd_{name}_{c}" for c in range(ACCEPT_CLASSES)
-                          for name in ("threshold", "floor")])
+                          for name in ("threshold", "floor")]
+                       + ["esc_threshold"] + [f"esc_threshold_{c}" for c in range(ESC_CLASSES)])
 HEX_SETUP_KEYS = {"ring_base", "irq_enable", "abortable_jobs", "aborted_jobs"}
 STATUS_CYCLES_MASK = bytes([0xFF] * 12 + [0] * 4)
 # passes, OSD attempts and OSD passes open as well
