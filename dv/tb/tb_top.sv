@@ -33,6 +33,8 @@ module tb_top;
   localparam logic [11:0] REG_CNT_STREAM_ERRORS = 12'h050;
   localparam logic [11:0] REG_CNT_OSD_ATTEMPTS = 12'h054;
   localparam logic [11:0] REG_CNT_OSD_PASSES = 12'h058;
+  localparam logic [11:0] REG_CNT_ESCALATIONS = 12'h05C;
+  localparam logic [11:0] REG_ESC_THRESHOLD = 12'h100;  // class c at 4c
   localparam logic [31:0] BLOCK_ID = 32'h5257_4231;
   localparam logic [31:0] CTRL_ENABLE = 32'h1;
   localparam logic [31:0] STATUS_IDLE = 32'h1;
@@ -337,7 +339,8 @@ module tb_top;
       "abortable_jobs",
       "aborted_jobs",
       "osd_threshold",
-      "osd_floor"
+      "osd_floor",
+      "esc_threshold"
   };
   longint unsigned setup[string];
   step_t steps[$];
@@ -347,6 +350,7 @@ module tb_top;
   logic [127:0] initial_lines[longint unsigned];
   int decode_number[int unsigned];  // decode of candidate c of ring index i at key 64i + c
   bit decided_by_osd[int unsigned];
+  int decode_group[int unsigned];  // two-path group of the decode, where decodes.txt gives one
   int unsigned expected_head;
   bit expected_head_known;
 
@@ -368,6 +372,7 @@ module tb_top;
     for (int c = 0; c < OSD_CLASSES; c++) begin
       if (key == $sformatf("osd_threshold_%0d", c)) return 1'b1;
       if (key == $sformatf("osd_floor_%0d", c)) return 1'b1;
+      if (key == $sformatf("esc_threshold_%0d", c)) return 1'b1;
     end
     return 1'b0;
   endfunction
@@ -434,7 +439,8 @@ module tb_top;
     $fclose(handle);
   endfunction
 
-  // Decodes of the jobs that an abort may cut, in the order the decodes run
+  // Decodes of the jobs that an abort may cut, numbered in the order their outcomes become final,
+  // with an optional fifth field naming the decode's two-path group
   function automatic void read_decodes();
     string path = {vector_dir, "/decodes.txt"};
     int handle = open_file("decodes.txt", 1'b1);
@@ -449,7 +455,7 @@ module tb_top;
       line++;
       split_words(text, words);
       if (words.size() == 0) continue;
-      if (words.size() != 4 || !is_decimal(
+      if (!(words.size() inside {4, 5}) || (words.size() == 5 && !is_decimal(words[4])) || !is_decimal(
               words[0]
           ) || !is_decimal(
               words[1]
@@ -466,6 +472,7 @@ module tb_top;
       key = 64 * int'(decimal_value(words[0])) + int'(decimal_value(words[1]));
       decode_number[key] = int'(decimal_value(words[2]));
       decided_by_osd[key] = words[3] == "osd";
+      if (words.size() == 5) decode_group[key] = int'(decimal_value(words[4]));
     end
     $fclose(handle);
   endfunction
@@ -762,6 +769,16 @@ module tb_top;
     end
   endtask
 
+  task automatic setup_esc_registers();
+    string key;
+    for (int c = 0; c < OSD_CLASSES; c++) begin
+      key = $sformatf("esc_threshold_%0d", c);
+      if (setup.exists(key)) reg_write(REG_ESC_THRESHOLD + 12'(4 * c), 32'(setup[key]));
+      else if (setup.exists("esc_threshold"))
+        reg_write(REG_ESC_THRESHOLD + 12'(4 * c), 32'(setup["esc_threshold"]));
+    end
+  endtask
+
   // Ring base and size go first, and the tail last, after the enable.
   task automatic setup_registers();
     reg_write(REG_RING_BASE_LO, 32'(setup["ring_base"]));
@@ -769,6 +786,7 @@ module tb_top;
     reg_write(REG_RING_SIZE, 32'(setup["ring_size"]));
     reg_write(REG_STREAM_TIMEOUT, 32'(setup["stream_timeout"]));
     setup_osd_registers();
+    setup_esc_registers();
     reg_write(REG_IRQ_ENABLE, 32'(setup["irq_enable"]));
     reg_write(REG_CTRL, CTRL_ENABLE);
     reg_write(REG_RING_TAIL, 32'(setup["tail"]));
@@ -1287,14 +1305,18 @@ module tb_top;
   // An outcome that was final when the abort took effect is kept: INVALID from
   // the header check, UNDERRUN once the occasion ended, a list outcome once its
   // decode's list decoding ended, and a member that OSD decides once its
-  // decode's attempt reported or was skipped. Decodes run one at a time in the
-  // model's order and queue for OSD in that order, so the ended decodes form a
-  // prefix of that order and the decodes that OSD finished a prefix of those
-  // that queue. Only the first queued decode that OSD had not finished can
+  // decode's attempt reported or was skipped. List outcomes become final in the
+  // model's numbering and decodes queue for OSD in that order, so the ended
+  // decodes form a prefix of that order and the decodes that OSD finished a
+  // prefix of those that queue. In an adaptive job the decodes of one two-path
+  // group that do not escalate become final together. Only the first queued decode that OSD had not finished can
   // have its attempt abandoned, and that attempt counts once in the status.
   // ABORTED records take no part in duplicate removal, so the duplicate flag
   // and kept index are taken from the records left rather than from the model.
   localparam int unsigned OSD_SKIPPED_BIT = 39;
+  localparam int unsigned TWO_PATH_BIT = 43;
+  localparam int unsigned ESCALATED_BIT = 44;
+  localparam int unsigned STATUS_ESCALATIONS_LOW = 16;  // in the second status line
   localparam logic [3:0] OUTCOME_UNDERRUN = 4'd3;
 
   typedef struct {
@@ -1303,6 +1325,8 @@ module tb_top;
     int unsigned osd_kept;
     int unsigned osd_aborted;
     int unsigned osd_skipped;   // kept members decided by OSD, in the skipped form
+    int group;                  // two-path group, -1 where decodes.txt gives none
+    bit escalated;              // the model's records carry escalated
   } decode_tally_t;
 
   int unsigned aborts_in_attempts;
@@ -1323,6 +1347,7 @@ module tb_top;
     int last_ended = -1;
     int last_osd_final = -1;
     int unsigned attempts_done = 0;
+    int unsigned kept_escalations = 0;  // decodes kept with escalated records
     int abandoned;
     logic [127:0] lines_seen[MAX_CANDIDATES][2];
     logic [127:0] model_second[MAX_CANDIDATES];
@@ -1341,7 +1366,7 @@ module tb_top;
     status_first = u_mem.peek(job.status_address);
     status_second = u_mem.peek(job.status_address + 16);
     all_cces = status_first[63:56] == status_line.data[63:56];
-    foreach (tally[d]) tally[d] = '{0, 0, 0, 0, 0};
+    foreach (tally[d]) tally[d] = '{0, 0, 0, 0, 0, -1, 1'b0};
 
     // RECORDS
     for (int unsigned candidate = 0; candidate < job.candidates && job.header_ok; candidate++) begin
@@ -1366,6 +1391,8 @@ module tb_top;
         return;
       end
       if (decoded && decode + 1 > decodes) decodes = decode + 1;
+      if (decoded && decode_group.exists(key)) tally[decode].group = decode_group[key];
+      if (decoded) tally[decode].escalated = second.data[ESCALATED_BIT];
       second.mask[DUPLICATE_BIT] = 1'b0;
       second.mask[KEPT_INDEX_LOW+:6] = '0;
       if (expected_form(first, seen_first) && expected_form(second, seen_second)) begin
@@ -1429,6 +1456,24 @@ module tb_top;
       if (t.osd_kept != 0) last_osd_final = int'(d);
       if (t.osd_kept != 0 && t.osd_skipped == 0) attempts_done++;
     end
+    for (int unsigned d = 0; d < decodes; d++) begin
+      if (tally[d].escalated && (tally[d].list_kept != 0 || tally[d].osd_kept != 0)) kept_escalations++;
+      if (tally[d].group < 0 || tally[d].escalated || tally[d].list_aborted == 0) continue;
+      for (int unsigned other = 0; other < decodes; other++) begin
+        if (tally[other].group != tally[d].group || tally[other].escalated ||
+            (tally[other].list_kept == 0 && tally[other].osd_kept == 0))
+          continue;
+        memory_mismatches++;
+        fail($sformatf(
+             "job %0d decodes %0d and %0d of two-path group %0d do not escalate, but only decode %0d is ABORTED",
+             index,
+             other,
+             d,
+             tally[d].group,
+             d
+             ));
+      end
+    end
     if (last_ended > int'(first_open_list)) begin
       memory_mismatches++;
       fail($sformatf(
@@ -1466,14 +1511,17 @@ module tb_top;
       abandoned = int'(status_first[79:72]) - int'(attempts_done);
       expected_word = first.data[31:0];
       expected_word[18:16] = COMPLETION_ABORTED;
+      second.mask[STATUS_ESCALATIONS_LOW+:8] = '0;
       if (status_first[31:0] !== expected_word || status_first[55:32] !== first.data[55:32] ||
           status_first[63:56] > first.data[63:56] || status_first[71:64] != 8'(passes) ||
           abandoned < 0 || abandoned > 1 || status_first[87:80] != 8'(osd_passes) ||
           status_first[95:88] != 8'(duplicates) ||
+          status_second[STATUS_ESCALATIONS_LOW+:8] < 8'(kept_escalations) ||
+          status_second[STATUS_ESCALATIONS_LOW+:8] > second.data[STATUS_ESCALATIONS_LOW+:8] ||
           ((status_second ^ second.data) & second.mask) != '0) begin
         memory_mismatches++;
         fail($sformatf(
-             "job %0d aborted status %h %h, expected %h %h with %0d passes, %0d OSD passes, %0d duplicates, at most %0d CCEs and %0d or %0d OSD attempts",
+             "job %0d aborted status %h %h, expected %h %h with %0d passes, %0d OSD passes, %0d duplicates, at most %0d CCEs, %0d or %0d OSD attempts and %0d to %0d escalations",
              index,
              status_second,
              status_first,
@@ -1484,7 +1532,9 @@ module tb_top;
              duplicates,
              first.data[63:56],
              attempts_done,
-             attempts_done + 1
+             attempts_done + 1,
+             kept_escalations,
+             second.data[STATUS_ESCALATIONS_LOW+:8]
              ));
       end else if (abandoned == 1 && (first_open_osd == decodes || first_open_list <= first_open_osd)) begin
         memory_mismatches++;
@@ -1521,6 +1571,7 @@ module tb_top;
     int unsigned stream_errors = 0;
     int unsigned attempts = 0;
     int unsigned osd_passes = 0;
+    int unsigned escalations = 0;
     for (int i = jobs_at_reset; i < job_checker.completed_jobs.size(); i++) begin
       job_t job = job_checker.completed_jobs[i];
       logic [127:0] status = u_mem.peek(job.status_address);
@@ -1531,6 +1582,7 @@ module tb_top;
       passes += status_field(job, 64);
       attempts += status_field(job, 72);
       osd_passes += status_field(job, 80);
+      escalations += int'(u_mem.peek(job.status_address + 16) [STATUS_ESCALATIONS_LOW+:8]);
       if (status[27:24] != '0) stream_errors++;
     end
     check_count(REG_CNT_JOBS, "CNT_JOBS", jobs, "status records are");
@@ -1541,6 +1593,7 @@ module tb_top;
                 "status records with a stream flag are");
     check_count(REG_CNT_OSD_ATTEMPTS, "CNT_OSD_ATTEMPTS", attempts, "OSD attempts are counted");
     check_count(REG_CNT_OSD_PASSES, "CNT_OSD_PASSES", osd_passes, "OSD passes are counted");
+    check_count(REG_CNT_ESCALATIONS, "CNT_ESCALATIONS", escalations, "escalations are counted");
   endtask
 
   task automatic check_count(logic [11:0] offset, string name, int unsigned expected, string what);
