@@ -353,6 +353,57 @@ def adaptive_construction_wait(s):
 
 
 # ABORT AND RESET
+def decode_groups(desc, decoded):
+    """Two-path group of each decoded candidate: decodes of one pair in decode order, lanes_of
+    at a time."""
+    pairs = []
+    for entry in desc.candidates[: desc.num_cand]:
+        if (entry.dci_size, entry.al_log2) not in pairs:
+            pairs.append((entry.dci_size, entry.al_log2))
+    keys = {}
+    for cand in sorted(decoded):
+        entry = desc.candidates[cand]
+        keys.setdefault((entry.first_cce, entry.al_log2, entry.dci_size), []).append(cand)
+    order = sorted(keys, key=lambda key: (pairs.index((key[2], key[1])), keys[key][0]))
+    group_of = {}
+    group = -1
+    lane = 0
+    previous = None
+    for key in order:
+        if (key[2], key[1]) != previous or lane + 1 >= lanes_of(key[2], key[1]):
+            group += 1
+            lane = 0
+        else:
+            lane += 1
+        previous = (key[2], key[1])
+        for cand in keys[key]:
+            group_of[cand] = group
+    return group_of
+
+
+def with_groups(s):
+    """Adds each adaptive decode's group to decodes.txt as a fifth field, so that the testbench
+    can hold the decodes of a group that do not escalate to becoming final together."""
+    plain = s.decodes
+
+    def decodes():
+        rows = plain()
+        descriptors = {entry.ring_index: entry.descriptor for entry in s.model.log
+                       if entry.status is not None}
+        out = []
+        for index in sorted({row[0] for row in rows}):
+            desc = descriptors[index]
+            mine = [row for row in rows if row[0] == index]
+            if not desc.adaptive:
+                out += mine
+                continue
+            groups = decode_groups(desc, [row[1] for row in mine])
+            out += [(i, cand, number, f"{kind} {groups[cand]}") for i, cand, number, kind in mine]
+        return out
+
+    s.decodes = decodes
+
+
 def abort_job(s, name):
     """An adaptive job with OSD: an AL1 group of four 56-bit decodes with two escalations, one that
     fails into OSD, a non-escalating failure that queues for OSD ahead of it, and a second group."""
@@ -390,6 +441,7 @@ def adaptive_abort(s):
     delay = ABORT_DELAYS[(s.seed - 1) % len(ABORT_DELAYS)] + 7 * ((s.seed - 1) // len(ABORT_DELAYS))
     s.setup["tail"] = 0
     s.setup["abortable_jobs"] = 0x1
+    with_groups(s)
     write_thresholds(s, {1: threshold, 3: ESC_RESET[3]})
     s.events += [("tail", 1), ("wait_stream", beats), ("wait_cycles", delay),
                  ("write_reg", REG_CTRL, CTRL_ABORT_ENABLE), ("wait_head", 1), ("tail", 2)]
@@ -512,6 +564,7 @@ def adaptive_traffic(base, share):
             s.model_events[:0] = writes + ([("tail", model_tail)] if model_tail else [])
         if s.setup.get("abortable_jobs"):
             s.register_masks[REG_CNT_ESCALATIONS] = 0
+            with_groups(s)
         s.notes.append(f"adaptive share {share}, thresholds {values}")
     return run
 
