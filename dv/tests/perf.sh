@@ -11,11 +11,12 @@ mkdir -p "$OUT"
 # The decode bench times each perf case from the decoder's start to its
 # verdict, and runs in the background beside the job runs. The test plan's job
 # runs alone, so the span from the descriptor request to the last write
-# response is the job time. The same job with OSD disabled is printed for
-# comparison and has no target.
+# response is the job time. It runs with eight paths and with adaptive
+# decoding, OSD on and the budget of 24,000 cycles, and both are held to the
+# target. The same jobs with OSD disabled are printed for comparison.
 make --no-print-directory unit-decode BUILD="$OUT" SIM_ONLY=1 > "$OUT/decode.log" 2>&1 &
 decode_pid=$!
-printf 'perf_job 1\nperf_job_no_osd 1\n' > "$OUT/list.txt"
+printf 'perf_job 1\nperf_job_no_osd 1\nperf_job_adaptive 1\nperf_job_adaptive_no_osd 1\n' > "$OUT/list.txt"
 top_rc=0
 TEST_LIST=$OUT/list.txt KNOWN_LIST=/dev/null BUILD=$OUT bash dv/tests/run_top.sh > "$OUT/top.log" 2>&1 ||
   top_rc=$?
@@ -31,6 +32,10 @@ candidate=$(grep -ho 'PERF candidate_cycles=[0-9]*' "$log" | head -n 1 | cut -d=
 [ -n "$candidate" ] || { echo "perf: no candidate figure in $log" >&2; exit 1; }
 split=$(grep -ho 'PERF split_cycles=[0-9.]*' "$log" | head -n 1 | cut -d= -f2)
 [ -n "$split" ] || { echo "perf: no split loop figure in $log" >&2; exit 1; }
+escalated=$(grep -ho 'PERF escalated_cycles=[0-9]*' "$log" | head -n 1 | cut -d= -f2)
+[ -n "$escalated" ] || { echo "perf: no escalated candidate figure in $log" >&2; exit 1; }
+four_lane=$(grep -ho 'PERF four_lane_cycles=[0-9]*' "$log" | head -n 1 | cut -d= -f2)
+[ -n "$four_lane" ] || { echo "perf: no four-lane figure in $log" >&2; exit 1; }
 grep -q 'PERF case=perf_n[0-9]*_k[0-9]*_al' "$log" ||
   { echo "perf: no test plan decode figures in $log" >&2; exit 1; }
 
@@ -41,6 +46,14 @@ job=$(grep -o 'PASS perf_job_1 .*span=[0-9]*' "$OUT/top.log" | head -n 1 | grep 
 job_no_osd=$(grep -o 'PASS perf_job_no_osd_1 .*span=[0-9]*' "$OUT/top.log" | head -n 1 |
   grep -o 'span=[0-9]*' | cut -d= -f2)
 [ -n "$job_no_osd" ] || { echo "perf: no figure for the job without OSD in $OUT/top.log" >&2; exit 1; }
+span_of() {
+  grep -o "PASS $1 .*span=[0-9]*" "$OUT/top.log" | head -n 1 | grep -o 'span=[0-9]*' | cut -d= -f2
+}
+job_adaptive=$(span_of perf_job_adaptive_1)
+[ -n "$job_adaptive" ] || { echo "perf: no figure for the adaptive job in $OUT/top.log" >&2; exit 1; }
+job_adaptive_no_osd=$(span_of perf_job_adaptive_no_osd_1)
+[ -n "$job_adaptive_no_osd" ] ||
+  { echo "perf: no figure for the adaptive job without OSD in $OUT/top.log" >&2; exit 1; }
 
 # A figure over its target fails the run, after every figure is printed.
 missed=0
@@ -54,8 +67,12 @@ report() {
   printf '%-44s %7d cycles, target %6d, %s\n' "$1" "$2" "$3" "$verdict"
 }
 report "candidate N=512 K=164, start to verdict" "$candidate" 1100
+report "escalated N=512 K=164, two to eight paths" "$escalated" 1100
 report "test plan job, descriptor request to status" "$job" 24000
+report "the same job, adaptive" "$job_adaptive" 24000
 printf '%-44s %7d cycles\n' "the same job with OSD disabled" "$job_no_osd"
+printf '%-44s %7d cycles\n' "the same job, adaptive, OSD disabled" "$job_adaptive_no_osd"
+printf '%-44s %7d cycles\n' "four-lane two-path group" "$four_lane"
 printf '%-44s %7s cycles\n' "split loop, per split" "$split"
 grep -ho 'PERF case=perf_n[0-9]*_k[0-9]*_al[0-9]* .*' "$log" |
   sed -E 's/.*case=perf_n[0-9]+_k[0-9]+_al([0-9]+) n=([0-9]+) k=([0-9]+) nodes=([0-9]+) cycles=([0-9]+)/\2 \3 \1 \4 \5/' |
