@@ -488,6 +488,96 @@ with OSD disabled (``perf_job_no_osd``) and the decode bench's
 (``perf_n128_k64_al1`` to ``perf_n512_k84_al16``) are printed beside them
 with no target.
 
+Adaptive decoding
+-----------------
+
+These scenarios set the descriptor bit ``adaptive``. Each draws its soft
+values until the two-path and eight-path decodes of the model give the lane
+outcome it names, and the run is then compared with the model record for
+record, including ``two_path``, ``escalated``, status word 4 and
+``CNT_ESCALATIONS``. Thresholds other than the reset values are written to
+``ESC_THRESHOLD`` before the job is posted.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Scenario
+     - Covers
+   * - ``adaptive_lanes``
+     - 40-bit pairs at AL4, AL2 and AL1, so groups of one, two and four
+       lanes, with short last groups at AL2 (three decodes) and AL1 (six).
+       A DCI passes at two paths in lane 0 of each pair, and AL1 noise
+       lanes end early at different metrics while DCI lanes run to the last
+       node
+   * - ``adaptive_fast_nodes``
+     - two-path decodes of codes with 32-wide RATE1 and SPC nodes at one,
+       two and four lanes: AL1 with A = 84 and 76, AL2 with 60 and AL4 with
+       120 bits, with passes and escalations (R20)
+   * - ``adaptive_lane_mix``
+     - one AL1 group of four 56-bit decodes: a pass at two paths, an
+       escalation that passes, an escalation that fails and takes OSD, and a
+       failure above the threshold that does not escalate and also takes
+       OSD, so the OSD queue runs in the order of final outcomes. A second
+       group holds a merged decode of two members, one passed and one
+       failed, which does not escalate
+   * - ``adaptive_thresholds``
+     - reads of every ``ESC_THRESHOLD`` reset value and of
+       ``CNT_ESCALATIONS``, then a job of all ten classes with every
+       threshold at 0 and one with every threshold at 65,535, each
+       threshold read back. The escalation counts read after each job are
+       computed by the scenario from the two-path decodes
+   * - ``adaptive_construction_wait``
+     - twelve pairs, the second of six AL1 decodes and the others of one or
+       two, with every threshold at 65,535 and mostly noise, so the last
+       decode of most pairs escalates while the pair after next waits for a
+       construction slot (R19)
+   * - ``adaptive_abort``
+     - an adaptive job with OSD (an AL1 group with escalations in lanes 0
+       and 2, a non-escalating failure in lane 1 that queues for OSD ahead
+       of lane 2, a second AL1 group and an AL2 group) aborted 40 to 3,000
+       cycles after its last beat (seeds 1 to 14), across the first group's
+       two-path decode, its verdict, each escalation, the OSD attempts and
+       the next groups. The job is checked by the abort rules, in the order
+       of final outcomes and with the decodes of a group that do not
+       escalate final together, and the status may count fewer
+       escalations than the model. A job without the bit follows (R21)
+   * - ``adaptive_reset``
+     - the job of ``adaptive_abort`` cut by a reset 150 to 800 cycles after
+       its last beat, in its escalations (seeds 1 to 6), with the register
+       read in the first cycle after the reset. A job without the bit
+       follows from slot 0
+   * - ``adaptive_dup``
+     - one DCI at AL16 whose AL8 candidate passes only after escalating and
+       whose AL16 candidate passes at two paths, removed as duplicates
+   * - ``adaptive_between``
+     - a job without the bit, an adaptive job with every threshold at
+       65,535 and a job without the bit again, on one occasion with OSD and
+       duplicate removal. The last job is held to the model's release 1.0
+       records, which equal those of the first
+   * - ``adaptive_traffic_jobs``, ``adaptive_traffic_abort``,
+       ``adaptive_traffic_reset``
+     - the random traffic scenarios with ``adaptive`` set in half of the
+       jobs and random thresholds per class (0, 16, 64, the reset value or
+       65,535), with OSD, duplicates, stalls, aborts and resets
+   * - ``perf_job_adaptive``
+     - the test plan's job with ``adaptive`` set, OSD on, a budget of
+       24,000 cycles and the reset thresholds. ``perf_job_adaptive_no_osd``
+       runs only in ``make perf``
+
+``make perf`` also holds ``perf_job_adaptive`` to 24,000 cycles and the
+decode bench's ``PERF escalated_cycles`` figure, an escalated N = 512,
+K = 164 candidate from its two-path start to its eight-path verdict, to
+1,100 cycles (R22). It prints ``perf_job_adaptive_no_osd`` and the bench's
+``PERF four_lane_cycles`` with no target. A figure that cannot be read
+fails the run.
+
+We do not test a threshold write during an adaptive job, whose effect
+depends on timing, nor an abort placed at a known point of the order of
+final outcomes (the model can give those records, but the cycle of each
+point is not known ahead of the RTL). The escalation count of an aborted
+job is checked only between the escalated decodes it kept and the model's
+count.
+
 Cover points
 ------------
 

@@ -317,8 +317,9 @@ def adaptive_thresholds(s):
 # CONSTRUCTION SLOTS
 @scenario
 def adaptive_construction_wait(s):
-    # Many short pairs, every threshold 65,535 and mostly noise, so the last decode of nearly
-    # every pair escalates while the pair after next waits for a construction slot.
+    # Six AL1 decodes of 40 bits (groups of four and two) and then short pairs, every threshold
+    # 65,535 and mostly noise, so the last decode of nearly every pair escalates while the pair
+    # after next waits for a construction slot.
     adaptive_descriptors(s)
     rntis = rnti_list(s, 2)
     rng = s.rng("shape")
@@ -327,7 +328,8 @@ def adaptive_construction_wait(s):
     cce = 0
     for level in (0, 1, 2):
         for size in sizes:
-            for _ in range(1 + int(rng.integers(0, 2))):
+            count = 6 if (size, level) == (40, 0) else 1 + int(rng.integers(0, 2))
+            for _ in range(count):
                 entries.append((cce, level, size, int(rng.integers(1, 4))))
                 cce += 1 << level
     entries = list(dict.fromkeys(entries))
