@@ -36,7 +36,10 @@ a key says otherwise, and ``#`` starts a comment.
    ``osd_threshold`` and ``osd_floor`` write ``OSD_THRESHOLD[c]`` and
    ``OSD_FLOOR[c]`` of every class c, and then ``osd_threshold_C`` and
    ``osd_floor_C`` (C = 0 to 9) write class C alone. An OSD register
-   without a key keeps its reset value.
+   without a key keeps its reset value. ``esc_threshold`` and
+   ``esc_threshold_C`` write ``ESC_THRESHOLD`` in the same way. A scenario
+   can also write these registers with ``write_reg`` steps before its first
+   ``tail`` step.
 
 ``memory.hex``
    The memory image before the run: ``ADDR DATA`` per line, ADDR a 16-byte
@@ -114,9 +117,12 @@ a key says otherwise, and ``#`` starts a comment.
 ``decodes.txt``
    Written when ``abortable_jobs`` is set: ``INDEX CANDIDATE DECODE KIND``
    for every decoded candidate of those jobs, with the ring index, the
-   decode's place in the order decodes run, and ``osd`` for a member that
-   OSD decides (failed with a mask that meets ``osd_rnti_mask`` in an
-   eligible decode) or ``list`` for the others.
+   decode's place in the order in which list outcomes become final, and
+   ``osd`` for a member that OSD decides (failed with a mask that meets
+   ``osd_rnti_mask`` in an eligible decode) or ``list`` for the others. In
+   a job without ``adaptive`` that order is the order decodes run. A fifth
+   field, where present, gives the decode's two-path group in an adaptive
+   job.
 
 ``expect_regs.txt``
    ``OFFSET VALUE MASK`` per line, read and compared at the end of the run.
@@ -148,6 +154,8 @@ become final:
   has no decode before it with an ABORTED list member.
 - A decode whose OSD members are kept has no eligible decode before it with
   ABORTED OSD members.
+- In an adaptive job, the decodes of one group whose model records are not
+  ``escalated`` are all kept or all ABORTED in list decoding.
 
 The status record must either equal the model's, with no ABORTED record in
 the job, or have completion ABORTED. An ABORTED status keeps the model's tag,
@@ -158,7 +166,10 @@ the attempted form plus at most one abandoned attempt, and an abandoned one
 needs a first eligible decode with ABORTED OSD members and no ABORTED list
 member at or before it. The testbench reports each aborted job with the
 decodes that ended, the attempts reported and abandoned, and counts an
-abandoned attempt in ``cp_abort_abandons_attempt``.
+abandoned attempt in ``cp_abort_abandons_attempt``. An ABORTED status of an
+adaptive job counts at least the escalated decodes whose records were kept
+and at most the model's escalations, because an escalation cut by the abort
+adds nothing.
 
 ABORTED records take no part in duplicate removal, so a kept record that
 ends ABORTED clears its partner's flag. The testbench therefore compares the
@@ -168,7 +179,8 @@ other field with the model. It reports a PASS record whose partner, kept
 over it without the abort, ended ABORTED, and counts it in
 ``cp_abort_kept_duplicate``. ``CNT_PASSES`` is masked in ``expect_regs.txt``
 for these tests, and so are ``CNT_OSD_ATTEMPTS`` and ``CNT_OSD_PASSES``
-where an abort can meet an OSD attempt. The testbench compares every
+where an abort can meet an OSD attempt, and ``CNT_ESCALATIONS`` where it can
+meet an escalation. The testbench compares every
 counter with the status records found in memory for the jobs completed
 since the last reset, by the interface specification's rules for what each
 job adds. Every other job is compared line by line as
