@@ -77,9 +77,10 @@ class Path:
 
 
 class Decode:
-    def __init__(self, union_mask, dci_size):
+    def __init__(self, union_mask, dci_size, list_size=L):
         self.paths = [Path(union_mask, dci_size)]
         self.offset = 0
+        self.list_size = list_size
 
     def split(self, penalties, flips):
         """penalties(path) gives (d_0, d_1); flips(path) changes the child 1 decisions."""
@@ -90,7 +91,7 @@ class Decode:
                 children.append((add(path.metric, d[c]), rank, c))
         children.sort()
         survivors = []
-        for metric, rank, c in children[:min(2 * len(self.paths), L)]:
+        for metric, rank, c in children[:min(2 * len(self.paths), self.list_size)]:
             child = self.paths[rank].copy()
             child.metric = metric
             if c:
@@ -104,11 +105,11 @@ class Decode:
 
 
 def reference_fast_decode(kind, index, payload_rows, crc_offset, rnti_masks, union_mask,
-                          dci_size, channel):
+                          dci_size, channel, list_size=L):
     """Paths in final order, offset and early end of a decode by the node rules."""
     n = len(channel)
     info = [int(k) != FROZEN for k in kind]
-    state = Decode(union_mask, dci_size)
+    state = Decode(union_mask, dci_size, list_size)
     seen = 0
     nodes = program(info, 0, n)
     for node_type, first, m in nodes:
@@ -132,7 +133,7 @@ def reference_fast_decode(kind, index, payload_rows, crc_offset, rnti_masks, uni
                 path.x = [0] * m
             state.split(rep_penalty, rep_flip)
         elif node_type == "RATE1":
-            for t in range(min(L - 1, m)):
+            for t in range(min(list_size - 1, m)):
                 def one_penalty(path, t=t):
                     return (0, abs(path.llr[path.sigma[t]]))
 
@@ -146,7 +147,7 @@ def reference_fast_decode(kind, index, payload_rows, crc_offset, rnti_masks, uni
                     least = path.sigma[0]
                     path.metric = add(path.metric, abs(path.llr[least]))
                     path.x[least] ^= 1
-            for t in range(1, min(L, m)):
+            for t in range(1, min(list_size, m)):
                 def spc_penalty(path, t=t):
                     least = path.sigma[0]
                     here = abs(path.llr[path.sigma[t]])

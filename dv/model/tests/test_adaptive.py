@@ -6,9 +6,11 @@ import pytest
 
 from rwb_model.block import (COUNTERS, ESC_THRESHOLD_REGS, Block, ScenarioError, job_counts,
                              reg_esc_threshold)
-from rwb_model.channel import Occasion, named_rng
+from rwb_model.channel import Occasion, named_rng, quantize, transmit
 from rwb_model.construct import build_code
+from rwb_model.crc import rnti_mask_word
 from rwb_model.decoder import decode
+from rwb_model.encode import encode_dci
 from rwb_model.escalation import (ESC_THRESHOLD_RESET, best_metric, escalates, form_groups,
                                   lanes_for)
 from rwb_model.job import abort_outcomes, candidate_values, decode_job, select_member
@@ -16,6 +18,8 @@ from rwb_model.layout import (ABORTED, COMPLETION_ABORTED, COMPLETION_MALFORMED,
                               UNDERRUN, CandidateEntry, Descriptor, Record, Status)
 from rwb_model.osd import uniform_accept
 from rwb_model.rate_recovery import recover_fixed
+
+from test_fast_decoder import compare, random_channel, random_code
 
 RNTIS = [0x4601, 0x1234, 0xBEEF]
 OPEN = 0xFFFF_FFFF
@@ -379,3 +383,33 @@ def test_duplicate_between_a_two_path_and_an_eight_path_pass():
     kept, removed = (0, 1) if eight.confidence >= sixteen.confidence else (1, 0)
     assert result.records[removed].duplicate == 1 and result.records[removed].kept_index == kept
     assert result.records[kept].duplicate == 0
+
+
+# TWO-PATH DECODER AGAINST THE NODE-RULE REFERENCE
+@pytest.mark.parametrize("n_log2", [3, 5, 7])
+def test_two_path_decoder_against_slow_reference(n_log2):
+    rng = named_rng("two_path_reference", n_log2)
+    early_ends = 0
+    for _ in range(25):
+        kind, index, dci_size = random_code(rng, n_log2)
+        rows = rng.integers(0, 1 << 24, dci_size)
+        offset = int(rng.integers(0, 1 << 24))
+        masks = [rnti_mask_word(int(r)) for r in rng.integers(0, 1 << 16, 8)]
+        union_mask = int(rng.integers(1, 256))
+        sender = [r for r in range(8) if (union_mask >> r) & 1][0]
+        channel = random_channel(rng, kind, index, rows, offset, masks[sender], dci_size)
+        _, early = compare(kind, index, rows, offset, masks, union_mask, dci_size, channel, 2)
+        early_ends += early
+    assert early_ends > 0
+
+
+@pytest.mark.parametrize("size,al_log2", [(24, 0), (40, 1), (71, 1)])
+def test_two_path_pdcch_codes_against_slow_reference(size, al_log2):
+    rng = named_rng("two_path_pdcch", size, al_log2)
+    code = build_code(size, al_log2)
+    masks = [rnti_mask_word(r) for r in RNTIS]
+    for es_n0_db in (-3.0, 0.0, 4.0):
+        bits = encode_dci(rng.integers(0, 2, size), RNTIS[1], al_log2)
+        channel = recover_fixed(code, quantize(transmit(bits, es_n0_db, rng), es_n0_db))
+        compare(code.kind, code.index, code.payload_rows, code.crc_offset, masks, 0x3, size,
+                channel, 2)

@@ -65,14 +65,14 @@ def random_channel(rng, kind, index, rows, offset, mask, dci_size):
     return np.clip(np.rint(values), -127, 127).astype(np.int64)
 
 
-def compare(kind, index, rows, offset, masks, union_mask, dci_size, channel):
+def compare(kind, index, rows, offset, masks, union_mask, dci_size, channel, list_size=8):
     node_kind, node_size_log2, node_first = program_arrays(kind)
     metrics, alive, payloads, fast_offset, early, _ = fast_list_decode(
         np.asarray(channel, dtype=np.int64), int(kind.size).bit_length() - 1, kind, index,
         np.asarray(rows, dtype=np.int64), offset, np.asarray(masks, dtype=np.int64), union_mask,
-        dci_size, node_kind, node_size_log2, node_first)
+        dci_size, node_kind, node_size_log2, node_first, list_size)
     paths, reference_offset, reference_early, nodes = reference_fast_decode(
-        kind, index, rows, offset, masks, union_mask, dci_size, channel)
+        kind, index, rows, offset, masks, union_mask, dci_size, channel, list_size)
     assert [(KIND_OF[t], m.bit_length() - 1, first) for t, first, m in nodes] == \
         list(zip(node_kind.tolist(), node_size_log2.tolist(), node_first.tolist()))
     assert early == reference_early
