@@ -93,7 +93,7 @@ class JobLog:
     outcome: str
     records: list = field(default_factory=list)
     status: object = None
-    decodes: dict = field(default_factory=dict)  # candidate index: (decode number, kind)
+    decodes: dict = field(default_factory=dict)  # candidate index: (final place, kind)
 
 
 class _Blocked(Exception):

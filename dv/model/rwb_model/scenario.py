@@ -187,7 +187,8 @@ class Scenario:
 
     def decodes(self):
         """(ring index, candidate, decode number, kind) of every decoded candidate of the jobs
-        that an abort may cut, from their last run."""
+        that an abort may cut, from their last run. The decode number is the decode's place in the
+        order of final outcomes, which is decode order in a job without adaptive."""
         abortable = self.setup.get("abortable_jobs", 0)
         last = {}
         for entry in self.model.log:

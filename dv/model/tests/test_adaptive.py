@@ -413,3 +413,16 @@ def test_two_path_pdcch_codes_against_slow_reference(size, al_log2):
         channel = recover_fixed(code, quantize(transmit(bits, es_n0_db, rng), es_n0_db))
         compare(code.kind, code.index, code.payload_rows, code.crc_offset, masks, 0x3, size,
                 channel, 2)
+
+
+def test_block_list_hold_aborts_at_a_point_of_the_final_order():
+    from test_counters import descriptor, occasion_beats, run as block_run
+    beats = occasion_beats()
+    desc = descriptor(0, adaptive=1)
+    plain = block_run([desc], beats).log[0]
+    events = [("wait_stream", len(beats)), ("hold", "list", 1), ("write_reg", 0x004, 3)]
+    held = block_run([desc], beats, events).log[0]
+    assert held.outcome == "ABORTED" and held.status.completion == COMPLETION_ABORTED
+    assert held.records[0].to_bytes() == plain.records[0].to_bytes()
+    assert held.records[1].outcome == ABORTED
+    assert (plain.status.escalations, held.status.escalations) == (2, 1)
