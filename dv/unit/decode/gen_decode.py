@@ -9,7 +9,7 @@ import numpy as np
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "model"))
 
-from rwb_model.channel import named_rng, quantize, transmit  # noqa: E402
+from rwb_model.channel import named_rng, noise_only, quantize, transmit  # noqa: E402
 from rwb_model.construct import (CRC, FROZEN, PAYLOAD, build_code, info_size,  # noqa: E402
                                  rate_matched_size)
 from rwb_model.crc import rnti_mask_word  # noqa: E402
@@ -25,6 +25,7 @@ from rwb_model.tables import reliability_sequence  # noqa: E402
 
 MAX_RNTI = 8
 PAYLOAD_BITS = 160
+MAX_DCI = 140
 LLR_LIMIT = 127
 
 # Coverage the bench must see in a case, as counted in the RTL
@@ -52,12 +53,16 @@ class Case:
         self.perf = perf
 
 
-def model_result(case):
+def model_result(case, list_size=8, node_count=None):
     masks = np.array([rnti_mask_word(r) for r in case.rnti], dtype=np.int64)
     node_kind, node_size_log2, node_first = program_arrays(case.kind)
+    if node_count is not None:
+        node_kind = node_kind[:node_count]
+        node_size_log2 = node_size_log2[:node_count]
+        node_first = node_first[:node_count]
     metrics, alive, payloads, offset, early_end, order = fast_list_decode(
         case.llr, case.n_log2, case.kind, case.index, case.rows, case.crc_offset, masks,
-        case.union_mask, case.dci_size, node_kind, node_size_log2, node_first)
+        case.union_mask, case.dci_size, node_kind, node_size_log2, node_first, list_size)
     return DecodeResult(metrics, alive, payloads, offset, early_end, order)
 
 
@@ -300,6 +305,240 @@ def perf_cases(rng):
     return cases
 
 
+PATH_METRIC_LIMIT = 65535
+LANE_WANTS = ("pass", "fail", "fail_pass8", "early", "noise", "zero")
+
+
+class Group:
+    """Lanes of one two-path decode. Every used lane is a Case of the group's code with its own
+    values and mask, and an unused lane holds only a mask and values that must be ignored."""
+
+    def __init__(self, name, threshold, lanes, lane_cases, perf=0):
+        self.name = name
+        self.threshold = int(threshold)
+        self.lanes = lanes
+        self.lane_cases = lane_cases
+        self.perf = perf
+        self.idle_masks = [0] * lanes
+        self.idle_llr = [None] * lanes
+
+    def lane_valid(self):
+        return sum(1 << g for g, case in enumerate(self.lane_cases) if case is not None)
+
+
+def best_metric(result):
+    return int(min(PATH_METRIC_LIMIT, result.offset + result.metrics[0]))
+
+
+def all_dead(result):
+    return bool(result.early_end) or not any(int(a) for a in result.alive)
+
+
+def escalates(result, threshold):
+    return all_dead(result) and best_metric(result) <= threshold
+
+
+def end_node(case, list_size):
+    """Index of the node at which a decode ends early, None when it runs to the end."""
+    if not model_result(case, list_size).early_end:
+        return None
+    for count in range(1, len(program_of(case)) + 1):
+        if model_result(case, list_size, count).early_end:
+            return count - 1
+    raise RuntimeError(f"{case.name}: early end not found")
+
+
+def lane_fits(case, want):
+    two = model_result(case, 2)
+    if want == "pass":
+        return not all_dead(two)
+    if want == "fail":
+        return all_dead(two)
+    if want == "fail_pass8":
+        return all_dead(two) and not all_dead(model_result(case, 8))
+    if want == "early":
+        return bool(two.early_end)
+    if want == "zero":
+        return all_dead(two) and best_metric(two) == 0
+    return True
+
+
+def pdcch_lane(rng, name, dci_size, al_log2, rnti, mask, want, es_n0_db, members=None,
+               sender=None):
+    """One lane's decode of a PDCCH code, drawn until its two-path outcome is the one wanted."""
+    code = build_code(dci_size, al_log2)
+    if sender is None:
+        sender = int(rng.choice([r for r in range(MAX_RNTI) if (mask >> r) & 1]))
+    members = members if members is not None else random_members(rng, mask)
+    for attempt in range(400):
+        llr = np.zeros(code.n_size, dtype=np.int64)
+        if want != "zero":
+            bits = encode_dci(rng.integers(0, 2, dci_size), rnti[sender], al_log2)
+            if want in ("noise", "early"):
+                received = noise_only(bits.size, es_n0_db, rng)
+            else:
+                received = transmit(bits, es_n0_db, rng)
+            llr = recover_fixed(code, quantize(received, es_n0_db))
+        case = Case(name, code.n_log2, dci_size, code.kind, code.index, code.payload_rows,
+                    code.crc_offset, rnti, mask, llr, members)
+        if lane_fits(case, want):
+            return case
+    raise RuntimeError(f"{name}: no channel gave a {want} lane")
+
+
+def pdcch_group(rng, name, dci_size, al_log2, specs, threshold=PATH_METRIC_LIMIT, lanes=None,
+                rnti=None, perf=0):
+    """specs holds one (want, mask, es_n0_db) per used lane, None for an unused one."""
+    code = build_code(dci_size, al_log2)
+    lanes = lanes if lanes is not None else min(4, 512 // code.n_size)
+    rnti = rnti if rnti is not None else [int(r) for r in rng.integers(1, 1 << 16, MAX_RNTI)]
+    cases = []
+    for g, spec in enumerate(specs):
+        if spec is None:
+            cases.append(None)
+            continue
+        want, mask, es_n0_db = spec[:3]
+        members = spec[3] if len(spec) > 3 else None
+        sender = spec[4] if len(spec) > 4 else None
+        cases.append(pdcch_lane(rng, f"{name}_lane{g}", dci_size, al_log2, rnti, mask, want,
+                                es_n0_db, members, sender))
+    cases += [None] * (lanes - len(cases))
+    group = Group(name, threshold, lanes, cases, perf)
+    for g, case in enumerate(cases):
+        if case is None:
+            group.idle_masks[g] = int(rng.integers(1, 256))
+            group.idle_llr[g] = rng.integers(-LLR_LIMIT, LLR_LIMIT + 1, code.n_size)
+    return group
+
+
+def tiled_group(rng, name, tiles, crc_bits, wants, threshold=PATH_METRIC_LIMIT):
+    """Four lanes of one tiled code: codewords, noise, or a codeword sent at a lower amplitude."""
+    template = tiled_case(rng, name, tiles, crc_bits, 30.0, 12.0, [(SPC, 5), (RATE1, 5)],
+                          union_mask=0x0F, live=True)
+    cases = []
+    for g, want in enumerate(wants):
+        for _ in range(200):
+            mask = int(rng.integers(1, 256))
+            sender = int(rng.choice([r for r in range(MAX_RNTI) if (mask >> r) & 1]))
+            amplitude, sigma = {"pass": (30.0, 12.0), "fail": (12.0, 30.0),
+                                "noise": (0.0, 30.0)}[want]
+            llr = codeword_llr(rng, template.kind, template.index, template.rows,
+                               template.crc_offset, template.rnti[sender], template.dci_size,
+                               template.n_log2, amplitude, sigma, send=want != "noise")
+            case = Case(f"{name}_lane{g}", template.n_log2, template.dci_size, template.kind,
+                        template.index, template.rows, template.crc_offset, template.rnti, mask,
+                        llr, random_members(rng, mask))
+            if lane_fits(case, "pass" if want == "pass" else "fail"):
+                break
+        else:
+            raise RuntimeError(f"{name}: no channel gave a {want} lane")
+        cases.append(case)
+    return Group(name, threshold, 4, cases)
+
+
+def threshold_between(group):
+    """A threshold that escalates the failed lanes with the lowest best metric and not the
+    others."""
+    metrics = sorted(set(best_metric(model_result(case, 2)) for case in group.lane_cases
+                         if case is not None and all_dead(model_result(case, 2))))
+    if len(metrics) < 2:
+        raise RuntimeError(f"{group.name}: fewer than two failed lanes with distinct metrics")
+    group.threshold = (metrics[0] + metrics[1]) // 2
+    return group
+
+
+def early_group(rng, name):
+    """Noise in lanes 0 and 2 that ends early at two different nodes, codewords in 1 and 3."""
+    for _ in range(50):
+        group = pdcch_group(rng, name, 24, 0, [("early", 0x01, 0.0), ("pass", 0x03, 4.0),
+                                               ("noise", 0x0F, 0.0), ("pass", 0x80, 4.0)],
+                            threshold=0)
+        ends = [end_node(case, 2) for case in group.lane_cases]
+        if ends[0] is not None and ends[2] is not None and ends[0] != ends[2]:
+            return group
+    raise RuntimeError(f"{name}: no lanes ended early at different nodes")
+
+
+def perf_escalated_group(rng):
+    """A 140-bit DCI at AL4, one lane, that fails at two paths and passes at eight. Of a few
+    channels the one whose two-path decode ends latest is kept, so the timed pair is a long one."""
+    code = build_code(MAX_DCI, 2)
+    rnti = [int(r) for r in rng.integers(1, 1 << 16, MAX_RNTI)]
+    best = None
+    for _ in range(24):
+        case = pdcch_lane(rng, "perf_escalated_lane0", MAX_DCI, 2, rnti, 0x01, "fail_pass8", 0.0,
+                          [0x01])
+        end = end_node(case, 2)
+        end = len(program_of(case)) if end is None else end
+        if best is None or end > best[0]:
+            best = (end, case)
+    case = best[1]
+    if code.n_size != 512:
+        raise RuntimeError("perf_escalated: the code is not N = 512")
+    return Group("perf_escalated", PATH_METRIC_LIMIT, 1, [case], perf=1)
+
+
+def group_cases(seed):
+    rng = named_rng("decode-lanes", seed)
+    groups = []
+
+    # LANE COUNTS
+    groups.append(pdcch_group(rng, "lanes1_n512", MAX_DCI, 2, [("pass", 0x05, 2.0)]))
+    groups.append(pdcch_group(rng, "lanes2_n256", 60, 1, [("noise", 0x0F, 0.0),
+                                                          ("pass", 0x30, 2.0)]))
+    groups.append(pdcch_group(rng, "lanes4_n128", 40, 0, [("pass", 0x01, 4.0),
+                                                          ("fail_pass8", 0x02, 2.0),
+                                                          ("pass", 0xFF, 4.0),
+                                                          ("noise", 0x10, 0.0)]))
+    groups.append(pdcch_group(rng, "short_n128", 40, 0, [("pass", 0x03, 4.0),
+                                                         ("noise", 0x0C, 0.0)]))
+    groups.append(pdcch_group(rng, "short_n256", 60, 1, [("fail", 0x41, -1.0)]))
+
+    # EARLY ENDS
+    groups.append(early_group(rng, "early_ends"))
+
+    # WIDE NODES
+    groups.append(pdcch_group(rng, "rate1_spc_n128", 76, 0, [("pass", 0x01, 9.0),
+                                                             ("fail_pass8", 0x06, 6.0),
+                                                             ("noise", 0x08, 0.0),
+                                                             ("pass", 0xF0, 9.0)]))
+    groups.append(pdcch_group(rng, "al1_a84_k108", 84, 0, [("pass", 0x11, 10.0),
+                                                           ("fail_pass8", 0x22, 8.0),
+                                                           ("fail", 0x44, 4.0),
+                                                           ("pass", 0x88, 10.0)]))
+    groups.append(tiled_group(rng, "tiled_rate1_spc",
+                              [(RATE0, 32), (SPC, 32), (REP, 32), (RATE1, 32)], 12,
+                              ["pass", "fail", "pass", "noise"]))
+
+    # MEMBERS
+    groups.append(pdcch_group(rng, "merged_members", 60, 1,
+                              [("pass", 0x03, 3.0, [0x01, 0x02, 0x03], 0),
+                               ("pass", 0x0C, 3.0, [0x04, 0x08, 0x0C], 3)]))
+
+    # THRESHOLDS
+    groups.append(pdcch_group(rng, "threshold_zero", 40, 0, [("zero", 0x01, 0.0),
+                                                             ("noise", 0x02, 0.0),
+                                                             ("pass", 0x04, 4.0),
+                                                             ("zero", 0x08, 0.0)], threshold=0))
+    groups.append(threshold_between(pdcch_group(rng, "threshold_between", 40, 0,
+                                                [("noise", 0x01, 0.0), ("noise", 0x02, 0.0),
+                                                 ("fail", 0x04, -1.0), ("noise", 0x08, 0.0)])))
+    groups.append(pdcch_group(rng, "escalate_lanes123", 60, 0, [("pass", 0x01, 6.0),
+                                                                ("fail_pass8", 0x02, 4.0),
+                                                                ("fail", 0x04, 1.0),
+                                                                ("fail_pass8", 0x08, 4.0)]))
+    groups.append(pdcch_group(rng, "escalate_lane1_n256", 60, 1, [("pass", 0x01, 2.0),
+                                                                  ("fail_pass8", 0x02, 0.0)]))
+
+    # PERF
+    groups.append(perf_escalated_group(rng))
+    groups.append(pdcch_group(rng, "perf_four_lane", 40, 0, [("pass", 0x01, 4.0),
+                                                             ("pass", 0x02, 4.0),
+                                                             ("pass", 0x04, 4.0),
+                                                             ("pass", 0x08, 4.0)], perf=2))
+    return groups
+
+
 def allowed_pairs():
     return [(size, al_log2) for al_log2 in range(5) for size in range(1, 141)
             if info_size(size) <= rate_matched_size(al_log2)]
@@ -376,7 +615,8 @@ def write_case(out, case):
     "nodes COUNT" and COUNT lines "KIND SIZE_LOG2 FIRST" (kind 0 RATE0, 1 RATE1, 2 REP, 3 SPC) in
     ascending first. The case line ends with needs and perf. A case with perf 1 is timed from the
     decoder's start to its verdict and the bench prints "PERF case=NAME cycles=...", with NAME the
-    case name (perf_n512_k164, and perf_nN_kK_alL for the test plan's job)."""
+    case name (perf_n512_k164, and perf_nN_kK_alL for the test plan's job). The ranks line gives
+    RANK PAYLOAD of each final position, the rank before the final re-rank."""
     result = model_result(case)
     n_size = 1 << case.n_log2
     out.write(f"case {case.name} {case.n_log2} {case.dci_size} {case.crc_offset:x} "
@@ -393,6 +633,20 @@ def write_case(out, case):
     paths = len(result.metrics)
     out.write(f"final {int(result.early_end)} {int(result.offset)} {paths} " +
               " ".join(f"{int(m)} {int(a):x}" for m, a in zip(result.metrics, result.alive)) + "\n")
+    out.write("ranks " + " ".join(f"{int(r)} {payload_word(p, case.dci_size):x}"
+                                  for r, p in zip(result.order, result.payloads)) + "\n")
+    write_members(out, case, result)
+    return result
+
+
+def payload_word(bits, dci_size):
+    word = 0
+    for j, bit in enumerate(bits[:dci_size]):
+        word |= int(bit) << j
+    return word
+
+
+def write_members(out, case, result):
     out.write(f"members {len(case.members)}\n")
     for mask in case.members:
         record = select_member(result, mask, case.rnti, case.dci_size)
@@ -403,7 +657,33 @@ def write_case(out, case):
         out.write(f"member {mask:x} {int(record.outcome == PASS)} {record.multiple_match} "
                   f"{record.rnti_index} {record.rnti_value:x} {record.metric} "
                   f"{record.confidence} {payload:040x}\n")
-    return result
+
+
+def write_group(out, group):
+    """One two-path decode. The group line gives the threshold, the lane count, lane_valid and
+    perf (1 for the escalated candidate, 2 for the four-lane decode). A used lane has a line
+    "lane G ESCALATE", its values and eight-path expectations as a case, a line "two EARLY OFFSET
+    PATHS" with METRIC ALIVE RANK PAYLOAD by final position, and its members at two paths. An
+    unused lane has a line "idle G MASK COUNT" and the values written to its part of the half."""
+    out.write(f"group {group.name} {group.threshold} {group.lanes} {group.lane_valid():x} "
+              f"{group.perf}\n")
+    escalated = 0
+    for g, case in enumerate(group.lane_cases):
+        if case is None:
+            out.write(f"idle {g} {group.idle_masks[g]:x} {len(group.idle_llr[g])}\n")
+            out.write("llr " + " ".join(f"{int(v) & 0xFF:x}" for v in group.idle_llr[g]) + "\n")
+            continue
+        two = model_result(case, 2)
+        escalate = escalates(two, group.threshold)
+        escalated += int(escalate)
+        out.write(f"lane {g} {int(escalate)}\n")
+        write_case(out, case)
+        out.write(f"two {int(two.early_end)} {int(two.offset)} {len(two.metrics)} " +
+                  " ".join(f"{int(m)} {int(a):x} {int(r)} {payload_word(p, case.dci_size):x}"
+                           for m, a, r, p in zip(two.metrics, two.alive, two.order,
+                                                 two.payloads)) + "\n")
+        write_members(out, case, two)
+    return escalated
 
 
 def main():
@@ -414,16 +694,31 @@ def main():
     args = parser.parse_args()
     os.makedirs(os.path.dirname(os.path.abspath(args.out)), exist_ok=True)
     cases = build_cases(args.seed, args.count)
+    groups = group_cases(args.seed)
+
+    # Each group follows one of the first eight-path cases, so that two-path decodes and their
+    # escalations run both after and before an eight-path decode.
+    items = []
+    for number, case in enumerate(cases):
+        items.append(case)
+        if number < len(groups):
+            items.append(groups[number])
+
     passes = 0
     early = 0
+    escalated = 0
     with open(args.out + ".tmp", "w") as out:
-        for case in cases:
-            result = write_case(out, case)
+        for item in items:
+            if isinstance(item, Group):
+                escalated += write_group(out, item)
+                continue
+            result = write_case(out, item)
             early += int(result.early_end)
             passes += int(any(int(a) for a in result.alive))
         out.write("done\n")
     os.replace(args.out + ".tmp", args.out)
-    print(f"gen_decode: {len(cases)} cases, {passes} with a live path, {early} ended early")
+    print(f"gen_decode: {len(cases)} cases, {passes} with a live path, {early} ended early, "
+          f"{len(groups)} two-path decodes with {escalated} escalated lanes")
 
 
 if __name__ == "__main__":

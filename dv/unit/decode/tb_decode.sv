@@ -28,85 +28,115 @@ module tb_decode;
     logic [MaxRnti-1:0] final_alive[$];
     member_result_t expected[$];
     logic [MaxRnti-1:0] member_mask[$];
+    int rank[$];  // by final position, the rank before the re-rank
+    logic [PayloadW-1:0] payload[$];
+
+    // TWO-PATH DECODE OF A LANE
+    int escalate;
+    int two_early;
+    int two_offset;
+    int two_paths;
+    int two_metric[$];
+    logic [MaxRnti-1:0] two_alive[$];
+    int two_rank[$];
+    logic [PayloadW-1:0] two_payload[$];
+    member_result_t two_expected[$];
   endclass
 
-  logic                                        clk;
-  logic                                        rst_n;
+  class decode_group;
+    string name;
+    int threshold;
+    int lanes;
+    int perf;
+    logic [ListLanes-1:0] lane_valid;
+    decode_case lane_case[ListLanes];  // null for an unused lane
+    logic [MaxRnti-1:0] idle_mask[ListLanes];
+    logic [LlrW-1:0] idle_llr[ListLanes][$];
+  endclass
+
+  logic clk;
+  logic rst_n;
 
   // DUT PORTS
-  logic                                        rr_dec_llr_valid;
-  logic                                        rr_dec_llr_half;
-  logic           [LlrWordAddrW-1:0]           rr_dec_llr_addr;
-  logic           [       Lanes-1:0][LlrW-1:0] rr_dec_llr_data;
-  logic                                        dec_cc_node_req_valid;
-  logic           [       SlotW-1:0]           dec_cc_node_req_slot;
-  logic           [  NodeIndexW-1:0]           dec_cc_node_req_index;
-  logic                                        cc_dec_node_valid;
-  node_entry_t                                 cc_dec_node;
-  logic                                        dec_cc_pos_req_valid;
-  logic           [       SlotW-1:0]           dec_cc_pos_req_slot;
-  logic           [      PosW-2-1:0]           dec_cc_pos_req_word;
-  logic                                        pos_valid_d1;
-  pos_row_t       [    PosLanes-1:0]           pos_row_d1;
-  logic                                        cc_dec_pos_valid;
-  pos_row_t       [    PosLanes-1:0]           cc_dec_pos;
-  logic                                        sched_dec_start_valid;
-  logic                                        sched_dec_start_ready;
-  decode_req_t                                 sched_dec_start;
-  logic                                        dec_sched_done_valid;
-  logic                                        sched_dec_member_valid;
-  logic                                        sched_dec_member_ready;
-  logic           [     MaxRnti-1:0]           sched_dec_member_mask;
-  logic                                        dec_sched_result_valid;
-  member_result_t                              dec_sched_result;
+  logic rr_dec_llr_valid;
+  logic rr_dec_llr_half;
+  logic [LlrWordAddrW-1:0] rr_dec_llr_addr;
+  logic [Lanes-1:0][LlrW-1:0] rr_dec_llr_data;
+  logic dec_cc_node_req_valid;
+  logic [SlotW-1:0] dec_cc_node_req_slot;
+  logic [NodeIndexW-1:0] dec_cc_node_req_index;
+  logic cc_dec_node_valid;
+  node_entry_t cc_dec_node;
+  logic dec_cc_pos_req_valid;
+  logic [SlotW-1:0] dec_cc_pos_req_slot;
+  logic [PosW-2-1:0] dec_cc_pos_req_word;
+  logic pos_valid_d1;
+  pos_row_t [PosLanes-1:0] pos_row_d1;
+  logic cc_dec_pos_valid;
+  pos_row_t [PosLanes-1:0] cc_dec_pos;
+  logic sched_dec_start_valid;
+  logic sched_dec_start_ready;
+  decode_req_t sched_dec_start;
+  logic dec_sched_done_valid;
+  logic [ListLanes-1:0] dec_sched_done_escalate;
+  logic sched_dec_member_valid;
+  logic sched_dec_member_ready;
+  logic [MaxRnti-1:0] sched_dec_member_mask;
+  logic [ListLaneW-1:0] sched_dec_member_lane;
+  logic dec_sched_result_valid;
+  member_result_t dec_sched_result;
 
   // BENCH STATE
-  decode_case                                  cases                  [$];
-  pos_entry_t                                  slot_map               [2] [    MaxN];
-  logic           [        CrcW-1:0]           slot_rows              [2] [     256];
-  node_entry_t                                 slot_nodes             [2] [MaxNodes];
-  member_result_t                              result_queue           [$];
-  string                                       result_names           [$];
-  int unsigned                                 cycle;
-  int unsigned                                 failures;
-  int unsigned                                 case_failures;
-  int unsigned                                 passed_cases;
-  int unsigned                                 failed_cases;
-  int unsigned                                 clone_count;
-  int unsigned                                 reuse_count;
-  int unsigned                                 kill_count;
-  int unsigned                                 early_count;
-  int unsigned                                 split_count;
-  int unsigned                                 split_cycles;
-  string                                       vector_path;
-  string                                       unit_dir;
+  decode_case cases[$];  // null for a group
+  decode_group groups[$];  // null for a case
+  pos_entry_t slot_map[2][MaxN];
+  logic [CrcW-1:0] slot_rows[2][256];
+  node_entry_t slot_nodes[2][MaxNodes];
+  member_result_t result_queue[$];
+  string result_names[$];
+  int unsigned cycle;
+  int unsigned failures;
+  int unsigned case_failures;
+  int unsigned passed_cases;
+  int unsigned failed_cases;
+  int unsigned clone_count;
+  int unsigned reuse_count;
+  int unsigned kill_count;
+  int unsigned early_count;
+  int unsigned split_count;
+  int unsigned split_cycles;
+  bit two_path_running;
+  string vector_path;
+  string unit_dir;
 
   rwb_decode_path u_dut (
-      .clk                   (clk),
-      .rst_n                 (rst_n),
-      .rr_dec_llr_valid      (rr_dec_llr_valid),
-      .rr_dec_llr_half       (rr_dec_llr_half),
-      .rr_dec_llr_addr       (rr_dec_llr_addr),
-      .rr_dec_llr_data       (rr_dec_llr_data),
-      .dec_cc_node_req_valid (dec_cc_node_req_valid),
-      .dec_cc_node_req_slot  (dec_cc_node_req_slot),
-      .dec_cc_node_req_index (dec_cc_node_req_index),
-      .cc_dec_node_valid     (cc_dec_node_valid),
-      .cc_dec_node           (cc_dec_node),
-      .dec_cc_pos_req_valid  (dec_cc_pos_req_valid),
-      .dec_cc_pos_req_slot   (dec_cc_pos_req_slot),
-      .dec_cc_pos_req_word   (dec_cc_pos_req_word),
-      .cc_dec_pos_valid      (cc_dec_pos_valid),
-      .cc_dec_pos            (cc_dec_pos),
-      .sched_dec_start_valid (sched_dec_start_valid),
-      .sched_dec_start_ready (sched_dec_start_ready),
-      .sched_dec_start       (sched_dec_start),
-      .dec_sched_done_valid  (dec_sched_done_valid),
-      .sched_dec_member_valid(sched_dec_member_valid),
-      .sched_dec_member_ready(sched_dec_member_ready),
-      .sched_dec_member_mask (sched_dec_member_mask),
-      .dec_sched_result_valid(dec_sched_result_valid),
-      .dec_sched_result      (dec_sched_result)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .rr_dec_llr_valid       (rr_dec_llr_valid),
+      .rr_dec_llr_half        (rr_dec_llr_half),
+      .rr_dec_llr_addr        (rr_dec_llr_addr),
+      .rr_dec_llr_data        (rr_dec_llr_data),
+      .dec_cc_node_req_valid  (dec_cc_node_req_valid),
+      .dec_cc_node_req_slot   (dec_cc_node_req_slot),
+      .dec_cc_node_req_index  (dec_cc_node_req_index),
+      .cc_dec_node_valid      (cc_dec_node_valid),
+      .cc_dec_node            (cc_dec_node),
+      .dec_cc_pos_req_valid   (dec_cc_pos_req_valid),
+      .dec_cc_pos_req_slot    (dec_cc_pos_req_slot),
+      .dec_cc_pos_req_word    (dec_cc_pos_req_word),
+      .cc_dec_pos_valid       (cc_dec_pos_valid),
+      .cc_dec_pos             (cc_dec_pos),
+      .sched_dec_start_valid  (sched_dec_start_valid),
+      .sched_dec_start_ready  (sched_dec_start_ready),
+      .sched_dec_start        (sched_dec_start),
+      .dec_sched_done_valid   (dec_sched_done_valid),
+      .dec_sched_done_escalate(dec_sched_done_escalate),
+      .sched_dec_member_valid (sched_dec_member_valid),
+      .sched_dec_member_ready (sched_dec_member_ready),
+      .sched_dec_member_mask  (sched_dec_member_mask),
+      .sched_dec_member_lane  (sched_dec_member_lane),
+      .dec_sched_result_valid (dec_sched_result_valid),
+      .dec_sched_result       (dec_sched_result)
   );
 
   // CLOCK
@@ -184,12 +214,13 @@ module tb_decode;
   end
 
   // SPLIT LOOP
-  // Cycles from one split's launch to the next one of the same node
+  // Cycles from one split's launch to the next one of the same node. Two-path decodes are left
+  // out, so the figure stays that of the eight-path loop.
   int unsigned last_split_cycle;
   bit          node_first_split;
   always @(posedge clk) begin
     if (rst_n && u_dut.u_list_manager.node_start) node_first_split <= 1'b1;
-    if (rst_n && u_dut.u_list_manager.split_go_q) begin
+    if (rst_n && u_dut.u_list_manager.split_go_q && !two_path_running) begin
       if (!node_first_split) begin
         split_count  <= split_count + 1;
         split_cycles <= split_cycles + (cycle - last_split_cycle);
@@ -249,111 +280,197 @@ module tb_decode;
   endfunction
 
   // VECTOR FILE
+  task automatic read_members(int fd, decode_case item, output member_result_t results[$]);
+    string word;
+    int values;
+    int member_count;
+    results.delete();
+    values = $fscanf(fd, " %s %d", word, member_count);
+    if (word != "members") $fatal(1, "vector file: expected members in %s", item.name);
+    for (int member = 0; member < member_count; member++) begin
+      member_result_t expected;
+      int pass;
+      int multiple;
+      int index;
+      int metric;
+      int confidence;
+      logic [31:0] value;
+      logic [PayloadW-1:0] payload;
+      logic [RntiW-1:0] rnti_value;
+      values = $fscanf(
+          fd,
+          " %s %h %d %d %d %h %d %d %h",
+          word,
+          value,
+          pass,
+          multiple,
+          index,
+          rnti_value,
+          metric,
+          confidence,
+          payload
+      );
+      if (results.size() >= item.member_mask.size()) item.member_mask.push_back(MaxRnti'(value));
+      else if (item.member_mask[results.size()] != MaxRnti'(value))
+        $fatal(1, "vector file: member masks differ in %s", item.name);
+      expected.rnti_value     = rnti_value;
+      expected.pass           = pass[0];
+      expected.multiple_match = multiple[0];
+      expected.rnti_index     = RntiIndexW'(index);
+      expected.metric         = RecordMetricW'(metric);
+      expected.confidence     = ConfidenceW'(confidence);
+      expected.payload        = payload;
+      results.push_back(expected);
+    end
+  endtask
+
+  task automatic read_case(int fd, decode_case item);
+    string word;
+    int count;
+    int values;
+    int kind;
+    int index;
+    logic [31:0] value;
+    values = $fscanf(
+        fd,
+        " %s %d %d %h %h %d %d",
+        item.name,
+        item.n_log2,
+        item.dci_size,
+        item.crc_offset,
+        item.union_mask,
+        item.needs,
+        item.perf
+    );
+    values = $fscanf(fd, " %s", word);
+    for (int r = 0; r < MaxRnti; r++) values = $fscanf(fd, " %h", item.rnti[r]);
+    values = $fscanf(fd, " %s", word);
+    for (int position = 0; position < (1 << item.n_log2); position++) begin
+      pos_entry_t entry;
+      values = $fscanf(fd, " %d %d", kind, index);
+      entry.kind = pos_kind_e'(kind);
+      entry.index = 8'(index);
+      item.map.push_back(entry);
+    end
+    values = $fscanf(fd, " %s %d", word, count);
+    if (word != "nodes") $fatal(1, "vector file: expected nodes in %s, found %s", item.name, word);
+    if (count < 1) $fatal(1, "vector file: empty node program in %s", item.name);
+    for (int node = 0; node < count; node++) begin
+      node_entry_t entry;
+      int size_log2;
+      int first;
+      values = $fscanf(fd, " %d %d %d", kind, size_log2, first);
+      if (values != 3) $fatal(1, "vector file: short nodes line in %s", item.name);
+      entry.kind      = node_kind_e'(kind);
+      entry.size_log2 = NLog2W'(size_log2);
+      entry.first     = PosW'(first);
+      entry.last      = (node == count - 1);
+      item.nodes.push_back(entry);
+    end
+    values = $fscanf(fd, " %s %d", word, count);
+    if (word != "rows") $fatal(1, "vector file: expected rows in %s, found %s", item.name, word);
+    for (int k = 0; k < count; k++) begin
+      values = $fscanf(fd, " %h", value);
+      item.rows.push_back(CrcW'(value));
+    end
+    values = $fscanf(fd, " %s", word);
+    for (int position = 0; position < (1 << item.n_log2); position++) begin
+      values = $fscanf(fd, " %h", value);
+      item.llr.push_back(LlrW'(value));
+    end
+    values = $fscanf(fd, " %s %d %d %d", word, item.early, item.offset, item.paths);
+    for (int place = 0; place < item.paths; place++) begin
+      int metric;
+      values = $fscanf(fd, " %d %h", metric, value);
+      item.final_metric.push_back(metric);
+      item.final_alive.push_back(MaxRnti'(value));
+    end
+    values = $fscanf(fd, " %s", word);
+    if (word != "ranks") $fatal(1, "vector file: expected ranks in %s, found %s", item.name, word);
+    for (int place = 0; place < item.paths; place++) begin
+      int rank;
+      logic [PayloadW-1:0] payload;
+      values = $fscanf(fd, " %d %h", rank, payload);
+      item.rank.push_back(rank);
+      item.payload.push_back(payload);
+    end
+    read_members(fd, item, item.expected);
+  endtask
+
+  // The lane's eight-path decode is read as a case, then its two-path final list and members.
+  task automatic read_group(int fd, decode_group group);
+    string word;
+    int values;
+    int lane;
+    int escalate;
+    logic [31:0] value;
+    values =
+        $fscanf(fd, " %s %d %d %h %d", group.name, group.threshold, group.lanes, value, group.perf);
+    group.lane_valid = ListLanes'(value);
+    for (int g = 0; g < group.lanes; g++) begin
+      values = $fscanf(fd, " %s %d", word, lane);
+      if (lane != g) $fatal(1, "vector file: lane %0d out of order in %s", lane, group.name);
+      if (word == "idle") begin
+        int count;
+        values = $fscanf(fd, " %h %d %s", value, count, word);
+        group.idle_mask[g] = MaxRnti'(value);
+        group.lane_case[g] = null;
+        for (int position = 0; position < count; position++) begin
+          values = $fscanf(fd, " %h", value);
+          group.idle_llr[g].push_back(LlrW'(value));
+        end
+        continue;
+      end
+      if (word != "lane") $fatal(1, "vector file: expected lane in %s, found %s", group.name, word);
+      values = $fscanf(fd, " %d %s", escalate, word);
+      if (word != "case") $fatal(1, "vector file: expected case in %s, found %s", group.name, word);
+      group.lane_case[g] = new();
+      read_case(fd, group.lane_case[g]);
+      group.lane_case[g].escalate = escalate;
+      begin
+        decode_case item;
+        item = group.lane_case[g];
+        values = $fscanf(fd, " %s %d %d %d", word, item.two_early, item.two_offset, item.two_paths);
+        if (word != "two") $fatal(1, "vector file: expected two in %s, found %s", item.name, word);
+        for (int place = 0; place < item.two_paths; place++) begin
+          int metric;
+          int rank;
+          logic [PayloadW-1:0] payload;
+          values = $fscanf(fd, " %d %h %d %h", metric, value, rank, payload);
+          item.two_metric.push_back(metric);
+          item.two_alive.push_back(MaxRnti'(value));
+          item.two_rank.push_back(rank);
+          item.two_payload.push_back(payload);
+        end
+        read_members(fd, item, item.two_expected);
+      end
+    end
+  endtask
+
   task automatic read_cases(string path);
     int fd;
     string word;
-    int count;
+    int values;
     fd = $fopen(path, "r");
     if (fd == 0) $fatal(1, "cannot open %s", path);
     forever begin
-      decode_case item;
-      int values;
-      int kind;
-      int index;
-      int member_count;
-      logic [31:0] value;
       values = $fscanf(fd, " %s", word);
       if (values != 1 || word == "done") break;
-      if (word != "case") $fatal(1, "vector file: expected case, found %s", word);
-      item = new();
-      values = $fscanf(
-          fd,
-          " %s %d %d %h %h %d %d",
-          item.name,
-          item.n_log2,
-          item.dci_size,
-          item.crc_offset,
-          item.union_mask,
-          item.needs,
-          item.perf
-      );
-      values = $fscanf(fd, " %s", word);
-      for (int r = 0; r < MaxRnti; r++) values = $fscanf(fd, " %h", item.rnti[r]);
-      values = $fscanf(fd, " %s", word);
-      for (int position = 0; position < (1 << item.n_log2); position++) begin
-        pos_entry_t entry;
-        values = $fscanf(fd, " %d %d", kind, index);
-        entry.kind = pos_kind_e'(kind);
-        entry.index = 8'(index);
-        item.map.push_back(entry);
+      if (word == "case") begin
+        decode_case item;
+        item = new();
+        read_case(fd, item);
+        cases.push_back(item);
+        groups.push_back(null);
+      end else if (word == "group") begin
+        decode_group group;
+        group = new();
+        read_group(fd, group);
+        cases.push_back(null);
+        groups.push_back(group);
+      end else begin
+        $fatal(1, "vector file: expected case or group, found %s", word);
       end
-      values = $fscanf(fd, " %s %d", word, count);
-      if (word != "nodes")
-        $fatal(1, "vector file: expected nodes in %s, found %s", item.name, word);
-      if (count < 1) $fatal(1, "vector file: empty node program in %s", item.name);
-      for (int node = 0; node < count; node++) begin
-        node_entry_t entry;
-        int size_log2;
-        int first;
-        values = $fscanf(fd, " %d %d %d", kind, size_log2, first);
-        if (values != 3) $fatal(1, "vector file: short nodes line in %s", item.name);
-        entry.kind      = node_kind_e'(kind);
-        entry.size_log2 = NLog2W'(size_log2);
-        entry.first     = PosW'(first);
-        entry.last      = (node == count - 1);
-        item.nodes.push_back(entry);
-      end
-      values = $fscanf(fd, " %s %d", word, count);
-      if (word != "rows") $fatal(1, "vector file: expected rows in %s, found %s", item.name, word);
-      for (int k = 0; k < count; k++) begin
-        values = $fscanf(fd, " %h", value);
-        item.rows.push_back(CrcW'(value));
-      end
-      values = $fscanf(fd, " %s", word);
-      for (int position = 0; position < (1 << item.n_log2); position++) begin
-        values = $fscanf(fd, " %h", value);
-        item.llr.push_back(LlrW'(value));
-      end
-      values = $fscanf(fd, " %s %d %d %d", word, item.early, item.offset, item.paths);
-      for (int place = 0; place < item.paths; place++) begin
-        int metric;
-        values = $fscanf(fd, " %d %h", metric, value);
-        item.final_metric.push_back(metric);
-        item.final_alive.push_back(MaxRnti'(value));
-      end
-      values = $fscanf(fd, " %s %d", word, member_count);
-      for (int member = 0; member < member_count; member++) begin
-        member_result_t expected;
-        int pass;
-        int multiple;
-        int metric;
-        int confidence;
-        logic [PayloadW-1:0] payload;
-        logic [RntiW-1:0] rnti_value;
-        values = $fscanf(
-            fd,
-            " %s %h %d %d %d %h %d %d %h",
-            word,
-            value,
-            pass,
-            multiple,
-            index,
-            rnti_value,
-            metric,
-            confidence,
-            payload
-        );
-        item.member_mask.push_back(MaxRnti'(value));
-        expected.rnti_value     = rnti_value;
-        expected.pass           = pass[0];
-        expected.multiple_match = multiple[0];
-        expected.rnti_index     = RntiIndexW'(index);
-        expected.metric         = RecordMetricW'(metric);
-        expected.confidence     = ConfidenceW'(confidence);
-        expected.payload        = payload;
-        item.expected.push_back(expected);
-      end
-      cases.push_back(item);
     end
     $fclose(fd);
   endtask
@@ -380,6 +497,42 @@ module tb_decode;
     rr_dec_llr_data  <= 'x;
   endtask
 
+  // Lane g of a group goes to LLR index g*N of the half, and an unused lane gets its own values,
+  // which the decode must not read.
+  task automatic write_group_channel(decode_group group, logic half);
+    int n_size;
+    int words;
+    n_size = 1 << first_lane(group).n_log2;
+    words  = n_size / Lanes;
+    for (int g = 0; g < group.lanes; g++) begin
+      for (int word = 0; word < words; word++) begin
+        while ($urandom_range(
+            3
+        ) == 0) begin
+          rr_dec_llr_valid <= 1'b0;
+          rr_dec_llr_data  <= 'x;
+          @(posedge clk);
+        end
+        rr_dec_llr_valid <= 1'b1;
+        rr_dec_llr_half  <= half;
+        rr_dec_llr_addr  <= LlrWordAddrW'(g * words + word);
+        for (int lane = 0; lane < Lanes; lane++) begin
+          rr_dec_llr_data[lane] <= (group.lane_case[g] != null) ?
+              group.lane_case[g].llr[Lanes*word+lane] : group.idle_llr[g][Lanes*word+lane];
+        end
+        @(posedge clk);
+      end
+    end
+    rr_dec_llr_valid <= 1'b0;
+    rr_dec_llr_data  <= 'x;
+  endtask
+
+  function automatic decode_case first_lane(decode_group group);
+    for (int g = 0; g < group.lanes; g++) if (group.lane_case[g] != null) return group.lane_case[g];
+    $fatal(1, "%s: no used lane", group.name);
+    return null;
+  endfunction
+
   function automatic void load_slot(decode_case item, int slot);
     for (int position = 0; position < MaxN; position++) slot_map[slot][position] = pos_entry_t'('x);
     for (int position = 0; position < (1 << item.n_log2); position++) begin
@@ -392,8 +545,16 @@ module tb_decode;
     end
   endfunction
 
+  task automatic load_item(int number, int unsigned delay);
+    load_slot((groups[number] != null) ? first_lane(groups[number]) : cases[number], number % 2);
+    repeat (delay) @(posedge clk);
+    if (groups[number] != null) write_group_channel(groups[number], number[0]);
+    else write_channel(cases[number], number[0]);
+  endtask
+
   // ONE DECODE
-  task automatic start_decode(decode_case item, int slot, logic half, output int unsigned start);
+  task automatic start_decode(decode_case item, int slot, logic half, output int unsigned start,
+                              input decode_group group = null, input int lane = 0);
     decode_req_t request;
     request      = '0;
     request.rnti = '0;
@@ -404,6 +565,46 @@ module tb_decode;
     request.params.dci_size   = SizeW'(item.dci_size);
     request.slot              = SlotW'(slot);
     request.half              = half;
+    request.lane              = ListLaneW'(lane);
+
+    // An escalation leaves the group's lane fields in place, which an eight-path decode ignores.
+    if (group != null) begin
+      request.esc_threshold = EscThresholdW'(group.threshold);
+      request.lane_valid    = group.lane_valid;
+      for (int g = 0; g < group.lanes; g++) begin
+        request.lane_mask[g] = (group.lane_case[g] != null) ? group.lane_case[g].union_mask :
+            group.idle_mask[g];
+      end
+    end
+    issue_start(request, start);
+  endtask
+
+  task automatic start_two_path(decode_group group, int slot, logic half,
+                                output int unsigned start);
+    decode_req_t request;
+    decode_case  item;
+    item = first_lane(group);
+    request = '0;
+    for (int r = 0; r < MaxRnti; r++) request.rnti[r] = item.rnti[r];
+    request.params.crc_offset = item.crc_offset;
+    request.params.n_log2     = NLog2W'(item.n_log2);
+    request.params.dci_size   = SizeW'(item.dci_size);
+    request.slot              = SlotW'(slot);
+    request.half              = half;
+    request.two_path          = 1'b1;
+    request.esc_threshold     = EscThresholdW'(group.threshold);
+    request.lane_valid        = group.lane_valid;
+    for (int g = 0; g < group.lanes; g++) begin
+      request.lane_mask[g] = (group.lane_case[g] != null) ? group.lane_case[g].union_mask :
+          group.idle_mask[g];
+    end
+
+    // union_mask is ignored at two paths, so it gets a random value.
+    request.union_mask = MaxRnti'($urandom);
+    issue_start(request, start);
+  endtask
+
+  task automatic issue_start(decode_req_t request, output int unsigned start);
     sched_dec_start_valid <= 1'b1;
     sched_dec_start       <= request;
     do @(posedge clk); while (!sched_dec_start_ready);
@@ -413,15 +614,26 @@ module tb_decode;
   endtask
 
   task automatic wait_done(decode_case item, int unsigned start, output bit timed_out);
+    logic [ListLanes-1:0] escalate;
+    wait_escalate(item.name, start, timed_out, escalate);
+    if (!timed_out && escalate !== '0) begin
+      fail($sformatf("%s: eight-path decode escalates %b", item.name, escalate));
+    end
+  endtask
+
+  task automatic wait_escalate(string name, int unsigned start, output bit timed_out,
+                               output logic [ListLanes-1:0] escalate);
     timed_out = 1'b0;
+    escalate  = 'x;
     while (!dec_sched_done_valid) begin
       @(posedge clk);
       if (cycle - start > DecodeTimeout) begin
-        fail($sformatf("%s: no done within %0d cycles", item.name, DecodeTimeout));
+        fail($sformatf("%s: no done within %0d cycles", name, DecodeTimeout));
         timed_out = 1'b1;
         return;
       end
     end
+    escalate = dec_sched_done_escalate;
   endtask
 
   // The final list is read in re-rank order from the list manager and the CRC check.
@@ -469,7 +681,108 @@ module tb_decode;
     end
   endfunction
 
-  task automatic query_members(decode_case item);
+  // FINAL LIST
+  // The list manager's final list, slot by slot, against the model's list by rank. The lane
+  // fields are widened so that the bench also builds against a decode path with one lane.
+  function automatic void check_list(
+      string name, int lane, int slots, int early, int offset, int paths, int dci_size,
+      int metric[$], logic [MaxRnti-1:0] alive[$], int rank[$], logic [PayloadW-1:0] payload[$]);
+    logic [ListLanes-1:0]              final_early;
+    logic [ListLanes-1:0][OffsetW-1:0] final_offset;
+    logic [    Paths-1:0]              rank_seen;
+    logic [ PayloadW-1:0]              payload_mask;
+    int                                active;
+    final_early  = ListLanes'(u_dut.lm_crc_final_early);
+    final_offset = (ListLanes * OffsetW)'(u_dut.lm_crc_offset);
+    payload_mask = '0;
+    for (int j = 0; j < dci_size; j++) payload_mask[j] = 1'b1;
+    if (final_early[lane] !== early[0]) begin
+      fail($sformatf("%s: lane %0d early end %b, model %0d", name, lane, final_early[lane], early));
+    end
+    if (slots == Paths && final_early[ListLanes-1:1] !== '0) begin
+      fail($sformatf("%s: early end %b at eight paths", name, final_early));
+    end
+    if (final_offset[lane] !== OffsetW'(offset)) begin
+      fail($sformatf("%s: lane %0d offset %0d, model %0d", name, lane, final_offset[lane], offset));
+    end
+    active    = 0;
+    rank_seen = '0;
+    for (int slot = slots * lane; slot < slots * (lane + 1); slot++) begin
+      int place;
+      int path_rank;
+      if (u_dut.lm_crc_active[slot] !== 1'b1) continue;
+      active++;
+      path_rank = int'(u_dut.lm_crc_rank[slot]);
+      place = -1;
+      for (int p = 0; p < paths; p++) if (rank[p] == path_rank) place = p;
+      if (place < 0 || rank_seen[path_rank]) begin
+        fail($sformatf("%s: slot %0d has rank %0d", name, slot, path_rank));
+        continue;
+      end
+      rank_seen[path_rank] = 1'b1;
+      if (int'(u_dut.lm_crc_metric[slot]) != metric[place]) begin
+        fail($sformatf(
+             "%s: slot %0d rank %0d metric %0d, model %0d",
+             name,
+             slot,
+             path_rank,
+             u_dut.lm_crc_metric[slot],
+             metric[place]
+             ));
+      end
+      if (u_dut.lm_crc_alive[slot] !== alive[place]) begin
+        fail($sformatf(
+             "%s: slot %0d rank %0d alive %h, model %h",
+             name,
+             slot,
+             path_rank,
+             u_dut.lm_crc_alive[slot],
+             alive[place]
+             ));
+      end
+
+      // Payloads of a decode that ended early reach no record, so they are not compared.
+      if (early == 0 && (u_dut.lm_crc_payload[slot] & payload_mask) !== payload[place]) begin
+        fail($sformatf(
+             "%s: slot %0d rank %0d payload %h, model %h",
+             name,
+             slot,
+             path_rank,
+             u_dut.lm_crc_payload[slot] & payload_mask,
+             payload[place]
+             ));
+      end
+    end
+    if (active != paths) begin
+      fail($sformatf("%s: lane %0d has %0d active slots, model %0d paths", name, lane, active, paths
+           ));
+    end
+  endfunction
+
+  function automatic void check_eight_path_list(decode_case item);
+    check_list(item.name, 0, Paths, item.early, item.offset, item.paths, item.dci_size,
+               item.final_metric, item.final_alive, item.rank, item.payload);
+  endfunction
+
+  function automatic void check_group_lists(decode_group group);
+    for (int g = 0; g < ListLanes; g++) begin
+      decode_case item;
+      item = (g < group.lanes) ? group.lane_case[g] : null;
+      if (item == null) begin
+        if (u_dut.lm_crc_active[2*g+:2] !== 2'b00) begin
+          fail($sformatf(
+               "%s: unused lane %0d has active slots %b", group.name, g, u_dut.lm_crc_active[2*g+:2]
+               ));
+        end
+        continue;
+      end
+      check_list($sformatf("%s two-path", item.name), g, 2, item.two_early, item.two_offset,
+                 item.two_paths, item.dci_size, item.two_metric, item.two_alive, item.two_rank,
+                 item.two_payload);
+    end
+  endfunction
+
+  task automatic query_members(decode_case item, input int lane = 0, input bit two_path = 1'b0);
     for (int member = 0; member < item.member_mask.size(); member++) begin
       while ($urandom_range(
           2
@@ -478,15 +791,22 @@ module tb_decode;
         sched_dec_member_mask  <= 'x;
         @(posedge clk);
       end
-      result_queue.push_back(item.expected[member]);
+      result_queue.push_back(two_path ? item.two_expected[member] : item.expected[member]);
       result_names.push_back($sformatf(
-                             "%s member %0d mask %h", item.name, member, item.member_mask[member]));
+                             "%s%s member %0d mask %h",
+                             item.name,
+                             two_path ? " two-path" : "",
+                             member,
+                             item.member_mask[member]
+                             ));
       sched_dec_member_valid <= 1'b1;
       sched_dec_member_mask  <= item.member_mask[member];
+      sched_dec_member_lane  <= ListLaneW'(lane);
       do @(posedge clk); while (!sched_dec_member_ready);
     end
     sched_dec_member_valid <= 1'b0;
     sched_dec_member_mask  <= 'x;
+    sched_dec_member_lane  <= 'x;
   endtask
 
   function automatic void check_coverage(decode_case item, int unsigned clones, int unsigned reuses,
@@ -533,11 +853,7 @@ module tb_decode;
         wait_done(item, start, timed_out);
       end
       begin
-        if (number + 1 < cases.size() && !reset_midway) begin
-          load_slot(cases[number+1], (number + 1) % 2);
-          repeat ($urandom_range(40)) @(posedge clk);
-          write_channel(cases[number+1], !number[0]);
-        end
+        if (number + 1 < cases.size() && !reset_midway) load_item(number + 1, $urandom_range(40));
       end
     join
 
@@ -552,6 +868,7 @@ module tb_decode;
       end
       @(posedge clk);
       check_final(item);
+      check_eight_path_list(item);
       query_members(item);
       while (result_queue.size() != 0) @(posedge clk);
       check_coverage(item, clone_count - clones, reuse_count - reuses, kill_count - kills,
@@ -562,10 +879,77 @@ module tb_decode;
     progress_cycle = cycle;
     $display("case %0d %s: N=%0d A=%0d cycles=%0d %s", number, item.name, 1 << item.n_log2,
              item.dci_size, cycle - start, (case_failures == 0) ? "ok" : "FAILED");
-    if (reset_midway && number + 1 < cases.size()) begin
-      load_slot(cases[number+1], (number + 1) % 2);
-      write_channel(cases[number+1], !number[0]);
+    if (reset_midway && number + 1 < cases.size()) load_item(number + 1, 0);
+  endtask
+
+  // TWO-PATH DECODE
+  // The bench plays the scheduler: one two-path decode of the group, its lanes checked against
+  // the model, then an eight-path decode of each escalated lane in lane order.
+  task automatic run_group(int number);
+    decode_group                 group;
+    decode_case                  item;
+    int unsigned                 start;
+    int unsigned                 eight_start;
+    logic        [ListLanes-1:0] escalate;
+    logic        [ListLanes-1:0] expected;
+    bit                          timed_out;
+    group = groups[number];
+    case_failures = 0;
+    expected = '0;
+    for (int g = 0; g < group.lanes; g++) begin
+      if (group.lane_case[g] != null) expected[g] = (group.lane_case[g].escalate != 0);
     end
+
+    fork
+      begin
+        two_path_running = 1'b1;
+        start_two_path(group, number % 2, number[0], start);
+        wait_escalate(group.name, start, timed_out, escalate);
+        if (!timed_out) begin
+          if (escalate !== expected) begin
+            fail($sformatf("%s: escalate %b, model %b", group.name, escalate, expected));
+          end
+          if (group.perf == 2) $display("PERF four_lane_cycles=%0d", cycle - start);
+          @(posedge clk);
+          check_group_lists(group);
+
+          // The timed candidate goes straight on to its eight-path decode, as the scheduler
+          // does, because no record takes the two-path result of an escalated lane.
+          if (group.perf != 1) begin
+            for (int g = 0; g < group.lanes; g++) begin
+              if (group.lane_case[g] != null) query_members(group.lane_case[g], g, 1'b1);
+            end
+            while (result_queue.size() != 0) @(posedge clk);
+          end
+        end
+        two_path_running = 1'b0;
+
+        // ESCALATIONS
+        for (int g = 0; g < group.lanes && !timed_out; g++) begin
+          if (!expected[g]) continue;
+          item = group.lane_case[g];
+          start_decode(item, number % 2, number[0], eight_start, group, g);
+          wait_done(item, eight_start, timed_out);
+          if (timed_out) break;
+          if (group.perf == 1) $display("PERF escalated_cycles=%0d", cycle - start);
+          @(posedge clk);
+          check_final(item);
+          check_eight_path_list(item);
+          query_members(item);
+          while (result_queue.size() != 0) @(posedge clk);
+        end
+      end
+      begin
+        if (number + 1 < cases.size()) load_item(number + 1, $urandom_range(40));
+      end
+    join
+
+    if (case_failures == 0) passed_cases++;
+    else failed_cases++;
+    progress_cycle = cycle;
+    $display("group %0d %s: N=%0d A=%0d lanes %b escalated %b cycles=%0d %s", number, group.name,
+             1 << first_lane(group).n_log2, first_lane(group).dci_size, group.lane_valid, expected,
+             cycle - start, (case_failures == 0) ? "ok" : "FAILED");
   endtask
 
   // Reset in mid-decode. The start that follows is driven in the first cycle after release, and
@@ -603,6 +987,8 @@ module tb_decode;
     sched_dec_start        = 'x;
     sched_dec_member_valid = 1'b0;
     sched_dec_member_mask  = 'x;
+    sched_dec_member_lane  = 'x;
+    two_path_running       = 1'b0;
 
     if (!$value$plusargs("vectors=%s", vector_path)) begin
       if (!$value$plusargs("unit_dir=%s", unit_dir))
@@ -620,16 +1006,17 @@ module tb_decode;
       end
     end
     read_cases(vector_path);
-    $display("tb_decode: %0d cases from %s", cases.size(), vector_path);
+    $display("tb_decode: %0d cases and two-path decodes from %s", cases.size(), vector_path);
 
     repeat (4) @(posedge clk);
     #0.3 rst_n = 1'b1;
 
-    load_slot(cases[0], 0);
-    write_channel(cases[0], 1'b0);
+    load_item(0, 0);
     reset_case = cases.size() / 2;
+    while (groups[reset_case] != null) reset_case++;
     for (int number = 0; number < cases.size(); number++) begin
-      run_case(number, number == reset_case);
+      if (groups[number] != null) run_group(number);
+      else run_case(number, number == reset_case);
     end
 
     repeat (10) @(posedge clk);
