@@ -6,18 +6,22 @@ module rwb_list_manager
     input logic rst_n,
 
     // CONTROL
-    input logic                          crc_lm_start_valid,
-    input logic [  SlotW-1:0]            crc_lm_start_slot,
-    input logic [MaxRnti-1:0]            crc_lm_start_mask,
-    input logic [MaxRnti-1:0][RntiW-1:0] crc_lm_start_rnti,
-    input logic [   CrcW-1:0]            crc_lm_start_offset,
+    input logic                              crc_lm_start_valid,
+    input logic [    SlotW-1:0]              crc_lm_start_slot,
+    input logic [  MaxRnti-1:0]              crc_lm_start_mask,
+    input logic [  MaxRnti-1:0][  RntiW-1:0] crc_lm_start_rnti,
+    input logic [     CrcW-1:0]              crc_lm_start_offset,
+    input logic                              crc_lm_start_two_path,
+    input logic [ListLanes-1:0]              crc_lm_start_lane_valid,
+    input logic [ListLanes-1:0][MaxRnti-1:0] crc_lm_start_lane_mask,
 
     // LIST DECODER
-    input  logic        ld_lm_node_valid,
-    input  leaf_event_t ld_lm_node,
-    output logic        lm_ld_clone_valid,
-    output clone_cmd_t  lm_ld_clone,
-    output logic        lm_ld_stop_valid,
+    input  logic                        ld_lm_node_valid,
+    input  leaf_event_t                 ld_lm_node,
+    output logic                        lm_ld_clone_valid,
+    output clone_cmd_t                  lm_ld_clone,
+    output logic                        lm_ld_stop_valid,
+    output logic        [ListLanes-1:0] lm_ld_lane_hold,
 
     // CONSTRUCTION POSITIONS
     output logic                    dec_cc_pos_req_valid,
@@ -27,20 +31,22 @@ module rwb_list_manager
     input  pos_row_t [PosLanes-1:0] cc_dec_pos,
 
     // FINAL LIST
-    output logic                             lm_crc_final_valid,
-    output logic                             lm_crc_final_early,
-    output logic [  Paths-1:0][ MetricW-1:0] lm_crc_metric,
-    output logic [  Paths-1:0][   PathW-1:0] lm_crc_rank,
-    output logic [  Paths-1:0]               lm_crc_active,
-    output logic [  Paths-1:0][ MaxRnti-1:0] lm_crc_alive,
-    output logic [  Paths-1:0][PayloadW-1:0] lm_crc_payload,
-    output logic [OffsetW-1:0]               lm_crc_offset
+    output logic                               lm_crc_final_valid,
+    output logic [ListLanes-1:0]               lm_crc_final_early,
+    output logic [    Paths-1:0][ MetricW-1:0] lm_crc_metric,
+    output logic [    Paths-1:0][   PathW-1:0] lm_crc_rank,
+    output logic [    Paths-1:0]               lm_crc_active,
+    output logic [    Paths-1:0][ MaxRnti-1:0] lm_crc_alive,
+    output logic [    Paths-1:0][PayloadW-1:0] lm_crc_payload,
+    output logic [ListLanes-1:0][ OffsetW-1:0] lm_crc_offset
 );
 
   localparam int unsigned CountW = $clog2(ChildW + 1);
   localparam int unsigned ChildIndexW = $clog2(ChildW);
   localparam int unsigned LaneW = $clog2(Pes);
   localparam int unsigned PenaltyW = MagW + 1;
+  localparam int unsigned LaneSlots = Paths / ListLanes;
+  localparam int unsigned LaneChildren = 2 * LaneSlots;
 
   function automatic logic [MetricW-1:0] metric_add(input logic [MetricW-1:0] metric,
                                                     input logic [MetricW-1:0] penalty);
@@ -97,100 +103,112 @@ module rwb_list_manager
   endfunction
 
   // DECODE STATE
-  logic                                                busy_q;
-  logic       [  Paths-1:0][    MetricW-1:0]           metric_q;
-  logic       [  Paths-1:0][      PathW-1:0]           rank_q;
-  logic       [  Paths-1:0]                            active_q;
-  logic       [OffsetW-1:0]                            offset_q;
+  logic                                                  busy_q;
+  logic       [    Paths-1:0][    MetricW-1:0]           metric_q;
+  logic       [    Paths-1:0][      PathW-1:0]           rank_q;
+  logic       [    Paths-1:0]                            active_q;
+  logic       [ListLanes-1:0][    OffsetW-1:0]           offset_q;  // entry 0 at eight paths
+
+  // LANES
+  logic                                                  two_path_q;
+  logic       [ListLanes-1:0]                            lane_hold_q;  // ended or unused
+  logic       [    Paths-1:0]                            slot_run;
+  logic       [    Paths-1:0][      Paths-1:0]           rival;
+  logic       [ListLanes-1:0]                            lane_end;
 
   // NODE PREPARATION
-  logic                                                prep_lm_valid;
-  node_kind_e                                          prep_lm_kind;
-  logic       [ NLog2W-1:0]                            prep_lm_size_log2;
-  logic                                                prep_lm_last;
-  logic                                                prep_lm_last_chunk;
-  logic       [  Paths-1:0][        Pes-1:0]           prep_lm_hard;
-  logic       [  Paths-1:0]                            prep_lm_parity;
-  logic       [  Paths-1:0][    MetricW-1:0]           prep_lm_negative_sum;
-  logic       [  Paths-1:0][    MetricW-1:0]           prep_lm_positive_sum;
-  logic       [  Paths-1:0][      Paths-1:0][MagW-1:0] prep_lm_sorted_magnitude;
-  logic       [  Paths-1:0][      Paths-1:0][ Pes-1:0] prep_lm_sorted_onehot;
-  logic                                                prep_take;
-  logic                                                rate0_take;
-  logic                                                node_start;
+  logic                                                  prep_lm_valid;
+  node_kind_e                                            prep_lm_kind;
+  logic       [   NLog2W-1:0]                            prep_lm_size_log2;
+  logic                                                  prep_lm_last;
+  logic                                                  prep_lm_last_chunk;
+  logic       [    Paths-1:0][        Pes-1:0]           prep_lm_hard;
+  logic       [    Paths-1:0]                            prep_lm_parity;
+  logic       [    Paths-1:0][    MetricW-1:0]           prep_lm_negative_sum;
+  logic       [    Paths-1:0][    MetricW-1:0]           prep_lm_positive_sum;
+  logic       [    Paths-1:0][      Paths-1:0][MagW-1:0] prep_lm_sorted_magnitude;
+  logic       [    Paths-1:0][      Paths-1:0][ Pes-1:0] prep_lm_sorted_onehot;
+  logic                                                  prep_take;
+  logic                                                  rate0_take;
+  logic                                                  node_start;
 
   // NODE STATE
   // The preparation outputs hold from a node's start to its end, because the datapath sends
   // no node LLRs while survivors are pending, so the order tables are read from them in place.
-  node_kind_e                                          kind_q;
-  logic       [ NLog2W-1:0]                            size_log2_q;
-  logic                                                last_q;
+  node_kind_e                                            kind_q;
+  logic       [   NLog2W-1:0]                            size_log2_q;
+  logic                                                  last_q;
 
   // PATH STATE WITHIN A NODE
-  logic       [  Paths-1:0][      PathW-1:0]           origin_q;
-  logic       [  Paths-1:0][        Pes-1:0]           bits_q;
-  logic       [  Paths-1:0]                            parity_flip_q;
-  logic       [  PathW-1:0]                            split_q;
-  logic       [  PathW-1:0]                            split_last_q;
-  logic                                                split_go_q;
-  logic                                                end_pending_q;
+  logic       [    Paths-1:0][      PathW-1:0]           origin_q;
+  logic       [    Paths-1:0][        Pes-1:0]           bits_q;
+  logic       [    Paths-1:0]                            parity_flip_q;
+  logic       [    PathW-1:0]                            split_q;
+  logic       [    PathW-1:0]                            split_last_q;
+  logic                                                  split_go_q;
+  logic                                                  end_pending_q;
 
   // SPLIT STAGE 1
-  logic       [  Paths-1:0][    MetricW-1:0]           penalty_keep_q;
-  logic       [  Paths-1:0][    MetricW-1:0]           penalty_flip_q;
-  logic       [  Paths-1:0][        Pes-1:0]           flip_bits_q;
-  logic       [  Paths-1:0][    MetricW-1:0]           start_flip;
-  logic       [  Paths-1:0][        Pes-1:0]           start_bits;
-  logic       [  Paths-1:0][    MetricW-1:0]           next_flip;
-  logic       [  Paths-1:0][        Pes-1:0]           next_bits;
-  logic       [ ChildW-1:0][    MetricW-1:0]           child_metric;
-  logic       [ ChildW-1:0][     ChildW-1:0]           ahead;
-  logic       [ ChildW-1:0][     ChildW-1:0]           ahead_valid;
+  logic       [    Paths-1:0][    MetricW-1:0]           penalty_keep_q;
+  logic       [    Paths-1:0][    MetricW-1:0]           penalty_flip_q;
+  logic       [    Paths-1:0][        Pes-1:0]           flip_bits_q;
+  logic       [    Paths-1:0][    MetricW-1:0]           start_flip;
+  logic       [    Paths-1:0][        Pes-1:0]           start_bits;
+  logic       [    Paths-1:0][    MetricW-1:0]           next_flip;
+  logic       [    Paths-1:0][        Pes-1:0]           next_bits;
+  logic       [   ChildW-1:0][    MetricW-1:0]           child_metric;
+  logic       [   ChildW-1:0][     ChildW-1:0]           ahead;
+  logic       [   ChildW-1:0][     ChildW-1:0]           ahead_valid;
 
   // SPLIT STAGE 2
-  logic                                                valid_m2;
-  logic       [ ChildW-1:0]                            child_valid_m2;
-  logic       [ ChildW-1:0][    MetricW-1:0]           child_metric_m2;
-  logic       [ ChildW-1:0][     ChildW-1:0]           ahead_m2;
-  logic       [  Paths-1:0]                            keep_bit_m2;
-  logic       [  Paths-1:0][        Pes-1:0]           flip_bits_m2;
-  logic       [ ChildW-1:0][     CountW-1:0]           child_rank;
-  logic       [ ChildW-1:0]                            survive;
-  logic       [MetricW-1:0]                            best_metric;
-  logic       [  Paths-1:0]                            keep;
-  logic       [  Paths-1:0]                            extra;
-  logic       [  Paths-1:0][      Paths-1:0]           free_index;
-  logic       [  Paths-1:0][      Paths-1:0]           extra_index;
-  logic       [  Paths-1:0][      Paths-1:0]           place_source;
-  logic       [  Paths-1:0]                            place_decision;
-  logic       [  Paths-1:0]                            place_active;
-  logic       [  Paths-1:0][ChildIndexW-1:0]           place_child;
+  logic                                                  valid_m2;
+  logic       [   ChildW-1:0]                            child_valid_m2;
+  logic       [   ChildW-1:0][    MetricW-1:0]           child_metric_m2;
+  logic       [   ChildW-1:0][     ChildW-1:0]           ahead_m2;
+  logic       [    Paths-1:0]                            keep_bit_m2;
+  logic       [    Paths-1:0][        Pes-1:0]           flip_bits_m2;
+  logic       [   ChildW-1:0][     CountW-1:0]           child_rank;
+  logic       [   ChildW-1:0]                            survive;
+  logic       [ListLanes-1:0][    MetricW-1:0]           lane_best;
+  logic       [  MetricW-1:0]                            list_best;
+  logic       [ListLanes-1:0][    MetricW-1:0]           best_metric;
+  logic       [    Paths-1:0]                            keep;
+  logic       [    Paths-1:0]                            extra;
+  logic       [    Paths-1:0][      Paths-1:0]           free_index;
+  logic       [    Paths-1:0][      Paths-1:0]           extra_index;
+  logic       [    Paths-1:0][      Paths-1:0]           place_source;
+  logic       [    Paths-1:0]                            place_decision;
+  logic       [    Paths-1:0]                            place_active;
+  logic       [    Paths-1:0][ChildIndexW-1:0]           place_child;
 
   // SPLIT STAGE 3
-  logic                                                valid_m3;
-  logic       [  Paths-1:0][      Paths-1:0]           source_m3;
-  logic       [  Paths-1:0]                            decision_m3;
-  logic       [  Paths-1:0]                            active_m3;
-  logic       [  Paths-1:0][ChildIndexW-1:0]           place_child_m3;
-  logic       [ ChildW-1:0][      PathW-1:0]           child_rank_m3;
-  logic       [  Paths-1:0][        Pes-1:0]           flip_bits_m3;
-  logic       [MetricW-1:0]                            best_metric_m3;
-  logic       [  Paths-1:0][    MetricW-1:0]           placed_metric;
-  logic       [  Paths-1:0][      PathW-1:0]           placed_rank;
-  logic       [  Paths-1:0][      PathW-1:0]           placed_origin;
-  logic       [  Paths-1:0][        Pes-1:0]           placed_bits;
-  logic       [  Paths-1:0]                            placed_parity_flip;
-  logic       [  OffsetW:0]                            offset_sum;
+  logic                                                  valid_m3;
+  logic       [    Paths-1:0][      Paths-1:0]           source_m3;
+  logic       [    Paths-1:0]                            decision_m3;
+  logic       [    Paths-1:0]                            active_m3;
+  logic       [    Paths-1:0][ChildIndexW-1:0]           place_child_m3;
+  logic       [   ChildW-1:0][      PathW-1:0]           child_rank_m3;
+  logic       [    Paths-1:0][        Pes-1:0]           flip_bits_m3;
+  logic       [ListLanes-1:0][    MetricW-1:0]           best_metric_m3;
+  logic       [    Paths-1:0][    MetricW-1:0]           placed_metric;
+  logic       [    Paths-1:0][      PathW-1:0]           placed_rank;
+  logic       [    Paths-1:0][      PathW-1:0]           placed_origin;
+  logic       [    Paths-1:0][        Pes-1:0]           placed_bits;
+  logic       [    Paths-1:0]                            placed_parity_flip;
+  logic       [ListLanes-1:0][      OffsetW:0]           offset_sum;
 
   // NODE END
-  logic                                                node_end;
-  logic       [  Paths-1:0][        Pes-1:0]           u_q;
-  logic                                                last_end_q;
-  logic                                                update_done_q;
-  logic                                                end_lm_rows_ready;
-  logic                                                end_lm_dead;
-  logic       [  Paths-1:0][    MaxRnti-1:0]           end_lm_alive;
-  logic       [  Paths-1:0][   PayloadW-1:0]           end_lm_payload;
+  logic                                                  node_end;
+  logic                                                  decode_end;
+  logic       [    Paths-1:0][        Pes-1:0]           u_q;
+  logic                                                  last_end_q;
+  logic                                                  update_done_q;
+  logic                                                  end_lm_rows_ready;
+  logic                                                  end_lm_dead;
+  logic       [ListLanes-1:0]                            end_lm_lane_dead;
+  logic       [    Paths-1:0][    MaxRnti-1:0]           start_alive;
+  logic       [    Paths-1:0][    MaxRnti-1:0]           end_lm_alive;
+  logic       [    Paths-1:0][   PayloadW-1:0]           end_lm_payload;
 
   // NODE PREPARATION
   rwb_node_prep u_node_prep (
@@ -228,6 +246,54 @@ module rwb_list_manager
     end
   end
 
+  // LANES
+  // A two-path decode runs lane g in slots 2g and 2g+1. A lane that has ended, and every unused
+  // lane, keeps its slots with their enables off until the next start.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      two_path_q <= 1'b0;
+    end else if (crc_lm_start_valid) begin
+      two_path_q <= crc_lm_start_two_path;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < ListLanes; lane++) begin
+      lane_end[lane] = two_path_q && busy_q && update_done_q && end_lm_lane_dead[lane] &&
+          !lane_hold_q[lane];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_hold_q <= '0;
+    end else if (crc_lm_start_valid) begin
+      lane_hold_q <= crc_lm_start_two_path ? ~crc_lm_start_lane_valid : '0;
+    end else if (two_path_q && decode_end) begin
+      lane_hold_q <= '1;
+    end else begin
+      lane_hold_q <= lane_hold_q | lane_end;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < Paths; slot++) begin
+      slot_run[slot] = !lane_hold_q[slot/LaneSlots];
+    end
+  end
+
+  // Each used lane starts from one path in its first slot with the lane's mask.
+  always_comb begin
+    start_alive    = '0;
+    start_alive[0] = crc_lm_start_mask;
+    if (crc_lm_start_two_path) begin
+      for (int unsigned lane = 0; lane < ListLanes; lane++) begin
+        start_alive[LaneSlots*lane] =
+            crc_lm_start_lane_valid[lane] ? crc_lm_start_lane_mask[lane] : '0;
+      end
+    end
+  end
+
   // SPLIT COUNT
   // RATE1 splits on order positions 0 to min(L-1, m) - 1 and SPC on 1 to min(L, m) - 1. REP
   // splits once.
@@ -246,6 +312,10 @@ module rwb_list_manager
             PathW'((1 << prep_lm_size_log2) - 1);
         default: split_last_q <= '0;
       endcase
+      // At two paths RATE1, REP and SPC nodes all split once.
+      if (two_path_q) begin
+        split_last_q <= (prep_lm_kind == NODE_SPC) ? PathW'(1) : '0;
+      end
     end else if (valid_m3) begin
       split_q <= split_q + 1'b1;
     end
@@ -303,12 +373,23 @@ module rwb_list_manager
 
   // Children are ordered by (metric, parent rank, child). Child 2s + c is child c of the path in
   // slot s. Only the compares are made here, and the counts follow in stage 2.
+  // At two paths a child of another lane is never ahead. The lane terms come from flops and
+  // meet the compare in its last gate, so they add no level to the metric path.
+  always_comb begin
+    for (int unsigned later = 0; later < Paths; later++) begin
+      for (int unsigned earlier = 0; earlier < Paths; earlier++) begin
+        rival[later][earlier] = active_q[earlier] &&
+            (!two_path_q || later / LaneSlots == earlier / LaneSlots);
+      end
+    end
+  end
+
   always_comb begin
     for (int unsigned later = 0; later < ChildW; later++) begin
       for (int unsigned earlier = 0; earlier < ChildW; earlier++) begin
         ahead[later][earlier] = ({child_metric[earlier], rank_q[earlier/2], 1'(earlier % 2)} <
                                  {child_metric[later], rank_q[later/2], 1'(later % 2)});
-        ahead_valid[later][earlier] = active_q[earlier/2] && ahead[later][earlier];
+        ahead_valid[later][earlier] = rival[later/2][earlier/2] && ahead[later][earlier];
       end
     end
   end
@@ -327,7 +408,7 @@ module rwb_list_manager
       ahead_m2        <= ahead_valid;
       flip_bits_m2    <= flip_bits_q;
       for (int unsigned child = 0; child < ChildW; child++) begin
-        child_valid_m2[child] <= active_q[child/2];
+        child_valid_m2[child] <= active_q[child/2] && slot_run[child/2];
       end
       for (int unsigned slot = 0; slot < Paths; slot++) begin
         keep_bit_m2[slot] <= ahead[2*slot][2*slot+1];
@@ -337,28 +418,36 @@ module rwb_list_manager
 
   // SPLIT STAGE 2
   // A child's new rank is the number of valid children ahead of it, and the first eight
-  // children survive in their rank order.
+  // children survive in their rank order, or the first two of each lane at two paths.
   always_comb begin
     for (int unsigned child = 0; child < ChildW; child++) begin
       child_rank[child] = '0;
       for (int unsigned other = 0; other < ChildW; other++) begin
         child_rank[child] += CountW'(ahead_m2[child][other]);
       end
-      survive[child] = child_valid_m2[child] && (child_rank[child] < CountW'(Paths));
+      survive[child] = child_valid_m2[child] &&
+          (child_rank[child] < (two_path_q ? CountW'(LaneSlots) : CountW'(Paths)));
     end
   end
 
+  // Exactly one valid child of the list, or of each lane at two paths, has none ahead.
   always_comb begin
-    best_metric = '0;
+    lane_best = '0;
     for (int unsigned child = 0; child < ChildW; child++) begin
       if (child_valid_m2[child] && ahead_m2[child] == '0) begin
-        best_metric |= child_metric_m2[child];
+        lane_best[child/LaneChildren] |= child_metric_m2[child];
       end
+    end
+    list_best = '0;
+    for (int unsigned lane = 0; lane < ListLanes; lane++) list_best |= lane_best[lane];
+    for (int unsigned lane = 0; lane < ListLanes; lane++) begin
+      best_metric[lane] = two_path_q ? lane_best[lane] : list_best;
     end
   end
 
   // The child ahead of its sibling keeps the parent's slot. A surviving sibling takes the next
-  // free slot in slot order.
+  // free slot in slot order. A held lane has no free slot, and every running lane at two paths
+  // has as many free slots as extra children, so no clone leaves its lane.
   always_comb begin
     for (int unsigned slot = 0; slot < Paths; slot++) begin
       keep[slot]  = survive[2*slot+keep_bit_m2[slot]];
@@ -376,7 +465,7 @@ module rwb_list_manager
     for (int unsigned slot = 0; slot < Paths; slot++) begin
       free_index[slot]  = free_count;
       extra_index[slot] = extra_count;
-      if (!keep[slot]) free_count = free_count << 1;
+      if (!keep[slot] && slot_run[slot]) free_count = free_count << 1;
       if (extra[slot]) extra_count = extra_count << 1;
     end
   end
@@ -391,7 +480,7 @@ module rwb_list_manager
         place_decision[slot] = keep_bit_m2[slot];
         place_active[slot]   = 1'b1;
         place_child[slot]    = {PathW'(slot), keep_bit_m2[slot]};
-      end else begin
+      end else if (slot_run[slot]) begin
         for (int unsigned parent = 0; parent < Paths; parent++) begin
           if (extra[parent] && (extra_index[parent] & free_index[slot]) != '0) begin
             place_source[slot]   = Paths'(1) << parent;
@@ -432,7 +521,7 @@ module rwb_list_manager
   always_comb begin
     for (int unsigned slot = 0; slot < Paths; slot++) begin
       placed_metric[slot] = active_m3[slot] ?
-          child_metric_m2[place_child_m3[slot]] - best_metric_m3 : '0;
+          child_metric_m2[place_child_m3[slot]] - best_metric_m3[slot/LaneSlots] : '0;
       placed_rank[slot] = active_m3[slot] ? child_rank_m3[place_child_m3[slot]] : '0;
       placed_origin[slot] = '0;
       placed_bits[slot] = '0;
@@ -449,7 +538,11 @@ module rwb_list_manager
     end
   end
 
-  assign offset_sum = {1'b0, offset_q} + (OffsetW + 1)'(best_metric_m3);
+  always_comb begin
+    for (int unsigned lane = 0; lane < ListLanes; lane++) begin
+      offset_sum[lane] = {1'b0, offset_q[lane]} + (OffsetW + 1)'(best_metric_m3[lane]);
+    end
+  end
 
   // METRICS AND RANKS
   always_ff @(posedge clk or negedge rst_n) begin
@@ -463,18 +556,35 @@ module rwb_list_manager
       rank_q   <= '0;
       active_q <= Paths'(1);
       offset_q <= '0;
+      if (crc_lm_start_two_path) begin
+        for (int unsigned slot = 0; slot < Paths; slot++) begin
+          active_q[slot] <= (slot % LaneSlots == 0) && crc_lm_start_lane_valid[slot/LaneSlots];
+        end
+      end
     end else if (valid_m3) begin
-      metric_q <= placed_metric;
-      rank_q   <= placed_rank;
-      active_q <= active_m3;
-      offset_q <= offset_sum[OffsetW] ? {OffsetW{1'b1}} : offset_sum[OffsetW-1:0];
+      for (int unsigned slot = 0; slot < Paths; slot++) begin
+        if (slot_run[slot]) begin
+          metric_q[slot] <= placed_metric[slot];
+          rank_q[slot]   <= placed_rank[slot];
+          active_q[slot] <= active_m3[slot];
+        end
+      end
+      // Only entry 0 counts at eight paths, and the others stay at 0.
+      for (int unsigned lane = 0; lane < ListLanes; lane++) begin
+        if (!lane_hold_q[lane] && (two_path_q || lane == 0)) begin
+          offset_q[lane] <= offset_sum[lane][OffsetW] ? {OffsetW{1'b1}} :
+              offset_sum[lane][OffsetW-1:0];
+        end
+      end
     end else if (rate0_take) begin
       for (int unsigned slot = 0; slot < Paths; slot++) begin
-        metric_q[slot] <= metric_add(metric_q[slot], prep_lm_negative_sum[slot]);
+        if (slot_run[slot]) begin
+          metric_q[slot] <= metric_add(metric_q[slot], prep_lm_negative_sum[slot]);
+        end
       end
     end else if (node_start && prep_lm_kind == NODE_SPC) begin
       for (int unsigned slot = 0; slot < Paths; slot++) begin
-        if (prep_lm_parity[slot]) begin
+        if (prep_lm_parity[slot] && slot_run[slot]) begin
           metric_q[slot] <= metric_add(metric_q[slot], MetricW'(prep_lm_sorted_magnitude[slot][0]));
         end
       end
@@ -496,9 +606,13 @@ module rwb_list_manager
         end
       end
     end else if (valid_m3) begin
-      origin_q      <= placed_origin;
-      bits_q        <= placed_bits;
-      parity_flip_q <= placed_parity_flip;
+      for (int unsigned slot = 0; slot < Paths; slot++) begin
+        if (slot_run[slot]) begin
+          origin_q[slot]      <= placed_origin[slot];
+          bits_q[slot]        <= placed_bits[slot];
+          parity_flip_q[slot] <= placed_parity_flip[slot];
+        end
+      end
     end
   end
 
@@ -542,7 +656,7 @@ module rwb_list_manager
       for (int unsigned slot = 0; slot < Paths; slot++) begin
         lm_ld_clone.source[slot]   <= Paths'(1) << slot;
         lm_ld_clone.decision[slot] <= '0;
-        if (node_end && active_q[slot]) begin
+        if (node_end && active_q[slot] && slot_run[slot]) begin
           lm_ld_clone.source[slot]   <= Paths'(1) << origin_q[slot];
           lm_ld_clone.decision[slot] <= repeat_bits(bits_q[slot], size_log2_q);
         end
@@ -565,7 +679,7 @@ module rwb_list_manager
       .rst_n                (rst_n),
       .lm_end_start_valid   (crc_lm_start_valid),
       .lm_end_start_slot    (crc_lm_start_slot),
-      .lm_end_start_mask    (crc_lm_start_mask),
+      .lm_end_start_alive   (start_alive),
       .lm_end_start_rnti    (crc_lm_start_rnti),
       .lm_end_start_offset  (crc_lm_start_offset),
       .lm_end_busy          (busy_q),
@@ -583,7 +697,9 @@ module rwb_list_manager
       .lm_end_update_source (lm_ld_clone.source),
       .lm_end_update_u      (u_q),
       .lm_end_update_active (active_q),
+      .lm_end_lane_hold     (lane_hold_q),
       .end_lm_dead          (end_lm_dead),
+      .end_lm_lane_dead     (end_lm_lane_dead),
       .end_lm_alive         (end_lm_alive),
       .end_lm_payload       (end_lm_payload)
   );
@@ -599,25 +715,31 @@ module rwb_list_manager
     end
   end
 
+  // At two paths a lane whose paths are all dead ends alone, and the decode runs on until every
+  // used lane has ended. The last lane to die leaves every path dead, so the stop and the final
+  // list follow the eight-path rule.
+  assign decode_end = busy_q && ((rate0_take && prep_lm_last && prep_lm_last_chunk) ||
+                                 (update_done_q && (end_lm_dead || last_end_q)));
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       busy_q             <= 1'b0;
       lm_ld_stop_valid   <= 1'b0;
       lm_crc_final_valid <= 1'b0;
-      lm_crc_final_early <= 1'b0;
+      lm_crc_final_early <= '0;
     end else begin
-      lm_ld_stop_valid <= update_done_q && end_lm_dead && busy_q;
-      lm_crc_final_valid <= busy_q && ((rate0_take && prep_lm_last && prep_lm_last_chunk) ||
-                                       (update_done_q && (end_lm_dead || last_end_q)));
+      lm_ld_stop_valid   <= update_done_q && end_lm_dead && busy_q;
+      lm_crc_final_valid <= decode_end;
       if (crc_lm_start_valid) begin
         busy_q             <= 1'b1;
-        lm_crc_final_early <= 1'b0;
-      end else if (busy_q && update_done_q && end_lm_dead) begin
-        busy_q             <= 1'b0;
-        lm_crc_final_early <= 1'b1;
-      end else if ((rate0_take && prep_lm_last && prep_lm_last_chunk) ||
-                   (update_done_q && last_end_q)) begin
-        busy_q <= 1'b0;
+        lm_crc_final_early <= '0;
+      end else begin
+        if (decode_end) busy_q <= 1'b0;
+        if (two_path_q) begin
+          lm_crc_final_early <= lm_crc_final_early | lane_end;
+        end else if (busy_q && update_done_q && end_lm_dead) begin
+          lm_crc_final_early <= ListLanes'(1);
+        end
       end
     end
   end
@@ -629,5 +751,7 @@ module rwb_list_manager
   assign lm_crc_alive   = end_lm_alive;
   assign lm_crc_payload = end_lm_payload;
   assign lm_crc_offset  = offset_q;
+
+  assign lm_ld_lane_hold = lane_hold_q;
 
 endmodule

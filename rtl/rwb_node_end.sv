@@ -6,12 +6,12 @@ module rwb_node_end
     input logic rst_n,
 
     // CONTROL
-    input logic                          lm_end_start_valid,
-    input logic [  SlotW-1:0]            lm_end_start_slot,
-    input logic [MaxRnti-1:0]            lm_end_start_mask,
-    input logic [MaxRnti-1:0][RntiW-1:0] lm_end_start_rnti,
-    input logic [   CrcW-1:0]            lm_end_start_offset,
-    input logic                          lm_end_busy,
+    input logic                            lm_end_start_valid,
+    input logic [  SlotW-1:0]              lm_end_start_slot,
+    input logic [  Paths-1:0][MaxRnti-1:0] lm_end_start_alive,
+    input logic [MaxRnti-1:0][  RntiW-1:0] lm_end_start_rnti,
+    input logic [   CrcW-1:0]              lm_end_start_offset,
+    input logic                            lm_end_busy,
 
     // NODE LLRS ARRIVING
     input logic                    lm_end_node_valid,
@@ -28,20 +28,23 @@ module rwb_node_end
     output logic                    end_lm_rows_ready,
 
     // NODE END
-    input logic                        lm_end_update_valid,
-    input logic [Paths-1:0][Paths-1:0] lm_end_update_source,
-    input logic [Paths-1:0][  Pes-1:0] lm_end_update_u,
-    input logic [Paths-1:0]            lm_end_update_active,
+    input logic                            lm_end_update_valid,
+    input logic [    Paths-1:0][Paths-1:0] lm_end_update_source,
+    input logic [    Paths-1:0][  Pes-1:0] lm_end_update_u,
+    input logic [    Paths-1:0]            lm_end_update_active,
+    input logic [ListLanes-1:0]            lm_end_lane_hold,
 
     // PATH STATE
-    output logic                           end_lm_dead,
-    output logic [Paths-1:0][ MaxRnti-1:0] end_lm_alive,
-    output logic [Paths-1:0][PayloadW-1:0] end_lm_payload
+    output logic                               end_lm_dead,
+    output logic [ListLanes-1:0]               end_lm_lane_dead,
+    output logic [    Paths-1:0][ MaxRnti-1:0] end_lm_alive,
+    output logic [    Paths-1:0][PayloadW-1:0] end_lm_payload
 );
 
   localparam int unsigned WordW = PosW - 2;
   localparam int unsigned WordCountW = 4;
   localparam int unsigned LaneW = $clog2(Pes);
+  localparam int unsigned LaneSlots = Paths / ListLanes;
 
   // Words of a node's positions, one for a REP node or a node below four positions
   function automatic logic [WordCountW-1:0] word_count(input node_kind_e kind,
@@ -86,6 +89,8 @@ module rwb_node_end
   logic     [      MaxA-1:0]               payload_hit;
   logic     [      MaxA-1:0][     Pes-1:0] payload_lane;
   logic                                    all_dead;
+  logic     [ ListLanes-1:0]               lane_dead;
+  logic     [     Paths-1:0]               slot_update;
 
   // START
   always_ff @(posedge clk or negedge rst_n) begin
@@ -269,27 +274,47 @@ module rwb_node_end
     end
   end
 
+  // LANES
+  // The slots of a held lane keep their syndromes, payloads and alive masks.
+  always_comb begin
+    for (int unsigned slot = 0; slot < Paths; slot++) begin
+      slot_update[slot] = lm_end_update_valid && !lm_end_lane_hold[slot/LaneSlots];
+    end
+    for (int unsigned lane = 0; lane < ListLanes; lane++) begin
+      lane_dead[lane] = 1'b1;
+      for (int unsigned slot = LaneSlots * lane; slot < LaneSlots * (lane + 1); slot++) begin
+        if (alive_next[slot] != '0) lane_dead[lane] = 1'b0;
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
-    if (lm_end_start_valid) begin
-      syndrome_q <= '0;
-      payload_q  <= '0;
-    end else if (lm_end_update_valid) begin
-      syndrome_q <= syndrome_next;
-      payload_q  <= payload_next;
+    for (int unsigned slot = 0; slot < Paths; slot++) begin
+      if (lm_end_start_valid) begin
+        syndrome_q[slot] <= '0;
+        payload_q[slot]  <= '0;
+      end else if (slot_update[slot]) begin
+        syndrome_q[slot] <= syndrome_next[slot];
+        payload_q[slot]  <= payload_next[slot];
+      end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      alive_q     <= '0;
-      end_lm_dead <= 1'b0;
+      alive_q          <= '0;
+      end_lm_dead      <= 1'b0;
+      end_lm_lane_dead <= '0;
     end else if (lm_end_start_valid) begin
-      alive_q     <= '0;
-      alive_q[0]  <= lm_end_start_mask;
-      end_lm_dead <= 1'b0;
+      alive_q          <= lm_end_start_alive;
+      end_lm_dead      <= 1'b0;
+      end_lm_lane_dead <= '0;
     end else if (lm_end_update_valid) begin
-      alive_q     <= alive_next;
-      end_lm_dead <= all_dead;
+      for (int unsigned slot = 0; slot < Paths; slot++) begin
+        if (slot_update[slot]) alive_q[slot] <= alive_next[slot];
+      end
+      end_lm_dead      <= all_dead;
+      end_lm_lane_dead <= lane_dead;
     end
   end
 
