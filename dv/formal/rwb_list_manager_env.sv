@@ -1,4 +1,4 @@
-// List manager alone, with the list decoder's side of the node and clone handshake free.
+// List manager alone at eight paths, with the list decoder's side of the handshake free.
 module rwb_list_manager_env
   import rwb_pkg::*;
 (
@@ -23,13 +23,14 @@ module rwb_list_manager_env
   clone_cmd_t                              clone;
   logic                                    stop_valid;
   logic                                    final_valid;
-  logic                                    final_early;
+  logic       [ListLanes-1:0]              final_early;
+  logic       [ListLanes-1:0]              lane_hold;
   logic       [   Paths-1:0][ MetricW-1:0] final_metric;
   logic       [   Paths-1:0][   PathW-1:0] final_rank;
   logic       [   Paths-1:0]               final_active;
   logic       [   Paths-1:0][ MaxRnti-1:0] final_alive;
   logic       [   Paths-1:0][PayloadW-1:0] final_payload;
-  logic       [ OffsetW-1:0]               final_offset;
+  logic       [ListLanes-1:0][OffsetW-1:0] final_offset;
 
   rwb_formal_start u_start (
       .clk  (clk),
@@ -44,11 +45,15 @@ module rwb_list_manager_env
       .crc_lm_start_mask   (start_mask),
       .crc_lm_start_rnti   (start_rnti),
       .crc_lm_start_offset (start_offset),
+      .crc_lm_start_two_path  (1'b0),
+      .crc_lm_start_lane_valid('0),
+      .crc_lm_start_lane_mask ('0),
       .ld_lm_node_valid    (node_valid),
       .ld_lm_node          (node),
       .lm_ld_clone_valid   (clone_valid),
       .lm_ld_clone         (clone),
       .lm_ld_stop_valid    (stop_valid),
+      .lm_ld_lane_hold     (lane_hold),
       .dec_cc_pos_req_valid(dec_cc_pos_req_valid),
       .dec_cc_pos_req_slot (dec_cc_pos_req_slot),
       .dec_cc_pos_req_word (dec_cc_pos_req_word),

@@ -46,7 +46,9 @@ module rwb_list_manager_inv
     input logic       [ NLog2W-1:0]                 prep_lm_size_log2,
     input logic       [  Paths-1:0][  Pes-1:0]      prep_lm_hard,
     input logic       [  Paths-1:0]                 prep_lm_parity,
-    input logic       [  Paths-1:0][Paths-1:0][Pes-1:0] prep_lm_sorted_onehot
+    input logic       [  Paths-1:0][Paths-1:0][Pes-1:0] prep_lm_sorted_onehot,
+    input logic                                     two_path_q,
+    input logic       [ListLanes-1:0]               lane_hold_q
 );
 
   function automatic logic kind_size_ok(input node_kind_e kind, input logic [NLog2W-1:0] size_log2);
@@ -265,6 +267,7 @@ module rwb_list_manager_inv
   always_comb begin
     if (rst_n) begin
       f_open_busy : assert (!busy_q || decode_open_q);
+      f_eight_paths : assert (!two_path_q && lane_hold_q == '0);
       if (lm_crc_final_valid) f_final_idle : assert (!busy_q && decode_open_q);
       if (update_done_q) f_update_busy : assert (busy_q);
       f_hold_past : assert (!hold_q || (past_hold_q && past_rst_n_q));
@@ -347,5 +350,7 @@ bind rwb_list_manager rwb_list_manager_inv u_list_manager_inv (
     .prep_lm_size_log2    (prep_lm_size_log2),
     .prep_lm_hard         (prep_lm_hard),
     .prep_lm_parity       (prep_lm_parity),
-    .prep_lm_sorted_onehot(prep_lm_sorted_onehot)
+    .prep_lm_sorted_onehot(prep_lm_sorted_onehot),
+    .two_path_q           (two_path_q),
+    .lane_hold_q          (lane_hold_q)
 );

@@ -11,7 +11,7 @@ module rwb_list_manager_props
     input logic                         end_pending_q,
     input logic                         lm_ld_stop_valid,
     input logic                         lm_crc_final_valid,
-    input logic                         lm_crc_final_early,
+    input logic [ListLanes-1:0]         lm_crc_final_early,
     input logic [ Paths-1:0][Paths-1:0] place_source,
     input logic [ Paths-1:0]            place_active,
     input logic [ Paths-1:0]            active_q
@@ -42,7 +42,9 @@ module rwb_list_manager_props
   always_comb begin
     if (rst_n) begin
       a_one_split : assert ((split_stages & (split_stages - 1'b1)) == '0);
-      if (lm_ld_stop_valid) a_stop_is_early_end : assert (lm_crc_final_valid && lm_crc_final_early);
+      if (lm_ld_stop_valid) begin
+        a_stop_is_early_end : assert (lm_crc_final_valid && lm_crc_final_early != '0);
+      end
       if (valid_m2) a_place_from_live : assert (!source_twice);
     end
   end

@@ -2,40 +2,47 @@
 module rwb_list_manager_chk
   import rwb_pkg::*;
 (
-    input logic                                           clk,
-    input logic                                           rst_n,
-    input logic                                           crc_lm_start_valid,
-    input logic                                           ld_lm_node_valid,
-    input node_kind_e                                     ld_lm_node_kind,
-    input logic                                           ld_lm_node_last_chunk,
-    input logic                                           busy_q,
-    input logic                                           prep_lm_valid,
-    input logic                                           split_go_q,
-    input logic                                           valid_m2,
-    input logic                                           valid_m3,
-    input logic                                           end_pending_q,
-    input logic                                           node_end,
-    input logic                                           node_start,
-    input logic                                           rate0_take,
-    input logic                                           lm_ld_clone_valid,
-    input clone_cmd_t                                     lm_ld_clone,
-    input logic                                           lm_ld_stop_valid,
-    input logic       [ Paths-1:0][  Paths-1:0]           place_source,
-    input logic       [ Paths-1:0]                        place_active,
-    input logic       [ Paths-1:0]                        active_q,
-    input logic       [ Paths-1:0][  PathW-1:0]           rank_q,
-    input logic       [ Paths-1:0][MetricW-1:0]           metric_q,
-    input logic       [ Paths-1:0][MaxRnti-1:0]           alive_q,
-    input logic       [ Paths-1:0][  PathW-1:0]           origin_q,
-    input logic       [ Paths-1:0][    Pes-1:0]           bits_q,
-    input logic       [NLog2W-1:0]                        size_log2_q,
-    input logic                                           end_lm_rows_ready,
-    input logic                                           update_done_q,
-    input logic       [ Paths-1:0][  Paths-1:0][MagW-1:0] prep_lm_sorted_magnitude,
-    input logic       [ Paths-1:0][  Paths-1:0][ Pes-1:0] prep_lm_sorted_onehot,
-    input logic                                           lm_crc_final_valid,
-    input logic                                           lm_crc_final_early
+    input logic                                               clk,
+    input logic                                               rst_n,
+    input logic                                               crc_lm_start_valid,
+    input logic                                               ld_lm_node_valid,
+    input node_kind_e                                         ld_lm_node_kind,
+    input logic                                               ld_lm_node_last_chunk,
+    input logic                                               busy_q,
+    input logic                                               prep_lm_valid,
+    input logic                                               split_go_q,
+    input logic                                               valid_m2,
+    input logic                                               valid_m3,
+    input logic                                               end_pending_q,
+    input logic                                               node_end,
+    input logic                                               node_start,
+    input logic                                               rate0_take,
+    input logic                                               lm_ld_clone_valid,
+    input clone_cmd_t                                         lm_ld_clone,
+    input logic                                               lm_ld_stop_valid,
+    input logic       [    Paths-1:0][   Paths-1:0]           place_source,
+    input logic       [    Paths-1:0]                         place_active,
+    input logic       [    Paths-1:0]                         active_q,
+    input logic       [    Paths-1:0][   PathW-1:0]           rank_q,
+    input logic       [    Paths-1:0][ MetricW-1:0]           metric_q,
+    input logic       [    Paths-1:0][ MaxRnti-1:0]           alive_q,
+    input logic       [    Paths-1:0][   PathW-1:0]           origin_q,
+    input logic       [    Paths-1:0][     Pes-1:0]           bits_q,
+    input logic       [   NLog2W-1:0]                         size_log2_q,
+    input logic                                               end_lm_rows_ready,
+    input logic                                               update_done_q,
+    input logic       [    Paths-1:0][   Paths-1:0][MagW-1:0] prep_lm_sorted_magnitude,
+    input logic       [    Paths-1:0][   Paths-1:0][ Pes-1:0] prep_lm_sorted_onehot,
+    input logic                                               lm_crc_final_valid,
+    input logic       [ListLanes-1:0]                         lm_crc_final_early,
+    input logic                                               crc_lm_start_two_path,
+    input logic                                               two_path_q,
+    input logic       [ListLanes-1:0]                         lane_hold_q,
+    input logic       [ListLanes-1:0][ OffsetW-1:0]           offset_q,
+    input logic       [    Paths-1:0][PayloadW-1:0]           payload_q
 );
+
+  localparam int unsigned LaneSlots = Paths / ListLanes;
 
   logic [  Paths-1:0] rank_seen;
   logic [  Paths-1:0] rank_expect;
@@ -119,7 +126,13 @@ module rwb_list_manager_chk
 
   // The rows of a node are always in before its last split ends, so they never delay it.
   a_rows_ahead :
-  assert property (@(posedge clk) disable iff (!rst_n) end_pending_q |-> end_lm_rows_ready);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      end_pending_q && !two_path_q |-> end_lm_rows_ready);
+
+  // With one split a 32-wide node can finish its splits before its last row word is in, and
+  // then its end must wait for it.
+  a_end_after_rows :
+  assert property (@(posedge clk) disable iff (!rst_n) node_end |-> end_lm_rows_ready);
 
   // CLONE COMMANDS
   // An information node waits for its clone from the event of its last chunk. A start or stop in
@@ -179,13 +192,14 @@ module rwb_list_manager_chk
 
   a_list_grows :
   assert property (@(posedge clk) disable iff (!rst_n)
-      valid_m2 |-> placed_count == ((active_count >= (PathW + 1)'(4)) ? (PathW + 1)'(Paths) :
+      valid_m2 && !two_path_q |-> placed_count == ((active_count >= (PathW + 1)'(4)) ? (PathW + 1)'(Paths) :
                                     2 * active_count));
 
   // LIST INVARIANTS
   // The live slots hold exactly the ranks 0 to L-1, so a full list holds eight distinct paths.
   a_ranks_distinct :
-  assert property (@(posedge clk) disable iff (!rst_n) busy_q |-> rank_seen == rank_expect);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      busy_q && !two_path_q |-> rank_seen == rank_expect);
 
   // Two live slots never hold the same path. Within a node, slots of one node-start path differ
   // in their decided bits.
@@ -201,7 +215,7 @@ module rwb_list_manager_chk
       valid_m3
   ) && !$past(
       crc_lm_start_valid
-  ) && busy_q |-> rank_zero_at_zero != '0);
+  ) && busy_q && !two_path_q |-> rank_zero_at_zero != '0);
 
   a_alive_only_live :
   assert property (@(posedge clk) disable iff (!rst_n) busy_q |-> (alive_idle == '0));
@@ -209,7 +223,7 @@ module rwb_list_manager_chk
   // END OF DECODE
   a_stop_is_early_end :
   assert property (@(posedge clk) disable iff (!rst_n)
-      lm_ld_stop_valid |-> lm_crc_final_valid && lm_crc_final_early);
+      lm_ld_stop_valid |-> lm_crc_final_valid && lm_crc_final_early != '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -224,7 +238,130 @@ module rwb_list_manager_chk
 
   a_early_all_dead :
   assert property (@(posedge clk) disable iff (!rst_n)
-      lm_crc_final_valid && lm_crc_final_early |-> (alive_q == '0));
+      lm_crc_final_valid && lm_crc_final_early != '0 && !two_path_q |-> (alive_q == '0));
+
+  // EIGHT PATHS
+  a_eight_no_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) !two_path_q |-> lane_hold_q == '0);
+
+  a_eight_one_offset :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !two_path_q |-> offset_q[ListLanes-1:1] == '0 && lm_crc_final_early[ListLanes-1:1] == '0);
+
+  // TWO-PATH LANES
+  logic [ListLanes-1:0][Paths-1:0] lane_slots;
+  logic                            place_in_lane;
+  logic                            clone_in_lane;
+
+  always_comb begin
+    place_in_lane = 1'b1;
+    clone_in_lane = 1'b1;
+    for (int unsigned lane = 0; lane < ListLanes; lane++) begin
+      for (int unsigned slot = 0; slot < Paths; slot++) begin
+        lane_slots[lane][slot] = (slot / LaneSlots == lane);
+      end
+    end
+    for (int unsigned slot = 0; slot < Paths; slot++) begin
+      if (place_active[slot] && (place_source[slot] & ~lane_slots[slot/LaneSlots]) != '0) begin
+        place_in_lane = 1'b0;
+      end
+      if ((lm_ld_clone.source[slot] & ~lane_slots[slot/LaneSlots]) != '0) clone_in_lane = 1'b0;
+    end
+  end
+
+  a_lane_sources :
+  assert property (@(posedge clk) disable iff (!rst_n) valid_m2 && two_path_q |-> place_in_lane);
+
+  a_lane_clone_sources :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lm_ld_clone_valid && two_path_q |-> clone_in_lane);
+
+  for (genvar lane = 0; lane < ListLanes; lane++) begin : g_lane
+    localparam int unsigned First = LaneSlots * lane;
+    localparam int unsigned Second = First + 1;
+
+    // A used lane starts with one path in its first slot, and an unused lane with none.
+    a_lane_start :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        crc_lm_start_valid && crc_lm_start_two_path |=>
+        active_q[First] == !lane_hold_q[lane] && !active_q[Second] && alive_q[Second] == '0);
+
+    a_lane_unused_idle :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        busy_q && two_path_q && lane_hold_q[lane] && !active_q[First] |->
+        !active_q[Second] && alive_q[First] == '0 && alive_q[Second] == '0);
+
+    // Once full, a lane holds exactly two paths of ranks 0 and 1 until the next start.
+    a_lane_full_ranks :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        busy_q && two_path_q && active_q[First] && active_q[Second] |->
+        rank_q[First] <= PathW'(1) && rank_q[Second] <= PathW'(1) &&
+        rank_q[First] != rank_q[Second]);
+
+    a_lane_one_rank :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        busy_q && two_path_q && active_q[First] && !active_q[Second] |-> rank_q[First] == '0);
+
+    a_lane_stays_full :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        two_path_q && active_q[First] && active_q[Second] && !crc_lm_start_valid |=>
+        active_q[First] && active_q[Second]);
+
+    a_lane_grows :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        valid_m2 && two_path_q && !lane_hold_q[lane] && active_q[First] |->
+        place_active[First] && place_active[Second]);
+
+    a_lane_renormalized :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        valid_m3 && two_path_q && !lane_hold_q[lane] && active_q[First] |=>
+        (rank_zero_at_zero[First] || rank_zero_at_zero[Second]));
+
+    // A held lane changes nothing, and the datapath gets identity clones for its slots.
+    a_lane_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        lane_hold_q[lane] && !crc_lm_start_valid |=>
+        $stable(
+        metric_q[First]
+    ) && $stable(
+        metric_q[Second]
+    ) && $stable(
+        rank_q[First]
+    ) && $stable(
+        rank_q[Second]
+    ) && $stable(
+        active_q[First]
+    ) && $stable(
+        active_q[Second]
+    ) && $stable(
+        alive_q[First]
+    ) && $stable(
+        alive_q[Second]
+    ) && $stable(
+        payload_q[First]
+    ) && $stable(
+        payload_q[Second]
+    ) && $stable(
+        offset_q[lane]
+    ));
+
+    a_lane_held_identity :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        lm_ld_clone_valid && lane_hold_q[lane] |->
+        lm_ld_clone.source[First] == identity[First] &&
+        lm_ld_clone.source[Second] == identity[Second] &&
+        lm_ld_clone.decision[First] == '0 && lm_ld_clone.decision[Second] == '0);
+
+    a_lane_hold_stays :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        lane_hold_q[lane] && !crc_lm_start_valid |=> lane_hold_q[lane]);
+
+    // A lane ends early only with every path of the lane dead.
+    a_lane_early_dead :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        two_path_q && lm_crc_final_early[lane] |-> lane_hold_q[lane] &&
+        alive_q[First] == '0 && alive_q[Second] == '0);
+  end
 
 endmodule
 
@@ -261,5 +398,10 @@ bind rwb_list_manager rwb_list_manager_chk u_rwb_list_manager_chk (
     .prep_lm_sorted_magnitude(prep_lm_sorted_magnitude),
     .prep_lm_sorted_onehot   (prep_lm_sorted_onehot),
     .lm_crc_final_valid      (lm_crc_final_valid),
-    .lm_crc_final_early      (lm_crc_final_early)
+    .lm_crc_final_early      (lm_crc_final_early),
+    .crc_lm_start_two_path   (crc_lm_start_two_path),
+    .two_path_q              (two_path_q),
+    .lane_hold_q             (lane_hold_q),
+    .offset_q                (offset_q),
+    .payload_q               (lm_crc_payload)
 );
