@@ -6,28 +6,30 @@ module rwb_crc_check
     input logic rst_n,
 
     // SCHEDULER
-    input  logic                         sched_dec_start_valid,
-    output logic                         sched_dec_start_ready,
-    input  decode_req_t                  sched_dec_start,
-    output logic                         dec_sched_done_valid,
-    input  logic                         sched_dec_member_valid,
-    output logic                         sched_dec_member_ready,
-    input  logic           [MaxRnti-1:0] sched_dec_member_mask,
-    output logic                         dec_sched_result_valid,
-    output member_result_t               dec_sched_result,
+    input  logic                           sched_dec_start_valid,
+    output logic                           sched_dec_start_ready,
+    input  decode_req_t                    sched_dec_start,
+    output logic                           dec_sched_done_valid,
+    output logic           [ListLanes-1:0] dec_sched_done_escalate,
+    input  logic                           sched_dec_member_valid,
+    output logic                           sched_dec_member_ready,
+    input  logic           [  MaxRnti-1:0] sched_dec_member_mask,
+    input  logic           [ListLaneW-1:0] sched_dec_member_lane,
+    output logic                           dec_sched_result_valid,
+    output member_result_t                 dec_sched_result,
 
     // LIST UNITS
     output logic        crc_list_start_valid,
     output decode_req_t crc_list_start,
 
-    input logic                             lm_crc_final_valid,
-    input logic                             lm_crc_final_early,
-    input logic [  Paths-1:0][ MetricW-1:0] lm_crc_metric,
-    input logic [  Paths-1:0][   PathW-1:0] lm_crc_rank,
-    input logic [  Paths-1:0]               lm_crc_active,
-    input logic [  Paths-1:0][ MaxRnti-1:0] lm_crc_alive,
-    input logic [  Paths-1:0][PayloadW-1:0] lm_crc_payload,
-    input logic [OffsetW-1:0]               lm_crc_offset
+    input logic                               lm_crc_final_valid,
+    input logic [ListLanes-1:0]               lm_crc_final_early,
+    input logic [    Paths-1:0][ MetricW-1:0] lm_crc_metric,
+    input logic [    Paths-1:0][   PathW-1:0] lm_crc_rank,
+    input logic [    Paths-1:0]               lm_crc_active,
+    input logic [    Paths-1:0][ MaxRnti-1:0] lm_crc_alive,
+    input logic [    Paths-1:0][PayloadW-1:0] lm_crc_payload,
+    input logic [ListLanes-1:0][ OffsetW-1:0] lm_crc_offset
 );
 
   typedef enum logic [2:0] {
@@ -38,42 +40,57 @@ module rwb_crc_check
     CHECK_RESULTS = 3'd4
   } check_state_e;
 
-  check_state_e                             state_q;
-  check_state_e                             state_d;
-  logic                                     start_take;
-  logic                                     member_take;
-  logic                                     launch;
-  logic         [  PayloadW-1:0]            payload_mask_q;
-  logic         [   MaxRnti-1:0][RntiW-1:0] rnti_q;
+  check_state_e                               state_q;
+  check_state_e                               state_d;
+  logic                                       start_take;
+  logic                                       member_take;
+  logic                                       launch;
+  logic         [  PayloadW-1:0]              payload_mask_q;
+  logic         [   MaxRnti-1:0][  RntiW-1:0] rnti_q;
 
   // LIST ORDER
-  logic         [     Paths-1:0][PathW-1:0] position;
-  logic         [     Paths-1:0][PathW-1:0] position_q;
-  logic         [       PathW:0]            path_count;
-  logic         [       PathW:0]            path_count_q;
-  logic         [   MetricW-1:0]            front_metric;
-  logic         [   MetricW-1:0]            second_metric;
-  logic         [   MetricW-1:0]            front_metric_q;
-  logic         [   MetricW-1:0]            second_metric_q;
+  logic                                       two_path;
+  logic         [     Paths-1:0][  Paths-1:0] same_list;
+  logic         [     Paths-1:0]              slot_early;
+  logic         [     Paths-1:0][  PathW-1:0] position;
+  logic         [     Paths-1:0][  PathW-1:0] position_q;
+  logic         [       PathW:0]              path_count;
+  logic         [ ListLanes-1:0]              single_path;  // the lane's list holds one path
+  logic         [ ListLanes-1:0]              single_path_q;
+  logic         [ ListLanes-1:0][MetricW-1:0] front_metric;
+  logic         [ ListLanes-1:0][MetricW-1:0] second_metric;
+  logic         [ ListLanes-1:0][MetricW-1:0] front_metric_q;
+  logic         [ ListLanes-1:0][MetricW-1:0] second_metric_q;
+
+  // ESCALATION VERDICT
+  logic         [ ListLanes-1:0]              lane_alive;
+  logic         [ ListLanes-1:0][  OffsetW:0] best_sum;
+  logic         [ ListLanes-1:0]              escalate;
 
   // QUERY PIPELINE
-  logic                                     valid_q1;
-  logic         [   MaxRnti-1:0]            mask_q1;
-  logic         [     Paths-1:0]            meets;
-  logic         [     Paths-1:0]            position_hit;
-  logic         [     PathW-1:0]            select_position;
-  logic         [     PathW-1:0]            select_slot;
-  logic         [       PathW:0]            meet_count;
-  logic                                     valid_q2;
-  logic                                     pass_q2;
-  logic         [     PathW-1:0]            slot_q2;
-  logic         [   MaxRnti-1:0]            matches_q2;
-  logic                                     others_q2;
-  logic                                     front_q2;
-  logic         [RntiIndexW-1:0]            rnti_index;
-  logic         [  RntiIndexW:0]            match_count;
-  logic         [   MetricW-1:0]            result_metric;
-  logic         [     OffsetW:0]            metric_sum;
+  logic                                       valid_q1;
+  logic         [   MaxRnti-1:0]              mask_q1;
+  logic         [ ListLaneW-1:0]              lane_q1;
+  logic         [     Paths-1:0]              lane_slots_q1;
+  logic         [     Paths-1:0]              meets;
+  logic         [     Paths-1:0]              position_hit;
+  logic         [     PathW-1:0]              select_position;
+  logic         [     PathW-1:0]              select_slot;
+  logic         [       PathW:0]              meet_count;
+  logic                                       valid_q2;
+  logic                                       pass_q2;
+  logic         [     PathW-1:0]              slot_q2;
+  logic         [   MaxRnti-1:0]              matches_q2;
+  logic                                       others_q2;
+  logic                                       front_q2;
+  logic         [   OffsetW-1:0]              offset_q2;
+  logic         [   MetricW-1:0]              front_metric_q2;
+  logic         [   MetricW-1:0]              second_metric_q2;
+  logic                                       single_path_q2;
+  logic         [RntiIndexW-1:0]              rnti_index;
+  logic         [  RntiIndexW:0]              match_count;
+  logic         [   MetricW-1:0]              result_metric;
+  logic         [     OffsetW:0]              metric_sum;
 
   // CONTROL
   assign start_take = sched_dec_start_valid && sched_dec_start_ready;
@@ -95,17 +112,19 @@ module rwb_crc_check
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q                <= CHECK_IDLE;
-      sched_dec_start_ready  <= 1'b0;
-      sched_dec_member_ready <= 1'b0;
-      crc_list_start_valid   <= 1'b0;
-      dec_sched_done_valid   <= 1'b0;
+      state_q                 <= CHECK_IDLE;
+      sched_dec_start_ready   <= 1'b0;
+      sched_dec_member_ready  <= 1'b0;
+      crc_list_start_valid    <= 1'b0;
+      dec_sched_done_valid    <= 1'b0;
+      dec_sched_done_escalate <= '0;
     end else begin
-      state_q                <= state_d;
-      sched_dec_start_ready  <= (state_d == CHECK_IDLE) || (state_d == CHECK_RESULTS);
-      sched_dec_member_ready <= (state_d == CHECK_RESULTS);
-      crc_list_start_valid   <= launch;
-      dec_sched_done_valid   <= (state_q == CHECK_RANK);
+      state_q                 <= state_d;
+      sched_dec_start_ready   <= (state_d == CHECK_IDLE) || (state_d == CHECK_RESULTS);
+      sched_dec_member_ready  <= (state_d == CHECK_RESULTS);
+      crc_list_start_valid    <= launch;
+      dec_sched_done_valid    <= (state_q == CHECK_RANK);
+      dec_sched_done_escalate <= (state_q == CHECK_RANK) ? escalate : '0;
     end
   end
 
@@ -123,36 +142,55 @@ module rwb_crc_check
   end
 
   // RE-RANK
-  // The final order is by (metric, rank) over the live slots. After an early end the rank order
-  // stands.
+  // The final order is by (metric, rank) over the live slots of one list, which at two paths is
+  // the slot's own lane. After an early end the rank order stands.
+  assign two_path = crc_list_start.two_path;
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < Paths; slot++) begin
+      for (int unsigned other = 0; other < Paths; other++) begin
+        same_list[slot][other] = !two_path || (slot / 2 == other / 2);
+      end
+      slot_early[slot] = two_path ? lm_crc_final_early[slot/2] : lm_crc_final_early[0];
+    end
+  end
+
   always_comb begin
     path_count = '0;
     for (int unsigned slot = 0; slot < Paths; slot++) begin
       path_count += (PathW + 1)'(lm_crc_active[slot]);
       position[slot] = '0;
       for (int unsigned other = 0; other < Paths; other++) begin
-        position[slot] += PathW'(lm_crc_active[other] &&
+        position[slot] += PathW'(same_list[slot][other] && lm_crc_active[other] &&
                                  ({lm_crc_metric[other], lm_crc_rank[other]} <
                                   {lm_crc_metric[slot], lm_crc_rank[slot]}));
       end
-      if (lm_crc_final_early) position[slot] = lm_crc_rank[slot];
+      if (slot_early[slot]) position[slot] = lm_crc_rank[slot];
     end
+    for (int unsigned list_lane = 0; list_lane < ListLanes; list_lane++) begin
+      single_path[list_lane] = lm_crc_active[2*list_lane] != lm_crc_active[2*list_lane+1];
+    end
+    if (!two_path) single_path[0] = (path_count == (PathW + 1)'(1));
   end
 
   always_ff @(posedge clk) begin
     if (state_q == CHECK_RUN && lm_crc_final_valid) begin
-      position_q   <= position;
-      path_count_q <= path_count;
+      position_q    <= position;
+      single_path_q <= single_path;
     end
   end
 
+  // PLACES 0 AND 1
+  // At eight paths every lane entry sees the whole list, and only entry 0 is read.
   always_comb begin
-    front_metric  = '0;
-    second_metric = '0;
-    for (int unsigned slot = 0; slot < Paths; slot++) begin
-      if (lm_crc_active[slot] && position_q[slot] == '0) front_metric |= lm_crc_metric[slot];
-      if (lm_crc_active[slot] && position_q[slot] == PathW'(1)) begin
-        second_metric |= lm_crc_metric[slot];
+    for (int unsigned list_lane = 0; list_lane < ListLanes; list_lane++) begin
+      front_metric[list_lane]  = '0;
+      second_metric[list_lane] = '0;
+      for (int unsigned slot = 0; slot < Paths; slot++) begin
+        if (lm_crc_active[slot] && same_list[slot][2*list_lane]) begin
+          if (position_q[slot] == '0) front_metric[list_lane] |= lm_crc_metric[slot];
+          if (position_q[slot] == PathW'(1)) second_metric[list_lane] |= lm_crc_metric[slot];
+        end
       end
     end
   end
@@ -161,6 +199,24 @@ module rwb_crc_check
     if (state_q == CHECK_RANK) begin
       front_metric_q  <= front_metric;
       second_metric_q <= second_metric;
+    end
+  end
+
+  // ESCALATION VERDICT
+  // Formed in the ranking cycle, so it leaves with the done pulse.
+  always_comb begin
+    for (int unsigned list_lane = 0; list_lane < ListLanes; list_lane++) begin
+      logic [EscThresholdW-1:0] best_metric;
+      lane_alive[list_lane] = 1'b0;
+      for (int unsigned slot = 2 * list_lane; slot < 2 * list_lane + 2; slot++) begin
+        if (lm_crc_active[slot] && lm_crc_alive[slot] != '0) lane_alive[list_lane] = 1'b1;
+      end
+      best_sum[list_lane] = {1'b0, lm_crc_offset[list_lane]} +
+          (OffsetW + 1)'(front_metric[list_lane]);
+      best_metric = (best_sum[list_lane] > (OffsetW + 1)'(16'hFFFF)) ? 16'hFFFF :
+          best_sum[list_lane][EscThresholdW-1:0];
+      escalate[list_lane] = two_path && crc_list_start.lane_valid[list_lane] &&
+          !lane_alive[list_lane] && (best_metric <= crc_list_start.esc_threshold);
     end
   end
 
@@ -175,15 +231,23 @@ module rwb_crc_check
     end
   end
 
+  // A query reads the lane it names at two paths and the whole list at eight.
   always_ff @(posedge clk) begin
-    if (member_take) mask_q1 <= sched_dec_member_mask;
+    if (member_take) begin
+      mask_q1 <= sched_dec_member_mask;
+      lane_q1 <= two_path ? sched_dec_member_lane : '0;
+      for (int unsigned slot = 0; slot < Paths; slot++) begin
+        lane_slots_q1[slot] <= !two_path || (slot / 2 == 32'(sched_dec_member_lane));
+      end
+    end
   end
 
   // The selected path is the first in list order whose alive mask meets the member's mask.
   always_comb begin
     meet_count = '0;
     for (int unsigned slot = 0; slot < Paths; slot++) begin
-      meets[slot] = lm_crc_active[slot] && ((lm_crc_alive[slot] & mask_q1) != '0);
+      meets[slot] = lane_slots_q1[slot] && lm_crc_active[slot] &&
+          ((lm_crc_alive[slot] & mask_q1) != '0);
       meet_count += (PathW + 1)'(meets[slot]);
     end
     for (int unsigned place = 0; place < Paths; place++) begin
@@ -204,11 +268,15 @@ module rwb_crc_check
 
   always_ff @(posedge clk) begin
     if (valid_q1) begin
-      pass_q2    <= (meets != '0);
-      slot_q2    <= select_slot;
-      matches_q2 <= lm_crc_alive[select_slot] & mask_q1;
-      others_q2  <= (meet_count > (PathW + 1)'(1));
-      front_q2   <= (select_position == '0);
+      pass_q2          <= (meets != '0);
+      slot_q2          <= select_slot;
+      matches_q2       <= lm_crc_alive[select_slot] & mask_q1;
+      others_q2        <= (meet_count > (PathW + 1)'(1));
+      front_q2         <= (select_position == '0);
+      offset_q2        <= lm_crc_offset[lane_q1];
+      front_metric_q2  <= front_metric_q[lane_q1];
+      second_metric_q2 <= second_metric_q[lane_q1];
+      single_path_q2   <= single_path_q[lane_q1];
     end
   end
 
@@ -224,8 +292,8 @@ module rwb_crc_check
     end
   end
 
-  assign result_metric = pass_q2 ? lm_crc_metric[slot_q2] : front_metric_q;
-  assign metric_sum = {1'b0, lm_crc_offset} + (OffsetW + 1)'(result_metric);
+  assign result_metric = pass_q2 ? lm_crc_metric[slot_q2] : front_metric_q2;
+  assign metric_sum = {1'b0, offset_q2} + (OffsetW + 1)'(result_metric);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -246,8 +314,8 @@ module rwb_crc_check
           metric_sum[RecordMetricW-1:0];
       dec_sched_result.confidence <= '0;
       if (pass_q2 && front_q2) begin
-        dec_sched_result.confidence <= (path_count_q == (PathW + 1)'(1)) ? ConfidenceW'(MetricMax) :
-            second_metric_q - front_metric_q;
+        dec_sched_result.confidence <= single_path_q2 ? ConfidenceW'(MetricMax) :
+            second_metric_q2 - front_metric_q2;
       end
       dec_sched_result.payload <= pass_q2 ? (lm_crc_payload[slot_q2] & payload_mask_q) : '0;
     end

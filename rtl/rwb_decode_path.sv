@@ -37,24 +37,27 @@ module rwb_decode_path
     output member_result_t                 dec_sched_result
 );
 
-  logic                                    crc_list_start_valid;
-  decode_req_t                             crc_list_start;
-  logic                                    ld_lm_node_valid;
-  leaf_event_t                             ld_lm_node;
-  logic                                    lm_ld_clone_valid;
-  clone_cmd_t                              lm_ld_clone;
-  logic                                    lm_ld_stop_valid;
-  logic                                    lm_crc_final_valid;
-  logic                                    lm_crc_final_early;
-  logic        [  Paths-1:0][ MetricW-1:0] lm_crc_metric;
-  logic        [  Paths-1:0][   PathW-1:0] lm_crc_rank;
-  logic        [  Paths-1:0]               lm_crc_active;
-  logic        [  Paths-1:0][ MaxRnti-1:0] lm_crc_alive;
-  logic        [  Paths-1:0][PayloadW-1:0] lm_crc_payload;
-  logic        [OffsetW-1:0]               lm_crc_offset;
+  logic                                      crc_list_start_valid;
+  decode_req_t                               crc_list_start;
+  logic                                      ld_lm_node_valid;
+  leaf_event_t                               ld_lm_node;
+  logic                                      lm_ld_clone_valid;
+  clone_cmd_t                                lm_ld_clone;
+  logic                                      lm_ld_stop_valid;
+  logic                                      lm_crc_final_valid;
+  logic        [ListLanes-1:0]               lm_crc_final_early;
+  logic        [    Paths-1:0][ MetricW-1:0] lm_crc_metric;
+  logic        [    Paths-1:0][   PathW-1:0] lm_crc_rank;
+  logic        [    Paths-1:0]               lm_crc_active;
+  logic        [    Paths-1:0][ MaxRnti-1:0] lm_crc_alive;
+  logic        [    Paths-1:0][PayloadW-1:0] lm_crc_payload;
+  logic        [ListLanes-1:0][ OffsetW-1:0] lm_crc_offset;
+  logic        [ListLanes-1:0]               lm_ld_lane_hold;
 
-  // Two-path lanes are not built yet, so no decode escalates.
-  assign dec_sched_done_escalate = '0;
+  // The list manager has no two-path lanes yet, so every decode runs as eight paths.
+  assign lm_ld_lane_hold = '0;
+  assign lm_crc_final_early[ListLanes-1:1] = '0;
+  assign lm_crc_offset[ListLanes-1:1] = '0;
 
   rwb_list_decoder u_list_decoder (
       .clk                  (clk),
@@ -72,7 +75,10 @@ module rwb_decode_path
       .crc_ld_start_n_log2  (crc_list_start.params.n_log2),
       .crc_ld_start_slot    (crc_list_start.slot),
       .crc_ld_start_half    (crc_list_start.half),
+      .crc_ld_start_two_path(crc_list_start.two_path),
+      .crc_ld_start_lane    (crc_list_start.lane),
       .lm_ld_stop_valid     (lm_ld_stop_valid),
+      .lm_ld_lane_hold      (lm_ld_lane_hold),
       .ld_lm_node_valid     (ld_lm_node_valid),
       .ld_lm_node           (ld_lm_node),
       .lm_ld_clone_valid    (lm_ld_clone_valid),
@@ -98,37 +104,39 @@ module rwb_decode_path
       .cc_dec_pos_valid    (cc_dec_pos_valid),
       .cc_dec_pos          (cc_dec_pos),
       .lm_crc_final_valid  (lm_crc_final_valid),
-      .lm_crc_final_early  (lm_crc_final_early),
+      .lm_crc_final_early  (lm_crc_final_early[0]),
       .lm_crc_metric       (lm_crc_metric),
       .lm_crc_rank         (lm_crc_rank),
       .lm_crc_active       (lm_crc_active),
       .lm_crc_alive        (lm_crc_alive),
       .lm_crc_payload      (lm_crc_payload),
-      .lm_crc_offset       (lm_crc_offset)
+      .lm_crc_offset       (lm_crc_offset[0])
   );
 
   rwb_crc_check u_crc_check (
-      .clk                   (clk),
-      .rst_n                 (rst_n),
-      .sched_dec_start_valid (sched_dec_start_valid),
-      .sched_dec_start_ready (sched_dec_start_ready),
-      .sched_dec_start       (sched_dec_start),
-      .dec_sched_done_valid  (dec_sched_done_valid),
-      .sched_dec_member_valid(sched_dec_member_valid),
-      .sched_dec_member_ready(sched_dec_member_ready),
-      .sched_dec_member_mask (sched_dec_member_mask),
-      .dec_sched_result_valid(dec_sched_result_valid),
-      .dec_sched_result      (dec_sched_result),
-      .crc_list_start_valid  (crc_list_start_valid),
-      .crc_list_start        (crc_list_start),
-      .lm_crc_final_valid    (lm_crc_final_valid),
-      .lm_crc_final_early    (lm_crc_final_early),
-      .lm_crc_metric         (lm_crc_metric),
-      .lm_crc_rank           (lm_crc_rank),
-      .lm_crc_active         (lm_crc_active),
-      .lm_crc_alive          (lm_crc_alive),
-      .lm_crc_payload        (lm_crc_payload),
-      .lm_crc_offset         (lm_crc_offset)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .sched_dec_start_valid  (sched_dec_start_valid),
+      .sched_dec_start_ready  (sched_dec_start_ready),
+      .sched_dec_start        (sched_dec_start),
+      .dec_sched_done_valid   (dec_sched_done_valid),
+      .dec_sched_done_escalate(dec_sched_done_escalate),
+      .sched_dec_member_valid (sched_dec_member_valid),
+      .sched_dec_member_ready (sched_dec_member_ready),
+      .sched_dec_member_mask  (sched_dec_member_mask),
+      .sched_dec_member_lane  (sched_dec_member_lane),
+      .dec_sched_result_valid (dec_sched_result_valid),
+      .dec_sched_result       (dec_sched_result),
+      .crc_list_start_valid   (crc_list_start_valid),
+      .crc_list_start         (crc_list_start),
+      .lm_crc_final_valid     (lm_crc_final_valid),
+      .lm_crc_final_early     (lm_crc_final_early),
+      .lm_crc_metric          (lm_crc_metric),
+      .lm_crc_rank            (lm_crc_rank),
+      .lm_crc_active          (lm_crc_active),
+      .lm_crc_alive           (lm_crc_alive),
+      .lm_crc_payload         (lm_crc_payload),
+      .lm_crc_offset          (lm_crc_offset)
   );
 
 endmodule

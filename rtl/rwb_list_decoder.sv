@@ -19,11 +19,14 @@ module rwb_list_decoder
     input  node_entry_t                  cc_dec_node,
 
     // CONTROL
-    input logic              crc_ld_start_valid,
-    input logic [NLog2W-1:0] crc_ld_start_n_log2,
-    input logic [ SlotW-1:0] crc_ld_start_slot,
-    input logic              crc_ld_start_half,
-    input logic              lm_ld_stop_valid,
+    input logic                 crc_ld_start_valid,
+    input logic [   NLog2W-1:0] crc_ld_start_n_log2,
+    input logic [    SlotW-1:0] crc_ld_start_slot,
+    input logic                 crc_ld_start_half,
+    input logic                 crc_ld_start_two_path,
+    input logic [ListLaneW-1:0] crc_ld_start_lane,
+    input logic                 lm_ld_stop_valid,
+    input logic [ListLanes-1:0] lm_ld_lane_hold,
 
     // LIST MANAGER
     output logic        ld_lm_node_valid,
@@ -91,77 +94,81 @@ module rwb_list_decoder
   endfunction
 
   // DECODE SETTINGS
-  logic      [    NLog2W-1:0]                         n_log2_q;
-  logic                                               half_q;
+  logic      [    NLog2W-1:0]                           n_log2_q;
+  logic                                                 half_q;
+  logic      [ ListLanes-1:0][ChanWordW-1:0]            root_base_q;
+  logic      [ ChanWordW-1:0]                           root_span_q;
+  logic      [ ListLanes-1:0]                           hold_q;
+  logic      [     Paths-1:0]                           slot_hold;
 
   // STEP PIPELINE
-  logic                                               seq_ld_op_valid;
-  logic                                               seq_ld_op_ready;
-  tree_op_t                                           seq_ld_op;
-  logic      [    NLog2W-1:0]                         read_stage_r;
-  logic                                               read_from_bank_r;
-  logic                                               read_hazard_r;
-  logic                                               op_valid_e;
-  tree_op_t                                           op_e;
-  logic                                               exec_e;
-  logic      [ SmallStages:0]                         parent_select_e     [Paths];
-  logic                                               node_wait_q;
-  logic                                               frozen_pending_q;
-  logic                                               node_end_e;
-  logic      [      PosW-1:0]                         node_first_q;
-  logic      [    NLog2W-1:0]                         node_size_q;
+  logic                                                 seq_ld_op_valid;
+  logic                                                 seq_ld_op_ready;
+  tree_op_t                                             seq_ld_op;
+  logic      [    NLog2W-1:0]                           read_stage_r;
+  logic                                                 read_from_bank_r;
+  logic                                                 read_hazard_r;
+  logic                                                 op_valid_e;
+  tree_op_t                                             op_e;
+  logic                                                 exec_e;
+  logic      [ SmallStages:0]                           parent_select_e     [Paths];
+  logic                                                 node_wait_q;
+  logic                                                 frozen_pending_q;
+  logic                                                 node_end_e;
+  logic      [      PosW-1:0]                           node_first_q;
+  logic      [    NLog2W-1:0]                           node_size_q;
 
   // NODE UPDATE
-  logic                                               update_valid;
-  logic      [     Paths-1:0][  Paths-1:0]            update_source;
-  logic      [     Paths-1:0][    Pes-1:0]            update_decision;
-  logic      [  MaxNLog2-1:0]                         update_stage_onehot;
-  logic      [  MaxNLog2-1:0]                         update_stage_used;
-  logic      [     BetaW-1:0]                         update_mask;
-  logic      [       Pes-1:0]                         update_chunk_mask;
-  logic      [     Paths-1:0][    Pes-1:0]            decision_q;
-  logic      [     Paths-1:0][    Pes-1:0]            decision_now;
+  logic                                                 update_valid;
+  logic      [     Paths-1:0][    Paths-1:0]            update_source;
+  logic      [     Paths-1:0][      Pes-1:0]            update_decision;
+  logic      [  MaxNLog2-1:0]                           update_stage_onehot;
+  logic      [  MaxNLog2-1:0]                           update_stage_used;
+  logic      [     BetaW-1:0]                           update_mask;
+  logic      [       Pes-1:0]                           update_chunk_mask;
+  logic      [     Paths-1:0][      Pes-1:0]            decision_q;
+  logic      [     Paths-1:0][      Pes-1:0]            decision_now;
 
   // PATH STATE
-  logic      [     Paths-1:0][PtrStages:1][PathW-1:0] pointer_q;
-  logic      [     Paths-1:0][PtrStages:1][PathW-1:0] pointer_source;
-  logic      [     Paths-1:0][PtrStages:1][PathW-1:0] pointer_d;
-  logic      [     Paths-1:0]                         pointer_en;
-  logic      [     BetaW-1:0]                         beta_q              [Paths];
-  logic      [     BetaW-1:0]                         beta_zero           [Paths];
-  logic      [     BetaW-1:0]                         beta_source         [Paths];
-  logic      [     BetaW-1:0]                         beta_effective      [Paths];
-  logic      [       Pes-1:0]                         chunk_beta_zero     [Paths];
+  logic      [     Paths-1:0][  PtrStages:1][PathW-1:0] pointer_q;
+  logic      [     Paths-1:0][  PtrStages:1][PathW-1:0] pointer_source;
+  logic      [     Paths-1:0][  PtrStages:1][PathW-1:0] pointer_d;
+  logic      [     Paths-1:0]                           pointer_en;
+  logic      [     BetaW-1:0]                           beta_q              [Paths];
+  logic      [     BetaW-1:0]                           beta_zero           [Paths];
+  logic      [     BetaW-1:0]                           beta_source         [Paths];
+  logic      [     BetaW-1:0]                           beta_effective      [Paths];
+  logic      [       Pes-1:0]                           chunk_beta_zero     [Paths];
 
   // LLR STORAGE
-  logic      [Lanes*LlrW-1:0]                         channel_group       [    2] [   ChanGroups];
-  llr_word_t                                          small_word          [Paths] [1:SmallStages];
-  llr_word_t                                          bank_rdata          [Paths] [            2];
-  logic      [     Paths-1:0][        1:0]            bank_we;
-  logic      [ BankAddrW-1:0]                         bank_waddr;
-  logic      [ BankAddrW-1:0]                         bank_raddr;
-  logic                                               bank_re;
+  logic      [Lanes*LlrW-1:0]                           channel_group       [    2] [   ChanGroups];
+  llr_word_t                                            small_word          [Paths] [1:SmallStages];
+  llr_word_t                                            bank_rdata          [Paths] [            2];
+  logic      [     Paths-1:0][          1:0]            bank_we;
+  logic      [ BankAddrW-1:0]                           bank_waddr;
+  logic      [ BankAddrW-1:0]                           bank_raddr;
+  logic                                                 bank_re;
 
   // LANE DATAPATH
-  logic      [ ChanWordW-1:0]                         root_lower_word_r;
-  logic      [ ChanWordW-1:0]                         root_upper_word_r;
-  llr_word_t                                          root_lower_r;
-  llr_word_t                                          root_upper_r;
-  llr_word_t                                          root_lower_e;
-  llr_word_t                                          root_upper_e;
-  llr_word_t                                          lane_upper          [Paths];
-  llr_word_t                                          slot_lower_e        [Paths];
-  llr_word_t                                          slot_upper_e        [Paths];
-  llr_word_t                                          source_lower_e      [Paths];
-  llr_word_t                                          source_upper_e      [Paths];
-  logic      [     Paths-1:0][  Paths-1:0]            parent_pointer_r;
-  logic      [     Paths-1:0]                         slot_read_r;
-  logic      [     Paths-1:0][  Paths-1:0]            parent_pointer_e;
-  llr_word_t                                          lane_lower          [Paths];
-  logic      [       Pes-1:0]                         lane_beta           [Paths];
-  llr_word_t                                          lane_out            [Paths];
-  logic                                               chunk_upper_bank;
-  logic      [ BankAddrW-1:0]                         bank_offset;
+  logic      [ ListLanes-1:0][ChanWordW-1:0]            root_lower_word_r;
+  logic      [ ListLanes-1:0][ChanWordW-1:0]            root_upper_word_r;
+  llr_word_t [ ListLanes-1:0]                           root_lower_r;
+  llr_word_t [ ListLanes-1:0]                           root_upper_r;
+  llr_word_t [ ListLanes-1:0]                           root_lower_e;
+  llr_word_t [ ListLanes-1:0]                           root_upper_e;
+  llr_word_t                                            lane_upper          [Paths];
+  llr_word_t                                            slot_lower_e        [Paths];
+  llr_word_t                                            slot_upper_e        [Paths];
+  llr_word_t                                            source_lower_e      [Paths];
+  llr_word_t                                            source_upper_e      [Paths];
+  logic      [     Paths-1:0][    Paths-1:0]            parent_pointer_r;
+  logic      [     Paths-1:0]                           slot_read_r;
+  logic      [     Paths-1:0][    Paths-1:0]            parent_pointer_e;
+  llr_word_t                                            lane_lower          [Paths];
+  logic      [       Pes-1:0]                           lane_beta           [Paths];
+  llr_word_t                                            lane_out            [Paths];
+  logic                                                 chunk_upper_bank;
+  logic      [ BankAddrW-1:0]                           bank_offset;
 
   // SETTINGS
   always_ff @(posedge clk or negedge rst_n) begin
@@ -172,6 +179,44 @@ module rwb_list_decoder
       n_log2_q <= crc_ld_start_n_log2;
       half_q   <= crc_ld_start_half;
     end
+  end
+
+  // ROOT OFFSETS
+  // Lane g of a two-path decode reads its root at LLR g * N of the half, and an eight-path decode
+  // reads every slot's root at lane * N. Both are multiples of N/32 words while a root chunk stays
+  // below N/64, so the word addresses below are formed with OR and need no adder.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      root_base_q <= '0;
+      root_span_q <= '0;
+    end else if (crc_ld_start_valid) begin
+      for (int unsigned list_lane = 0; list_lane < ListLanes; list_lane++) begin
+        root_base_q[list_lane] <= ChanWordW'(crc_ld_start_two_path ? ListLaneW'(list_lane) :
+                                             crc_ld_start_lane) <<
+            (crc_ld_start_n_log2 - NLog2W'(PesLog2));
+      end
+      root_span_q <= '0;
+      if (crc_ld_start_n_log2 > NLog2W'(PesLog2)) begin
+        root_span_q <= ChanWordW'(1 << (crc_ld_start_n_log2 - NLog2W'(PesLog2 + 1)));
+      end
+    end
+  end
+
+  // LANE HOLD
+  // An ended or unused lane stops writing from the cycle after its hold rises, and a start frees
+  // every lane again.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_q <= '0;
+    end else if (crc_ld_start_valid) begin
+      hold_q <= '0;
+    end else begin
+      hold_q <= lm_ld_lane_hold;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < Paths; slot++) slot_hold[slot] = hold_q[slot/2];
   end
 
   // NODE SEQUENCER
@@ -363,7 +408,9 @@ module rwb_list_decoder
   end
 
   always_ff @(posedge clk) begin
-    if (update_valid) decision_q <= update_decision;
+    for (int unsigned slot = 0; slot < Paths; slot++) begin
+      if (update_valid && !slot_hold[slot]) decision_q[slot] <= update_decision[slot];
+    end
   end
 
   // Decided bits spread over every stage, bit i of a stage taking bit i mod 32
@@ -389,7 +436,7 @@ module rwb_list_decoder
     end
 
     always_ff @(posedge clk) begin
-      if (update_valid) beta_q[slot] <= beta_effective[slot];
+      if (update_valid && !slot_hold[slot]) beta_q[slot] <= beta_effective[slot];
     end
 
     // POINTERS
@@ -408,7 +455,8 @@ module rwb_list_decoder
       end
     end
 
-    assign pointer_en[slot] = crc_ld_start_valid || update_valid || (exec_e && !op_e.leaf);
+    assign pointer_en[slot] = crc_ld_start_valid ||
+        ((update_valid || (exec_e && !op_e.leaf)) && !slot_hold[slot]);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -437,33 +485,34 @@ module rwb_list_decoder
 
   // The root pairs value i with value i + N/2, so the upper word sits N/64 words further on.
   // Its operands are read in the read stage, as the banks are.
-  always_comb begin
-    root_lower_word_r = {1'b0, seq_ld_op.chunk};
-    root_upper_word_r = root_lower_word_r;
-    if (n_log2_q > NLog2W'(PesLog2)) begin
-      root_upper_word_r = root_lower_word_r + ChanWordW'(1 << (n_log2_q - NLog2W'(PesLog2 + 1)));
-    end
-  end
+  for (genvar list_lane = 0; list_lane < ListLanes; list_lane++) begin : g_root
+    assign root_lower_word_r[list_lane] = {1'b0, seq_ld_op.chunk} | root_base_q[list_lane];
+    assign root_upper_word_r[list_lane] = root_lower_word_r[list_lane] | root_span_q;
 
-  always_comb begin
-    root_lower_r = {
-      channel_group[half_q][{root_lower_word_r, 1'b1}],
-      channel_group[half_q][{root_lower_word_r, 1'b0}]
-    };
-    root_upper_r = {
-      channel_group[half_q][{root_upper_word_r, 1'b1}],
-      channel_group[half_q][{root_upper_word_r, 1'b0}]
-    };
-    if (n_log2_q == NLog2W'(PesLog2)) begin
-      root_lower_r = llr_word_t'(channel_group[half_q][0]);
-      root_upper_r = llr_word_t'(channel_group[half_q][1]);
+    always_comb begin
+      root_lower_r[list_lane] = {
+        channel_group[half_q][{root_lower_word_r[list_lane], 1'b1}],
+        channel_group[half_q][{root_lower_word_r[list_lane], 1'b0}]
+      };
+      root_upper_r[list_lane] = {
+        channel_group[half_q][{root_upper_word_r[list_lane], 1'b1}],
+        channel_group[half_q][{root_upper_word_r[list_lane], 1'b0}]
+      };
+      if (n_log2_q == NLog2W'(PesLog2)) begin
+        root_lower_r[list_lane] = llr_word_t'(channel_group[half_q][{
+          root_base_q[list_lane], 1'b0
+        }]);
+        root_upper_r[list_lane] = llr_word_t'(channel_group[half_q][{
+          root_base_q[list_lane], 1'b1
+        }]);
+      end
     end
-  end
 
-  always_ff @(posedge clk) begin
-    if (seq_ld_op_valid && seq_ld_op_ready && seq_ld_op.root) begin
-      root_lower_e <= root_lower_r;
-      root_upper_e <= root_upper_r;
+    always_ff @(posedge clk) begin
+      if (seq_ld_op_valid && seq_ld_op_ready && seq_ld_op.root && !hold_q[list_lane]) begin
+        root_lower_e[list_lane] <= root_lower_r[list_lane];
+        root_upper_e[list_lane] <= root_upper_r[list_lane];
+      end
     end
   end
 
@@ -474,7 +523,9 @@ module rwb_list_decoder
 
     for (genvar slot = 0; slot < Paths; slot++) begin : g_slot
       always_ff @(posedge clk) begin
-        if (exec_e && op_e.stage == NLog2W'(stage)) stage_q[slot] <= lane_out[slot][Values-1:0];
+        if (exec_e && op_e.stage == NLog2W'(stage) && !slot_hold[slot]) begin
+          stage_q[slot] <= lane_out[slot][Values-1:0];
+        end
       end
 
       assign small_word[slot][stage] = llr_word_t'(stage_q[slot]);
@@ -506,7 +557,7 @@ module rwb_list_decoder
   for (genvar slot = 0; slot < Paths; slot++) begin : g_bank_slot
     for (genvar bank = 0; bank < 2; bank++) begin : g_bank
       assign bank_we[slot][bank] = exec_e && (op_e.stage > NLog2W'(SmallStages)) &&
-          (chunk_upper_bank == bank[0]);
+          (chunk_upper_bank == bank[0]) && !slot_hold[slot];
 
       rwb_ram_1r1w #(
           .DEPTH(BankDepth),
@@ -592,8 +643,8 @@ module rwb_list_decoder
       lane_lower[lane] = '0;
       lane_upper[lane] = '0;
       if (op_e.root) begin
-        lane_lower[lane] = root_lower_e;
-        lane_upper[lane] = root_upper_e;
+        lane_lower[lane] = root_lower_e[lane/2];
+        lane_upper[lane] = root_upper_e[lane/2];
       end else begin
         for (int unsigned source = 0; source < Paths; source++) begin
           lane_lower[lane] |= source_lower_e[source] & {(Pes * LlrW) {update_source[lane][source]}};
