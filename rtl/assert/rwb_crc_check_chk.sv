@@ -2,19 +2,21 @@
 module rwb_crc_check_chk
   import rwb_pkg::*;
 (
-    input logic                         clk,
-    input logic                         rst_n,
-    input logic                         sched_dec_start_valid,
-    input logic                         sched_dec_start_ready,
-    input decode_req_t                  sched_dec_start,
-    input logic                         dec_sched_done_valid,
-    input logic                         sched_dec_member_valid,
-    input logic                         sched_dec_member_ready,
-    input logic           [MaxRnti-1:0] sched_dec_member_mask,
-    input logic                         dec_sched_result_valid,
-    input member_result_t               dec_sched_result,
-    input logic                         crc_list_start_valid,
-    input logic                         lm_crc_final_valid
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           sched_dec_start_valid,
+    input logic                           sched_dec_start_ready,
+    input decode_req_t                    sched_dec_start,
+    input logic                           dec_sched_done_valid,
+    input logic           [ListLanes-1:0] dec_sched_done_escalate,
+    input logic                           sched_dec_member_valid,
+    input logic                           sched_dec_member_ready,
+    input logic           [  MaxRnti-1:0] sched_dec_member_mask,
+    input logic           [ListLaneW-1:0] sched_dec_member_lane,
+    input logic                           dec_sched_result_valid,
+    input member_result_t                 dec_sched_result,
+    input logic                           crc_list_start_valid,
+    input logic                           lm_crc_final_valid
 );
 
   logic       start_take;
@@ -98,6 +100,41 @@ module rwb_crc_check_chk
   a_list_start_idle :
   assert property (@(posedge clk) disable iff (!rst_n) !(crc_list_start_valid && list_open_q));
 
+  // LANES
+  // The lanes of the decode last started, for the verdict and the member queries.
+  logic                 two_path_q;
+  logic [ListLanes-1:0] lane_valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      two_path_q   <= 1'b0;
+      lane_valid_q <= '0;
+    end else if (start_take) begin
+      two_path_q   <= sched_dec_start.two_path;
+      lane_valid_q <= sched_dec_start.lane_valid;
+    end
+  end
+
+  a_escalate_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(dec_sched_done_escalate));
+
+  a_escalate_with_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !dec_sched_done_valid |-> dec_sched_done_escalate == '0);
+
+  a_escalate_used_lane :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dec_sched_done_valid |-> (dec_sched_done_escalate & ~(lane_valid_q & {ListLanes{two_path_q}}))
+      == '0);
+
+  a_member_lane_used :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      member_take && two_path_q |-> lane_valid_q[sched_dec_member_lane]);
+
+  a_two_path_lanes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start_take && sched_dec_start.two_path |-> sched_dec_start.lane_valid[0]);
+
   // ONE RESULT PER MEMBER
   a_result_follows_member :
   assert property (@(posedge clk) disable iff (!rst_n) member_take |-> ##3 dec_sched_result_valid);
@@ -128,17 +165,19 @@ module rwb_crc_check_chk
 endmodule
 
 bind rwb_crc_check rwb_crc_check_chk u_rwb_crc_check_chk (
-    .clk                   (clk),
-    .rst_n                 (rst_n),
-    .sched_dec_start_valid (sched_dec_start_valid),
-    .sched_dec_start_ready (sched_dec_start_ready),
-    .sched_dec_start       (sched_dec_start),
-    .dec_sched_done_valid  (dec_sched_done_valid),
-    .sched_dec_member_valid(sched_dec_member_valid),
-    .sched_dec_member_ready(sched_dec_member_ready),
-    .sched_dec_member_mask (sched_dec_member_mask),
-    .dec_sched_result_valid(dec_sched_result_valid),
-    .dec_sched_result      (dec_sched_result),
-    .crc_list_start_valid  (crc_list_start_valid),
-    .lm_crc_final_valid    (lm_crc_final_valid)
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .sched_dec_start_valid  (sched_dec_start_valid),
+    .sched_dec_start_ready  (sched_dec_start_ready),
+    .sched_dec_start        (sched_dec_start),
+    .dec_sched_done_valid   (dec_sched_done_valid),
+    .dec_sched_done_escalate(dec_sched_done_escalate),
+    .sched_dec_member_valid (sched_dec_member_valid),
+    .sched_dec_member_ready (sched_dec_member_ready),
+    .sched_dec_member_mask  (sched_dec_member_mask),
+    .sched_dec_member_lane  (sched_dec_member_lane),
+    .dec_sched_result_valid (dec_sched_result_valid),
+    .dec_sched_result       (dec_sched_result),
+    .crc_list_start_valid   (crc_list_start_valid),
+    .lm_crc_final_valid     (lm_crc_final_valid)
 );

@@ -4,51 +4,130 @@ module rwb_list_decoder_chk
 #(
     parameter int unsigned PtrStages = MaxNLog2 - 1,
     parameter int unsigned BankAddrW = 3,
-    parameter int unsigned BetaW = MaxN - 1
+    parameter int unsigned BetaW = MaxN - 1,
+    parameter int unsigned ChanWordW = 4
 ) (
-    input logic                                                clk,
-    input logic                                                rst_n,
-    input logic                                                crc_ld_start_valid,
-    input logic                                                lm_ld_stop_valid,
-    input logic                                                lm_ld_clone_valid,
-    input logic        [    Paths-1:0][  Paths-1:0]            lm_ld_clone_source,
-    input logic                                                ld_lm_node_valid,
-    input leaf_event_t                                         ld_lm_node,
-    input logic                                                seq_ld_op_valid,
-    input logic                                                seq_ld_op_ready,
-    input tree_op_t                                            seq_ld_op,
-    input logic                                                exec_e,
-    input logic                                                op_leaf_e,
-    input logic                                                op_root_e,
-    input logic                                                op_g_e,
-    input logic        [   NLog2W-1:0]                         op_stage_e,
-    input logic        [   ChunkW-1:0]                         op_chunk_e,
-    input logic                                                node_wait_q,
-    input logic                                                frozen_pending_q,
-    input logic                                                update_valid,
-    input logic        [    Paths-1:0][PtrStages:1][PathW-1:0] pointer_q,
-    input logic        [    Paths-1:0][PtrStages:1][PathW-1:0] pointer_source,
-    input logic        [    Paths-1:0][  Paths-1:0]            parent_pointer_e,
-    input logic        [    Paths-1:0][        1:0]            bank_we,
-    input logic        [BankAddrW-1:0]                         bank_waddr,
-    input logic                                                bank_re,
-    input logic        [BankAddrW-1:0]                         bank_raddr,
-    input logic        [    BetaW-1:0]                         beta_q            [Paths],
-    input logic        [      Pes-1:0]                         lane_beta         [Paths]
+    input logic                                                  clk,
+    input logic                                                  rst_n,
+    input logic                                                  crc_ld_start_valid,
+    input logic        [   NLog2W-1:0]                           crc_ld_start_n_log2,
+    input logic                                                  crc_ld_start_two_path,
+    input logic        [ListLaneW-1:0]                           crc_ld_start_lane,
+    input logic        [ListLanes-1:0]                           lm_ld_lane_hold,
+    input logic                                                  lm_ld_stop_valid,
+    input logic                                                  lm_ld_clone_valid,
+    input logic        [    Paths-1:0][    Paths-1:0]            lm_ld_clone_source,
+    input logic                                                  ld_lm_node_valid,
+    input leaf_event_t                                           ld_lm_node,
+    input logic                                                  seq_ld_op_valid,
+    input logic                                                  seq_ld_op_ready,
+    input tree_op_t                                              seq_ld_op,
+    input logic                                                  exec_e,
+    input logic                                                  op_leaf_e,
+    input logic                                                  op_root_e,
+    input logic                                                  op_g_e,
+    input logic        [   NLog2W-1:0]                           op_stage_e,
+    input logic        [   ChunkW-1:0]                           op_chunk_e,
+    input logic                                                  node_wait_q,
+    input logic                                                  frozen_pending_q,
+    input logic                                                  update_valid,
+    input logic        [    Paths-1:0][  PtrStages:1][PathW-1:0] pointer_q,
+    input logic        [    Paths-1:0][  PtrStages:1][PathW-1:0] pointer_source,
+    input logic        [    Paths-1:0][    Paths-1:0]            parent_pointer_e,
+    input logic        [    Paths-1:0][          1:0]            bank_we,
+    input logic        [BankAddrW-1:0]                           bank_waddr,
+    input logic                                                  bank_re,
+    input logic        [BankAddrW-1:0]                           bank_raddr,
+    input logic        [    BetaW-1:0]                           beta_q               [Paths],
+    input logic        [    Paths-1:0][      Pes-1:0]            decision_q,
+    input logic        [      Pes-1:0]                           lane_beta            [Paths],
+    input logic        [ListLanes-1:0][ChanWordW-1:0]            root_lower_word_r,
+    input logic        [ListLanes-1:0][ChanWordW-1:0]            root_upper_word_r
 );
 
   localparam int unsigned GenW = 16;
   localparam logic [GenW-1:0] GenNone = '1;
 
-  logic [  GenW-1:0]                         stamp_q;
-  logic [ Paths-1:0][PtrStages:1][ GenW-1:0] written_gen_q;
-  logic [ Paths-1:0][PtrStages:1][PathW-1:0] shadow_slot_q;
-  logic [ Paths-1:0][PtrStages:1][PathW-1:0] shadow_slot_source;
-  logic [ Paths-1:0][PtrStages:1][ GenW-1:0] shadow_gen_q;
-  logic [ Paths-1:0][PtrStages:1][ GenW-1:0] shadow_gen_source;
-  logic                                      writes_stage;
-  logic [NLog2W-1:0]                         parent_stage;
-  logic [ Paths-1:0]                         lane_ok;
+  logic [     GenW-1:0]                         stamp_q;
+  logic [    Paths-1:0][PtrStages:1][ GenW-1:0] written_gen_q;
+  logic [    Paths-1:0][PtrStages:1][PathW-1:0] shadow_slot_q;
+  logic [    Paths-1:0][PtrStages:1][PathW-1:0] shadow_slot_source;
+  logic [    Paths-1:0][PtrStages:1][ GenW-1:0] shadow_gen_q;
+  logic [    Paths-1:0][PtrStages:1][ GenW-1:0] shadow_gen_source;
+  logic                                         writes_stage;
+  logic [   NLog2W-1:0]                         parent_stage;
+  logic [    Paths-1:0]                         lane_ok;
+
+  // LANE HOLD
+  // A lane is held from the cycle after its hold input rises until the next start.
+  logic [ListLanes-1:0]                         held_q;
+  logic [    Paths-1:0]                         slot_held;
+  logic                                         two_path_q;
+  logic [ListLaneW-1:0]                         lane_q;
+  logic [   NLog2W-1:0]                         n_log2_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_q     <= '0;
+      two_path_q <= 1'b0;
+      lane_q     <= '0;
+      n_log2_q   <= NLog2W'(MinNLog2);
+    end else if (crc_ld_start_valid) begin
+      held_q     <= '0;
+      two_path_q <= crc_ld_start_two_path;
+      lane_q     <= crc_ld_start_lane;
+      n_log2_q   <= crc_ld_start_n_log2;
+    end else begin
+      held_q <= lm_ld_lane_hold;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < Paths; slot++) slot_held[slot] = held_q[slot/2];
+  end
+
+  for (genvar slot = 0; slot < Paths; slot++) begin : g_held
+    a_held_no_bank_write :
+    assert property (@(posedge clk) disable iff (!rst_n) slot_held[slot] |-> bank_we[slot] == '0);
+
+    a_held_state :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        slot_held[slot] && !crc_ld_start_valid |=> $stable(
+        beta_q[slot]
+    ) && $stable(
+        pointer_q[slot]
+    ) && $stable(
+        decision_q[slot]
+    ));
+  end
+
+  // An eight-path decode holds no lane.
+  a_hold_two_path :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !two_path_q && !crc_ld_start_valid |-> lm_ld_lane_hold == '0);
+
+  // ROOT READS
+  // Each lane reads only the N LLRs of its own region of the half, and the region fits the half.
+  logic [ListLanes-1:0] root_in_range;
+
+  always_comb begin
+    for (int unsigned list_lane = 0; list_lane < ListLanes; list_lane++) begin
+      int unsigned region;
+      int unsigned words;
+      region = two_path_q ? list_lane : 32'(lane_q);
+      words = (1 << n_log2_q) / Pes;
+      root_in_range[list_lane] = (region + 1) * words <= (1 << ChanWordW) &&
+          32'(root_lower_word_r[list_lane]) >= region * words &&
+          32'(root_lower_word_r[list_lane]) < (region + 1) * words &&
+          32'(root_upper_word_r[list_lane]) >= region * words &&
+          32'(root_upper_word_r[list_lane]) < (region + 1) * words;
+    end
+  end
+
+  a_root_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_ld_op_valid && seq_ld_op_ready && seq_ld_op.root && !crc_ld_start_valid |->
+      (root_in_range | held_q) == '1);
 
   // RESET
   a_quiet_in_reset :
@@ -71,7 +150,7 @@ module rwb_list_decoder_chk
   logic wait_port;
   logic frozen_port;
 
-  assign wait_port = (ld_lm_node_valid && ld_lm_node.kind != NODE_RATE0) || wait_hold_q;
+  assign wait_port   = (ld_lm_node_valid && ld_lm_node.kind != NODE_RATE0) || wait_hold_q;
   assign frozen_port = ld_lm_node_valid && ld_lm_node.kind == NODE_RATE0 && ld_lm_node.last_chunk;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -136,7 +215,7 @@ module rwb_list_decoder_chk
     for (int unsigned slot = 0; slot < Paths; slot++) begin
       shadow_slot_source[slot] = shadow_slot_q[slot];
       shadow_gen_source[slot]  = shadow_gen_q[slot];
-      if (update_valid) begin
+      if (update_valid && !slot_held[slot]) begin
         for (int unsigned source = 0; source < Paths; source++) begin
           if (lm_ld_clone_source[slot][source]) begin
             shadow_slot_source[slot] = shadow_slot_q[source];
@@ -161,10 +240,10 @@ module rwb_list_decoder_chk
       if (writes_stage || writes_node_stage) stamp_q <= stamp_q + 1'b1;
       for (int unsigned slot = 0; slot < Paths; slot++) begin
         for (int unsigned stage = 1; stage <= PtrStages; stage++) begin
-          if (writes_node_stage && op_stage_e == NLog2W'(stage)) begin
+          if (writes_node_stage && op_stage_e == NLog2W'(stage) && !slot_held[slot]) begin
             written_gen_q[slot][stage] <= stamp_q;
           end
-          if (writes_stage && op_stage_e == NLog2W'(stage)) begin
+          if (writes_stage && op_stage_e == NLog2W'(stage) && !slot_held[slot]) begin
             written_gen_q[slot][stage] <= stamp_q;
             shadow_slot_q[slot][stage] <= PathW'(slot);
             shadow_gen_q[slot][stage]  <= stamp_q;
@@ -194,8 +273,10 @@ module rwb_list_decoder_chk
     end
   end
 
+  // A held lane computes on stale operands, and nothing of it is stored.
   a_pointer_current :
-  assert property (@(posedge clk) disable iff (!rst_n) exec_e && !op_root_e |-> lane_ok == '1);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      exec_e && !op_root_e |-> (lane_ok | slot_held) == '1);
 
   // A pointer whose entry still holds the stamped data names that entry.
   logic pointers_held;
@@ -245,38 +326,45 @@ module rwb_list_decoder_chk
 
   a_beta_stored :
   assert property (@(posedge clk) disable iff (!rst_n)
-      exec_e && op_g_e && !update_valid |-> beta_stored_ok == '1);
+      exec_e && op_g_e && !update_valid |-> (beta_stored_ok | slot_held) == '1);
 
 endmodule
 
 bind rwb_list_decoder rwb_list_decoder_chk u_rwb_list_decoder_chk (
-    .clk               (clk),
-    .rst_n             (rst_n),
-    .crc_ld_start_valid(crc_ld_start_valid),
-    .lm_ld_stop_valid  (lm_ld_stop_valid),
-    .lm_ld_clone_valid (lm_ld_clone_valid),
-    .lm_ld_clone_source(lm_ld_clone.source),
-    .ld_lm_node_valid  (ld_lm_node_valid),
-    .ld_lm_node        (ld_lm_node),
-    .seq_ld_op_valid   (seq_ld_op_valid),
-    .seq_ld_op_ready   (seq_ld_op_ready),
-    .seq_ld_op         (seq_ld_op),
-    .exec_e            (exec_e),
-    .op_leaf_e         (op_e.leaf),
-    .op_root_e         (op_e.root),
-    .op_g_e            (op_e.g),
-    .op_stage_e        (op_e.stage),
-    .op_chunk_e        (op_e.chunk),
-    .node_wait_q       (node_wait_q),
-    .frozen_pending_q  (frozen_pending_q),
-    .update_valid      (update_valid),
-    .pointer_q         (pointer_q),
-    .pointer_source    (pointer_source),
-    .parent_pointer_e  (parent_pointer_e),
-    .bank_we           (bank_we),
-    .bank_waddr        (bank_waddr),
-    .bank_re           (bank_re),
-    .bank_raddr        (bank_raddr),
-    .beta_q            (beta_q),
-    .lane_beta         (lane_beta)
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .crc_ld_start_valid   (crc_ld_start_valid),
+    .crc_ld_start_n_log2  (crc_ld_start_n_log2),
+    .crc_ld_start_two_path(crc_ld_start_two_path),
+    .crc_ld_start_lane    (crc_ld_start_lane),
+    .lm_ld_lane_hold      (lm_ld_lane_hold),
+    .lm_ld_stop_valid     (lm_ld_stop_valid),
+    .lm_ld_clone_valid    (lm_ld_clone_valid),
+    .lm_ld_clone_source   (lm_ld_clone.source),
+    .ld_lm_node_valid     (ld_lm_node_valid),
+    .ld_lm_node           (ld_lm_node),
+    .seq_ld_op_valid      (seq_ld_op_valid),
+    .seq_ld_op_ready      (seq_ld_op_ready),
+    .seq_ld_op            (seq_ld_op),
+    .exec_e               (exec_e),
+    .op_leaf_e            (op_e.leaf),
+    .op_root_e            (op_e.root),
+    .op_g_e               (op_e.g),
+    .op_stage_e           (op_e.stage),
+    .op_chunk_e           (op_e.chunk),
+    .node_wait_q          (node_wait_q),
+    .frozen_pending_q     (frozen_pending_q),
+    .update_valid         (update_valid),
+    .pointer_q            (pointer_q),
+    .pointer_source       (pointer_source),
+    .parent_pointer_e     (parent_pointer_e),
+    .bank_we              (bank_we),
+    .bank_waddr           (bank_waddr),
+    .bank_re              (bank_re),
+    .bank_raddr           (bank_raddr),
+    .beta_q               (beta_q),
+    .decision_q           (decision_q),
+    .lane_beta            (lane_beta),
+    .root_lower_word_r    (root_lower_word_r),
+    .root_upper_word_r    (root_upper_word_r)
 );
