@@ -32,13 +32,14 @@ module rwb_list_env
   clone_cmd_t                                 lm_ld_clone;
   logic                                       lm_ld_stop_valid;
   logic                                       lm_crc_final_valid;
-  logic                                       lm_crc_final_early;
+  logic        [ ListLanes-1:0]               lm_crc_final_early;
   logic        [     Paths-1:0][ MetricW-1:0] lm_crc_metric;
   logic        [     Paths-1:0][   PathW-1:0] lm_crc_rank;
   logic        [     Paths-1:0]               lm_crc_active;
   logic        [     Paths-1:0][ MaxRnti-1:0] lm_crc_alive;
   logic        [     Paths-1:0][PayloadW-1:0] lm_crc_payload;
-  logic        [   OffsetW-1:0]               lm_crc_offset;
+  logic        [ ListLanes-1:0][ OffsetW-1:0] lm_crc_offset;
+  logic        [ ListLanes-1:0]               lm_ld_lane_hold;
 
   rwb_formal_start u_start (
       .clk  (clk),
@@ -64,7 +65,7 @@ module rwb_list_env
       .crc_ld_start_two_path(1'b0),
       .crc_ld_start_lane    ('0),
       .lm_ld_stop_valid     (lm_ld_stop_valid),
-      .lm_ld_lane_hold      ('0),
+      .lm_ld_lane_hold      (lm_ld_lane_hold),
       .ld_lm_node_valid     (ld_lm_node_valid),
       .ld_lm_node           (ld_lm_node),
       .lm_ld_clone_valid    (lm_ld_clone_valid),
@@ -72,31 +73,35 @@ module rwb_list_env
   );
 
   rwb_list_manager u_list_manager (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .crc_lm_start_valid  (start_valid),
-      .crc_lm_start_slot   (start_slot),
-      .crc_lm_start_mask   (start_mask),
-      .crc_lm_start_rnti   (start_rnti),
-      .crc_lm_start_offset (start_offset),
-      .ld_lm_node_valid    (ld_lm_node_valid),
-      .ld_lm_node          (ld_lm_node),
-      .lm_ld_clone_valid   (lm_ld_clone_valid),
-      .lm_ld_clone         (lm_ld_clone),
-      .lm_ld_stop_valid    (lm_ld_stop_valid),
-      .dec_cc_pos_req_valid(dec_cc_pos_req_valid),
-      .dec_cc_pos_req_slot (dec_cc_pos_req_slot),
-      .dec_cc_pos_req_word (dec_cc_pos_req_word),
-      .cc_dec_pos_valid    (pos_delay_q[1]),
-      .cc_dec_pos          (position_rows),
-      .lm_crc_final_valid  (lm_crc_final_valid),
-      .lm_crc_final_early  (lm_crc_final_early),
-      .lm_crc_metric       (lm_crc_metric),
-      .lm_crc_rank         (lm_crc_rank),
-      .lm_crc_active       (lm_crc_active),
-      .lm_crc_alive        (lm_crc_alive),
-      .lm_crc_payload      (lm_crc_payload),
-      .lm_crc_offset       (lm_crc_offset)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .crc_lm_start_valid     (start_valid),
+      .crc_lm_start_slot      (start_slot),
+      .crc_lm_start_mask      (start_mask),
+      .crc_lm_start_rnti      (start_rnti),
+      .crc_lm_start_offset    (start_offset),
+      .crc_lm_start_two_path  (1'b0),
+      .crc_lm_start_lane_valid('0),
+      .crc_lm_start_lane_mask ('0),
+      .ld_lm_node_valid       (ld_lm_node_valid),
+      .ld_lm_node             (ld_lm_node),
+      .lm_ld_clone_valid      (lm_ld_clone_valid),
+      .lm_ld_clone            (lm_ld_clone),
+      .lm_ld_stop_valid       (lm_ld_stop_valid),
+      .lm_ld_lane_hold        (lm_ld_lane_hold),
+      .dec_cc_pos_req_valid   (dec_cc_pos_req_valid),
+      .dec_cc_pos_req_slot    (dec_cc_pos_req_slot),
+      .dec_cc_pos_req_word    (dec_cc_pos_req_word),
+      .cc_dec_pos_valid       (pos_delay_q[1]),
+      .cc_dec_pos             (position_rows),
+      .lm_crc_final_valid     (lm_crc_final_valid),
+      .lm_crc_final_early     (lm_crc_final_early),
+      .lm_crc_metric          (lm_crc_metric),
+      .lm_crc_rank            (lm_crc_rank),
+      .lm_crc_active          (lm_crc_active),
+      .lm_crc_alive           (lm_crc_alive),
+      .lm_crc_payload         (lm_crc_payload),
+      .lm_crc_offset          (lm_crc_offset)
   );
 
   // CLONE COMMANDS
