@@ -657,6 +657,14 @@ a case was checked, where the others show that the design saw it.
    * - ``cp_reset_leaves_lines``
      - a line of a job cut by a reset holds a W beat that the memory stored
        before the reset
+   * - ``cp_two_path_one_lane``, ``cp_two_path_two_lanes``,
+       ``cp_two_path_four_lanes``
+     - a two-path decode starts with lane 0 alone, lanes 0 and 1, or all
+       four lanes
+   * - ``cp_escalate_lane0`` to ``cp_escalate_lane3``
+     - a two-path decode ends with that lane escalating
+   * - ``cp_abort_during_escalation``
+     - an abort arrives while the eight-path decode of an escalation runs
    * - ``cp_dup_removed``
      - a duplicate is marked in the result buffer
    * - ``cp_dup_disabled_job``

@@ -51,7 +51,9 @@ module tb_cover
     input node_entry_t    cc_dec_node,
     input logic           sched_dec_start_valid,
     input logic           sched_dec_start_ready,
+    input decode_req_t    sched_dec_start,
     input logic           dec_sched_done_valid,
+    input logic [ListLanes-1:0] dec_sched_done_escalate,
     input logic           sched_dec_member_valid,
     input logic           sched_dec_member_ready,
     input logic           dec_sched_result_valid,
@@ -84,6 +86,15 @@ module tb_cover
   logic       osd_busy;
   logic [7:0] last_occasion;
   logic       occasion_seen;
+  logic [5:0] escalations_pending;  // verdicts whose eight-path decode has not started
+  logic       escalating;
+  logic       two_path_start;
+  logic       escalation_start;
+
+  assign two_path_start = rst_n && sched_dec_start_valid && sched_dec_start_ready &&
+      sched_dec_start.two_path;
+  assign escalation_start = rst_n && sched_dec_start_valid && sched_dec_start_ready &&
+      !sched_dec_start.two_path && escalations_pending != '0;
 
   initial begin
     in_occasion   = 1'b0;
@@ -93,6 +104,8 @@ module tb_cover
     members       = '0;
     osd_busy      = 1'b0;
     occasion_seen = 1'b0;
+    escalations_pending = '0;
+    escalating    = 1'b0;
   end
 
   always @(posedge clk) begin
@@ -103,6 +116,8 @@ module tb_cover
       decoding    <= 1'b0;
       members     <= '0;
       osd_busy    <= 1'b0;
+      escalations_pending <= '0;
+      escalating  <= 1'b0;
     end else begin
       if (s_axis_tvalid && s_axis_tready) in_occasion <= !s_axis_tlast;
       reads_open <= reads_open + 8'(m_axi_arvalid && m_axi_arready) -
@@ -120,6 +135,14 @@ module tb_cover
         last_occasion <= eng_sbuf_bind.occasion;
         occasion_seen <= 1'b1;
       end
+
+      // An abort cancels the pending escalations, so the count restarts there
+      if (regs_eng_abort) escalations_pending <= '0;
+      else if (dec_sched_done_valid)
+        escalations_pending <= escalations_pending + 6'($countones(dec_sched_done_escalate));
+      else if (escalation_start) escalations_pending <= escalations_pending - 1'b1;
+      if (escalation_start) escalating <= 1'b1;
+      else if (dec_sched_done_valid) escalating <= 1'b0;
     end
   end
 
@@ -293,6 +316,31 @@ module tb_cover
   cp_reset_during_osd :
   cover property (@(posedge clk) !rst_n && reset_during_osd);
 
+  // ADAPTIVE DECODING
+  cp_two_path_one_lane :
+  cover property (@(posedge clk) two_path_start && sched_dec_start.lane_valid == 4'b0001);
+
+  cp_two_path_two_lanes :
+  cover property (@(posedge clk) two_path_start && sched_dec_start.lane_valid == 4'b0011);
+
+  cp_two_path_four_lanes :
+  cover property (@(posedge clk) two_path_start && sched_dec_start.lane_valid == 4'b1111);
+
+  cp_escalate_lane0 :
+  cover property (@(posedge clk) rst_n && dec_sched_done_valid && dec_sched_done_escalate[0]);
+
+  cp_escalate_lane1 :
+  cover property (@(posedge clk) rst_n && dec_sched_done_valid && dec_sched_done_escalate[1]);
+
+  cp_escalate_lane2 :
+  cover property (@(posedge clk) rst_n && dec_sched_done_valid && dec_sched_done_escalate[2]);
+
+  cp_escalate_lane3 :
+  cover property (@(posedge clk) rst_n && dec_sched_done_valid && dec_sched_done_escalate[3]);
+
+  cp_abort_during_escalation :
+  cover property (@(posedge clk) rst_n && regs_eng_abort && escalating);
+
   // DUPLICATES
   cp_dup_removed :
   cover property (@(posedge clk) rst_n && dup_rbuf_req_valid && dup_rbuf_req_ready &&
@@ -347,7 +395,9 @@ bind rwb_pdcch_top tb_cover #(
     .cc_dec_node           (cc_dec_node),
     .sched_dec_start_valid (sched_dec_start_valid),
     .sched_dec_start_ready (sched_dec_start_ready),
+    .sched_dec_start       (sched_dec_start),
     .dec_sched_done_valid  (dec_sched_done_valid),
+    .dec_sched_done_escalate(dec_sched_done_escalate),
     .sched_dec_member_valid(sched_dec_member_valid),
     .sched_dec_member_ready(sched_dec_member_ready),
     .dec_sched_result_valid(dec_sched_result_valid),
