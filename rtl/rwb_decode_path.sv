@@ -38,7 +38,10 @@ module rwb_decode_path
 );
 
   logic                                      crc_list_start_valid;
+  // The escalation threshold of the start is read in the CRC check only.
+  /* verilator lint_off UNUSEDSIGNAL */
   decode_req_t                               crc_list_start;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                                      ld_lm_node_valid;
   leaf_event_t                               ld_lm_node;
   logic                                      lm_ld_clone_valid;

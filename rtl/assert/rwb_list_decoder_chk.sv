@@ -86,19 +86,34 @@ module rwb_list_decoder_chk
     for (int unsigned slot = 0; slot < Paths; slot++) slot_held[slot] = held_q[slot/2];
   end
 
+  // A held slot keeps last cycle's state unless a start frees it.
+  logic [Paths-1:0]                         held_check_q;
+  logic [BetaW-1:0]                         beta_past_q     [Paths];
+  logic [Paths-1:0][PtrStages:1][PathW-1:0] pointer_past_q;
+  logic [Paths-1:0][    Pes-1:0]            decision_past_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_check_q <= '0;
+    end else begin
+      held_check_q <= slot_held & {Paths{!crc_ld_start_valid}};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    beta_past_q     <= beta_q;
+    pointer_past_q  <= pointer_q;
+    decision_past_q <= decision_q;
+  end
+
   for (genvar slot = 0; slot < Paths; slot++) begin : g_held
     a_held_no_bank_write :
     assert property (@(posedge clk) disable iff (!rst_n) slot_held[slot] |-> bank_we[slot] == '0);
 
     a_held_state :
     assert property (@(posedge clk) disable iff (!rst_n)
-        slot_held[slot] && !crc_ld_start_valid |=> $stable(
-        beta_q[slot]
-    ) && $stable(
-        pointer_q[slot]
-    ) && $stable(
-        decision_q[slot]
-    ));
+        held_check_q[slot] |-> beta_q[slot] == beta_past_q[slot] &&
+        pointer_q[slot] == pointer_past_q[slot] && decision_q[slot] == decision_past_q[slot]);
   end
 
   // An eight-path decode holds no lane.
