@@ -705,6 +705,84 @@ for the node event, three for preparation, three per split and one for the
 node end, so an N = 512, K = 164 candidate (48 nodes, 126 steps and 112
 splits) decodes in 645 cycles from start to verdict (``make perf``).
 
+Two-path lanes in the list manager
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A two-path decode (``crc_list_start.two_path``) splits the eight slots into
+four lanes, lane g being slots 2g and 2g+1. Each used lane starts with one
+path in slot 2g, of metric 0, syndrome 0 and alive mask ``lane_mask[g]``. The
+slots of an unused lane stay inactive with their enables off for the whole
+decode. The lanes share the node program, the node steps and ``seen``,
+because a group holds decodes of one code.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Width
+     - Meaning
+   * - ``crc_lm_start_two_path``
+     - 1
+     - the decode runs in lanes of two slots
+   * - ``crc_lm_start_lane_valid``
+     - 4
+     - lanes in use
+   * - ``crc_lm_start_lane_mask``
+     - 4 x 8
+     - start alive mask of each lane
+   * - ``lm_ld_lane_hold``
+     - 4
+     - lane ended or unused. Its slots take identity clones with zero bits
+   * - ``lm_crc_final_early``
+     - 4
+     - lane ended early. Only bit 0 is used at eight paths
+   * - ``lm_crc_offset``
+     - 4 x 20
+     - accumulated offset of each lane. Only entry 0 is used at eight paths,
+       and the other entries stay at 0
+
+Selection works on the same 16 keys as at eight paths. A compare between
+children of two lanes is forced to "not ahead" by a lane term that is
+decoded from ``two_path`` at the start, so a child's count of children ahead
+is its rank within its lane. The term comes from flops and enters the last
+gate of the compare, so the metric add and compare cycle has no extra level.
+The first ``min(2P, 2)`` children of each lane survive as its ranks 0 and 1.
+Every running lane has as many free slots as surviving second children, and
+held lanes offer no free slot, so the free-slot matching of the eight-path
+list keeps every clone source within its lane.
+
+At two paths REP, RATE1 and SPC nodes all take one split. RATE1 splits on
+``σ_0`` and SPC on ``σ_1``, after the parity correction on ``σ_0``. RATE0
+nodes are handled as at eight paths. After each split every running lane
+subtracts the metric of its own new rank 0 from its survivors and adds it to
+its own offset, which saturates at 2\ :sup:`20` - 1.
+
+The alive masks are updated at each node end for every slot as before, and
+``rwb_node_end`` also reports which lanes are left with no live path. A
+running lane whose two paths are dead then ends early. Its bit of
+``lm_crc_final_early`` and of ``lm_ld_lane_hold`` rise two cycles after the
+clone command of that node, the cycle in which ``lm_ld_stop`` would come.
+From then on its metrics, ranks, live bits, offset, syndromes, alive masks
+and payloads hold, its children take no part in selection, and its slots get
+identity clones. The other lanes run on. Because the last lane to end leaves
+every path dead, the decode ends by the eight-path rule: early, with
+``lm_ld_stop``, when every used lane has ended early, and otherwise at the
+last node. ``lm_crc_final`` pulses once in either case, and every lane is
+held from then until the next start.
+
+With one split the splits of a node end seven cycles after its node event,
+but the position rows of a RATE1 or SPC node of size m take ``m / 4`` words,
+the last of which is in ``4 + m / 4`` cycles after the event. The node end
+therefore waits for the node's last row word, one cycle for a 16-wide node
+and five for a 32-wide node. Without the wait, the unread positions would
+count as frozen and drop payload and CRC bits. At eight paths these nodes
+split often enough that the rows are always in first.
+
+A RATE0 node costs only its steps at two paths. Any other node costs its
+steps and eight cycles (node event, preparation, one split and node end),
+plus the row wait of a 16- or 32-wide RATE1 or SPC node. Eight-path decodes
+keep their cycle counts.
+
 CRC check
 ---------
 
