@@ -86,7 +86,8 @@ module rwb_list_decoder_chk
     for (int unsigned slot = 0; slot < Paths; slot++) slot_held[slot] = held_q[slot/2];
   end
 
-  // A held slot keeps last cycle's state unless a start frees it.
+  // A held slot keeps last cycle's state unless a start frees it. The compare is exact because
+  // the slots of an unused lane may still hold unknown values from reset.
   logic [Paths-1:0]                         held_check_q;
   logic [BetaW-1:0]                         beta_past_q     [Paths];
   logic [Paths-1:0][PtrStages:1][PathW-1:0] pointer_past_q;
@@ -112,8 +113,8 @@ module rwb_list_decoder_chk
 
     a_held_state :
     assert property (@(posedge clk) disable iff (!rst_n)
-        held_check_q[slot] |-> beta_q[slot] == beta_past_q[slot] &&
-        pointer_q[slot] == pointer_past_q[slot] && decision_q[slot] == decision_past_q[slot]);
+        held_check_q[slot] |-> beta_q[slot] === beta_past_q[slot] &&
+        pointer_q[slot] === pointer_past_q[slot] && decision_q[slot] === decision_past_q[slot]);
   end
 
   // An eight-path decode holds no lane.
