@@ -580,6 +580,8 @@ package rwb_pkg;
 
   // Pair and place of one decode, for the attempt's recovery and the members' records
   typedef struct packed {
+    logic                 escalated;  // record flags of the decode's list outcome
+    logic                 two_path;
     logic [OsdEntryW-1:0] entry;
     rm_mode_e             rm_mode;
     logic [NLog2W-1:0]    n_log2;
