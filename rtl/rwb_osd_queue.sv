@@ -429,6 +429,8 @@ module rwb_osd_queue
         decide_record.metric         = (best_q.score > ScoreW'(16'hFFFF)) ? 16'hFFFF :
             best_q.score[RecordMetricW-1:0];
         decide_record.multiple_match = multiple_q;
+        decide_record.two_path = head_q.decode.two_path;
+        decide_record.escalated = head_q.decode.escalated;
       end
       ACTION_SKIP: decide_read = 1'b1;
       default: begin

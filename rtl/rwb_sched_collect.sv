@@ -18,11 +18,21 @@ module rwb_sched_collect
 
     // DISPATCH SIDE
     output sched_job_t     collect_dispatch_job,
+    output logic           collect_dispatch_adaptive,
     output sched_collect_t collect_dispatch_state,
     input  sched_load_t    dispatch_collect_load,
     input  sched_table_t   dispatch_collect_table,
     input  sched_decode_t  dispatch_collect_decode,
     input  sched_slots_t   dispatch_collect_slots,
+
+    // GROUP OF THE STARTED DECODE
+    input logic                              dispatch_collect_two_path,
+    input logic                              dispatch_collect_escalation,
+    input logic [ListLanes-1:0]              dispatch_collect_lane_used,
+    input logic [ListLanes-1:0][MaxCand-1:0] dispatch_collect_lane_members,
+    input logic [ListLanes-1:0][  CandW-1:0] dispatch_collect_lane_leaders,
+    input logic [ListLaneW-1:0]              dispatch_collect_lane,
+    input logic [ListLanes-1:0]              dec_sched_done_escalate,
 
     // CANDIDATE TABLE
     output logic                    sched_eng_cand_req_valid,
@@ -32,11 +42,12 @@ module rwb_sched_collect
     output job_result_t             sched_eng_done,
 
     // MEMBER RESULTS
-    output logic                         sched_dec_member_valid,
-    input  logic                         sched_dec_member_ready,
-    output logic           [MaxRnti-1:0] sched_dec_member_mask,
-    input  logic                         dec_sched_result_valid,
-    input  member_result_t               dec_sched_result,
+    output logic                           sched_dec_member_valid,
+    input  logic                           sched_dec_member_ready,
+    output logic           [  MaxRnti-1:0] sched_dec_member_mask,
+    output logic           [ListLaneW-1:0] sched_dec_member_lane,
+    input  logic                           dec_sched_result_valid,
+    input  member_result_t                 dec_sched_result,
 
     // RESULT BUFFER
     output logic                       sched_rbuf_wr_valid,
@@ -86,6 +97,7 @@ module rwb_sched_collect
   logic job_parity_q;
   logic job_dup_enable_q;
   logic job_osd_enable_q;
+  logic job_adaptive_q;
   logic [7:0] job_osd_rnti_mask_q;
   logic [CycleW-1:0] job_origin_q;
   logic [31:0] job_budget_q;
@@ -102,6 +114,8 @@ module rwb_sched_collect
   logic [SlotW-1:0] active_slot_q;
   logic active_last_q;
   logic [CandW-1:0] active_leader_q;
+  logic active_two_path_q;
+  logic active_escalated_q;
   member_state_e member_state_q;
   logic member_select;
   logic [MaxCand-1:0] member_first;
@@ -114,6 +128,16 @@ module rwb_sched_collect
   logic member_osd_size;
   logic collect_idle;
   logic collect_last;
+
+  // LANES OF A TWO-PATH DECODE
+  logic [ListLanes-1:0][MaxCand-1:0] lane_members_q;
+  logic [ListLanes-1:0][CandW-1:0] lane_leaders_q;
+  logic [ListLanes-1:0] lane_left_q;  // lanes still to query
+  logic [ListLanes-1:0] escalate_left_q;  // escalated lanes whose decode has not started
+  logic [ListLanes-1:0] lane_first;
+  logic [ListLaneW-1:0] lane_first_index;
+  logic lane_advance;
+  logic [7:0] escalation_count_q;
 
   // ABORT SWEEP
   logic [MaxCand-1:0] sweep_left;
@@ -172,6 +196,7 @@ module rwb_sched_collect
       job_parity_q        <= 1'b0;
       job_dup_enable_q    <= 1'b0;
       job_osd_enable_q    <= 1'b0;
+      job_adaptive_q      <= 1'b0;
       job_osd_rnti_mask_q <= '0;
       job_num_cand_q      <= '0;
       job_cce_arrived_q   <= '0;
@@ -180,6 +205,7 @@ module rwb_sched_collect
       job_parity_q        <= eng_sched_job.parity;
       job_dup_enable_q    <= eng_sched_job.dup_enable;
       job_osd_enable_q    <= eng_sched_job.osd_enable;
+      job_adaptive_q      <= eng_sched_job.adaptive;
       job_osd_rnti_mask_q <= eng_sched_job.osd_rnti_mask;
       job_num_cand_q      <= eng_sched_job.num_cand;
       job_cce_arrived_q   <= eng_sched_job.cce_arrived;
@@ -221,6 +247,8 @@ module rwb_sched_collect
           rnti: job_rnti_q
       };
 
+  assign collect_dispatch_adaptive = job_adaptive_q;
+
   // CANDIDATE REQUESTS
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -247,39 +275,101 @@ module rwb_sched_collect
   end
 
   // ACTIVE DECODE
+  // A two-path decode's lanes are queried after its done, one lane at a time in lane order, and
+  // its escalated lanes are left to their own eight-path decodes.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      active_members_q <= '0;
-      active_slot_q    <= '0;
-      active_last_q    <= 1'b0;
-      active_leader_q  <= '0;
+      active_members_q      <= '0;
+      active_slot_q         <= '0;
+      active_last_q         <= 1'b0;
+      active_leader_q       <= '0;
+      active_two_path_q     <= 1'b0;
+      active_escalated_q    <= 1'b0;
+      sched_dec_member_lane <= '0;
     end else if (dispatch_collect_decode.start) begin
-      active_members_q <= dispatch_collect_decode.members;
-      active_slot_q    <= dispatch_collect_decode.slot;
-      active_last_q    <= dispatch_collect_decode.last;
-      active_leader_q  <= dispatch_collect_decode.leader;
+      active_members_q      <= dispatch_collect_two_path ? '0 : dispatch_collect_decode.members;
+      active_slot_q         <= dispatch_collect_decode.slot;
+      active_last_q         <= dispatch_collect_decode.last;
+      active_leader_q       <= dispatch_collect_decode.leader;
+      active_two_path_q     <= dispatch_collect_two_path;
+      active_escalated_q    <= dispatch_collect_escalation;
+      sched_dec_member_lane <= '0;
+    end else if (lane_advance) begin
+      active_members_q      <= lane_members_q[lane_first_index];
+      active_leader_q       <= lane_leaders_q[lane_first_index];
+      sched_dec_member_lane <= lane_first_index;
     end else if (member_select) begin
       active_members_q <= active_members_q & ~member_first;
     end
   end
 
-  // A slot is released after the member results of its pair's last decode.
+  always_ff @(posedge clk) begin
+    if (dispatch_collect_decode.start && dispatch_collect_two_path) begin
+      lane_members_q <= dispatch_collect_lane_members;
+      lane_leaders_q <= dispatch_collect_lane_leaders;
+    end
+  end
+
+  assign lane_first = lane_left_q & (~lane_left_q + ListLanes'(1));
+  assign lane_advance = (member_state_q == MEMBER_IDLE) && (active_members_q == '0) &&
+      (lane_left_q != '0) && !dispatch_collect_decode.busy;
+
+  always_comb begin
+    lane_first_index = '0;
+    for (int unsigned g = 0; g < ListLanes; g++) begin
+      if (lane_first[g]) lane_first_index |= ListLaneW'(g);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_left_q     <= '0;
+      escalate_left_q <= '0;
+    end else if (job_accept || dispatch_collect_decode.start || lane_advance ||
+                 (dispatch_collect_decode.done && active_two_path_q)) begin
+      if (job_accept) begin
+        lane_left_q     <= '0;
+        escalate_left_q <= '0;
+      end else if (dispatch_collect_decode.start) begin
+        lane_left_q <= dispatch_collect_two_path ? dispatch_collect_lane_used : '0;
+        if (dispatch_collect_escalation) escalate_left_q[dispatch_collect_lane] <= 1'b0;
+        else escalate_left_q <= '0;
+      end else if (lane_advance) begin
+        lane_left_q <= lane_left_q & ~lane_first;
+      end else begin
+        lane_left_q     <= lane_left_q & ~dec_sched_done_escalate;
+        escalate_left_q <= lane_left_q & dec_sched_done_escalate;
+      end
+    end
+  end
+
+  // Only escalations whose eight-path decode ended are counted.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      escalation_count_q <= '0;
+    end else if (job_accept || (dispatch_collect_decode.done && active_escalated_q)) begin
+      escalation_count_q <= job_accept ? '0 : escalation_count_q + 1'b1;
+    end
+  end
+
+  // A slot is released after the member results of its pair's last decode, escalations included.
   assign collect_dispatch_state = '{
           idle: collect_idle,
           last: collect_last,
-          free: member_take && (active_members_q == '0) && active_last_q,
+          free: collect_last && (escalate_left_q == '0) && active_last_q,
           slot: active_slot_q
       };
 
   // MEMBER RESULTS
   // One query is outstanding at a time, lowest member first.
-  assign collect_idle = (member_state_q == MEMBER_IDLE) && (active_members_q == '0);
+  assign collect_idle = (member_state_q == MEMBER_IDLE) && (active_members_q == '0) &&
+      (lane_left_q == '0);
   assign member_select = (member_state_q == MEMBER_IDLE) &&
       (!dispatch_collect_decode.busy || dispatch_collect_decode.done) && (active_members_q != '0);
 
   // The next start goes out in the cycle the last result is taken, because the start only has to
   // follow the last query.
-  assign collect_last = member_take && (active_members_q == '0);
+  assign collect_last = member_take && (active_members_q == '0) && (lane_left_q == '0);
   assign member_first = lowest_one(active_members_q);
   assign member_accept = sched_dec_member_valid && sched_dec_member_ready;
   assign member_take = (member_state_q == MEMBER_WAIT) && dec_sched_result_valid;
@@ -358,13 +448,15 @@ module rwb_sched_collect
       write_record_d.dci_size   = dispatch_collect_load.pair.dci_size;
       write_record_d.al_log2    = dispatch_collect_load.pair.al_log2;
     end else if (member_take) begin
-      write_valid_d           = 1'b1;
-      write_one_hot_d         = member_first_q;
-      write_index_d           = member_index_q;
-      write_cce_d             = member_cce_q;
-      write_record_d.dci_size = member_pair_q.dci_size;
-      write_record_d.al_log2  = member_pair_q.al_log2;
-      write_record_d.metric   = dec_sched_result.metric;
+      write_valid_d            = 1'b1;
+      write_one_hot_d          = member_first_q;
+      write_index_d            = member_index_q;
+      write_cce_d              = member_cce_q;
+      write_record_d.dci_size  = member_pair_q.dci_size;
+      write_record_d.al_log2   = member_pair_q.al_log2;
+      write_record_d.metric    = dec_sched_result.metric;
+      write_record_d.two_path  = active_two_path_q;
+      write_record_d.escalated = active_escalated_q;
       if (dec_sched_result.pass) begin
         write_pass                    = 1'b1;
         write_record_d.outcome        = OUTCOME_PASS;
@@ -468,7 +560,9 @@ module rwb_sched_collect
               dci_size: member_pair_q.dci_size,
               al_log2: member_pair_q.al_log2,
               first_cce: member_cce_q,
-              leader: active_leader_q
+              leader: active_leader_q,
+              two_path: active_two_path_q,
+              escalated: active_escalated_q
           },
           osd_mask:
           (
@@ -497,7 +591,7 @@ module rwb_sched_collect
     if (sched_state_d == SCHED_DONE) begin
       sched_eng_done <= '{
           aborted: job_abort_q || eng_sched_abort,
-          escalations: '0,
+          escalations: escalation_count_q,
           duplicates: dup_sched_done_count,
           osd_passes: osdq_sched_passes,
           osd_attempts: osdq_sched_attempts,

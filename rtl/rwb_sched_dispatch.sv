@@ -7,11 +7,20 @@ module rwb_sched_dispatch
 
     // COLLECT SIDE
     input  sched_job_t     collect_dispatch_job,
+    input  logic           collect_dispatch_adaptive,
     input  sched_collect_t collect_dispatch_state,
     output sched_load_t    dispatch_collect_load,
     output sched_table_t   dispatch_collect_table,
     output sched_decode_t  dispatch_collect_decode,
     output sched_slots_t   dispatch_collect_slots,
+
+    // GROUP OF THE STARTED DECODE
+    output logic                              dispatch_collect_two_path,
+    output logic                              dispatch_collect_escalation,
+    output logic [ListLaneW-1:0]              dispatch_collect_lane,
+    output logic [ListLanes-1:0]              dispatch_collect_lane_used,
+    output logic [ListLanes-1:0][MaxCand-1:0] dispatch_collect_lane_members,
+    output logic [ListLanes-1:0][  CandW-1:0] dispatch_collect_lane_leaders,
 
     // CANDIDATE TABLE
     input logic        eng_sched_cand_valid,
@@ -33,10 +42,12 @@ module rwb_sched_dispatch
     input  logic            rr_sched_done_half,
 
     // DECODE START
-    output logic        sched_dec_start_valid,
-    input  logic        sched_dec_start_ready,
-    output decode_req_t sched_dec_start,
-    input  logic        dec_sched_done_valid,
+    output logic                                            sched_dec_start_valid,
+    input  logic                                            sched_dec_start_ready,
+    output decode_req_t                                     sched_dec_start,
+    input  logic                                            dec_sched_done_valid,
+    input  logic        [ ListLanes-1:0]                    dec_sched_done_escalate,
+    input  logic        [OsdClasses-1:0][EscThresholdW-1:0] regs_sched_esc_threshold,
 
     // OSD RECOVERY
     input  logic        osdq_sched_recover_valid,
@@ -110,13 +121,23 @@ module rwb_sched_dispatch
   logic [MaxCand-1:0] decode_rest;
   logic [MaxRnti-1:0] decode_union;
 
+  // GROUPS
+  logic [ListLaneW-1:0] dispatch_lane_q;  // lane of the next decode in the filling half
+  logic [ListLaneW-1:0] group_last_lane;
+  logic group_close;
+
   // CHANNEL HALVES
   half_state_e half_state_q[Halves];
   logic [Halves-1:0][MaxCand-1:0] half_members_q;
   logic [Halves-1:0][MaxRnti-1:0] half_union_q;
   logic [Halves-1:0][SlotW-1:0] half_slot_q;
-  logic [Halves-1:0] half_last_q;  // last decode of its pair
-  logic [Halves-1:0][CandW-1:0] half_leader_q;
+  logic [Halves-1:0] half_last_q;  // holds the last decode of its pair
+  logic [Halves-1:0][2:0] half_pending_q;  // recoveries not yet done
+  logic [Halves-1:0] half_two_path_q;
+  logic [Halves-1:0][ListLanes-1:0] half_lane_used_q;
+  logic [Halves-1:0][ListLanes-1:0][MaxCand-1:0] half_lane_members_q;
+  logic [Halves-1:0][ListLanes-1:0][MaxRnti-1:0] half_lane_union_q;
+  logic [Halves-1:0][ListLanes-1:0][CandW-1:0] half_lane_leader_q;
 
   // DECODE
   logic start_half_q;
@@ -124,7 +145,24 @@ module rwb_sched_dispatch
   logic start_accept;
   logic decode_busy_q;
   logic decode_half_q;
+  logic decode_two_path_q;
   logic decode_done;
+  logic [ListLanes-1:0] decode_escalate;
+
+  // ESCALATIONS
+  logic [ListLanes-1:0] escalate_pending_q;  // lanes of the decoding half still to escalate
+  logic [ListLanes-1:0] escalate_first;
+  logic [ListLaneW-1:0] escalate_lane;
+  logic escalate_launch;
+  logic escalate_cancel;
+  logic start_escalation_q;
+  logic [ListLaneW-1:0] start_lane_q;
+  logic start_half_accept;
+  logic [OsdClassW-1:0] start_class;
+  logic start_two_path;
+  logic [ListLanes-1:0] start_lane_valid;
+  logic [ListLanes-1:0][MaxRnti-1:0] start_lane_mask;
+  logic [EscThresholdW-1:0] start_threshold;
 
   // OSD RECOVERY
   logic osd_recover_offer;
@@ -276,7 +314,8 @@ module rwb_sched_dispatch
     assign slot_alloc = pair_key_valid_q && (pair_slot_q == SlotW'(s));
     assign slot_build_done = cc_sched_done_valid && (cc_sched_done.slot == SlotW'(s));
     assign slot_dispatch = leader_valid_q && (dispatch_slot_q == SlotW'(s));
-    assign slot_free = collect_dispatch_state.free && (collect_dispatch_state.slot == SlotW'(s));
+    assign slot_free = (collect_dispatch_state.free && (collect_dispatch_state.slot == SlotW'(s))) ||
+        (escalate_cancel && half_last_q[decode_half_q] && (half_slot_q[decode_half_q] == SlotW'(s)));
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -310,7 +349,8 @@ module rwb_sched_dispatch
   assign dispatch_pool = slot_members_q[dispatch_slot_q];
   assign dispatch_pick = job_run && !leader_first_valid_q && !leader_valid_q &&
       !sched_sbuf_gather_valid && !sched_rr_req_valid && !osd_recover_busy_q &&
-      !osd_recover_ready_q && (half_state_q[dispatch_half_q] == HALF_FREE) &&
+      !osd_recover_ready_q &&
+      ((dispatch_lane_q != '0) || (half_state_q[dispatch_half_q] == HALF_FREE)) &&
       slot_built_q[dispatch_slot_q] && (dispatch_pool != '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -337,13 +377,29 @@ module rwb_sched_dispatch
 
   assign decode_rest = dispatch_pool & ~decode_members;
 
+  // GROUPS
+  // An adaptive job fills a half with up to min(4, 512/N) decodes of one pair, one per lane, and
+  // a job without it closes the group at every decode.
+  always_comb begin
+    unique case (slot_params_q[dispatch_slot_q].n_log2)
+      NLog2W'(9): group_last_lane = ListLaneW'(0);
+      NLog2W'(8): group_last_lane = ListLaneW'(1);
+      default:    group_last_lane = ListLaneW'(ListLanes - 1);
+    endcase
+  end
+
+  assign group_close = !collect_dispatch_adaptive || (decode_rest == '0) ||
+      (dispatch_lane_q == group_last_lane);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dispatch_slot_q <= '0;
       dispatch_half_q <= 1'b0;
+      dispatch_lane_q <= '0;
     end else if (job_accept || leader_valid_q) begin
       dispatch_slot_q <= job_accept ? '0 : dispatch_slot_q + SlotW'(decode_rest == '0);
-      dispatch_half_q <= !job_accept && !dispatch_half_q;
+      dispatch_half_q <= !job_accept && (dispatch_half_q ^ group_close);
+      dispatch_lane_q <= (job_accept || group_close) ? '0 : dispatch_lane_q + 1'b1;
     end
   end
 
@@ -417,7 +473,7 @@ module rwb_sched_dispatch
           bank: job_parity
       };
       sched_rr_req <= '{
-          lane: '0,
+          lane: dispatch_lane_q,
           osd: 1'b0,
           rm_mode: slot_params_q[dispatch_slot_q].rm_mode,
           n_log2: slot_params_q[dispatch_slot_q].n_log2,
@@ -428,17 +484,33 @@ module rwb_sched_dispatch
   end
 
   // CHANNEL HALVES
+  // A half holds one group. It is ready once the group is closed and every recovery into it is
+  // done, and it is freed when its last decode ends, escalations included.
   for (genvar h = 0; h < Halves; h++) begin : g_half
     logic half_dispatch;
+    logic half_first;
+    logic half_filling;
+    logic half_done;
+    logic [2:0] half_pending_next;
     logic half_recovered;
     logic half_started;
     logic half_decoded;
+    logic half_cancelled;
 
     assign half_dispatch = leader_valid_q && (dispatch_half_q == 1'(h));
-    assign half_recovered = rr_sched_done_valid && (rr_sched_done_half == 1'(h)) &&
-        (half_state_q[h] == HALF_RECOVER);
-    assign half_started = start_accept && (start_half_q == 1'(h));
-    assign half_decoded = decode_done && (decode_half_q == 1'(h));
+    assign half_first = half_dispatch && (dispatch_lane_q == '0);
+    assign half_filling = (dispatch_half_q == 1'(h)) && (dispatch_lane_q != '0) &&
+        !collect_dispatch_job.aborted;
+    assign half_done = rr_sched_done_valid && !osd_recover_busy_q &&
+        (rr_sched_done_half == 1'(h)) && (half_state_q[h] == HALF_RECOVER) &&
+        (half_pending_q[h] != '0);
+    assign half_pending_next = half_pending_q[h] - 3'(half_done);
+    assign half_recovered = (half_state_q[h] == HALF_RECOVER) && !half_filling &&
+        (half_pending_next == '0);
+    assign half_started = start_half_accept && (start_half_q == 1'(h));
+    assign half_decoded = decode_done && (decode_half_q == 1'(h)) &&
+        (decode_two_path_q ? (decode_escalate == '0) : (escalate_pending_q == '0));
+    assign half_cancelled = escalate_cancel && (decode_half_q == 1'(h));
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -451,18 +523,36 @@ module rwb_sched_dispatch
         half_state_q[h] <= HALF_READY;
       end else if (half_started) begin
         half_state_q[h] <= HALF_DECODE;
-      end else if (half_decoded) begin
+      end else if (half_decoded || half_cancelled) begin
         half_state_q[h] <= HALF_FREE;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        half_pending_q[h] <= '0;
+      end else if (job_accept || half_dispatch || half_done) begin
+        half_pending_q[h] <= job_accept ? '0 : half_pending_next + 3'(half_dispatch);
       end
     end
 
     always_ff @(posedge clk) begin
       if (half_dispatch) begin
-        half_members_q[h] <= decode_members;
-        half_union_q[h]   <= decode_union;
-        half_slot_q[h]    <= dispatch_slot_q;
-        half_last_q[h]    <= (decode_rest == '0);
-        half_leader_q[h]  <= one_hot_index(leader_first_q);
+        half_slot_q[h] <= dispatch_slot_q;
+        half_last_q[h] <= (decode_rest == '0);
+        half_lane_members_q[h][dispatch_lane_q] <= decode_members;
+        half_lane_union_q[h][dispatch_lane_q] <= decode_union;
+        half_lane_leader_q[h][dispatch_lane_q] <= one_hot_index(leader_first_q);
+      end
+      if (half_first) begin
+        half_members_q[h]   <= decode_members;
+        half_union_q[h]     <= decode_union;
+        half_two_path_q[h]  <= collect_dispatch_adaptive;
+        half_lane_used_q[h] <= ListLanes'(1);
+      end else if (half_dispatch) begin
+        half_members_q[h] <= half_members_q[h] | decode_members;
+        half_union_q[h] <= half_union_q[h] | decode_union;
+        half_lane_used_q[h][dispatch_lane_q] <= 1'b1;
       end
     end
   end
@@ -471,33 +561,88 @@ module rwb_sched_dispatch
   // A start ends the decode path's previous results, so it waits until every member of the
   // previous decode has been queried. The collect side's idle is also low while a decode runs,
   // and the member queries begin in the decode's done cycle.
-  assign start_launch = job_run && !sched_dec_start_valid &&
-      (collect_dispatch_state.idle || collect_dispatch_state.last) &&
+  assign start_launch = job_run && !sched_dec_start_valid && !decode_busy_q &&
+      (escalate_pending_q == '0) && (collect_dispatch_state.idle || collect_dispatch_state.last) &&
       (half_state_q[start_half_q] == HALF_READY);
   assign start_accept = sched_dec_start_valid && sched_dec_start_ready;
+  assign start_half_accept = start_accept && !start_escalation_q;
   assign decode_done = dec_sched_done_valid && decode_busy_q;
+  assign decode_escalate = dec_sched_done_escalate & half_lane_used_q[decode_half_q];
+  assign start_two_path = half_two_path_q[start_half_q];
+  assign start_lane_valid = start_two_path ? half_lane_used_q[start_half_q] : ListLanes'(1);
+  assign start_lane_mask = start_two_path ? half_lane_union_q[start_half_q] : '0;
+  assign start_threshold = start_two_path ? regs_sched_esc_threshold[start_class] : '0;
+  assign start_class = osd_class(
+      slot_params_q[half_slot_q[start_half_q]].al_log2,
+      slot_params_q[half_slot_q[start_half_q]].dci_size
+  );
+
+  // ESCALATIONS
+  // The escalated lanes of a two-path decode run one by one from the same half, lowest lane
+  // first, before the half is released and before any other start. An abort cancels the ones
+  // not yet started and frees the half and, for the pair's last group, its slot.
+  assign escalate_first = escalate_pending_q & (~escalate_pending_q + ListLanes'(1));
+  assign escalate_launch = job_run && !sched_dec_start_valid && !decode_busy_q &&
+      (escalate_pending_q != '0) && (collect_dispatch_state.idle || collect_dispatch_state.last);
+  assign escalate_cancel = collect_dispatch_job.aborted && !sched_dec_start_valid &&
+      !decode_busy_q && (escalate_pending_q != '0);
+
+  always_comb begin
+    escalate_lane = '0;
+    for (int unsigned g = 0; g < ListLanes; g++) begin
+      if (escalate_first[g]) escalate_lane |= ListLaneW'(g);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      escalate_pending_q <= '0;
+    end else if (job_accept || (decode_done && decode_two_path_q) || escalate_launch ||
+                 escalate_cancel) begin
+      if (job_accept || escalate_cancel) escalate_pending_q <= '0;
+      else if (escalate_launch) escalate_pending_q <= escalate_pending_q & ~escalate_first;
+      else escalate_pending_q <= decode_escalate;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sched_dec_start_valid <= 1'b0;
-    end else if (start_launch || start_accept) begin
-      sched_dec_start_valid <= start_launch;
+      start_escalation_q    <= 1'b0;
+      start_lane_q          <= '0;
+    end else if (start_launch || escalate_launch || start_accept) begin
+      sched_dec_start_valid <= start_launch || escalate_launch;
+      start_escalation_q    <= escalate_launch;
+      start_lane_q          <= escalate_launch ? escalate_lane : '0;
     end
   end
 
   always_ff @(posedge clk) begin
     if (start_launch) begin
       sched_dec_start <= '{
-          esc_threshold: '0,
-          two_path: 1'b0,
-          lane_valid: ListLanes'(1),
-          lane_mask: '0,
+          esc_threshold: start_threshold,
+          two_path: start_two_path,
+          lane_valid: start_lane_valid,
+          lane_mask: start_lane_mask,
           lane: '0,
           rnti: collect_dispatch_job.rnti,
           union_mask: half_union_q[start_half_q],
           params: slot_params_q[half_slot_q[start_half_q]],
           slot: half_slot_q[start_half_q],
           half: start_half_q
+      };
+    end else if (escalate_launch) begin
+      sched_dec_start <= '{
+          esc_threshold: '0,
+          two_path: 1'b0,
+          lane_valid: ListLanes'(1),
+          lane_mask: '0,
+          lane: escalate_lane,
+          rnti: collect_dispatch_job.rnti,
+          union_mask: half_lane_union_q[decode_half_q][escalate_lane],
+          params: slot_params_q[half_slot_q[decode_half_q]],
+          slot: half_slot_q[decode_half_q],
+          half: decode_half_q
       };
     end
   end
@@ -508,9 +653,17 @@ module rwb_sched_dispatch
       decode_busy_q <= 1'b0;
       decode_half_q <= 1'b0;
     end else if (job_accept || start_accept || decode_done) begin
-      start_half_q  <= !job_accept && (start_half_q ^ start_accept);
+      start_half_q  <= !job_accept && (start_half_q ^ start_half_accept);
       decode_busy_q <= start_accept;
-      decode_half_q <= start_accept ? start_half_q : decode_half_q;
+      decode_half_q <= start_half_accept ? start_half_q : decode_half_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      decode_two_path_q <= 1'b0;
+    end else if (job_accept || start_accept || decode_done) begin
+      decode_two_path_q <= start_accept && sched_dec_start.two_path;
     end
   end
 
@@ -543,10 +696,27 @@ module rwb_sched_dispatch
           start: start_accept,
           busy: decode_busy_q,
           done: decode_done,
-          members: half_members_q[start_half_q],
-          slot: half_slot_q[start_half_q],
-          last: half_last_q[start_half_q],
-          leader: half_leader_q[start_half_q]
+          members:
+          start_escalation_q
+          ?
+          half_lane_members_q[decode_half_q][start_lane_q]
+          :
+          half_members_q[start_half_q],
+          slot: half_slot_q[start_escalation_q?decode_half_q : start_half_q],
+          last: half_last_q[start_escalation_q?decode_half_q : start_half_q],
+          leader:
+          start_escalation_q
+          ?
+          half_lane_leader_q[decode_half_q][start_lane_q]
+          :
+          half_lane_leader_q[start_half_q][0]
       };
+
+  assign dispatch_collect_two_path = sched_dec_start.two_path;
+  assign dispatch_collect_escalation = start_escalation_q;
+  assign dispatch_collect_lane = start_lane_q;
+  assign dispatch_collect_lane_used = half_lane_used_q[start_half_q];
+  assign dispatch_collect_lane_members = half_lane_members_q[start_half_q];
+  assign dispatch_collect_lane_leaders = half_lane_leader_q[start_half_q];
 
 endmodule

@@ -78,93 +78,115 @@ module rwb_scheduler
     output logic              sched_osdq_recover_done
 );
 
-  sched_job_t     collect_dispatch_job;
-  sched_collect_t collect_dispatch_state;
-  sched_load_t    dispatch_collect_load;
-  sched_table_t   dispatch_collect_table;
-  sched_decode_t  dispatch_collect_decode;
-  sched_slots_t   dispatch_collect_slots;
+  sched_job_t                                  collect_dispatch_job;
+  sched_collect_t                              collect_dispatch_state;
+  sched_load_t                                 dispatch_collect_load;
+  sched_table_t                                dispatch_collect_table;
+  sched_decode_t                               dispatch_collect_decode;
+  sched_slots_t                                dispatch_collect_slots;
+  logic                                        collect_dispatch_adaptive;
+  logic                                        dispatch_collect_two_path;
+  logic                                        dispatch_collect_escalation;
+  logic           [ListLaneW-1:0]              dispatch_collect_lane;
+  logic           [ListLanes-1:0]              dispatch_collect_lane_used;
+  logic           [ListLanes-1:0][MaxCand-1:0] dispatch_collect_lane_members;
+  logic           [ListLanes-1:0][  CandW-1:0] dispatch_collect_lane_leaders;
 
   // CANDIDATE LOAD, PAIRS AND DISPATCH
-  // Two-path lanes are not built yet, so every query names lane 0.
-  assign sched_dec_member_lane = '0;
-
   rwb_sched_dispatch u_dispatch (
-      .clk                     (clk),
-      .rst_n                   (rst_n),
-      .collect_dispatch_job    (collect_dispatch_job),
-      .collect_dispatch_state  (collect_dispatch_state),
-      .dispatch_collect_load   (dispatch_collect_load),
-      .dispatch_collect_table  (dispatch_collect_table),
-      .dispatch_collect_decode (dispatch_collect_decode),
-      .dispatch_collect_slots  (dispatch_collect_slots),
-      .eng_sched_cand_valid    (eng_sched_cand_valid),
-      .eng_sched_cand          (eng_sched_cand),
-      .sched_sbuf_gather_valid (sched_sbuf_gather_valid),
-      .sched_sbuf_gather_ready (sched_sbuf_gather_ready),
-      .sched_sbuf_gather       (sched_sbuf_gather),
-      .sched_cc_req_valid      (sched_cc_req_valid),
-      .sched_cc_req_ready      (sched_cc_req_ready),
-      .sched_cc_req            (sched_cc_req),
-      .cc_sched_done_valid     (cc_sched_done_valid),
-      .cc_sched_done           (cc_sched_done),
-      .sched_rr_req_valid      (sched_rr_req_valid),
-      .sched_rr_req_ready      (sched_rr_req_ready),
-      .sched_rr_req            (sched_rr_req),
-      .rr_sched_done_valid     (rr_sched_done_valid),
-      .rr_sched_done_half      (rr_sched_done_half),
-      .sched_dec_start_valid   (sched_dec_start_valid),
-      .sched_dec_start_ready   (sched_dec_start_ready),
-      .sched_dec_start         (sched_dec_start),
-      .dec_sched_done_valid    (dec_sched_done_valid),
-      .osdq_sched_recover_valid(osdq_sched_recover_valid),
-      .osdq_sched_recover_ready(osdq_sched_recover_ready),
-      .osdq_sched_recover      (osdq_sched_recover),
-      .sched_osdq_recover_done (sched_osdq_recover_done)
+      .clk                          (clk),
+      .rst_n                        (rst_n),
+      .collect_dispatch_job         (collect_dispatch_job),
+      .collect_dispatch_adaptive    (collect_dispatch_adaptive),
+      .collect_dispatch_state       (collect_dispatch_state),
+      .dispatch_collect_load        (dispatch_collect_load),
+      .dispatch_collect_table       (dispatch_collect_table),
+      .dispatch_collect_decode      (dispatch_collect_decode),
+      .dispatch_collect_slots       (dispatch_collect_slots),
+      .dispatch_collect_two_path    (dispatch_collect_two_path),
+      .dispatch_collect_escalation  (dispatch_collect_escalation),
+      .dispatch_collect_lane        (dispatch_collect_lane),
+      .dispatch_collect_lane_used   (dispatch_collect_lane_used),
+      .dispatch_collect_lane_members(dispatch_collect_lane_members),
+      .dispatch_collect_lane_leaders(dispatch_collect_lane_leaders),
+      .eng_sched_cand_valid         (eng_sched_cand_valid),
+      .eng_sched_cand               (eng_sched_cand),
+      .sched_sbuf_gather_valid      (sched_sbuf_gather_valid),
+      .sched_sbuf_gather_ready      (sched_sbuf_gather_ready),
+      .sched_sbuf_gather            (sched_sbuf_gather),
+      .sched_cc_req_valid           (sched_cc_req_valid),
+      .sched_cc_req_ready           (sched_cc_req_ready),
+      .sched_cc_req                 (sched_cc_req),
+      .cc_sched_done_valid          (cc_sched_done_valid),
+      .cc_sched_done                (cc_sched_done),
+      .sched_rr_req_valid           (sched_rr_req_valid),
+      .sched_rr_req_ready           (sched_rr_req_ready),
+      .sched_rr_req                 (sched_rr_req),
+      .rr_sched_done_valid          (rr_sched_done_valid),
+      .rr_sched_done_half           (rr_sched_done_half),
+      .sched_dec_start_valid        (sched_dec_start_valid),
+      .sched_dec_start_ready        (sched_dec_start_ready),
+      .sched_dec_start              (sched_dec_start),
+      .dec_sched_done_valid         (dec_sched_done_valid),
+      .dec_sched_done_escalate      (dec_sched_done_escalate),
+      .regs_sched_esc_threshold     (regs_sched_esc_threshold),
+      .osdq_sched_recover_valid     (osdq_sched_recover_valid),
+      .osdq_sched_recover_ready     (osdq_sched_recover_ready),
+      .osdq_sched_recover           (osdq_sched_recover),
+      .sched_osdq_recover_done      (sched_osdq_recover_done)
   );
 
   // JOB STATE, MEMBER RESULTS AND RECORDS
   rwb_sched_collect u_collect (
-      .clk                      (clk),
-      .rst_n                    (rst_n),
-      .eng_sched_job_valid      (eng_sched_job_valid),
-      .eng_sched_job_ready      (eng_sched_job_ready),
-      .eng_sched_job            (eng_sched_job),
-      .eng_sched_abort          (eng_sched_abort),
-      .eng_sched_cycle          (eng_sched_cycle),
-      .collect_dispatch_job     (collect_dispatch_job),
-      .collect_dispatch_state   (collect_dispatch_state),
-      .dispatch_collect_load    (dispatch_collect_load),
-      .dispatch_collect_table   (dispatch_collect_table),
-      .dispatch_collect_decode  (dispatch_collect_decode),
-      .dispatch_collect_slots   (dispatch_collect_slots),
-      .sched_eng_cand_req_valid (sched_eng_cand_req_valid),
-      .sched_eng_cand_req_parity(sched_eng_cand_req_parity),
-      .sched_eng_cand_req_index (sched_eng_cand_req_index),
-      .sched_eng_done_valid     (sched_eng_done_valid),
-      .sched_eng_done           (sched_eng_done),
-      .sched_dec_member_valid   (sched_dec_member_valid),
-      .sched_dec_member_ready   (sched_dec_member_ready),
-      .sched_dec_member_mask    (sched_dec_member_mask),
-      .dec_sched_result_valid   (dec_sched_result_valid),
-      .dec_sched_result         (dec_sched_result),
-      .sched_rbuf_wr_valid      (sched_rbuf_wr_valid),
-      .sched_rbuf_wr_half       (sched_rbuf_wr_half),
-      .sched_rbuf_wr_index      (sched_rbuf_wr_index),
-      .sched_rbuf_wr_record     (sched_rbuf_wr_record),
-      .sched_dup_wr_cce         (sched_dup_wr_cce),
-      .sched_dup_start_valid    (sched_dup_start_valid),
-      .sched_dup_start          (sched_dup_start),
-      .dup_sched_done_valid     (dup_sched_done_valid),
-      .dup_sched_done_count     (dup_sched_done_count),
-      .sched_osdq_job_valid     (sched_osdq_job_valid),
-      .sched_osdq_job           (sched_osdq_job),
-      .sched_osdq_abort         (sched_osdq_abort),
-      .sched_osdq_member_valid  (sched_osdq_member_valid),
-      .sched_osdq_member        (sched_osdq_member),
-      .osdq_sched_idle          (osdq_sched_idle),
-      .osdq_sched_attempts      (osdq_sched_attempts),
-      .osdq_sched_passes        (osdq_sched_passes)
+      .clk                          (clk),
+      .rst_n                        (rst_n),
+      .eng_sched_job_valid          (eng_sched_job_valid),
+      .eng_sched_job_ready          (eng_sched_job_ready),
+      .eng_sched_job                (eng_sched_job),
+      .eng_sched_abort              (eng_sched_abort),
+      .eng_sched_cycle              (eng_sched_cycle),
+      .collect_dispatch_job         (collect_dispatch_job),
+      .collect_dispatch_adaptive    (collect_dispatch_adaptive),
+      .collect_dispatch_state       (collect_dispatch_state),
+      .dispatch_collect_load        (dispatch_collect_load),
+      .dispatch_collect_table       (dispatch_collect_table),
+      .dispatch_collect_decode      (dispatch_collect_decode),
+      .dispatch_collect_slots       (dispatch_collect_slots),
+      .dispatch_collect_two_path    (dispatch_collect_two_path),
+      .dispatch_collect_escalation  (dispatch_collect_escalation),
+      .dispatch_collect_lane_used   (dispatch_collect_lane_used),
+      .dispatch_collect_lane_members(dispatch_collect_lane_members),
+      .dispatch_collect_lane_leaders(dispatch_collect_lane_leaders),
+      .dispatch_collect_lane        (dispatch_collect_lane),
+      .dec_sched_done_escalate      (dec_sched_done_escalate),
+      .sched_eng_cand_req_valid     (sched_eng_cand_req_valid),
+      .sched_eng_cand_req_parity    (sched_eng_cand_req_parity),
+      .sched_eng_cand_req_index     (sched_eng_cand_req_index),
+      .sched_eng_done_valid         (sched_eng_done_valid),
+      .sched_eng_done               (sched_eng_done),
+      .sched_dec_member_valid       (sched_dec_member_valid),
+      .sched_dec_member_ready       (sched_dec_member_ready),
+      .sched_dec_member_mask        (sched_dec_member_mask),
+      .sched_dec_member_lane        (sched_dec_member_lane),
+      .dec_sched_result_valid       (dec_sched_result_valid),
+      .dec_sched_result             (dec_sched_result),
+      .sched_rbuf_wr_valid          (sched_rbuf_wr_valid),
+      .sched_rbuf_wr_half           (sched_rbuf_wr_half),
+      .sched_rbuf_wr_index          (sched_rbuf_wr_index),
+      .sched_rbuf_wr_record         (sched_rbuf_wr_record),
+      .sched_dup_wr_cce             (sched_dup_wr_cce),
+      .sched_dup_start_valid        (sched_dup_start_valid),
+      .sched_dup_start              (sched_dup_start),
+      .dup_sched_done_valid         (dup_sched_done_valid),
+      .dup_sched_done_count         (dup_sched_done_count),
+      .sched_osdq_job_valid         (sched_osdq_job_valid),
+      .sched_osdq_job               (sched_osdq_job),
+      .sched_osdq_abort             (sched_osdq_abort),
+      .sched_osdq_member_valid      (sched_osdq_member_valid),
+      .sched_osdq_member            (sched_osdq_member),
+      .osdq_sched_idle              (osdq_sched_idle),
+      .osdq_sched_attempts          (osdq_sched_attempts),
+      .osdq_sched_passes            (osdq_sched_passes)
   );
 
 endmodule

@@ -2,66 +2,77 @@
 module rwb_scheduler_chk
   import rwb_pkg::*;
 (
-    input logic                         clk,
-    input logic                         rst_n,
-    input logic                         eng_sched_job_valid,
-    input logic                         eng_sched_job_ready,
-    input logic           [  CandW-1:0] eng_sched_job_num_cand,
-    input logic                         eng_sched_job_parity,
-    input logic                         eng_sched_job_osd_enable,
-    input logic                         eng_sched_abort,
-    input logic                         sched_eng_cand_req_valid,
-    input logic                         sched_eng_cand_req_parity,
-    input logic           [  CandW-1:0] sched_eng_cand_req_index,
-    input logic                         eng_sched_cand_valid,
-    input logic                         sched_eng_done_valid,
-    input job_result_t                  sched_eng_done,
-    input logic                         sched_sbuf_gather_valid,
-    input logic                         sched_sbuf_gather_ready,
-    input gather_req_t                  sched_sbuf_gather,
-    input logic                         sched_cc_req_valid,
-    input logic                         sched_cc_req_ready,
-    input construct_req_t               sched_cc_req,
-    input logic                         cc_sched_done_valid,
-    input logic                         sched_rr_req_valid,
-    input logic                         sched_rr_req_ready,
-    input recover_req_t                 sched_rr_req,
-    input logic                         rr_sched_done_valid,
-    input logic                         sched_dec_start_valid,
-    input logic                         sched_dec_start_ready,
-    input decode_req_t                  sched_dec_start,
-    input logic                         dec_sched_done_valid,
-    input logic                         sched_dec_member_valid,
-    input logic                         sched_dec_member_ready,
-    input logic           [MaxRnti-1:0] sched_dec_member_mask,
-    input logic                         dec_sched_result_valid,
-    input logic                         sched_osdq_job_valid,
-    input logic                         sched_osdq_member_valid,
-    input logic                         sched_rbuf_wr_valid,
-    input logic                         sched_rbuf_wr_half,
-    input logic           [  CandW-1:0] sched_rbuf_wr_index,
-    input result_record_t               sched_rbuf_wr_record
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           eng_sched_job_valid,
+    input logic                           eng_sched_job_ready,
+    input logic           [    CandW-1:0] eng_sched_job_num_cand,
+    input logic                           eng_sched_job_parity,
+    input logic                           eng_sched_job_osd_enable,
+    input logic                           eng_sched_job_adaptive,
+    input logic                           eng_sched_abort,
+    input logic                           sched_eng_cand_req_valid,
+    input logic                           sched_eng_cand_req_parity,
+    input logic           [    CandW-1:0] sched_eng_cand_req_index,
+    input logic                           eng_sched_cand_valid,
+    input logic                           sched_eng_done_valid,
+    input job_result_t                    sched_eng_done,
+    input logic                           sched_sbuf_gather_valid,
+    input logic                           sched_sbuf_gather_ready,
+    input gather_req_t                    sched_sbuf_gather,
+    input logic                           sched_cc_req_valid,
+    input logic                           sched_cc_req_ready,
+    input construct_req_t                 sched_cc_req,
+    input logic                           cc_sched_done_valid,
+    input logic                           sched_rr_req_valid,
+    input logic                           sched_rr_req_ready,
+    input recover_req_t                   sched_rr_req,
+    input logic                           rr_sched_done_valid,
+    input logic                           sched_dec_start_valid,
+    input logic                           sched_dec_start_ready,
+    input decode_req_t                    sched_dec_start,
+    input logic                           dec_sched_done_valid,
+    input logic           [ListLanes-1:0] dec_sched_done_escalate,
+    input logic                           sched_dec_member_valid,
+    input logic                           sched_dec_member_ready,
+    input logic           [  MaxRnti-1:0] sched_dec_member_mask,
+    input logic           [ListLaneW-1:0] sched_dec_member_lane,
+    input logic                           dec_sched_result_valid,
+    input logic                           sched_osdq_job_valid,
+    input logic                           sched_osdq_member_valid,
+    input logic                           sched_rbuf_wr_valid,
+    input logic                           sched_rbuf_wr_half,
+    input logic           [    CandW-1:0] sched_rbuf_wr_index,
+    input result_record_t                 sched_rbuf_wr_record
 );
 
-  logic               job_accept;
-  logic               job_held_q;
-  logic               job_parity_q;
-  logic [  CandW-1:0] job_num_cand_q;
-  logic               job_abort_q;
-  logic               job_osd_q;
-  logic [MaxCand-1:0] job_cands_q;
-  logic [MaxCand-1:0] written_q;
-  logic [        7:0] pass_count_q;
-  logic               cc_accept;
-  logic               rr_accept;
-  logic               start_accept;
-  logic               member_accept;
-  logic [        1:0] cc_open_q;
-  logic [        1:0] rr_open_q;
-  logic               decoding_q;
-  logic [  SlotW-1:0] decode_slot_q;
-  logic               query_open_q;
-  logic               osdq_job_open_q;
+  logic                 job_accept;
+  logic                 job_held_q;
+  logic                 job_parity_q;
+  logic [    CandW-1:0] job_num_cand_q;
+  logic                 job_abort_q;
+  logic                 job_osd_q;
+  logic [  MaxCand-1:0] job_cands_q;
+  logic [  MaxCand-1:0] written_q;
+  logic [          7:0] pass_count_q;
+  logic                 cc_accept;
+  logic                 rr_accept;
+  logic                 start_accept;
+  logic                 member_accept;
+  logic [          1:0] cc_open_q;
+  logic [          1:0] rr_open_q;
+  logic                 decoding_q;
+  logic [    SlotW-1:0] decode_slot_q;
+  logic                 query_open_q;
+  logic                 osdq_job_open_q;
+  logic                 job_adaptive_q;
+  logic                 decode_two_path_q;
+  logic [ListLanes-1:0] decode_lanes_q;
+  logic                 decode_half_q;
+  logic [    SlotW-1:0] group_slot_q;
+  logic [ListLanes-1:0] escalate_left_q;
+  logic [ListLanes-1:0] escalate_first;
+  logic [          7:0] escalation_count_q;
 
   assign job_accept    = eng_sched_job_valid && eng_sched_job_ready;
   assign cc_accept     = sched_cc_req_valid && sched_cc_req_ready;
@@ -77,6 +88,7 @@ module rwb_scheduler_chk
       job_num_cand_q <= '0;
       job_abort_q    <= 1'b0;
       job_osd_q      <= 1'b0;
+      job_adaptive_q <= 1'b0;
       job_cands_q    <= '0;
     end else if (job_accept) begin
       job_held_q     <= 1'b1;
@@ -84,6 +96,7 @@ module rwb_scheduler_chk
       job_num_cand_q <= eng_sched_job_num_cand;
       job_abort_q    <= eng_sched_abort;
       job_osd_q      <= eng_sched_job_osd_enable;
+      job_adaptive_q <= eng_sched_job_adaptive;
       for (int unsigned i = 0; i < MaxCand; i++) begin
         job_cands_q[i] <= (CandW'(i) < eng_sched_job_num_cand);
       end
@@ -131,6 +144,41 @@ module rwb_scheduler_chk
       end
       if (member_accept) query_open_q <= 1'b1;
       else if (dec_sched_result_valid) query_open_q <= 1'b0;
+    end
+  end
+
+  // ESCALATION TRACKING
+  assign escalate_first = escalate_left_q & (~escalate_left_q + ListLanes'(1));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      decode_two_path_q  <= 1'b0;
+      decode_lanes_q     <= '0;
+      decode_half_q      <= 1'b0;
+      group_slot_q       <= '0;
+      escalate_left_q    <= '0;
+      escalation_count_q <= '0;
+    end else begin
+      if (start_accept) begin
+        decode_two_path_q <= sched_dec_start.two_path;
+        if (sched_dec_start.two_path) begin
+          decode_lanes_q <= sched_dec_start.lane_valid;
+          decode_half_q  <= sched_dec_start.half;
+          group_slot_q   <= sched_dec_start.slot;
+        end
+      end
+      if (job_accept) begin
+        escalate_left_q <= '0;
+      end else if (start_accept && !sched_dec_start.two_path) begin
+        escalate_left_q <= escalate_left_q & ~escalate_first;
+      end else if (dec_sched_done_valid && decoding_q && decode_two_path_q) begin
+        escalate_left_q <= dec_sched_done_escalate & decode_lanes_q;
+      end
+      if (job_accept) begin
+        escalation_count_q <= '0;
+      end else if (dec_sched_done_valid && decoding_q && job_adaptive_q && !decode_two_path_q) begin
+        escalation_count_q <= escalation_count_q + 1'b1;
+      end
     end
   end
 
@@ -197,6 +245,10 @@ module rwb_scheduler_chk
   a_done_osd_off :
   assert property (@(posedge clk) disable iff (!rst_n) sched_eng_done_valid && !job_osd_q |->
       sched_eng_done.osd_attempts == '0 && sched_eng_done.osd_passes == '0);
+
+  a_done_escalations :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sched_eng_done_valid |-> sched_eng_done.escalations == escalation_count_q);
 
   a_done_osd_counts :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -272,6 +324,49 @@ module rwb_scheduler_chk
       sched_rbuf_wr_record.outcome != OUTCOME_INVALID |->
       sched_rbuf_wr_record.al_log2 <= AlW'(MaxAlLog2) && sched_rbuf_wr_record.dci_size != '0 &&
       sched_rbuf_wr_record.dci_size <= SizeW'(MaxA));
+
+  // RECORD FLAGS
+  a_flags_adaptive :
+  assert property (@(posedge clk) disable iff (!rst_n) sched_rbuf_wr_valid && !job_adaptive_q |->
+      !sched_rbuf_wr_record.two_path && !sched_rbuf_wr_record.escalated);
+
+  a_flags_list_only :
+  assert property (@(posedge clk) disable iff (!rst_n) sched_rbuf_wr_valid &&
+      !(sched_rbuf_wr_record.outcome inside {OUTCOME_PASS, OUTCOME_FAIL}) |->
+      !sched_rbuf_wr_record.two_path && !sched_rbuf_wr_record.escalated);
+
+  a_flags_one :
+  assert property (@(posedge clk) disable iff (!rst_n) sched_rbuf_wr_valid && job_adaptive_q &&
+      sched_rbuf_wr_record.outcome inside {OUTCOME_PASS, OUTCOME_FAIL} |->
+      sched_rbuf_wr_record.two_path != sched_rbuf_wr_record.escalated);
+
+  // ADAPTIVE STARTS
+  a_start_release :
+  assert property (@(posedge clk) disable iff (!rst_n) sched_dec_start_valid && !job_adaptive_q |->
+      !sched_dec_start.two_path && sched_dec_start.lane == '0);
+
+  a_two_path_lanes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sched_dec_start_valid && sched_dec_start.two_path |->
+      sched_dec_start.lane_valid[0] && sched_dec_start.lane == '0);
+
+  // Escalations follow their two-path decode, lowest lane first, from the same half and slot,
+  // and no other decode starts before them.
+  a_escalation_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sched_dec_start_valid && job_adaptive_q && escalate_left_q != '0 |->
+      !sched_dec_start.two_path && (ListLanes'(1) << sched_dec_start.lane) == escalate_first &&
+      sched_dec_start.half == decode_half_q && sched_dec_start.slot == group_slot_q);
+
+  a_escalation_only_escalated :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sched_dec_start_valid && job_adaptive_q && escalate_left_q == '0 |->
+      sched_dec_start.two_path);
+
+  a_member_lane :
+  assert property (@(posedge clk) disable iff (!rst_n) sched_dec_member_valid |->
+      (decode_two_path_q ? decode_lanes_q[sched_dec_member_lane] &&
+       !escalate_left_q[sched_dec_member_lane] : sched_dec_member_lane == '0));
 
   // HELD REQUESTS
   a_cc_held :
@@ -363,6 +458,14 @@ module rwb_scheduler_chk
   c_recover_during_decode :
   cover property (@(posedge clk) disable iff (!rst_n) decoding_q && rr_open_q != '0);
 
+  c_escalation :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      start_accept && job_adaptive_q && !sched_dec_start.two_path);
+
+  c_abort_with_escalations :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      eng_sched_abort && job_held_q && escalate_left_q != '0);
+
   c_abort_while_decoding :
   cover property (@(posedge clk) disable iff (!rst_n) eng_sched_abort && job_held_q && decoding_q);
 
@@ -376,6 +479,7 @@ bind rwb_scheduler rwb_scheduler_chk u_rwb_scheduler_chk (
     .eng_sched_job_num_cand   (eng_sched_job.num_cand),
     .eng_sched_job_parity     (eng_sched_job.parity),
     .eng_sched_job_osd_enable (eng_sched_job.osd_enable),
+    .eng_sched_job_adaptive   (eng_sched_job.adaptive),
     .eng_sched_abort          (eng_sched_abort),
     .sched_eng_cand_req_valid (sched_eng_cand_req_valid),
     .sched_eng_cand_req_parity(sched_eng_cand_req_parity),
@@ -398,9 +502,11 @@ bind rwb_scheduler rwb_scheduler_chk u_rwb_scheduler_chk (
     .sched_dec_start_ready    (sched_dec_start_ready),
     .sched_dec_start          (sched_dec_start),
     .dec_sched_done_valid     (dec_sched_done_valid),
+    .dec_sched_done_escalate  (dec_sched_done_escalate),
     .sched_dec_member_valid   (sched_dec_member_valid),
     .sched_dec_member_ready   (sched_dec_member_ready),
     .sched_dec_member_mask    (sched_dec_member_mask),
+    .sched_dec_member_lane    (sched_dec_member_lane),
     .dec_sched_result_valid   (dec_sched_result_valid),
     .sched_osdq_job_valid     (sched_osdq_job_valid),
     .sched_osdq_member_valid  (sched_osdq_member_valid),
