@@ -23,11 +23,12 @@ module rwb_record_env
     input logic            rr_sched_done_half,
 
     // DECODE PATH
-    input logic           sched_dec_start_ready,
-    input logic           dec_sched_done_valid,
-    input logic           sched_dec_member_ready,
-    input logic           dec_sched_result_valid,
-    input member_result_t dec_sched_result,
+    input logic                           sched_dec_start_ready,
+    input logic                           dec_sched_done_valid,
+    input logic           [ListLanes-1:0] dec_sched_done_escalate,
+    input logic                           sched_dec_member_ready,
+    input logic                           dec_sched_result_valid,
+    input member_result_t                 dec_sched_result,
 
     // OSD ENGINE
     input logic             sched_osd_start_ready,
@@ -38,73 +39,77 @@ module rwb_record_env
     // RESULT WRITER
     input logic             wr_rbuf_rd_valid,
     input logic             wr_rbuf_rd_half,
-    input logic [CandW-1:0] wr_rbuf_rd_index
+    input logic [CandW-1:0] wr_rbuf_rd_index,
+
+    // REGISTERS
+    input logic [OsdClasses-1:0][EscThresholdW-1:0] regs_sched_esc_threshold
 );
 
   // SCHEDULER PORTS
-  logic                         eng_sched_job_ready;
-  logic                         sched_eng_cand_req_valid;
-  logic                         sched_eng_cand_req_parity;
-  logic           [  CandW-1:0] sched_eng_cand_req_index;
-  logic                         sched_eng_done_valid;
-  job_result_t                  sched_eng_done;
-  logic                         sched_sbuf_gather_valid;
-  gather_req_t                  sched_sbuf_gather;
-  logic                         sched_cc_req_valid;
-  construct_req_t               sched_cc_req;
-  logic                         sched_rr_req_valid;
-  recover_req_t                 sched_rr_req;
-  logic                         sched_dec_start_valid;
-  decode_req_t                  sched_dec_start;
-  logic                         sched_dec_member_valid;
-  logic           [MaxRnti-1:0] sched_dec_member_mask;
+  logic                           eng_sched_job_ready;
+  logic                           sched_eng_cand_req_valid;
+  logic                           sched_eng_cand_req_parity;
+  logic           [    CandW-1:0] sched_eng_cand_req_index;
+  logic                           sched_eng_done_valid;
+  job_result_t                    sched_eng_done;
+  logic                           sched_sbuf_gather_valid;
+  gather_req_t                    sched_sbuf_gather;
+  logic                           sched_cc_req_valid;
+  construct_req_t                 sched_cc_req;
+  logic                           sched_rr_req_valid;
+  recover_req_t                   sched_rr_req;
+  logic                           sched_dec_start_valid;
+  decode_req_t                    sched_dec_start;
+  logic                           sched_dec_member_valid;
+  logic           [  MaxRnti-1:0] sched_dec_member_mask;
+  logic           [ListLaneW-1:0] sched_dec_member_lane;
 
   // RECORD PATH
-  logic                         sched_rbuf_wr_valid;
-  logic                         sched_rbuf_wr_half;
-  logic           [  CandW-1:0] sched_rbuf_wr_index;
-  result_record_t               sched_rbuf_wr_record;
-  logic           [   CceW-1:0] sched_dup_wr_cce;
-  logic                         sched_dup_start_valid;
-  dup_start_t                   sched_dup_start;
-  logic                         dup_sched_done_valid;
-  logic           [        7:0] dup_sched_done_count;
-  logic                         dup_rbuf_req_valid;
-  logic                         dup_rbuf_req_ready;
-  logic                         dup_rbuf_req_write;
-  logic                         dup_rbuf_req_half;
-  logic           [  CandW-1:0] dup_rbuf_req_index;
-  result_record_t               dup_rbuf_req_record;
-  logic           [RecordW-1:0] rbuf_dup_rd_data;
-  logic           [RecordW-1:0] rbuf_wr_rd_data;
+  logic                           sched_rbuf_wr_valid;
+  logic                           sched_rbuf_wr_half;
+  logic           [    CandW-1:0] sched_rbuf_wr_index;
+  result_record_t                 sched_rbuf_wr_record;
+  logic           [     CceW-1:0] sched_dup_wr_cce;
+  logic                           sched_dup_start_valid;
+  dup_start_t                     sched_dup_start;
+  logic                           dup_sched_done_valid;
+  logic           [          7:0] dup_sched_done_count;
+  logic                           dup_rbuf_req_valid;
+  logic                           dup_rbuf_req_ready;
+  logic                           dup_rbuf_req_write;
+  logic                           dup_rbuf_req_half;
+  logic           [    CandW-1:0] dup_rbuf_req_index;
+  result_record_t                 dup_rbuf_req_record;
+  logic           [  RecordW-1:0] rbuf_dup_rd_data;
+  logic           [  RecordW-1:0] rbuf_wr_rd_data;
 
   // OSD QUEUE PORTS
-  logic                         sched_osdq_job_valid;
-  osd_job_t                     sched_osdq_job;
-  logic                         sched_osdq_abort;
-  logic                         sched_osdq_member_valid;
-  osd_member_t                  sched_osdq_member;
-  logic                         osdq_sched_idle;
-  logic           [        7:0] osdq_sched_attempts;
-  logic           [        7:0] osdq_sched_passes;
-  logic                         osdq_sched_recover_valid;
-  logic                         osdq_sched_recover_ready;
-  osd_decode_t                  osdq_sched_recover;
-  logic                         sched_osdq_recover_done;
-  logic                         sched_osd_start_valid;
-  osd_start_t                   sched_osd_start;
-  logic                         sched_osd_start_parity;
-  logic                         sched_osd_flush_valid;
-  logic                         osdq_rbuf_req_valid;
-  logic                         osdq_rbuf_req_ready;
-  logic                         osdq_rbuf_req_write;
-  logic                         osdq_rbuf_req_half;
-  logic           [  CandW-1:0] osdq_rbuf_req_index;
-  result_record_t               osdq_rbuf_req_record;
-  logic           [RecordW-1:0] rbuf_osdq_rd_data;
-  logic                         osdq_dup_wr_valid;
-  logic           [  CandW-1:0] osdq_dup_wr_index;
-  result_record_t               osdq_dup_wr_record;
+  logic                           sched_osdq_job_valid;
+  osd_job_t                       sched_osdq_job;
+  logic                           sched_osdq_abort;
+  logic                           sched_osdq_member_valid;
+  osd_member_t                    sched_osdq_member;
+  logic                           osdq_sched_idle;
+  logic           [          7:0] osdq_sched_attempts;
+  logic           [          7:0] osdq_sched_passes;
+  logic                           osdq_sched_recover_valid;
+  logic                           osdq_sched_recover_ready;
+  osd_decode_t                    osdq_sched_recover;
+  logic                           sched_osdq_recover_done;
+  logic                           sched_osd_start_valid;
+  osd_start_t                     sched_osd_start;
+  logic                           sched_osd_start_parity;
+  logic                           sched_osd_flush_valid;
+  logic                           osdq_rbuf_req_valid;
+  logic                           osdq_rbuf_req_ready;
+  logic                           osdq_rbuf_req_write;
+  logic                           osdq_rbuf_req_half;
+  logic           [    CandW-1:0] osdq_rbuf_req_index;
+  result_record_t                 osdq_rbuf_req_record;
+  logic           [  RecordW-1:0] rbuf_osdq_rd_data;
+  logic                           osdq_dup_wr_valid;
+  logic           [    CandW-1:0] osdq_dup_wr_index;
+  result_record_t                 osdq_dup_wr_record;
 
   rwb_formal_start u_formal_start (
       .clk  (clk),
@@ -143,9 +148,12 @@ module rwb_record_env
       .sched_dec_start_ready    (sched_dec_start_ready),
       .sched_dec_start          (sched_dec_start),
       .dec_sched_done_valid     (dec_sched_done_valid),
+      .dec_sched_done_escalate  (dec_sched_done_escalate),
       .sched_dec_member_valid   (sched_dec_member_valid),
       .sched_dec_member_ready   (sched_dec_member_ready),
       .sched_dec_member_mask    (sched_dec_member_mask),
+      .sched_dec_member_lane    (sched_dec_member_lane),
+      .regs_sched_esc_threshold (regs_sched_esc_threshold),
       .dec_sched_result_valid   (dec_sched_result_valid),
       .dec_sched_result         (dec_sched_result),
       .sched_rbuf_wr_valid      (sched_rbuf_wr_valid),

@@ -61,7 +61,20 @@ bind rwb_scheduler rwb_record_once_props #(
     .active_last_q           (u_collect.active_last_q),
     .active_slot_q           (u_collect.active_slot_q),
     .half_last_q             (u_dispatch.half_last_q),
-    .half_slot_q             (u_dispatch.half_slot_q)
+    .half_slot_q             (u_dispatch.half_slot_q),
+    .eng_sched_job_adaptive  (eng_sched_job.adaptive),
+    .sched_dec_start_two_path(sched_dec_start.two_path),
+    .job_adaptive_q          (u_collect.job_adaptive_q),
+    .active_two_path_q       (u_collect.active_two_path_q),
+    .active_escalated_q      (u_collect.active_escalated_q),
+    .lane_left_q             (u_collect.lane_left_q),
+    .collect_escalate_left_q (u_collect.escalate_left_q),
+    .dispatch_lane_q         (u_dispatch.dispatch_lane_q),
+    .escalate_pending_q      (u_dispatch.escalate_pending_q),
+    .start_escalation_q      (u_dispatch.start_escalation_q),
+    .decode_two_path_q       (u_dispatch.decode_two_path_q),
+    .half_two_path_q         (u_dispatch.half_two_path_q),
+    .half_pending_q          (u_dispatch.half_pending_q)
 );
 
 bind rwb_record_env rwb_record_update_props u_record_update_props (

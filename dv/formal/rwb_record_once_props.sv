@@ -69,7 +69,22 @@ module rwb_record_once_props
     input logic                            active_last_q,
     input logic                            active_slot_q,
     input logic [        1:0]              half_last_q,
-    input logic [        1:0]              half_slot_q
+    input logic [        1:0]              half_slot_q,
+
+    // ADAPTIVE STATE, held idle in this proof
+    input logic                      eng_sched_job_adaptive,
+    input logic                      sched_dec_start_two_path,
+    input logic                      job_adaptive_q,
+    input logic                      active_two_path_q,
+    input logic                      active_escalated_q,
+    input logic [ListLanes-1:0]      lane_left_q,
+    input logic [ListLanes-1:0]      collect_escalate_left_q,
+    input logic [ListLaneW-1:0]      dispatch_lane_q,
+    input logic [ListLanes-1:0]      escalate_pending_q,
+    input logic                      start_escalation_q,
+    input logic                      decode_two_path_q,
+    input logic [          1:0]      half_two_path_q,
+    input logic [          1:0][2:0] half_pending_q
 );
 
   localparam logic [2:0] SchedIdle = 3'd0;
@@ -84,6 +99,7 @@ module rwb_record_once_props
   localparam logic [1:0] HalfFree = 2'd0;
   localparam logic [1:0] HalfRecover = 2'd1;
   localparam logic [1:0] HalfReady = 2'd2;
+  localparam logic [1:0] HalfDecode = 2'd3;
 
   function automatic logic one_hot(input logic [MaxCand-1:0] vector);
     return (vector != '0) && ((vector & (vector - MaxCand'(1))) == '0);
@@ -147,6 +163,8 @@ module rwb_record_once_props
   always_comb begin
     if (rst_n) begin
       if (eng_sched_job_valid) f_job_size : assume (eng_sched_job_num_cand <= CandW'(CANDS));
+      // Jobs with adaptive escalation are left to a later proof.
+      f_job_release : assume (!eng_sched_job_adaptive);
       if (eng_sched_cand_valid) a_cand_response_timing : assume (cand_req_q);
       if (cc_sched_done_valid) begin
         a_cc_open : assume (cc_open_q != '0 || cc_accept);
@@ -342,6 +360,20 @@ module rwb_record_once_props
       assert (!(half1_live != '0 && half_last_q[1]) ||
           (slot_members_q[half_slot_q[1]] == '0 && slot_built_q[half_slot_q[1]] &&
            !cc_slot_open_q[half_slot_q[1]]));
+      // Adaptive state stays idle, and a half waits for one recovery while it recovers
+      f_adaptive_idle :
+      assert (!job_adaptive_q && !active_two_path_q && !active_escalated_q && lane_left_q == '0 &&
+              collect_escalate_left_q == '0 && dispatch_lane_q == '0 &&
+              escalate_pending_q == '0 && !start_escalation_q && !decode_two_path_q &&
+              (!sched_dec_start_valid || !sched_dec_start_two_path));
+      f_half_release :
+      assert ((half0_state_q == HalfFree || !half_two_path_q[0]) &&
+              (half1_state_q == HalfFree || !half_two_path_q[1]));
+      f_decode_half :
+      assert (!decode_busy_q || (decode_half_q ? half1_state_q : half0_state_q) == HalfDecode);
+      f_half_pending :
+      assert (half_pending_q[0] == 3'(half0_state_q == HalfRecover) &&
+              half_pending_q[1] == 3'(half1_state_q == HalfRecover));
       f_dispatch_free :
       assert (!(leader_first_valid_q || leader_valid_q) ||
               (dispatch_half_q ? half1_state_q : half0_state_q) == HalfFree);
