@@ -292,6 +292,7 @@ module tb_osd_queue;
   // STIMULUS
   task automatic plan_job(input int unsigned job);
     int unsigned c;
+    logic [1:0] flags;
     num_cand = 1 + $urandom_range(MaxCand - 1);
     unique case (job % 4)
       0: budget = '0;
@@ -326,7 +327,10 @@ module tb_osd_queue;
       decode_first[num_decodes] = c;
       decode_size[num_decodes] = size;
       decode_mask[num_decodes] = '0;
+      flags = 2'($urandom_range(2));
       decode[num_decodes] = '{
+          escalated: flags[1],
+          two_path: flags[0],
           entry: OsdEntryW'(num_decodes % 20),
           rm_mode: rm_mode_e'($urandom_range(2)),
           n_log2: NLog2W'(5 + $urandom_range(4)),
@@ -337,9 +341,11 @@ module tb_osd_queue;
           leader: CandW'(c)
       };
       for (int unsigned i = c; i < c + size; i++) begin
-        cand_decode[i]           = num_decodes;
-        start_record[i].dci_size = start_record[c].dci_size;
-        start_record[i].al_log2  = start_record[c].al_log2;
+        cand_decode[i]            = num_decodes;
+        start_record[i].dci_size  = start_record[c].dci_size;
+        start_record[i].al_log2   = start_record[c].al_log2;
+        start_record[i].two_path  = flags[0];
+        start_record[i].escalated = flags[1];
         decode_mask[num_decodes] |= cand_osd_mask[i];
       end
       decided[num_decodes]  = 1'b0;
@@ -416,6 +422,8 @@ module tb_osd_queue;
     record.multiple_match = (count_ones(hits) > 1);
     record.dci_size       = start_record[index].dci_size;
     record.al_log2        = start_record[index].al_log2;
+    record.two_path       = start_record[index].two_path;
+    record.escalated      = start_record[index].escalated;
     return record;
   endfunction
 
