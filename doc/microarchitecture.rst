@@ -403,6 +403,64 @@ The job's RNTIs, budget, origin and parity are registered once, at the
 hand-off, in ``rwb_sched_collect``. ``sched_osdq_job`` is driven from these
 registers, and the OSD queue reads them there for the whole job.
 
+Adaptive groups and escalations
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In a job with ``adaptive`` set, dispatch fills a channel half with a group
+of decodes instead of one. The decodes of the dispatch slot's pair are taken
+in the usual order, and decode g of the group is recovered at LLR index g*N
+of the half (``recover_req_t.lane`` = g). The group closes when it holds
+``min(4, 512/N)`` decodes or when the pair has no decode left, so a half
+never holds two pairs. Only then does dispatch move on to the other half.
+The half counts its recoveries in flight and becomes ready when the group
+is closed and the count is 0. A job without ``adaptive`` closes the group at
+every decode, which is the release 1.0 behaviour cycle for cycle.
+
+Each half keeps, per lane, the decode's members, union mask and leader. The
+start of a ready half is a two-path decode with ``lane_valid`` and
+``lane_mask`` from these lanes, and ``esc_threshold`` read from
+``regs_sched_esc_threshold`` for the pair's class at that point. The
+collect side copies the lane members at the start, because the half may be
+refilled while its lanes are still being queried.
+
+At the two-path done, ``dec_sched_done_escalate`` (masked with the used
+lanes) is kept in two places:
+
+- Dispatch holds the escalated lanes as pending. While any is pending, the
+  next start is an eight-path decode of the lowest pending lane from the
+  same half and slot (``two_path`` = 0, ``lane`` = g, the lane's union mask).
+  Nothing else starts, and the half stays in its decode state until the done
+  of the last escalation.
+- The collect side queries the lanes that did not escalate, one lane at a
+  time in lane order, with ``sched_dec_member_lane`` = g. Their records get
+  ``two_path``. It then takes each escalation as an ordinary decode with
+  lane 0, and those records get ``escalated``.
+
+A start still waits for the last member query of the decode before it, so the
+outcomes become final, and reach the OSD queue, in the order of Decoder
+algorithm, Adaptive list escalation. The OSD queue needed one change only.
+An OSD pass is written as a whole record, so the decode's two flags travel
+with it in ``osd_decode_t``. A skipped member and the duplicate filter read
+the record back and keep the flags anyway.
+
+The pair's construction slot is freed by the last member result of the
+pair's last group only when no escalation of that group is left, because an
+escalation reads the slot's node program and position rows to its last node.
+With two slots, a third pair waits for the slot until then.
+
+At an abort no further decode starts. A decode in flight finishes and its
+members are queried as for a job without ``adaptive``. This covers the lanes
+of a two-path decode that did not escalate and an escalation already
+running. Escalations not yet started are cancelled once the decode path is
+idle. That frees the half, and the slot as well when the group held the
+pair's last decode. The sweep then writes ABORTED records, without flags,
+for the escalated decodes and every other decode that has no record.
+
+The collect side counts one escalation at the done of each eight-path decode
+of an adaptive job, however many members it has, and reports the count in
+``job_result_t.escalations``. A cancelled escalation has no done and is not
+counted.
+
 OSD queue
 ---------
 
