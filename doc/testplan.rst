@@ -535,14 +535,14 @@ record, including ``two_path``, ``escalated``, status word 4 and
      - an adaptive job with OSD (an AL1 group with escalations in lanes 0
        and 2, a non-escalating failure in lane 1 that queues for OSD ahead
        of lane 2, a second AL1 group and an AL2 group) aborted 40 to 3,000
-       cycles after its last beat (seeds 1 to 14), across the first group's
+       cycles after its last beat (seeds 1 to 19), across the first group's
        two-path decode, its verdict, each escalation, the OSD attempts and
        the next groups. The job is checked by the abort rules, in the order
        of final outcomes and with the decodes of a group that do not
        escalate final together, and the status may count fewer
        escalations than the model. A job without the bit follows (R21)
    * - ``adaptive_reset``
-     - the job of ``adaptive_abort`` cut by a reset 150 to 800 cycles after
+     - the job of ``adaptive_abort`` cut by a reset 490 to 620 cycles after
        its last beat, in its escalations (seeds 1 to 6), with the register
        read in the first cycle after the reset. A job without the bit
        follows from slot 0

@@ -426,8 +426,10 @@ def abort_job(s, name):
 
 
 # Delays from the last beat, spread over the first group's two-path decode, its verdict, its
-# escalations, the OSD attempts and the next groups
-ABORT_DELAYS = (40, 120, 200, 260, 320, 400, 500, 650, 800, 1000, 1300, 1700, 2200, 3000)
+# escalations, the OSD attempts and the next groups. The first group's verdict came about 480
+# cycles after the last beat and the second group's about 640, so the steps are finest between.
+ABORT_DELAYS = (40, 200, 400, 440, 470, 500, 520, 540, 560, 580, 600, 620, 650, 800, 1000, 1300,
+                1700, 2200, 3000)
 
 
 @scenario
@@ -456,8 +458,8 @@ def adaptive_abort(s):
                    "lanes 0, 2 and 4, lane 1 fails into OSD ahead of lane 2; job 1 has no adaptive bit")
 
 
-# Delays that land in the escalations of abort_job's first group, from the two-path verdict on
-RESET_DELAYS = (150, 250, 350, 450, 600, 800)
+# Delays that land in the escalations of abort_job's first group, after its verdict
+RESET_DELAYS = (490, 510, 530, 560, 590, 620)
 
 
 @scenario
