@@ -48,6 +48,13 @@ module rwb_list_manager
   localparam int unsigned LaneSlots = Paths / ListLanes;
   localparam int unsigned LaneChildren = 2 * LaneSlots;
 
+  typedef struct packed {
+    logic [Paths-1:0]       source;
+    logic                   decision;
+    logic                   active;
+    logic [ChildIndexW-1:0] child;
+  } place_t;
+
   function automatic logic [MetricW-1:0] metric_add(input logic [MetricW-1:0] metric,
                                                     input logic [MetricW-1:0] penalty);
     logic [MetricW:0] sum;
@@ -174,6 +181,11 @@ module rwb_list_manager
   logic       [ListLanes-1:0][    MetricW-1:0]           best_metric;
   logic       [    Paths-1:0]                            keep;
   logic       [    Paths-1:0]                            extra;
+  logic       [   ChildW-1:0]                            lane_survive;
+  logic       [    Paths-1:0]                            lane_keep;
+  logic       [    Paths-1:0]                            lane_extra;
+  place_t     [    Paths-1:0]                            list_place;
+  place_t     [    Paths-1:0]                            lane_place;
   logic       [    Paths-1:0][      Paths-1:0]           free_index;
   logic       [    Paths-1:0][      Paths-1:0]           extra_index;
   logic       [    Paths-1:0][      Paths-1:0]           place_source;
@@ -425,8 +437,8 @@ module rwb_list_manager
       for (int unsigned other = 0; other < ChildW; other++) begin
         child_rank[child] += CountW'(ahead_m2[child][other]);
       end
-      survive[child] = child_valid_m2[child] &&
-          (child_rank[child] < (two_path_q ? CountW'(LaneSlots) : CountW'(Paths)));
+      survive[child] = child_valid_m2[child] && (child_rank[child] < CountW'(Paths));
+      lane_survive[child] = child_valid_m2[child] && (child_rank[child] < CountW'(LaneSlots));
     end
   end
 
@@ -446,12 +458,13 @@ module rwb_list_manager
   end
 
   // The child ahead of its sibling keeps the parent's slot. A surviving sibling takes the next
-  // free slot in slot order. A held lane has no free slot, and every running lane at two paths
-  // has as many free slots as extra children, so no clone leaves its lane.
+  // free slot in slot order.
   always_comb begin
     for (int unsigned slot = 0; slot < Paths; slot++) begin
-      keep[slot]  = survive[2*slot+keep_bit_m2[slot]];
-      extra[slot] = survive[2*slot+!keep_bit_m2[slot]];
+      keep[slot]       = survive[2*slot+keep_bit_m2[slot]];
+      extra[slot]      = survive[2*slot+!keep_bit_m2[slot]];
+      lane_keep[slot]  = lane_survive[2*slot+keep_bit_m2[slot]];
+      lane_extra[slot] = lane_survive[2*slot+!keep_bit_m2[slot]];
     end
   end
 
@@ -465,31 +478,76 @@ module rwb_list_manager
     for (int unsigned slot = 0; slot < Paths; slot++) begin
       free_index[slot]  = free_count;
       extra_index[slot] = extra_count;
-      if (!keep[slot] && slot_run[slot]) free_count = free_count << 1;
+      if (!keep[slot]) free_count = free_count << 1;
       if (extra[slot]) extra_count = extra_count << 1;
     end
   end
 
   always_comb begin
     for (int unsigned slot = 0; slot < Paths; slot++) begin
-      place_source[slot]   = Paths'(1) << slot;
-      place_decision[slot] = 1'b0;
-      place_active[slot]   = 1'b0;
-      place_child[slot]    = '0;
+      list_place[slot] = '{source: Paths'(1) << slot, decision: 1'b0, active: 1'b0, child: '0};
       if (keep[slot]) begin
-        place_decision[slot] = keep_bit_m2[slot];
-        place_active[slot]   = 1'b1;
-        place_child[slot]    = {PathW'(slot), keep_bit_m2[slot]};
-      end else if (slot_run[slot]) begin
+        list_place[slot] = '{
+            source: Paths'(1) << slot,
+            decision: keep_bit_m2[slot],
+            active: 1'b1,
+            child: {PathW'(slot), keep_bit_m2[slot]}
+        };
+      end else begin
         for (int unsigned parent = 0; parent < Paths; parent++) begin
           if (extra[parent] && (extra_index[parent] & free_index[slot]) != '0) begin
-            place_source[slot]   = Paths'(1) << parent;
-            place_decision[slot] = !keep_bit_m2[parent];
-            place_active[slot]   = 1'b1;
-            place_child[slot]    = {PathW'(parent), !keep_bit_m2[parent]};
+            list_place[slot] = '{
+                source: Paths'(1) << parent,
+                decision: !keep_bit_m2[parent],
+                active: 1'b1,
+                child: {PathW'(parent), !keep_bit_m2[parent]}
+            };
           end
         end
       end
+    end
+  end
+
+  // Two survivors of a lane fill its two slots, so a lane has at most one extra child and its
+  // free slot takes it. This placement is made apart from the list's and selected at the end,
+  // to keep the lane terms off the free-slot chain. A held lane has no valid child and no place.
+  always_comb begin
+    for (int unsigned lane = 0; lane < ListLanes; lane++) begin
+      logic [PathW-1:0] parent;
+      parent = lane_extra[LaneSlots*lane+1] ? PathW'(LaneSlots * lane + 1) :
+          PathW'(LaneSlots * lane);
+      for (int unsigned slot = LaneSlots * lane; slot < LaneSlots * (lane + 1); slot++) begin
+        lane_place[slot] = '{
+            source: Paths'(1) << slot,
+            decision: 1'b0,
+            active: 1'b0,
+            child: '0
+        };
+        if (lane_keep[slot]) begin
+          lane_place[slot] = '{
+              source: Paths'(1) << slot,
+              decision: keep_bit_m2[slot],
+              active: 1'b1,
+              child: {PathW'(slot), keep_bit_m2[slot]}
+          };
+        end else if (lane_extra[parent]) begin
+          lane_place[slot] = '{
+              source: Paths'(1) << parent,
+              decision: !keep_bit_m2[parent],
+              active: 1'b1,
+              child: {parent, !keep_bit_m2[parent]}
+          };
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < Paths; slot++) begin
+      place_source[slot]   = two_path_q ? lane_place[slot].source : list_place[slot].source;
+      place_decision[slot] = two_path_q ? lane_place[slot].decision : list_place[slot].decision;
+      place_active[slot]   = two_path_q ? lane_place[slot].active : list_place[slot].active;
+      place_child[slot]    = two_path_q ? lane_place[slot].child : list_place[slot].child;
     end
   end
 
