@@ -747,9 +747,11 @@ decoded from ``two_path`` at the start, so a child's count of children ahead
 is its rank within its lane. The term comes from flops and enters the last
 gate of the compare, so the metric add and compare cycle has no extra level.
 The first ``min(2P, 2)`` children of each lane survive as its ranks 0 and 1.
-Every running lane has as many free slots as surviving second children, and
-held lanes offer no free slot, so the free-slot matching of the eight-path
-list keeps every clone source within its lane.
+The child ahead of its sibling keeps its parent's slot, as at eight paths.
+A lane then has at most one other survivor and at most one free slot, and
+that survivor takes that slot, so every clone source lies within its lane.
+This lane placement is formed beside the list placement and selected after
+it, which keeps the lane terms off the free-slot chain.
 
 At two paths REP, RATE1 and SPC nodes all take one split. RATE1 splits on
 ``σ_0`` and SPC on ``σ_1``, after the parity correction on ``σ_0``. RATE0
