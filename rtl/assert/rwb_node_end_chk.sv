@@ -2,20 +2,25 @@
 module rwb_node_end_chk
   import rwb_pkg::*;
 (
-    input logic                                 clk,
-    input logic                                 rst_n,
-    input logic                                 lm_end_start_valid,
-    input logic                                 lm_end_busy,
-    input logic                                 info_node,
-    input logic     [         3:0]              rows_pending_q,
-    input logic                                 dec_cc_pos_req_valid,
-    input logic                                 cc_dec_pos_valid,
-    input pos_row_t [PosLanes-1:0]              cc_dec_pos,
-    input logic                                 lm_end_update_valid,
-    input logic     [   Paths-1:0][  Paths-1:0] lm_end_update_source,
-    input logic     [   Paths-1:0]              lm_end_update_active,
-    input logic     [   Paths-1:0][MaxRnti-1:0] alive_q
+    input logic                                  clk,
+    input logic                                  rst_n,
+    input logic                                  lm_end_start_valid,
+    input logic                                  lm_end_busy,
+    input logic                                  info_node,
+    input logic     [          3:0]              rows_pending_q,
+    input logic                                  dec_cc_pos_req_valid,
+    input logic                                  cc_dec_pos_valid,
+    input pos_row_t [ PosLanes-1:0]              cc_dec_pos,
+    input logic                                  lm_end_update_valid,
+    input logic     [    Paths-1:0][  Paths-1:0] lm_end_update_source,
+    input logic     [    Paths-1:0]              lm_end_update_active,
+    input logic     [    Paths-1:0][MaxRnti-1:0] alive_q,
+    input logic     [ListLanes-1:0]              lm_end_lane_hold,
+    input logic                                  end_lm_dead,
+    input logic     [ListLanes-1:0]              end_lm_lane_dead
 );
+
+  localparam int unsigned LaneSlots = Paths / ListLanes;
 
   logic [MaxRnti-1:0] alive_idle;
 
@@ -76,6 +81,32 @@ module rwb_node_end_chk
       lm_end_start_valid
   ) |-> alive_idle == '0);
 
+  // LANES
+  // A held lane keeps its alive masks, and the dead flags follow the masks just written.
+  logic [ListLanes-1:0] lane_empty;
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < ListLanes; lane++) begin
+      lane_empty[lane] = alive_q[LaneSlots*lane] == '0 && alive_q[LaneSlots*lane+1] == '0;
+    end
+  end
+
+  for (genvar lane = 0; lane < ListLanes; lane++) begin : g_lane
+    a_held_alive_kept :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        lm_end_update_valid && lm_end_lane_hold[lane] && !lm_end_start_valid |=>
+        $stable(
+        alive_q[LaneSlots*lane]
+    ) && $stable(
+        alive_q[LaneSlots*lane+1]
+    ));
+  end
+
+  a_dead_flags :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lm_end_update_valid && !lm_end_start_valid |=>
+      end_lm_lane_dead == lane_empty && end_lm_dead == (alive_q == '0));
+
 endmodule
 
 bind rwb_node_end rwb_node_end_chk u_rwb_node_end_chk (
@@ -91,5 +122,8 @@ bind rwb_node_end rwb_node_end_chk u_rwb_node_end_chk (
     .lm_end_update_valid (lm_end_update_valid),
     .lm_end_update_source(lm_end_update_source),
     .lm_end_update_active(lm_end_update_active),
-    .alive_q             (alive_q)
+    .alive_q             (alive_q),
+    .lm_end_lane_hold    (lm_end_lane_hold),
+    .end_lm_dead         (end_lm_dead),
+    .end_lm_lane_dead    (end_lm_lane_dead)
 );
