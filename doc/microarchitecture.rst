@@ -813,6 +813,85 @@ result is registered, so ``dec_sched_result`` comes three cycles after its
 query is taken. The RNTIs and a payload mask of A bits are registered with
 the start, so a result needs no look-up.
 
+Two-path lanes in the datapath and CRC check
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The lanes of a two-path decode run in lockstep on one node sequence, because
+the decodes of a group share their code. The sequencer does not know the
+list size, since the number of splits is the list manager's.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Width
+     - Meaning
+   * - ``crc_ld_start_two_path``
+     - 1
+     - the decode runs in lanes of two slots
+   * - ``crc_ld_start_lane``
+     - 2
+     - region of the half that an eight-path decode reads
+   * - ``lm_ld_lane_hold``
+     - 4
+     - lane ended or unused
+   * - ``dec_sched_done_escalate``
+     - 4
+     - escalation verdict of each lane, valid with ``dec_sched_done``
+   * - ``sched_dec_member_lane``
+     - 2
+     - lane whose final list answers the query
+
+**Root reads.** Only the root steps read the channel half, so each lane has
+its own root operand registers and its own word mux. Lane g of a two-path
+decode reads at LLR index g * N and every lane of an eight-path decode reads
+at ``lane * N``. The base word of each lane and the N/64 word distance to the
+upper operand are registered at the start. The base is a multiple of N/32
+words and a root chunk stays below N/64, so the word addresses are formed with
+OR and the read stage has no adder. At N = 32 the two operands are the two
+16-value groups of the lane's word.
+
+**Held lanes.** The hold of each lane is registered in the list decoder and
+cleared by a start. From the cycle after ``lm_ld_lane_hold[g]`` rises, slots
+2g and 2g+1 write no small stage, bank word, partial sum, decision or
+pointer, and the lane loads no root operand. Their execute results are then
+stale, which is harmless because a held lane's results are never stored and
+its clones are the identity.
+
+**Final order.** At two paths a slot counts only the live slot of its own
+lane ahead of it by (metric, rank), and a lane that ended early keeps its
+rank order. The places are registered in the ranking cycle as at eight paths.
+Places 0 and 1 and the one-path flag are kept for each lane, and at eight
+paths every lane entry sees the whole list and only entry 0 is read.
+
+**Escalation verdict.** The verdict is formed in ``CHECK_RANK`` from the
+places registered the cycle before, so it is registered with
+``dec_sched_done``. Lane g escalates when all of these hold:
+
+- the decode is a two-path decode and ``lane_valid[g]`` is set;
+- no live slot of the lane has a non-empty alive mask;
+- ``min(65535, offset[g] + metric at place 0)`` is at most
+  ``esc_threshold``.
+
+Eight-path decodes and unused lanes give 0.
+
+**Member queries.** The lane of a query is registered with its mask, forced to
+0 at eight paths, together with a slot mask of the lane. The first stage
+meets only slots of that mask and also registers the lane's offset, its
+metrics at places 0 and 1 and its one-path flag. The second stage therefore
+has the same adder and subtractor as at eight paths, and a lane that holds one
+path gives confidence 4,095. Results still come three cycles after the query.
+
+**Escalation start.** ``sched_dec_start_ready`` is high in the cycle of
+``dec_sched_done``. A start that the scheduler offers in the next cycle moves
+to ``CHECK_DRAIN``, launches in the cycle after and reaches the list units
+(``crc_list_start``) three cycles after ``dec_sched_done``. Queries in flight
+still delay the launch as at eight paths, so the scheduler must query the
+members of the lanes that keep their results before it starts an escalation.
+An escalated N = 512, K = 164 candidate takes 1,063 cycles in the decode unit
+bench from its two-path start to its eight-path verdict, and the eight-path
+candidate alone still takes 645.
+
 OSD table store
 ---------------
 
