@@ -306,7 +306,7 @@ def perf_cases(rng):
 
 
 PATH_METRIC_LIMIT = 65535
-LANE_WANTS = ("pass", "fail", "fail_pass8", "early", "noise", "zero")
+RANDOM_GROUPS = 10
 
 
 class Group:
@@ -321,6 +321,7 @@ class Group:
         self.perf = perf
         self.idle_masks = [0] * lanes
         self.idle_llr = [None] * lanes
+        self.gap = 1  # eight-path cases run before this decode
 
     def lane_valid(self):
         return sum(1 << g for g, case in enumerate(self.lane_cases) if case is not None)
@@ -536,6 +537,30 @@ def group_cases(seed):
                                                              ("pass", 0x02, 4.0),
                                                              ("pass", 0x04, 4.0),
                                                              ("pass", 0x08, 4.0)], perf=2))
+
+    # BACK TO BACK
+    # A two-path decode right after another one, or right after an escalation, with a different
+    # lane count
+    for name in ("lanes4_n128", "threshold_zero", "perf_four_lane"):
+        next(group for group in groups if group.name == name).gap = 0
+    order = [group.name for group in groups]
+    groups.insert(order.index("lanes2_n256"), groups.pop(order.index("lanes4_n128")))
+    order = [group.name for group in groups]
+    groups.insert(order.index("merged_members") + 1, groups.pop(order.index("threshold_zero")))
+
+    # RANDOM
+    pairs = allowed_pairs()
+    for number in range(RANDOM_GROUPS):
+        dci_size, al_log2 = pairs[int(rng.integers(len(pairs)))]
+        lanes = min(4, 512 // build_code(dci_size, al_log2).n_size)
+        specs = []
+        for _ in range(int(rng.integers(1, lanes + 1))):
+            want = "noise" if rng.random() < 0.2 else "any"
+            specs.append((want, int(rng.integers(1, 256)), float(rng.uniform(-3.0, 6.0))))
+        threshold = int(rng.choice([0, PATH_METRIC_LIMIT, int(rng.integers(0, 4096))]))
+        group = pdcch_group(rng, f"lanes_{number}", dci_size, al_log2, specs, threshold)
+        group.gap = 6
+        groups.append(group)
     return groups
 
 
@@ -696,13 +721,16 @@ def main():
     cases = build_cases(args.seed, args.count)
     groups = group_cases(args.seed)
 
-    # Each group follows one of the first eight-path cases, so that two-path decodes and their
-    # escalations run both after and before an eight-path decode.
+    # Two-path decodes and their escalations run between eight-path cases, so that each kind of
+    # decode follows the other.
     items = []
-    for number, case in enumerate(cases):
-        items.append(case)
-        if number < len(groups):
-            items.append(groups[number])
+    remaining = list(cases)
+    for group in groups:
+        for _ in range(group.gap):
+            if remaining:
+                items.append(remaining.pop(0))
+        items.append(group)
+    items += remaining
 
     passes = 0
     early = 0

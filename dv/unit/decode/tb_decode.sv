@@ -208,7 +208,7 @@ module tb_decode;
         end
       end
     end
-    if (rst_n && u_dut.lm_crc_final_valid && u_dut.lm_crc_final_early) begin
+    if (rst_n && u_dut.lm_crc_final_valid && u_dut.lm_crc_final_early != '0) begin
       early_count <= early_count + 1;
     end
   end
