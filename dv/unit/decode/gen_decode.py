@@ -437,14 +437,14 @@ def tiled_group(rng, name, tiles, crc_bits, wants, threshold=PATH_METRIC_LIMIT):
     return Group(name, threshold, 4, cases)
 
 
-def threshold_between(group):
+def threshold_between(group, equal=False):
     """A threshold that escalates the failed lanes with the lowest best metric and not the
-    others."""
+    others, halfway to the next metric or equal to the lowest."""
     metrics = sorted(set(best_metric(model_result(case, 2)) for case in group.lane_cases
                          if case is not None and all_dead(model_result(case, 2))))
     if len(metrics) < 2:
         raise RuntimeError(f"{group.name}: fewer than two failed lanes with distinct metrics")
-    group.threshold = (metrics[0] + metrics[1]) // 2
+    group.threshold = metrics[0] if equal else (metrics[0] + metrics[1]) // 2
     return group
 
 
@@ -524,6 +524,9 @@ def group_cases(seed):
     groups.append(threshold_between(pdcch_group(rng, "threshold_between", 40, 0,
                                                 [("noise", 0x01, 0.0), ("noise", 0x02, 0.0),
                                                  ("fail", 0x04, -1.0), ("noise", 0x08, 0.0)])))
+    groups.append(threshold_between(pdcch_group(rng, "threshold_equal", 60, 1,
+                                                [("noise", 0x01, 0.0), ("fail", 0x02, -2.0)]),
+                                    equal=True))
     groups.append(pdcch_group(rng, "escalate_lanes123", 60, 0, [("pass", 0x01, 6.0),
                                                                 ("fail_pass8", 0x02, 4.0),
                                                                 ("fail", 0x04, 1.0),
