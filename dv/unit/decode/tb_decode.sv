@@ -43,6 +43,13 @@ module tb_decode;
     member_result_t two_expected[$];
   endclass
 
+  typedef struct {
+    logic [MaxRnti-1:0]   mask;
+    logic [ListLaneW-1:0] lane;
+    member_result_t       expected;
+    string                name;
+  } member_query_t;
+
   class decode_group;
     string name;
     int threshold;
@@ -782,8 +789,35 @@ module tb_decode;
     end
   endfunction
 
-  task automatic query_members(decode_case item, input int lane = 0, input bit two_path = 1'b0);
+  task automatic query_members(decode_case item);
+    member_query_t queries[$];
+    add_queries(queries, item, 0, 1'b0);
+    issue_queries(queries);
+  endtask
+
+  function automatic void add_queries(ref member_query_t queries[$], input decode_case item,
+                                      input int lane, input bit two_path);
     for (int member = 0; member < item.member_mask.size(); member++) begin
+      member_query_t query;
+      query.mask = item.member_mask[member];
+      query.lane = ListLaneW'(lane);
+      query.expected = two_path ? item.two_expected[member] : item.expected[member];
+      query.name = $sformatf(
+          "%s%s member %0d mask %h",
+          item.name,
+          two_path ? " two-path" : "",
+          member,
+          item.member_mask[member]
+      );
+      queries.push_back(query);
+    end
+  endfunction
+
+  // The queries of every lane go out in one loop. Verilator orders nonblocking writes to one
+  // signal by their place in the code, so a second call in the same step would lose its first
+  // query to the trailing deassert of the first call.
+  task automatic issue_queries(member_query_t queries[$]);
+    foreach (queries[number]) begin
       while ($urandom_range(
           2
       ) == 0) begin
@@ -791,17 +825,11 @@ module tb_decode;
         sched_dec_member_mask  <= 'x;
         @(posedge clk);
       end
-      result_queue.push_back(two_path ? item.two_expected[member] : item.expected[member]);
-      result_names.push_back($sformatf(
-                             "%s%s member %0d mask %h",
-                             item.name,
-                             two_path ? " two-path" : "",
-                             member,
-                             item.member_mask[member]
-                             ));
+      result_queue.push_back(queries[number].expected);
+      result_names.push_back(queries[number].name);
       sched_dec_member_valid <= 1'b1;
-      sched_dec_member_mask  <= item.member_mask[member];
-      sched_dec_member_lane  <= ListLaneW'(lane);
+      sched_dec_member_mask  <= queries[number].mask;
+      sched_dec_member_lane  <= queries[number].lane;
       do @(posedge clk); while (!sched_dec_member_ready);
     end
     sched_dec_member_valid <= 1'b0;
@@ -885,7 +913,7 @@ module tb_decode;
   // TWO-PATH DECODE
   // The bench plays the scheduler: one two-path decode of the group, its lanes checked against
   // the model, then an eight-path decode of each escalated lane in lane order.
-  task automatic run_group(int number);
+  task automatic run_group(int number, bit reset_midway);
     decode_group                 group;
     decode_case                  item;
     int unsigned                 start;
@@ -904,6 +932,12 @@ module tb_decode;
       begin
         two_path_running = 1'b1;
         start_two_path(group, number % 2, number[0], start);
+        if (reset_midway) begin
+          repeat ($urandom_range(120, 20)) @(posedge clk);
+          reset_block();
+          write_group_channel(group, number[0]);
+          start_two_path(group, number % 2, number[0], start);
+        end
         wait_escalate(group.name, start, timed_out, escalate);
         if (!timed_out) begin
           if (escalate !== expected) begin
@@ -916,9 +950,11 @@ module tb_decode;
           // The timed candidate goes straight on to its eight-path decode, as the scheduler
           // does, because no record takes the two-path result of an escalated lane.
           if (group.perf != 1) begin
+            member_query_t queries[$];
             for (int g = 0; g < group.lanes; g++) begin
-              if (group.lane_case[g] != null) query_members(group.lane_case[g], g, 1'b1);
+              if (group.lane_case[g] != null) add_queries(queries, group.lane_case[g], g, 1'b1);
             end
+            issue_queries(queries);
             while (result_queue.size() != 0) @(posedge clk);
           end
         end
@@ -940,10 +976,11 @@ module tb_decode;
         end
       end
       begin
-        if (number + 1 < cases.size()) load_item(number + 1, $urandom_range(40));
+        if (number + 1 < cases.size() && !reset_midway) load_item(number + 1, $urandom_range(40));
       end
     join
 
+    if (reset_midway && number + 1 < cases.size()) load_item(number + 1, 0);
     if (case_failures == 0) passed_cases++;
     else failed_cases++;
     progress_cycle = cycle;
@@ -966,6 +1003,7 @@ module tb_decode;
   initial begin
     int seed;
     int reset_case;
+    int reset_group;
     // The reset falls after time zero so that every asynchronous reset sees an edge.
     rst_n = 1'b1;
     #0.1 rst_n = 1'b0;
@@ -1014,8 +1052,13 @@ module tb_decode;
     load_item(0, 0);
     reset_case = cases.size() / 2;
     while (groups[reset_case] != null) reset_case++;
+    reset_group = cases.size() / 4;
+    while (reset_group < cases.size() && (groups[reset_group] == null ||
+                                          groups[reset_group].lanes < ListLanes)) begin
+      reset_group++;
+    end
     for (int number = 0; number < cases.size(); number++) begin
-      if (groups[number] != null) run_group(number);
+      if (groups[number] != null) run_group(number, number == reset_group);
       else run_case(number, number == reset_case);
     end
 
