@@ -570,7 +570,15 @@ module rwb_sched_dispatch
   assign decode_escalate = dec_sched_done_escalate & half_lane_used_q[decode_half_q];
   assign start_two_path = half_two_path_q[start_half_q];
   assign start_lane_valid = start_two_path ? half_lane_used_q[start_half_q] : ListLanes'(1);
-  assign start_lane_mask = start_two_path ? half_lane_union_q[start_half_q] : '0;
+
+  // Unused lanes of a short group still hold an earlier group's masks, so they are cleared.
+  always_comb begin
+    for (int unsigned g = 0; g < ListLanes; g++) begin
+      start_lane_mask[g] = (start_two_path && half_lane_used_q[start_half_q][g]) ?
+          half_lane_union_q[start_half_q][g] : '0;
+    end
+  end
+
   assign start_threshold = start_two_path ? regs_sched_esc_threshold[start_class] : '0;
   assign start_class = osd_class(
       slot_params_q[half_slot_q[start_half_q]].al_log2,
