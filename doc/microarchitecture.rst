@@ -403,6 +403,64 @@ The job's RNTIs, budget, origin and parity are registered once, at the
 hand-off, in ``rwb_sched_collect``. ``sched_osdq_job`` is driven from these
 registers, and the OSD queue reads them there for the whole job.
 
+Adaptive groups and escalations
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In a job with ``adaptive`` set, dispatch fills a channel half with a group
+of decodes instead of one. The decodes of the dispatch slot's pair are taken
+in the usual order, and decode g of the group is recovered at LLR index g*N
+of the half (``recover_req_t.lane`` = g). The group closes when it holds
+``min(4, 512/N)`` decodes or when the pair has no decode left, so a half
+never holds two pairs. Only then does dispatch move on to the other half.
+The half counts its recoveries in flight and becomes ready when the group
+is closed and the count is 0. A job without ``adaptive`` closes the group at
+every decode, which is the release 1.0 behaviour cycle for cycle.
+
+Each half keeps, per lane, the decode's members, union mask and leader. The
+start of a ready half is a two-path decode with ``lane_valid`` and
+``lane_mask`` from these lanes, and ``esc_threshold`` read from
+``regs_sched_esc_threshold`` for the pair's class at that point. The
+collect side copies the lane members at the start, because the half may be
+refilled while its lanes are still being queried.
+
+At the two-path done, ``dec_sched_done_escalate`` (masked with the used
+lanes) is kept in two places:
+
+- Dispatch holds the escalated lanes as pending. While any is pending, the
+  next start is an eight-path decode of the lowest pending lane from the
+  same half and slot (``two_path`` = 0, ``lane`` = g, the lane's union mask).
+  Nothing else starts, and the half stays in its decode state until the done
+  of the last escalation.
+- The collect side queries the lanes that did not escalate, one lane at a
+  time in lane order, with ``sched_dec_member_lane`` = g. Their records get
+  ``two_path``. It then takes each escalation as an ordinary decode with
+  lane 0, and those records get ``escalated``.
+
+A start still waits for the last member query of the decode before it, so the
+outcomes become final, and reach the OSD queue, in the order of Decoder
+algorithm, Adaptive list escalation. The OSD queue needed one change only.
+An OSD pass is written as a whole record, so the decode's two flags travel
+with it in ``osd_decode_t``. A skipped member and the duplicate filter read
+the record back and keep the flags anyway.
+
+The pair's construction slot is freed by the last member result of the
+pair's last group only when no escalation of that group is left, because an
+escalation reads the slot's node program and position rows to its last node.
+With two slots, a third pair waits for the slot until then.
+
+At an abort no further decode starts. A decode in flight finishes and its
+members are queried as for a job without ``adaptive``. This covers the lanes
+of a two-path decode that did not escalate and an escalation already
+running. Escalations not yet started are cancelled once the decode path is
+idle. That frees the half, and the slot as well when the group held the
+pair's last decode. The sweep then writes ABORTED records, without flags,
+for the escalated decodes and every other decode that has no record.
+
+The collect side counts one escalation at the done of each eight-path decode
+of an adaptive job, however many members it has, and reports the count in
+``job_result_t.escalations``. A cancelled escalation has no done and is not
+counted.
+
 OSD queue
 ---------
 
@@ -705,6 +763,86 @@ for the node event, three for preparation, three per split and one for the
 node end, so an N = 512, K = 164 candidate (48 nodes, 126 steps and 112
 splits) decodes in 645 cycles from start to verdict (``make perf``).
 
+Two-path lanes in the list manager
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A two-path decode (``crc_list_start.two_path``) splits the eight slots into
+four lanes, lane g being slots 2g and 2g+1. Each used lane starts with one
+path in slot 2g, of metric 0, syndrome 0 and alive mask ``lane_mask[g]``. The
+slots of an unused lane stay inactive with their enables off for the whole
+decode. The lanes share the node program, the node steps and ``seen``,
+because a group holds decodes of one code.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Width
+     - Meaning
+   * - ``crc_lm_start_two_path``
+     - 1
+     - the decode runs in lanes of two slots
+   * - ``crc_lm_start_lane_valid``
+     - 4
+     - lanes in use
+   * - ``crc_lm_start_lane_mask``
+     - 4 x 8
+     - start alive mask of each lane
+   * - ``lm_ld_lane_hold``
+     - 4
+     - lane ended or unused. Its slots take identity clones with zero bits
+   * - ``lm_crc_final_early``
+     - 4
+     - lane ended early. Only bit 0 is used at eight paths
+   * - ``lm_crc_offset``
+     - 4 x 20
+     - accumulated offset of each lane. Only entry 0 is used at eight paths,
+       and the other entries stay at 0
+
+Selection works on the same 16 keys as at eight paths. A compare between
+children of two lanes is forced to "not ahead" by a lane term that is
+decoded from ``two_path`` at the start, so a child's count of children ahead
+is its rank within its lane. The term comes from flops and enters the last
+gate of the compare, so the metric add and compare cycle has no extra level.
+The first ``min(2P, 2)`` children of each lane survive as its ranks 0 and 1.
+The child ahead of its sibling keeps its parent's slot, as at eight paths.
+A lane then has at most one other survivor and at most one free slot, and
+that survivor takes that slot, so every clone source lies within its lane.
+This lane placement is formed beside the list placement and selected after
+it, which keeps the lane terms off the free-slot chain.
+
+At two paths REP, RATE1 and SPC nodes all take one split. RATE1 splits on
+``σ_0`` and SPC on ``σ_1``, after the parity correction on ``σ_0``. RATE0
+nodes are handled as at eight paths. After each split every running lane
+subtracts the metric of its own new rank 0 from its survivors and adds it to
+its own offset, which saturates at 2\ :sup:`20` - 1.
+
+The alive masks are updated at each node end for every slot as before, and
+``rwb_node_end`` also reports which lanes are left with no live path. A
+running lane whose two paths are dead then ends early. Its bit of
+``lm_crc_final_early`` and of ``lm_ld_lane_hold`` rise two cycles after the
+clone command of that node, the cycle in which ``lm_ld_stop`` would come.
+From then on its metrics, ranks, live bits, offset, syndromes, alive masks
+and payloads hold, its children take no part in selection, and its slots get
+identity clones. The other lanes run on. Because the last lane to end leaves
+every path dead, the decode ends by the eight-path rule: early, with
+``lm_ld_stop``, when every used lane has ended early, and otherwise at the
+last node. ``lm_crc_final`` pulses once in either case, and every lane is
+held from then until the next start.
+
+With one split the splits of a node end seven cycles after its node event,
+but the position rows of a RATE1 or SPC node of size m take ``m / 4`` words,
+the last of which is in ``4 + m / 4`` cycles after the event. The node end
+therefore waits for the node's last row word, one cycle for a 16-wide node
+and five for a 32-wide node. Without the wait, the unread positions would
+count as frozen and drop payload and CRC bits. At eight paths these nodes
+split often enough that the rows are always in first.
+
+A RATE0 node costs only its steps at two paths. Any other node costs its
+steps and eight cycles (node event, preparation, one split and node end),
+plus the row wait of a 16- or 32-wide RATE1 or SPC node. Eight-path decodes
+keep their cycle counts.
+
 CRC check
 ---------
 
@@ -734,6 +872,85 @@ adds the offset to the metric with saturation and forms the confidence. The
 result is registered, so ``dec_sched_result`` comes three cycles after its
 query is taken. The RNTIs and a payload mask of A bits are registered with
 the start, so a result needs no look-up.
+
+Two-path lanes in the datapath and CRC check
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The lanes of a two-path decode run in lockstep on one node sequence, because
+the decodes of a group share their code. The sequencer does not know the
+list size, since the number of splits is the list manager's.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Width
+     - Meaning
+   * - ``crc_ld_start_two_path``
+     - 1
+     - the decode runs in lanes of two slots
+   * - ``crc_ld_start_lane``
+     - 2
+     - region of the half that an eight-path decode reads
+   * - ``lm_ld_lane_hold``
+     - 4
+     - lane ended or unused
+   * - ``dec_sched_done_escalate``
+     - 4
+     - escalation verdict of each lane, valid with ``dec_sched_done``
+   * - ``sched_dec_member_lane``
+     - 2
+     - lane whose final list answers the query
+
+**Root reads.** Only the root steps read the channel half, so each lane has
+its own root operand registers and its own word mux. Lane g of a two-path
+decode reads at LLR index g * N and every lane of an eight-path decode reads
+at ``lane * N``. The base word of each lane and the N/64 word distance to the
+upper operand are registered at the start. The base is a multiple of N/32
+words and a root chunk stays below N/64, so the word addresses are formed with
+OR and the read stage has no adder. At N = 32 the two operands are the two
+16-value groups of the lane's word.
+
+**Held lanes.** The hold of each lane is registered in the list decoder and
+cleared by a start. From the cycle after ``lm_ld_lane_hold[g]`` rises, slots
+2g and 2g+1 write no small stage, bank word, partial sum, decision or
+pointer, and the lane loads no root operand. Their execute results are then
+stale, which is harmless because a held lane's results are never stored and
+its clones are the identity.
+
+**Final order.** At two paths a slot counts only the live slot of its own
+lane ahead of it by (metric, rank), and a lane that ended early keeps its
+rank order. The places are registered in the ranking cycle as at eight paths.
+Places 0 and 1 and the one-path flag are kept for each lane, and at eight
+paths every lane entry sees the whole list and only entry 0 is read.
+
+**Escalation verdict.** The verdict is formed in ``CHECK_RANK`` from the
+places registered the cycle before, so it is registered with
+``dec_sched_done``. Lane g escalates when all of these hold:
+
+- the decode is a two-path decode and ``lane_valid[g]`` is set;
+- no live slot of the lane has a non-empty alive mask;
+- ``min(65535, offset[g] + metric at place 0)`` is at most
+  ``esc_threshold``.
+
+Eight-path decodes and unused lanes give 0.
+
+**Member queries.** The lane of a query is registered with its mask, forced to
+0 at eight paths, together with a slot mask of the lane. The first stage
+meets only slots of that mask and also registers the lane's offset, its
+metrics at places 0 and 1 and its one-path flag. The second stage therefore
+has the same adder and subtractor as at eight paths, and a lane that holds one
+path gives confidence 4,095. Results still come three cycles after the query.
+
+**Escalation start.** ``sched_dec_start_ready`` is high in the cycle of
+``dec_sched_done``. A start that the scheduler offers in the next cycle moves
+to ``CHECK_DRAIN``, launches in the cycle after and reaches the list units
+(``crc_list_start``) three cycles after ``dec_sched_done``. Queries in flight
+still delay the launch as at eight paths, so the scheduler must query the
+members of the lanes that keep their results before it starts an escalation.
+An escalated N = 512, K = 164 candidate takes 1,063 cycles in the decode unit
+bench from its two-path start to its eight-path verdict, and the eight-path
+candidate alone still takes 645.
 
 OSD table store
 ---------------
