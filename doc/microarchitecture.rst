@@ -238,6 +238,24 @@ halts itself when it reports the error, because ``ENABLE`` falls only two
 cycles after the error. ``irq`` is registered from the status and enable
 bits.
 
+Escalation registers
+~~~~~~~~~~~~~~~~~~~~
+
+The ten ``ESC_THRESHOLD`` registers sit in flops beside the OSD acceptance
+table, word c at 0x100 + 4c, and reset to ``EscThresholdReset`` of the
+package. A write honours the byte strobes of bits 15:0 like every other RW
+field, and a read returns the 16-bit value with the upper bits 0. The values
+reach the scheduler unregistered as ``regs_cfg.esc_threshold``, and the
+scheduler samples its class when a two-path decode starts.
+
+``CNT_ESCALATIONS`` (0x05C) is the eighth counter. It is updated in the same
+flop enable as the other counters, by ``eng_regs_job.escalations``, so all
+counters move in the same cycle and wrap alike.
+
+The checker and the register proof (``dv/formal/rwb_regs_props.sv``) cover
+the reset values, a write under its strobes, hold without a write, the read
+path of every threshold and of the counter, and the counter step.
+
 Job engine
 ----------
 
@@ -301,6 +319,20 @@ last beat, and the bind is offered two cycles later.
   time.
 - A MALFORMED job never reaches the scheduler, so its result fields are
   stale. They are masked in its status record and its job event.
+
+Adaptive bit and escalation count
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Header word 1 bit 10 is stored as ``desc_header_t.adaptive`` with the other
+flags of the header beat and is passed to the scheduler in
+``job_ctx_t.adaptive``. The engine does nothing else with it, so a job
+without the bit is handled exactly as before.
+
+The scheduler's ``job_result_t.escalations`` is kept with the rest of the
+job's result. It is written to status word 4 bits 23:16 and sent in
+``job_event_t.escalations``, both masked to 0 for a MALFORMED job like the
+other result fields. The scheduler reports 0 for a job without
+``adaptive``, so the engine does not test the bit again.
 
 Soft buffer
 -----------
@@ -661,6 +693,59 @@ bypass is needed. With beats at full rate, done comes B + 38 cycles after
 the request is taken, where B is the candidate's beat count (7 to 108), so
 45 cycles at AL1 and 146 at AL16. ``rr_osd_llr`` shares the address and data
 flops of ``rr_dec_llr``, and only the valid differs.
+
+Lanes and paired reads
+~~~~~~~~~~~~~~~~~~~~~~
+
+A decoder recovery writes its N LLRs at LLR index ``lane * N`` of the half,
+so word w of the codeword goes to word ``lane * N / 16 + w``. The word
+offset is formed in ``RECOVER_SETUP`` and added to the output address. An
+OSD recovery ignores ``lane`` and writes from word 0.
+
+A two-path group at N = 128 needs four recoveries before it can start, and
+its decode is expected to take about 180 cycles, against 259 to 264 cycles
+for an eight-path decode at N = 128 in the decode unit bench. We measured four
+AL1 recoveries (N = 128, E = 108) in the simulator on the gather and rate
+recovery alone, with the soft values ready and each request offered as soon
+as the previous one was taken. They took 186 cycles from the first request
+to the last done, or 195 when each request waited for the previous done.
+The next group's recoveries would therefore have held up the decoder.
+
+Up to N = 256 a block holds at most eight positions, so two blocks fit in one
+output word, and ``RECOVER_READ`` now reads blocks 2m and 2m+1 in the same
+cycle. The array is split into two banks of 16 rows, even rows in one and
+odd rows in the other. For N = 32 to 256 the rows of blocks 2m and 2m+1 are
+either the same or differ by 1 or 3, so they never fall in one bank, and
+each block is rotated and filled on its own before the two are placed side
+by side. The read phase takes 16 cycles for N <= 256 and stays 32 cycles at
+N = 512, where a block is already a whole word.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Before
+     - After
+   * - one AL1 recovery, request to done
+     - 48
+     - 32
+   * - four AL1 recoveries, each offered when the previous is taken
+     - 186
+     - 122
+   * - four AL1 recoveries, each offered after the previous done
+     - 195
+     - 131
+   * - two AL2 recoveries (N = 256), each offered when the previous is taken
+     - 108
+     - 76
+   * - one AL4 or AL16 recovery (N = 512)
+     - 68, 149
+     - 68, 149
+
+With beats at full rate, done now comes B + 22 cycles after the request is
+taken for N <= 256, and B + 38 at N = 512 as before. Recovery results are
+unchanged, which we checked in the simulator against the single-block read
+over 400 random requests of every N, mode and lane, OSD included.
 
 Reliability sort
 ----------------
