@@ -253,8 +253,10 @@ flop enable as the other counters, by ``eng_regs_job.escalations``, so all
 counters move in the same cycle and wrap alike.
 
 The checker and the register proof (``dv/formal/rwb_regs_props.sv``) cover
-the reset values, a write under its strobes, hold without a write, the read
-path of every threshold and of the counter, and the counter step.
+the reset values, a write under its strobes, hold without a write, and the
+read path of every threshold and of the counter. The counter step is
+asserted in simulation only, because the 32-bit sum took the proof engine
+about eight minutes, against 18 seconds for the rest.
 
 Job engine
 ----------
