@@ -85,8 +85,8 @@ struct rwb_osd_accept {
 }
 
 /* Reset values by class, the recommended settings of the last escalation threshold run, as an
-   initializer of uint16_t[RWB_OSD_CLASSES]. The RTL package holds the same table
-   (EscThresholdReset), and a new run changes both. */
+   initializer of uint16_t[RWB_OSD_CLASSES]. The RTL package (EscThresholdReset) and the model
+   (ESC_THRESHOLD_RESET) hold the same table, and a new run changes all three. */
 #define RWB_ESC_THRESHOLD_RESET { \
   448u, 448u, /* AL1 */ \
   704u, 704u, /* AL2 */ \
