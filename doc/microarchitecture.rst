@@ -704,14 +704,14 @@ so word w of the codeword goes to word ``lane * N / 16 + w``. The word
 offset is formed in ``RECOVER_SETUP`` and added to the output address. An
 OSD recovery ignores ``lane`` and writes from word 0.
 
-A two-path group at N = 128 needs four recoveries before it can start, and
-its decode is expected to take about 180 cycles, against 259 to 264 cycles
-for an eight-path decode at N = 128 in the decode unit bench. We measured four
-AL1 recoveries (N = 128, E = 108) in the simulator on the gather and rate
-recovery alone, with the soft values ready and each request offered as soon
-as the previous one was taken. They took 186 cycles from the first request
-to the last done, or 195 when each request waited for the previous done.
-The next group's recoveries would therefore have held up the decoder.
+A two-path group at N = 128 needs four recoveries before it can start, while
+the group before it decodes in the other half. The decode unit bench times
+a four-lane two-path group at N = 128 at 156 cycles (``make perf``). We
+measured four AL1 recoveries (N = 128, E = 108) in the simulator on the
+gather and rate recovery alone, with the soft values ready and each request
+offered as soon as the previous one was taken. They took 186 cycles from the
+first request to the last done, or 195 when each request waited for the
+previous done, so the decoder would have waited for the next group.
 
 Up to N = 256 a block holds at most eight positions, so two blocks fit in one
 output word, and ``RECOVER_READ`` now reads blocks 2m and 2m+1 in the same
@@ -745,9 +745,12 @@ N = 512, where a block is already a whole word.
      - 68, 149
 
 With beats at full rate, done now comes B + 22 cycles after the request is
-taken for N <= 256, and B + 38 at N = 512 as before. Recovery results are
-unchanged, which we checked in the simulator against the single-block read
-over 400 random requests of every N, mode and lane, OSD included.
+taken for N <= 256, and B + 38 at N = 512 as before, so four AL1 recoveries
+fit in the 156 cycles of a group. Recovery results are unchanged, which we
+checked in the simulator against the single-block read over 400 random
+requests of every N, mode and lane, OSD included. The test plan's job
+without ``adaptive`` went from 22,438 to 22,336 cycles, and the N = 512,
+K = 164 candidate stays at 645 cycles.
 
 Reliability sort
 ----------------
