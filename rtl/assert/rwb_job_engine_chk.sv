@@ -170,6 +170,12 @@ module rwb_job_engine_chk
       COMPLETION_ABORTED && eng_wr_job.status_addr[4:0] == '0 &&
       (eng_wr_job.status.completion != COMPLETION_MALFORMED || eng_wr_job.num_records == '0));
 
+  a_malformed_no_counts :
+  assert property (@(posedge clk) disable iff (!rst_n) eng_wr_job_valid &&
+      (eng_wr_job.status.completion == COMPLETION_MALFORMED) |-> eng_wr_job.status.passes == '0 &&
+      eng_wr_job.status.osd_attempts == '0 && eng_wr_job.status.osd_passes == '0 &&
+      eng_wr_job.status.escalations == '0);
+
   // OWNERSHIP OF PULSES AND READS
   a_stream_done_bound :
   assert property (@(posedge clk) disable iff (!rst_n) sbuf_eng_done_valid |->
