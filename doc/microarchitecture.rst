@@ -772,9 +772,9 @@ every path dead, the decode ends by the eight-path rule: early, with
 last node. ``lm_crc_final`` pulses once in either case, and every lane is
 held from then until the next start.
 
-With one split the splits of a node end seven cycles after its node event,
-but the position rows of a RATE1 or SPC node of size m take ``m / 4`` words,
-the last of which is in ``4 + m / 4`` cycles after the event. The node end
+With one split a node could end seven cycles after its node event, but the
+position rows of a RATE1 or SPC node of size m take ``m / 4`` words, and the
+last of them is in ``4 + m / 4`` cycles after the event. The node end
 therefore waits for the node's last row word, one cycle for a 16-wide node
 and five for a 32-wide node. Without the wait, the unread positions would
 count as frozen and drop payload and CRC bits. At eight paths these nodes
