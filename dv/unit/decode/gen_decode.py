@@ -387,17 +387,14 @@ def pdcch_lane(rng, name, dci_size, al_log2, rnti, mask, want, es_n0_db, members
     raise RuntimeError(f"{name}: no channel gave a {want} lane")
 
 
-def pdcch_group(rng, name, dci_size, al_log2, specs, threshold=PATH_METRIC_LIMIT, lanes=None,
-                rnti=None, perf=0):
-    """specs holds one (want, mask, es_n0_db) per used lane, None for an unused one."""
+def pdcch_group(rng, name, dci_size, al_log2, specs, threshold=PATH_METRIC_LIMIT, perf=0):
+    """specs holds one (want, mask, es_n0_db) per used lane from lane 0, optionally followed by
+    the member masks and the sending RNTI index. The lanes after them are unused."""
     code = build_code(dci_size, al_log2)
-    lanes = lanes if lanes is not None else min(4, 512 // code.n_size)
-    rnti = rnti if rnti is not None else [int(r) for r in rng.integers(1, 1 << 16, MAX_RNTI)]
+    lanes = min(4, 512 // code.n_size)
+    rnti = [int(r) for r in rng.integers(1, 1 << 16, MAX_RNTI)]
     cases = []
     for g, spec in enumerate(specs):
-        if spec is None:
-            cases.append(None)
-            continue
         want, mask, es_n0_db = spec[:3]
         members = spec[3] if len(spec) > 3 else None
         sender = spec[4] if len(spec) > 4 else None

@@ -61,60 +61,60 @@ module tb_decode;
     logic [LlrW-1:0] idle_llr[ListLanes][$];
   endclass
 
-  logic clk;
-  logic rst_n;
+  logic                                        clk;
+  logic                                        rst_n;
 
   // DUT PORTS
-  logic rr_dec_llr_valid;
-  logic rr_dec_llr_half;
-  logic [LlrWordAddrW-1:0] rr_dec_llr_addr;
-  logic [Lanes-1:0][LlrW-1:0] rr_dec_llr_data;
-  logic dec_cc_node_req_valid;
-  logic [SlotW-1:0] dec_cc_node_req_slot;
-  logic [NodeIndexW-1:0] dec_cc_node_req_index;
-  logic cc_dec_node_valid;
-  node_entry_t cc_dec_node;
-  logic dec_cc_pos_req_valid;
-  logic [SlotW-1:0] dec_cc_pos_req_slot;
-  logic [PosW-2-1:0] dec_cc_pos_req_word;
-  logic pos_valid_d1;
-  pos_row_t [PosLanes-1:0] pos_row_d1;
-  logic cc_dec_pos_valid;
-  pos_row_t [PosLanes-1:0] cc_dec_pos;
-  logic sched_dec_start_valid;
-  logic sched_dec_start_ready;
-  decode_req_t sched_dec_start;
-  logic dec_sched_done_valid;
-  logic [ListLanes-1:0] dec_sched_done_escalate;
-  logic sched_dec_member_valid;
-  logic sched_dec_member_ready;
-  logic [MaxRnti-1:0] sched_dec_member_mask;
-  logic [ListLaneW-1:0] sched_dec_member_lane;
-  logic dec_sched_result_valid;
-  member_result_t dec_sched_result;
+  logic                                        rr_dec_llr_valid;
+  logic                                        rr_dec_llr_half;
+  logic           [LlrWordAddrW-1:0]           rr_dec_llr_addr;
+  logic           [       Lanes-1:0][LlrW-1:0] rr_dec_llr_data;
+  logic                                        dec_cc_node_req_valid;
+  logic           [       SlotW-1:0]           dec_cc_node_req_slot;
+  logic           [  NodeIndexW-1:0]           dec_cc_node_req_index;
+  logic                                        cc_dec_node_valid;
+  node_entry_t                                 cc_dec_node;
+  logic                                        dec_cc_pos_req_valid;
+  logic           [       SlotW-1:0]           dec_cc_pos_req_slot;
+  logic           [      PosW-2-1:0]           dec_cc_pos_req_word;
+  logic                                        pos_valid_d1;
+  pos_row_t       [    PosLanes-1:0]           pos_row_d1;
+  logic                                        cc_dec_pos_valid;
+  pos_row_t       [    PosLanes-1:0]           cc_dec_pos;
+  logic                                        sched_dec_start_valid;
+  logic                                        sched_dec_start_ready;
+  decode_req_t                                 sched_dec_start;
+  logic                                        dec_sched_done_valid;
+  logic           [   ListLanes-1:0]           dec_sched_done_escalate;
+  logic                                        sched_dec_member_valid;
+  logic                                        sched_dec_member_ready;
+  logic           [     MaxRnti-1:0]           sched_dec_member_mask;
+  logic           [   ListLaneW-1:0]           sched_dec_member_lane;
+  logic                                        dec_sched_result_valid;
+  member_result_t                              dec_sched_result;
 
   // BENCH STATE
-  decode_case cases[$];  // null for a group
-  decode_group groups[$];  // null for a case
-  pos_entry_t slot_map[2][MaxN];
-  logic [CrcW-1:0] slot_rows[2][256];
-  node_entry_t slot_nodes[2][MaxNodes];
-  member_result_t result_queue[$];
-  string result_names[$];
-  int unsigned cycle;
-  int unsigned failures;
-  int unsigned case_failures;
-  int unsigned passed_cases;
-  int unsigned failed_cases;
-  int unsigned clone_count;
-  int unsigned reuse_count;
-  int unsigned kill_count;
-  int unsigned early_count;
-  int unsigned split_count;
-  int unsigned split_cycles;
-  bit two_path_running;
-  string vector_path;
-  string unit_dir;
+  decode_case                                  cases                   [$];
+  decode_group                                 groups                  [$];
+  pos_entry_t                                  slot_map                [2] [    MaxN];
+  logic           [        CrcW-1:0]           slot_rows               [2] [     256];
+  node_entry_t                                 slot_nodes              [2] [MaxNodes];
+  member_result_t                              result_queue            [$];
+  string                                       result_names            [$];
+  int unsigned                                 cycle;
+  int unsigned                                 failures;
+  int unsigned                                 case_failures;
+  int unsigned                                 passed_cases;
+  int unsigned                                 failed_cases;
+  int unsigned                                 clone_count;
+  int unsigned                                 reuse_count;
+  int unsigned                                 kill_count;
+  int unsigned                                 early_count;
+  int unsigned                                 split_count;
+  int unsigned                                 split_cycles;
+  bit                                          two_path_running;
+  string                                       vector_path;
+  string                                       unit_dir;
 
   rwb_decode_path u_dut (
       .clk                    (clk),
