@@ -113,6 +113,7 @@ module tb_decode;
   int unsigned                                 split_count;
   int unsigned                                 split_cycles;
   bit                                          two_path_running;
+  int unsigned                                 final_count;
   string                                       vector_path;
   string                                       unit_dir;
 
@@ -218,6 +219,7 @@ module tb_decode;
     if (rst_n && u_dut.lm_crc_final_valid && u_dut.lm_crc_final_early != '0) begin
       early_count <= early_count + 1;
     end
+    if (rst_n && u_dut.lm_crc_final_valid) final_count <= final_count + 1;
   end
 
   // SPLIT LOOP
@@ -766,6 +768,11 @@ module tb_decode;
     end
   endfunction
 
+  // The final list is announced once per decode, when every used lane has ended.
+  function automatic void check_final_count(string name, int unsigned finals);
+    if (finals != 1) fail($sformatf("%s: %0d final lists, one expected", name, finals));
+  endfunction
+
   function automatic void check_eight_path_list(decode_case item);
     check_list(item.name, 0, Paths, item.early, item.offset, item.paths, item.dci_size,
                item.final_metric, item.final_alive, item.rank, item.payload);
@@ -860,6 +867,7 @@ module tb_decode;
     int unsigned reuses;
     int unsigned kills;
     int unsigned earlies;
+    int unsigned finals;
     bit          timed_out;
     item = cases[number];
     case_failures = 0;
@@ -867,6 +875,7 @@ module tb_decode;
     reuses = reuse_count;
     kills = kill_count;
     earlies = early_count;
+    finals = final_count;
 
     // The next case's values and map go into the other half and slot while this one decodes.
     fork
@@ -895,6 +904,7 @@ module tb_decode;
         end
       end
       @(posedge clk);
+      if (!reset_midway) check_final_count(item.name, final_count - finals);
       check_final(item);
       check_eight_path_list(item);
       query_members(item);
@@ -921,6 +931,7 @@ module tb_decode;
     logic        [ListLanes-1:0] escalate;
     logic        [ListLanes-1:0] expected;
     bit                          timed_out;
+    int unsigned                 finals;
     group = groups[number];
     case_failures = 0;
     expected = '0;
@@ -938,6 +949,7 @@ module tb_decode;
           write_group_channel(group, number[0]);
           start_two_path(group, number % 2, number[0], start);
         end
+        finals = final_count;
         wait_escalate(group.name, start, timed_out, escalate);
         if (!timed_out) begin
           if (escalate !== expected) begin
@@ -946,6 +958,7 @@ module tb_decode;
           if (group.perf == 2) $display("PERF four_lane_cycles=%0d", cycle - start);
           @(posedge clk);
           check_group_lists(group);
+          check_final_count(group.name, final_count - finals);
 
           // The timed candidate goes straight on to its eight-path decode, as the scheduler
           // does, because no record takes the two-path result of an escalated lane.
@@ -963,12 +976,14 @@ module tb_decode;
         // ESCALATIONS
         for (int g = 0; g < group.lanes && !timed_out; g++) begin
           if (!expected[g]) continue;
-          item = group.lane_case[g];
+          item   = group.lane_case[g];
+          finals = final_count;
           start_decode(item, number % 2, number[0], eight_start, group, g);
           wait_done(item, eight_start, timed_out);
           if (timed_out) break;
           if (group.perf == 1) $display("PERF escalated_cycles=%0d", cycle - start);
           @(posedge clk);
+          check_final_count(item.name, final_count - finals);
           check_final(item);
           check_eight_path_list(item);
           query_members(item);
@@ -1015,6 +1030,7 @@ module tb_decode;
     reuse_count            = 0;
     kill_count             = 0;
     early_count            = 0;
+    final_count            = 0;
     split_count            = 0;
     split_cycles           = 0;
     rr_dec_llr_valid       = 1'b0;
