@@ -64,7 +64,10 @@ module rwb_crc_check
 
   // ESCALATION VERDICT
   logic         [ ListLanes-1:0]              lane_alive;
-  logic         [ ListLanes-1:0][  OffsetW:0] best_sum;
+  logic         [ ListLanes-1:0]              lane_alive_q;
+  logic         [     Paths-1:0][  OffsetW:0] slot_sum_q;
+  logic         [     Paths-1:0]              slot_within;
+  logic         [ ListLanes-1:0]              front_within;
   logic         [ ListLanes-1:0]              escalate;
 
   // QUERY PIPELINE
@@ -203,20 +206,37 @@ module rwb_crc_check
   end
 
   // ESCALATION VERDICT
-  // Formed in the ranking cycle, so it leaves with the done pulse.
+  // Each slot's sum of offset and metric is registered with the places, so the ranking cycle only
+  // compares it with the threshold and picks the lane's place 0. A threshold of 65,535 passes
+  // every sum, which stands for the saturation of the sum at 65,535.
   always_comb begin
     for (int unsigned list_lane = 0; list_lane < ListLanes; list_lane++) begin
-      logic [EscThresholdW-1:0] best_metric;
       lane_alive[list_lane] = 1'b0;
       for (int unsigned slot = 2 * list_lane; slot < 2 * list_lane + 2; slot++) begin
         if (lm_crc_active[slot] && lm_crc_alive[slot] != '0) lane_alive[list_lane] = 1'b1;
       end
-      best_sum[list_lane] = {1'b0, lm_crc_offset[list_lane]} +
-          (OffsetW + 1)'(front_metric[list_lane]);
-      best_metric = (best_sum[list_lane] > (OffsetW + 1)'(16'hFFFF)) ? 16'hFFFF :
-          best_sum[list_lane][EscThresholdW-1:0];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state_q == CHECK_RUN && lm_crc_final_valid) begin
+      lane_alive_q <= lane_alive;
+      for (int unsigned slot = 0; slot < Paths; slot++) begin
+        slot_sum_q[slot] <= {1'b0, lm_crc_offset[slot/2]} + (OffsetW + 1)'(lm_crc_metric[slot]);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < Paths; slot++) begin
+      slot_within[slot] = (crc_list_start.esc_threshold == '1) ||
+          (slot_sum_q[slot] <= (OffsetW + 1)'(crc_list_start.esc_threshold));
+    end
+    for (int unsigned list_lane = 0; list_lane < ListLanes; list_lane++) begin
+      front_within[list_lane] = (lm_crc_active[2*list_lane] && position_q[2*list_lane] == '0) ?
+          slot_within[2*list_lane] : slot_within[2*list_lane+1];
       escalate[list_lane] = two_path && crc_list_start.lane_valid[list_lane] &&
-          !lane_alive[list_lane] && (best_metric <= crc_list_start.esc_threshold);
+          !lane_alive_q[list_lane] && front_within[list_lane];
     end
   end
 

@@ -96,7 +96,8 @@ module rwb_list_decoder
   // DECODE SETTINGS
   logic      [    NLog2W-1:0]                           n_log2_q;
   logic                                                 half_q;
-  logic      [ ListLanes-1:0][ChanWordW-1:0]            root_base_q;
+  logic                                                 two_path_q;
+  logic      [ ChanWordW-1:0]                           root_base_q;
   logic      [ ChanWordW-1:0]                           root_span_q;
   logic      [ ListLanes-1:0]                           hold_q;
   logic      [     Paths-1:0]                           slot_hold;
@@ -183,18 +184,17 @@ module rwb_list_decoder
 
   // ROOT OFFSETS
   // Lane g of a two-path decode reads its root at LLR g * N of the half, and an eight-path decode
-  // reads every slot's root at lane * N. Both are multiples of N/32 words while a root chunk stays
-  // below N/64, so the word addresses below are formed with OR and need no adder.
+  // reads every slot's root at lane * N through lane 0. The base is a multiple of N/32 words
+  // while a root chunk stays below N/64, so lane 0 forms its word addresses with OR.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      two_path_q  <= 1'b0;
       root_base_q <= '0;
       root_span_q <= '0;
     end else if (crc_ld_start_valid) begin
-      for (int unsigned list_lane = 0; list_lane < ListLanes; list_lane++) begin
-        root_base_q[list_lane] <= ChanWordW'(crc_ld_start_two_path ? ListLaneW'(list_lane) :
-                                             crc_ld_start_lane) <<
-            (crc_ld_start_n_log2 - NLog2W'(PesLog2));
-      end
+      two_path_q <= crc_ld_start_two_path;
+      root_base_q <= crc_ld_start_two_path ? '0 :
+          ChanWordW'(crc_ld_start_lane) << (crc_ld_start_n_log2 - NLog2W'(PesLog2));
       root_span_q <= '0;
       if (crc_ld_start_n_log2 > NLog2W'(PesLog2)) begin
         root_span_q <= ChanWordW'(1 << (crc_ld_start_n_log2 - NLog2W'(PesLog2 + 1)));
@@ -485,10 +485,36 @@ module rwb_list_decoder
 
   // The root pairs value i with value i + N/2, so the upper word sits N/64 words further on.
   // Its operands are read in the read stage, as the banks are.
-  for (genvar list_lane = 0; list_lane < ListLanes; list_lane++) begin : g_root
-    assign root_lower_word_r[list_lane] = {1'b0, seq_ld_op.chunk} | root_base_q[list_lane];
-    assign root_upper_word_r[list_lane] = root_lower_word_r[list_lane] | root_span_q;
+  // Lanes 1 to 3 read only in two-path decodes of N = 256 and below, each within its own region,
+  // so their word muxes are written over the few words they can reach. N = 256 has lane 1 only.
+  assign root_lower_word_r[0] = {1'b0, seq_ld_op.chunk} | root_base_q;
+  assign root_upper_word_r[0] = root_lower_word_r[0] | root_span_q;
 
+  for (genvar list_lane = 1; list_lane < ListLanes; list_lane++) begin : g_lane_word
+    always_comb begin
+      case (n_log2_q)
+        NLog2W'(PesLog2): begin
+          root_lower_word_r[list_lane] = ChanWordW'(list_lane);
+          root_upper_word_r[list_lane] = ChanWordW'(list_lane);
+        end
+        NLog2W'(PesLog2 + 1): begin
+          root_lower_word_r[list_lane] = ChanWordW'(2 * list_lane);
+          root_upper_word_r[list_lane] = ChanWordW'(2 * list_lane + 1);
+        end
+        NLog2W'(PesLog2 + 2): begin
+          root_lower_word_r[list_lane] = ChanWordW'(4 * list_lane) | ChanWordW'(seq_ld_op.chunk[0]);
+          root_upper_word_r[list_lane] = ChanWordW'(4 * list_lane + 2) |
+              ChanWordW'(seq_ld_op.chunk[0]);
+        end
+        default: begin
+          root_lower_word_r[list_lane] = ChanWordW'(8) | ChanWordW'(seq_ld_op.chunk[1:0]);
+          root_upper_word_r[list_lane] = ChanWordW'(12) | ChanWordW'(seq_ld_op.chunk[1:0]);
+        end
+      endcase
+    end
+  end
+
+  for (genvar list_lane = 0; list_lane < ListLanes; list_lane++) begin : g_root
     always_comb begin
       root_lower_r[list_lane] = {
         channel_group[half_q][{root_lower_word_r[list_lane], 1'b1}],
@@ -500,18 +526,20 @@ module rwb_list_decoder
       };
       if (n_log2_q == NLog2W'(PesLog2)) begin
         root_lower_r[list_lane] = llr_word_t'(channel_group[half_q][{
-          root_base_q[list_lane], 1'b0
+          root_lower_word_r[list_lane], 1'b0
         }]);
         root_upper_r[list_lane] = llr_word_t'(channel_group[half_q][{
-          root_base_q[list_lane], 1'b1
+          root_lower_word_r[list_lane], 1'b1
         }]);
       end
     end
 
     always_ff @(posedge clk) begin
       if (seq_ld_op_valid && seq_ld_op_ready && seq_ld_op.root && !hold_q[list_lane]) begin
-        root_lower_e[list_lane] <= root_lower_r[list_lane];
-        root_upper_e[list_lane] <= root_upper_r[list_lane];
+        root_lower_e[list_lane] <= (two_path_q || list_lane == 0) ? root_lower_r[list_lane] :
+            root_lower_r[0];
+        root_upper_e[list_lane] <= (two_path_q || list_lane == 0) ? root_upper_r[list_lane] :
+            root_upper_r[0];
       end
     end
   end

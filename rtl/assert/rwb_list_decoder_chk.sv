@@ -124,6 +124,7 @@ module rwb_list_decoder_chk
 
   // ROOT READS
   // Each lane reads only the N LLRs of its own region of the half, and the region fits the half.
+  // An eight-path decode reads through lane 0 alone.
   logic [ListLanes-1:0] root_in_range;
 
   always_comb begin
@@ -143,7 +144,7 @@ module rwb_list_decoder_chk
   a_root_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
       seq_ld_op_valid && seq_ld_op_ready && seq_ld_op.root && !crc_ld_start_valid |->
-      (root_in_range | held_q) == '1);
+      (root_in_range | held_q | (two_path_q ? '0 : ~ListLanes'(1))) == '1);
 
   // RESET
   a_quiet_in_reset :
