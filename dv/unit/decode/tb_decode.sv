@@ -43,6 +43,13 @@ module tb_decode;
     member_result_t two_expected[$];
   endclass
 
+  typedef struct {
+    logic [MaxRnti-1:0]   mask;
+    logic [ListLaneW-1:0] lane;
+    member_result_t       expected;
+    string                name;
+  } member_query_t;
+
   class decode_group;
     string name;
     int threshold;
@@ -54,60 +61,61 @@ module tb_decode;
     logic [LlrW-1:0] idle_llr[ListLanes][$];
   endclass
 
-  logic clk;
-  logic rst_n;
+  logic                                        clk;
+  logic                                        rst_n;
 
   // DUT PORTS
-  logic rr_dec_llr_valid;
-  logic rr_dec_llr_half;
-  logic [LlrWordAddrW-1:0] rr_dec_llr_addr;
-  logic [Lanes-1:0][LlrW-1:0] rr_dec_llr_data;
-  logic dec_cc_node_req_valid;
-  logic [SlotW-1:0] dec_cc_node_req_slot;
-  logic [NodeIndexW-1:0] dec_cc_node_req_index;
-  logic cc_dec_node_valid;
-  node_entry_t cc_dec_node;
-  logic dec_cc_pos_req_valid;
-  logic [SlotW-1:0] dec_cc_pos_req_slot;
-  logic [PosW-2-1:0] dec_cc_pos_req_word;
-  logic pos_valid_d1;
-  pos_row_t [PosLanes-1:0] pos_row_d1;
-  logic cc_dec_pos_valid;
-  pos_row_t [PosLanes-1:0] cc_dec_pos;
-  logic sched_dec_start_valid;
-  logic sched_dec_start_ready;
-  decode_req_t sched_dec_start;
-  logic dec_sched_done_valid;
-  logic [ListLanes-1:0] dec_sched_done_escalate;
-  logic sched_dec_member_valid;
-  logic sched_dec_member_ready;
-  logic [MaxRnti-1:0] sched_dec_member_mask;
-  logic [ListLaneW-1:0] sched_dec_member_lane;
-  logic dec_sched_result_valid;
-  member_result_t dec_sched_result;
+  logic                                        rr_dec_llr_valid;
+  logic                                        rr_dec_llr_half;
+  logic           [LlrWordAddrW-1:0]           rr_dec_llr_addr;
+  logic           [       Lanes-1:0][LlrW-1:0] rr_dec_llr_data;
+  logic                                        dec_cc_node_req_valid;
+  logic           [       SlotW-1:0]           dec_cc_node_req_slot;
+  logic           [  NodeIndexW-1:0]           dec_cc_node_req_index;
+  logic                                        cc_dec_node_valid;
+  node_entry_t                                 cc_dec_node;
+  logic                                        dec_cc_pos_req_valid;
+  logic           [       SlotW-1:0]           dec_cc_pos_req_slot;
+  logic           [      PosW-2-1:0]           dec_cc_pos_req_word;
+  logic                                        pos_valid_d1;
+  pos_row_t       [    PosLanes-1:0]           pos_row_d1;
+  logic                                        cc_dec_pos_valid;
+  pos_row_t       [    PosLanes-1:0]           cc_dec_pos;
+  logic                                        sched_dec_start_valid;
+  logic                                        sched_dec_start_ready;
+  decode_req_t                                 sched_dec_start;
+  logic                                        dec_sched_done_valid;
+  logic           [   ListLanes-1:0]           dec_sched_done_escalate;
+  logic                                        sched_dec_member_valid;
+  logic                                        sched_dec_member_ready;
+  logic           [     MaxRnti-1:0]           sched_dec_member_mask;
+  logic           [   ListLaneW-1:0]           sched_dec_member_lane;
+  logic                                        dec_sched_result_valid;
+  member_result_t                              dec_sched_result;
 
   // BENCH STATE
-  decode_case cases[$];  // null for a group
-  decode_group groups[$];  // null for a case
-  pos_entry_t slot_map[2][MaxN];
-  logic [CrcW-1:0] slot_rows[2][256];
-  node_entry_t slot_nodes[2][MaxNodes];
-  member_result_t result_queue[$];
-  string result_names[$];
-  int unsigned cycle;
-  int unsigned failures;
-  int unsigned case_failures;
-  int unsigned passed_cases;
-  int unsigned failed_cases;
-  int unsigned clone_count;
-  int unsigned reuse_count;
-  int unsigned kill_count;
-  int unsigned early_count;
-  int unsigned split_count;
-  int unsigned split_cycles;
-  bit two_path_running;
-  string vector_path;
-  string unit_dir;
+  decode_case                                  cases                   [$];
+  decode_group                                 groups                  [$];
+  pos_entry_t                                  slot_map                [2] [    MaxN];
+  logic           [        CrcW-1:0]           slot_rows               [2] [     256];
+  node_entry_t                                 slot_nodes              [2] [MaxNodes];
+  member_result_t                              result_queue            [$];
+  string                                       result_names            [$];
+  int unsigned                                 cycle;
+  int unsigned                                 failures;
+  int unsigned                                 case_failures;
+  int unsigned                                 passed_cases;
+  int unsigned                                 failed_cases;
+  int unsigned                                 clone_count;
+  int unsigned                                 reuse_count;
+  int unsigned                                 kill_count;
+  int unsigned                                 early_count;
+  int unsigned                                 split_count;
+  int unsigned                                 split_cycles;
+  bit                                          two_path_running;
+  int unsigned                                 final_count;
+  string                                       vector_path;
+  string                                       unit_dir;
 
   rwb_decode_path u_dut (
       .clk                    (clk),
@@ -211,6 +219,7 @@ module tb_decode;
     if (rst_n && u_dut.lm_crc_final_valid && u_dut.lm_crc_final_early != '0) begin
       early_count <= early_count + 1;
     end
+    if (rst_n && u_dut.lm_crc_final_valid) final_count <= final_count + 1;
   end
 
   // SPLIT LOOP
@@ -759,6 +768,11 @@ module tb_decode;
     end
   endfunction
 
+  // The final list is announced once per decode, when every used lane has ended.
+  function automatic void check_final_count(string name, int unsigned finals);
+    if (finals != 1) fail($sformatf("%s: %0d final lists, one expected", name, finals));
+  endfunction
+
   function automatic void check_eight_path_list(decode_case item);
     check_list(item.name, 0, Paths, item.early, item.offset, item.paths, item.dci_size,
                item.final_metric, item.final_alive, item.rank, item.payload);
@@ -782,8 +796,35 @@ module tb_decode;
     end
   endfunction
 
-  task automatic query_members(decode_case item, input int lane = 0, input bit two_path = 1'b0);
+  task automatic query_members(decode_case item);
+    member_query_t queries[$];
+    add_queries(queries, item, 0, 1'b0);
+    issue_queries(queries);
+  endtask
+
+  function automatic void add_queries(ref member_query_t queries[$], input decode_case item,
+                                      input int lane, input bit two_path);
     for (int member = 0; member < item.member_mask.size(); member++) begin
+      member_query_t query;
+      query.mask = item.member_mask[member];
+      query.lane = ListLaneW'(lane);
+      query.expected = two_path ? item.two_expected[member] : item.expected[member];
+      query.name = $sformatf(
+          "%s%s member %0d mask %h",
+          item.name,
+          two_path ? " two-path" : "",
+          member,
+          item.member_mask[member]
+      );
+      queries.push_back(query);
+    end
+  endfunction
+
+  // The queries of every lane go out in one loop. Verilator orders nonblocking writes to one
+  // signal by their place in the code, so a second call in the same step would lose its first
+  // query to the trailing deassert of the first call.
+  task automatic issue_queries(member_query_t queries[$]);
+    foreach (queries[number]) begin
       while ($urandom_range(
           2
       ) == 0) begin
@@ -791,17 +832,11 @@ module tb_decode;
         sched_dec_member_mask  <= 'x;
         @(posedge clk);
       end
-      result_queue.push_back(two_path ? item.two_expected[member] : item.expected[member]);
-      result_names.push_back($sformatf(
-                             "%s%s member %0d mask %h",
-                             item.name,
-                             two_path ? " two-path" : "",
-                             member,
-                             item.member_mask[member]
-                             ));
+      result_queue.push_back(queries[number].expected);
+      result_names.push_back(queries[number].name);
       sched_dec_member_valid <= 1'b1;
-      sched_dec_member_mask  <= item.member_mask[member];
-      sched_dec_member_lane  <= ListLaneW'(lane);
+      sched_dec_member_mask  <= queries[number].mask;
+      sched_dec_member_lane  <= queries[number].lane;
       do @(posedge clk); while (!sched_dec_member_ready);
     end
     sched_dec_member_valid <= 1'b0;
@@ -832,6 +867,7 @@ module tb_decode;
     int unsigned reuses;
     int unsigned kills;
     int unsigned earlies;
+    int unsigned finals;
     bit          timed_out;
     item = cases[number];
     case_failures = 0;
@@ -839,6 +875,7 @@ module tb_decode;
     reuses = reuse_count;
     kills = kill_count;
     earlies = early_count;
+    finals = final_count;
 
     // The next case's values and map go into the other half and slot while this one decodes.
     fork
@@ -867,6 +904,7 @@ module tb_decode;
         end
       end
       @(posedge clk);
+      if (!reset_midway) check_final_count(item.name, final_count - finals);
       check_final(item);
       check_eight_path_list(item);
       query_members(item);
@@ -885,7 +923,7 @@ module tb_decode;
   // TWO-PATH DECODE
   // The bench plays the scheduler: one two-path decode of the group, its lanes checked against
   // the model, then an eight-path decode of each escalated lane in lane order.
-  task automatic run_group(int number);
+  task automatic run_group(int number, bit reset_midway);
     decode_group                 group;
     decode_case                  item;
     int unsigned                 start;
@@ -893,6 +931,7 @@ module tb_decode;
     logic        [ListLanes-1:0] escalate;
     logic        [ListLanes-1:0] expected;
     bit                          timed_out;
+    int unsigned                 finals;
     group = groups[number];
     case_failures = 0;
     expected = '0;
@@ -904,6 +943,13 @@ module tb_decode;
       begin
         two_path_running = 1'b1;
         start_two_path(group, number % 2, number[0], start);
+        if (reset_midway) begin
+          repeat ($urandom_range(120, 20)) @(posedge clk);
+          reset_block();
+          write_group_channel(group, number[0]);
+          start_two_path(group, number % 2, number[0], start);
+        end
+        finals = final_count;
         wait_escalate(group.name, start, timed_out, escalate);
         if (!timed_out) begin
           if (escalate !== expected) begin
@@ -912,13 +958,16 @@ module tb_decode;
           if (group.perf == 2) $display("PERF four_lane_cycles=%0d", cycle - start);
           @(posedge clk);
           check_group_lists(group);
+          check_final_count(group.name, final_count - finals);
 
           // The timed candidate goes straight on to its eight-path decode, as the scheduler
           // does, because no record takes the two-path result of an escalated lane.
           if (group.perf != 1) begin
+            member_query_t queries[$];
             for (int g = 0; g < group.lanes; g++) begin
-              if (group.lane_case[g] != null) query_members(group.lane_case[g], g, 1'b1);
+              if (group.lane_case[g] != null) add_queries(queries, group.lane_case[g], g, 1'b1);
             end
+            issue_queries(queries);
             while (result_queue.size() != 0) @(posedge clk);
           end
         end
@@ -927,12 +976,14 @@ module tb_decode;
         // ESCALATIONS
         for (int g = 0; g < group.lanes && !timed_out; g++) begin
           if (!expected[g]) continue;
-          item = group.lane_case[g];
+          item   = group.lane_case[g];
+          finals = final_count;
           start_decode(item, number % 2, number[0], eight_start, group, g);
           wait_done(item, eight_start, timed_out);
           if (timed_out) break;
           if (group.perf == 1) $display("PERF escalated_cycles=%0d", cycle - start);
           @(posedge clk);
+          check_final_count(item.name, final_count - finals);
           check_final(item);
           check_eight_path_list(item);
           query_members(item);
@@ -940,10 +991,11 @@ module tb_decode;
         end
       end
       begin
-        if (number + 1 < cases.size()) load_item(number + 1, $urandom_range(40));
+        if (number + 1 < cases.size() && !reset_midway) load_item(number + 1, $urandom_range(40));
       end
     join
 
+    if (reset_midway && number + 1 < cases.size()) load_item(number + 1, 0);
     if (case_failures == 0) passed_cases++;
     else failed_cases++;
     progress_cycle = cycle;
@@ -966,6 +1018,7 @@ module tb_decode;
   initial begin
     int seed;
     int reset_case;
+    int reset_group;
     // The reset falls after time zero so that every asynchronous reset sees an edge.
     rst_n = 1'b1;
     #0.1 rst_n = 1'b0;
@@ -977,6 +1030,7 @@ module tb_decode;
     reuse_count            = 0;
     kill_count             = 0;
     early_count            = 0;
+    final_count            = 0;
     split_count            = 0;
     split_cycles           = 0;
     rr_dec_llr_valid       = 1'b0;
@@ -1014,8 +1068,13 @@ module tb_decode;
     load_item(0, 0);
     reset_case = cases.size() / 2;
     while (groups[reset_case] != null) reset_case++;
+    reset_group = cases.size() / 4;
+    while (reset_group < cases.size() && (groups[reset_group] == null ||
+                                          groups[reset_group].lanes < ListLanes)) begin
+      reset_group++;
+    end
     for (int number = 0; number < cases.size(); number++) begin
-      if (groups[number] != null) run_group(number);
+      if (groups[number] != null) run_group(number, number == reset_group);
       else run_case(number, number == reset_case);
     end
 
