@@ -747,9 +747,11 @@ decoded from ``two_path`` at the start, so a child's count of children ahead
 is its rank within its lane. The term comes from flops and enters the last
 gate of the compare, so the metric add and compare cycle has no extra level.
 The first ``min(2P, 2)`` children of each lane survive as its ranks 0 and 1.
-Every running lane has as many free slots as surviving second children, and
-held lanes offer no free slot, so the free-slot matching of the eight-path
-list keeps every clone source within its lane.
+The child ahead of its sibling keeps its parent's slot, as at eight paths.
+A lane then has at most one other survivor and at most one free slot, and
+that survivor takes that slot, so every clone source lies within its lane.
+This lane placement is formed beside the list placement and selected after
+it, which keeps the lane terms off the free-slot chain.
 
 At two paths REP, RATE1 and SPC nodes all take one split. RATE1 splits on
 ``σ_0`` and SPC on ``σ_1``, after the parity correction on ``σ_0``. RATE0
@@ -770,9 +772,9 @@ every path dead, the decode ends by the eight-path rule: early, with
 last node. ``lm_crc_final`` pulses once in either case, and every lane is
 held from then until the next start.
 
-With one split the splits of a node end seven cycles after its node event,
-but the position rows of a RATE1 or SPC node of size m take ``m / 4`` words,
-the last of which is in ``4 + m / 4`` cycles after the event. The node end
+With one split a node could end seven cycles after its node event, but the
+position rows of a RATE1 or SPC node of size m take ``m / 4`` words, and the
+last of them is in ``4 + m / 4`` cycles after the event. The node end
 therefore waits for the node's last row word, one cycle for a 16-wide node
 and five for a 32-wide node. Without the wait, the unread positions would
 count as frozen and drop payload and CRC bits. At eight paths these nodes
