@@ -485,7 +485,8 @@ module rwb_sched_dispatch
 
   // CHANNEL HALVES
   // A half holds one group. It is ready once the group is closed and every recovery into it is
-  // done, and it is freed when its last decode ends, escalations included.
+  // done, and it is freed when its last decode ends, escalations included. An abort closes an
+  // open group once no decode is on its way into it.
   for (genvar h = 0; h < Halves; h++) begin : g_half
     logic half_dispatch;
     logic half_first;
@@ -500,7 +501,7 @@ module rwb_sched_dispatch
     assign half_dispatch = leader_valid_q && (dispatch_half_q == 1'(h));
     assign half_first = half_dispatch && (dispatch_lane_q == '0);
     assign half_filling = (dispatch_half_q == 1'(h)) && (dispatch_lane_q != '0) &&
-        !collect_dispatch_job.aborted;
+        (!collect_dispatch_job.aborted || leader_first_valid_q || leader_valid_q);
     assign half_done = rr_sched_done_valid && !osd_recover_busy_q &&
         (rr_sched_done_half == 1'(h)) && (half_state_q[h] == HALF_RECOVER) &&
         (half_pending_q[h] != '0);
