@@ -423,6 +423,30 @@ start of a ready half is a two-path decode with ``lane_valid`` and
 collect side copies the lane members at the start, because the half may be
 refilled while its lanes are still being queried.
 
+The two parts exchange these signals besides the structs of the
+Scheduler section.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Direction
+     - Contents
+   * - ``collect_dispatch_adaptive``
+     - collect to dispatch
+     - the job's ``adaptive`` bit
+   * - ``dispatch_collect_two_path``
+     - dispatch to collect
+     - the decode being started is a two-path decode
+   * - ``dispatch_collect_escalation``, ``dispatch_collect_lane``
+     - dispatch to collect
+     - the decode being started is the escalation of that lane
+   * - ``dispatch_collect_lane_used``, ``dispatch_collect_lane_members``,
+       ``dispatch_collect_lane_leaders``
+     - dispatch to collect
+     - the used lanes of the started half, with each lane's members and
+       leader
+
 At the two-path done, ``dec_sched_done_escalate`` (masked with the used
 lanes) is kept in two places:
 
@@ -448,7 +472,9 @@ pair's last group only when no escalation of that group is left, because an
 escalation reads the slot's node program and position rows to its last node.
 With two slots, a third pair waits for the slot until then.
 
-At an abort no further decode starts. A decode in flight finishes and its
+At an abort no further decode starts. A group that is still filling is
+closed once no decode is on its way into it, so its half can become ready
+and leave the way clear for the sweep. A decode in flight finishes and its
 members are queried as for a job without ``adaptive``. This covers the lanes
 of a two-path decode that did not escalate and an escalation already
 running. Escalations not yet started are cancelled once the decode path is
