@@ -93,6 +93,10 @@ module rwb_sched_dispatch_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       sched_cc_req_valid && escalate_pending != '0 |-> sched_cc_req_slot != decode_half_slot);
 
+  // Both slots taken while the older pair's last group escalates
+  c_escalation_holds_slot :
+  cover property (@(posedge clk) disable iff (!rst_n) escalate_pending != '0 && slot_busy == '1);
+
 endmodule
 
 bind rwb_sched_dispatch rwb_sched_dispatch_chk u_rwb_sched_dispatch_chk (
