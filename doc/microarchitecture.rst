@@ -845,13 +845,15 @@ list size, since the number of splits is the list manager's.
      - lane whose final list answers the query
 
 **Root reads.** Only the root steps read the channel half, so each lane has
-its own root operand registers and its own word mux. Lane g of a two-path
-decode reads at LLR index g * N and every lane of an eight-path decode reads
-at ``lane * N``. The base word of each lane and the N/64 word distance to the
-upper operand are registered at the start. The base is a multiple of N/32
-words and a root chunk stays below N/64, so the word addresses are formed with
-OR and the read stage has no adder. At N = 32 the two operands are the two
-16-value groups of the lane's word.
+its own root operand registers. Lane g of a two-path decode reads at LLR
+index g * N. An eight-path decode reads at ``lane * N`` through lane 0, and
+the other lanes load lane 0's operands. Lane 0's base word and the N/64 word
+distance to the upper operand are registered at the start. The base is a
+multiple of N/32 words and a root chunk stays below N/64, so the word
+addresses are formed with OR and the read stage has no adder. Lanes 1 to 3
+read only at N = 256 and below, within their own regions, so their word muxes
+cover only the few words they can reach (N = 256 has lane 1 only). At N = 32
+the two operands are the two 16-value groups of the lane's word.
 
 **Held lanes.** The hold of each lane is registered in the list decoder and
 cleared by a start. From the cycle after ``lm_ld_lane_hold[g]`` rises, slots
@@ -866,9 +868,12 @@ rank order. The places are registered in the ranking cycle as at eight paths.
 Places 0 and 1 and the one-path flag are kept for each lane, and at eight
 paths every lane entry sees the whole list and only entry 0 is read.
 
-**Escalation verdict.** The verdict is formed in ``CHECK_RANK`` from the
-places registered the cycle before, so it is registered with
-``dec_sched_done``. Lane g escalates when all of these hold:
+**Escalation verdict.** The verdict is formed in ``CHECK_RANK``, so it is
+registered with ``dec_sched_done``. Each slot's sum of its lane's offset and
+its metric is registered with the places, so the ranking cycle only compares
+the sums with ``esc_threshold`` and picks the one at the lane's place 0. A
+threshold of 65,535 passes every sum, which stands for the saturation of the
+sum. Lane g escalates when all of these hold:
 
 - the decode is a two-path decode and ``lane_valid[g]`` is set;
 - no live slot of the lane has a non-empty alive mask;
