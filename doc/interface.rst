@@ -426,27 +426,27 @@ esc-thresholds``).
      - 1
      - 1 to 40, 41 to 140
      - 0x100, 0x104
-     - 448, 448
+     - 33, 17
    * - 2, 3
      - 2
      - 1 to 40, 41 to 140
      - 0x108, 0x10C
-     - 704, 704
+     - 157, 118
    * - 4, 5
      - 4
      - 1 to 40, 41 to 140
      - 0x110, 0x114
-     - 1,216, 1,216
+     - 466, 409
    * - 6, 7
      - 8
      - 1 to 40, 41 to 140
      - 0x118, 0x11C
-     - 2,240, 2,240
+     - 785, 704
    * - 8, 9
      - 16
      - 1 to 40, 41 to 140
      - 0x120, 0x124
-     - 4,288, 4,288
+     - 1,158, 1,057
 
 A group of decodes takes the thresholds of its class once, in the cycle its
 two-path decode starts, so a write whose B response came before software
@@ -949,11 +949,13 @@ attempt has reported or been skipped are the first ones in queue order, all
 among those. The attempt in flight, if any, belongs to the next eligible
 decode in the queue.
 
-In an adaptive job an abort during a group's two-path decode leaves every
-decode of the group ABORTED. An abort after its end leaves the decodes that
-did not escalate final, and the escalated decodes whose eight-path decode
-had not ended ABORTED, with their pending escalations cancelled. ABORTED
-records carry neither ``two_path`` nor ``escalated``.
+A list decode that runs when the abort takes effect, at two or at eight
+paths, runs to its end, and the outcomes that its end makes final are kept.
+No decode or escalation starts after the abort. In an adaptive job an abort
+during a group's two-path decode therefore keeps the group's decodes that do
+not escalate, and an abort during an escalation keeps that escalated decode.
+Every escalation that had not started is cancelled and its decode gets
+ABORTED records, which carry neither ``two_path`` nor ``escalated``.
 
 For a job that the abort ends:
 

@@ -88,11 +88,11 @@ struct rwb_osd_accept {
    initializer of uint16_t[RWB_OSD_CLASSES]. The RTL package (EscThresholdReset) and the model
    (ESC_THRESHOLD_RESET) hold the same table, and a new run changes all three. */
 #define RWB_ESC_THRESHOLD_RESET { \
-  448u, 448u, /* AL1 */ \
-  704u, 704u, /* AL2 */ \
-  1216u, 1216u, /* AL4 */ \
-  2240u, 2240u, /* AL8 */ \
-  4288u, 4288u /* AL16 */ \
+  33u, 17u, /* AL1 */ \
+  157u, 118u, /* AL2 */ \
+  466u, 409u, /* AL4 */ \
+  785u, 704u, /* AL8 */ \
+  1158u, 1057u /* AL16 */ \
 }
 
 #define RWB_ERROR_CODE_SHIFT       0

@@ -4,16 +4,16 @@ from .osd import ACCEPT_CLASSES, osd_class
 
 # Reset values of ESC_THRESHOLD by class, the same table as the package's EscThresholdReset
 ESC_THRESHOLD_RESET = (
-    448,   # AL1, A <= 40
-    448,   # AL1, A > 40
-    704,   # AL2
+    33,    # AL1, A <= 40
+    17,    # AL1, A > 40
+    157,   # AL2
+    118,
+    466,   # AL4
+    409,
+    785,   # AL8
     704,
-    1216,  # AL4
-    1216,
-    2240,  # AL8
-    2240,
-    4288,  # AL16
-    4288,
+    1158,  # AL16
+    1057,
 )
 ESC_THRESHOLD_BITS = 0xFFFF
 ESC_CLASSES = ACCEPT_CLASSES
