@@ -207,10 +207,21 @@ module rwb_list_decoder_chk
   a_exec_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(exec_e));
 
+  // The slots of an unused or ended lane read stage words that may never have been written since
+  // reset, so only running slots must carry known node LLRs.
+  logic [Paths-1:0] node_slot_known;
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < Paths; slot++) begin
+      node_slot_known[slot] = slot_held[slot] || !$isunknown(ld_lm_node.llr[slot]);
+    end
+  end
+
   a_node_known :
   assert property (@(posedge clk) disable iff (!rst_n) ld_lm_node_valid |-> !$isunknown(
-      ld_lm_node
-  ));
+      {ld_lm_node.kind, ld_lm_node.size_log2, ld_lm_node.first, ld_lm_node.last,
+       ld_lm_node.last_chunk}
+  ) && node_slot_known == '1);
 
   // A bank read must never meet a write of the same word, because the bank returns old data.
   a_bank_fresh :

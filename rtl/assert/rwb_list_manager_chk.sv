@@ -80,8 +80,10 @@ module rwb_list_manager_chk
         if ((source_used & place_source[slot]) != '0) source_twice = 1'b1;
         source_used |= place_source[slot];
       end
+      // Two-path lanes are separate decodes, so only slots of one lane are compared there.
       for (int unsigned other = slot + 1; other < Paths; other++) begin
-        if (active_q[slot] && active_q[other] && origin_q[slot] == origin_q[other] &&
+        if (active_q[slot] && active_q[other] && (!two_path_q || slot / 2 == other / 2) &&
+            origin_q[slot] == origin_q[other] &&
             ((bits_q[slot] ^ bits_q[other]) & node_lanes) == '0) begin
           same_path = 1'b1;
         end

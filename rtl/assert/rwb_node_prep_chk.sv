@@ -23,6 +23,9 @@ module rwb_node_prep_chk
       logic [Pes-1:0] named;
       order_ok[path] = 1'b1;
       named = '0;
+      // A path of an unused or ended two-path lane sorts unknown LLRs that no split reads, and
+      // the list decoder's checker holds every running path's node LLRs known.
+      if ($isunknown({prep_lm_sorted_magnitude[path], prep_lm_sorted_onehot[path]})) continue;
       for (int unsigned place = 0; place < Paths; place++) begin
         if (place < places) begin
           if (!$onehot(prep_lm_sorted_onehot[path][place])) order_ok[path] = 1'b0;
