@@ -580,7 +580,11 @@ module rwb_sched_dispatch
     end
   end
 
-  assign start_threshold = start_two_path ? regs_sched_esc_threshold[start_class] : '0;
+  // A valid level is at most 4, so the class is at most 9. A larger index reads class 9 rather
+  // than past the table.
+  assign start_threshold = !start_two_path ? '0 :
+      (start_class >= OsdClassW'(OsdClasses)) ? regs_sched_esc_threshold[OsdClasses-1] :
+      regs_sched_esc_threshold[start_class];
   assign start_class = osd_class(
       slot_params_q[half_slot_q[start_half_q]].al_log2,
       slot_params_q[half_slot_q[start_half_q]].dci_size
