@@ -5,6 +5,7 @@ import numpy as np
 from .block import COUNTERS, REG_CTRL
 from .construct import CCE_VALUES, build_code
 from .decoder import decode
+from .escalation import ESC_THRESHOLD_RESET
 from .job import candidate_values, decode_job, select_member
 from .layout import FAIL, PASS
 from .nodes import RATE1, SPC, node_program
@@ -18,7 +19,7 @@ ESC_CLASSES = 10
 ESC_LIMIT = 0xFFFF
 REG_ESC_THRESHOLD = 0x100
 REG_CNT_ESCALATIONS = 0x05C
-ESC_RESET = (448, 448, 704, 704, 1216, 1216, 2240, 2240, 4288, 4288)
+ESC_RESET = ESC_THRESHOLD_RESET
 CTRL_ABORT_ENABLE = 3
 
 # Es/N0 at which a two-path decode of the pair dies while an eight-path decode of the same values
