@@ -734,7 +734,8 @@ A two-path group at N = 128 needs four recoveries before it can start, while
 the group before it decodes in the other half. The decode unit bench times
 a four-lane two-path group at N = 128 at 156 cycles (``make perf``). We
 measured four AL1 recoveries (N = 128, E = 108) in the simulator on the
-gather and rate recovery alone, with the soft values ready and each request
+gather and rate recovery alone, in a bench that is not kept in the project
+(the figures below were not rerun since), with the soft values ready and each request
 offered as soon as the previous one was taken. They took 186 cycles from the
 first request to the last done, or 195 when each request waited for the
 previous done, so the decoder would have waited for the next group.
