@@ -306,3 +306,88 @@ Apart from R18 the scheduler split showed no fault. We worked these cases:
   that four sizes of up to 56 bits at five levels give
   (``osd_two_jobs_held``).
 
+
+Adaptive list escalation
+------------------------
+
+Adaptive list escalation changes the decode path, the scheduler, the
+descriptor, the records and the registers. Its plan was read in the same way
+before design work, against the requirements and the specifications of
+release 1.0, and four faults were shown. The lanes' lockstep, the lane count
+per N and the time of four AL1 recoveries were found as planned.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 10 30 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R19
+     - Pair P of six AL1 decodes in slot 0, pair Q built in slot 1 and pair
+       R waiting. The last group's decode d5 escalates. The slot was freed
+       when that escalation started, and R's scan overwrote slot 0's
+       position rows while d5's eight-path decode still read them, so d5's
+       syndrome, payload and record were wrong.
+     - data corruption
+     - A pair's construction slot is held until its last decode is done,
+       escalations included. An abort that cancels pending escalations
+       frees their half and slot in its sweep.
+     - ``adaptive_construction_wait`` (seeds 1 and 2, the second from a
+       random state), in which most pairs' last decode escalates while the
+       pair after next waits for a slot, and the slot checks of
+       ``rwb_sched_dispatch_chk`` in every run. ``adaptive_abort`` cancels
+       pending escalations. Covered in part: the one-record proofs run with
+       ``adaptive`` tied to 0
+   * - R20
+     - AL1 with A = 84 (K = 108 = E, N = 128) has 32-wide RATE1 nodes. At
+       two paths such a node has one split, so its node end came two cycles
+       before the node's last position word, and the unread positions
+       counted as frozen, which dropped payload and CRC bits.
+     - wrong result
+     - At two paths the node end waits for the node's last position word,
+       and the two-path cycle counts include the wait.
+     - ``adaptive_fast_nodes`` (AL1 with A = 84 and 76, AL2 with 60 and
+       AL4 with 120 bits) at the top level, the decode bench cases
+       ``al1_a84_k108``, ``rate1_spc_n128`` and ``tiled_rate1_spc`` path by
+       path against the model, and ``a_end_after_rows`` of
+       ``rwb_list_manager_chk``
+   * - R21
+     - One group d0 to d3, d1 escalates, d2 failed and is queued for OSD,
+       and an abort lands during d1's eight-path decode. The abort rules of
+       release 1.0 take the final decodes as a prefix of decode order, which
+       this outcome is not, so a correct design fails the testbench or final
+       outcomes are thrown away. The OSD queue order is no longer decode
+       order either.
+     - wrong result
+     - The grouping depends on the candidate table alone. Outcomes become
+       final group by group, first the lanes that do not escalate in lane
+       order, then each escalation in lane order (Decoder algorithm,
+       Adaptive list escalation). The abort rule and the OSD queue follow
+       that order, and the model gives each decode's group, lane and
+       escalation flag.
+     - ``adaptive_abort`` (seeds 1 to 19, across the first group's
+       two-path decode, each escalation, the OSD attempts and the next
+       groups), ``adaptive_lane_mix`` (OSD queue in the order of final
+       outcomes), ``adaptive_traffic_abort`` and the model's self-tests of
+       the final order and the abort points. Covered in part: aborts land
+       where their cycle counts put them, not at chosen points of the order
+   * - R22
+     - The candidate target was taken at eight paths only. An escalated
+       N = 512, K = 164 candidate takes about 417 cycles at two paths and
+       645 at eight, plus the hand-over, about 1,070 cycles against 1,100.
+     - target miss
+     - The candidate target holds in adaptive mode for an escalated
+       candidate, from its two-path start to its eight-path verdict, and the
+       escalation verdict is formed in the CRC check's ranking cycle.
+     - ``make perf``: 1,063 cycles for the decode bench's
+       ``perf_escalated`` case, from the two-path start to the eight-path
+       verdict, against 1,100
+
+The reading could not bound the test plan's job in adaptive mode, because
+the threshold rule is set for accuracy and does not limit how many
+noise-only candidates escalate. With all 45 noise candidates escalated the
+estimate is near 24,000 cycles, so the job target in adaptive mode is
+measured at the reset thresholds (``make perf``).
