@@ -205,9 +205,10 @@ esc-thresholds:
 	@$(PYTHON) dv/model/esc_thresholds.py --processes 3 $(if $(QUICK),,--full) \
 		--save $(BUILD)/esc_thresholds.pkl
 
-# The 1% BLER of adaptive decoding at ESC_THRESHOLDS (classes 0 to 9) against float list-8, and
-# the OSD false alarms of noise-only candidates decoded in adaptive mode at the reset OSD values
-ESC_THRESHOLDS ?= 33 17 157 118 466 409 785 704 1158 1057
+# The 1% BLER of adaptive decoding at ESC_THRESHOLDS (classes 0 to 9, the reset values when
+# empty) against float list-8, and the OSD false alarms of noise-only candidates decoded in
+# adaptive mode at the reset OSD values
+ESC_THRESHOLDS ?=
 ADAPTIVE_PROCESSES ?= 3
 OSD_ADAPTIVE_TRIALS ?= 100000
 .PHONY: accuracy-adaptive osd-targets-adaptive

@@ -13,6 +13,7 @@ from rwb_model.channel import SOFT_RMS, channel_llr, named_rng, quantize, transm
 from rwb_model.construct import build_code  # noqa: E402
 from rwb_model.decoder import BIT_FIXED, EXACT, FIXED, MIN_SUM, decode  # noqa: E402
 from rwb_model.encode import encode_dci  # noqa: E402
+from rwb_model.escalation import ESC_THRESHOLD_RESET, escalates  # noqa: E402
 from rwb_model.job import select_member  # noqa: E402
 from rwb_model.layout import PASS  # noqa: E402
 from rwb_model.osd import osd_class  # noqa: E402
@@ -57,9 +58,7 @@ def run_chunk(task):
             llr = recover_fixed(code, quantize(received, snr_db, rms))
             result = decode(code, llr, [RNTI], 1, list_size=2)
             record = select_member(result, 1, [RNTI], size)
-            dead = result.early_end or not np.any(np.asarray(result.alive) != 0)
-            if record.outcome != PASS and dead and \
-                    record.metric <= thresholds[osd_class(al_log2, size)]:
+            if escalates(result, thresholds[osd_class(al_log2, size)]):
                 record = records["fixed"]
                 escalated += 1
             records[ADAPTIVE] = record
@@ -192,10 +191,15 @@ def main():
     parser.add_argument("--quick", action="store_true", help="fewer trials, for a first look")
     parser.add_argument("--sweep-trials", type=int, default=4000, help="trials per cell of the RMS sweep")
     parser.add_argument("--sweep-only", action="store_true")
-    parser.add_argument("--adaptive", type=int, nargs=10, metavar="T",
-                        help="ESC_THRESHOLD of classes 0 to 9: decode in adaptive mode beside the "
-                             "float and bit-exact decoders only, without the RMS sweep")
+    parser.add_argument("--adaptive", type=int, nargs="*", metavar="T",
+                        help="decode in adaptive mode beside the float and bit-exact decoders only, "
+                             "without the RMS sweep, at ESC_THRESHOLD of classes 0 to 9 (the reset "
+                             "values when none are given)")
     args = parser.parse_args()
+    if args.adaptive is not None:
+        args.adaptive = list(args.adaptive or ESC_THRESHOLD_RESET)
+        if len(args.adaptive) != len(ESC_THRESHOLD_RESET):
+            parser.error(f"--adaptive takes {len(ESC_THRESHOLD_RESET)} thresholds")
     if args.quick:
         args.min_errors, args.max_trials, args.step = 30, 6000, 0.5
     names = ADAPTIVE_NAMES if args.adaptive else tuple(MODES)

@@ -15,7 +15,8 @@ from rwb_model.channel import named_rng, noise_only, quantize, transmit  # noqa:
 from rwb_model.construct import build_code  # noqa: E402
 from rwb_model.decoder import decode  # noqa: E402
 from rwb_model.encode import encode_dci  # noqa: E402
-from rwb_model.job import PATH_METRIC_LIMIT, select_member  # noqa: E402
+from rwb_model.escalation import all_dead, best_metric  # noqa: E402
+from rwb_model.job import select_member  # noqa: E402
 from rwb_model.layout import PASS  # noqa: E402
 from rwb_model.osd import osd_class  # noqa: E402
 
@@ -43,10 +44,6 @@ def outcome(result, rnti, size, payload):
     if record.outcome != PASS:
         return FAILED, record.metric
     return (RIGHT if np.array_equal(record.payload, payload) else WRONG), record.metric
-
-
-def all_dead(result):
-    return bool(result.early_end or not np.any(np.asarray(result.alive) != 0))
 
 
 # SEARCH
@@ -140,8 +137,7 @@ def noise_chunk(task):
         rntis = [int(r) for r in rng.integers(1, 1 << 16, RNTIS)]
         llr = recover(code, quantize(noise_only(code.e_size, es_n0_db, rng), es_n0_db), trial)
         result = decode(code, llr, rntis, (1 << RNTIS) - 1, list_size=2)
-        metric[trial] = (min(PATH_METRIC_LIMIT, int(result.offset + result.metrics[0]))
-                         if all_dead(result) else -1)
+        metric[trial] = best_metric(result) if all_dead(result) else -1
     return (al_log2, size), chunk, metric
 
 

@@ -14,7 +14,8 @@ from rwb_model.channel import named_rng, noise_only, quantize, transmit  # noqa:
 from rwb_model.construct import build_code  # noqa: E402
 from rwb_model.decoder import decode  # noqa: E402
 from rwb_model.encode import encode_dci  # noqa: E402
-from rwb_model.job import PATH_METRIC_LIMIT, select_member  # noqa: E402
+from rwb_model.escalation import ESC_THRESHOLD_RESET, escalates  # noqa: E402
+from rwb_model.job import select_member  # noqa: E402
 from rwb_model.layout import PASS  # noqa: E402
 from rwb_model.construct import REPETITION  # noqa: E402
 from rwb_model.encode import crc_attached, polar_input, polar_transform  # noqa: E402
@@ -69,9 +70,7 @@ def list_result(code, llr, rnti, mask, al_log2, thresholds):
     if thresholds is None:
         return decode(code, llr, rnti, mask), False
     result = decode(code, llr, rnti, mask, list_size=2)
-    dead = result.early_end or not np.any(np.asarray(result.alive) != 0)
-    metric = min(PATH_METRIC_LIMIT, int(result.offset + result.metrics[0]))
-    if dead and metric <= thresholds[osd_class(al_log2, code.dci_size)]:
+    if escalates(result, thresholds[osd_class(al_log2, code.dci_size)]):
         return decode(code, llr, rnti, mask), True
     return result, False
 
@@ -645,10 +644,14 @@ def main():
                         help="only check this many DCIs sent to other RNTIs per pair")
     parser.add_argument("--save", help="keep the trial data in this file")
     parser.add_argument("--load", help="report from trial data saved by an earlier run")
-    parser.add_argument("--adaptive", type=int, nargs=10, metavar="T",
-                        help="ESC_THRESHOLD of classes 0 to 9: list decoding in adaptive mode, "
-                             "with OSD on its final outcome")
+    parser.add_argument("--adaptive", type=int, nargs="*", metavar="T",
+                        help="list decoding in adaptive mode, with OSD on its final outcome, at "
+                             "ESC_THRESHOLD of classes 0 to 9 (the reset values when none are given)")
     args = parser.parse_args()
+    if args.adaptive is not None:
+        args.adaptive = list(args.adaptive or ESC_THRESHOLD_RESET)
+        if len(args.adaptive) != len(ESC_THRESHOLD_RESET):
+            parser.error(f"--adaptive takes {len(ESC_THRESHOLD_RESET)} thresholds")
     start = time.time()
     if args.load:
         with open(args.load, "rb") as handle:
