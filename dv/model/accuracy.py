@@ -134,7 +134,7 @@ def measure(pool, points, rms, min_errors, max_trials, chunk_trials, names, thre
                 totals[point][1][name] += errors[name]
 
 
-def widen(grids, totals, step, names):
+def widen(grids, totals, step, names=tuple(MODES)):
     """Extend by three points each grid that misses the target in any mode; True if one grew."""
     grown = False
     for (al_log2, size), grid in grids.items():
@@ -151,7 +151,7 @@ def widen(grids, totals, step, names):
     return grown
 
 
-def measure_grids(grids, measure_points, step, names):
+def measure_grids(grids, measure_points, step, names=tuple(MODES)):
     """Totals of every grid point, after at most MAX_WIDENINGS widenings, each one measured."""
     totals = {}
     for widening in range(MAX_WIDENINGS + 1):

@@ -5,10 +5,13 @@ ASAP7 at 425 MHz. It takes one job per monitoring occasion: a 256-byte
 descriptor from a ring in memory, the occasion's 6-bit soft values on a
 128-bit AXI4-Stream, and CRC-aided list-8 polar decoding of up to 48
 candidates against up to eight RNTIs, with an order-1 OSD retry for failed
-candidates of up to 56 payload bits. It writes one 32-byte record per
+candidates of up to 56 payload bits. A job can ask for adaptive decoding,
+which decodes every candidate with two paths first, up to four candidates at
+once, and decodes again with eight paths only the failures whose metric is
+within their class's escalation threshold. It writes one 32-byte record per
 candidate and one status record through a 128-bit AXI4 master.
 
-This is release 1.0. It holds the RTL of the whole block (`rtl/`), its
+This is release 1.0 with adaptive list escalation added. It holds the RTL of the whole block (`rtl/`), its
 testbench, bus models, Python reference model and unit benches (`dv/`), the
 specifications and notes (`doc/`), the constraints and layout settings
 (`syn/`), the register header (`include/`) and the scripts that build and
@@ -64,6 +67,15 @@ that remain are listed under Known issues below.
   counted from the later of the job's first stream beat and the cycle the
   previous job left the scheduler.
 - Duplicate removal of a DCI found at two levels on overlapping CCEs.
+- Adaptive list escalation, by the descriptor bit `adaptive`: two-path
+  decodes in four lanes of two slots (four decodes at N = 128, two at 256,
+  one at 512) that share one node program and run in lockstep, each lane
+  with its own selection, metrics, offset, alive masks and early end.
+  A lane whose paths all died with a best metric within `ESC_THRESHOLD` of
+  its class is decoded again with eight paths from the same channel half.
+  Records carry `two_path` or `escalated`, and the status record and
+  `CNT_ESCALATIONS` count escalations. Jobs without the bit decode as
+  before, record for record.
 - Result writer with several INCR bursts outstanding, never across 4 KiB.
 
 ## Documents
@@ -125,7 +137,14 @@ which runs `make lint test elab perf coverage mutants` in that order, with
   each still is.
 
 `make accuracy`, `make osd-targets`, `make osd-targets-48`, `make osd-other-rnti`,
+`make esc-thresholds`, `make accuracy-adaptive`, `make osd-targets-adaptive`,
 `make synth`, `make pnr`, `make equiv` and `make gate` run outside CI.
+
+- `make esc-thresholds` measures the recommended `ESC_THRESHOLD` of each
+  class on the model, and `make accuracy-adaptive` and
+  `make osd-targets-adaptive` measure accuracy and OSD false alarms with
+  adaptive decoding at given thresholds (`ESC_THRESHOLDS`, the reset values
+  by default).
 
 - `make pnr` synthesizes and lays out each unit below the top alone, from
   `syn/config.mk` and `syn/rwb_pdcch_top.sdc`, at the slow (WC) and fast
