@@ -530,6 +530,7 @@ module tb_construct;
 
     sched_rr_req_valid <= 1'b1;
     sched_rr_req <= '{
+        lane: '0,
         osd: llr_osd,
         rm_mode: rm_mode_e'(vector.rm_mode),
         n_log2: NLog2W'(vector.n_log2),
@@ -622,6 +623,7 @@ module tb_construct;
     };
     sched_rr_req_valid <= 1'b1;
     sched_rr_req <= '{
+        lane: '0,
         osd: 1'b0,
         rm_mode: rm_mode_e'(recover_vector_cut.rm_mode),
         n_log2: NLog2W'(recover_vector_cut.n_log2),
