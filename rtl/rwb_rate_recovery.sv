@@ -244,7 +244,6 @@ module rwb_rate_recovery
   logic [ReadBlocks-1:0][BlockW-1:0] read_block_inverse;
   logic [ReadBlocks-1:0][  PosW-1:0] read_k_start;
   logic [ReadBlocks-1:0][  RowW-1:0] read_row;
-  logic [ReadBlocks-1:0][  PosW-1:0] read_k_start_r1;
   logic [ReadBlocks-1:0]             read_bank_r1;
   logic [    BlockW-1:0]             read_block_r1;
   logic                              read_re;
@@ -299,10 +298,68 @@ module rwb_rate_recovery
     end
   end
 
+  // The fill and the placement of each lane depend only on the blocks read, so they are decided
+  // here and registered with the read. The second stage then only selects data, because the block
+  // size fans out to every lane and was the critical path there.
+  logic [  ReadBlocks-1:0][Lanes-1:0] read_zero;
+  logic [  ReadBlocks-1:0][Lanes-1:0] read_short;
+  logic [  ReadBlocks-1:0][LaneW-1:0] read_source_lane;
+  logic [       Lanes-1:0]            read_second;
+  logic [       Lanes-1:0][LaneW-1:0] read_pick;
+  logic [       Lanes-1:0]            read_lane_used;
+  logic [        PosW-1:0]            read_position;
+  logic [          PosW:0]            block_size;
+  logic [          PosW:0]            read_size;
+  logic                               read_word_end;
+
+  logic [  ReadBlocks-1:0][Lanes-1:0] read_zero_r1;
+  logic [  ReadBlocks-1:0][Lanes-1:0] read_short_r1;
+  logic [  ReadBlocks-1:0][LaneW-1:0] read_source_lane_r1;
+  logic [       Lanes-1:0]            read_second_r1;
+  logic [       Lanes-1:0][LaneW-1:0] read_pick_r1;
+  logic [       Lanes-1:0]            read_lane_used_r1;
+  logic [LlrWordAddrW-1:0]            read_word_r1;
+  logic                               read_word_end_r1;
+
+  assign read_position = PosW'(read_block_q) << block_shift_q;
+  assign block_size = (PosW + 1)'(1) << block_shift_q;
+  assign read_size = pair_read_q ? block_size << 1 : block_size;
+  assign read_word_end = (LaneW'(read_position + PosW'(read_size)) == '0);
+
+  always_comb begin
+    for (int unsigned block = 0; block < ReadBlocks; block++) begin
+      read_source_lane[block] = LaneW'(read_k_start[block]);
+      for (int unsigned lane = 0; lane < Lanes; lane++) begin
+        logic [PosW:0] k;
+
+        k = (PosW + 1)'(read_k_start[block]) + (PosW + 1)'(lane);
+        read_zero[block][lane] = k < (PosW + 1)'(puncture_count_q);
+        read_short[block][lane] = (req_q.rm_mode == RM_SHORTEN) && (EW'(k) >= req_q.e);
+      end
+    end
+
+    for (int unsigned lane = 0; lane < Lanes; lane++) begin
+      logic [LaneW:0] offset;
+
+      offset = (LaneW + 1)'(lane) - (LaneW + 1)'(LaneW'(read_position));
+      read_second[lane] = !((PosW + 1)'(offset) < block_size);
+      read_pick[lane] = read_second[lane] ? LaneW'(offset - (LaneW + 1)'(block_size)) :
+          LaneW'(offset);
+      read_lane_used[lane] = !offset[LaneW] && ((PosW + 1)'(offset) < read_size);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (read_issue_q) begin
-      read_k_start_r1 <= read_k_start;
-      read_block_r1   <= read_block_q;
+      read_block_r1       <= read_block_q;
+      read_zero_r1        <= read_zero;
+      read_short_r1       <= read_short;
+      read_source_lane_r1 <= read_source_lane;
+      read_second_r1      <= read_second;
+      read_pick_r1        <= read_pick;
+      read_lane_used_r1   <= read_lane_used;
+      read_word_r1        <= LlrWordAddrW'(read_position >> LaneW);
+      read_word_end_r1    <= read_word_end;
       for (int unsigned block = 0; block < ReadBlocks; block++) begin
         read_bank_r1[block] <= read_row[block][0];
       end
@@ -355,52 +412,27 @@ module rwb_rate_recovery
   logic [ReadBlocks-1:0][Lanes-1:0][LlrW-1:0] read_filled_r1;
   logic [     Lanes-1:0][ LlrW-1:0]           read_placed_r1;
   logic [     Lanes-1:0]                      read_lane_en_r1;
-  logic [      PosW-1:0]                      read_position_r1;
-  logic [     LaneW-1:0]                      read_dest_lane_r1;
-  logic [        PosW:0]                      block_size_r1;
-  logic [        PosW:0]                      read_size_r1;
-  logic                                       read_word_end_r1;
-
-  assign read_position_r1 = PosW'(read_block_r1) << block_shift_q;
-  assign read_dest_lane_r1 = LaneW'(read_position_r1);
-  assign block_size_r1 = (PosW + 1)'(1) << block_shift_q;
-  assign read_size_r1 = pair_read_q ? block_size_r1 << 1 : block_size_r1;
-  assign read_word_end_r1 = (LaneW'(read_position_r1 + PosW'(read_size_r1)) == '0);
 
   always_comb begin
     for (int unsigned block = 0; block < ReadBlocks; block++) begin
       logic [Lanes-1:0][LlrW-1:0] row;
-      logic [LaneW-1:0] source_lane;
 
       row = bank_rdata[read_bank_r1[block]];
-      source_lane = LaneW'(read_k_start_r1[block]);
       for (int unsigned lane = 0; lane < Lanes; lane++) begin
-        logic [PosW:0] k;
-
-        k = (PosW + 1)'(read_k_start_r1[block]) + (PosW + 1)'(lane);
-        if (k < (PosW + 1)'(puncture_count_q)) begin
+        if (read_zero_r1[block][lane]) begin
           read_filled_r1[block][lane] = '0;
-        end else if ((req_q.rm_mode == RM_SHORTEN) && (EW'(k) >= req_q.e)) begin
+        end else if (read_short_r1[block][lane]) begin
           read_filled_r1[block][lane] = ShortenLlr;
         end else begin
-          read_filled_r1[block][lane] = row[LaneW'(lane+source_lane)];
+          read_filled_r1[block][lane] = row[LaneW'(lane+read_source_lane_r1[block])];
         end
       end
     end
 
     for (int unsigned lane = 0; lane < Lanes; lane++) begin
-      logic [  LaneW:0] offset;
-      logic [LaneW-1:0] second_offset;
-
-      offset = (LaneW + 1)'(lane) - (LaneW + 1)'(read_dest_lane_r1);
-      second_offset = LaneW'(offset - (LaneW + 1)'(block_size_r1));
-      if ((PosW + 1)'(offset) < block_size_r1) begin
-        read_placed_r1[lane] = read_filled_r1[0][LaneW'(offset)];
-      end else begin
-        read_placed_r1[lane] = read_filled_r1[1][second_offset];
-      end
-      read_lane_en_r1[lane] = read_valid_r1 && !offset[LaneW] &&
-          ((PosW + 1)'(offset) < read_size_r1);
+      read_placed_r1[lane] = read_second_r1[lane] ? read_filled_r1[1][read_pick_r1[lane]] :
+          read_filled_r1[0][read_pick_r1[lane]];
+      read_lane_en_r1[lane] = read_valid_r1 && read_lane_used_r1[lane];
     end
   end
 
@@ -432,7 +464,7 @@ module rwb_rate_recovery
 
   always_ff @(posedge clk) begin
     if (read_valid_r1) begin
-      rr_dec_llr_addr <= lane_word_q + LlrWordAddrW'(read_position_r1 >> LaneW);
+      rr_dec_llr_addr <= lane_word_q + read_word_r1;
       rr_dec_llr_half <= req_q.half;
     end
   end
