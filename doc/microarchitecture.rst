@@ -747,7 +747,12 @@ odd rows in the other. For N = 32 to 256 the rows of blocks 2m and 2m+1 are
 either the same or differ by 1 or 3, so they never fall in one bank, and
 each block is rotated and filled on its own before the two are placed side
 by side. The read phase takes 16 cycles for N <= 256 and stays 32 cycles at
-N = 512, where a block is already a whole word.
+N = 512, where a block is already a whole word. Which lanes of a block are
+punctured or shortened, the rotation of each block and the place of each
+output lane depend only on the blocks read, so they are decided in the
+cycle of the read and registered with it. The cycle after the read then
+only selects data. Formed there, the block size fanned out to every lane,
+and that path missed 2,353 ps by 125 ps in synthesis of the whole design.
 
 .. list-table::
    :header-rows: 1
