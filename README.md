@@ -88,8 +88,8 @@ that remain are listed under Known issues below.
 - `doc/verification.rst`: testbench and vector files.
 - `doc/testplan.rst`: what each test covers and what is not done.
 - `doc/quantization.rst`: fixed-point choices and their measured loss, the
-  OSD threshold and floor per class, and where the frames that list
-  decoding loses go.
+  OSD threshold and floor per class, where the frames that list decoding
+  loses go, and the escalation thresholds with adaptive decoding's accuracy.
 - `doc/coverage.rst` and `doc/formal.rst`: line and branch coverage, and
   what the proofs cover.
 - `doc/design_review.rst`: review findings and the test that covers each.
@@ -131,7 +131,8 @@ which runs `make lint test elab perf coverage mutants` in that order, with
   manager's contract. The list manager alone, with the datapath free under
   the rules that its checker asserts, is proved to keep one split at a
   time, to place from live parents, to stop only with an early end and to
-  send clone commands only as the datapath expects them.
+  send clone commands only as the datapath expects them. The list and
+  record proofs tie two-path decoding and `adaptive` to 0.
 - `make mutants` reruns every deliberate one-line fault of
   `dv/mutants/table.tsv` recorded as killed or equivalent, and fails unless
   each still is.
@@ -202,32 +203,48 @@ any failure fails its target and the run.
 
 ## Measured results
 
-The figures below were measured on commit 3569b55, the release candidate,
-except where a row says otherwise. The release commit differs from it only
-in documents and in the construction unit's layout settings, with which
-that unit's layout was run. The other 13 units were synthesized (the
-`rwb_decode_path` row included), laid out and checked for equivalence on
-commit 1f0487a, whose RTL of those units is that of the release candidate,
-which changed only the construction unit's RTL and the checkers.
+The figures of the first table were measured on commit 659fce0, which adds
+adaptive decoding, in its run of `.ci/run` and in the make targets named.
+The model runs (`make esc-thresholds`, `make accuracy-adaptive`,
+`make osd-targets-adaptive`) were run on commit 01d1363, whose model and
+decoding rules are those of 659fce0.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| One candidate, N = 512, K = 164, decoder start to verdict | 1,100 cycles | 645 cycles | `make perf` |
-| Test plan job of 48 candidates, OSD enabled, budget 24,000, descriptor request to status response | 24,000 cycles | 22,438 cycles (16,789 with OSD disabled) | `make perf` |
+| One candidate, N = 512, K = 164, decoder start to verdict, eight paths | 1,100 cycles | 645 cycles | `make perf` |
+| Escalated candidate, N = 512, K = 164, two-path start to eight-path verdict | 1,100 cycles | 1,063 cycles | `make perf` |
+| Test plan job of 48 candidates, OSD enabled, budget 24,000, descriptor request to status response | 24,000 cycles | 22,336 cycles (16,773 with OSD disabled) | `make perf` |
+| The same job with `adaptive` set, reset thresholds | 24,000 cycles | 23,256 cycles (23,253 with OSD disabled) | `make perf` |
+| Four-lane two-path decode at N = 128, start to done | none | 156 cycles | `make perf` |
+| Adaptive decoding at the reset thresholds against floating-point list-8 at 1% BLER (AL 1, 4, 16; 40 and 60 bits) | within 0.2 dB | 0.04 to 0.09 dB, at most 0.02 dB more than eight-path decoding | `make accuracy-adaptive` |
+| OSD false alarms in adaptive mode, noise-only candidates with eight RNTIs, 20,000 per pair | at most 1 in 10,000 | 0 to 3 per pair. AL1: 2 (40 bits), 2 (56 bits). AL2: 3, 1. AL4: 1, 0. AL8: 2, 2. AL16: 1, 1. Missed at AL2 with 40 bits on this count (known issues) | `make osd-targets-adaptive OSD_ADAPTIVE_TRIALS=20000` |
+| Recommended `ESC_THRESHOLD`, 100,000 frames at each of eight-path decoding's 10% and 1% points, at most 1 lost in 1,000 | reset values | 33, 17, 157, 118, 466, 409, 785, 704, 1,158, 1,057 (classes 0 to 9). Every noise-only candidate escalates at these values (known issues) | `make esc-thresholds` |
+| Worst setup slack at 2,353 ps, slow corner, `rwb_decode_path` alone, synthesis only | 0 ps or more | +127.5 ps with an ideal clock and +17 ps against the layout estimate (499,952 cells). Worst path `u_list_manager.metric_q` to `ahead_m2`, 26 levels | `make synth UNIT=rwb_decode_path` |
+| Worst setup slack at 2,353 ps, slow corner, whole design, synthesis only | 0 ps or more | +58.6 ps with an ideal clock and +43 ps against the layout estimate (803,006 cells). Worst path `u_code_construct.u_position_store.pos_slot_p1` to `cc_dec_pos`, 23 levels | `make synth` |
+| Top-level tests against the model | all pass | CI_TOP | `make test-top` |
+| Line and branch coverage of `rtl/` | 90% each | CI_COV | `make coverage` |
+| Test plan cover points | each hit, or listed as a known miss | CI_CP | `make coverage` |
+| Formal proofs (15 proofs and their cover runs, the list proof bounded at 22 cycles at N = 32), with two-path decoding tied off | all pass | all pass, 1,303 s wall; the list proof took 1,021 s | `make formal` |
+| Mutants | each killed or proved equivalent, at most 2 waived | CI_MUT | `make mutants` |
+| The whole check, `.ci/run` in a clean clone with an empty `HOME` | passes, about 30 minutes | CI_TIME | `.ci/run` (`make ci`) |
+
+The release 1.0 figures below were measured on commit 3569b55, the release
+candidate of release 1.0, except where a row says otherwise, and were not
+rerun after adaptive decoding was added. Its 13 units other than the
+construction unit were synthesized, laid out and checked for equivalence
+on commit 1f0487a, whose RTL of those units is that of the release
+candidate.
+
+| Figure | Target | Measured | Make target |
+| --- | --- | --- | --- |
 | Bit-exact against floating-point list-8 at 1% BLER (AL 1, 4, 16; 40 and 60 bits) | within 0.2 dB | 0.03 to 0.08 dB, on commit 33207f8, whose decoding model is that of the release | `make accuracy` |
 | OSD false alarms on noise-only candidates with eight RNTIs, 100,000 per pair, reset values | at most 1 in 10,000 | 8 to 10 in 100,000 at every pair. AL1: 9 (40 bits), 10 (56 bits). AL2: 10, 9. AL4: 9, 8. AL8: 9, 9. AL16: 10, 8. On commit 33207f8, as above | `make osd-targets` |
 | Frames lost by list decoding that OSD recovers, at list decoding's 10% BLER, reset values | at least 20% | met at AL1 with 40 bits only. AL1: 52.1% (40 bits), 12.8% (56 bits). AL2: 15.4%, 15.8%. AL4: 1.6%, 0.7%. AL8: 1.0%, 0.2%. AL16: 0.9%, 0.2%. On commit 33207f8, as above | `make osd-targets` |
-| Worst setup slack at 2,353 ps, slow corner, whole design, synthesis only | 0 ps or more | +71.9 ps with an ideal clock and +63 ps against the synthesis layout estimate (777,663 cells). Worst path `u_job_engine.eng_wr_cycle` to `u_result_writer.status_cycles_q`, 37 levels | `make synth`, run through `make gate` |
-| Worst setup slack at 2,353 ps, slow corner, `rwb_decode_path` alone, synthesis only | 0 ps or more | +75.6 ps with an ideal clock and +5 ps against the layout estimate (482,236 cells). Worst path `u_list_manager.u_node_end.answer_word_q` to `row_q`, 24 levels | `make synth UNIT=rwb_decode_path`, run through `make pnr` |
+| Worst setup slack at 2,353 ps, slow corner, whole design, synthesis only, release 1.0 | 0 ps or more | +71.9 ps with an ideal clock and +63 ps against the synthesis layout estimate (777,663 cells). Worst path `u_job_engine.eng_wr_cycle` to `u_result_writer.status_cycles_q`, 37 levels | `make synth`, run through `make gate` |
+| Worst setup slack at 2,353 ps, slow corner, `rwb_decode_path` alone, synthesis only, release 1.0 | 0 ps or more | +75.6 ps with an ideal clock and +5 ps against the layout estimate (482,236 cells). Worst path `u_list_manager.u_node_end.answer_word_q` to `row_q`, 24 levels | `make synth UNIT=rwb_decode_path`, run through `make pnr` |
 | Layout at 2,353 ps, WC and BC, unit by unit (below) | routed, no DRC violation, setup and hold slack 0 ps or more | all 14 units meet it, at worst +229.3 ps setup (WC, `rwb_decode_path`) and +12.5 ps hold (BC, `rwb_osd_table_store`) | `make pnr` |
 | Routed netlists against their RTL | all proved | 14 of 14 proved | `make equiv` |
 | Synthesized top, `smoke` from X, control outputs after the reset | passes, all known | passes, none unknown | `make gate` |
-| Top-level tests against the model | all pass | 109 of 109 in the simulator, and the 13 of them that also run in Verilator pass there | `make test-top` |
-| Line and branch coverage of `rtl/`, 109 top-level tests and ten unit benches | 90% each | 98.7% of lines, 97.9% of branches | `make coverage` |
-| Test plan cover points | each hit, or listed as a known miss | 44 of 44 hit | `make coverage` |
-| Formal proofs (12 checkers, 15 proofs and their cover runs, the list proof bounded at 22 cycles at N = 32) | all pass | all pass. The list proof took 1,078 s on a loaded machine, and 937 s in a run of `.ci/run` alone | `make formal` |
-| Mutants | each killed or proved equivalent, at most 2 waived | 42 rows: 35 killed, 5 proved equivalent (4 by eqy, M045 by a lemma under the scheduler's order), 2 waived (M013, M048). All 40 that run still behave as recorded | `make mutants` |
-| The whole check, `.ci/run` in a clean clone with an empty `HOME` | passes, about 30 minutes | passes, in 39 minutes (2,357 s) alone on the machine, on commit 4ceab35 (the release but for the proofs' time limit), and in 53 minutes on the release candidate while layout runs loaded the machine | `.ci/run` (`make ci`) |
 
 The accuracy figures, the node sizes and the OSD settings are in
 `doc/quantization.rst`.
@@ -281,7 +298,12 @@ Missed targets
   repair, and a floating-point OSD does no better. At AL1/56 the
   false-alarm limit holds the threshold at 1,536, although the sent word is
   the winner in 82% of the lost frames.
-
+- **OSD false alarms in adaptive mode were counted on 20,000 noise-only
+  candidates per pair, not 100,000** (`make osd-targets-adaptive`), for
+  lack of time. AL2 with 40 bits gave 3, over the 2 that the limit allows
+  at that count. Every candidate but one escalated and ended with the
+  eight-path outcome, so these are the candidates of `make osd-targets`,
+  whose 100,000 per pair give 10 for that pair, at the limit.
 Limits of the measurements
 
 - **The false-alarm margin is small.** The reset values give 8 to 10 false
@@ -303,7 +325,21 @@ Limits of the measurements
   cells, so each unit is laid out alone with budgeted port delays, and the
   paths between units are timed only in synthesis with estimated wires.
 
+- **Escalation thresholds are measured at 40 and 60 bits with one RNTI**,
+  at the SNRs of eight-path decoding's 10% and 1% block error rates.
+  Other sizes of a class, merged decodes and several RNTIs are taken to be
+  no worse.
+- **Layout and equivalence were not rerun for adaptive decoding**, nor
+  `make gate`. The layout rows are those of release 1.0, and 14 RTL files
+  have changed since. Only synthesis (`make synth`, whole design and
+  `rwb_decode_path` alone) was run on the new RTL.
+
 Limits of the proofs
+
+- **No proof covers two-path decoding.** The list proofs and the record
+  proofs tie `adaptive` and the two-path mode to 0, so the list invariant
+  at two paths per lane and one record per candidate with escalations are
+  checked only by the checkers' assertions in simulation.
 
 - **The list properties are bounded at 22 cycles from reset at N = 32.**
   Ranks, distinct paths and the growth of the list are proved only up to
@@ -380,8 +416,30 @@ Limits of the tests
   `dv/mutants/README.rst`. M045 is proved equivalent only under the
   scheduler's order, which the scheduler's checker asserts in simulation.
 
+- **No test writes `ESC_THRESHOLD` while an adaptive job decodes**,
+  because which groups take the new value depends on timing.
+- **Aborts in adaptive jobs land where cycle counts put them**
+  (`adaptive_abort`, seeds 1 to 19), not at chosen points of the order of
+  final outcomes, and the escalation count of an aborted job is checked
+  only between the escalated decodes it kept and the model's count.
+- **No new mutants were drawn over the lines that adaptive decoding added
+  or changed.** The existing rows were moved to where their text now
+  stands and still run.
+
 Behaviour to note
 
+- **Adaptive decoding saves no decoding time on noise-only candidates.**
+  At the recommended thresholds every noise-only candidate escalates
+  (`make esc-thresholds`), because a two-path list on noise ends with a
+  smaller best metric than the list of a failed codeword (we take it to end
+  at an earlier CRC check, which was not measured). A threshold
+  that escalates half of them loses 14% to 17% of the frames at the 10%
+  point. The test plan's job therefore takes longer in adaptive mode
+  (`make perf`, below), and the saving comes only from candidates that pass
+  at two paths. The escalation rule is as specified and was not changed.
+- **Jobs without `adaptive` decode record for record as before, but not
+  cycle for cycle.** Rate recovery now reads two sub-blocks a cycle up to
+  N = 256, so the test plan's job takes 22,336 cycles instead of 22,438.
 - **A descriptor that lists one RNTI twice can keep a duplicate**, because
   duplicate removal compares matched RNTI indices (Decoder algorithm,
   Duplicate removal), and two candidates can match the same value at
