@@ -167,7 +167,8 @@ commit with three proofs fewer, and 29 minutes with two other jobs of about
 two cores each running beside it. With the three proofs added since, a run
 alone on the machine took 39 minutes, and the release candidate's run took
 53 minutes while layout, synthesis and equivalence runs used most of the
-cores.
+cores. With the 44 adaptive top-level tests and the two-path bench cases, a
+run alone on the machine took 45 minutes up to its last check.
 Before the checks were spread over the cores it took 36 minutes.
 
 `make formal` keeps one or two cores busy for most of its time, in the list
@@ -203,30 +204,32 @@ any failure fails its target and the run.
 
 ## Measured results
 
-The figures of the first table were measured on commit 659fce0, which adds
-adaptive decoding, in its run of `.ci/run` and in the make targets named.
+The figures of the first table were measured on commit 379a6de, which adds
+adaptive decoding, in its run of `.ci/run` and in the make targets named,
+except the synthesis of `rwb_decode_path`, run on commit f2802ab, whose RTL
+of that unit is the same.
 The model runs (`make esc-thresholds`, `make accuracy-adaptive`,
 `make osd-targets-adaptive`) were run on commit 01d1363, whose model and
-decoding rules are those of 659fce0.
+decoding rules are those of 379a6de.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
 | One candidate, N = 512, K = 164, decoder start to verdict, eight paths | 1,100 cycles | 645 cycles | `make perf` |
 | Escalated candidate, N = 512, K = 164, two-path start to eight-path verdict | 1,100 cycles | 1,063 cycles | `make perf` |
 | Test plan job of 48 candidates, OSD enabled, budget 24,000, descriptor request to status response | 24,000 cycles | 22,336 cycles (16,773 with OSD disabled) | `make perf` |
-| The same job with `adaptive` set, reset thresholds | 24,000 cycles | 23,256 cycles (23,253 with OSD disabled) | `make perf` |
+| The same job with `adaptive` set, reset thresholds | 24,000 cycles | 22,707 cycles (22,953 with OSD disabled) | `make perf` |
 | Four-lane two-path decode at N = 128, start to done | none | 156 cycles | `make perf` |
 | Adaptive decoding at the reset thresholds against floating-point list-8 at 1% BLER (AL 1, 4, 16; 40 and 60 bits) | within 0.2 dB | 0.04 to 0.09 dB, at most 0.02 dB more than eight-path decoding | `make accuracy-adaptive` |
 | OSD false alarms in adaptive mode, noise-only candidates with eight RNTIs, 20,000 per pair | at most 1 in 10,000 | 0 to 3 per pair. AL1: 2 (40 bits), 2 (56 bits). AL2: 3, 1. AL4: 1, 0. AL8: 2, 2. AL16: 1, 1. Missed at AL2 with 40 bits on this count (known issues) | `make osd-targets-adaptive OSD_ADAPTIVE_TRIALS=20000` |
 | Recommended `ESC_THRESHOLD`, 100,000 frames at each of eight-path decoding's 10% and 1% points, at most 1 lost in 1,000 | reset values | 33, 17, 157, 118, 466, 409, 785, 704, 1,158, 1,057 (classes 0 to 9). Every noise-only candidate escalates at these values (known issues) | `make esc-thresholds` |
 | Worst setup slack at 2,353 ps, slow corner, `rwb_decode_path` alone, synthesis only | 0 ps or more | +127.5 ps with an ideal clock and +17 ps against the layout estimate (499,952 cells). Worst path `u_list_manager.metric_q` to `ahead_m2`, 26 levels | `make synth UNIT=rwb_decode_path` |
 | Worst setup slack at 2,353 ps, slow corner, whole design, synthesis only | 0 ps or more | +58.6 ps with an ideal clock and +43 ps against the layout estimate (803,006 cells). Worst path `u_code_construct.u_position_store.pos_slot_p1` to `cc_dec_pos`, 23 levels | `make synth` |
-| Top-level tests against the model | all pass | CI_TOP | `make test-top` |
-| Line and branch coverage of `rtl/` | 90% each | CI_COV | `make coverage` |
-| Test plan cover points | each hit, or listed as a known miss | CI_CP | `make coverage` |
-| Formal proofs (15 proofs and their cover runs, the list proof bounded at 22 cycles at N = 32), with two-path decoding tied off | all pass | all pass, 1,303 s wall; the list proof took 1,021 s | `make formal` |
-| Mutants | each killed or proved equivalent, at most 2 waived | CI_MUT | `make mutants` |
-| The whole check, `.ci/run` in a clean clone with an empty `HOME` | passes, about 30 minutes | CI_TIME | `.ci/run` (`make ci`) |
+| Top-level tests against the model | all pass | 153 of 153 in the simulator (44 of them adaptive), and the 19 of them that also run in Verilator pass there | `make test-top` |
+| Line and branch coverage of `rtl/`, 153 top-level tests and ten unit benches | 90% each | 98.8% of lines, 98.2% of branches | `make coverage` |
+| Test plan cover points | each hit, or listed as a known miss | 52 of 52 hit (8 of them for two-path lanes and escalations) | `make coverage` |
+| Formal proofs (15 proofs and their cover runs, the list proof bounded at 22 cycles at N = 32), with two-path decoding tied off | all pass | all pass, 1,349 s wall; the list proof took 1,066 s | `make formal` |
+| Mutants | each killed or proved equivalent, at most 2 waived | 42 rows: 35 killed, 5 proved equivalent (M004, M005 and M046 by eqy, M045 and M015 by lemmas), 2 waived (M013, M048). All 40 that run behave as recorded in `make mutants` run alone on commit f68c1b6, after the `.ci/run` below found M015 no longer proved by eqy | `make mutants` |
+| The whole check, `.ci/run` in a clean clone with an empty `HOME` | passes, about 30 minutes | failed on commit 379a6de in 45 minutes (2,704 s), at `make mutants` alone: M015 was no longer proved equivalent by eqy. Every other check passed. The row now has a lemma and `make mutants` passes alone, but the whole `.ci/run` was not rerun on the final commit | `.ci/run` (`make ci`) |
 
 The release 1.0 figures below were measured on commit 3569b55, the release
 candidate of release 1.0, except where a row says otherwise, and were not
@@ -353,8 +356,8 @@ Limits of the proofs
   alone and 1,078 s on a heavily loaded machine, where it took 419 s before
   the list manager's contract was added to it. A run may take 1,800 s, so
   it passes, but not well inside the 20 minutes that we aim for. The
-  whole `.ci/run` took 39 minutes alone on the machine, against an aim of
-  30.
+  whole `.ci/run` took 45 minutes alone on the machine with adaptive
+  decoding's tests (39 before), against an aim of 30.
 - **One record per candidate is proved with the duplicate filter, OSD
   queue and result buffer only for jobs of up to 4 candidates and 2
   RNTIs**, because larger models do not close. The scheduler alone is
@@ -422,6 +425,11 @@ Limits of the tests
   (`adaptive_abort`, seeds 1 to 19), not at chosen points of the order of
   final outcomes, and the escalation count of an aborted job is checked
   only between the escalated decodes it kept and the model's count.
+- **Repeated code is not factored.** Of the pairs of six or more alike
+  lines that touch the lines added for adaptive decoding (208), most are
+  port hook-ups of the formal environments, the benches and the top that
+  repeat a unit's port list, and scenario builders that repeat those of
+  earlier scenarios.
 - **No new mutants were drawn over the lines that adaptive decoding added
   or changed.** The existing rows were moved to where their text now
   stands and still run.
