@@ -83,8 +83,9 @@ stand-ins for the memory macros, so ``dv/coverage/coverage.vlt`` turns their
 instrumentation off. Code in a generate branch that no bench elaborates has no
 points and is not counted.
 
-The cover points are the ``cp_*`` labels of ``dv/tb/tb_cover.sv`` and
-``dv/tb/tb_top.sv``, listed in the test plan. Verilator counts a cover property as a user point whatever
+The 54 cover points are the ``cp_*`` labels of ``dv/tb/tb_cover.sv``,
+``dv/tb/tb_list_cover.sv`` and ``dv/tb/tb_top.sv``, listed in the test
+plan. Verilator counts a cover property as a user point whatever
 ``coverage.vlt`` says, and a label's count is the sum over all runs. The
 unlabelled cover properties of the bound checkers are not reported.
 
@@ -120,7 +121,6 @@ earlier run over 67 top-level tests took 49 minutes.
 ===========================  ========  =====  =====  ==========  =====  =====
 File                         Line hit  Total      %  Branch hit  Total      %
 ===========================  ========  =====  =====  ==========  =====  =====
-Points                            are  Verilator's:      a        line  point     is
 rwb_budget_origin.sv                5      5  100.0           8      8  100.0
 rwb_code_construct.sv              37     37  100.0          53     54   98.1
 rwb_construct_interleave.sv         9      9  100.0          20     20  100.0
@@ -217,6 +217,38 @@ Cover point                      Hits  Status
 ``cp_underrun``                    11  hit
 ``cp_write_error``                  2  hit
 =============================  ======  ======
+
+The table predates adaptive decoding. The ten cover points of two-path
+lanes and escalations were counted in a run of ``dv/coverage/run.sh``
+restricted to 26 adaptive tests, on two cores, with ``COVERAGE_UNITS=lib``
+so that a single small bench ran beside them. The tests were
+``adaptive_lanes`` (seeds 1 and 2), ``adaptive_construction_wait``,
+``adaptive_lane_mix`` and ``adaptive_thresholds`` (seed 1), every seed of
+``adaptive_abort`` and ``adaptive_traffic_abort`` seeds 1 and 2. All 26
+passed. Line and branch figures and the other cover points of such a run
+mean nothing and are not given. The counts are summed over the 26 runs.
+
+=======================================  ====  ======================================
+Cover point                              Hits  Tests that hit it
+=======================================  ====  ======================================
+``cp_two_path_one_lane``                   60  6, among them ``adaptive_lanes``
+``cp_two_path_two_lanes``                  21  10, among them ``adaptive_lanes``
+``cp_two_path_four_lanes``                 21  21, among them ``adaptive_lanes``
+``cp_escalate_lane0``                      56  23, among them ``adaptive_lanes``
+``cp_escalate_lane1``                      16  9, among them ``adaptive_lane_mix``
+``cp_escalate_lane2``                      21  21, among them ``adaptive_lane_mix``
+``cp_escalate_lane3``                       1  ``adaptive_construction_wait`` seed 1
+``cp_group_all_escalate``                  10  7, among them ``adaptive_lanes`` and
+                                                 ``adaptive_construction_wait``
+``cp_lane_ends_early_while_other_runs``    66  23, among them ``adaptive_lanes`` and
+                                                 ``adaptive_lane_mix``
+``cp_abort_during_escalation``              9  ``adaptive_abort`` seeds 9 to 17
+=======================================  ====  ======================================
+
+In ``adaptive_lanes`` seed 1 the model's records show exactly one group of
+two or more lanes in which every lane escalates (candidates 10 and 11 at
+AL1), and ``cp_group_all_escalate`` was hit once there. The whole
+``make coverage`` was not run with the two newest points.
 
 Points not hit
 --------------

@@ -586,9 +586,15 @@ The rows of the top-level table are also written as SVA cover points in
 and the links between its units. Both simulators compile them, and
 ``make coverage`` counts their hits in Verilator (``doc/coverage.rst``).
 A reset cover point is hit when ``rst_n`` falls while the event is in
-flight. The last four points of the table sit in ``dv/tb/tb_top.sv`` and
-count what the testbench's own checks found at the ports, so they show that
-a case was checked, where the others show that the design saw it.
+flight. ``cp_lane_ends_early_while_other_runs`` needs the lanes of the list
+manager, so it sits in ``dv/tb/tb_list_cover.sv``, which is bound into
+``rwb_list_manager``. A lane ends early there when its bit of
+``lm_crc_final_early`` rises, and another used lane runs on while its bit
+of ``lm_ld_lane_hold`` is low. The four points from
+``cp_abort_abandons_attempt`` to ``cp_reset_leaves_lines`` sit in
+``dv/tb/tb_top.sv`` and count what the testbench's own checks found at the
+ports, so they show that a case was checked, where the others show that
+the design saw it.
 
 .. list-table::
    :header-rows: 1
@@ -663,6 +669,12 @@ a case was checked, where the others show that the design saw it.
        four lanes
    * - ``cp_escalate_lane0`` to ``cp_escalate_lane3``
      - a two-path decode ends with that lane escalating
+   * - ``cp_group_all_escalate``
+     - a two-path decode of two or more lanes ends with every used lane
+       escalating
+   * - ``cp_lane_ends_early_while_other_runs``
+     - a lane of a two-path decode ends early while another used lane of
+       the decode runs on
    * - ``cp_abort_during_escalation``
      - an abort arrives while the eight-path decode of an escalation runs
    * - ``cp_dup_removed``

@@ -88,6 +88,8 @@ module tb_cover
   logic       occasion_seen;
   logic [5:0] escalations_pending;  // verdicts whose eight-path decode has not started
   logic       escalating;
+  logic       group_two_path;  // decode last started, for its verdict
+  logic [ListLanes-1:0] group_lanes;
   logic       two_path_start;
   logic       escalation_start;
 
@@ -106,6 +108,8 @@ module tb_cover
     occasion_seen = 1'b0;
     escalations_pending = '0;
     escalating    = 1'b0;
+    group_two_path = 1'b0;
+    group_lanes   = '0;
   end
 
   always @(posedge clk) begin
@@ -118,12 +122,18 @@ module tb_cover
       osd_busy    <= 1'b0;
       escalations_pending <= '0;
       escalating  <= 1'b0;
+      group_two_path <= 1'b0;
+      group_lanes <= '0;
     end else begin
       if (s_axis_tvalid && s_axis_tready) in_occasion <= !s_axis_tlast;
       reads_open <= reads_open + 8'(m_axi_arvalid && m_axi_arready) -
           8'(m_axi_rvalid && m_axi_rready && m_axi_rlast);
       writes_open <= writes_open + 8'(m_axi_awvalid && m_axi_awready) -
           8'(m_axi_bvalid && m_axi_bready);
+      if (sched_dec_start_valid && sched_dec_start_ready) begin
+        group_two_path <= sched_dec_start.two_path;
+        group_lanes    <= sched_dec_start.lane_valid;
+      end
       if (sched_dec_start_valid && sched_dec_start_ready) decoding <= 1'b1;
       else if (dec_sched_done_valid) decoding <= 1'b0;
       if (dec_sched_done_valid) members <= '0;
@@ -337,6 +347,10 @@ module tb_cover
 
   cp_escalate_lane3 :
   cover property (@(posedge clk) rst_n && dec_sched_done_valid && dec_sched_done_escalate[3]);
+
+  cp_group_all_escalate :
+  cover property (@(posedge clk) rst_n && dec_sched_done_valid && group_two_path &&
+                  $countones(group_lanes) >= 2 && dec_sched_done_escalate == group_lanes);
 
   cp_abort_during_escalation :
   cover property (@(posedge clk) rst_n && regs_eng_abort && escalating);

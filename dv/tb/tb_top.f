@@ -5,3 +5,4 @@
 dv/tb/tb_pkg.sv
 dv/tb/tb_top.sv
 dv/tb/tb_cover.sv
+dv/tb/tb_list_cover.sv
