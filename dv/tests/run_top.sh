@@ -32,6 +32,7 @@ mkdir -p "$OUT"
 if [ -n "${COMPILE_ONLY:-}" ]; then
   "$SIMULATOR" --compile "$FILE_LIST" "$TOP"
   if [ -n "$SECOND_SIMULATOR" ]; then
+    mkdir -p "$OUT/verilator"
     "$SECOND_SIMULATOR" --compile "$FILE_LIST" "$TOP" "$OUT/verilator/obj" > "$OUT/verilator_build.log" 2>&1 ||
       { tail -n 40 "$OUT/verilator_build.log"; exit 1; }
   fi
