@@ -36,6 +36,7 @@ module rwb_list_manager_chk
     input logic                                               lm_crc_final_valid,
     input logic       [ListLanes-1:0]                         lm_crc_final_early,
     input logic                                               crc_lm_start_two_path,
+    input logic       [ListLanes-1:0]                         crc_lm_start_lane_valid,
     input logic                                               two_path_q,
     input logic       [ListLanes-1:0]                         lane_hold_q,
     input logic       [ListLanes-1:0][ OffsetW-1:0]           offset_q,
@@ -278,6 +279,36 @@ module rwb_list_manager_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       lm_ld_clone_valid && two_path_q |-> clone_in_lane);
 
+  // Every node splits once at two paths.
+  a_lane_one_split :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      two_path_q && valid_m3 && !crc_lm_start_valid |=> !split_go_q);
+
+  // The decode stops early only when every lane in use has ended early, and it ends in the cycle
+  // in which the last of them does.
+  logic [ListLanes-1:0] used_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      used_q <= '0;
+    end else if (crc_lm_start_valid) begin
+      used_q <= crc_lm_start_two_path ? crc_lm_start_lane_valid : ListLanes'(1);
+    end
+  end
+
+  a_lane_stop_all_ended :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lm_ld_stop_valid && two_path_q |-> lm_crc_final_early == used_q);
+
+  a_lane_final_all_ended :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lm_crc_final_valid && two_path_q |-> lane_hold_q == '1);
+
+  a_lane_final_on_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      two_path_q && used_q != '0 && lm_crc_final_early == used_q &&
+      $changed(lm_crc_final_early) |-> lm_crc_final_valid && lm_ld_stop_valid);
+
   for (genvar lane = 0; lane < ListLanes; lane++) begin : g_lane
     localparam int unsigned First = LaneSlots * lane;
     localparam int unsigned Second = First + 1;
@@ -402,6 +433,7 @@ bind rwb_list_manager rwb_list_manager_chk u_rwb_list_manager_chk (
     .lm_crc_final_valid      (lm_crc_final_valid),
     .lm_crc_final_early      (lm_crc_final_early),
     .crc_lm_start_two_path   (crc_lm_start_two_path),
+    .crc_lm_start_lane_valid (crc_lm_start_lane_valid),
     .two_path_q              (two_path_q),
     .lane_hold_q             (lane_hold_q),
     .offset_q                (offset_q),
