@@ -58,6 +58,12 @@ rwb_list_manager_inv.sv|smtbmc bitwuzla 2|24|u_list_manager.u_node_prep.hard_p2 
 u_list_manager.u_node_prep.magnitude_p2 u_list_manager.u_node_prep.sorted_magnitude \
 u_list_manager.u_node_prep.sorted_onehot u_list_manager.child_metric u_list_manager.ahead \
 u_list_manager.child_rank u_list_manager.end_lm_dead
+list_manager_lanes|rwb_list_manager_lane_env||rwb_pkg.sv rwb_node_prep.sv rwb_node_end.sv \
+rwb_list_manager.sv|${start} rwb_list_manager_lane_env.sv rwb_node_prep_env.sv \
+rwb_list_manager_props.sv rwb_list_manager_inv.sv rwb_list_manager_lane_props.sv \
+rwb_list_manager_lane_inv.sv|smtbmc bitwuzla 2|24|u_list_manager.u_node_prep.hard_p2 \
+u_list_manager.u_node_prep.magnitude_p2 u_list_manager.u_node_prep.sorted_magnitude \
+u_list_manager.u_node_prep.sorted_onehot u_list_manager.child_metric
 budget_origin|rwb_budget_origin_env||rwb_pkg.sv rwb_budget_origin.sv|\
 ${start} rwb_budget_origin_props.sv rwb_budget_origin_env.sv|smtbmc yices 2|12
 record_once|rwb_scheduler||rwb_pkg.sv rwb_sched_dispatch.sv rwb_budget_origin.sv \

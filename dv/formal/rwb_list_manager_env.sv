@@ -78,6 +78,13 @@ module rwb_list_manager_env
     end
   end
 
+  // PROOF AIDS
+  always_comb begin
+    if (rst_n) begin
+      f_eight_paths : assert (!u_list_manager.two_path_q && u_list_manager.lane_hold_q == '0);
+    end
+  end
+
   // REACHABILITY
   logic       full_q;
   logic [1:0] full_splits_q;

@@ -51,6 +51,8 @@ module rwb_list_manager_inv
     input logic       [ListLanes-1:0]               lane_hold_q
 );
 
+  localparam int unsigned LaneSlots = Paths / ListLanes;
+
   function automatic logic kind_size_ok(input node_kind_e kind, input logic [NLog2W-1:0] size_log2);
     return (kind == NODE_RATE0) ||
         (kind == NODE_RATE1 && size_log2 <= NLog2W'(MaxFastLog2)) ||
@@ -85,7 +87,9 @@ module rwb_list_manager_inv
   endfunction
 
   function automatic logic [PathW-1:0] split_last(input node_kind_e kind,
-                                                  input logic [NLog2W-1:0] size_log2);
+                                                  input logic [NLog2W-1:0] size_log2,
+                                                  input logic two_path);
+    if (two_path) return (kind == NODE_SPC) ? PathW'(1) : '0;
     case (kind)
       NODE_RATE1:
       return (size_log2 >= NLog2W'(3)) ? PathW'(Paths - 2) : PathW'((1 << size_log2) - 1);
@@ -209,7 +213,7 @@ module rwb_list_manager_inv
       logic [Pes-1:0] flip;
       decided = bits_q[slot] ^ prep_lm_hard[origin_q[slot]];
       flip = split_flip(kind_q, split_q, size_log2_q);
-      if (active_q[slot]) begin
+      if (active_q[slot] && !lane_hold_q[slot/LaneSlots]) begin
         case (kind_q)
           NODE_REP: begin
             if (split_q == '0 && decided != '0) paths_ok = 1'b0;
@@ -253,7 +257,7 @@ module rwb_list_manager_inv
   logic [ChildW-1:0] children;
 
   for (genvar child = 0; child < ChildW; child++) begin : g_children
-    assign children[child] = active_q[child/2];
+    assign children[child] = active_q[child/2] && !lane_hold_q[child/(2*LaneSlots)];
   end
 
   always_comb begin
@@ -267,7 +271,6 @@ module rwb_list_manager_inv
   always_comb begin
     if (rst_n) begin
       f_open_busy : assert (!busy_q || decode_open_q);
-      f_eight_paths : assert (!two_path_q && lane_hold_q == '0);
       if (lm_crc_final_valid) f_final_idle : assert (!busy_q && decode_open_q);
       if (update_done_q) f_update_busy : assert (busy_q);
       f_hold_past : assert (!hold_q || (past_hold_q && past_rst_n_q));
@@ -289,8 +292,9 @@ module rwb_list_manager_inv
       if (info_p4 || in_node) f_order : assert (order_ok);
       if (in_node) begin
         f_node_kind :
-        assert (kind_q == prep_lm_kind && kind_q != NODE_RATE0 && size_log2_q == prep_lm_size_log2);
-        f_split_last : assert (split_last_q == split_last(kind_q, size_log2_q));
+        assert (kind_q == prep_lm_kind && kind_q != NODE_RATE0 &&
+                size_log2_q == prep_lm_size_log2 && kind_size_ok(kind_q, size_log2_q));
+        f_split_last : assert (split_last_q == split_last(kind_q, size_log2_q, two_path_q));
         f_split_range :
         assert (end_pending_q ? split_q == split_last_q + 1'b1 :
                 split_q <= split_last_q && (kind_q != NODE_SPC || split_q != '0));
