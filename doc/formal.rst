@@ -759,6 +759,114 @@ proof cannot see it, because it lies past the bound. F2 and F4 each fail
 the induction step of the ``list_manager`` proof on ``f_places``. F3 changes
 only the count, which that proof cuts, so only the list proof finds it.
 
+Lanes of the list manager
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The ``list_manager_lanes`` proof runs the list manager of the proof above
+with two-path decoding free. Its environment
+(``rwb_list_manager_lane_env.sv``) gives every start a free
+``crc_lm_start_two_path``, ``crc_lm_start_lane_valid`` and
+``crc_lm_start_lane_mask``, so one trace can run two-path and eight-path
+decodes in any order, and it covers both list sizes. The datapath, the
+position port and the other rules are those of the ``list_manager`` proof.
+One assumption is added, the dispatcher's rule that a group fills its lanes
+from lane 0: the lanes in use at two paths are lane 0 and the lanes after it
+up to some lane (``a_lanes_prefix``). With no lane in use, a two-path decode
+would reach its stop with no lane ended early, so the stop rules below need
+this assumption.
+
+The proof shares the preparation order, the properties and the aids of the
+``list_manager`` proof, and adds ``rwb_list_manager_lane_props.sv`` (the
+formal forms of the lane properties, under the labels of
+``rwb_list_manager_chk``) and ``rwb_list_manager_lane_inv.sv`` (its proof
+aids). The table below lists
+what is proved in each lane at two paths. The three properties of the
+``list_manager`` proof and the port forms of the clone rules hold as well,
+at both list sizes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Rule
+   * - ``a_lane_one_split``
+     - no split follows the first split of a node at two paths
+   * - ``a_lane_sources``
+     - every placed child of a lane comes from a parent of the same lane
+   * - ``a_lane_clone_sources``
+     - a clone names sources of the same lane only
+   * - ``a_lane_held_identity``
+     - the slots of an ended or unused lane take identity clones with zero
+       bits
+   * - ``a_lane_grows``, ``a_lane_stays_full``
+     - a split of a lane in use fills both its slots, and a full lane stays
+       full until the next start
+   * - ``a_lane_full_ranks``, ``a_lane_one_rank``
+     - a full lane holds ranks 0 and 1, and a lane with one path rank 0
+   * - ``a_lane_hold_stays``
+     - ``lm_ld_lane_hold`` of a lane, once set, stays set until the next
+       start
+   * - ``a_lane_early_dead``
+     - a lane marked early has ended and has no live RNTI
+   * - ``a_lane_stop_all_ended``
+     - at a stop, the early lanes are exactly the lanes in use
+   * - ``a_lane_final_on_end``
+     - the final list and the stop come in the cycle in which the last lane
+       in use ends early
+   * - ``a_lane_final_all_ended``
+     - at the final list every lane is held
+   * - ``a_eight_no_hold``, ``a_eight_one_offset``
+     - an eight-path decode holds no lane and uses only offset and early
+       flag 0
+
+``f_final_idle`` of the shared aids gives one final list per start at both
+list sizes.
+
+Only the preparation outputs and the child metrics are cut. Unlike the
+``list_manager`` proof, the stage 1 compares and the stage 2 ranks are kept,
+because a lane fills and stays full only when the ranks of its children
+follow one strict order. Node end is kept whole, because the stop and the
+final list at two paths depend on its per-lane dead flags.
+
+The aids of the shared file now allow two paths: one split per node, and
+no path check on the slots of a held lane. They also hold a node's kind and
+size to the program's rules while the node is in flight. Without that, the
+induction step starts from an SPC node of size 1 at two paths, which the
+datapath never sends. The aid that ties the ``list_manager`` proof to eight
+paths moved to its environment. The lane aids are:
+
+- lane 0 in use while busy, and at two paths the held lanes equal the
+  unused lanes and the lanes ended early,
+- the first slot of a lane in use active, an unused lane empty, and no live
+  RNTI in a held lane,
+- the whole-list dead flag of node end equal to the AND of its lane flags,
+  and each lane flag equal to the lane's alive masks after an update,
+- origins and stage 3 sources within the slot's own lane,
+- in stage 2, the compares over each lane's valid children a strict total
+  order, and the keep bit equal to the compare of the two siblings,
+- in stage 3, both slots placed in every lane in use that has not ended,
+  with ranks 0 and 1.
+
+The set is inductive at depth 2. The proof took 163 s and its reachability
+run 199 s, with a load average of about 21 on the machine's 8 cores from
+other runs. On the same machine the ``list_manager`` proof took 130 s and
+its reachability run 256 s. Within 24 cycles from reset the reachability
+run reaches, in cycle 10, a clone with all four lanes full, in cycle 12 a
+lane ended early while the decode runs on, a stop with lanes 0 and 1 ended
+early and a final list at the last node with only lane 1 ended early, in
+cycle 13 an eight-path start after a two-path decode with an early lane, in
+cycle 17 a split of a full lane 3, a split while lane 0 is held and a split
+on a full eight-path list, and in cycle 18 a stop on a full eight-path list.
+
+Fault F5 picks the parent of a lane's extra child from the next lane
+(``(LaneSlots * lane + 2) % Paths`` in place of ``LaneSlots * lane``), so the
+free slot of a lane can take a survivor of another lane.
+``BUILD=build dv/formal/faults.sh F5`` reports it found, because the
+induction step fails on ``a_lane_grows``. The base case of a depth-2 proof
+does not reach a split, so we also ran the fault copy's proof as a bounded
+proof of 16 cycles, which fails ``a_lane_sources`` in cycle 7, at the first split of a decode
+with all four lanes in use.
+
 Pointers by assume-guarantee
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
