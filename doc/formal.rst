@@ -757,7 +757,9 @@ only on a full list, where a slot freed by a split takes itself as its
 source, so the clone copies a path that the same split dropped. The list
 proof cannot see it, because it lies past the bound. F2 and F4 each fail
 the induction step of the ``list_manager`` proof on ``f_places``. F3 changes
-only the count, which that proof cuts, so only the list proof finds it.
+only the count, which that proof cuts, so only the list proof finds it. F4
+has no trace in any proof, because the bounded runs stop before a full
+list, so ``faults.sh F4`` does not count it as found.
 
 Lanes of the list manager
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1198,9 +1200,13 @@ A fault copy checks that a proof can fail. ``dv/formal/faults.sh ID``
 copies ``rtl/`` to ``$(BUILD)/formal-faults/ID``, replaces the one line
 that row ID of ``dv/formal/faults.tsv`` gives (the old text must occur
 exactly once), and runs the row's proof on the copy through ``run.sh``,
-whose ``FORMAL_RTL`` names the design folder. The script passes when the
-proof does not, and further arguments name other proofs to run on the same
-copy.
+whose ``FORMAL_RTL`` names the design folder. The script passes only when a
+proof task fails with a trace. An induction step that no longer closes is
+reported, but it does not count as found, because it shows no reachable
+failure. Where the row's proof is an induction, the row's ``bound`` column
+can ask for a bounded run from reset at that depth instead
+(``FORMAL_BOUND``), to get a trace. Further arguments name other proofs to
+run on the same copy.
 
 A new property goes into the unit's checker as SVA and into
 ``dv/formal/NAME_props.sv`` under the same label. A new proof is one line of

@@ -96,6 +96,13 @@ run_proof() {
     bound="${BASH_REMATCH[2]}"
   fi
 
+  # A fault run may ask for a bounded run in place of the row's engine, so that it gets a trace.
+  if [[ -n "${FORMAL_BOUND:-}" ]]; then
+    bound="${FORMAL_BOUND}"
+    induction=""
+    [[ "${prover}" == smtbmc* ]] || prover="smtbmc yices"
+  fi
+
   local prove_mode=prove
   [[ -z "${bound}" ]] || prove_mode=bmc
 
