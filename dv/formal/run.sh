@@ -48,6 +48,18 @@ bmc smtbmc bitwuzla 22|27|\
 u_list_decoder.lane_out u_list_manager.u_node_prep.hard_p2 u_list_manager.u_node_prep.magnitude_p2 \
 u_list_manager.u_node_prep.sorted_magnitude u_list_manager.u_node_prep.sorted_onehot \
 u_list_manager.child_metric u_list_manager.end_lm_dead
+list_lanes|rwb_list_lanes_env||rwb_pkg.sv rwb_node_prep.sv rwb_node_end.sv rwb_list_manager.sv|\
+${start} rwb_list_lanes_env.sv rwb_node_prep_env.sv rwb_list_lanes_props.sv rwb_list_lanes_inv.sv|\
+smtbmc bitwuzla 2|36|u_list_manager.u_node_prep.hard_p2 u_list_manager.u_node_prep.magnitude_p2 \
+u_list_manager.u_node_prep.sorted_magnitude u_list_manager.u_node_prep.sorted_onehot \
+u_list_manager.child_metric u_list_manager.end_lm_dead u_list_manager.end_lm_lane_dead
+list_lanes_joined|rwb_list_lanes_joined_env|NLog2=5|rwb_pkg.sv rwb_ram_1r1w.sv \
+rwb_node_sequencer.sv rwb_list_decoder.sv rwb_node_prep.sv rwb_node_end.sv rwb_list_manager.sv|\
+${start} rwb_clone_contract_props.sv rwb_list_lanes_joined_env.sv rwb_node_prep_env.sv \
+rwb_list_lanes_props.sv|bmc smtbmc bitwuzla 25|25|\
+u_list_decoder.lane_out u_list_manager.u_node_prep.hard_p2 u_list_manager.u_node_prep.magnitude_p2 \
+u_list_manager.u_node_prep.sorted_magnitude u_list_manager.u_node_prep.sorted_onehot \
+u_list_manager.child_metric u_list_manager.end_lm_dead u_list_manager.end_lm_lane_dead
 list_pointer|rwb_list_pointer_env||rwb_pkg.sv rwb_ram_1r1w.sv rwb_node_sequencer.sv \
 rwb_list_decoder.sv|${start} rwb_clone_contract_props.sv rwb_node_sequencer_props.sv \
 rwb_list_decoder_props.sv rwb_list_pointer_env.sv|smtbmc bitwuzla 3|18|u_list_decoder.lane_out \
