@@ -638,6 +638,101 @@ split's placement reaches the active slots in cycle 24, past the bound. The
 run adds no checked cycle after a placement on a full list, so it is not
 part of ``make formal``.
 
+Two-path lanes
+~~~~~~~~~~~~~~
+
+A two-path decode runs up to four lanes side by side, lane g in slots 2g
+and 2g+1 (Decoder algorithm, Adaptive list escalation). A lane splits only
+among its own four children and ends on its own. Two proofs cover the list
+invariant at L = 2 in each lane. Both start every decode with two paths,
+with the used lanes any set the dispatcher can give (lane 0 and the lanes
+above it without a gap) and with free lane masks.
+
+- ``list_lanes`` takes the list manager with its node preparation and node
+  end alone (``rwb_list_lanes_env.sv``), with the datapath free under the
+  contract of the ``list_manager`` proof (Split by assume-guarantee,
+  below). The manager sees no code length, and its node events are free
+  under that contract.
+- ``list_lanes_joined`` joins the list decoder as the ``list`` proof does
+  (``rwb_list_lanes_joined_env.sv``), at N = 32. This is the shortest code,
+  and it gives ``lanes = min(4, 512 / N) = 4``, all the lanes the decoder
+  has. N = 256 would give two lanes and N = 512 one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule
+     - Properties
+   * - Once a lane has split, both of its slots stay active until the next
+       start or reset, also after the lane has ended.
+     - ``a_lane_stays_full``, with ``a_lane_grows`` for the growth 1, 2
+   * - The two slots of a full lane hold the ranks 0 and 1, one each, and a
+       lane of one path holds rank 0.
+     - ``a_lane_full_ranks``, ``a_lane_one_rank``
+   * - The two slots of a lane never hold the same path.
+     - ``a_paths_distinct``, compared within each lane
+   * - No slot of a lane is placed or cloned from a slot of another lane.
+     - ``a_lane_sources``, ``a_lane_clone_sources``
+
+All seven are properties of ``rwb_list_manager_chk`` and run in every
+simulation. Their formal forms are in ``rwb_list_lanes_props.sv``.
+
+The ``list_lanes`` proof cuts the wires of the ``list_manager`` proof except
+the stage 1 compares and the stage 2 ranks, which the rank properties rest
+on. It also cuts each lane's dead verdict (``end_lm_lane_dead``), so any
+lane can end at any node end. ``rwb_list_lanes_inv.sv`` holds the
+datapath contract, the port forms of the clone properties and 29 proof
+aids. Besides the node and split aids of the list manager proof, restated
+for one split per node, the aids state that:
+
+- the stage 2 compares and keep bits are those of the held child metrics
+  and ranks, compared within the lane,
+- each placement takes a child of an active parent in the slot's own lane,
+  and a running lane with a path places two children of ranks 0 and 1,
+- a running lane has a path in its first slot, and the second slot is
+  active only with the first,
+- every origin lies in the slot's own lane during a node, and the slots of
+  a held lane keep their own origins.
+
+Because a lane splits once per node, ``a_paths_distinct`` carries a pair of
+slots from its placement to the next node start by itself, and the proof
+needs no counterpart of ``f_histories`` (Split by assume-guarantee). The
+first two runs failed induction on ``f_paths``: once for a held lane, whose
+slots keep the hard decisions of the node start past the split, and once
+for an SPC node of one bit in the node registers. Both were missing aids.
+The set is inductive at depth 2, and depth 1 fails on ``f_one_node``. We
+run at depth 2.
+
+The proof took 75 s and its reachability run 153 s, one run at a time on a
+machine with a load average of about 20. Within 36 cycles from reset the
+reachability run reaches lane 0 full in cycle 9 and a placement on the full
+lane in cycles 17, 26 and 35, which are its first, second and third split
+after it filled. It also reaches lanes 0 and 1 placing on full lanes in the
+same cycle, lane 1 ended and full while lane 0 runs on, and a stop and a new
+start after lane 0 filled.
+
+``list_lanes_joined`` is bounded at 23 cycles (cycles 0 to 22), with
+Bitwuzla. A lane fills in cycle 15 at the earliest, its clone goes through
+the decoder in cycle 16, and the next split compares in cycle 22. The bound
+therefore covers the fill, the clone of a full lane and the compares of the
+next split, but not that split's placement, which ``list_lanes`` covers.
+The environment adds the port forms of ``a_node_after_clone`` and
+``a_node_kind_size`` as assertions, so the rules that ``list_lanes``
+assumes of the datapath are checked against the decoder at two paths within
+the bound. Beyond it, the decoder's side of the contract at two paths is
+checked in simulation by ``rwb_list_decoder_chk``. The proof took 239 s and
+its reachability run 104 s under the same load. A bound of 25 cycles, which
+takes in the placement, took 640 s.
+
+Fault F7 of ``dv/formal/faults.tsv`` keeps one survivor in a lane in place
+of two. It fails the induction step of ``list_lanes`` on ``a_lane_grows``,
+and a bounded run of the same model from reset fails ``a_lane_grows`` in
+cycle 7, at the first split. We also tried a placement that gives the
+second slot of a lane the same decision as its sibling, in a copy of the
+list manager. A bounded run from reset fails ``f_places`` in cycle 8, and
+with that aid turned into a cover statement it fails ``a_paths_distinct``
+in cycle 9.
+
 Split by assume-guarantee
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -56,7 +56,7 @@ u_list_manager.child_metric u_list_manager.end_lm_dead u_list_manager.end_lm_lan
 list_lanes_joined|rwb_list_lanes_joined_env|NLog2=5|rwb_pkg.sv rwb_ram_1r1w.sv \
 rwb_node_sequencer.sv rwb_list_decoder.sv rwb_node_prep.sv rwb_node_end.sv rwb_list_manager.sv|\
 ${start} rwb_clone_contract_props.sv rwb_list_lanes_joined_env.sv rwb_node_prep_env.sv \
-rwb_list_lanes_props.sv|bmc smtbmc bitwuzla 25|25|\
+rwb_list_lanes_props.sv|bmc smtbmc bitwuzla 23|23|\
 u_list_decoder.lane_out u_list_manager.u_node_prep.hard_p2 u_list_manager.u_node_prep.magnitude_p2 \
 u_list_manager.u_node_prep.sorted_magnitude u_list_manager.u_node_prep.sorted_onehot \
 u_list_manager.child_metric u_list_manager.end_lm_dead u_list_manager.end_lm_lane_dead

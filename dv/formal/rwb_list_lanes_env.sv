@@ -81,7 +81,7 @@ module rwb_list_lanes_env
   end
 
   // LANES
-  // The dispatcher fills the lanes of a group from lane 0 up, four at most at N = 128 and below.
+  // The dispatcher fills the lanes of a group from lane 0 up.
   logic lanes_ok;
 
   always_comb begin
@@ -96,10 +96,10 @@ module rwb_list_lanes_env
   end
 
   // REACHABILITY
-  // Splits of lane 0 and lane 1 once full, counted to three.
-  logic [1:0][1:0] full_splits_q;
-  logic [1:0]      lane_full;
-  logic [1:0]      lane_split;
+  // Placements on a full lane 0, counted to three
+  logic [1:0] full_splits_q;
+  logic [1:0] lane_full;
+  logic [1:0] lane_split;
 
   always_comb begin
     for (int unsigned lane = 0; lane < 2; lane++) begin
@@ -113,12 +113,10 @@ module rwb_list_lanes_env
     if (!rst_n) begin
       full_splits_q <= '0;
     end else begin
-      for (int unsigned lane = 0; lane < 2; lane++) begin
-        if (start_valid) begin
-          full_splits_q[lane] <= '0;
-        end else if (lane_split[lane] && full_splits_q[lane] != '1) begin
-          full_splits_q[lane] <= full_splits_q[lane] + 1'b1;
-        end
+      if (start_valid) begin
+        full_splits_q <= '0;
+      end else if (lane_split[0] && full_splits_q != '1) begin
+        full_splits_q <= full_splits_q + 1'b1;
       end
     end
   end
@@ -127,8 +125,8 @@ module rwb_list_lanes_env
     if (rst_n) begin
       f_lane_full : cover (lane_full[0]);
       f_lane_split_full : cover (lane_split[0]);
-      f_lane_second_split_full : cover (lane_split[0] && full_splits_q[0] == 2'd1);
-      f_lane_third_split_full : cover (lane_split[0] && full_splits_q[0] == 2'd2);
+      f_lane_second_split_full : cover (lane_split[0] && full_splits_q == 2'd1);
+      f_lane_third_split_full : cover (lane_split[0] && full_splits_q == 2'd2);
       f_two_lanes_split_full : cover (lane_split == 2'b11);
       f_lane_ends_alone :
       cover (u_list_manager.lane_hold_q[1:0] == 2'b10 && u_list_manager.busy_q &&

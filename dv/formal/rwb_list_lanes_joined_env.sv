@@ -131,6 +131,44 @@ module rwb_list_lanes_joined_env
     end
   end
 
+  // DATAPATH CONTRACT
+  // Port forms of the decoder rules that the list_lanes proof assumes, checked here against the
+  // decoder itself. The wait opens with the LLRs of an information node and closes with the
+  // clone, a start or a stop.
+  logic hold_q;
+  logic waiting;
+  logic past_rst_n_q = 1'b0;  // formal start only
+  logic past_hold_q = 1'b0;  // formal start only
+  logic node_kind_ok;
+
+  assign waiting = (ld_lm_node_valid && ld_lm_node.kind != NODE_RATE0) || hold_q;
+  assign node_kind_ok = (ld_lm_node.kind == NODE_RATE0) ||
+      (ld_lm_node.kind == NODE_RATE1 && ld_lm_node.size_log2 <= NLog2W'(MaxFastLog2)) ||
+      (ld_lm_node.kind == NODE_REP && ld_lm_node.size_log2 >= NLog2W'(1) &&
+       ld_lm_node.size_log2 <= NLog2W'(MaxFastLog2)) ||
+      (ld_lm_node.kind == NODE_SPC && ld_lm_node.size_log2 >= NLog2W'(2) &&
+       ld_lm_node.size_log2 <= NLog2W'(MaxFastLog2));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_q <= 1'b0;
+    end else begin
+      hold_q <= waiting && !lm_ld_clone_valid && !start_valid && !lm_ld_stop_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    past_rst_n_q <= rst_n;
+    past_hold_q  <= waiting && !lm_ld_clone_valid;
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      if (past_rst_n_q && past_hold_q) a_node_after_clone : assert (!ld_lm_node_valid);
+      if (ld_lm_node_valid) a_node_kind_size : assert (node_kind_ok);
+    end
+  end
+
   // START
   // The CRC check starts a decode only once the last one has given its final list. The
   // dispatcher fills the lanes of a group from lane 0 up, min(4, 512 / N) of them at most.
@@ -162,6 +200,7 @@ module rwb_list_lanes_joined_env
   end
 
   // REACHABILITY
+  // A split on a full lane is seen at its compares, the last step within the bound.
   logic       decode_seen_q;
   logic       open_before_q = 1'b0;  // formal start only
   logic       full_before_q = 1'b0;  // formal start only
@@ -171,7 +210,7 @@ module rwb_list_lanes_joined_env
   always_comb begin
     for (int unsigned lane = 0; lane < 2; lane++) begin
       lane_full[lane] = u_list_manager.active_q[2*lane+:2] == 2'b11;
-      lane_split[lane] = u_list_manager.valid_m3 && !u_list_manager.lane_hold_q[lane] &&
+      lane_split[lane] = u_list_manager.valid_m2 && !u_list_manager.lane_hold_q[lane] &&
           lane_full[lane];
     end
   end
@@ -193,6 +232,7 @@ module rwb_list_lanes_joined_env
     f_reset_lane_full : cover (!rst_n && open_before_q && full_before_q);
     if (rst_n) begin
       f_lane_full : cover (lane_full[0]);
+      f_lane_clone_full : cover (lm_ld_clone_valid && lane_full[0]);
       f_lane_split_full : cover (lane_split[0]);
       f_two_lanes_split_full : cover (lane_split == 2'b11);
       f_lane_ends_alone :
