@@ -727,7 +727,7 @@ takes in the placement, took 640 s.
 Fault F7 of ``dv/formal/faults.tsv`` keeps one survivor in a lane in place
 of two. It fails the induction step of ``list_lanes`` on ``a_lane_grows``,
 and a bounded run of the same model from reset fails ``a_lane_grows`` in
-cycle 7, at the first split. We also tried a placement that gives the
+cycle 7, at the first split. ``list_lanes_joined`` fails it in cycle 13. We also tried a placement that gives the
 second slot of a lane the same decision as its sibling, in a copy of the
 list manager. A bounded run from reset fails ``f_places`` in cycle 8, and
 with that aid turned into a cover statement it fails ``a_paths_distinct``
