@@ -433,6 +433,11 @@ module rwb_scheduler_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       sched_dec_member_valid |-> !decoding_q && !sched_dec_start_valid);
 
+  // The decode path escalates only used lanes of a two-path decode.
+  a_escalate_used :
+  assert property (@(posedge clk) disable iff (!rst_n) dec_sched_done_valid && decoding_q |->
+      (dec_sched_done_escalate & ~(decode_two_path_q ? decode_lanes_q : '0)) == '0);
+
   a_result_expected :
   assert property (@(posedge clk) disable iff (!rst_n) dec_sched_result_valid |-> query_open_q);
 
