@@ -2,7 +2,8 @@
 module rwb_record_once_props
   import rwb_pkg::*;
 #(
-    parameter int unsigned CANDS = MaxCand  // most candidates in a job
+    parameter int unsigned CANDS    = MaxCand,  // most candidates in a job
+    parameter bit          ADAPTIVE = 1'b0      // the job's adaptive bit is free
 ) (
     input logic clk,
     input logic rst_n,
@@ -71,7 +72,7 @@ module rwb_record_once_props
     input logic [        1:0]              half_last_q,
     input logic [        1:0]              half_slot_q,
 
-    // ADAPTIVE STATE, held idle in this proof
+    // ADAPTIVE STATE, held idle unless ADAPTIVE is set
     input logic                      eng_sched_job_adaptive,
     input logic                      sched_dec_start_two_path,
     input logic                      job_adaptive_q,
@@ -84,7 +85,28 @@ module rwb_record_once_props
     input logic                      start_escalation_q,
     input logic                      decode_two_path_q,
     input logic [          1:0]      half_two_path_q,
-    input logic [          1:0][2:0] half_pending_q
+    input logic [          1:0][2:0] half_pending_q,
+
+    // ESCALATIONS, read only with ADAPTIVE set
+    input logic                                       job_abort_q                = 1'b0,
+    input logic [ListLanes-1:0]                       dec_sched_done_escalate    = '0,
+    input logic [ListLanes-1:0]                       sched_dec_start_lane_valid = '0,
+    input logic [ListLaneW-1:0]                       sched_dec_start_lane       = '0,
+    input logic                                       sched_dec_start_half       = 1'b0,
+    input logic [SlotW-1:0]                           sched_dec_start_slot       = '0,
+    input logic [ListLaneW-1:0]                       sched_dec_member_lane      = '0,
+    input logic [MaxCand-1:0]                         start_members              = '0,
+    input logic [ListLanes-1:0][MaxCand-1:0]          start_lane_members         = '0,
+    input logic [ListLanes-1:0][MaxCand-1:0]          lane_members_q             = '0,
+    input logic [1:0][ListLanes-1:0][MaxCand-1:0]     half_lane_members_q        = '0,
+    input logic [1:0][ListLanes-1:0]                  half_lane_used_q           = '0,
+    input logic [ListLaneW-1:0]                       group_last_lane            = '0,
+    input logic [ListLaneW-1:0]                       start_lane_q               = '0,
+    input logic [7:0]                                 escalation_count_q         = '0,
+    input logic [3:0]                                 sched_rbuf_wr_outcome      = '0,
+    input logic                                       sched_rbuf_wr_two_path     = 1'b0,
+    input logic                                       sched_rbuf_wr_escalated    = 1'b0,
+    input logic [7:0]                                 sched_eng_done_escalations = '0
 );
 
   localparam logic [2:0] SchedIdle = 3'd0;
@@ -163,8 +185,8 @@ module rwb_record_once_props
   always_comb begin
     if (rst_n) begin
       if (eng_sched_job_valid) f_job_size : assume (eng_sched_job_num_cand <= CandW'(CANDS));
-      // Jobs with adaptive escalation are left to a later proof.
-      f_job_release : assume (!eng_sched_job_adaptive);
+      // Jobs with adaptive escalation have proofs of their own.
+      if (!ADAPTIVE) f_job_release : assume (!eng_sched_job_adaptive);
       if (eng_sched_cand_valid) a_cand_response_timing : assume (cand_req_q);
       if (cc_sched_done_valid) begin
         a_cc_open : assume (cc_open_q != '0 || cc_accept);
@@ -311,10 +333,12 @@ module rwb_record_once_props
       f_member_index :
       assert (!(member_state_q inside {MemberQuery, MemberWait}) ||
               (MaxCand'(1) << member_index_q) == member_first_q);
+      if (!ADAPTIVE)
       f_start_ready :
       assert (!sched_dec_start_valid || (
               (start_half_q ? half1_state_q : half0_state_q) == HalfReady &&
               member_state_q == MemberIdle && active_members_q == '0 && !decode_busy_q));
+      if (!ADAPTIVE)
       f_decode_busy :
       assert (!decode_busy_q || (decode_half_q != start_half_q && member_state_q == MemberIdle &&
                                  active_members_q != '0));
@@ -344,6 +368,7 @@ module rwb_record_once_props
           slot_built_q[dispatch_slot_q] && one_hot(
           leader_first_q
       ) && (leader_first_q & decode_members) != '0));
+      if (!ADAPTIVE)
       f_active_last :
       assert (!((active_members_q != '0 || member_state_q != MemberIdle) &&
           active_last_q) || (slot_members_q[active_slot_q] == '0 && slot_built_q[active_slot_q] &&
@@ -361,6 +386,7 @@ module rwb_record_once_props
           (slot_members_q[half_slot_q[1]] == '0 && slot_built_q[half_slot_q[1]] &&
            !cc_slot_open_q[half_slot_q[1]]));
       // Adaptive state stays idle, and a half waits for one recovery while it recovers
+      if (!ADAPTIVE) begin
       f_adaptive_idle :
       assert (!job_adaptive_q && !active_two_path_q && !active_escalated_q && lane_left_q == '0 &&
               collect_escalate_left_q == '0 && dispatch_lane_q == '0 &&
@@ -369,14 +395,386 @@ module rwb_record_once_props
       f_half_release :
       assert ((half0_state_q == HalfFree || !half_two_path_q[0]) &&
               (half1_state_q == HalfFree || !half_two_path_q[1]));
+      end
       f_decode_half :
       assert (!decode_busy_q || (decode_half_q ? half1_state_q : half0_state_q) == HalfDecode);
+      if (!ADAPTIVE)
       f_half_pending :
       assert (half_pending_q[0] == 3'(half0_state_q == HalfRecover) &&
               half_pending_q[1] == 3'(half1_state_q == HalfRecover));
+      if (!ADAPTIVE)
       f_dispatch_free :
       assert (!(leader_first_valid_q || leader_valid_q) ||
               (dispatch_half_q ? half1_state_q : half0_state_q) == HalfFree);
+    end
+  end
+
+  if (ADAPTIVE) begin : g_adaptive
+  // ESCALATION HISTORY
+  // The lane members are taken at every two-path start, so each record can be traced to the decode
+  // that made its outcome final.
+  logic                              job_adaptive_copy_q;
+  logic                              decode_two_path_copy_q;
+  logic [ListLanes-1:0]              decode_lanes_q;
+  logic                              group_half_q;
+  logic [SlotW-1:0]                  group_slot_q;
+  logic [ListLanes-1:0][MaxCand-1:0] group_lanes_q;
+  logic [MaxCand-1:0]                decode_members_q;
+  logic [ListLanes-1:0]              escalations_left_q;
+  logic [ListLanes-1:0]              escalation_first;
+  logic [MaxCand-1:0]                kept_members;
+  logic [MaxCand-1:0]                final_q;           // outcome made final
+  logic [MaxCand-1:0]                final_two_path_q;  // made final by a two-path decode
+  logic [7:0]                        escalations_q;
+  logic                              record_list;
+
+  assign escalation_first = escalations_left_q & (~escalations_left_q + ListLanes'(1));
+  assign record_list = (sched_rbuf_wr_outcome == 4'(OUTCOME_PASS)) ||
+      (sched_rbuf_wr_outcome == 4'(OUTCOME_FAIL));
+
+  always_comb begin
+    kept_members = '0;
+    for (int unsigned g = 0; g < ListLanes; g++) begin
+      if (decode_lanes_q[g] && !dec_sched_done_escalate[g]) kept_members |= group_lanes_q[g];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_adaptive_copy_q    <= 1'b0;
+      decode_two_path_copy_q <= 1'b0;
+      decode_lanes_q         <= '0;
+      group_half_q           <= 1'b0;
+      group_slot_q           <= '0;
+      group_lanes_q          <= '0;
+      decode_members_q       <= '0;
+      escalations_left_q     <= '0;
+      final_q                <= '0;
+      final_two_path_q       <= '0;
+      escalations_q          <= '0;
+    end else if (job_accept) begin
+      job_adaptive_copy_q <= eng_sched_job_adaptive;
+      escalations_left_q  <= '0;
+      final_q             <= '0;
+      final_two_path_q    <= '0;
+      escalations_q       <= '0;
+    end else if (start_accept) begin
+      decode_two_path_copy_q <= sched_dec_start_two_path;
+      if (sched_dec_start_two_path) begin
+        decode_lanes_q <= sched_dec_start_lane_valid;
+        group_half_q   <= sched_dec_start_half;
+        group_slot_q   <= sched_dec_start_slot;
+        for (int unsigned g = 0; g < ListLanes; g++) begin
+          group_lanes_q[g] <= sched_dec_start_lane_valid[g] ? start_lane_members[g] : '0;
+        end
+      end else begin
+        decode_members_q   <= start_members;
+        escalations_left_q <= escalations_left_q & ~escalation_first;
+      end
+    end else if (dec_sched_done_valid && decoding_q) begin
+      if (decode_two_path_copy_q) begin
+        escalations_left_q <= dec_sched_done_escalate & decode_lanes_q;
+        final_q            <= final_q | kept_members;
+        final_two_path_q   <= final_two_path_q | kept_members;
+      end else begin
+        final_q          <= final_q | decode_members_q;
+        final_two_path_q <= final_two_path_q & ~decode_members_q;
+        if (job_adaptive_copy_q) escalations_q <= escalations_q + 8'd1;
+      end
+    end
+  end
+
+    logic [MaxCand-1:0] lane_left_set;
+    logic [MaxCand-1:0] escalate_left_set;
+    logic [MaxCand-1:0] placed;
+    logic [ListLanes-1:0] launching;
+    logic [ListLanes-1:0] escalating;
+    logic cancelled;
+    logic collect_busy;
+    logic lanes_apart;
+    logic [1:0] half_lanes_ok;
+    logic [MaxCand-1:0] lanes_union;
+    logic [ListLanes-1:0] first_left;
+    logic escalate_token;
+    logic active_token_all;
+    logic [1:0] half_live_state;
+    logic [1:0] half_not_free;
+    logic escalated_lanes_ok;
+    logic busy_lanes_ok;
+    logic lanes_full;
+
+    assign launching = (sched_dec_start_valid && start_escalation_q) ?
+        (ListLanes'(1) << start_lane_q) : '0;
+    assign escalating = escalate_pending_q | launching;
+    assign cancelled = job_abort_q && (escalating == '0) && !decode_busy_q &&
+        (collect_escalate_left_q != '0);
+    assign collect_busy = (active_members_q != '0) || (member_state_q != MemberIdle) ||
+        (lane_left_q != '0) || decode_busy_q;
+    assign placed = pair_pending_q | slot_members_q[0] | slot_members_q[1] | half0_live |
+        half1_live | active_members_q | member_live;
+    assign first_left = collect_escalate_left_q & (~collect_escalate_left_q + ListLanes'(1));
+    assign half_not_free = {half1_state_q != HalfFree, half0_state_q != HalfFree};
+    assign escalate_token = (escalating != '0) || (collect_escalate_left_q != '0 && !cancelled);
+    assign active_token_all = active_last_q && ((active_members_q != '0) ||
+        (member_state_q != MemberIdle) || (lane_left_q != '0) || decode_busy_q || escalate_token);
+
+    always_comb begin
+      lane_left_set = '0;
+      escalate_left_set = '0;
+      lanes_apart = ((lane_left_q & collect_escalate_left_q) == '0);
+      lanes_full = 1'b1;
+      for (int unsigned g = 0; g < ListLanes; g++) begin
+        if ((lane_left_q[g] || collect_escalate_left_q[g]) && lane_members_q[g] == '0) begin
+          lanes_full = 1'b0;
+        end
+        if (lane_left_q[g]) lane_left_set |= lane_members_q[g];
+        if (collect_escalate_left_q[g]) escalate_left_set |= lane_members_q[g];
+        for (int unsigned k = g + 1; k < ListLanes; k++) begin
+          if ((lane_left_q[g] || collect_escalate_left_q[g]) &&
+              (lane_left_q[k] || collect_escalate_left_q[k]) &&
+              ((lane_members_q[g] & lane_members_q[k]) != '0)) begin
+            lanes_apart = 1'b0;
+          end
+        end
+      end
+    end
+
+    // Each used lane of a half is a part of its members, and the lanes in use are 0 upwards.
+    always_comb begin
+      for (int unsigned h = 0; h < 2; h++) begin
+        lanes_union = '0;
+        half_lanes_ok[h] = half_lane_used_q[h][0] &&
+            ((half_lane_used_q[h] & (half_lane_used_q[h] + ListLanes'(1))) == '0);
+        for (int unsigned g = 0; g < ListLanes; g++) begin
+          if (half_lane_used_q[h][g]) begin
+            if ((lanes_union & half_lane_members_q[h][g]) != '0) half_lanes_ok[h] = 1'b0;
+            if (half_lane_members_q[h][g] == '0) half_lanes_ok[h] = 1'b0;
+            lanes_union |= half_lane_members_q[h][g];
+          end
+        end
+        if (lanes_union != half_members_q[h]) half_lanes_ok[h] = 1'b0;
+      end
+    end
+
+    // Escalated lanes keep the members they had at the two-path start in all three copies.
+    always_comb begin
+      escalated_lanes_ok = 1'b1;
+      busy_lanes_ok = 1'b1;
+      for (int unsigned g = 0; g < ListLanes; g++) begin
+        if (collect_escalate_left_q[g] && (lane_members_q[g] != group_lanes_q[g])) begin
+          escalated_lanes_ok = 1'b0;
+        end
+        if (escalating[g] && (half_lane_members_q[decode_half_q][g] != lane_members_q[g])) begin
+          escalated_lanes_ok = 1'b0;
+        end
+        if (lane_left_q[g] && (lane_members_q[g] != group_lanes_q[g])) busy_lanes_ok = 1'b0;
+        if (decode_busy_q && decode_two_path_q && lane_left_q[g] &&
+            (half_lane_members_q[decode_half_q][g] != lane_members_q[g])) begin
+          busy_lanes_ok = 1'b0;
+        end
+      end
+    end
+
+    always_comb begin
+      if (rst_n) begin
+        if (dec_sched_done_valid && decoding_q) begin
+          a_escalate_used :
+          assume ((dec_sched_done_escalate & ~(decode_two_path_copy_q ? decode_lanes_q : '0)) == '0);
+        end
+      end
+    end
+
+    // FINAL DECODE, FLAGS AND COUNT
+    always_comb begin
+      if (rst_n) begin
+        if (sched_rbuf_wr_valid && record_list) begin
+          a_record_final :
+          assert (final_q[sched_rbuf_wr_index] &&
+                  sched_rbuf_wr_two_path == final_two_path_q[sched_rbuf_wr_index] &&
+                  sched_rbuf_wr_escalated ==
+                  (job_adaptive_copy_q && !final_two_path_q[sched_rbuf_wr_index]));
+        end
+        if (sched_rbuf_wr_valid && !record_list) begin
+          a_flags_list_only : assert (!sched_rbuf_wr_two_path && !sched_rbuf_wr_escalated);
+        end
+        if (sched_dec_start_valid && job_adaptive_copy_q && escalations_left_q != '0) begin
+          a_escalation_order :
+          assert (!sched_dec_start_two_path &&
+                  (ListLanes'(1) << sched_dec_start_lane) == escalation_first &&
+                  sched_dec_start_half == group_half_q && sched_dec_start_slot == group_slot_q);
+        end
+        if (sched_dec_start_valid && job_adaptive_copy_q && escalations_left_q == '0) begin
+          a_escalation_only_escalated : assert (sched_dec_start_two_path);
+        end
+        if (start_accept && !sched_dec_start_two_path && escalations_left_q != '0) begin
+          a_escalation_members :
+          assert (start_members == group_lanes_q[sched_dec_start_lane]);
+        end
+        if (sched_dec_member_valid) begin
+          a_member_lane :
+          assert (decode_two_path_copy_q ? (decode_lanes_q[sched_dec_member_lane] &&
+                  !escalations_left_q[sched_dec_member_lane]) : (sched_dec_member_lane == '0));
+        end
+        if (sched_eng_done_valid) begin
+          a_done_escalations : assert (sched_eng_done_escalations == escalations_q);
+        end
+      end
+    end
+
+    // PROOF AIDS OF ADAPTIVE JOBS
+    always_comb begin
+      if (rst_n && past_valid_q) begin
+        // History copies
+        f_adaptive_copy : assert (job_adaptive_copy_q == job_adaptive_q);
+        f_decoding : assert (decoding_q == decode_busy_q);
+        f_escalations_copy : assert (escalations_left_q == collect_escalate_left_q);
+        f_escalation_count : assert (escalations_q == escalation_count_q);
+        f_start_escalation : assert (sched_dec_start_valid || !start_escalation_q);
+
+        // Decode kinds and flags
+        f_release_idle :
+        assert (job_adaptive_q || (lane_left_q == '0 && collect_escalate_left_q == '0 &&
+                dispatch_lane_q == '0 && escalate_pending_q == '0 && !start_escalation_q &&
+                !(decode_busy_q && decode_two_path_q) &&
+                !(sched_dec_start_valid && sched_dec_start_two_path)));
+        f_flags_source :
+        assert (!collect_busy || (active_escalated_q == (job_adaptive_q && !active_two_path_q) &&
+                active_two_path_q == decode_two_path_copy_q));
+        f_half_two_path :
+        assert ((!half_not_free[0] || half_two_path_q[0] == job_adaptive_q) &&
+                (!half_not_free[1] || half_two_path_q[1] == job_adaptive_q));
+        f_start_kind :
+        assert (!sched_dec_start_valid ||
+                sched_dec_start_two_path == (job_adaptive_q && !start_escalation_q));
+        f_decode_kind :
+        assert (decode_busy_q ? (decode_two_path_q == decode_two_path_copy_q &&
+                active_two_path_q == decode_two_path_q) : !decode_two_path_q);
+        f_start_fields :
+        assert (!sched_dec_start_valid || (start_escalation_q ?
+                (sched_dec_start_lane == start_lane_q && sched_dec_start_half == decode_half_q &&
+                 sched_dec_start_slot == half_slot_q[decode_half_q]) :
+                (sched_dec_start_half == start_half_q &&
+                 sched_dec_start_slot == half_slot_q[start_half_q] &&
+                 (!sched_dec_start_two_path ||
+                  sched_dec_start_lane_valid == half_lane_used_q[start_half_q]))));
+
+        // Starts and running decodes
+        f_start_ready_lanes :
+        assert (!sched_dec_start_valid || (member_state_q == MemberIdle &&
+                active_members_q == '0 && lane_left_q == '0 && !decode_busy_q &&
+                (start_escalation_q ?
+                 ((decode_half_q ? half1_state_q : half0_state_q) == HalfDecode &&
+                  launching == first_left && escalating == collect_escalate_left_q) :
+                 ((start_half_q ? half1_state_q : half0_state_q) == HalfReady &&
+                  escalate_pending_q == '0 && collect_escalate_left_q == '0))));
+        f_decode_busy_lanes :
+        assert (!decode_busy_q || (decode_half_q != start_half_q && member_state_q == MemberIdle &&
+                active_slot_q == half_slot_q[decode_half_q] &&
+                active_last_q == half_last_q[decode_half_q] && (decode_two_path_q ?
+                 (active_members_q == '0 && lane_left_q == half_lane_used_q[decode_half_q] &&
+                  lane_left_q == decode_lanes_q && collect_escalate_left_q == '0 &&
+                  escalate_pending_q == '0 && group_half_q == decode_half_q &&
+                  group_slot_q == half_slot_q[decode_half_q] &&
+                  (lane_left_set & final_q) == '0) :
+                 (active_members_q != '0 && lane_left_q == '0 && sched_dec_member_lane == '0 &&
+                  active_members_q == decode_members_q && (active_members_q & final_q) == '0))));
+        f_busy_lanes : assert (busy_lanes_ok);
+        f_escalate_sync :
+        assert ((escalate_pending_q & launching) == '0 &&
+                ((escalating == collect_escalate_left_q) || cancelled));
+        f_escalate_half :
+        assert ((escalating == '0) || ((decode_half_q ? half1_state_q : half0_state_q) ==
+                HalfDecode && (escalating & ~half_lane_used_q[decode_half_q]) == '0 &&
+                decode_half_q != start_half_q &&
+                group_half_q == decode_half_q && group_slot_q == half_slot_q[decode_half_q] &&
+                active_slot_q == half_slot_q[decode_half_q] &&
+                active_last_q == half_last_q[decode_half_q] &&
+                !(decode_busy_q && decode_two_path_q)));
+        f_escalated_lanes : assert (escalated_lanes_ok);
+        f_escalate_final : assert ((escalate_left_set & final_q) == '0);
+        f_escalate_group :
+        assert ((collect_escalate_left_q == '0) || (active_two_path_q == decode_two_path_copy_q &&
+                (collect_escalate_left_q & ~decode_lanes_q) == '0));
+
+        // Outcomes made final
+        f_final_active :
+        assert (decode_busy_q || (((active_members_q | member_live) & ~final_q) == '0 &&
+                ((active_members_q | member_live) & final_two_path_q) ==
+                (active_two_path_q ? (active_members_q | member_live) : '0)));
+        f_final_lanes :
+        assert (decode_busy_q || ((lane_left_set & ~(final_q & final_two_path_q)) == '0 &&
+                (lane_left_q & ~(decode_lanes_q & ~escalations_left_q)) == '0));
+        f_lane_left_kind : assert ((lane_left_q == '0) || active_two_path_q);
+        f_final_loaded : assert ((final_q & ~loaded) == '0);
+        f_final_placed :
+        assert (((pair_pending_q | slot_members_q[0] | slot_members_q[1] | half0_live |
+                half1_live) & final_q) == '0);
+        f_member_lane :
+        assert (!((active_members_q != '0 || member_state_q != MemberIdle) && !decode_busy_q) ||
+                (active_two_path_q ? (decode_lanes_q[sched_dec_member_lane] &&
+                 !escalations_left_q[sched_dec_member_lane] &&
+                 (lane_left_q & ((ListLanes'(2) << sched_dec_member_lane) - ListLanes'(1))) == '0) :
+                 sched_dec_member_lane == '0));
+
+        // Lanes among the other places
+        if (sched_state_q inside {SchedLoad, SchedRun}) begin
+          f_lanes_apart : assert (lanes_apart);
+          f_lanes_placed : assert (((lane_left_set | escalate_left_set) & placed) == '0);
+          f_lanes_open : assert (((lane_left_set | escalate_left_set) & record_done_q) == '0);
+          f_lanes_loaded : assert (((lane_left_set | escalate_left_set) & ~loaded) == '0);
+        end
+
+        // Halves and groups
+        f_lanes_full : assert (lanes_full);
+        f_half_decode :
+        assert ((half0_state_q != HalfDecode || (!decode_half_q &&
+                 (decode_busy_q || escalating != '0))) &&
+                (half1_state_q != HalfDecode || (decode_half_q &&
+                 (decode_busy_q || escalating != '0))));
+        f_half_lanes :
+        assert ((!half_not_free[0] || half_lanes_ok[0]) && (!half_not_free[1] || half_lanes_ok[1]));
+        f_group_fill :
+        assert ((dispatch_lane_q == '0) || (job_adaptive_q &&
+                ((dispatch_half_q ? half1_state_q : half0_state_q) == HalfRecover ||
+                 (job_abort_q && (dispatch_half_q ? half1_state_q : half0_state_q) == HalfReady &&
+                  !leader_first_valid_q && !leader_valid_q)) &&
+                !(sched_dec_start_valid && !start_escalation_q && start_half_q == dispatch_half_q) &&
+                half_lane_used_q[dispatch_half_q] ==
+                (ListLanes'(1) << dispatch_lane_q) - ListLanes'(1) &&
+                half_slot_q[dispatch_half_q] == dispatch_slot_q && !half_last_q[dispatch_half_q] &&
+                slot_built_q[dispatch_slot_q] && slot_members_q[dispatch_slot_q] != '0 &&
+                dispatch_lane_q <= group_last_lane));
+        f_dispatch_half :
+        assert (!(leader_first_valid_q || leader_valid_q) || ((dispatch_lane_q == '0) ?
+                (dispatch_half_q ? half1_state_q : half0_state_q) == HalfFree :
+                (dispatch_half_q ? half1_state_q : half0_state_q) == HalfRecover));
+        f_half_pending_lanes :
+        assert ((half0_state_q == HalfRecover || half_pending_q[0] == '0) &&
+                (half1_state_q == HalfRecover || half_pending_q[1] == '0));
+        f_quiet_lanes :
+        assert (!quiet_state || (lane_left_q == '0 && !decode_busy_q && escalate_pending_q == '0));
+
+        // Slot of the pair's last decode
+        f_active_last_lanes :
+        assert (!active_token_all || cancelled ||
+                (slot_members_q[active_slot_q] == '0 && slot_built_q[active_slot_q] &&
+                 !cc_slot_open_q[active_slot_q]));
+        f_last_once_lanes :
+        assert (!(active_token_all && half0_token && active_slot_q == half_slot_q[0]) &&
+                !(active_token_all && half1_token && active_slot_q == half_slot_q[1]));
+      end
+    end
+
+    // REACHABILITY OF ADAPTIVE JOBS
+    always_comb begin
+      if (rst_n) begin
+        c_escalated_record :
+        cover (sched_rbuf_wr_valid && record_list && sched_rbuf_wr_escalated);
+        c_two_path_record :
+        cover (sched_rbuf_wr_valid && record_list && sched_rbuf_wr_two_path);
+        c_status_escalations :
+        cover (sched_eng_done_valid && sched_eng_done_escalations != '0);
+      end
     end
   end
 
