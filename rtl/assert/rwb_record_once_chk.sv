@@ -12,17 +12,19 @@ module rwb_record_once_chk
     input logic [CandW-1:0] sched_rbuf_wr_index,
 
     // DECODES OF ADAPTIVE JOBS
-    input logic                                       eng_sched_job_adaptive,
-    input logic                                       sched_dec_start_valid,
-    input logic                                       sched_dec_start_ready,
-    input logic                                       sched_dec_start_two_path,
-    input logic           [ListLanes-1:0]              sched_dec_start_lane_valid,
-    input logic           [ListLaneW-1:0]              sched_dec_start_lane,
-    input logic           [  MaxCand-1:0]              start_members,
-    input logic           [ListLanes-1:0][MaxCand-1:0] start_lane_members,
-    input logic                                       dec_sched_done_valid,
-    input logic           [ListLanes-1:0]              dec_sched_done_escalate,
-    input result_record_t                             sched_rbuf_wr_record
+    input logic                                  eng_sched_job_adaptive,
+    input logic                                  sched_dec_start_valid,
+    input logic                                  sched_dec_start_ready,
+    input logic                                  sched_dec_start_two_path,
+    input logic     [ListLanes-1:0]              sched_dec_start_lane_valid,
+    input logic     [ListLaneW-1:0]              sched_dec_start_lane,
+    input logic     [  MaxCand-1:0]              start_members,
+    input logic     [ListLanes-1:0][MaxCand-1:0] start_lane_members,
+    input logic                                  dec_sched_done_valid,
+    input logic     [ListLanes-1:0]              dec_sched_done_escalate,
+    input logic                                  sched_rbuf_wr_two_path,
+    input logic                                  sched_rbuf_wr_escalated,
+    input outcome_e                              sched_rbuf_wr_outcome
 );
 
   logic job_accept;
@@ -72,7 +74,7 @@ module rwb_record_once_chk
 
   assign start_accept = sched_dec_start_valid && sched_dec_start_ready;
   assign escalation_first = escalations_left_q & (~escalations_left_q + ListLanes'(1));
-  assign record_list = sched_rbuf_wr_record.outcome inside {OUTCOME_PASS, OUTCOME_FAIL};
+  assign record_list = sched_rbuf_wr_outcome inside {OUTCOME_PASS, OUTCOME_FAIL};
 
   always_comb begin
     kept_members = '0;
@@ -127,8 +129,8 @@ module rwb_record_once_chk
   a_record_final :
   assert property (@(posedge clk) disable iff (!rst_n) sched_rbuf_wr_valid && record_list |->
       final_q[sched_rbuf_wr_index] &&
-      sched_rbuf_wr_record.two_path == final_two_path_q[sched_rbuf_wr_index] &&
-      sched_rbuf_wr_record.escalated == (job_adaptive_q && !final_two_path_q[sched_rbuf_wr_index]));
+      sched_rbuf_wr_two_path == final_two_path_q[sched_rbuf_wr_index] &&
+      sched_rbuf_wr_escalated == (job_adaptive_q && !final_two_path_q[sched_rbuf_wr_index]));
 
   a_escalation_members :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -151,23 +153,25 @@ module rwb_record_once_chk
 endmodule
 
 bind rwb_scheduler rwb_record_once_chk u_rwb_record_once_chk (
-    .clk                   (clk),
-    .rst_n                 (rst_n),
-    .eng_sched_job_valid   (eng_sched_job_valid),
-    .eng_sched_job_ready   (eng_sched_job_ready),
-    .eng_sched_job_num_cand(eng_sched_job.num_cand),
-    .sched_eng_done_valid  (sched_eng_done_valid),
-    .sched_rbuf_wr_valid   (sched_rbuf_wr_valid),
-    .sched_rbuf_wr_index   (sched_rbuf_wr_index),
-    .eng_sched_job_adaptive(eng_sched_job.adaptive),
-    .sched_dec_start_valid (sched_dec_start_valid),
-    .sched_dec_start_ready (sched_dec_start_ready),
-    .sched_dec_start_two_path(sched_dec_start.two_path),
+    .clk                       (clk),
+    .rst_n                     (rst_n),
+    .eng_sched_job_valid       (eng_sched_job_valid),
+    .eng_sched_job_ready       (eng_sched_job_ready),
+    .eng_sched_job_num_cand    (eng_sched_job.num_cand),
+    .sched_eng_done_valid      (sched_eng_done_valid),
+    .sched_rbuf_wr_valid       (sched_rbuf_wr_valid),
+    .sched_rbuf_wr_index       (sched_rbuf_wr_index),
+    .eng_sched_job_adaptive    (eng_sched_job.adaptive),
+    .sched_dec_start_valid     (sched_dec_start_valid),
+    .sched_dec_start_ready     (sched_dec_start_ready),
+    .sched_dec_start_two_path  (sched_dec_start.two_path),
     .sched_dec_start_lane_valid(sched_dec_start.lane_valid),
-    .sched_dec_start_lane  (sched_dec_start.lane),
-    .start_members         (dispatch_collect_decode.members),
-    .start_lane_members    (dispatch_collect_lane_members),
-    .dec_sched_done_valid  (dec_sched_done_valid),
-    .dec_sched_done_escalate(dec_sched_done_escalate),
-    .sched_rbuf_wr_record  (sched_rbuf_wr_record)
+    .sched_dec_start_lane      (sched_dec_start.lane),
+    .start_members             (dispatch_collect_decode.members),
+    .start_lane_members        (dispatch_collect_lane_members),
+    .dec_sched_done_valid      (dec_sched_done_valid),
+    .dec_sched_done_escalate   (dec_sched_done_escalate),
+    .sched_rbuf_wr_two_path    (sched_rbuf_wr_record.two_path),
+    .sched_rbuf_wr_escalated   (sched_rbuf_wr_record.escalated),
+    .sched_rbuf_wr_outcome     (sched_rbuf_wr_record.outcome)
 );
