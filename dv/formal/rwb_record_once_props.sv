@@ -2,8 +2,9 @@
 module rwb_record_once_props
   import rwb_pkg::*;
 #(
-    parameter int unsigned CANDS    = MaxCand,  // most candidates in a job
-    parameter bit          ADAPTIVE = 1'b0      // the job's adaptive bit is free
+    parameter int unsigned CANDS        = MaxCand,  // most candidates in a job
+    parameter bit          ADAPTIVE     = 1'b0,     // the job's adaptive bit is free
+    parameter bit          STATUS_COVER = 1'b1      // cover a status with escalations
 ) (
     input logic clk,
     input logic rst_n,
@@ -88,25 +89,25 @@ module rwb_record_once_props
     input logic [          1:0][2:0] half_pending_q,
 
     // ESCALATIONS, read only with ADAPTIVE set
-    input logic                                       job_abort_q                = 1'b0,
-    input logic [ListLanes-1:0]                       dec_sched_done_escalate    = '0,
-    input logic [ListLanes-1:0]                       sched_dec_start_lane_valid = '0,
-    input logic [ListLaneW-1:0]                       sched_dec_start_lane       = '0,
-    input logic                                       sched_dec_start_half       = 1'b0,
-    input logic [SlotW-1:0]                           sched_dec_start_slot       = '0,
-    input logic [ListLaneW-1:0]                       sched_dec_member_lane      = '0,
-    input logic [MaxCand-1:0]                         start_members              = '0,
-    input logic [ListLanes-1:0][MaxCand-1:0]          start_lane_members         = '0,
-    input logic [ListLanes-1:0][MaxCand-1:0]          lane_members_q             = '0,
-    input logic [1:0][ListLanes-1:0][MaxCand-1:0]     half_lane_members_q        = '0,
-    input logic [1:0][ListLanes-1:0]                  half_lane_used_q           = '0,
-    input logic [ListLaneW-1:0]                       group_last_lane            = '0,
-    input logic [ListLaneW-1:0]                       start_lane_q               = '0,
-    input logic [7:0]                                 escalation_count_q         = '0,
-    input logic [3:0]                                 sched_rbuf_wr_outcome      = '0,
-    input logic                                       sched_rbuf_wr_two_path     = 1'b0,
-    input logic                                       sched_rbuf_wr_escalated    = 1'b0,
-    input logic [7:0]                                 sched_eng_done_escalations = '0
+    input logic                                             job_abort_q = 1'b0,
+    input logic [ListLanes-1:0]                             dec_sched_done_escalate = '0,
+    input logic [ListLanes-1:0]                             sched_dec_start_lane_valid = '0,
+    input logic [ListLaneW-1:0]                             sched_dec_start_lane = '0,
+    input logic                                             sched_dec_start_half = 1'b0,
+    input logic [    SlotW-1:0]                             sched_dec_start_slot = '0,
+    input logic [ListLaneW-1:0]                             sched_dec_member_lane = '0,
+    input logic [  MaxCand-1:0]                             start_members = '0,
+    input logic [ListLanes-1:0][  MaxCand-1:0]              start_lane_members = '0,
+    input logic [ListLanes-1:0][  MaxCand-1:0]              lane_members_q = '0,
+    input logic [          1:0][ListLanes-1:0][MaxCand-1:0] half_lane_members_q = '0,
+    input logic [          1:0][ListLanes-1:0]              half_lane_used_q = '0,
+    input logic [ListLaneW-1:0]                             group_last_lane = '0,
+    input logic [ListLaneW-1:0]                             start_lane_q = '0,
+    input logic [          7:0]                             escalation_count_q = '0,
+    input logic [          3:0]                             sched_rbuf_wr_outcome = '0,
+    input logic                                             sched_rbuf_wr_two_path = 1'b0,
+    input logic                                             sched_rbuf_wr_escalated = 1'b0,
+    input logic [          7:0]                             sched_eng_done_escalations = '0
 );
 
   localparam logic [2:0] SchedIdle = 3'd0;
@@ -333,14 +334,15 @@ module rwb_record_once_props
       f_member_index :
       assert (!(member_state_q inside {MemberQuery, MemberWait}) ||
               (MaxCand'(1) << member_index_q) == member_first_q);
+      // Decodes of one lane, with their adaptive forms in g_adaptive
       if (!ADAPTIVE)
-      f_start_ready :
-      assert (!sched_dec_start_valid || (
+        f_start_ready :
+        assert (!sched_dec_start_valid || (
               (start_half_q ? half1_state_q : half0_state_q) == HalfReady &&
               member_state_q == MemberIdle && active_members_q == '0 && !decode_busy_q));
       if (!ADAPTIVE)
-      f_decode_busy :
-      assert (!decode_busy_q || (decode_half_q != start_half_q && member_state_q == MemberIdle &&
+        f_decode_busy :
+        assert (!decode_busy_q || (decode_half_q != start_half_q && member_state_q == MemberIdle &&
                                  active_members_q != '0));
       f_halves_full :
       assert ((half0_live != '0 || !(half0_state_q inside {HalfRecover, HalfReady})) &&
@@ -369,8 +371,8 @@ module rwb_record_once_props
           leader_first_q
       ) && (leader_first_q & decode_members) != '0));
       if (!ADAPTIVE)
-      f_active_last :
-      assert (!((active_members_q != '0 || member_state_q != MemberIdle) &&
+        f_active_last :
+        assert (!((active_members_q != '0 || member_state_q != MemberIdle) &&
           active_last_q) || (slot_members_q[active_slot_q] == '0 && slot_built_q[active_slot_q] &&
            !cc_slot_open_q[active_slot_q]));
       f_last_once :
@@ -387,102 +389,102 @@ module rwb_record_once_props
            !cc_slot_open_q[half_slot_q[1]]));
       // Adaptive state stays idle, and a half waits for one recovery while it recovers
       if (!ADAPTIVE) begin
-      f_adaptive_idle :
-      assert (!job_adaptive_q && !active_two_path_q && !active_escalated_q && lane_left_q == '0 &&
+        f_adaptive_idle :
+        assert (!job_adaptive_q && !active_two_path_q && !active_escalated_q && lane_left_q == '0 &&
               collect_escalate_left_q == '0 && dispatch_lane_q == '0 &&
               escalate_pending_q == '0 && !start_escalation_q && !decode_two_path_q &&
               (!sched_dec_start_valid || !sched_dec_start_two_path));
-      f_half_release :
-      assert ((half0_state_q == HalfFree || !half_two_path_q[0]) &&
+        f_half_release :
+        assert ((half0_state_q == HalfFree || !half_two_path_q[0]) &&
               (half1_state_q == HalfFree || !half_two_path_q[1]));
       end
       f_decode_half :
       assert (!decode_busy_q || (decode_half_q ? half1_state_q : half0_state_q) == HalfDecode);
       if (!ADAPTIVE)
-      f_half_pending :
-      assert (half_pending_q[0] == 3'(half0_state_q == HalfRecover) &&
+        f_half_pending :
+        assert (half_pending_q[0] == 3'(half0_state_q == HalfRecover) &&
               half_pending_q[1] == 3'(half1_state_q == HalfRecover));
       if (!ADAPTIVE)
-      f_dispatch_free :
-      assert (!(leader_first_valid_q || leader_valid_q) ||
+        f_dispatch_free :
+        assert (!(leader_first_valid_q || leader_valid_q) ||
               (dispatch_half_q ? half1_state_q : half0_state_q) == HalfFree);
     end
   end
 
   if (ADAPTIVE) begin : g_adaptive
-  // ESCALATION HISTORY
-  // The lane members are taken at every two-path start, so each record can be traced to the decode
-  // that made its outcome final.
-  logic                              job_adaptive_copy_q;
-  logic                              decode_two_path_copy_q;
-  logic [ListLanes-1:0]              decode_lanes_q;
-  logic                              group_half_q;
-  logic [SlotW-1:0]                  group_slot_q;
-  logic [ListLanes-1:0][MaxCand-1:0] group_lanes_q;
-  logic [MaxCand-1:0]                decode_members_q;
-  logic [ListLanes-1:0]              escalations_left_q;
-  logic [ListLanes-1:0]              escalation_first;
-  logic [MaxCand-1:0]                kept_members;
-  logic [MaxCand-1:0]                final_q;           // outcome made final
-  logic [MaxCand-1:0]                final_two_path_q;  // made final by a two-path decode
-  logic [7:0]                        escalations_q;
-  logic                              record_list;
+    // ESCALATION HISTORY
+    // The lane members are taken at every two-path start, so each record can be traced to the decode
+    // that made its outcome final.
+    logic                              job_adaptive_copy_q;
+    logic                              decode_two_path_copy_q;
+    logic [ListLanes-1:0]              decode_lanes_q;
+    logic                              group_half_q;
+    logic [    SlotW-1:0]              group_slot_q;
+    logic [ListLanes-1:0][MaxCand-1:0] group_lanes_q;
+    logic [  MaxCand-1:0]              decode_members_q;
+    logic [ListLanes-1:0]              escalations_left_q;
+    logic [ListLanes-1:0]              escalation_first;
+    logic [  MaxCand-1:0]              kept_members;
+    logic [  MaxCand-1:0]              final_q;  // outcome made final
+    logic [  MaxCand-1:0]              final_two_path_q;  // made final by a two-path decode
+    logic [          7:0]              escalations_q;
+    logic                              record_list;
 
-  assign escalation_first = escalations_left_q & (~escalations_left_q + ListLanes'(1));
-  assign record_list = (sched_rbuf_wr_outcome == 4'(OUTCOME_PASS)) ||
+    assign escalation_first = escalations_left_q & (~escalations_left_q + ListLanes'(1));
+    assign record_list = (sched_rbuf_wr_outcome == 4'(OUTCOME_PASS)) ||
       (sched_rbuf_wr_outcome == 4'(OUTCOME_FAIL));
 
-  always_comb begin
-    kept_members = '0;
-    for (int unsigned g = 0; g < ListLanes; g++) begin
-      if (decode_lanes_q[g] && !dec_sched_done_escalate[g]) kept_members |= group_lanes_q[g];
+    always_comb begin
+      kept_members = '0;
+      for (int unsigned g = 0; g < ListLanes; g++) begin
+        if (decode_lanes_q[g] && !dec_sched_done_escalate[g]) kept_members |= group_lanes_q[g];
+      end
     end
-  end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      job_adaptive_copy_q    <= 1'b0;
-      decode_two_path_copy_q <= 1'b0;
-      decode_lanes_q         <= '0;
-      group_half_q           <= 1'b0;
-      group_slot_q           <= '0;
-      group_lanes_q          <= '0;
-      decode_members_q       <= '0;
-      escalations_left_q     <= '0;
-      final_q                <= '0;
-      final_two_path_q       <= '0;
-      escalations_q          <= '0;
-    end else if (job_accept) begin
-      job_adaptive_copy_q <= eng_sched_job_adaptive;
-      escalations_left_q  <= '0;
-      final_q             <= '0;
-      final_two_path_q    <= '0;
-      escalations_q       <= '0;
-    end else if (start_accept) begin
-      decode_two_path_copy_q <= sched_dec_start_two_path;
-      if (sched_dec_start_two_path) begin
-        decode_lanes_q <= sched_dec_start_lane_valid;
-        group_half_q   <= sched_dec_start_half;
-        group_slot_q   <= sched_dec_start_slot;
-        for (int unsigned g = 0; g < ListLanes; g++) begin
-          group_lanes_q[g] <= sched_dec_start_lane_valid[g] ? start_lane_members[g] : '0;
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        job_adaptive_copy_q    <= 1'b0;
+        decode_two_path_copy_q <= 1'b0;
+        decode_lanes_q         <= '0;
+        group_half_q           <= 1'b0;
+        group_slot_q           <= '0;
+        group_lanes_q          <= '0;
+        decode_members_q       <= '0;
+        escalations_left_q     <= '0;
+        final_q                <= '0;
+        final_two_path_q       <= '0;
+        escalations_q          <= '0;
+      end else if (job_accept) begin
+        job_adaptive_copy_q <= eng_sched_job_adaptive;
+        escalations_left_q  <= '0;
+        final_q             <= '0;
+        final_two_path_q    <= '0;
+        escalations_q       <= '0;
+      end else if (start_accept) begin
+        decode_two_path_copy_q <= sched_dec_start_two_path;
+        if (sched_dec_start_two_path) begin
+          decode_lanes_q <= sched_dec_start_lane_valid;
+          group_half_q   <= sched_dec_start_half;
+          group_slot_q   <= sched_dec_start_slot;
+          for (int unsigned g = 0; g < ListLanes; g++) begin
+            group_lanes_q[g] <= sched_dec_start_lane_valid[g] ? start_lane_members[g] : '0;
+          end
+        end else begin
+          decode_members_q   <= start_members;
+          escalations_left_q <= escalations_left_q & ~escalation_first;
         end
-      end else begin
-        decode_members_q   <= start_members;
-        escalations_left_q <= escalations_left_q & ~escalation_first;
-      end
-    end else if (dec_sched_done_valid && decoding_q) begin
-      if (decode_two_path_copy_q) begin
-        escalations_left_q <= dec_sched_done_escalate & decode_lanes_q;
-        final_q            <= final_q | kept_members;
-        final_two_path_q   <= final_two_path_q | kept_members;
-      end else begin
-        final_q          <= final_q | decode_members_q;
-        final_two_path_q <= final_two_path_q & ~decode_members_q;
-        if (job_adaptive_copy_q) escalations_q <= escalations_q + 8'd1;
+      end else if (dec_sched_done_valid && decoding_q) begin
+        if (decode_two_path_copy_q) begin
+          escalations_left_q <= dec_sched_done_escalate & decode_lanes_q;
+          final_q            <= final_q | kept_members;
+          final_two_path_q   <= final_two_path_q | kept_members;
+        end else begin
+          final_q          <= final_q | decode_members_q;
+          final_two_path_q <= final_two_path_q & ~decode_members_q;
+          if (job_adaptive_copy_q) escalations_q <= escalations_q + 8'd1;
+        end
       end
     end
-  end
 
     logic [MaxCand-1:0] lane_left_set;
     logic [MaxCand-1:0] escalate_left_set;
@@ -607,8 +609,7 @@ module rwb_record_once_props
           a_escalation_only_escalated : assert (sched_dec_start_two_path);
         end
         if (start_accept && !sched_dec_start_two_path && escalations_left_q != '0) begin
-          a_escalation_members :
-          assert (start_members == group_lanes_q[sched_dec_start_lane]);
+          a_escalation_members : assert (start_members == group_lanes_q[sched_dec_start_lane]);
         end
         if (sched_dec_member_valid) begin
           a_member_lane :
@@ -768,12 +769,11 @@ module rwb_record_once_props
     // REACHABILITY OF ADAPTIVE JOBS
     always_comb begin
       if (rst_n) begin
-        c_escalated_record :
-        cover (sched_rbuf_wr_valid && record_list && sched_rbuf_wr_escalated);
-        c_two_path_record :
-        cover (sched_rbuf_wr_valid && record_list && sched_rbuf_wr_two_path);
-        c_status_escalations :
-        cover (sched_eng_done_valid && sched_eng_done_escalations != '0);
+        c_escalated_record : cover (sched_rbuf_wr_valid && record_list && sched_rbuf_wr_escalated);
+        c_two_path_record : cover (sched_rbuf_wr_valid && record_list && sched_rbuf_wr_two_path);
+        if (STATUS_COVER) begin
+          c_status_escalations : cover (sched_eng_done_valid && sched_eng_done_escalations != '0);
+        end
       end
     end
   end
