@@ -757,9 +757,9 @@ module rwb_record_once_props
 
         // Slot of the pair's last decode
         f_active_last_lanes :
-        assert (!active_token_all || cancelled ||
-                (slot_members_q[active_slot_q] == '0 && slot_built_q[active_slot_q] &&
-                 !cc_slot_open_q[active_slot_q]));
+        assert (!active_token_all || (slot_members_q[active_slot_q] == '0 && (cancelled ?
+                !((pair_first_valid_q || pair_key_valid_q) && pair_slot_q == active_slot_q) :
+                (slot_built_q[active_slot_q] && !cc_slot_open_q[active_slot_q]))));
         f_last_once_lanes :
         assert (!(active_token_all && half0_token && active_slot_q == half_slot_q[0]) &&
                 !(active_token_all && half1_token && active_slot_q == half_slot_q[1]));
