@@ -1408,6 +1408,147 @@ minute. About 45 s of each record path run is spent reading and preparing
 the design, and its reachability run spends most of its time on the OSD
 covers at steps 25 and 26.
 
+Adaptive jobs
+~~~~~~~~~~~~~
+
+The ``record_once_adaptive`` and ``record_path_adaptive`` proofs repeat
+``record_once`` and ``record_path`` with the job's ``adaptive`` bit free.
+The units, sizes, cut wires and other assumptions are those of the two
+proofs above, which still tie the bit to 0 with ``f_job_release``. Both bind
+``rwb_record_once_props`` with ``ADAPTIVE`` set, through
+``rwb_record_adaptive_bind.sv`` and ``rwb_record_adaptive_env_bind.sv``.
+
+The decode path's done and its escalation verdicts are free. The only
+assumption added is the decode path's contract ``a_escalate_used``: a done
+escalates only lanes that its two-path decode was started with, and an
+eight-path done escalates none. Pass or fail, metrics and thresholds are
+free, so every pattern of escalations is covered, a group in which every
+lane escalates included.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Rule
+   * - ``a_record_final``
+     - A PASS or FAIL record goes to a candidate whose final decode has
+       ended. It carries ``two_path`` when that decode was a two-path
+       decode and ``escalated`` when it was the eight-path decode of an
+       adaptive job.
+   * - ``a_flags_list_only``
+     - Any other record carries neither flag.
+   * - ``a_escalation_members``
+     - An escalation starts with exactly the members that its lane held at
+       the two-path start.
+   * - ``a_escalation_order``, ``a_escalation_only_escalated``
+     - The escalations of a two-path decode start lowest lane first, from
+       its half and slot, before any other decode. An adaptive job starts
+       no other eight-path decode.
+   * - ``a_member_lane``
+     - After a two-path decode only lanes that did not escalate are
+       queried.
+   * - ``a_done_escalations``
+     - The status counts one escalation for every eight-path done of an
+       adaptive job.
+
+``a_record_once``, ``a_record_in_job`` and ``a_record_before_status`` are
+proved in both proofs as before, and ``record_path_adaptive`` also proves
+the five properties of ``rwb_record_update_chk`` with the same bounds. The
+time after the last record is unchanged, because every escalation of a
+candidate ends before its record is written. The twins of
+``a_record_final`` and ``a_escalation_members`` are in
+``rwb_record_once_chk``, which reads two nets of the scheduler for them
+(``dispatch_collect_decode.members`` and
+``dispatch_collect_lane_members``). The others, and ``a_escalate_used`` as
+an assertion on the decode path, are in ``rwb_scheduler_chk``.
+
+The checker follows each decode from its start. At a two-path start it
+takes the members of every used lane, and at an eight-path start the
+members of the decode. At the done of a two-path decode the members of the
+lanes that did not escalate become final, marked as two-path. At the done
+of an eight-path decode its members become final without the mark. The
+members of an escalated lane therefore become final only when their
+eight-path decode ends, so a record written from the lane's two-path result
+fails ``a_record_final``.
+
+Proof aids
+^^^^^^^^^^
+
+Seven aids of the scheduler proof describe the idle adaptive state or a
+decode of one lane (``f_adaptive_idle``, ``f_half_release``,
+``f_half_pending``, ``f_start_ready``, ``f_decode_busy``,
+``f_active_last`` and ``f_dispatch_free``). They are left out, and 38 aids
+take their place:
+
+- The used lanes of a half are lanes 0 upwards, each holds at least one
+  member, no two share one, and together they hold the half's members. A
+  filling group's half is recovering, or ready once the job is aborted, and
+  uses the lanes below the dispatch lane.
+- The collect side's lane copies agree with the dispatch half and with the
+  checker for every lane still to query or to escalate. In the load and run
+  states each candidate of such a lane is in that lane alone and in no other
+  place, and has no record.
+- The escalations pending in dispatch, with one being started, are the
+  collect side's escalated lanes, unless an abort has cancelled them. A half
+  in the decode state is the decoding half, and it is running a decode or
+  has escalations left.
+- Candidates that wait for a decode, and the members of a running decode,
+  are not final. After the done the members still to query are final, with
+  the kind of their decode, and the query lane is one that did not escalate.
+- The slot of a pair's last decode stays taken while any lane of its group
+  is still to query or to escalate. An abort that cancels escalations frees
+  the slot at once, while the kept lanes may still be queried, and no pair
+  picked before the abort takes that slot.
+
+The set of ``record_once_adaptive`` is inductive at depth 2, and with a
+weaker slot aid depth 2 fails on ``f_last_once``. Both proofs
+run at depth 3 with Bitwuzla, as the release proofs do with Yices. With
+Yices the induction step of an earlier and smaller set of
+``record_once_adaptive`` gave no answer in ten minutes, and Bitwuzla closed
+that set in two.
+
+Fault F8 of ``dv/formal/faults.tsv`` keeps the escalated lanes among the
+lanes to query after the two-path done, so their two-path results are
+written as records. On a copy with F8 the induction of
+``record_once_adaptive`` fails on ``f_final_lanes`` and ``f_lanes_apart``.
+In the simulator the same copy fails ``a_record_final`` and
+``a_member_lane`` in ``adaptive_lane_mix`` with seed 1, where the
+escalation then writes a second record (``a_record_once``), and in
+``adaptive_abort`` with seed 3, where the abort cancels the escalation and
+only ``a_record_final`` and ``a_member_lane`` see the fault.
+
+The reachability run of ``record_once_adaptive`` reaches a two-path record
+(``c_two_path_record``) at step 23, an escalated record
+(``c_escalated_record``) at step 24 and the status of a job with an
+escalation (``c_status_escalations``) at step 26, with the covers of the
+release proof. The record path reaches the first two within its depth of
+28, but its filter takes the status of such a job further, so that proof
+leaves ``c_status_escalations`` out (``STATUS_COVER``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Proof run
+     - Seconds
+     - Reachability run
+     - Seconds
+   * - ``record_once_adaptive``
+     - PASS, k-induction depth 3
+     - 61
+     - PASS, depth 40
+     - 100
+   * - ``record_path_adaptive``
+     - PASS, k-induction depth 3
+     - 95
+     - PASS, depth 28
+     - 280
+
+The times are from one run of ``FORMAL_ONLY="record_once_adaptive
+record_path_adaptive"`` of ``dv/formal/run.sh`` with both proofs at once,
+which took 377 s in all, on a machine with a load average of about 20 from
+other work.
+
 Budget origin
 -------------
 
