@@ -105,6 +105,26 @@ def read_table(table):
     return rows
 
 
+def changed_lines(revision, names):
+    # Lines added or changed in the work tree since the revision, from a diff without context
+    result = set()
+    diff = subprocess.run(
+        ["git", "diff", "--unified=0", "--no-color", revision, "--", *names],
+        capture_output=True,
+        text=True,
+        check=True,
+    ).stdout
+    name = None
+    for line in diff.splitlines():
+        if line.startswith("+++ "):
+            name = line[6:] if line.startswith("+++ b/") else None
+        elif line.startswith("@@") and name is not None:
+            match = re.match(r"@@ -\S+ \+(\d+)(?:,(\d+))? @@", line)
+            start, length = int(match.group(1)), int(match.group(2) or "1")
+            result.update((name, str(number)) for number in range(start, start + length))
+    return result
+
+
 def random_source(seed, path):
     # shuf reads its randomness from this file, so the same seed gives the same draw.
     with open(path, "wb") as handle:
@@ -122,15 +142,22 @@ def main():
     parser.add_argument("--test", default="-", help="make target expected to kill the rows")
     parser.add_argument("--kind", choices=["control", "data", "any"], default="any")
     parser.add_argument("--table", type=Path, default=DEFAULT_TABLE)
+    parser.add_argument(
+        "--since", metavar="REVISION", help="draw only lines added or changed since this revision"
+    )
     args = parser.parse_args()
 
     rows = read_table(args.table)
     taken = {(row["file"], row["line"]) for row in rows}
 
+    allowed = changed_lines(args.since, args.files) if args.since else None
+
     candidates = []
     for name in args.files:
         for number, text in enumerate(Path(name).read_text().splitlines(), start=1):
             if (name, str(number)) in taken or not applicable(text):
+                continue
+            if allowed is not None and (name, str(number)) not in allowed:
                 continue
             kind = "control" if CONTROL_WORDS.search(text) else "data"
             if args.kind in ("any", kind):
