@@ -21,17 +21,37 @@ done
 # ABC hangs on a long TMPDIR.
 export TMPDIR=/tmp
 
+# BOXES
+# A unit may keep submodules as black box cells, named one a line in equiv/MODULE.boxes, to
+# save the proofs of their partitions. A box is only sound when its source is the same on both
+# sides, so the file that defines it must not differ.
+boxes=()
+box_list="${gold_root}/dv/mutants/equiv/${module}.boxes"
+if [[ -f "${box_list}" ]]; then
+  while read -r box _; do
+    [[ -z "${box}" || "${box}" == \#* ]] && continue
+    source="$(grep -l -E "^module ${box}\b" "${gold_root}"/rtl/*.sv || true)"
+    [[ "$(wc -w <<< "${source}")" -eq 1 ]] || { echo "equiv: no single file defines ${box}"; exit 1; }
+    if ! cmp -s "${source}" "${gate_root}/rtl/$(basename "${source}")"; then
+      echo "equiv: ${box} differs between the sides and cannot be a box"
+      exit 1
+    fi
+    boxes+=(--blackboxed-module "${box}")
+  done < "${box_list}"
+fi
+
 # READ
 # Each side is read from its own tree with the shipped file lists and flattened, with the
 # register file models in place and their arrays mapped to flops. The SRAM model checks for
-# unknowns, which the frontend rejects, so it stays a black box cell on both sides.
+# unknowns, which the frontend rejects, so it stays a black box cell on both sides. The nested
+# loops of the decode units pass the frontend's default unroll limit.
 for side in gold gate; do
   root="${gold_root}"
   [[ "${side}" == gate ]] && root="${gate_root}"
   sed -e 's/\s*\(#\|\/\/\).*//' -e '/^\s*$/d' -e "s|^|${root}/|" \
     "${root}/rtl/rwb_pdcch_top.f" "${root}/rtl/macros/fakeram_models.f" > "${work}/${side}.f"
   cat > "${work}/${side}.ys" << EOF
-read_slang -f ${work}/${side}.f --top ${module} --blackboxed-module rwb_fakeram_model
+read_slang -f ${work}/${side}.f --top ${module} --blackboxed-module rwb_fakeram_model ${boxes[*]:-} --unroll-limit=1000000
 hierarchy -top ${module}
 proc
 flatten
