@@ -52,6 +52,16 @@ list_pointer|rwb_list_pointer_env||rwb_pkg.sv rwb_ram_1r1w.sv rwb_node_sequencer
 rwb_list_decoder.sv|${start} rwb_clone_contract_props.sv rwb_node_sequencer_props.sv \
 rwb_list_decoder_props.sv rwb_list_pointer_env.sv|smtbmc bitwuzla 3|18|u_list_decoder.lane_out \
 u_list_decoder.beta_q* u_list_decoder.decision_q
+list_pointer_lanes|rwb_list_pointer_lanes_env||rwb_pkg.sv rwb_ram_1r1w.sv rwb_node_sequencer.sv \
+rwb_list_decoder.sv|${start} rwb_clone_contract_props.sv rwb_node_sequencer_props.sv \
+rwb_list_decoder_props.sv rwb_list_pointer_lanes_props.sv rwb_list_pointer_lanes_env.sv|\
+smtbmc bitwuzla 3|20|u_list_decoder.lane_out u_list_decoder.beta_effective* \
+u_list_decoder.source_lower_e* u_list_decoder.source_upper_e*
+list_root_lanes|rwb_list_pointer_lanes_root_env||rwb_pkg.sv rwb_ram_1r1w.sv rwb_node_sequencer.sv \
+rwb_list_decoder.sv|${start} rwb_clone_contract_props.sv rwb_node_sequencer_props.sv \
+rwb_list_pointer_lanes_root_props.sv rwb_list_pointer_lanes_root_env.sv|smtbmc bitwuzla 1|16|\
+u_list_decoder.lane_out u_list_decoder.beta_q* u_list_decoder.decision_q \
+u_list_decoder.source_lower_e* u_list_decoder.source_upper_e* u_list_decoder.channel_group*
 list_manager|rwb_list_manager_env||rwb_pkg.sv rwb_node_prep.sv rwb_node_end.sv \
 rwb_list_manager.sv|${start} rwb_list_manager_env.sv rwb_node_prep_env.sv rwb_list_manager_props.sv \
 rwb_list_manager_inv.sv|smtbmc bitwuzla 2|24|u_list_manager.u_node_prep.hard_p2 \

@@ -18,6 +18,7 @@ module rwb_list_decoder_props
     input logic                                            ld_lm_node_valid,
     input logic                                            frozen_pending_q,
     input logic                                            update_valid,
+    input logic       [ Paths-1:0]                         slot_hold,
     input logic       [ Paths-1:0][PtrStages:1][PathW-1:0] pointer_q,
     input logic       [ Paths-1:0][PtrStages:1][PathW-1:0] pointer_source,
     input logic       [ Paths-1:0][  Paths-1:0]            parent_pointer_e
@@ -27,7 +28,9 @@ module rwb_list_decoder_props
   // The stamps of the simulation checker become one bit per pointer: current while the entry it
   // names still holds the data it was set to. Every stage write covers all eight slots at once,
   // so a write that moves the pointers makes every pointer of the stage current, and a write of
-  // a node's own stage, which moves none, makes every pointer of the stage stale.
+  // a node's own stage, which moves none, makes every pointer of the stage stale. A held lane
+  // writes nothing, and its pointers name slots of the same lane only, so its bits stay as they
+  // are until the next start.
   logic [ Paths-1:0][PtrStages:1][PathW-1:0] shadow_slot_q;
   logic [ Paths-1:0][PtrStages:1]            current_q;
   logic [ Paths-1:0][PtrStages:1][PathW-1:0] shadow_slot_source;
@@ -44,7 +47,7 @@ module rwb_list_decoder_props
     for (int unsigned slot = 0; slot < Paths; slot++) begin
       shadow_slot_source[slot] = shadow_slot_q[slot];
       current_source[slot]     = current_q[slot];
-      if (update_valid) begin
+      if (update_valid && !slot_hold[slot]) begin
         for (int unsigned source = 0; source < Paths; source++) begin
           if (lm_ld_clone.source[slot][source]) begin
             shadow_slot_source[slot] = shadow_slot_q[source];
@@ -66,8 +69,10 @@ module rwb_list_decoder_props
       current_q     <= current_source;
       for (int unsigned slot = 0; slot < Paths; slot++) begin
         for (int unsigned stage = 1; stage <= PtrStages; stage++) begin
-          if (writes_node_stage && op_stage_e == NLog2W'(stage)) current_q[slot][stage] <= 1'b0;
-          if (writes_stage && op_stage_e == NLog2W'(stage)) begin
+          if (writes_node_stage && op_stage_e == NLog2W'(stage) && !slot_hold[slot]) begin
+            current_q[slot][stage] <= 1'b0;
+          end
+          if (writes_stage && op_stage_e == NLog2W'(stage) && !slot_hold[slot]) begin
             shadow_slot_q[slot][stage] <= PathW'(slot);
             current_q[slot][stage]     <= 1'b1;
           end
@@ -112,7 +117,7 @@ module rwb_list_decoder_props
 
   always_comb begin
     if (rst_n) begin
-      if (exec_e && !op_root_e) a_pointer_current : assert (lane_ok == '1);
+      if (exec_e && !op_root_e) a_pointer_current : assert ((lane_ok | slot_hold) == '1);
       if (past_rst_n_q) a_pointer_held : assert (pointers_held);
       if (lm_ld_clone_valid) a_clone_when_waiting : assert (node_wait_q);
       if (past_rst_n_q && past_waiting_q) a_node_after_clone : assert (!ld_lm_node_valid);
@@ -137,6 +142,7 @@ bind rwb_list_decoder rwb_list_decoder_props u_list_decoder_props (
     .ld_lm_node_valid  (ld_lm_node_valid),
     .frozen_pending_q  (frozen_pending_q),
     .update_valid      (update_valid),
+    .slot_hold         (slot_hold),
     .pointer_q         (pointer_q),
     .pointer_source    (pointer_source),
     .parent_pointer_e  (parent_pointer_e)

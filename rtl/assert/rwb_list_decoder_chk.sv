@@ -5,12 +5,14 @@ module rwb_list_decoder_chk
     parameter int unsigned PtrStages = MaxNLog2 - 1,
     parameter int unsigned BankAddrW = 3,
     parameter int unsigned BetaW = MaxN - 1,
-    parameter int unsigned ChanWordW = 4
+    parameter int unsigned ChanWordW = 4,
+    parameter int unsigned ChanGroups = MaxN / Lanes
 ) (
     input logic                                                  clk,
     input logic                                                  rst_n,
     input logic                                                  crc_ld_start_valid,
     input logic        [   NLog2W-1:0]                           crc_ld_start_n_log2,
+    input logic                                                  crc_ld_start_half,
     input logic                                                  crc_ld_start_two_path,
     input logic        [ListLaneW-1:0]                           crc_ld_start_lane,
     input logic        [ListLanes-1:0]                           lm_ld_lane_hold,
@@ -42,7 +44,10 @@ module rwb_list_decoder_chk
     input logic        [    Paths-1:0][      Pes-1:0]            decision_q,
     input logic        [      Pes-1:0]                           lane_beta            [Paths],
     input logic        [ListLanes-1:0][ChanWordW-1:0]            root_lower_word_r,
-    input logic        [ListLanes-1:0][ChanWordW-1:0]            root_upper_word_r
+    input logic        [ListLanes-1:0][ChanWordW-1:0]            root_upper_word_r,
+    input logic        [Lanes*LlrW-1:0]                          channel_group        [2] [ChanGroups],
+    input logic        [      Pes-1:0][     LlrW-1:0]            lane_lower           [Paths],
+    input logic        [      Pes-1:0][     LlrW-1:0]            lane_upper           [Paths]
 );
 
   localparam int unsigned GenW = 16;
@@ -65,6 +70,7 @@ module rwb_list_decoder_chk
   logic                                         two_path_q;
   logic [ListLaneW-1:0]                         lane_q;
   logic [   NLog2W-1:0]                         n_log2_q;
+  logic                                         half_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -72,11 +78,13 @@ module rwb_list_decoder_chk
       two_path_q <= 1'b0;
       lane_q     <= '0;
       n_log2_q   <= NLog2W'(MinNLog2);
+      half_q     <= 1'b0;
     end else if (crc_ld_start_valid) begin
       held_q     <= '0;
       two_path_q <= crc_ld_start_two_path;
       lane_q     <= crc_ld_start_lane;
       n_log2_q   <= crc_ld_start_n_log2;
+      half_q     <= crc_ld_start_half;
     end else begin
       held_q <= lm_ld_lane_hold;
     end
@@ -145,6 +153,71 @@ module rwb_list_decoder_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       seq_ld_op_valid && seq_ld_op_ready && seq_ld_op.root && !crc_ld_start_valid |->
       (root_in_range | held_q | (two_path_q ? '0 : ~ListLanes'(1))) == '1);
+
+  // The words a root step reads, taken from the channel at LLR index region * N of the half, and
+  // N/2 further on for the upper word, as the step enters execute. N = 32 fills half a word.
+  typedef logic [Pes-1:0][LlrW-1:0] llr_word_t;
+
+  llr_word_t [ListLanes-1:0] expect_lower;
+  llr_word_t [ListLanes-1:0] expect_upper;
+  llr_word_t [ListLanes-1:0] expect_lower_e;
+  llr_word_t [ListLanes-1:0] expect_upper_e;
+  logic      [ListLanes-1:0] region_fits;
+  logic      [ListLanes-1:0] fits_e;
+  logic      [    Paths-1:0] root_ok;
+
+  function automatic llr_word_t channel_word(input logic half, input int unsigned first,
+                                             input logic narrow);
+    llr_word_t word;
+    word = '0;
+    if (first / Lanes < ChanGroups) word[Lanes-1:0] = channel_group[half][first/Lanes];
+    if (!narrow && first / Lanes + 1 < ChanGroups) begin
+      word[Pes-1:Lanes] = channel_group[half][first/Lanes+1];
+    end
+    return word;
+  endfunction
+
+  always_comb begin
+    for (int unsigned list_lane = 0; list_lane < ListLanes; list_lane++) begin
+      int unsigned size;
+      int unsigned base;
+      int unsigned chunk_first;
+      size = 1 << n_log2_q;
+      base = (two_path_q ? list_lane : 32'(lane_q)) * size;
+      chunk_first = Pes * 32'(seq_ld_op.chunk);
+      region_fits[list_lane] = base + size <= MaxN;
+      if (size == Pes) begin
+        expect_lower[list_lane] = channel_word(half_q, base, 1'b1);
+        expect_upper[list_lane] = channel_word(half_q, base + size / 2, 1'b1);
+      end else begin
+        expect_lower[list_lane] = channel_word(half_q, base + chunk_first, 1'b0);
+        expect_upper[list_lane] = channel_word(half_q, base + size / 2 + chunk_first, 1'b0);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned list_lane = 0; list_lane < ListLanes; list_lane++) begin
+      if (seq_ld_op_valid && seq_ld_op_ready && seq_ld_op.root && !held_q[list_lane]) begin
+        expect_lower_e[list_lane] <= expect_lower[list_lane];
+        expect_upper_e[list_lane] <= expect_upper[list_lane];
+        fits_e[list_lane]         <= region_fits[list_lane];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < Paths; slot++) begin
+      root_ok[slot] = fits_e[slot/2] && lane_lower[slot] === expect_lower_e[slot/2] &&
+          lane_upper[slot] === expect_upper_e[slot/2];
+    end
+  end
+
+  // At two paths slots 2g and 2g+1 take the words of region g, and at eight paths every slot
+  // takes the start lane's region.
+  a_root_region :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      exec_e && op_root_e |-> (root_ok | slot_held) == '1);
 
   // RESET
   a_quiet_in_reset :
@@ -325,6 +398,21 @@ module rwb_list_decoder_chk
   a_pointer_held :
   assert property (@(posedge clk) disable iff (!rst_n) pointers_held);
 
+  // A two-path lane is a decode of its own, so its pointers name its own two slots.
+  logic pointer_in_lane;
+
+  always_comb begin
+    pointer_in_lane = 1'b1;
+    for (int unsigned slot = 0; slot < Paths; slot++) begin
+      for (int unsigned stage = 1; stage <= PtrStages; stage++) begin
+        if (32'(pointer_q[slot][stage]) / 2 != slot / 2) pointer_in_lane = 1'b0;
+      end
+    end
+  end
+
+  a_pointer_in_lane :
+  assert property (@(posedge clk) disable iff (!rst_n) two_path_q |-> pointer_in_lane);
+
   a_pointer_range :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(pointer_q));
 
@@ -363,6 +451,7 @@ bind rwb_list_decoder rwb_list_decoder_chk u_rwb_list_decoder_chk (
     .rst_n                (rst_n),
     .crc_ld_start_valid   (crc_ld_start_valid),
     .crc_ld_start_n_log2  (crc_ld_start_n_log2),
+    .crc_ld_start_half    (crc_ld_start_half),
     .crc_ld_start_two_path(crc_ld_start_two_path),
     .crc_ld_start_lane    (crc_ld_start_lane),
     .lm_ld_lane_hold      (lm_ld_lane_hold),
@@ -394,5 +483,8 @@ bind rwb_list_decoder rwb_list_decoder_chk u_rwb_list_decoder_chk (
     .decision_q           (decision_q),
     .lane_beta            (lane_beta),
     .root_lower_word_r    (root_lower_word_r),
-    .root_upper_word_r    (root_upper_word_r)
+    .root_upper_word_r    (root_upper_word_r),
+    .channel_group        (channel_group),
+    .lane_lower           (lane_lower),
+    .lane_upper           (lane_upper)
 );
