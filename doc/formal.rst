@@ -897,6 +897,144 @@ of the next node reads through them. The ``list`` proof passes with the
 fault (``dv/formal/faults.sh F1 list``), because the first clone of a full
 list comes in cycle 24, past its bound.
 
+Pointers and root reads at two paths
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Two more proofs take the list decoder of ``list_pointer`` into adaptive
+decoding. Every start takes a free list size (``crc_ld_start_two_path``), a
+free start lane and a free half, and the lane holds (``lm_ld_lane_hold``)
+are free inputs under the manager's rules at two paths. The code size stays
+free from 32 to 512, so the lanes used at two paths are any subset of the
+``min(4, 512 / N)`` lanes (Decoder algorithm, Adaptive list escalation).
+``list_pointer_lanes`` (``rwb_list_pointer_lanes_env.sv``) proves the
+pointer and hold rules, and ``list_root_lanes``
+(``rwb_list_pointer_lanes_root_env.sv``) proves where each slot reads its
+root. The ``list_pointer`` row is unchanged.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Rule
+   * - ``a_pointer_current``, ``a_pointer_held``
+     - The rules of ``list_pointer`` at both list sizes, for every slot that
+       is not held. No pointer in use names a freed or overwritten entry.
+   * - ``a_pointer_in_lane`` (new)
+     - At two paths every pointer of slot s names slot 2g or 2g+1 of its
+       own lane g = s/2.
+   * - ``a_held_state``, ``a_held_no_bank_write``
+     - From the cycle after a lane's hold rises until the next start, its
+       slots keep their pointers, partial sums and decided bits, and write no
+       bank word. The stage words in flops (stages 1 to 5) and the root
+       operands are not compared.
+   * - ``a_root_region`` (new)
+     - A root step in execute gives every slot that is not held the words of
+       its region, taken as the step entered execute: lane g = s/2 at two
+       paths and the start lane at eight paths. The lower word is LLR
+       ``region * N + 32c`` of the half onward for chunk c, the upper word
+       lies N/2 further on, and at N = 32 each is one group of 16 values with
+       zeros above. The region must also fit the half.
+
+``list_pointer_lanes`` also proves ``a_clone_when_waiting``,
+``a_node_after_clone`` and ``a_update_exclusive`` at both list sizes.
+
+The manager's rules are assumed as ``rwb_list_manager_chk`` checks them on
+its ports, beside the clone contract of ``list_pointer``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assumption
+     - Rule
+     - Discharged by
+   * - ``a_hold_two_path``
+     - An eight-path decode holds no lane.
+     - ``a_eight_no_hold`` of ``rwb_list_manager_chk``, ``a_hold_two_path``
+       of ``rwb_list_decoder_chk``
+   * - ``a_lane_hold_stays``
+     - A lane's hold stays set until the next start.
+     - the same label of ``rwb_list_manager_chk``
+   * - ``a_lane_clone_sources``
+     - At two paths every slot takes its source within its own lane.
+     - the same label of ``rwb_list_manager_chk``
+   * - ``a_lane_held_identity``
+     - A held lane's slots get identity clones with zero bits.
+     - the same label of ``rwb_list_manager_chk``
+   * - ``f_unused_lane_held`` (root proof only)
+     - At two paths a lane g with (g + 1) N > 512 is held from the cycle
+       after the start.
+     - ``a_root_in_range`` of ``rwb_list_decoder_chk`` in simulation
+   * - ``f_start_lane_fits`` (root proof only)
+     - An eight-path start names a lane with (lane + 1) N <= 512.
+     - ``a_root_in_range`` of ``rwb_list_decoder_chk`` in simulation
+
+In ``list_pointer_lanes`` the step results, the operands taken through each
+path's parent pointer (``source_lower_e``, ``source_upper_e``) and the new
+partial sums (``beta_effective``) are cut. The partial sums and decided bits
+therefore stay in the model with free contents, so ``a_held_state`` speaks
+of every value they can hold. In ``list_root_lanes`` the channel words
+(``channel_group``) are free in every cycle, which stands for any writes by
+rate recovery, and the pointers, partial sums and decided bits are cut,
+because the root read uses none of them.
+
+A held slot writes no stage, so the formal form of the pointer rule in
+``rwb_list_decoder_props.sv`` now keeps its bits per slot and leaves a held
+slot's bits alone until the next start, as the simulation checker does with
+its stamps. This is sound because at two paths a pointer names a slot of its
+own lane, which is held with it, and an eight-path decode holds no lane.
+``list_pointer`` passes with this form in 111.6 s and 64.0 s. The proof aids of ``list_pointer`` carry
+over with the first running slot standing for all running slots, and say
+nothing once every lane is held. The new aids state that the decoder's
+list size and hold equal the copies made from the starts and the hold
+input, that the hold is within the hold input and is zero at eight paths,
+that an unused lane is held, that the root base word is ``lane * N / 32`` at
+eight paths and 0 at two paths, and that a root step in execute already
+holds its region's words while it waits.
+
+``list_pointer_lanes`` is inductive at depth 3, the depth of
+``list_pointer``, and ``list_root_lanes`` at depth 1. In one model, with
+the root words next to the pointer rules, the proof passed at depth 3 but
+took 949 s, so the two are separate proofs. The reachability runs reach, within 20 cycles,
+a clone at two paths that gives slot 3 the pointers of slot 2 beside a held
+lane (cycle 8), a clone at eight paths (cycle 8), steps of a held lane's
+decode (cycle 9) and a read through the new pointer of slot 3 (cycle 11),
+and, within 16 cycles, a root read of lane 3 at two paths, a root read of
+a later region at eight paths and a root read beside a held lane (all cycle
+7), and a later chunk of a root at two paths (cycle 8).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Proof run
+     - Seconds
+     - Reachability run
+     - Seconds
+   * - ``list_pointer_lanes``
+     - PASS, k-induction depth 3
+     - 119.5
+     - PASS, depth 20
+     - 66.1
+   * - ``list_root_lanes``
+     - PASS, k-induction depth 1
+     - 414.9
+     - PASS, depth 16
+     - 99.1
+
+The times are from single runs with ``FORMAL_ONLY`` on one core each, on a
+machine with a load average of about 20 to 25 from other work.
+
+Row F6 of ``dv/formal/faults.tsv`` makes a step at two paths point each
+slot's stage at the same slot of the neighbouring lane (``slot ^ 2``) in
+place of its own. It acts only at two paths, which ``list_pointer`` ties
+off. With it, ``list_pointer_lanes`` fails induction at depth 3
+on ``a_pointer_held``, ``a_pointer_in_lane`` and the aid
+``f_pointers_held`` (``dv/formal/faults.sh F6``), and a bounded run of the
+same model from reset fails ``a_pointer_held`` and ``a_pointer_in_lane`` in
+cycle 8. There the first step of a two-path decode at N = 512 writes its
+stage while only lane 3 runs, and slots 6 and 7 take pointers to slots 4
+and 5.
+
 Formal-only checks
 ------------------
 
