@@ -1033,7 +1033,14 @@ on ``a_pointer_held``, ``a_pointer_in_lane`` and the aid
 same model from reset fails ``a_pointer_held`` and ``a_pointer_in_lane`` in
 cycle 8. There the first step of a two-path decode at N = 512 writes its
 stage while only lane 3 runs, and slots 6 and 7 take pointers to slots 4
-and 5.
+and 5. In the decode bench the same copy fails ``a_pointer_in_lane``,
+``a_pointer_held`` and ``a_pointer_current``.
+
+We also tried a copy of the list decoder in which lanes 1 to 3 read the
+first root word for both chunks at N = 128. A bounded run of the
+``list_root_lanes`` model from reset fails ``f_root_words`` in cycle 8, as
+the second chunk enters execute, and the decode bench fails
+``a_root_region``. This copy is not a row of the fault table.
 
 Formal-only checks
 ------------------
