@@ -924,9 +924,9 @@ root. The ``list_pointer`` row is unchanged.
        own lane g = s/2.
    * - ``a_held_state``, ``a_held_no_bank_write``
      - From the cycle after a lane's hold rises until the next start, its
-       slots keep their pointers, partial sums and decided bits, and write no
-       bank word. The stage words in flops (stages 1 to 5) and the root
-       operands are not compared.
+       slots keep their pointers, partial sums, decided bits, stage words
+       in flops (stages 1 to 5) and their lane's root operands, and write no
+       bank word.
    * - ``a_root_region`` (new)
      - A root step in execute gives every slot that is not held the words of
        its region, taken as the step entered execute: lane g = s/2 at two
@@ -968,13 +968,14 @@ its ports, beside the clone contract of ``list_pointer``:
      - An eight-path start names a lane with (lane + 1) N <= 512.
      - ``a_root_in_range`` of ``rwb_list_decoder_chk`` in simulation
 
-In ``list_pointer_lanes`` the step results, the operands taken through each
+In both proofs the channel words (``channel_group``) are free in every
+cycle, which stands for any writes by rate recovery. In
+``list_pointer_lanes`` the step results, the operands taken through each
 path's parent pointer (``source_lower_e``, ``source_upper_e``) and the new
-partial sums (``beta_effective``) are cut. The partial sums and decided bits
-therefore stay in the model with free contents, so ``a_held_state`` speaks
-of every value they can hold. In ``list_root_lanes`` the channel words
-(``channel_group``) are free in every cycle, which stands for any writes by
-rate recovery, and the pointers, partial sums and decided bits are cut,
+partial sums (``beta_effective``) are cut as well. The partial sums, decided
+bits, stage words and root operands therefore stay in the model with free
+contents, so ``a_held_state`` speaks of every value they can hold. In
+``list_root_lanes`` the pointers, partial sums and decided bits are cut,
 because the root read uses none of them.
 
 A held slot writes no stage, so the formal form of the pointer rule in
@@ -1012,9 +1013,9 @@ a later region at eight paths and a root read beside a held lane (all cycle
      - Seconds
    * - ``list_pointer_lanes``
      - PASS, k-induction depth 3
-     - 119.5
+     - 174.0
      - PASS, depth 20
-     - 66.1
+     - 80.4
    * - ``list_root_lanes``
      - PASS, k-induction depth 1
      - 414.9

@@ -56,7 +56,7 @@ list_pointer_lanes|rwb_list_pointer_lanes_env||rwb_pkg.sv rwb_ram_1r1w.sv rwb_no
 rwb_list_decoder.sv|${start} rwb_clone_contract_props.sv rwb_node_sequencer_props.sv \
 rwb_list_decoder_props.sv rwb_list_pointer_lanes_props.sv rwb_list_pointer_lanes_env.sv|\
 smtbmc bitwuzla 3|20|u_list_decoder.lane_out u_list_decoder.beta_effective* \
-u_list_decoder.source_lower_e* u_list_decoder.source_upper_e*
+u_list_decoder.source_lower_e* u_list_decoder.source_upper_e* u_list_decoder.channel_group*
 list_root_lanes|rwb_list_pointer_lanes_root_env||rwb_pkg.sv rwb_ram_1r1w.sv rwb_node_sequencer.sv \
 rwb_list_decoder.sv|${start} rwb_clone_contract_props.sv rwb_node_sequencer_props.sv \
 rwb_list_pointer_lanes_root_props.sv rwb_list_pointer_lanes_root_env.sv|smtbmc bitwuzla 1|16|\

@@ -3,7 +3,8 @@ module rwb_list_pointer_lanes_props
   import rwb_pkg::*;
 #(
     parameter int unsigned PtrStages = MaxNLog2 - 1,
-    parameter int unsigned BetaW = MaxN - 1
+    parameter int unsigned BetaW = MaxN - 1,
+    parameter int unsigned SmallStages = 5
 ) (
     input logic                                          clk,
     input logic                                          rst_n,
@@ -13,7 +14,10 @@ module rwb_list_pointer_lanes_props
     input logic [    Paths-1:0][PtrStages:1][PathW-1:0] pointer_q,
     input logic [    BetaW-1:0]                          beta_q         [Paths],
     input logic [    Paths-1:0][      Pes-1:0]          decision_q,
-    input logic [    Paths-1:0][          1:0]          bank_we
+    input logic [    Paths-1:0][          1:0]          bank_we,
+    input logic [      Pes-1:0][     LlrW-1:0]          small_word     [Paths] [1:SmallStages],
+    input logic [ListLanes-1:0][      Pes-1:0][LlrW-1:0] root_lower_e,
+    input logic [ListLanes-1:0][      Pes-1:0][LlrW-1:0] root_upper_e
 );
 
   localparam int unsigned LaneSlots = Paths / ListLanes;
@@ -56,6 +60,9 @@ module rwb_list_pointer_lanes_props
   logic [BetaW-1:0]                         beta_past_q     [Paths];
   logic [Paths-1:0][PtrStages:1][PathW-1:0] pointer_past_q;
   logic [Paths-1:0][    Pes-1:0]            decision_past_q;
+  logic [  Pes-1:0][   LlrW-1:0]            small_past_q    [Paths] [1:SmallStages];
+  logic [ListLanes-1:0][Pes-1:0][LlrW-1:0]  root_lower_past_q;
+  logic [ListLanes-1:0][Pes-1:0][LlrW-1:0]  root_upper_past_q;
   logic [Paths-1:0]                         held_state;
   logic [Paths-1:0]                         bank_write;
 
@@ -71,13 +78,19 @@ module rwb_list_pointer_lanes_props
     beta_past_q     <= beta_q;
     pointer_past_q  <= pointer_q;
     decision_past_q <= decision_q;
+    small_past_q      <= small_word;
+    root_lower_past_q <= root_lower_e;
+    root_upper_past_q <= root_upper_e;
   end
 
   always_comb begin
     for (int unsigned slot = 0; slot < Paths; slot++) begin
       bank_write[slot] = bank_we[slot] != '0;
       held_state[slot] = beta_q[slot] == beta_past_q[slot] &&
-          pointer_q[slot] == pointer_past_q[slot] && decision_q[slot] == decision_past_q[slot];
+          pointer_q[slot] == pointer_past_q[slot] && decision_q[slot] == decision_past_q[slot] &&
+          small_word[slot] == small_past_q[slot] &&
+          root_lower_e[slot/LaneSlots] == root_lower_past_q[slot/LaneSlots] &&
+          root_upper_e[slot/LaneSlots] == root_upper_past_q[slot/LaneSlots];
     end
   end
 
@@ -104,5 +117,8 @@ bind rwb_list_decoder rwb_list_pointer_lanes_props u_list_pointer_lanes_props (
     .pointer_q            (pointer_q),
     .beta_q               (beta_q),
     .decision_q           (decision_q),
-    .bank_we              (bank_we)
+    .bank_we              (bank_we),
+    .small_word           (small_word),
+    .root_lower_e         (root_lower_e),
+    .root_upper_e         (root_upper_e)
 );

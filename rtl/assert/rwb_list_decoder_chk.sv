@@ -47,7 +47,10 @@ module rwb_list_decoder_chk
     input logic        [ListLanes-1:0][ChanWordW-1:0]            root_upper_word_r,
     input logic        [Lanes*LlrW-1:0]                          channel_group        [2] [ChanGroups],
     input logic        [      Pes-1:0][     LlrW-1:0]            lane_lower           [Paths],
-    input logic        [      Pes-1:0][     LlrW-1:0]            lane_upper           [Paths]
+    input logic        [      Pes-1:0][     LlrW-1:0]            lane_upper           [Paths],
+    input logic        [      Pes-1:0][     LlrW-1:0]            small_word           [Paths] [1:5],
+    input logic        [ListLanes-1:0][      Pes-1:0][LlrW-1:0]  root_lower_e,
+    input logic        [ListLanes-1:0][      Pes-1:0][LlrW-1:0]  root_upper_e
 );
 
   localparam int unsigned GenW = 16;
@@ -100,6 +103,9 @@ module rwb_list_decoder_chk
   logic [BetaW-1:0]                         beta_past_q     [Paths];
   logic [Paths-1:0][PtrStages:1][PathW-1:0] pointer_past_q;
   logic [Paths-1:0][    Pes-1:0]            decision_past_q;
+  logic [  Pes-1:0][   LlrW-1:0]            small_past_q    [Paths] [1:5];
+  logic [ListLanes-1:0][Pes-1:0][LlrW-1:0]  root_lower_past_q;
+  logic [ListLanes-1:0][Pes-1:0][LlrW-1:0]  root_upper_past_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -113,6 +119,9 @@ module rwb_list_decoder_chk
     beta_past_q     <= beta_q;
     pointer_past_q  <= pointer_q;
     decision_past_q <= decision_q;
+    small_past_q      <= small_word;
+    root_lower_past_q <= root_lower_e;
+    root_upper_past_q <= root_upper_e;
   end
 
   for (genvar slot = 0; slot < Paths; slot++) begin : g_held
@@ -122,7 +131,10 @@ module rwb_list_decoder_chk
     a_held_state :
     assert property (@(posedge clk) disable iff (!rst_n)
         held_check_q[slot] |-> beta_q[slot] === beta_past_q[slot] &&
-        pointer_q[slot] === pointer_past_q[slot] && decision_q[slot] === decision_past_q[slot]);
+        pointer_q[slot] === pointer_past_q[slot] && decision_q[slot] === decision_past_q[slot] &&
+        small_word[slot] === small_past_q[slot] &&
+        root_lower_e[slot/2] === root_lower_past_q[slot/2] &&
+        root_upper_e[slot/2] === root_upper_past_q[slot/2]);
   end
 
   // An eight-path decode holds no lane.
@@ -486,5 +498,8 @@ bind rwb_list_decoder rwb_list_decoder_chk u_rwb_list_decoder_chk (
     .root_upper_word_r    (root_upper_word_r),
     .channel_group        (channel_group),
     .lane_lower           (lane_lower),
-    .lane_upper           (lane_upper)
+    .lane_upper           (lane_upper),
+    .small_word           (small_word),
+    .root_lower_e         (root_lower_e),
+    .root_upper_e         (root_upper_e)
 );
