@@ -1,4 +1,4 @@
-// List decoder alone at two and eight paths, with the list manager's commands free under its contract.
+// List decoder alone at both list sizes, with the list manager's commands free under its contract.
 module rwb_list_pointer_lanes_env
   import rwb_pkg::*;
 (
@@ -363,7 +363,8 @@ module rwb_list_pointer_lanes_env
               u_list_decoder.u_list_pointer_lanes_props.two_path_q == two_path_q);
       f_hold_tracked :
       assert (u_list_decoder.u_list_pointer_lanes_props.held_q == u_list_decoder.hold_q &&
-              (u_list_decoder.hold_q & ~lane_hold) == '0 && (two_path_q || u_list_decoder.hold_q == '0));
+              (u_list_decoder.hold_q & ~lane_hold) == '0 &&
+              (two_path_q || u_list_decoder.hold_q == '0));
       if (u_list_decoder.node_wait_q) begin
         f_wait_first_chunk :
         assert (op_valid_e ? op_e.chunk == '0 : read_valid ? read_op.chunk == '0 : !node_open_q);

@@ -281,7 +281,8 @@ module rwb_list_pointer_lanes_root_env
     if (rst_n) begin
       f_last_lane_root :
       cover (u_list_decoder.exec_e && op_e.root && two_path_q && !slot_hold[Paths-1]);
-      f_eight_path_region : cover (u_list_decoder.exec_e && op_e.root && !two_path_q && lane_q != '0);
+      f_eight_path_region :
+      cover (u_list_decoder.exec_e && op_e.root && !two_path_q && lane_q != '0);
       f_root_beside_held :
       cover (u_list_decoder.exec_e && op_e.root && two_path_q && slot_hold[0] && !slot_hold[2]);
       f_chunked_root : cover (u_list_decoder.exec_e && op_e.root && op_e.chunk != '0 && two_path_q);

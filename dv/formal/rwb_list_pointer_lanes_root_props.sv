@@ -110,7 +110,8 @@ module rwb_list_pointer_lanes_root_props
 
   always_comb begin
     for (int unsigned slot = 0; slot < Paths; slot++) begin
-      root_ok[slot] = fits_e[slot/LaneSlots] && lane_lower[slot] == expect_lower_e[slot/LaneSlots] &&
+      root_ok[slot] = fits_e[slot/LaneSlots] &&
+          lane_lower[slot] == expect_lower_e[slot/LaneSlots] &&
           lane_upper[slot] == expect_upper_e[slot/LaneSlots];
     end
   end

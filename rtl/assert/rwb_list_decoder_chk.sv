@@ -45,7 +45,7 @@ module rwb_list_decoder_chk
     input logic        [      Pes-1:0]                           lane_beta            [Paths],
     input logic        [ListLanes-1:0][ChanWordW-1:0]            root_lower_word_r,
     input logic        [ListLanes-1:0][ChanWordW-1:0]            root_upper_word_r,
-    input logic        [Lanes*LlrW-1:0]                          channel_group        [2] [ChanGroups],
+    input logic        [Lanes*LlrW-1:0]                          channel_group    [2][ChanGroups],
     input logic        [      Pes-1:0][     LlrW-1:0]            lane_lower           [Paths],
     input logic        [      Pes-1:0][     LlrW-1:0]            lane_upper           [Paths],
     input logic        [      Pes-1:0][     LlrW-1:0]            small_word           [Paths] [1:5],
