@@ -1013,17 +1013,18 @@ a later region at eight paths and a root read beside a held lane (all cycle
      - Seconds
    * - ``list_pointer_lanes``
      - PASS, k-induction depth 3
-     - 174.0
+     - 166.5
      - PASS, depth 20
-     - 80.4
+     - 91.1
    * - ``list_root_lanes``
      - PASS, k-induction depth 1
-     - 414.9
+     - 477.2
      - PASS, depth 16
-     - 99.1
+     - 110.2
 
-The times are from single runs with ``FORMAL_ONLY`` on one core each, on a
-machine with a load average of about 20 to 25 from other work.
+The times are from one run of each with ``FORMAL_ONLY``, the two side by
+side on one core each, on a machine with a load average of about 20 to 25
+from other work. About 40 s of each run goes to reading the design.
 
 Row F6 of ``dv/formal/faults.tsv`` makes a step at two paths point each
 slot's stage at the same slot of the neighbouring lane (``slot ^ 2``) in
