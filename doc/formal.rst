@@ -1024,7 +1024,8 @@ a later region at eight paths and a root read beside a held lane (all cycle
 
 The times are from one run of each with ``FORMAL_ONLY``, the two side by
 side on one core each, on a machine with a load average of about 20 to 25
-from other work. About 40 s of each run goes to reading the design.
+from other work. About a minute and a half of each run goes to reading and
+preparing the design.
 
 Row F6 of ``dv/formal/faults.tsv`` makes a step at two paths point each
 slot's stage at the same slot of the neighbouring lane (``slot ^ 2``) in
