@@ -638,6 +638,101 @@ split's placement reaches the active slots in cycle 24, past the bound. The
 run adds no checked cycle after a placement on a full list, so it is not
 part of ``make formal``.
 
+Two-path lanes
+~~~~~~~~~~~~~~
+
+A two-path decode runs up to four lanes side by side, lane g in slots 2g
+and 2g+1 (Decoder algorithm, Adaptive list escalation). A lane splits only
+among its own four children and ends on its own. Two proofs cover the list
+invariant at L = 2 in each lane. Both start every decode with two paths,
+with the used lanes any set the dispatcher can give (lane 0 and the lanes
+above it without a gap) and with free lane masks.
+
+- ``list_lanes`` takes the list manager with its node preparation and node
+  end alone (``rwb_list_lanes_env.sv``), with the datapath free under the
+  contract of the ``list_manager`` proof (Split by assume-guarantee,
+  below). The manager sees no code length, and its node events are free
+  under that contract.
+- ``list_lanes_joined`` joins the list decoder as the ``list`` proof does
+  (``rwb_list_lanes_joined_env.sv``), at N = 32. This is the shortest code,
+  and it gives ``lanes = min(4, 512 / N) = 4``, all the lanes the decoder
+  has. N = 256 would give two lanes and N = 512 one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule
+     - Properties
+   * - Once a lane has split, both of its slots stay active until the next
+       start or reset, also after the lane has ended.
+     - ``a_lane_stays_full``, with ``a_lane_grows`` for the growth 1, 2
+   * - The two slots of a full lane hold the ranks 0 and 1, one each, and a
+       lane of one path holds rank 0.
+     - ``a_lane_full_ranks``, ``a_lane_one_rank``
+   * - The two slots of a lane never hold the same path.
+     - ``a_paths_distinct``, compared within each lane
+   * - No slot of a lane is placed or cloned from a slot of another lane.
+     - ``a_lane_sources``, ``a_lane_clone_sources``
+
+All seven are properties of ``rwb_list_manager_chk`` and run in every
+simulation. Their formal forms are in ``rwb_list_lanes_props.sv``.
+
+The ``list_lanes`` proof cuts the wires of the ``list_manager`` proof except
+the stage 1 compares and the stage 2 ranks, which the rank properties rest
+on. It also cuts each lane's dead verdict (``end_lm_lane_dead``), so any
+lane can end at any node end. ``rwb_list_lanes_inv.sv`` holds the
+datapath contract, the port forms of the clone properties and 29 proof
+aids. Besides the node and split aids of the list manager proof, restated
+for one split per node, the aids state that:
+
+- the stage 2 compares and keep bits are those of the held child metrics
+  and ranks, compared within the lane,
+- each placement takes a child of an active parent in the slot's own lane,
+  and a running lane with a path places two children of ranks 0 and 1,
+- a running lane has a path in its first slot, and the second slot is
+  active only with the first,
+- every origin lies in the slot's own lane during a node, and the slots of
+  a held lane keep their own origins.
+
+Because a lane splits once per node, ``a_paths_distinct`` carries a pair of
+slots from its placement to the next node start by itself, and the proof
+needs no counterpart of ``f_histories`` (Split by assume-guarantee). The
+first two runs failed induction on ``f_paths``: once for a held lane, whose
+slots keep the hard decisions of the node start past the split, and once
+for an SPC node of one bit in the node registers. Both were missing aids.
+The set is inductive at depth 2, and depth 1 fails on ``f_one_node``. We
+run at depth 2.
+
+The proof took 75 s and its reachability run 153 s, one run at a time on a
+machine with a load average of about 20. Within 36 cycles from reset the
+reachability run reaches lane 0 full in cycle 9 and a placement on the full
+lane in cycles 17, 26 and 35, which are its first, second and third split
+after it filled. It also reaches lanes 0 and 1 placing on full lanes in the
+same cycle, lane 1 ended and full while lane 0 runs on, and a stop and a new
+start after lane 0 filled.
+
+``list_lanes_joined`` is bounded at 23 cycles (cycles 0 to 22), with
+Bitwuzla. A lane fills in cycle 15 at the earliest, its clone goes through
+the decoder in cycle 16, and the next split compares in cycle 22. The bound
+therefore covers the fill, the clone of a full lane and the compares of the
+next split, but not that split's placement, which ``list_lanes`` covers.
+The environment adds the port forms of ``a_node_after_clone`` and
+``a_node_kind_size`` as assertions, so the rules that ``list_lanes``
+assumes of the datapath are checked against the decoder at two paths within
+the bound. Beyond it, the decoder's side of the contract at two paths is
+checked in simulation by ``rwb_list_decoder_chk``. The proof took 239 s and
+its reachability run 104 s under the same load. A bound of 25 cycles, which
+takes in the placement, took 640 s.
+
+Fault F7 of ``dv/formal/faults.tsv`` keeps one survivor in a lane in place
+of two. It fails the induction step of ``list_lanes`` on ``a_lane_grows``,
+and a bounded run of the same model from reset fails ``a_lane_grows`` in
+cycle 7, at the first split. ``list_lanes_joined`` fails it in cycle 13. We also tried a placement that gives the
+second slot of a lane the same decision as its sibling, in a copy of the
+list manager. A bounded run from reset fails ``f_places`` in cycle 8, and
+with that aid turned into a cover statement it fails ``a_paths_distinct``
+in cycle 9.
+
 Split by assume-guarantee
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -757,7 +852,117 @@ only on a full list, where a slot freed by a split takes itself as its
 source, so the clone copies a path that the same split dropped. The list
 proof cannot see it, because it lies past the bound. F2 and F4 each fail
 the induction step of the ``list_manager`` proof on ``f_places``. F3 changes
-only the count, which that proof cuts, so only the list proof finds it.
+only the count, which that proof cuts, so only the list proof finds it. F4
+has no trace in any proof, because the bounded runs stop before a full
+list, so ``faults.sh F4`` does not count it as found.
+
+Lanes of the list manager
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The ``list_manager_lanes`` proof runs the list manager of the proof above
+with two-path decoding free. Its environment
+(``rwb_list_manager_lane_env.sv``) gives every start a free
+``crc_lm_start_two_path``, ``crc_lm_start_lane_valid`` and
+``crc_lm_start_lane_mask``, so one trace can run two-path and eight-path
+decodes in any order, and it covers both list sizes. The datapath, the
+position port and the other rules are those of the ``list_manager`` proof.
+One assumption is added, the dispatcher's rule that a group fills its lanes
+from lane 0: the lanes in use at two paths are lane 0 and the lanes after it
+up to some lane (``a_lanes_prefix``). With no lane in use, a two-path decode
+would reach its stop with no lane ended early, so the stop rules below need
+this assumption.
+
+The proof shares the preparation order, the properties and the aids of the
+``list_manager`` proof, and adds ``rwb_list_manager_lane_props.sv`` (the
+formal forms of the lane properties, under the labels of
+``rwb_list_manager_chk``) and ``rwb_list_manager_lane_inv.sv`` (its proof
+aids). The table below lists
+what is proved in each lane at two paths. The three properties of the
+``list_manager`` proof and the port forms of the clone rules hold as well,
+at both list sizes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Rule
+   * - ``a_lane_one_split``
+     - no split follows the first split of a node at two paths
+   * - ``a_lane_sources``
+     - every placed child of a lane comes from a parent of the same lane
+   * - ``a_lane_clone_sources``
+     - a clone names sources of the same lane only
+   * - ``a_lane_held_identity``
+     - the slots of an ended or unused lane take identity clones with zero
+       bits
+   * - ``a_lane_grows``, ``a_lane_stays_full``
+     - a split of a lane in use fills both its slots, and a full lane stays
+       full until the next start
+   * - ``a_lane_full_ranks``, ``a_lane_one_rank``
+     - a full lane holds ranks 0 and 1, and a lane with one path rank 0
+   * - ``a_lane_hold_stays``
+     - ``lm_ld_lane_hold`` of a lane, once set, stays set until the next
+       start
+   * - ``a_lane_early_dead``
+     - a lane marked early has ended and has no live RNTI
+   * - ``a_lane_stop_all_ended``
+     - at a stop, the early lanes are exactly the lanes in use
+   * - ``a_lane_final_on_end``
+     - the final list and the stop come in the cycle in which the last lane
+       in use ends early
+   * - ``a_lane_final_all_ended``
+     - at the final list every lane is held
+   * - ``a_eight_no_hold``, ``a_eight_one_offset``
+     - an eight-path decode holds no lane and uses only offset and early
+       flag 0
+
+``f_final_idle`` of the shared aids gives one final list per start at both
+list sizes.
+
+Only the preparation outputs and the child metrics are cut. Unlike the
+``list_manager`` proof, the stage 1 compares and the stage 2 ranks are kept,
+because a lane fills and stays full only when the ranks of its children
+follow one strict order. Node end is kept whole, because the stop and the
+final list at two paths depend on its per-lane dead flags.
+
+The aids of the shared file now allow two paths: one split per node, and
+no path check on the slots of a held lane. They also hold a node's kind and
+size to the program's rules while the node is in flight. Without that, the
+induction step starts from an SPC node of size 1 at two paths, which the
+datapath never sends. The aid that ties the ``list_manager`` proof to eight
+paths moved to its environment. The lane aids are:
+
+- lane 0 in use while busy, and at two paths the held lanes equal the
+  unused lanes and the lanes ended early,
+- the first slot of a lane in use active, an unused lane empty, and no live
+  RNTI in a held lane,
+- the whole-list dead flag of node end equal to the AND of its lane flags,
+  and each lane flag equal to the lane's alive masks after an update,
+- origins and stage 3 sources within the slot's own lane,
+- in stage 2, the compares over each lane's valid children a strict total
+  order, and the keep bit equal to the compare of the two siblings,
+- in stage 3, both slots placed in every lane in use that has not ended,
+  with ranks 0 and 1.
+
+The set is inductive at depth 2. The proof took 163 s and its reachability
+run 199 s, with a load average of about 21 on the machine's 8 cores from
+other runs. On the same machine the ``list_manager`` proof took 130 s and
+its reachability run 256 s. Within 24 cycles from reset the reachability
+run reaches, in cycle 10, a clone with all four lanes full, in cycle 12 a
+lane ended early while the decode runs on, a stop with lanes 0 and 1 ended
+early and a final list at the last node with only lane 1 ended early, in
+cycle 13 an eight-path start after a two-path decode with an early lane, in
+cycle 17 a split of a full lane 3, a split while lane 0 is held and a split
+on a full eight-path list, and in cycle 18 a stop on a full eight-path list.
+
+Fault F5 picks the parent of a lane's extra child from the next lane
+(``(LaneSlots * lane + 2) % Paths`` in place of ``LaneSlots * lane``), so the
+free slot of a lane can take a survivor of another lane.
+``BUILD=build dv/formal/faults.sh F5`` reports it found, because the
+induction step fails on ``a_lane_grows``. The base case of a depth-2 proof
+does not reach a split, so we also ran the fault copy's proof as a bounded
+proof of 16 cycles, which fails ``a_lane_sources`` in cycle 7, at the first split of a decode
+with all four lanes in use.
 
 Pointers by assume-guarantee
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1238,9 +1443,13 @@ A fault copy checks that a proof can fail. ``dv/formal/faults.sh ID``
 copies ``rtl/`` to ``$(BUILD)/formal-faults/ID``, replaces the one line
 that row ID of ``dv/formal/faults.tsv`` gives (the old text must occur
 exactly once), and runs the row's proof on the copy through ``run.sh``,
-whose ``FORMAL_RTL`` names the design folder. The script passes when the
-proof does not, and further arguments name other proofs to run on the same
-copy.
+whose ``FORMAL_RTL`` names the design folder. The script passes only when a
+proof task fails with a trace. An induction step that no longer closes is
+reported, but it does not count as found, because it shows no reachable
+failure. Where the row's proof is an induction, the row's ``bound`` column
+can ask for a bounded run from reset at that depth instead
+(``FORMAL_BOUND``), to get a trace. Further arguments name other proofs to
+run on the same copy.
 
 A new property goes into the unit's checker as SVA and into
 ``dv/formal/NAME_props.sv`` under the same label. A new proof is one line of
@@ -1555,6 +1764,147 @@ took 351 s together, which is over the five minutes we aim for by about a
 minute. About 45 s of each record path run is spent reading and preparing
 the design, and its reachability run spends most of its time on the OSD
 covers at steps 25 and 26.
+
+Adaptive jobs
+~~~~~~~~~~~~~
+
+The ``record_once_adaptive`` and ``record_path_adaptive`` proofs repeat
+``record_once`` and ``record_path`` with the job's ``adaptive`` bit free.
+The units, sizes, cut wires and other assumptions are those of the two
+proofs above, which still tie the bit to 0 with ``f_job_release``. Both bind
+``rwb_record_once_props`` with ``ADAPTIVE`` set, through
+``rwb_record_adaptive_bind.sv`` and ``rwb_record_adaptive_env_bind.sv``.
+
+The decode path's done and its escalation verdicts are free. The only
+assumption added is the decode path's contract ``a_escalate_used``: a done
+escalates only lanes that its two-path decode was started with, and an
+eight-path done escalates none. Pass or fail, metrics and thresholds are
+free, so every pattern of escalations is covered, a group in which every
+lane escalates included.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Rule
+   * - ``a_record_final``
+     - A PASS or FAIL record goes to a candidate whose final decode has
+       ended. It carries ``two_path`` when that decode was a two-path
+       decode and ``escalated`` when it was the eight-path decode of an
+       adaptive job.
+   * - ``a_flags_list_only``
+     - Any other record carries neither flag.
+   * - ``a_escalation_members``
+     - An escalation starts with exactly the members that its lane held at
+       the two-path start.
+   * - ``a_escalation_order``, ``a_escalation_only_escalated``
+     - The escalations of a two-path decode start lowest lane first, from
+       its half and slot, before any other decode. An adaptive job starts
+       no other eight-path decode.
+   * - ``a_member_lane``
+     - After a two-path decode only lanes that did not escalate are
+       queried.
+   * - ``a_done_escalations``
+     - The status counts one escalation for every eight-path done of an
+       adaptive job.
+
+``a_record_once``, ``a_record_in_job`` and ``a_record_before_status`` are
+proved in both proofs as before, and ``record_path_adaptive`` also proves
+the five properties of ``rwb_record_update_chk`` with the same bounds. The
+time after the last record is unchanged, because every escalation of a
+candidate ends before its record is written. The twins of
+``a_record_final`` and ``a_escalation_members`` are in
+``rwb_record_once_chk``, which reads two nets of the scheduler for them
+(``dispatch_collect_decode.members`` and
+``dispatch_collect_lane_members``). The others, and ``a_escalate_used`` as
+an assertion on the decode path, are in ``rwb_scheduler_chk``.
+
+The checker follows each decode from its start. At a two-path start it
+takes the members of every used lane, and at an eight-path start the
+members of the decode. At the done of a two-path decode the members of the
+lanes that did not escalate become final, marked as two-path. At the done
+of an eight-path decode its members become final without the mark. The
+members of an escalated lane therefore become final only when their
+eight-path decode ends, so a record written from the lane's two-path result
+fails ``a_record_final``.
+
+Proof aids
+^^^^^^^^^^
+
+Seven aids of the scheduler proof describe the idle adaptive state or a
+decode of one lane (``f_adaptive_idle``, ``f_half_release``,
+``f_half_pending``, ``f_start_ready``, ``f_decode_busy``,
+``f_active_last`` and ``f_dispatch_free``). They are left out, and 38 aids
+take their place:
+
+- The used lanes of a half are lanes 0 upwards, each holds at least one
+  member, no two share one, and together they hold the half's members. A
+  filling group's half is recovering, or ready once the job is aborted, and
+  uses the lanes below the dispatch lane.
+- The collect side's lane copies agree with the dispatch half and with the
+  checker for every lane still to query or to escalate. In the load and run
+  states each candidate of such a lane is in that lane alone and in no other
+  place, and has no record.
+- The escalations pending in dispatch, with one being started, are the
+  collect side's escalated lanes, unless an abort has cancelled them. A half
+  in the decode state is the decoding half, and it is running a decode or
+  has escalations left.
+- Candidates that wait for a decode, and the members of a running decode,
+  are not final. After the done the members still to query are final, with
+  the kind of their decode, and the query lane is one that did not escalate.
+- The slot of a pair's last decode stays taken while any lane of its group
+  is still to query or to escalate. An abort that cancels escalations frees
+  the slot at once, while the kept lanes may still be queried, and no pair
+  picked before the abort takes that slot.
+
+The set of ``record_once_adaptive`` is inductive at depth 2, and with a
+weaker slot aid depth 2 fails on ``f_last_once``. Both proofs
+run at depth 3 with Bitwuzla, as the release proofs do with Yices. With
+Yices the induction step of an earlier and smaller set of
+``record_once_adaptive`` gave no answer in ten minutes, and Bitwuzla closed
+that set in two.
+
+Fault F8 of ``dv/formal/faults.tsv`` keeps the escalated lanes among the
+lanes to query after the two-path done, so their two-path results are
+written as records. On a copy with F8 the induction of
+``record_once_adaptive`` fails on ``f_final_lanes`` and ``f_lanes_apart``.
+In the simulator the same copy fails ``a_record_final`` and
+``a_member_lane`` in ``adaptive_lane_mix`` with seed 1, where the
+escalation then writes a second record (``a_record_once``), and in
+``adaptive_abort`` with seed 3, where the abort cancels the escalation and
+only ``a_record_final`` and ``a_member_lane`` see the fault.
+
+The reachability run of ``record_once_adaptive`` reaches a two-path record
+(``c_two_path_record``) at step 23, an escalated record
+(``c_escalated_record``) at step 24 and the status of a job with an
+escalation (``c_status_escalations``) at step 26, with the covers of the
+release proof. The record path reaches the first two within its depth of
+28, but its filter takes the status of such a job further, so that proof
+leaves ``c_status_escalations`` out (``STATUS_COVER``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Proof run
+     - Seconds
+     - Reachability run
+     - Seconds
+   * - ``record_once_adaptive``
+     - PASS, k-induction depth 3
+     - 61
+     - PASS, depth 40
+     - 100
+   * - ``record_path_adaptive``
+     - PASS, k-induction depth 3
+     - 95
+     - PASS, depth 28
+     - 280
+
+The times are from one run of ``FORMAL_ONLY="record_once_adaptive
+record_path_adaptive"`` of ``dv/formal/run.sh`` with both proofs at once,
+which took 377 s in all, on a machine with a load average of about 20 from
+other work.
 
 Budget origin
 -------------

@@ -48,6 +48,18 @@ bmc smtbmc bitwuzla 22|27|\
 u_list_decoder.lane_out u_list_manager.u_node_prep.hard_p2 u_list_manager.u_node_prep.magnitude_p2 \
 u_list_manager.u_node_prep.sorted_magnitude u_list_manager.u_node_prep.sorted_onehot \
 u_list_manager.child_metric u_list_manager.end_lm_dead
+list_lanes|rwb_list_lanes_env||rwb_pkg.sv rwb_node_prep.sv rwb_node_end.sv rwb_list_manager.sv|\
+${start} rwb_list_lanes_env.sv rwb_node_prep_env.sv rwb_list_lanes_props.sv rwb_list_lanes_inv.sv|\
+smtbmc bitwuzla 2|36|u_list_manager.u_node_prep.hard_p2 u_list_manager.u_node_prep.magnitude_p2 \
+u_list_manager.u_node_prep.sorted_magnitude u_list_manager.u_node_prep.sorted_onehot \
+u_list_manager.child_metric u_list_manager.end_lm_dead u_list_manager.end_lm_lane_dead
+list_lanes_joined|rwb_list_lanes_joined_env|NLog2=5|rwb_pkg.sv rwb_ram_1r1w.sv \
+rwb_node_sequencer.sv rwb_list_decoder.sv rwb_node_prep.sv rwb_node_end.sv rwb_list_manager.sv|\
+${start} rwb_clone_contract_props.sv rwb_list_lanes_joined_env.sv rwb_node_prep_env.sv \
+rwb_list_lanes_props.sv|bmc smtbmc bitwuzla 23|23|\
+u_list_decoder.lane_out u_list_manager.u_node_prep.hard_p2 u_list_manager.u_node_prep.magnitude_p2 \
+u_list_manager.u_node_prep.sorted_magnitude u_list_manager.u_node_prep.sorted_onehot \
+u_list_manager.child_metric u_list_manager.end_lm_dead u_list_manager.end_lm_lane_dead
 list_pointer|rwb_list_pointer_env||rwb_pkg.sv rwb_ram_1r1w.sv rwb_node_sequencer.sv \
 rwb_list_decoder.sv|${start} rwb_clone_contract_props.sv rwb_node_sequencer_props.sv \
 rwb_list_decoder_props.sv rwb_list_pointer_env.sv|smtbmc bitwuzla 3|18|u_list_decoder.lane_out \
@@ -68,6 +80,12 @@ rwb_list_manager_inv.sv|smtbmc bitwuzla 2|24|u_list_manager.u_node_prep.hard_p2 
 u_list_manager.u_node_prep.magnitude_p2 u_list_manager.u_node_prep.sorted_magnitude \
 u_list_manager.u_node_prep.sorted_onehot u_list_manager.child_metric u_list_manager.ahead \
 u_list_manager.child_rank u_list_manager.end_lm_dead
+list_manager_lanes|rwb_list_manager_lane_env||rwb_pkg.sv rwb_node_prep.sv rwb_node_end.sv \
+rwb_list_manager.sv|${start} rwb_list_manager_lane_env.sv rwb_node_prep_env.sv \
+rwb_list_manager_props.sv rwb_list_manager_inv.sv rwb_list_manager_lane_props.sv \
+rwb_list_manager_lane_inv.sv|smtbmc bitwuzla 2|24|u_list_manager.u_node_prep.hard_p2 \
+u_list_manager.u_node_prep.magnitude_p2 u_list_manager.u_node_prep.sorted_magnitude \
+u_list_manager.u_node_prep.sorted_onehot u_list_manager.child_metric
 budget_origin|rwb_budget_origin_env||rwb_pkg.sv rwb_budget_origin.sv|\
 ${start} rwb_budget_origin_props.sv rwb_budget_origin_env.sv|smtbmc yices 2|12
 record_once|rwb_scheduler||rwb_pkg.sv rwb_sched_dispatch.sv rwb_budget_origin.sv \
@@ -76,6 +94,14 @@ record_path|rwb_record_env||rwb_pkg.sv rwb_ram_1p.sv rwb_fifo.sv rwb_sched_dispa
 rwb_budget_origin.sv rwb_sched_collect.sv rwb_scheduler.sv rwb_result_buffer.sv rwb_dup_filter.sv rwb_osd_queue.sv|\
 ${start} rwb_record_macro_stub.sv rwb_fifo_inv.sv rwb_record_once_props.sv \
 rwb_record_update_props.sv rwb_record_env.sv rwb_record_env_bind.sv|smtbmc yices 3|28|\
+u_result_buffer.half_read_data u_dup_filter.g_key*.record u_osd_queue.head_q u_osd_queue.fits_q
+record_once_adaptive|rwb_scheduler||rwb_pkg.sv rwb_sched_dispatch.sv rwb_budget_origin.sv \
+rwb_sched_collect.sv rwb_scheduler.sv|${start} rwb_record_once_props.sv rwb_record_adaptive_bind.sv|\
+smtbmc bitwuzla 3|40
+record_path_adaptive|rwb_record_env||rwb_pkg.sv rwb_ram_1p.sv rwb_fifo.sv rwb_sched_dispatch.sv \
+rwb_budget_origin.sv rwb_sched_collect.sv rwb_scheduler.sv rwb_result_buffer.sv rwb_dup_filter.sv \
+rwb_osd_queue.sv|${start} rwb_record_macro_stub.sv rwb_fifo_inv.sv rwb_record_once_props.sv \
+rwb_record_update_props.sv rwb_record_env.sv rwb_record_adaptive_env_bind.sv|smtbmc bitwuzla 3|28|\
 u_result_buffer.half_read_data u_dup_filter.g_key*.record u_osd_queue.head_q u_osd_queue.fits_q"
 
 # ONE PROOF
@@ -98,6 +124,13 @@ run_proof() {
   elif [[ "${prover}" =~ ^bmc\ (smtbmc\ [a-z]+)\ ([0-9]+)$ ]]; then
     prover="${BASH_REMATCH[1]}"
     bound="${BASH_REMATCH[2]}"
+  fi
+
+  # A fault run may ask for a bounded run in place of the row's engine, so that it gets a trace.
+  if [[ -n "${FORMAL_BOUND:-}" ]]; then
+    bound="${FORMAL_BOUND}"
+    induction=""
+    [[ "${prover}" == smtbmc* ]] || prover="smtbmc yices"
   fi
 
   local prove_mode=prove
