@@ -1237,11 +1237,11 @@ slot's stage at the same slot of the neighbouring lane (``slot ^ 2``) in
 place of its own. It acts only at two paths, which ``list_pointer`` ties
 off. With it, ``list_pointer_lanes`` fails induction at depth 3
 on ``a_pointer_held``, ``a_pointer_in_lane`` and the aid
-``f_pointers_held`` (``dv/formal/faults.sh F6``), and a bounded run of the
-same model from reset fails ``a_pointer_held`` and ``a_pointer_in_lane`` in
-cycle 8. There the first step of a two-path decode at N = 512 writes its
-stage while only lane 3 runs, and slots 6 and 7 take pointers to slots 4
-and 5. In the decode bench the same copy fails ``a_pointer_in_lane``,
+``f_pointers_held``. ``dv/formal/faults.sh F6`` runs the proof bounded at
+10 cycles from reset, which fails ``a_pointer_held`` and
+``a_pointer_in_lane`` in cycle 8 with a trace (144 s). There the first
+step of a two-path decode at N = 512 writes its stage while only lane 3
+runs, and slots 6 and 7 take pointers to slots 4 and 5. In the decode bench the same copy fails ``a_pointer_in_lane``,
 ``a_pointer_held`` and ``a_pointer_current``.
 
 We also tried a copy of the list decoder in which lanes 1 to 3 read the
