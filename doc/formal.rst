@@ -2,12 +2,14 @@ Formal proofs
 =============
 
 We prove the properties of twelve bound checkers with SymbiYosys, at the
-parameters listed below, in fifteen proofs. Ten of them take one unit each,
-and five take a group of units: the whole OSD engine, the list decoder with
-its node sequencer, the list decoder with the list manager, the list manager
-with its node preparation and node end, and the scheduler with the duplicate
-filter, the OSD queue and the result buffer. Every proof but the list proof
-holds for traces of any
+parameters listed below, in twenty-two proofs. Eleven of them take one unit
+each (the scheduler twice), and eleven take a group of units: the whole OSD
+engine, the list decoder with its node sequencer (three proofs), the list
+decoder with the list manager (two), the list manager with its node
+preparation and node end (three), and the scheduler with the duplicate
+filter, the OSD queue and the result buffer (two). Seven of them cover
+two-path decoding or adaptive jobs. Every proof but the two joined list
+proofs (``list`` and ``list_lanes_joined``) holds for traces of any
 length. ``make formal`` runs ``dv/formal/run.sh``, which runs each proof and
 a reachability run beside it, prints one line per run and fails unless every
 run passes. A run that cannot
@@ -100,6 +102,24 @@ Proofs
      - bounded, 22 cycles
      - 10 of ``rwb_list_manager_chk`` and 5 of ``rwb_list_decoder_chk``
      -
+   * - ``list_lanes``
+     - ``rwb_list_manager`` with its node preparation and node end in
+       ``rwb_list_lanes_env``, two paths in one to four lanes, the datapath
+       free
+     - k-induction, depth 2
+     - ``a_paths_distinct``, ``a_lane_full_ranks``, ``a_lane_one_rank``,
+       ``a_lane_stays_full``, ``a_lane_grows``, ``a_lane_sources`` and
+       ``a_lane_clone_sources`` of ``rwb_list_manager_chk``, and the port
+       forms of 4 of ``rwb_list_decoder_chk``
+     - node, split, path and lane invariants (29)
+   * - ``list_lanes_joined``
+     - ``rwb_list_decoder`` and ``rwb_list_manager`` in
+       ``rwb_list_lanes_joined_env``, two paths in one to four lanes, N = 32
+     - bounded, 23 cycles
+     - the same 7 of ``rwb_list_manager_chk``, its 3 clone rules, and the
+       port forms of ``a_node_after_clone`` and ``a_node_kind_size`` of
+       ``rwb_list_decoder_chk``
+     -
    * - ``list_pointer``
      - ``rwb_list_decoder`` with its node sequencer in
        ``rwb_list_pointer_env``, eight paths, N = 32 to 512, clone commands
@@ -107,6 +127,20 @@ Proofs
      - k-induction, depth 3
      - 5 of ``rwb_list_decoder_chk``
      - walk and pointer invariants (19)
+   * - ``list_pointer_lanes``
+     - ``rwb_list_decoder`` with its node sequencer in
+       ``rwb_list_pointer_lanes_env``, two and eight paths, N = 32 to 512,
+       lane holds and clone commands free under the list manager's contract
+     - k-induction, depth 3
+     - 8 of ``rwb_list_decoder_chk``
+     - walk, pointer and lane invariants (21)
+   * - ``list_root_lanes``
+     - ``rwb_list_decoder`` with its node sequencer in
+       ``rwb_list_pointer_lanes_root_env``, two and eight paths, N = 32 to
+       512, channel words free
+     - k-induction, depth 1
+     - ``a_root_region`` of ``rwb_list_decoder_chk``
+     - walk and root invariants (14)
    * - ``list_manager``
      - ``rwb_list_manager`` with its node preparation and node end in
        ``rwb_list_manager_env``, the datapath free
@@ -115,6 +149,14 @@ Proofs
        of ``rwb_list_manager_chk``, and the port forms of 4 of
        ``rwb_list_decoder_chk``
      - node, split and path invariants (20)
+   * - ``list_manager_lanes``
+     - ``rwb_list_manager`` with its node preparation and node end in
+       ``rwb_list_manager_lane_env``, two or eight paths at each start with
+       lanes and lane masks free, the datapath free
+     - k-induction, depth 2
+     - 15 lane properties of ``rwb_list_manager_chk`` besides the three of
+       ``list_manager``, and the port forms of 4 of ``rwb_list_decoder_chk``
+     - node, split and path invariants (20), lane invariants (13)
    * - ``budget_origin``
      - ``rwb_budget_origin`` in ``rwb_budget_origin_env``
      - k-induction, depth 2
@@ -123,17 +165,31 @@ Proofs
    * - ``record_once``
      - ``rwb_scheduler``, 48 candidates
      - k-induction, depth 3
-     - all 3 of ``rwb_record_once_chk``
+     - 3 of ``rwb_record_once_chk``
      - scheduler invariants (44)
    * - ``record_path``
      - ``rwb_scheduler``, ``rwb_dup_filter``, ``rwb_osd_queue`` and
        ``rwb_result_buffer`` in ``rwb_record_env``, up to 4 candidates and
        2 RNTIs
      - k-induction, depth 3
-     - all 3 of ``rwb_record_once_chk`` and all 5 of
+     - 3 of ``rwb_record_once_chk`` and all 5 of
        ``rwb_record_update_chk``
      - scheduler invariants (44), record path invariants (58), FIFO
        invariants (5)
+   * - ``record_once_adaptive``
+     - ``rwb_scheduler``, 48 candidates, ``adaptive`` free
+     - k-induction, depth 3
+     - all 5 of ``rwb_record_once_chk``, and ``a_flags_list_only``,
+       ``a_escalation_order``, ``a_escalation_only_escalated``,
+       ``a_member_lane`` and ``a_done_escalations`` of ``rwb_scheduler_chk``
+     - scheduler invariants (41), escalation invariants (38)
+   * - ``record_path_adaptive``
+     - as ``record_path``, with ``adaptive`` free
+     - k-induction, depth 3
+     - all 5 of ``rwb_record_once_chk``, the same 5 of
+       ``rwb_scheduler_chk`` and all 5 of ``rwb_record_update_chk``
+     - scheduler invariants (41), escalation invariants (38), record path
+       invariants (58), FIFO invariants (5)
 
 The three FIFO depths give a body of one entry with a one-bit pointer, a
 body of three that wraps short of a power of two (the depth in the result
@@ -1287,6 +1343,17 @@ Not proved
   ``a_renormalized``, ``a_alive_only_live``,
   ``a_rows_ahead`` and the end-of-decode properties of the list manager are
   not in the proof, because the cut metrics and verdicts make them free.
+- At two paths the lane invariants hold for traces of any length
+  (``list_lanes``) under the datapath contract, which ``list_lanes_joined``
+  checks against the list decoder to 23 cycles and simulation checks
+  beyond.
+- At two paths the root proof assumes that a lane beyond the half is held
+  and that an eight-path start lane fits the half. These follow from the
+  grouping of the scheduler and are checked in simulation only, by
+  ``a_root_in_range``.
+- The adaptive record proofs take the decode path's verdicts and escalation
+  bits free, so they do not show that an escalation verdict is right. The
+  decode bench and the top-level tests check it against the model.
 - One record per candidate is proved with the duplicate filter, OSD queue
   and result buffer for jobs of up to four candidates and two RNTIs only.
   At 48 candidates it is proved for the scheduler's own writes, with its

@@ -37,7 +37,7 @@ open(path, "w").write(text.replace(old + "\n", new + "\n"))
 PY
 
 status=0
-BUILD="${work}" FORMAL_RTL="${work}/rtl" FORMAL_ONLY="${proof}" FORMAL_BOUND="${bound}" \
+BUILD="${work}" FORMAL_RTL="${work}/rtl" FORMAL_ONLY="${proof}" FORMAL_BOUND="${bound}" FORMAL_PROVE_ONLY=1 \
   bash "${root}/dv/formal/run.sh" || status=$?
 if [[ ${status} -eq 0 ]]; then
   echo "fault ${id}: not found, every run passed"

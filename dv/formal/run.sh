@@ -12,6 +12,9 @@ build="$(cd "${BUILD:-build}/formal" && pwd)"
 timeout_s="${FORMAL_TIMEOUT:-1800}"
 parallel="${FORMAL_JOBS:-$(nproc)}"
 only="${FORMAL_ONLY:-}"
+# A fault run needs no reachability run.
+tasks="prove cover"
+[[ -z "${FORMAL_PROVE_ONLY:-}" ]] || tasks="prove"
 
 for tool in sby yosys yosys-abc yosys-smtbmc yices-smt2 bitwuzla; do
   command -v "${tool}" > /dev/null || { echo "error: ${tool} is not on PATH" >&2; exit 1; }
@@ -169,7 +172,7 @@ SBY
 
   : > "${work}/result"
   local task engine begin end verdict detail
-  for task in prove cover; do
+  for task in ${tasks}; do
     engine="${prover}${induction:+ k=${induction}}${bound:+ bmc ${bound}}"
     [[ "${task}" == cover ]] && engine="smtbmc bmc ${cover_depth}"
     begin="$(date +%s.%N)"
@@ -222,7 +225,7 @@ failed=0
 [[ ${#names[@]} -gt 0 ]] || { echo "error: no proof matches '${only}'" >&2; exit 1; }
 printf '%-14s %-6s %-20s %-10s %8s\n' proof task engine verdict seconds
 for name in "${names[@]}"; do
-  if [[ "$(wc -l < "${build}/${name}/result" 2> /dev/null || echo 0)" -ne 2 ]]; then
+  if [[ "$(wc -l < "${build}/${name}/result" 2> /dev/null || echo 0)" -ne $(wc -w <<< "${tasks}") ]]; then
     printf '%-14s %-6s %-20s %-10s %8s  %s\n' "${name}" - - FAIL - "a task left no result"
     failed=1
     continue
