@@ -339,8 +339,11 @@ per N and the time of four AL1 recoveries were found as planned.
        random state), in which most pairs' last decode escalates while the
        pair after next waits for a slot, and the slot checks of
        ``rwb_sched_dispatch_chk`` in every run. ``adaptive_abort`` cancels
-       pending escalations. Covered in part: the one-record proofs run with
-       ``adaptive`` tied to 0
+       pending escalations. The proofs ``record_once_adaptive`` (scheduler
+       alone, 48 candidates) and ``record_path_adaptive`` (with the
+       duplicate filter, OSD queue and result buffer, up to 4 candidates)
+       prove one record per candidate from its final decode with
+       ``adaptive`` free
    * - R20
      - AL1 with A = 84 (K = 108 = E, N = 128) has 32-wide RATE1 nodes. At
        two paths such a node has one split, so its node end came two cycles

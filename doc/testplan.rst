@@ -711,6 +711,9 @@ issues, with its reason.
   through later splits, node ends, stops and new starts once the list has
   filled, past the bound of 22 cycles at N = 32. The manager's own rules
   and the decoder's pointer rule are proved for any length.
+- The two-path lane invariant with the list decoder joined past 23 cycles
+  at N = 32. With the datapath under its contract it is proved for any
+  length.
 - The OSD invariant with the scores, the CRC check and the threshold in the
   proof, which are free today.
 - One result per candidate for jobs of more than four candidates with the
