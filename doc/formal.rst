@@ -1660,7 +1660,7 @@ The scheduler-alone properties and proof aids (``rwb_record_once_props.sv``)
 are proved again in this setting. ``rwb_record_update_chk`` adds the record
 updates and two bounds. It is bound to ``rwb_pdcch_top`` in simulation, and
 its formal twin is ``rwb_record_update_props.sv``, bound by
-``rwb_record_env_bind.sv``.
+``rwb_record_update_bind.sv``.
 
 .. list-table::
    :header-rows: 1

@@ -96,7 +96,7 @@ rwb_sched_collect.sv rwb_scheduler.sv|${start} rwb_record_once_props.sv rwb_reco
 record_path|rwb_record_env||rwb_pkg.sv rwb_ram_1p.sv rwb_fifo.sv rwb_sched_dispatch.sv \
 rwb_budget_origin.sv rwb_sched_collect.sv rwb_scheduler.sv rwb_result_buffer.sv rwb_dup_filter.sv rwb_osd_queue.sv|\
 ${start} rwb_record_macro_stub.sv rwb_fifo_inv.sv rwb_record_once_props.sv \
-rwb_record_update_props.sv rwb_record_env.sv rwb_record_env_bind.sv|smtbmc yices 3|28|\
+rwb_record_update_props.sv rwb_record_env.sv rwb_record_env_bind.sv rwb_record_update_bind.sv|smtbmc yices 3|28|\
 u_result_buffer.half_read_data u_dup_filter.g_key*.record u_osd_queue.head_q u_osd_queue.fits_q
 record_once_adaptive|rwb_scheduler||rwb_pkg.sv rwb_sched_dispatch.sv rwb_budget_origin.sv \
 rwb_sched_collect.sv rwb_scheduler.sv|${start} rwb_record_once_props.sv rwb_record_adaptive_bind.sv|\
@@ -104,7 +104,8 @@ smtbmc bitwuzla 3|40
 record_path_adaptive|rwb_record_env||rwb_pkg.sv rwb_ram_1p.sv rwb_fifo.sv rwb_sched_dispatch.sv \
 rwb_budget_origin.sv rwb_sched_collect.sv rwb_scheduler.sv rwb_result_buffer.sv rwb_dup_filter.sv \
 rwb_osd_queue.sv|${start} rwb_record_macro_stub.sv rwb_fifo_inv.sv rwb_record_once_props.sv \
-rwb_record_update_props.sv rwb_record_env.sv rwb_record_adaptive_env_bind.sv|smtbmc bitwuzla 3|28|\
+rwb_record_update_props.sv rwb_record_env.sv rwb_record_adaptive_env_bind.sv \
+rwb_record_update_bind.sv|smtbmc bitwuzla 3|28|\
 u_result_buffer.half_read_data u_dup_filter.g_key*.record u_osd_queue.head_q u_osd_queue.fits_q"
 
 # ONE PROOF
