@@ -111,7 +111,7 @@ Proofs
        ``a_lane_stays_full``, ``a_lane_grows``, ``a_lane_sources`` and
        ``a_lane_clone_sources`` of ``rwb_list_manager_chk``, and the port
        forms of 4 of ``rwb_list_decoder_chk``
-     - node, split, path and lane invariants (29)
+     - node, split, path and lane invariants (30)
    * - ``list_lanes_joined``
      - ``rwb_list_decoder`` and ``rwb_list_manager`` in
        ``rwb_list_lanes_joined_env``, two paths in one to four lanes, N = 32
@@ -736,10 +736,11 @@ simulation. Their formal forms are in ``rwb_list_lanes_props.sv``.
 The ``list_lanes`` proof cuts the wires of the ``list_manager`` proof except
 the stage 1 compares and the stage 2 ranks, which the rank properties rest
 on. It also cuts each lane's dead verdict (``end_lm_lane_dead``), so any
-lane can end at any node end. ``rwb_list_lanes_inv.sv`` holds the
-datapath contract, the port forms of the clone properties and 29 proof
-aids. Besides the node and split aids of the list manager proof, restated
-for one split per node, the aids state that:
+lane can end at any node end. The datapath contract, the port forms of
+the clone properties and the node and split aids are those of the
+``list_manager`` proof (``rwb_list_manager_inv.sv``), which allow one split
+per node at two paths. ``rwb_list_lanes_inv.sv`` adds the lane aids,
+which state that:
 
 - the stage 2 compares and keep bits are those of the held child metrics
   and ranks, compared within the lane,
