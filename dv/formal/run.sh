@@ -52,7 +52,8 @@ u_list_decoder.lane_out u_list_manager.u_node_prep.hard_p2 u_list_manager.u_node
 u_list_manager.u_node_prep.sorted_magnitude u_list_manager.u_node_prep.sorted_onehot \
 u_list_manager.child_metric u_list_manager.end_lm_dead
 list_lanes|rwb_list_lanes_env||rwb_pkg.sv rwb_node_prep.sv rwb_node_end.sv rwb_list_manager.sv|\
-${start} rwb_list_lanes_env.sv rwb_node_prep_env.sv rwb_list_lanes_props.sv rwb_list_lanes_inv.sv|\
+${start} rwb_list_lanes_env.sv rwb_node_prep_env.sv rwb_list_lanes_props.sv rwb_list_manager_inv.sv \
+rwb_list_lanes_inv.sv|\
 smtbmc bitwuzla 2|36|u_list_manager.u_node_prep.hard_p2 u_list_manager.u_node_prep.magnitude_p2 \
 u_list_manager.u_node_prep.sorted_magnitude u_list_manager.u_node_prep.sorted_onehot \
 u_list_manager.child_metric u_list_manager.end_lm_dead u_list_manager.end_lm_lane_dead
@@ -96,7 +97,7 @@ rwb_sched_collect.sv rwb_scheduler.sv|${start} rwb_record_once_props.sv rwb_reco
 record_path|rwb_record_env||rwb_pkg.sv rwb_ram_1p.sv rwb_fifo.sv rwb_sched_dispatch.sv \
 rwb_budget_origin.sv rwb_sched_collect.sv rwb_scheduler.sv rwb_result_buffer.sv rwb_dup_filter.sv rwb_osd_queue.sv|\
 ${start} rwb_record_macro_stub.sv rwb_fifo_inv.sv rwb_record_once_props.sv \
-rwb_record_update_props.sv rwb_record_env.sv rwb_record_env_bind.sv|smtbmc yices 3|28|\
+rwb_record_update_props.sv rwb_record_env.sv rwb_record_env_bind.sv rwb_record_update_bind.sv|smtbmc yices 3|28|\
 u_result_buffer.half_read_data u_dup_filter.g_key*.record u_osd_queue.head_q u_osd_queue.fits_q
 record_once_adaptive|rwb_scheduler||rwb_pkg.sv rwb_sched_dispatch.sv rwb_budget_origin.sv \
 rwb_sched_collect.sv rwb_scheduler.sv|${start} rwb_record_once_props.sv rwb_record_adaptive_bind.sv|\
@@ -104,7 +105,8 @@ smtbmc bitwuzla 3|40
 record_path_adaptive|rwb_record_env||rwb_pkg.sv rwb_ram_1p.sv rwb_fifo.sv rwb_sched_dispatch.sv \
 rwb_budget_origin.sv rwb_sched_collect.sv rwb_scheduler.sv rwb_result_buffer.sv rwb_dup_filter.sv \
 rwb_osd_queue.sv|${start} rwb_record_macro_stub.sv rwb_fifo_inv.sv rwb_record_once_props.sv \
-rwb_record_update_props.sv rwb_record_env.sv rwb_record_adaptive_env_bind.sv|smtbmc bitwuzla 3|28|\
+rwb_record_update_props.sv rwb_record_env.sv rwb_record_adaptive_env_bind.sv \
+rwb_record_update_bind.sv|smtbmc bitwuzla 3|28|\
 u_result_buffer.half_read_data u_dup_filter.g_key*.record u_osd_queue.head_q u_osd_queue.fits_q"
 
 # ONE PROOF
