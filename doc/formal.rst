@@ -1490,9 +1490,11 @@ Running the proofs
 
 ``FORMAL_ONLY`` takes a list of proof names, ``FORMAL_JOBS`` the number of
 proofs run at once (the number of cores), and ``FORMAL_TIMEOUT`` the limit
-in seconds for each run (1,800), after which the run is undecided. In CI the
-longest runs took up to about 1,080 s beside the other checks on a loaded machine, so the limit leaves
-room for a slower machine. Each proof leaves its ``.sby``
+in seconds for each run (3,000), after which the run is undecided. In a CI
+run beside layout and model runs that loaded the machine to a load average
+of 30 to 50, the bounded list proof took 1,711 s and the two-path root
+proof 1,753 s, so the limit was raised from 1,800 s to leave room for a
+loaded or slower machine. Each proof leaves its ``.sby``
 file and the logs in its work folder, and a failed proof leaves its trace in
 the engine folder there. An undecided result from a k-induction proof (the
 result writer, the OSD basis, the OSD engine, the record count or the list

@@ -9,7 +9,7 @@ here="${root}/dv/formal"
 rtl="${FORMAL_RTL:-${root}/rtl}"
 mkdir -p "${BUILD:-build}/formal"
 build="$(cd "${BUILD:-build}/formal" && pwd)"
-timeout_s="${FORMAL_TIMEOUT:-1800}"
+timeout_s="${FORMAL_TIMEOUT:-3000}"
 parallel="${FORMAL_JOBS:-$(nproc)}"
 only="${FORMAL_ONLY:-}"
 # A fault run needs no reachability run.
