@@ -1387,15 +1387,13 @@ Not proved
 Results
 -------
 
-Measured by ``make formal`` inside ``make ci`` in a clean clone of the
-release candidate, beside the other CI checks on this machine's 8 cores
-while layout and synthesis runs loaded the machine as well. The times are
-per run, and the whole target took 1,252 s of wall time, most of it in the
-list proof. On a machine with no other load the list proof took 419 s
-before the list manager proof was added, so these times are pessimistic,
-and the list proof's 1,078 s came close to the 1,200 s that a run was
-given. In a run of ``.ci/run`` with no other load on the machine it took
-937 s, so a run may now take 1,800 s.
+Measured by ``make formal`` inside ``make ci`` in a clean clone of commit
+1a320e4, beside the other CI checks on this machine's 8 cores, while model
+runs and other proof runs loaded the machine as well (load average 30 to
+50). The times are per run, and the whole target took 2,031 s
+of wall time. They are pessimistic: on a machine with no other load the
+bounded list proof took 937 s in an earlier run of ``.ci/run``, and the
+two-path root proof about 480 s with one other proof beside it.
 
 .. list-table::
    :header-rows: 1
@@ -1407,79 +1405,114 @@ given. In a run of ``.ci/run`` with no other load on the machine it took
      - Seconds
    * - ``fifo_d2``
      - PASS
-     - 2.6
-     - PASS, depth 8
      - 1.9
+     - PASS, depth 8
+     - 1.6
    * - ``fifo_d4``
      - PASS
-     - 7.9
+     - 4.8
      - PASS, depth 10
-     - 2.8
+     - 2.0
    * - ``fifo_d5``
      - PASS
-     - 9.3
+     - 7.0
      - PASS, depth 12
-     - 2.7
+     - 2.8
    * - ``skid_buffer``
      - PASS
-     - 2.4
+     - 2.2
      - PASS, depth 8
-     - 1.5
+     - 3.1
    * - ``reset_sync``
      - PASS
-     - 1.2
+     - 1.6
      - PASS, depth 8
-     - 1.7
+     - 2.1
    * - ``regs``
      - PASS
-     - 8.2
+     - 35.3
      - PASS, depth 10
-     - 4.8
+     - 5.6
    * - ``result_writer``
      - PASS, k-induction depth 4
-     - 7.9
+     - 4.1
      - PASS, depth 24
-     - 7.7
+     - 4.9
    * - ``osd_basis``
      - PASS, k-induction depth 3
-     - 82.0
+     - 35.9
      - PASS, depth 12
-     - 5.7
+     - 1.7
    * - ``osd``
      - PASS, k-induction depth 3
-     - 63.7
+     - 39.2
      - PASS, depth 46
-     - 475.6
+     - 537.6
    * - ``list``
      - PASS, 22 cycles
-     - 1077.5
+     - 1710.9
      - PASS, depth 27
-     - 174.6
+     - 319.8
+   * - ``list_lanes``
+     - PASS, k-induction depth 2
+     - 166.5
+     - PASS, depth 36
+     - 1030.2
+   * - ``list_lanes_joined``
+     - PASS, 23 cycles
+     - 1315.4
+     - PASS, depth 23
+     - 347.5
    * - ``list_pointer``
      - PASS, k-induction depth 3
-     - 224.8
+     - 201.9
      - PASS, depth 18
-     - 169.0
+     - 268.0
+   * - ``list_pointer_lanes``
+     - PASS, k-induction depth 3
+     - 661.0
+     - PASS, depth 20
+     - 572.6
+   * - ``list_root_lanes``
+     - PASS, k-induction depth 1
+     - 1752.8
+     - PASS, depth 16
+     - 136.6
    * - ``list_manager``
      - PASS, k-induction depth 2
-     - 245.1
+     - 314.7
      - PASS, depth 24
-     - 273.9
+     - 1002.7
+   * - ``list_manager_lanes``
+     - PASS, k-induction depth 2
+     - 829.3
+     - PASS, depth 24
+     - 428.2
    * - ``budget_origin``
      - PASS, k-induction depth 2
-     - 7.9
+     - 14.8
      - PASS, depth 12
-     - 2.1
+     - 4.6
    * - ``record_once``
      - PASS, k-induction depth 3
-     - 256.7
+     - 551.0
      - PASS, depth 40
-     - 77.6
+     - 116.4
    * - ``record_path``
      - PASS, k-induction depth 3
-     - 209.4
+     - 140.3
      - PASS, depth 28
-     - 612.2
+     - 499.1
+   * - ``record_once_adaptive``
+     - PASS, k-induction depth 3
+     - 118.5
+     - PASS, depth 40
+     - 242.5
+   * - ``record_path_adaptive``
+     - PASS, k-induction depth 3
+     - 229.0
+     - PASS, depth 28
+     - 444.4
 
 About 35 s of each list run is spent reading and preparing the design, and
 over a minute of the proof run on its last cycle. A bound of 23 cycles gave
