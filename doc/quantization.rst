@@ -973,8 +973,9 @@ sizes of the accuracy table. For each class the run contains:
 The seeds are named ``esc_thresholds/search/AL/A/ES_N0/CHUNK``,
 ``esc_thresholds/frames/AL/A/ES_N0/CHUNK`` and
 ``esc_thresholds/noise/AL/A/CHUNK``, in chunks of 2,500 trials. The last run
-took 2,742 s on a machine shared with other jobs (load average about 20 on
-8 cores). ``make esc-thresholds QUICK=1`` runs 5,000 frames per point,
+took 8,317 s on 3 processes at low priority on a machine shared with
+layout, proof and CI runs, and gave the same thresholds as the run before
+it, which took 2,742 s. ``make esc-thresholds QUICK=1`` runs 5,000 frames per point,
 1,000 per search point and 2,500 noise-only candidates, in a few minutes,
 for a first look. It is not part of CI.
 
@@ -1271,13 +1272,12 @@ at the thresholds of ``ESC_THRESHOLDS`` (the recommended values by default)
 and at the reset OSD values. Every noise-only candidate takes the two-path
 decode, the eight-path decode when it escalates, and OSD on the final
 outcome when that fails, as an adaptive job does. The candidates of a pair
-share their seeds with the OSD target run. We ran 20,000 candidates and
-2,500 frames per pair instead of 100,000 and 20,000
-(``OSD_ADAPTIVE_TRIALS=20000 ADAPTIVE_PROCESSES=1``), because the full run
-did not fit in the time beside the accuracy run. It took 979 s on 1
-process.
+share their seeds with the OSD target run. We ran 100,000 candidates and
+2,500 frames per pair (``OSD_ADAPTIVE_TRIALS=100000 ADAPTIVE_PROCESSES=2``).
+The run took 106 minutes on 2 processes on a machine shared with layout,
+proof and CI runs.
 
-.. list-table:: Noise-only candidates in adaptive mode at the reset OSD values, 20,000 per pair, 8 RNTIs
+.. list-table:: Noise-only candidates in adaptive mode at the reset OSD values, 100,000 per pair, 8 RNTIs
    :header-rows: 1
 
    * - AL
@@ -1290,82 +1290,82 @@ process.
    * - 1
      - 40
      - 33
-     - 20,000
+     - 100,000
      - 0
      - 0
-     - 2
+     - 9
    * - 1
      - 56
      - 17
-     - 20,000
-     - 1
-     - 1
-     - 2
+     - 100,000
+     - 3
+     - 3
+     - 10
    * - 2
      - 40
      - 157
-     - 20,000
-     - 0
-     - 0
-     - 3
+     - 100,000
+     - 1
+     - 1
+     - 10
    * - 2
      - 56
      - 118
-     - 20,000
+     - 100,000
      - 0
      - 0
-     - 1
+     - 9
    * - 4
      - 40
      - 466
-     - 19,999
+     - 99,997
      - 0
      - 0
-     - 1
+     - 9
    * - 4
      - 56
      - 409
-     - 20,000
+     - 100,000
      - 0
      - 0
-     - 0
+     - 8
    * - 8
      - 40
      - 785
-     - 20,000
-     - 0
-     - 0
+     - 99,999
      - 2
+     - 1
+     - 9
    * - 8
      - 56
      - 704
-     - 20,000
-     - 0
-     - 0
-     - 2
+     - 99,999
+     - 1
+     - 1
+     - 9
    * - 16
      - 40
      - 1,158
-     - 20,000
+     - 100,000
      - 0
      - 0
-     - 1
+     - 10
    * - 16
      - 56
      - 1,057
-     - 20,000
+     - 100,000
      - 0
      - 0
-     - 1
+     - 8
 
-All candidates but one escalate, and every candidate ends with the list
-outcome that eight-path decoding alone gives it. OSD therefore sees the same
-candidates as in a job without ``adaptive``, and its false alarms are those
-of the OSD target run on the same candidates. The limit at 20,000
-candidates is 2. AL2 with 40 bits has 3, where the run of 100,000 gives 10,
-exactly at the limit. The 2,500 frames per pair at the 10% point, decoded the
-same way, recover OSD fractions within the spread of the OSD target run
-(0.568 of 241 lost frames at AL1 with 40 bits, against 0.521 of 2,065).
+All but five candidates escalate. OSD therefore sees nearly the same
+candidates as in a job without ``adaptive``, and every pair gives the same
+false alarms as the OSD target run, 8 to 10 in 100,000, within the limit of
+10. At AL8 with 40 bits one candidate that did not escalate passed at two
+paths, where eight paths alone does not pass it. The 2,500 frames per pair
+at the 10% point, decoded the same way, recover OSD fractions within the
+spread of the OSD target run (0.568 at AL1 with 40 bits, against 0.521 of
+2,065 lost frames).
 
 Not measured
 ------------
