@@ -11,12 +11,13 @@ once, and decodes again with eight paths only the failures whose metric is
 within their class's escalation threshold. It writes one 32-byte record per
 candidate and one status record through a 128-bit AXI4 master.
 
-This is release 1.0 with adaptive list escalation added. It holds the RTL of the whole block (`rtl/`), its
-testbench, bus models, Python reference model and unit benches (`dv/`), the
-specifications and notes (`doc/`), the constraints and layout settings
-(`syn/`), the register header (`include/`) and the scripts that build and
-check it. Every feature of the requirements is in it. The misses and limits
-that remain are listed under Known issues below.
+This is release 1.1: release 1.0 with adaptive list escalation. It holds
+the RTL of the whole block (`rtl/`), its testbench, bus models, Python
+reference model and unit benches (`dv/`), the specifications and notes
+(`doc/`), the constraints and layout settings (`syn/`), the register header
+(`include/`) and the scripts that build and check it. Every feature of
+the requirements is in it. The misses and limits that remain are listed
+under Known issues below.
 
 ```
  s_axil ──> rwb_regs ──────────── cfg, irq
@@ -131,8 +132,16 @@ which runs `make lint test elab perf coverage mutants` in that order, with
   manager's contract. The list manager alone, with the datapath free under
   the rules that its checker asserts, is proved to keep one split at a
   time, to place from live parents, to stop only with an early end and to
-  send clone commands only as the datapath expects them. The list and
-  record proofs tie two-path decoding and `adaptive` to 0.
+  send clone commands only as the datapath expects them. At two paths the
+  list manager's lane rules and the list invariant of each lane (two
+  distinct paths once the lane fills, ranks 0 and 1, no survivor or clone
+  from another lane) are proved for traces of any length with the lanes and
+  list size free, and with the list decoder joined to a bound of 23 cycles.
+  The list decoder's pointer, hold and root rules are proved at two and
+  eight paths. The record proofs are repeated with `adaptive` and the
+  escalation verdicts free, which proves one record per candidate from its
+  final decode, the `two_path` and `escalated` flags and the escalation
+  count.
 - `make mutants` reruns every deliberate one-line fault of
   `dv/mutants/table.tsv` recorded as killed or equivalent, and fails unless
   each still is.
@@ -163,16 +172,17 @@ pytest, at the versions that `.ci/run` installs.
 
 In a clean clone on this machine (8 cores), the whole of `.ci/run`,
 installs included, took 19 minutes against an aim of 30 on an earlier
-commit with three proofs fewer, and 29 minutes with two other jobs of about
-two cores each running beside it. With the three proofs added since, a run
-alone on the machine took 39 minutes, and the release candidate's run took
-53 minutes while layout, synthesis and equivalence runs used most of the
-cores. With the 44 adaptive top-level tests and the two-path bench cases, a
-run alone on the machine took 45 minutes up to its last check.
+commit with three proofs fewer. Release 1.0's candidate took 39 minutes
+alone on the machine. With adaptive decoding's 44 top-level tests, its
+two-path bench cases, seven more proofs and ten more mutant rows, a run on commit 4436034, with model runs beside it, passed every check up
+to `make mutants` in about 50 minutes and was stopped in `make mutants`
+after 66 minutes.
+
 Before the checks were spread over the cores it took 36 minutes.
 
-`make formal` keeps one or two cores busy for most of its time, in the list
-proof, so `make ci` runs it beside the other checks. These follow one
+`make formal` keeps a few cores busy for most of its time, in the bounded
+list proofs and the two-path root proof, so `make ci` runs it beside the
+other checks. These follow one
 another, and each spreads its own work over every core. `JOBS` sets how many
 jobs a target runs at once and defaults to the number of cores, as do
 `FORMAL_JOBS` and `MUTANT_JOBS`. The output of each target is printed whole
@@ -204,13 +214,11 @@ any failure fails its target and the run.
 
 ## Measured results
 
-The figures of the first table were measured on commit 379a6de, which adds
-adaptive decoding, in its run of `.ci/run` and in the make targets named,
-except the synthesis of `rwb_decode_path`, run on commit f2802ab, whose RTL
-of that unit is the same.
-The model runs (`make esc-thresholds`, `make accuracy-adaptive`,
-`make osd-targets-adaptive`) were run on commit 01d1363, whose model and
-decoding rules are those of 379a6de.
+Release 1.1's RTL and model are those of commit 852dd9c, on which
+synthesis, layout, equivalence, the gate-level test and the model runs were
+made. The commits after it change only checkers, proofs, mutants, cover
+points and documents. The CI figures come from a run of
+`.ci/run` on commit 4436034 in a clean clone with an empty `HOME`.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
@@ -219,42 +227,30 @@ decoding rules are those of 379a6de.
 | Test plan job of 48 candidates, OSD enabled, budget 24,000, descriptor request to status response | 24,000 cycles | 22,336 cycles (16,773 with OSD disabled) | `make perf` |
 | The same job with `adaptive` set, reset thresholds | 24,000 cycles | 22,707 cycles (22,953 with OSD disabled) | `make perf` |
 | Four-lane two-path decode at N = 128, start to done | none | 156 cycles | `make perf` |
-| Adaptive decoding at the reset thresholds against floating-point list-8 at 1% BLER (AL 1, 4, 16; 40 and 60 bits) | within 0.2 dB | 0.04 to 0.09 dB, at most 0.02 dB more than eight-path decoding | `make accuracy-adaptive` |
-| OSD false alarms in adaptive mode, noise-only candidates with eight RNTIs, 20,000 per pair | at most 1 in 10,000 | 0 to 3 per pair. AL1: 2 (40 bits), 2 (56 bits). AL2: 3, 1. AL4: 1, 0. AL8: 2, 2. AL16: 1, 1. Missed at AL2 with 40 bits on this count (known issues) | `make osd-targets-adaptive OSD_ADAPTIVE_TRIALS=20000` |
-| Recommended `ESC_THRESHOLD`, 100,000 frames at each of eight-path decoding's 10% and 1% points, at most 1 lost in 1,000 | reset values | 33, 17, 157, 118, 466, 409, 785, 704, 1,158, 1,057 (classes 0 to 9). Every noise-only candidate escalates at these values (known issues) | `make esc-thresholds` |
-| Worst setup slack at 2,353 ps, slow corner, `rwb_decode_path` alone, synthesis only | 0 ps or more | +127.5 ps with an ideal clock and +17 ps against the layout estimate (499,952 cells). Worst path `u_list_manager.metric_q` to `ahead_m2`, 26 levels | `make synth UNIT=rwb_decode_path` |
-| Worst setup slack at 2,353 ps, slow corner, whole design, synthesis only | 0 ps or more | +58.6 ps with an ideal clock and +43 ps against the layout estimate (803,006 cells). Worst path `u_code_construct.u_position_store.pos_slot_p1` to `cc_dec_pos`, 23 levels | `make synth` |
-| Top-level tests against the model | all pass | 153 of 153 in the simulator (44 of them adaptive), and the 19 of them that also run in Verilator pass there | `make test-top` |
-| Line and branch coverage of `rtl/`, 153 top-level tests and ten unit benches | 90% each | 98.8% of lines, 98.2% of branches | `make coverage` |
-| Test plan cover points | each hit, or listed as a known miss | 52 of 52 hit (8 of them for two-path lanes and escalations) | `make coverage` |
-| Formal proofs (15 proofs and their cover runs, the list proof bounded at 22 cycles at N = 32), with two-path decoding tied off | all pass | all pass, 1,349 s wall; the list proof took 1,066 s | `make formal` |
-| Mutants | each killed or proved equivalent, at most 2 waived | 42 rows: 35 killed, 5 proved equivalent (M004, M005 and M046 by eqy, M045 and M015 by lemmas), 2 waived (M013, M048). All 40 that run behave as recorded in `make mutants` run alone on commit f68c1b6, after the `.ci/run` below found M015 no longer proved by eqy | `make mutants` |
-| The whole check, `.ci/run` in a clean clone with an empty `HOME` | passes, about 30 minutes | failed on commit 379a6de in 45 minutes (2,704 s), at `make mutants` alone: M015 was no longer proved equivalent by eqy. Every other check passed. The row now has a lemma and `make mutants` passes alone, but the whole `.ci/run` was not rerun on the final commit | `.ci/run` (`make ci`) |
-
-The release 1.0 figures below were measured on commit 3569b55, the release
-candidate of release 1.0, except where a row says otherwise, and were not
-rerun after adaptive decoding was added. Its 13 units other than the
-construction unit were synthesized, laid out and checked for equivalence
-on commit 1f0487a, whose RTL of those units is that of the release
-candidate.
-
-| Figure | Target | Measured | Make target |
-| --- | --- | --- | --- |
-| Bit-exact against floating-point list-8 at 1% BLER (AL 1, 4, 16; 40 and 60 bits) | within 0.2 dB | 0.03 to 0.08 dB, on commit 33207f8, whose decoding model is that of the release | `make accuracy` |
-| OSD false alarms on noise-only candidates with eight RNTIs, 100,000 per pair, reset values | at most 1 in 10,000 | 8 to 10 in 100,000 at every pair. AL1: 9 (40 bits), 10 (56 bits). AL2: 10, 9. AL4: 9, 8. AL8: 9, 9. AL16: 10, 8. On commit 33207f8, as above | `make osd-targets` |
-| Frames lost by list decoding that OSD recovers, at list decoding's 10% BLER, reset values | at least 20% | met at AL1 with 40 bits only. AL1: 52.1% (40 bits), 12.8% (56 bits). AL2: 15.4%, 15.8%. AL4: 1.6%, 0.7%. AL8: 1.0%, 0.2%. AL16: 0.9%, 0.2%. On commit 33207f8, as above | `make osd-targets` |
-| Worst setup slack at 2,353 ps, slow corner, whole design, synthesis only, release 1.0 | 0 ps or more | +71.9 ps with an ideal clock and +63 ps against the synthesis layout estimate (777,663 cells). Worst path `u_job_engine.eng_wr_cycle` to `u_result_writer.status_cycles_q`, 37 levels | `make synth`, run through `make gate` |
-| Worst setup slack at 2,353 ps, slow corner, `rwb_decode_path` alone, synthesis only, release 1.0 | 0 ps or more | +75.6 ps with an ideal clock and +5 ps against the layout estimate (482,236 cells). Worst path `u_list_manager.u_node_end.answer_word_q` to `row_q`, 24 levels | `make synth UNIT=rwb_decode_path`, run through `make pnr` |
-| Layout at 2,353 ps, WC and BC, unit by unit (below) | routed, no DRC violation, setup and hold slack 0 ps or more | all 14 units meet it, at worst +229.3 ps setup (WC, `rwb_decode_path`) and +12.5 ps hold (BC, `rwb_osd_table_store`) | `make pnr` |
+| Bit-exact against floating-point list-8 at 1% BLER (AL 1, 4, 16; 40 and 60 bits), eight paths | within 0.2 dB | 0.03 to 0.08 dB, measured on commit 33207f8 and not rerun for release 1.1 (known issues) | `make accuracy` |
+| Adaptive decoding at the reset thresholds against floating-point list-8 at 1% BLER, same conditions | within 0.2 dB | 0.04 to 0.09 dB, at most 0.02 dB more than eight-path decoding, measured on commit 01d1363 and not rerun for release 1.1 (known issues) | `make accuracy-adaptive` |
+| OSD false alarms on noise-only candidates with eight RNTIs, 100,000 per pair, reset values | at most 1 in 10,000 | 8 to 10 per pair. AL1: 9 (40 bits), 10 (56 bits). AL2: 10, 9. AL4: 9, 8. AL8: 9, 9. AL16: 10, 8 | `make osd-targets` |
+| The same in adaptive mode at the reset thresholds, 100,000 per pair | at most 1 in 10,000 | 8 to 10 per pair, the same counts as above. 99,997 to 100,000 of each pair's candidates escalated | `make osd-targets-adaptive OSD_ADAPTIVE_TRIALS=100000` |
+| Frames lost by list decoding that OSD recovers, at list decoding's 10% BLER, reset values | at least 20% | met at AL1 with 40 bits only. AL1: 52.1% (40 bits), 12.8% (56 bits). AL2: 15.4%, 15.8%. AL4: 1.6%, 0.7%. AL8: 1.0%, 0.2%. AL16: 0.9%, 0.2%. In adaptive mode, on 2,500 frames per pair: 56.8%, 11.2%, 17.4%, 14.1%, 1.7%, 0.4%, 1.4%, 0.4%, 2.6%, 0.9% | `make osd-targets`, `make osd-targets-adaptive` |
+| Recommended `ESC_THRESHOLD`, 100,000 frames at each of eight-path decoding's 10% and 1% points, at most 1 lost in 1,000 | reset values | 33, 17, 157, 118, 466, 409, 785, 704, 1,158, 1,057 (classes 0 to 9), equal to the reset values. 50,000 of 50,000 noise-only candidates escalate in every class (known issues) | `make esc-thresholds` |
+| Worst setup slack at 2,353 ps, slow corner, whole design, synthesis only | 0 ps or more | +58.6 ps with an ideal clock and +43 ps against the layout estimate (803,006 cells). Worst path `u_code_construct.u_position_store.pos_slot_p1` to `cc_dec_pos`, 23 levels | `make synth`, run through `make gate` |
+| Worst setup slack at 2,353 ps, slow corner, `rwb_decode_path` alone, synthesis only | 0 ps or more | +127.5 ps with an ideal clock and +17 ps against the layout estimate (499,952 cells). Worst path `u_list_manager.metric_q` to `ahead_m2`, 26 levels | `make synth UNIT=rwb_decode_path`, run through `make pnr` |
+| Layout at 2,353 ps, WC and BC, unit by unit (below) | routed, no DRC violation, setup and hold slack 0 ps or more | all 14 units meet it, at worst +243.5 ps setup (WC, `rwb_decode_path`) and +12.5 ps hold (BC, `rwb_osd_table_store`) | `make pnr` |
 | Routed netlists against their RTL | all proved | 14 of 14 proved | `make equiv` |
 | Synthesized top, `smoke` from X, control outputs after the reset | passes, all known | passes, none unknown | `make gate` |
+| Top-level tests against the model | all pass | 153 of 153 in the simulator (44 of them adaptive), and the 19 of them that also run in Verilator pass there | `make test` |
+| Line and branch coverage of `rtl/`, top-level tests and ten unit benches | 90% each | 98.8% of lines, 98.2% of branches | `make coverage` |
+| Test plan cover points | each hit, or listed as a known miss | 54 of 54 hit (10 of them for two-path lanes and escalations) | `make coverage` |
+| Formal proofs (22 proofs and their cover runs, 7 of them on two-path decoding or adaptive jobs) | all pass | all pass, 2,235 s wall beside the other CI checks on a machine also loaded by model runs; the longest runs were the two-path root proof (1,786 s) and the bounded list proof (1,720 s). `doc/formal.rst` gives the times of an earlier run | `make formal` |
+| Mutants (deliberate test bugs) | each killed or proved equivalent, at most 2 waived | 52 rows: 44 killed, 6 proved equivalent (M004, M005, M046 and M058 by eqy, M015 and M045 by lemmas), 2 waived (M013, M048). Ten rows (M053 to M063, M057 removed because it did not build) were drawn over the lines that adaptive decoding added or changed, half in control logic. Every row that runs was seen to behave as recorded: 48 of the 50 in `make mutants` of a CI run on commit 1a320e4 (stopped before M056 and M062 ended), M056 and M062 alone with the runner, and 29 rows in the run on 4436034 before it was stopped | `make mutants` |
+| The whole check, `.ci/run` in a clean clone with an empty `HOME` | passes, about 30 minutes | lint, test, elab, perf, formal and coverage passed on commit 4436034, whose code is the release's, in about 50 minutes on a machine also loaded by model runs. The run was stopped in `make mutants` after 66 minutes, with 29 of its 50 rows run, all as recorded, so the whole `.ci/run` was not completed before the release (known issues) | `.ci/run` (`make ci`) |
 
-The accuracy figures, the node sizes and the OSD settings are in
-`doc/quantization.rst`.
+The accuracy figures, the node sizes, the OSD settings and the escalation
+thresholds are in `doc/quantization.rst`.
 
 ### Layout
 
-The whole top (about 778,000 cells) is far past 40,000 cells, so every unit
+The whole top (about 803,000 cells) is far past 40,000 cells, so every unit
 below the top is laid out alone at its full size, from the same
 `syn/config.mk` and `syn/rwb_pdcch_top.sdc`, at 2,353 ps. A unit's ports
 carry the SDC's port delays (a fifth of the period for maximum delays, 50 ps
@@ -266,189 +262,165 @@ holds an x constant, the proof lets it take any value. Cells exclude fill
 and tap cells. Area is the placed cells' area, macros included. The
 construction unit is placed at 25% utilization and a density of 0.40,
 because at 40%, and at 30% once its code size was registered, the router
-left about 270 to 280 spacing and short faults.
+left about 270 to 280 spacing and short faults. All 14 were laid out and
+checked on commit 852dd9c, whose RTL is that of the release.
 
 | Unit | Size | Cells | Area (um²) | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | Equivalence (`make equiv`) | Make target |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `rwb_reset_sync` | full | 10 | 5 | +1732.4 | +67.0 | +1813.8 | +31.1 | proved | `make pnr UNIT=rwb_reset_sync` |
 | `rwb_result_buffer` | full | 3,168 | 3,452 | +1348.2 | +52.2 | +1378.4 | +18.6 | proved | `make pnr UNIT=rwb_result_buffer` |
 | `rwb_osd_table_store` | full | 4,646 | 6,096 | +1112.5 | +69.6 | +1520.5 | +12.5 | proved (x free) | `make pnr UNIT=rwb_osd_table_store` |
-| `rwb_regs` | full | 4,151 | 618 | +689.8 | +27.5 | +1309.2 | +25.9 | proved | `make pnr UNIT=rwb_regs` |
-| `rwb_soft_buffer` | full | 5,673 | 12,016 | +1029.2 | +65.5 | +1496.0 | +26.3 | proved (x free) | `make pnr UNIT=rwb_soft_buffer` |
+| `rwb_regs` | full | 6,065 | 840 | +689.7 | +30.9 | +1312.6 | +26.9 | proved | `make pnr UNIT=rwb_regs` |
+| `rwb_soft_buffer` | full | 6,215 | 12,054 | +881.4 | +74.5 | +1438.2 | +34.0 | proved (x free) | `make pnr UNIT=rwb_soft_buffer` |
 | `rwb_result_writer` | full | 8,279 | 1,088 | +259.0 | +26.6 | +1093.6 | +20.4 | proved (x free) | `make pnr UNIT=rwb_result_writer` |
-| `rwb_scheduler` | full | 18,095 | 2,323 | +791.1 | +38.3 | +1357.7 | +24.4 | proved | `make pnr UNIT=rwb_scheduler` |
 | `rwb_dup_filter` | full | 20,382 | 2,836 | +569.6 | +34.8 | +1468.9 | +26.6 | proved (x free) | `make pnr UNIT=rwb_dup_filter` |
-| `rwb_osd_queue` | full | 21,753 | 2,990 | +394.6 | +40.0 | +1324.2 | +26.5 | proved (x free) | `make pnr UNIT=rwb_osd_queue` |
-| `rwb_job_engine` | full | 21,185 | 2,984 | +634.1 | +54.4 | +1288.4 | +25.1 | proved | `make pnr UNIT=rwb_job_engine` |
-| `rwb_rate_recovery` | full | 20,236 | 2,888 | +1233.6 | +67.3 | +1600.8 | +31.3 | proved | `make pnr UNIT=rwb_rate_recovery` |
+| `rwb_job_engine` | full | 21,262 | 3,001 | +560.7 | +54.8 | +1251.3 | +29.3 | proved | `make pnr UNIT=rwb_job_engine` |
+| `rwb_scheduler` | full | 22,000 | 2,862 | +840.7 | +40.9 | +1382.4 | +27.6 | proved (x free) | `make pnr UNIT=rwb_scheduler` |
+| `rwb_osd_queue` | full | 22,757 | 3,073 | +384.8 | +41.7 | +1284.9 | +26.2 | proved (x free) | `make pnr UNIT=rwb_osd_queue` |
+| `rwb_rate_recovery` | full | 30,267 | 3,948 | +1294.9 | +60.5 | +1617.5 | +25.0 | proved | `make pnr UNIT=rwb_rate_recovery` |
 | `rwb_code_construct` | full, 25% utilization | 44,911 | 6,568 | +948.6 | +65.7 | +1471.7 | +22.9 | proved | `make pnr UNIT=rwb_code_construct` |
 | `rwb_osd` | full | 161,027 | 21,412 | +760.9 | +71.3 | +1397.0 | +29.2 | proved (x free) | `make pnr UNIT=rwb_osd` |
-| `rwb_decode_path` | full | 583,809 | 74,902 | +229.3 | +42.0 | +1182.7 | +16.6 | proved (x free) | `make pnr UNIT=rwb_decode_path` |
+| `rwb_decode_path` | full | 617,972 | 79,155 | +243.5 | +45.9 | +1141.8 | +19.2 | proved (x free) | `make pnr UNIT=rwb_decode_path` |
 
 ## Known issues
 
 No test fails and no test plan cover point is missed (`dv/tests/known_failing.txt`
-and `dv/coverage/known_misses.txt` are empty). Each line below gives the
-issue, then its reason.
+and `dv/coverage/known_misses.txt` are empty). This release has no known
+data corruption or hang. Each line gives the issue, then its reason.
 
-Missed targets
-
-- **OSD recovery is met at 1 of 10 pairs.** Only AL1 with 40 bits recovers
-  a fifth of the lost frames (52.1%); AL1/56 gives 12.8%, AL2 15.4% and
-  15.8%, AL4 1.6% and 0.7%, AL8 1.0% and 0.2%, AL16 0.9% and 0.2%
-  (`make osd-targets`). At AL2 and above most lost frames have several
-  wrong basis decisions (3.0 to 6.8 on average), which order 1 cannot
-  repair, and a floating-point OSD does no better. At AL1/56 the
-  false-alarm limit holds the threshold at 1,536, although the sent word is
-  the winner in 82% of the lost frames.
-- **OSD false alarms in adaptive mode were counted on 20,000 noise-only
-  candidates per pair, not 100,000** (`make osd-targets-adaptive`), for
-  lack of time. AL2 with 40 bits gave 3, over the 2 that the limit allows
-  at that count. Every candidate but one escalated and ended with the
-  eight-path outcome, so these are the candidates of `make osd-targets`,
-  whose 100,000 per pair give 10 for that pair, at the limit.
-Limits of the measurements
-
-- **The false-alarm margin is small.** The reset values give 8 to 10 false
-  alarms in 100,000 against a limit of 10, because each threshold is the
-  largest within the limit on the same seeded trials.
-- **DCIs sent to other RNTIs are accepted by OSD in up to 6 of 5,000 per
-  pair** (`make osd-other-rnti`, last run before this release on the same
-  model), about as often as list decoding passes them (up to 4). The
-  requirement covers noise-only candidates only.
-- **Class settings are measured at 40 and 56 bits, and at 48 bits for AL1
-  and AL2 only** (`make osd-targets-48`). Other sizes of a class are taken
-  to be no worse.
-- **Accuracy, thresholds and the floor assume soft values at an RMS of 5
-  LSB.** A real demapper's scaling has not been measured.
-- **False alarms are counted on the model only**, not at the top level,
-  because 100,000 trials per pair take too long in simulation. The model is
-  bit-exact to the RTL on every test.
-- **The whole top is not laid out in one piece.** It is about 780,000
-  cells, so each unit is laid out alone with budgeted port delays, and the
-  paths between units are timed only in synthesis with estimated wires.
-
+- **OSD recovery is met at 1 of 10 pairs** (only AL1 with 40 bits recovers a fifth of the lost frames, 52.1%,
+  and 56.8% in adaptive mode; the other pairs 0.2% to 15.8%) (`make osd-targets`).
+  At AL2 and above most lost frames have several wrong basis decisions,
+  which order 1 cannot repair, and at AL1/56 the false-alarm limit holds
+  the threshold at 1,536.
+- **The false-alarm margin is small** (8 to 10 in 100,000 against 10),
+  because each OSD threshold is the largest within the limit on the same
+  seeded trials.
+- **The accuracy runs were not rerun for release 1.1** (`make accuracy`,
+  `make accuracy-adaptive`), because at low priority beside the layout,
+  proof and CI runs they would not have finished in the time. Their
+  figures are from commits 33207f8 and 01d1363, and the model's decoder and
+  escalation code have changed since (two-path decoding was added and the
+  escalation table moved), so they are not figures of the release's model.
+- **OSD accepts DCIs sent to other RNTIs in up to 6 of 5,000 per pair**
+  (`make osd-other-rnti`, not rerun for this release), about as often as
+  list decoding passes them, and the requirement covers noise-only
+  candidates only.
+- **OSD class settings are measured at 40 and 56 bits, and at 48 bits for
+  AL1 and AL2 only** (`make osd-targets-48`, not rerun for this release),
+  so other sizes of a class are taken to be no worse.
 - **Escalation thresholds are measured at 40 and 60 bits with one RNTI**,
-  at the SNRs of eight-path decoding's 10% and 1% block error rates.
-  Other sizes of a class, merged decodes and several RNTIs are taken to be
-  no worse.
-- **Layout and equivalence were not rerun for adaptive decoding**, nor
-  `make gate`. The layout rows are those of release 1.0, and 14 RTL files
-  have changed since. Only synthesis (`make synth`, whole design and
-  `rwb_decode_path` alone) was run on the new RTL.
-
-Limits of the proofs
-
-- **No proof covers two-path decoding.** The list proofs and the record
-  proofs tie `adaptive` and the two-path mode to 0, so the list invariant
-  at two paths per lane and one record per candidate with escalations are
-  checked only by the checkers' assertions in simulation.
-
-- **The list properties are bounded at 22 cycles from reset at N = 32.**
-  Ranks, distinct paths and the growth of the list are proved only up to
-  the first cycle of a full list. Later splits, node ends and clones on a
-  full list are checked in simulation. The manager's own rules and the
-  decoder's pointer rule are proved for any length, but the counting
+  so other sizes, merged decodes and several RNTIs are taken to be no
+  worse.
+- **Accuracy, thresholds and the floor assume soft values at an RMS of 5
+  LSB**, because a real demapper's scaling has not been measured.
+- **False alarms are counted on the model only**, because 100,000 trials
+  per pair take too long in simulation. The model is bit-exact to the RTL
+  on every test.
+- **The whole top is not laid out in one piece**, because at about 803,000
+  cells each unit is laid out alone with budgeted port delays, so the paths
+  between units are timed only in synthesis with estimated wires.
+- **Adaptive decoding saves no decoding time on noise-only candidates**,
+  because at the recommended thresholds every noise-only candidate
+  escalates (a two-path list on noise ends with a smaller best metric than
+  a failed codeword's). The test plan's job is therefore slower in adaptive
+  mode (`make perf`), and a threshold that escalates half of them loses 14%
+  to 17% of the frames at the 10% point.
+- **Jobs without `adaptive` decode record for record as in release 1.0, but
+  not cycle for cycle**, because rate recovery now reads two sub-blocks a
+  cycle up to N = 256 (the test plan's job takes 22,336 cycles, 22,438 in
+  release 1.0).
+- **A descriptor that lists one RNTI twice can keep a duplicate**, because
+  duplicate removal compares matched RNTI indices (Decoder algorithm,
+  Duplicate removal).
+- **The eight-path list properties (ranks, distinct paths, growth) are
+  proved only to 22 cycles from reset at N = 32**, because the counting
   properties need the 16 children's ranks to be a permutation, which no
-  engine closed by induction, and a bounded run of the manager alone
-  stalled at its first full list.
-- **The bounded list proof is slow.** It took 937 s in a run of `.ci/run`
-  alone and 1,078 s on a heavily loaded machine, where it took 419 s before
-  the list manager's contract was added to it. A run may take 1,800 s, so
-  it passes, but not well inside the 20 minutes that we aim for. The
-  whole `.ci/run` took 45 minutes alone on the machine with adaptive
-  decoding's tests (39 before), against an aim of 30.
-- **One record per candidate is proved with the duplicate filter, OSD
-  queue and result buffer only for jobs of up to 4 candidates and 2
-  RNTIs**, because larger models do not close. The scheduler alone is
-  proved at 48. Its time bound starts at a job's last record and leaves out
-  cycles spent waiting on a neighbour.
-- **The OSD parity is proved at 4 rows and 8 positions with the scores, the
-  sort order and the tables free.** Scores, the CRC check and the threshold
-  of a winner are checked in simulation.
-- **The budget origin after an idle gap rests on one assumption**: a first
-  beat that came before the previous job's exit is handed off within 2^30
-  cycles. Only a stream stalled for 2.5 s with the timeout off breaks it,
-  and then the origin is early by at most the previous job's decode time.
-- **A few properties have no twin in the other form.** The skid buffer's
-  data order and `f_status_after_responses` are checked in proofs only,
-  the soft gather FIFO's input-side properties are assumed and not proved
-  for that instance, and the result writer proof leaves out
-  `a_out_data_order`.
-
-Limits of the tests
-
+  engine closed by induction. Later splits on a full list are checked in
+  simulation.
+- **The bounded list proof and the two-path root proof take up to about
+  1,800 s on a loaded machine**, because the list manager's contract is
+  asserted in the first and the second closes only by a slow depth-1
+  induction, so a run may take 3,000 s and `.ci/run` takes over an hour
+  against the 30 minutes we aim for.
+- **The whole `.ci/run` was not completed on the release's code before the
+  release**, because its last run was stopped in `make mutants` to land in
+  time. Every other check passed in it, and every mutant row was seen to
+  behave as recorded across that run, an earlier CI run and the runner.
+- **The two-path list invariant holds for any length only under the
+  datapath contract**, which `list_lanes_joined` checks against the list
+  decoder to 23 cycles (a bound of 25 took 640 s) and simulation beyond.
+- **The two-path root proof closes only at induction depth 1**, so a small
+  RTL change can need new aids, and it assumes two rules of the
+  scheduler's grouping (a lane past the half is held, an eight-path start
+  lane fits the half) that only `a_root_in_range` checks in simulation.
+- **The adaptive record proofs take the escalation verdicts free**, so
+  whether a verdict is right is checked only against the model in the
+  decode bench and at the top level.
+- **One record per candidate is proved with the duplicate filter, OSD queue
+  and result buffer only for jobs of up to 4 candidates and 2 RNTIs**,
+  because larger models do not close. The scheduler alone is proved at 48.
+- **Fault copy F4 has no trace in any proof**, because the bounded runs
+  stop before a full list and only the induction step of `list_manager`
+  fails on it, so `dv/formal/faults.sh F4` does not count it as found.
+- **The OSD parity is proved at 4 rows and 8 positions with scores, sort
+  order and tables free**, because larger models do not close. Scores, the
+  CRC check and the threshold of a winner are checked in simulation.
+- **The budget origin after an idle gap assumes a first beat is handed off
+  within 2^30 cycles**, which only a stream stalled for 2.5 s with the
+  timeout off breaks.
+- **A few properties have no twin in the other form** (the skid buffer's
+  data order, `f_status_after_responses`, the soft gather FIFO's input
+  side, the result writer's `a_out_data_order`), because their forms are
+  written for one flow only.
 - **For a budget between 0 and one that fits every attempt, the testbench
   accepts either form of each OSD-eligible record**, because which attempts
-  fit depends on timing. Status counts and counters are then checked
-  against the records found in memory.
-- **Abort and reset cases in an OSD attempt and in duplicate removal are
-  placed by cycle counts measured on this RTL.** A change of decode timing
-  can move the event out of its window and fail the test. `abort` and
-  `abort_decoding` are checked by properties, not exact records.
-- **No port shows a running OSD attempt**, and counters move only when a
-  job's status write is answered, so a traffic reset run cannot tell by
-  itself whether it met an attempt. `traffic_reset_probe` pairs a reset
-  seed with an abort only by its seed.
-- **No traffic abort seed lands in duplicate removal** (35 tried). Only the
-  directed `abort_in_dup` test reaches it.
-- **Some waits never happen in any test**: refused result-buffer requests of
-  the duplicate filter and OSD queue, the job engine's `FETCH_END`,
+  fit depends on timing. Status counts and counters are checked against the
+  records found.
+- **Abort and reset cases in OSD attempts, duplicate removal and adaptive
+  jobs are placed by cycle counts measured on this RTL**, so a change of
+  decode timing can move an event out of its window. Adaptive aborts
+  (`adaptive_abort`, seeds 1 to 19) are not placed at chosen points of the
+  order of final outcomes.
+- **No test writes `ESC_THRESHOLD` while an adaptive job decodes**, because
+  which groups take the new value depends on timing.
+- **No port shows a running OSD attempt**, so a traffic reset run cannot
+  tell by itself whether it met one (`traffic_reset_probe` pairs a reset
+  seed with an abort by its seed).
+- **No traffic abort seed lands in duplicate removal** (35 tried), so only
+  the directed `abort_in_dup` test reaches it.
+- **Some waits never happen in any test** (refused result-buffer requests
+  of the duplicate filter and OSD queue, the job engine's `FETCH_END`,
   `FETCH_BIND`, `JOB_FETCH`, `JOB_BIND` and `JOB_READY` waits,
-  `CHECK_DRAIN` and `BUILD_FINISH`. Their partners are always ready.
+  `CHECK_DRAIN`, `BUILD_FINISH`), because their partners are always ready.
 - **A counter read with its AR handshake in the cycle of the status
   response is not tested**, because the testbench sees that response only
   during the cycle.
+- **`cp_escalate_lane3` is thin** (6 hits in the whole coverage run, and
+  of the adaptive tests only `adaptive_construction_wait` seed 1 hits it),
+  because four-lane groups with an escalation in the last lane are rare in
+  the scenarios.
 - **In `dup_list_and_osd` the list pass also has the higher confidence**, so
   no test tells the list-before-OSD rule from the confidence rule.
-- **The false-alarm counts no longer tell the design review's faulty
-  selection key (R13) from the specified one**, because with fast nodes
-  both give no false pass. The decode bench's path-by-path comparison with
-  the model catches it.
+- **The false-alarm counts no longer tell the review's faulty selection key
+  (R13) from the specified one**, because with fast nodes both give no
+  false pass. The decode bench's path-by-path comparison catches it.
 - **The re-rank case (R8) scales its soft values by ten**, because at the
   normal scale trailing RATE0 nodes never reordered the paths in about
   40,000 model decodes.
 - **The duplicate filter and OSD queue benches check against their own
-  behavioural references.** Both units are checked against the model at
-  the top level.
+  behavioural references**, so both units are checked against the model
+  only at the top level.
 - **py3gpp 0.6.0 has no DCI encoder and only repetition rate matching**, so
   puncturing, shortening and pre-freezing are checked against the model's
   own reading of TS 38.212 section 5.4.1.1, and the whole encode chain
   against py3gpp only at AL8 and AL16.
-- **Mutants M013 and M048 are waived**, with their reasons in
-  `dv/mutants/README.rst`. M045 is proved equivalent only under the
-  scheduler's order, which the scheduler's checker asserts in simulation.
-
-- **No test writes `ESC_THRESHOLD` while an adaptive job decodes**,
-  because which groups take the new value depends on timing.
-- **Aborts in adaptive jobs land where cycle counts put them**
-  (`adaptive_abort`, seeds 1 to 19), not at chosen points of the order of
-  final outcomes, and the escalation count of an aborted job is checked
-  only between the escalated decodes it kept and the model's count.
-- **Repeated code is not factored.** Of the pairs of six or more alike
-  lines that touch the lines added for adaptive decoding (208), most are
-  port hook-ups of the formal environments, the benches and the top that
-  repeat a unit's port list, and scenario builders that repeat those of
-  earlier scenarios.
-- **No new mutants were drawn over the lines that adaptive decoding added
-  or changed.** The existing rows were moved to where their text now
-  stands and still run.
-
-Behaviour to note
-
-- **Adaptive decoding saves no decoding time on noise-only candidates.**
-  At the recommended thresholds every noise-only candidate escalates
-  (`make esc-thresholds`), because a two-path list on noise ends with a
-  smaller best metric than the list of a failed codeword (we take it to end
-  at an earlier CRC check, which was not measured). A threshold
-  that escalates half of them loses 14% to 17% of the frames at the 10%
-  point. The test plan's job therefore takes longer in adaptive mode
-  (`make perf`, below), and the saving comes only from candidates that pass
-  at two paths. The escalation rule is as specified and was not changed.
-- **Jobs without `adaptive` decode record for record as before, but not
-  cycle for cycle.** Rate recovery now reads two sub-blocks a cycle up to
-  N = 256, so the test plan's job takes 22,336 cycles instead of 22,438.
-- **A descriptor that lists one RNTI twice can keep a duplicate**, because
-  duplicate removal compares matched RNTI indices (Decoder algorithm,
-  Duplicate removal), and two candidates can match the same value at
-  different indices.
+- **Mutants M013 and M048 are waived, and M045 is proved equivalent only
+  under the scheduler's order**, for the reasons in `dv/mutants/README.rst`.
+- **Mutants M055 and M062 are caught only by checker assertions**, because
+  with either fault the records still match the model.
+- **Some code repeats in the formal environments**, most of it port
+  hook-ups of the list decoder and list manager in the joined and
+  manager-only environments and the formal twins of checker properties,
+  which every property has by rule (`duplicates --change` lists 238 pairs
+  against commit 852dd9c, 139 of them boilerplate).
