@@ -308,6 +308,50 @@ the order in which eligible decodes queue for OSD, and the order that the
 abort rules of the interface specification use. Within a decode the
 members become final together.
 
+Early rejection
+---------------
+
+A job with the descriptor bit ``early_reject`` ends an eight-path decode as
+soon as its accumulated offset shows that the candidate holds noise. A job
+without the bit decodes every decode exactly as the sections above give.
+
+**Statistic.** For each decode, ``S`` is the sum of ``|y_e|`` over the E
+soft values ``y_0`` to ``y_(E-1)`` that rate recovery reads for it, before
+repetition combining, with ``|-32| = 32``. S is at most 1,728 x 32 = 55,296,
+so it fits 16 bits. An escalated decode uses the S of its own values, which
+are those of its two-path decode.
+
+**Rule.** An eight-path decode of a job with ``early_reject``, an escalation
+included, is tested at the end of every node of its program, after the
+alive masks have been updated and before the all-dead test of Early end. It
+is rejected at the first node end where
+
+.. code-block:: text
+
+   offset * 2**16 > REJECT_THRESHOLD[c] * S
+
+with ``offset`` the accumulated offset after the node's last
+renormalization and ``c = 2 * al_log2 + (A > 40 ? 1 : 0)`` the class of the
+decode's code. Because offset is an integer, the test is the same as
+``offset > floor(REJECT_THRESHOLD[c] * S / 2**16)``. A threshold of 0xFFFF
+turns the test off. A rejected decode ends at that node end as an early end
+does, so a decode that is rejected and dead at the same node end is
+rejected, and a decode whose last node end passes the test for some RNTI
+but whose offset is over the limit there is rejected too. With S = 0 the
+limit is 0, and a decode of all-zero soft values keeps an offset of 0, so
+it is never rejected. Two-path decodes are never tested.
+
+**Outcome.** Every member of a rejected decode gets FAIL with the
+``rejected`` flag, payload 0, ``min(65535, offset)`` as its metric,
+confidence 0, and RNTI fields and ``multiple_match`` 0. An escalated decode
+that is rejected gives records with both ``escalated`` and ``rejected``.
+A rejected decode's outcome is final when it ends, as any FAIL is, so the
+order of final outcomes, the OSD queue and the abort rules are unchanged. A
+rejected decode is eligible for OSD by the usual rules, and an OSD record
+keeps the ``rejected`` flag of its list decode as it keeps ``two_path`` and
+``escalated``. The status record counts the job's rejected decodes, once
+per decode however many members it has.
+
 OSD
 ---
 
@@ -393,7 +437,16 @@ taken. Its attempt of R RNTIs on a code of length N starts when ``elapsed +
 256 + 2N + R * (N + 64) + 512 <= cycle_budget``, where the last term is the
 reserve for the job's write-back and one descriptor fetch. Otherwise it is
 skipped at once, and each of its eligible failed members gets the
-``osd_skipped`` flag on its FAIL record. A budget of 0 skips every attempt.
+``osd_skipped`` flag on its FAIL record.
+
+An admitted attempt's values are then fetched again through rate recovery,
+where list recoveries have priority, so the re-fetch can wait for every
+later list recovery of the job. The attempt is therefore checked a second
+time in the cycle its re-fetch is granted, with the same cost and the
+elapsed count of that cycle, which leaves out the wait. When the sum no
+longer fits the budget, the attempt is skipped as at the first check: it
+does not start, is not counted as an attempt, and its eligible failed
+members get ``osd_skipped``. This applies to every job. A budget of 0 skips every attempt.
 List decoding is never cut by the budget. An abort ends the running attempt and
 the queued ones, and their eligible failed members get ABORTED records.
 

@@ -237,6 +237,11 @@ value.
      - RO
      - 0
      - decodes escalated from two to eight paths
+   * - 0x060
+     - ``CNT_REJECTIONS``
+     - RO
+     - 0
+     - eight-path decodes ended by early rejection
    * - 0x080 + 8c
      - ``OSD_THRESHOLD[c]``
      - RW
@@ -253,6 +258,13 @@ value.
      - see below
      - [15:0] largest best metric at which a failed two-path decode of
        class c escalates
+   * - 0x140 + 4c
+     - ``REJECT_THRESHOLD[c]``
+     - RW
+     - see below
+     - [15:0] largest ratio of accumulated offset to ``S`` that an
+       eight-path decode of class c may reach without being rejected,
+       unsigned 0.16
 
 Counters
 ~~~~~~~~
@@ -291,6 +303,9 @@ answered.
    * - ``CNT_ESCALATIONS``
      - escalations (status word 4, bits [23:16]), 0 for MALFORMED and for
        a job without ``adaptive``
+   * - ``CNT_REJECTIONS``
+     - rejections (status word 4, bits [31:24]), 0 for MALFORMED and for
+       a job without ``early_reject``
 
 A job whose header failed its checks adds 0 to the counts of records,
 passes and OSD attempts and passes, also when it ends ABORTED.
@@ -309,8 +324,9 @@ cycle 0:
 
 An aborted job adds what its status record reports, in the same cycles: its
 records, including the ABORTED ones, its PASS records and OSD passes, an
-abandoned OSD attempt as one attempt, and its escalations whose eight-path
-decode ended (an escalation cut by the abort adds nothing). A reset clears every counter, and a job
+abandoned OSD attempt as one attempt, its escalations whose eight-path
+decode ended (an escalation cut by the abort adds nothing) and its rejected
+decodes. A reset clears every counter, and a job
 that the reset cuts, in write-back or earlier, adds nothing, even where some
 of its records reached memory.
 
@@ -456,6 +472,61 @@ after the write, which depends on timing. Software that needs exact
 settings writes them while ``STATUS.IDLE`` is set, or before it posts the
 job.
 
+Rejection thresholds
+~~~~~~~~~~~~~~~~~~~~
+
+``REJECT_THRESHOLD[c]`` decides, for a job with ``early_reject`` set, when
+an eight-path decode of class c is ended as noise (Decoder algorithm, Early
+rejection). The class is that of the OSD table. A threshold is an unsigned
+fraction with 16 fraction bits, so 65,536 would be a ratio of 1. The value
+0xFFFF turns the test off for its class. The reset values are the
+recommended settings, each the smallest threshold at which early rejection
+loses at most one frame in 1,000 that eight-path decoding decodes, on the
+model's trials at the SNRs of eight-path decoding's 1% and 10% block error
+rates for the smallest and the test size of the class, at the nominal
+soft-value scale and at twice it, with and without ``adaptive`` (``make
+reject-thresholds``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class c
+     - Level
+     - A
+     - Offset
+     - Reset
+   * - 0, 1
+     - 1
+     - 1 to 40, 41 to 140
+     - 0x140, 0x144
+     - RESET_0, RESET_1
+   * - 2, 3
+     - 2
+     - 1 to 40, 41 to 140
+     - 0x148, 0x14C
+     - RESET_2, RESET_3
+   * - 4, 5
+     - 4
+     - 1 to 40, 41 to 140
+     - 0x150, 0x154
+     - RESET_4, RESET_5
+   * - 6, 7
+     - 8
+     - 1 to 40, 41 to 140
+     - 0x158, 0x15C
+     - RESET_6, RESET_7
+   * - 8, 9
+     - 16
+     - 1 to 40, 41 to 140
+     - 0x160, 0x164
+     - RESET_8, RESET_9
+
+An eight-path decode, an escalation included, takes the threshold of its
+class once, in the cycle the decode starts. A write whose B response came
+before software posted the job therefore applies to every decode of that
+job, and a write during the job's decoding applies from a decode that
+starts after the write, which depends on timing.
+
 Ring indices run modulo ``2**RING_SIZE``, so the ring is empty when
 ``RING_HEAD`` equals ``RING_TAIL`` and software may post at most
 ``2**RING_SIZE - 1`` descriptors. Descriptor ``i`` sits at
@@ -538,6 +609,10 @@ A descriptor is a 64-byte header followed by 48 four-byte candidate entries.
      - [10]
      - ``adaptive``, decodes with two paths first and escalates to eight
        (Decoder algorithm, Adaptive list escalation)
+   * - 1
+     - [11]
+     - ``early_reject``, ends an eight-path decode as soon as its metric
+       shows noise (Decoder algorithm, Early rejection)
    * - 1
      - [23:16]
      - ``osd_rnti_mask``, bit r lets OSD test ``rnti[r]``
@@ -762,6 +837,9 @@ Record ``i`` is written at ``result_addr + 32*i`` for every candidate
      - ``escalated``, the list outcome came from an eight-path decode
        after escalation
    * - 5
+     - [13]
+     - ``rejected``, the list decode was ended by early rejection
+   * - 5
      - [31:16]
      - matched RNTI value
    * - 6
@@ -786,7 +864,8 @@ Record ``i`` is written at ``result_addr + 32*i`` for every candidate
 Unlisted bits are 0. The RNTI, metric and confidence
 fields are 0 for INVALID, UNDERRUN and ABORTED records. A FAIL record carries
 the metric of the best path and confidence 0, and its RNTI fields and
-``multiple_match`` are 0.
+``multiple_match`` are 0. A FAIL record with ``rejected`` carries the
+accumulated offset at the rejection as its metric.
 How the metric, confidence and multiple-match flag are formed is given in the
 decoder specification.
 
@@ -882,8 +961,12 @@ has received its write response.
      - [23:16]
      - escalations: decodes escalated from two to eight paths whose
        eight-path decode ended, 0 for a job without ``adaptive``
+   * - 4
+     - [31:24]
+     - rejections: eight-path decodes ended by early rejection, escalations
+       included, 0 for a job without ``early_reject``
 
-Words 5 to 7 and the unlisted bits of word 4 are 0. The cycle count depends on bus timing and is the only
+Words 5 to 7 are 0. The cycle count depends on bus timing and is the only
 field that a testbench cannot predict.
 
 Ordering
