@@ -83,8 +83,10 @@ package rwb_pkg;
   localparam logic [11:0] RegCntOsdAttempts = 12'h054;
   localparam logic [11:0] RegCntOsdPasses = 12'h058;
   localparam logic [11:0] RegCntEscalations = 12'h05C;
+  localparam logic [11:0] RegCntRejections = 12'h060;
   localparam logic [11:0] RegOsdAccept = 12'h080;  // threshold and floor of class c at 8c, 8c + 4
   localparam logic [11:0] RegEscThreshold = 12'h100;  // class c at 4c
+  localparam logic [11:0] RegRejectThreshold = 12'h140;  // class c at 4c
   localparam logic [31:0] BlockId = 32'h5257_4231;
 
   // IRQ BITS
@@ -188,6 +190,28 @@ package rwb_pkg;
       0: 16'd33  // AL1
   };
 
+  // EARLY REJECTION
+  // A decode is rejected when offset * 2^16 > threshold * S, with S the sum of its soft-value
+  // magnitudes. The threshold is unsigned 0.16, and all ones turns the test off.
+  localparam int unsigned RejectThresholdW = 16;
+  localparam int unsigned RejectFractionW = 16;
+  localparam int unsigned SoftSumW = 16;
+  localparam logic [RejectThresholdW-1:0] RejectOff = '1;
+
+  // Reset values, the recommended settings of the rejection threshold run, by class
+  localparam logic [OsdClasses-1:0][RejectThresholdW-1:0] RejectThresholdReset = '{
+      9: 16'hFFFF,  // AL16, A > 40
+      8: 16'hFFFF,  // AL16, A <= 40
+      7: 16'hFFFF,
+      6: 16'hFFFF,  // AL8
+      5: 16'hFFFF,
+      4: 16'hFFFF,  // AL4
+      3: 16'hFFFF,
+      2: 16'hFFFF,  // AL2
+      1: 16'hFFFF,
+      0: 16'hFFFF  // AL1
+  };
+
   function automatic logic [OsdClassW-1:0] osd_class(input logic [AlW-1:0] al_log2,
                                                      input logic [SizeW-1:0] dci_size);
     return (OsdClassW'(al_log2) << 1) | OsdClassW'(dci_size > SizeW'(OsdClassSplitA));
@@ -202,6 +226,7 @@ package rwb_pkg;
     logic [TimeoutW-1:0]          stream_timeout;
     osd_accept_t [OsdClasses-1:0] osd_accept;
     logic [OsdClasses-1:0][EscThresholdW-1:0] esc_threshold;
+    logic [OsdClasses-1:0][RejectThresholdW-1:0] reject_threshold;
   } cfg_t;
 
   // One completed job, for the counters and interrupt bits
@@ -213,6 +238,7 @@ package rwb_pkg;
     logic [7:0]       osd_attempts;
     logic [7:0]       osd_passes;
     logic [7:0]       escalations;
+    logic [7:0]       rejections;
   } job_event_t;
 
   // DESCRIPTOR
@@ -223,6 +249,7 @@ package rwb_pkg;
     logic [OccasionW-1:0]          occasion;
     logic [31:0]                   cycle_budget;
     logic [7:0]                    osd_rnti_mask;
+    logic                          early_reject;
     logic                          adaptive;
     logic                          dup_enable;
     logic                          osd_enable;
@@ -270,6 +297,7 @@ package rwb_pkg;
     logic [CycleW-1:0]             start_cycle;
     logic [CycleW-1:0]             first_beat_cycle;  // cycle of the occasion's first beat
     logic [7:0]                    osd_rnti_mask;
+    logic                          early_reject;
     logic                          adaptive;
     logic                          dup_enable;
     logic                          osd_enable;
@@ -301,6 +329,7 @@ package rwb_pkg;
 
   typedef struct packed {
     logic       aborted;
+    logic [7:0] rejections;
     logic [7:0] escalations;
     logic [7:0] duplicates;
     logic [7:0] osd_passes;
@@ -321,7 +350,8 @@ package rwb_pkg;
     logic [ConfidenceW-1:0]   confidence;
     logic [RecordMetricW-1:0] metric;
     logic [RntiW-1:0]         rnti_value;
-    logic [2:0]               reserved5;
+    logic [1:0]               reserved5;
+    logic                     rejected;
     logic                     escalated;
     logic                     two_path;
     logic [RntiIndexW-1:0]    rnti_index;
@@ -335,7 +365,7 @@ package rwb_pkg;
 
   typedef struct packed {
     logic [95:0]           reserved5_7;
-    logic [7:0]            reserved4;
+    logic [7:0]            rejections;
     logic [7:0]            escalations;
     logic [RingIndexW-1:0] ring_index;
     logic [CycleW-1:0]     cycles;
@@ -428,8 +458,12 @@ package rwb_pkg;
 
   // DECODE PATH
   // A two-path decode runs the lanes of lane_valid, lane g reading its root at g * N in the half
-  // with lane_mask[g] as its union mask. An eight-path decode reads its root at lane * N.
+  // with lane_mask[g] as its union mask. An eight-path decode reads its root at lane * N, and
+  // with early_reject it is tested against reject_threshold and the S of its values.
   typedef struct packed {
+    logic                                    early_reject;
+    logic [RejectThresholdW-1:0]             reject_threshold;
+    logic [SoftSumW-1:0]                     soft_sum;
     logic [EscThresholdW-1:0]                esc_threshold;
     logic                                    two_path;
     logic [ListLanes-1:0]                    lane_valid;
@@ -443,6 +477,7 @@ package rwb_pkg;
   } decode_req_t;
 
   typedef struct packed {
+    logic                     rejected;
     logic [PayloadW-1:0]      payload;
     logic [ConfidenceW-1:0]   confidence;
     logic [RecordMetricW-1:0] metric;
@@ -580,7 +615,8 @@ package rwb_pkg;
 
   // Pair and place of one decode, for the attempt's recovery and the members' records
   typedef struct packed {
-    logic                 escalated;  // record flags of the decode's list outcome
+    logic                 rejected;   // record flags of the decode's list outcome
+    logic                 escalated;
     logic                 two_path;
     logic [OsdEntryW-1:0] entry;
     rm_mode_e             rm_mode;
