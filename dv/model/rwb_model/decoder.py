@@ -259,11 +259,31 @@ class DecodeResult:
     offset: float
     early_end: bool
     order: np.ndarray       # rank before the final re-ranking, by final position
+    reject_node: int = -1   # node at whose end the decode was rejected, or -1
+
+    @property
+    def rejected(self):
+        return self.reject_node >= 0
 
 
-def decode(code, channel, rnti_values, union_mask, exact=False, mode=None, list_size=LIST_SIZE):
+REJECT_FRACTION_BITS = 16
+REJECT_OFF = 0xFFFF
+
+
+def reject_limit(threshold, soft_sum):
+    """Largest accumulated offset that passes the rejection test, or -1 with the test off. The
+    test rejects when offset * 2**16 > threshold * S, that is when offset > floor(threshold * S
+    / 2**16). A threshold of all ones turns it off."""
+    if threshold is None or threshold == REJECT_OFF:
+        return -1
+    return (int(threshold) * int(soft_sum)) >> REJECT_FRACTION_BITS
+
+
+def decode(code, channel, rnti_values, union_mask, exact=False, mode=None, list_size=LIST_SIZE,
+           reject=None):
     """list_size 2 gives the two-path decode of adaptive jobs, which only the fixed-point mode
-    has."""
+    has. reject is (REJECT_THRESHOLD, S) for an eight-path decode of a job with early_reject,
+    and a two-path decode is never rejected."""
     from .fast_decoder import code_program_arrays, fast_list_decode
 
     if mode is None:
@@ -271,13 +291,17 @@ def decode(code, channel, rnti_values, union_mask, exact=False, mode=None, list_
     masks = np.array([_rnti_mask(r) for r in rnti_values], dtype=np.int64)
     if mode == FIXED:
         node_kind, node_size_log2, node_first = code_program_arrays(code)
-        metrics, alive, payloads, offset, early_end, order = fast_list_decode(
+        limit = -1
+        if reject is not None and list_size == LIST_SIZE:
+            limit = reject_limit(*reject)
+        metrics, alive, payloads, offset, early_end, order, reject_node = fast_list_decode(
             np.asarray(channel, dtype=np.int64), code.n_log2, code.kind, code.index,
             code.payload_rows, code.crc_offset, masks, union_mask, code.dci_size, node_kind,
-            node_size_log2, node_first, list_size)
+            node_size_log2, node_first, list_size, limit)
+        return DecodeResult(metrics, alive, payloads, offset, early_end, order, reject_node)
     else:
-        if list_size != LIST_SIZE:
-            raise ValueError("the floating-point decoder has eight paths only")
+        if list_size != LIST_SIZE or reject is not None:
+            raise ValueError("the floating-point decoder has eight paths and no rejection")
         metrics, alive, payloads, offset, early_end, order = list_decode(
             np.asarray(channel, dtype=np.float64), code.n_log2, code.kind, code.index,
             code.payload_rows, code.crc_offset, masks, union_mask, code.dci_size, mode)

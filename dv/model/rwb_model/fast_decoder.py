@@ -113,7 +113,9 @@ def _split(paths, metric, word, origin, delta0, delta1, flip, child_metric, chil
 @njit(cache=True)
 def fast_list_decode(channel, n_log2, kind, index, payload_rows, crc_offset, rnti_masks,
                      union_mask, dci_size, node_kind, node_size_log2, node_first,
-                     list_size=LIST_SIZE):
+                     list_size=LIST_SIZE, reject_limit=-1):
+    """reject_limit is floor(REJECT_THRESHOLD * S / 2**16), or -1 where no node end is tested.
+    The last value returned is the node at whose end the decode was rejected, or -1."""
     n_size = 1 << n_log2
     width = max(dci_size, 1)
 
@@ -154,6 +156,7 @@ def fast_list_decode(channel, n_log2, kind, index, payload_rows, crc_offset, rnt
     seen = 0
     offset = 0
     early_end = False
+    reject_node = -1
 
     for node in range(node_kind.size):
         node_type = node_kind[node]
@@ -283,17 +286,21 @@ def fast_list_decode(channel, n_log2, kind, index, payload_rows, crc_offset, rnt
                 elif position_kind == CRC:
                     syndrome[q] ^= np.int64(u[i]) << index[first + i]
 
-        if not has_information:
-            continue
-
-        # DISTRIBUTED CRC TEST
-        if not crc_test(alive, syndrome, paths, crc_offset, rnti_masks, seen):
+        # DISTRIBUTED CRC TEST, THEN EARLY REJECTION BEFORE THE ALL-DEAD TEST
+        any_alive = True
+        if has_information:
+            any_alive = crc_test(alive, syndrome, paths, crc_offset, rnti_masks, seen)
+        if reject_limit >= 0 and offset > reject_limit:
+            early_end = True
+            reject_node = node
+            break
+        if not any_alive:
             early_end = True
             break
 
     final = final_order(metric, paths, early_end)
     return (metric[final].copy(), alive[final].copy(), payload[final, :dci_size].copy(),
-            offset, early_end, final)
+            offset, early_end, final, reject_node)
 
 
 def program_arrays(kind):

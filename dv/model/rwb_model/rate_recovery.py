@@ -37,3 +37,9 @@ def recover_float(code, llr_values):
     llr = np.zeros(n_size)
     llr[code.subblock] = v
     return llr
+
+
+def soft_sum(soft_values):
+    """S, the sum of the magnitudes of the E soft values read for a decode, before repetition
+    combining. At most 1,728 * 32, so 16 bits."""
+    return int(np.abs(np.asarray(soft_values, dtype=np.int64)).sum())

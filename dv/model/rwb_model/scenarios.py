@@ -1233,7 +1233,7 @@ def leaky_decode(code, channel, rnti_values, union_mask):
     from .crc import rnti_mask_word
     namespace = _leaky_decoder[0]
     masks = np.array([rnti_mask_word(int(r)) for r in rnti_values], dtype=np.int64)
-    metrics, alive, payloads, offset, early_end, order = namespace["fast_list_decode"](
+    metrics, alive, payloads, offset, early_end, order, _ = namespace["fast_list_decode"](
         np.asarray(channel, dtype=np.int64), code.n_log2, code.kind, code.index,
         code.payload_rows, code.crc_offset, masks, union_mask, code.dci_size,
         *namespace["code_program_arrays"](code))

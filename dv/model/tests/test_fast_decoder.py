@@ -67,7 +67,7 @@ def random_channel(rng, kind, index, rows, offset, mask, dci_size):
 
 def compare(kind, index, rows, offset, masks, union_mask, dci_size, channel, list_size=8):
     node_kind, node_size_log2, node_first = program_arrays(kind)
-    metrics, alive, payloads, fast_offset, early, _ = fast_list_decode(
+    metrics, alive, payloads, fast_offset, early, _, _ = fast_list_decode(
         np.asarray(channel, dtype=np.int64), int(kind.size).bit_length() - 1, kind, index,
         np.asarray(rows, dtype=np.int64), offset, np.asarray(masks, dtype=np.int64), union_mask,
         dci_size, node_kind, node_size_log2, node_first, list_size)
@@ -132,7 +132,7 @@ def test_metric_saturates():
         channel = 127 * (1 - 2 * rng.integers(0, 2, 512).astype(np.int64))
         compare(kind, index, rows, 0, masks, 1, 6, channel)
         node_kind, node_size_log2, node_first = program_arrays(kind)
-        metrics, _, _, offset, early, _ = fast_list_decode(
+        metrics, _, _, offset, early, _, _ = fast_list_decode(
             channel, 9, kind, index, rows, 0, np.array(masks, dtype=np.int64), 1, 6, node_kind,
             node_size_log2, node_first)
         assert not early and offset == 4095 and metrics[0] == 0

@@ -60,7 +60,7 @@ def model_result(case, list_size=8, node_count=None):
         node_kind = node_kind[:node_count]
         node_size_log2 = node_size_log2[:node_count]
         node_first = node_first[:node_count]
-    metrics, alive, payloads, offset, early_end, order = fast_list_decode(
+    metrics, alive, payloads, offset, early_end, order, _ = fast_list_decode(
         case.llr, case.n_log2, case.kind, case.index, case.rows, case.crc_offset, masks,
         case.union_mask, case.dci_size, node_kind, node_size_log2, node_first, list_size)
     return DecodeResult(metrics, alive, payloads, offset, early_end, order)
