@@ -24,6 +24,7 @@ module rwb_crc_check
 
     input logic                               lm_crc_final_valid,
     input logic [ListLanes-1:0]               lm_crc_final_early,
+    input logic                               lm_crc_final_rejected,
     input logic [    Paths-1:0][ MetricW-1:0] lm_crc_metric,
     input logic [    Paths-1:0][   PathW-1:0] lm_crc_rank,
     input logic [    Paths-1:0]               lm_crc_active,
@@ -82,6 +83,7 @@ module rwb_crc_check
   logic         [       PathW:0]              meet_count;
   logic                                       valid_q2;
   logic                                       pass_q2;
+  logic                                       rejected_q2;
   logic         [     PathW-1:0]              slot_q2;
   logic         [   MaxRnti-1:0]              matches_q2;
   logic                                       others_q2;
@@ -286,15 +288,17 @@ module rwb_crc_check
     end
   end
 
+  // Every member of a rejected decode fails with the offset alone as its metric.
   always_ff @(posedge clk) begin
     if (valid_q1) begin
-      pass_q2          <= (meets != '0);
+      pass_q2          <= (meets != '0) && !lm_crc_final_rejected;
+      rejected_q2      <= lm_crc_final_rejected;
       slot_q2          <= select_slot;
       matches_q2       <= lm_crc_alive[select_slot] & mask_q1;
       others_q2        <= (meet_count > (PathW + 1)'(1));
       front_q2         <= (select_position == '0);
       offset_q2        <= lm_crc_offset[lane_q1];
-      front_metric_q2  <= front_metric_q[lane_q1];
+      front_metric_q2  <= lm_crc_final_rejected ? '0 : front_metric_q[lane_q1];
       second_metric_q2 <= second_metric_q[lane_q1];
       single_path_q2   <= single_path_q[lane_q1];
     end
@@ -326,6 +330,7 @@ module rwb_crc_check
   always_ff @(posedge clk) begin
     if (valid_q2) begin
       dec_sched_result.pass <= pass_q2;
+      dec_sched_result.rejected <= rejected_q2;
       dec_sched_result.multiple_match <= pass_q2 &&
           (others_q2 || match_count > (RntiIndexW + 1)'(1));
       dec_sched_result.rnti_index <= pass_q2 ? rnti_index : '0;

@@ -6,14 +6,17 @@ module rwb_list_manager
     input logic rst_n,
 
     // CONTROL
-    input logic                              crc_lm_start_valid,
-    input logic [    SlotW-1:0]              crc_lm_start_slot,
-    input logic [  MaxRnti-1:0]              crc_lm_start_mask,
-    input logic [  MaxRnti-1:0][  RntiW-1:0] crc_lm_start_rnti,
-    input logic [     CrcW-1:0]              crc_lm_start_offset,
-    input logic                              crc_lm_start_two_path,
-    input logic [ListLanes-1:0]              crc_lm_start_lane_valid,
-    input logic [ListLanes-1:0][MaxRnti-1:0] crc_lm_start_lane_mask,
+    input logic                                     crc_lm_start_valid,
+    input logic [           SlotW-1:0]              crc_lm_start_slot,
+    input logic [         MaxRnti-1:0]              crc_lm_start_mask,
+    input logic [         MaxRnti-1:0][  RntiW-1:0] crc_lm_start_rnti,
+    input logic [            CrcW-1:0]              crc_lm_start_offset,
+    input logic                                     crc_lm_start_two_path,
+    input logic [       ListLanes-1:0]              crc_lm_start_lane_valid,
+    input logic [       ListLanes-1:0][MaxRnti-1:0] crc_lm_start_lane_mask,
+    input logic                                     crc_lm_start_early_reject,
+    input logic [RejectThresholdW-1:0]              crc_lm_start_reject_threshold,
+    input logic [        SoftSumW-1:0]              crc_lm_start_soft_sum,
 
     // LIST DECODER
     input  logic                        ld_lm_node_valid,
@@ -33,6 +36,7 @@ module rwb_list_manager
     // FINAL LIST
     output logic                               lm_crc_final_valid,
     output logic [ListLanes-1:0]               lm_crc_final_early,
+    output logic                               lm_crc_final_rejected,
     output logic [    Paths-1:0][ MetricW-1:0] lm_crc_metric,
     output logic [    Paths-1:0][   PathW-1:0] lm_crc_rank,
     output logic [    Paths-1:0]               lm_crc_active,
@@ -47,6 +51,8 @@ module rwb_list_manager
   localparam int unsigned PenaltyW = MagW + 1;
   localparam int unsigned LaneSlots = Paths / ListLanes;
   localparam int unsigned LaneChildren = 2 * LaneSlots;
+  localparam int unsigned ProductW = RejectThresholdW + SoftSumW;
+  localparam int unsigned LimitW = ProductW - RejectFractionW;
 
   typedef struct packed {
     logic [Paths-1:0]       source;
@@ -221,6 +227,13 @@ module rwb_list_manager
   logic       [    Paths-1:0][    MaxRnti-1:0]           start_alive;
   logic       [    Paths-1:0][    MaxRnti-1:0]           end_lm_alive;
   logic       [    Paths-1:0][   PayloadW-1:0]           end_lm_payload;
+
+  // EARLY REJECTION
+  logic                                                  reject_on_q;
+  logic       [   LimitW-1:0]                            reject_limit;
+  logic       [   LimitW-1:0]                            reject_limit_q;
+  logic                                                  reject_hit_q;
+  logic                                                  stop_end;
 
   // NODE PREPARATION
   rwb_node_prep u_node_prep (
@@ -762,9 +775,40 @@ module rwb_list_manager
       .end_lm_payload       (end_lm_payload)
   );
 
+  // EARLY REJECTION
+  // The limit is floor(threshold * S / 2^16), registered at the start from the CRC check's start
+  // register, long before the first node end. Two-path decodes are never tested.
+  assign reject_limit = LimitW'((ProductW'(crc_lm_start_reject_threshold) *
+                                 ProductW'(crc_lm_start_soft_sum)) >> RejectFractionW);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reject_on_q <= 1'b0;
+    end else if (crc_lm_start_valid) begin
+      reject_on_q <= crc_lm_start_early_reject && !crc_lm_start_two_path &&
+          (crc_lm_start_reject_threshold != RejectOff);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (crc_lm_start_valid) reject_limit_q <= reject_limit;
+  end
+
+  // The offset is final once the node's last split has placed its survivors, so the compare is
+  // registered at the node end and is ready with the alive masks a cycle after the clone.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reject_hit_q <= 1'b0;
+    end else if (crc_lm_start_valid) begin
+      reject_hit_q <= 1'b0;
+    end else if (node_end) begin
+      reject_hit_q <= reject_on_q && (offset_q[0] > OffsetW'(reject_limit_q));
+    end
+  end
+
   // END OF DECODE
-  // The alive masks of a node end are known a cycle after its clone. Every path dead then ends
-  // the decode at once, and later nodes are dropped.
+  // The alive masks of a node end are known a cycle after its clone. Every path dead, or a
+  // rejection, then ends the decode at once, and later nodes are dropped.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       update_done_q <= 1'b0;
@@ -773,11 +817,13 @@ module rwb_list_manager
     end
   end
 
+  assign stop_end = busy_q && update_done_q && (end_lm_dead || reject_hit_q);
+
   // At two paths a lane whose paths are all dead ends alone, and the decode runs on until every
   // used lane has ended. The last lane to die leaves every path dead, so the stop and the final
   // list follow the eight-path rule.
   assign decode_end = busy_q && ((rate0_take && prep_lm_last && prep_lm_last_chunk) ||
-                                 (update_done_q && (end_lm_dead || last_end_q)));
+                                 (update_done_q && (end_lm_dead || last_end_q || reject_hit_q)));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -786,7 +832,7 @@ module rwb_list_manager
       lm_crc_final_valid <= 1'b0;
       lm_crc_final_early <= '0;
     end else begin
-      lm_ld_stop_valid   <= update_done_q && end_lm_dead && busy_q;
+      lm_ld_stop_valid   <= stop_end;
       lm_crc_final_valid <= decode_end;
       if (crc_lm_start_valid) begin
         busy_q             <= 1'b1;
@@ -795,10 +841,21 @@ module rwb_list_manager
         if (decode_end) busy_q <= 1'b0;
         if (two_path_q) begin
           lm_crc_final_early <= lm_crc_final_early | lane_end;
-        end else if (busy_q && update_done_q && end_lm_dead) begin
+        end else if (stop_end) begin
           lm_crc_final_early <= ListLanes'(1);
         end
       end
+    end
+  end
+
+  // A rejection wins over every path dead at the same node end.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lm_crc_final_rejected <= 1'b0;
+    end else if (crc_lm_start_valid) begin
+      lm_crc_final_rejected <= 1'b0;
+    end else if (stop_end && reject_hit_q) begin
+      lm_crc_final_rejected <= 1'b1;
     end
   end
 
