@@ -126,6 +126,7 @@ module rwb_sched_collect
   pair_key_t member_pair_q;
   logic [CceIndexW-1:0] member_cce_q;
   logic member_osd_size;
+  logic [MaxRnti-1:0] member_osd_mask;
   logic collect_idle;
   logic collect_last;
 
@@ -519,6 +520,8 @@ module rwb_sched_collect
   // Every member result goes to the queue, which queues a decode after its last member. A PASS
   // member and any member outside the OSD's reach carry an empty mask.
   assign member_osd_size = job_osd_enable_q && (member_pair_q.dci_size <= SizeW'(OsdMaxA));
+  assign member_osd_mask = (member_osd_size && !dec_sched_result.pass) ?
+      (sched_dec_member_mask & job_osd_rnti_mask_q) : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -564,12 +567,7 @@ module rwb_sched_collect
               two_path: active_two_path_q,
               escalated: active_escalated_q
           },
-          osd_mask:
-          (
-          member_osd_size && !dec_sched_result.pass
-          ) ?
-          (sched_dec_member_mask & job_osd_rnti_mask_q)
-          : '0,
+          osd_mask: member_osd_mask,
           index: member_index_q,
           last: (active_members_q == '0)
       };

@@ -100,6 +100,7 @@ module rwb_sched_dispatch
   logic [MaxCand-1:0] pair_match;
   logic [SlotW-1:0] pair_slot_q;
   logic [OsdEntryW-1:0] pair_count_q;  // OSD table entry of the next pair
+  logic pair_osd_write;
 
   // CONSTRUCTION SLOTS
   logic [Slots-1:0] slot_busy_q;
@@ -163,6 +164,12 @@ module rwb_sched_dispatch
   logic [ListLanes-1:0] start_lane_valid;
   logic [ListLanes-1:0][MaxRnti-1:0] start_lane_mask;
   logic [EscThresholdW-1:0] start_threshold;
+
+  // STARTED DECODE
+  logic started_half;
+  logic [MaxCand-1:0] started_members;
+  logic [CandW-1:0] started_leader;
+  logic dispatch_quiet;
 
   // OSD RECOVERY
   logic osd_recover_offer;
@@ -283,18 +290,15 @@ module rwb_sched_dispatch
     end
   end
 
+  assign pair_osd_write = collect_dispatch_job.osd_enable &&
+      (pair_key_q.dci_size <= SizeW'(OsdMaxA)) && (collect_dispatch_job.osd_rnti_mask != '0);
+
   always_ff @(posedge clk) begin
     if (pair_key_valid_q) begin
       sched_cc_req <= '{
           osd_parity: job_parity,
           osd_entry: pair_count_q,
-          osd_write:
-          collect_dispatch_job.osd_enable
-          && (
-          pair_key_q.dci_size <= SizeW'(OsdMaxA)
-          ) && (
-          collect_dispatch_job.osd_rnti_mask != '0
-          ),
+          osd_write: pair_osd_write,
           al_log2: pair_key_q.al_log2,
           dci_size: pair_key_q.dci_size,
           slot: pair_slot_q
@@ -682,47 +686,26 @@ module rwb_sched_dispatch
 
   // A job finishes only with no request or done outstanding in any unit. A started decode keeps
   // the collect side busy until its last member result, so it needs no term here.
+  assign dispatch_quiet = !pair_first_valid_q && !pair_key_valid_q && !sched_cc_req_valid &&
+      ((slot_busy_q & ~slot_built_q) == '0) && !leader_first_valid_q && !leader_valid_q &&
+      !sched_sbuf_gather_valid && !sched_rr_req_valid && (half_state_q[0] != HALF_RECOVER) &&
+      (half_state_q[1] != HALF_RECOVER) && !sched_dec_start_valid;
+
+  assign started_half = start_escalation_q ? decode_half_q : start_half_q;
+  assign started_members = start_escalation_q ? half_lane_members_q[decode_half_q][start_lane_q] :
+      half_members_q[start_half_q];
+  assign started_leader = start_escalation_q ? half_lane_leader_q[decode_half_q][start_lane_q] :
+      half_lane_leader_q[start_half_q][0];
+
   assign dispatch_collect_decode = '{
-          quiet:
-          !
-          pair_first_valid_q
-          && !
-          pair_key_valid_q
-          && !
-          sched_cc_req_valid
-          && (
-          (slot_busy_q & ~slot_built_q) == '0
-          ) && !
-          leader_first_valid_q
-          && !
-          leader_valid_q
-          && !
-          sched_sbuf_gather_valid
-          && !
-          sched_rr_req_valid
-          && (
-          half_state_q[0] != HALF_RECOVER
-          ) && (
-          half_state_q[1] != HALF_RECOVER
-          ) && !
-          sched_dec_start_valid,
+          quiet: dispatch_quiet,
           start: start_accept,
           busy: decode_busy_q,
           done: decode_done,
-          members:
-          start_escalation_q
-          ?
-          half_lane_members_q[decode_half_q][start_lane_q]
-          :
-          half_members_q[start_half_q],
-          slot: half_slot_q[start_escalation_q?decode_half_q : start_half_q],
-          last: half_last_q[start_escalation_q?decode_half_q : start_half_q],
-          leader:
-          start_escalation_q
-          ?
-          half_lane_leader_q[decode_half_q][start_lane_q]
-          :
-          half_lane_leader_q[start_half_q][0]
+          members: started_members,
+          slot: half_slot_q[started_half],
+          last: half_last_q[started_half],
+          leader: started_leader
       };
 
   assign dispatch_collect_two_path = sched_dec_start.two_path;
