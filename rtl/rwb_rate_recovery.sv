@@ -25,7 +25,8 @@ module rwb_rate_recovery
     output logic [LlrWordAddrW-1:0]           rr_osd_llr_addr,
     output logic [       Lanes-1:0][LlrW-1:0] rr_osd_llr_data,
     output logic                              rr_sched_done_valid,
-    output logic                              rr_sched_done_half
+    output logic                              rr_sched_done_half,
+    output logic [    SoftSumW-1:0]           rr_sched_done_sum
 );
 
   localparam int unsigned Rows = MaxN / Lanes;
@@ -233,6 +234,49 @@ module rwb_rate_recovery
   always_ff @(posedge clk) begin
     if (load_valid_l1) spill_q <= beat_l1;
   end
+
+  // SOFT-VALUE SUM
+  // S adds the magnitudes of the E values as they arrive, before any repetition is combined.
+  // Lanes past E are already 0, and the rotation does not change the sum. The beat's sum is
+  // registered before it is added so that the adder tree has a cycle of its own.
+  localparam int unsigned BeatSumW = $clog2(Lanes * (2 ** (SoftW - 1)) + 1);
+
+  logic [BeatSumW-1:0] beat_sum;
+  logic [BeatSumW-1:0] beat_sum_l2;
+  logic                beat_sum_valid_l2;
+  logic [SoftSumW-1:0] soft_sum_q;
+
+  always_comb begin
+    beat_sum = '0;
+    for (int unsigned lane = 0; lane < Lanes; lane++) begin
+      logic [LlrW-1:0] magnitude;
+
+      magnitude = beat_l1[lane][LlrW-1] ? -beat_l1[lane] : beat_l1[lane];
+      beat_sum += BeatSumW'(magnitude);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_sum_valid_l2 <= 1'b0;
+    end else begin
+      beat_sum_valid_l2 <= load_valid_l1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (load_valid_l1) beat_sum_l2 <= beat_sum;
+  end
+
+  always_ff @(posedge clk) begin
+    if (setup_en) begin
+      soft_sum_q <= '0;
+    end else if (beat_sum_valid_l2) begin
+      soft_sum_q <= soft_sum_q + SoftSumW'(beat_sum_l2);
+    end
+  end
+
+  assign rr_sched_done_sum = soft_sum_q;
 
   // READOUT, FIRST STAGE
   // Position block q of N/32 positions holds k-block P^-1(q). Up to N = 256 two blocks fit in

@@ -20,6 +20,7 @@ module rwb_rate_recovery_chk
     input logic         [LlrWordAddrW-1:0] rr_osd_llr_addr,
     input logic                            rr_sched_done_valid,
     input logic                            rr_sched_done_half,
+    input logic         [    SoftSumW-1:0] rr_sched_done_sum,
     input logic                            load_re,
     input logic                            load_valid_l1,
     input logic         [             4:0] load_row,
@@ -41,11 +42,25 @@ module rwb_rate_recovery_chk
   logic [             5:0] writes_q;
   logic [             5:0] writes_expected;
   logic [             6:0] drain_age_q;
+  logic [          EW-1:0] values_left_q;
+  logic [    SoftSumW-1:0] soft_sum_q;
+  logic [    SoftSumW-1:0] beat_soft_sum;
 
   assign req_accept = sched_rr_req_valid && sched_rr_req_ready;
   assign beat_accept = sbuf_rr_valid && sbuf_rr_ready;
   assign beats_expected = 8'((req_e_q + EW'(Lanes - 1)) >> 4);
   assign writes_expected = 6'((EW'(1) << req_n_log2_q) >> 4);
+
+  // Magnitudes of the beat's values that are among the E of the request
+  always_comb begin
+    beat_soft_sum = '0;
+    for (int lane = 0; lane < Lanes; lane++) begin
+      int value;
+
+      value = int'($signed(sbuf_rr_data[lane*SoftW+:SoftW]));
+      if (EW'(lane) < values_left_q) beat_soft_sum += SoftSumW'((value < 0) ? -value : value);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -59,6 +74,8 @@ module rwb_rate_recovery_chk
       beats_q         <= '0;
       writes_q        <= '0;
       drain_age_q     <= '0;
+      values_left_q   <= '0;
+      soft_sum_q      <= '0;
     end else begin
       if (req_accept) begin
         active_q        <= 1'b1;
@@ -71,11 +88,15 @@ module rwb_rate_recovery_chk
         beats_q         <= '0;
         writes_q        <= '0;
         drain_age_q     <= '0;
+        values_left_q   <= sched_rr_req.e;
+        soft_sum_q      <= '0;
       end else if (rr_sched_done_valid) begin
         active_q <= 1'b0;
       end
       if (beat_accept) begin
-        beats_q <= beats_q + 8'd1;
+        beats_q       <= beats_q + 8'd1;
+        values_left_q <= (values_left_q > EW'(Lanes)) ? values_left_q - EW'(Lanes) : '0;
+        soft_sum_q    <= soft_sum_q + beat_soft_sum;
         if (sbuf_rr_last) loaded_q <= 1'b1;
       end
       if (rr_dec_llr_valid || rr_osd_llr_valid) writes_q <= writes_q + 6'd1;
@@ -157,6 +178,16 @@ module rwb_rate_recovery_chk
   assert property (@(posedge clk) disable iff (!rst_n) rr_sched_done_valid |-> active_q &&
       (writes_q == writes_expected) && (rr_sched_done_half == req_half_q));
 
+  // S of the request's E values, before repetition combining, with |-32| = 32
+  a_done_sum :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rr_sched_done_valid |-> rr_sched_done_sum == soft_sum_q);
+
+  a_done_sum_known :
+  assert property (@(posedge clk) disable iff (!rst_n) rr_sched_done_valid |-> !$isunknown(
+      rr_sched_done_sum
+  ));
+
   a_drain_bound :
   assert property (@(posedge clk) disable iff (!rst_n) active_q && loaded_q |->
       drain_age_q < 7'(DRAIN_BOUND));
@@ -189,6 +220,7 @@ bind rwb_rate_recovery rwb_rate_recovery_chk u_rwb_rate_recovery_chk (
     .rr_osd_llr_addr    (rr_osd_llr_addr),
     .rr_sched_done_valid(rr_sched_done_valid),
     .rr_sched_done_half (rr_sched_done_half),
+    .rr_sched_done_sum  (rr_sched_done_sum),
     .load_re            (load_re),
     .load_valid_l1      (load_valid_l1),
     .load_row           (load_row),
