@@ -19,6 +19,7 @@ module rwb_sched_collect
     // DISPATCH SIDE
     output sched_job_t     collect_dispatch_job,
     output logic           collect_dispatch_adaptive,
+    output logic           collect_dispatch_early_reject,
     output sched_collect_t collect_dispatch_state,
     input  sched_load_t    dispatch_collect_load,
     input  sched_table_t   dispatch_collect_table,
@@ -98,6 +99,7 @@ module rwb_sched_collect
   logic job_dup_enable_q;
   logic job_osd_enable_q;
   logic job_adaptive_q;
+  logic job_early_reject_q;
   logic [7:0] job_osd_rnti_mask_q;
   logic [CycleW-1:0] job_origin_q;
   logic [31:0] job_budget_q;
@@ -127,6 +129,9 @@ module rwb_sched_collect
   logic [CceIndexW-1:0] member_cce_q;
   logic member_osd_size;
   logic [MaxRnti-1:0] member_osd_mask;
+  logic member_last;
+  logic member_rejected;
+  logic [7:0] rejection_count_q;
   logic collect_idle;
   logic collect_last;
 
@@ -198,6 +203,7 @@ module rwb_sched_collect
       job_dup_enable_q    <= 1'b0;
       job_osd_enable_q    <= 1'b0;
       job_adaptive_q      <= 1'b0;
+      job_early_reject_q  <= 1'b0;
       job_osd_rnti_mask_q <= '0;
       job_num_cand_q      <= '0;
       job_cce_arrived_q   <= '0;
@@ -207,6 +213,7 @@ module rwb_sched_collect
       job_dup_enable_q    <= eng_sched_job.dup_enable;
       job_osd_enable_q    <= eng_sched_job.osd_enable;
       job_adaptive_q      <= eng_sched_job.adaptive;
+      job_early_reject_q  <= eng_sched_job.early_reject;
       job_osd_rnti_mask_q <= eng_sched_job.osd_rnti_mask;
       job_num_cand_q      <= eng_sched_job.num_cand;
       job_cce_arrived_q   <= eng_sched_job.cce_arrived;
@@ -249,6 +256,7 @@ module rwb_sched_collect
       };
 
   assign collect_dispatch_adaptive = job_adaptive_q;
+  assign collect_dispatch_early_reject = job_early_reject_q;
 
   // CANDIDATE REQUESTS
   always_ff @(posedge clk or negedge rst_n) begin
@@ -361,6 +369,21 @@ module rwb_sched_collect
           slot: active_slot_q
       };
 
+  // EARLY REJECTION
+  // Only eight-path decodes of a job with early_reject can be rejected, so the flag is taken
+  // there alone. Every member of a rejected decode carries it, and the decode is counted at its
+  // last member.
+  assign member_last = (active_members_q == '0);
+  assign member_rejected = dec_sched_result.rejected && job_early_reject_q && !active_two_path_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rejection_count_q <= '0;
+    end else if (job_accept || (member_take && member_last && member_rejected)) begin
+      rejection_count_q <= job_accept ? '0 : rejection_count_q + 1'b1;
+    end
+  end
+
   // MEMBER RESULTS
   // One query is outstanding at a time, lowest member first.
   assign collect_idle = (member_state_q == MEMBER_IDLE) && (active_members_q == '0) &&
@@ -458,6 +481,7 @@ module rwb_sched_collect
       write_record_d.metric    = dec_sched_result.metric;
       write_record_d.two_path  = active_two_path_q;
       write_record_d.escalated = active_escalated_q;
+      write_record_d.rejected  = member_rejected;
       if (dec_sched_result.pass) begin
         write_pass                    = 1'b1;
         write_record_d.outcome        = OUTCOME_PASS;
@@ -564,12 +588,13 @@ module rwb_sched_collect
               al_log2: member_pair_q.al_log2,
               first_cce: member_cce_q,
               leader: active_leader_q,
+              rejected: member_rejected,
               two_path: active_two_path_q,
               escalated: active_escalated_q
           },
           osd_mask: member_osd_mask,
           index: member_index_q,
-          last: (active_members_q == '0)
+          last: member_last
       };
     end
   end
@@ -589,6 +614,7 @@ module rwb_sched_collect
     if (sched_state_d == SCHED_DONE) begin
       sched_eng_done <= '{
           aborted: job_abort_q || eng_sched_abort,
+          rejections: rejection_count_q,
           escalations: escalation_count_q,
           duplicates: dup_sched_done_count,
           osd_passes: osdq_sched_passes,

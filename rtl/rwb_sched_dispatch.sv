@@ -8,6 +8,7 @@ module rwb_sched_dispatch
     // COLLECT SIDE
     input  sched_job_t     collect_dispatch_job,
     input  logic           collect_dispatch_adaptive,
+    input  logic           collect_dispatch_early_reject,
     input  sched_collect_t collect_dispatch_state,
     output sched_load_t    dispatch_collect_load,
     output sched_table_t   dispatch_collect_table,
@@ -27,27 +28,29 @@ module rwb_sched_dispatch
     input cand_entry_t eng_sched_cand,
 
     // GATHER, CONSTRUCTION AND RATE RECOVERY
-    output logic            sched_sbuf_gather_valid,
-    input  logic            sched_sbuf_gather_ready,
-    output gather_req_t     sched_sbuf_gather,
-    output logic            sched_cc_req_valid,
-    input  logic            sched_cc_req_ready,
-    output construct_req_t  sched_cc_req,
-    input  logic            cc_sched_done_valid,
-    input  construct_done_t cc_sched_done,
-    output logic            sched_rr_req_valid,
-    input  logic            sched_rr_req_ready,
-    output recover_req_t    sched_rr_req,
-    input  logic            rr_sched_done_valid,
-    input  logic            rr_sched_done_half,
+    output logic                           sched_sbuf_gather_valid,
+    input  logic                           sched_sbuf_gather_ready,
+    output gather_req_t                    sched_sbuf_gather,
+    output logic                           sched_cc_req_valid,
+    input  logic                           sched_cc_req_ready,
+    output construct_req_t                 sched_cc_req,
+    input  logic                           cc_sched_done_valid,
+    input  construct_done_t                cc_sched_done,
+    output logic                           sched_rr_req_valid,
+    input  logic                           sched_rr_req_ready,
+    output recover_req_t                   sched_rr_req,
+    input  logic                           rr_sched_done_valid,
+    input  logic                           rr_sched_done_half,
+    input  logic            [SoftSumW-1:0] rr_sched_done_sum,
 
     // DECODE START
-    output logic                                            sched_dec_start_valid,
-    input  logic                                            sched_dec_start_ready,
-    output decode_req_t                                     sched_dec_start,
-    input  logic                                            dec_sched_done_valid,
-    input  logic        [ ListLanes-1:0]                    dec_sched_done_escalate,
-    input  logic        [OsdClasses-1:0][EscThresholdW-1:0] regs_sched_esc_threshold,
+    output logic                                               sched_dec_start_valid,
+    input  logic                                               sched_dec_start_ready,
+    output decode_req_t                                        sched_dec_start,
+    input  logic                                               dec_sched_done_valid,
+    input  logic        [ ListLanes-1:0]                       dec_sched_done_escalate,
+    input  logic        [OsdClasses-1:0][   EscThresholdW-1:0] regs_sched_esc_threshold,
+    input  logic        [OsdClasses-1:0][RejectThresholdW-1:0] regs_sched_reject_threshold,
 
     // OSD RECOVERY
     input  logic        osdq_sched_recover_valid,
@@ -139,6 +142,8 @@ module rwb_sched_dispatch
   logic [Halves-1:0][ListLanes-1:0][MaxCand-1:0] half_lane_members_q;
   logic [Halves-1:0][ListLanes-1:0][MaxRnti-1:0] half_lane_union_q;
   logic [Halves-1:0][ListLanes-1:0][CandW-1:0] half_lane_leader_q;
+  logic [Halves-1:0][ListLanes-1:0][SoftSumW-1:0] half_lane_soft_sum_q;
+  logic [ListLaneW-1:0] recover_lane_q;  // lane of the list recovery in flight
 
   // DECODE
   logic start_half_q;
@@ -164,6 +169,13 @@ module rwb_sched_dispatch
   logic [ListLanes-1:0] start_lane_valid;
   logic [ListLanes-1:0][MaxRnti-1:0] start_lane_mask;
   logic [EscThresholdW-1:0] start_threshold;
+  logic start_reject;
+  logic [RejectThresholdW-1:0] start_reject_threshold;
+  logic [SoftSumW-1:0] start_soft_sum;
+  code_params_t escalate_params;
+  logic [OsdClassW-1:0] escalate_class;
+  logic [RejectThresholdW-1:0] escalate_reject_threshold;
+  logic [SoftSumW-1:0] escalate_soft_sum;
 
   // STARTED DECODE
   logic started_half;
@@ -487,6 +499,11 @@ module rwb_sched_dispatch
     end
   end
 
+  // Rate recovery takes one request at a time, so a done belongs to the last request taken.
+  always_ff @(posedge clk) begin
+    if (sched_rr_req_valid && sched_rr_req_ready) recover_lane_q <= sched_rr_req.lane;
+  end
+
   // CHANNEL HALVES
   // A half holds one group. It is ready once the group is closed and every recovery into it is
   // done, and it is freed when its last decode ends, escalations included. An abort closes an
@@ -539,6 +556,11 @@ module rwb_sched_dispatch
       end else if (job_accept || half_dispatch || half_done) begin
         half_pending_q[h] <= job_accept ? '0 : half_pending_next + 3'(half_dispatch);
       end
+    end
+
+    // The S of each lane is kept until the half is refilled, because an escalation reads it.
+    always_ff @(posedge clk) begin
+      if (half_done) half_lane_soft_sum_q[h][recover_lane_q] <= rr_sched_done_sum;
     end
 
     always_ff @(posedge clk) begin
@@ -594,6 +616,30 @@ module rwb_sched_dispatch
       slot_params_q[half_slot_q[start_half_q]].dci_size
   );
 
+  // EARLY REJECTION
+  // An eight-path decode of a job with early_reject, an escalation included, takes the threshold
+  // of its class when it is launched and the S of the lane it reads. The fields are 0 otherwise.
+  function automatic logic [RejectThresholdW-1:0] class_reject_threshold(
+      input logic [OsdClasses-1:0][RejectThresholdW-1:0] thresholds,
+      input logic [OsdClassW-1:0] class_index);
+    if (class_index >= OsdClassW'(OsdClasses)) return thresholds[OsdClasses-1];
+    return thresholds[class_index];
+  endfunction
+
+  assign start_reject = collect_dispatch_early_reject && !start_two_path;
+  assign start_reject_threshold = !start_reject ? '0 : class_reject_threshold(
+      regs_sched_reject_threshold, start_class
+  );
+  assign start_soft_sum = start_reject ? half_lane_soft_sum_q[start_half_q][0] : '0;
+
+  assign escalate_params = slot_params_q[half_slot_q[decode_half_q]];
+  assign escalate_class = osd_class(escalate_params.al_log2, escalate_params.dci_size);
+  assign escalate_reject_threshold = !collect_dispatch_early_reject ? '0 : class_reject_threshold(
+      regs_sched_reject_threshold, escalate_class
+  );
+  assign escalate_soft_sum = collect_dispatch_early_reject ?
+      half_lane_soft_sum_q[decode_half_q][escalate_lane] : '0;
+
   // ESCALATIONS
   // The escalated lanes of a two-path decode run one by one from the same half, lowest lane
   // first, before the half is released and before any other start. An abort cancels the ones
@@ -637,6 +683,9 @@ module rwb_sched_dispatch
   always_ff @(posedge clk) begin
     if (start_launch) begin
       sched_dec_start <= '{
+          early_reject: start_reject,
+          reject_threshold: start_reject_threshold,
+          soft_sum: start_soft_sum,
           esc_threshold: start_threshold,
           two_path: start_two_path,
           lane_valid: start_lane_valid,
@@ -650,6 +699,9 @@ module rwb_sched_dispatch
       };
     end else if (escalate_launch) begin
       sched_dec_start <= '{
+          early_reject: collect_dispatch_early_reject,
+          reject_threshold: escalate_reject_threshold,
+          soft_sum: escalate_soft_sum,
           esc_threshold: '0,
           two_path: 1'b0,
           lane_valid: ListLanes'(1),
@@ -657,7 +709,7 @@ module rwb_sched_dispatch
           lane: escalate_lane,
           rnti: collect_dispatch_job.rnti,
           union_mask: half_lane_union_q[decode_half_q][escalate_lane],
-          params: slot_params_q[half_slot_q[decode_half_q]],
+          params: escalate_params,
           slot: half_slot_q[decode_half_q],
           half: decode_half_q
       };
