@@ -24,6 +24,7 @@ module rwb_record_once_chk
     input logic     [ListLanes-1:0]              dec_sched_done_escalate,
     input logic                                  sched_rbuf_wr_two_path,
     input logic                                  sched_rbuf_wr_escalated,
+    input logic                                  sched_rbuf_wr_rejected,
     input outcome_e                              sched_rbuf_wr_outcome
 );
 
@@ -132,6 +133,12 @@ module rwb_record_once_chk
       sched_rbuf_wr_two_path == final_two_path_q[sched_rbuf_wr_index] &&
       sched_rbuf_wr_escalated == (job_adaptive_q && !final_two_path_q[sched_rbuf_wr_index]));
 
+  // A rejection ends an eight-path decode only, so a rejected record names one.
+  a_record_rejected :
+  assert property (@(posedge clk) disable iff (!rst_n) sched_rbuf_wr_valid &&
+      sched_rbuf_wr_rejected |->
+      record_list && final_q[sched_rbuf_wr_index] && !final_two_path_q[sched_rbuf_wr_index]);
+
   a_escalation_members :
   assert property (@(posedge clk) disable iff (!rst_n)
       start_accept && !sched_dec_start_two_path && escalations_left_q != '0 |->
@@ -173,5 +180,6 @@ bind rwb_scheduler rwb_record_once_chk u_rwb_record_once_chk (
     .dec_sched_done_escalate   (dec_sched_done_escalate),
     .sched_rbuf_wr_two_path    (sched_rbuf_wr_record.two_path),
     .sched_rbuf_wr_escalated   (sched_rbuf_wr_record.escalated),
+    .sched_rbuf_wr_rejected    (sched_rbuf_wr_record.rejected),
     .sched_rbuf_wr_outcome     (sched_rbuf_wr_record.outcome)
 );

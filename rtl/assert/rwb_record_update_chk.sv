@@ -2,39 +2,43 @@
 module rwb_record_update_chk
   import rwb_pkg::*;
 (
-    input logic             clk,
-    input logic             rst_n,
-    input logic             eng_sched_job_valid,
-    input logic             eng_sched_job_ready,
-    input logic [CandW-1:0] eng_sched_job_num_cand,
-    input logic             eng_sched_job_parity,
-    input logic             sched_eng_done_valid,
-    input logic             sched_rbuf_wr_valid,
-    input logic             sched_rbuf_wr_half,
-    input logic [CandW-1:0] sched_rbuf_wr_index,
-    input logic             osdq_rbuf_req_valid,
-    input logic             osdq_rbuf_req_ready,
-    input logic             osdq_rbuf_req_write,
-    input logic             osdq_rbuf_req_half,
-    input logic [CandW-1:0] osdq_rbuf_req_index,
-    input logic             dup_rbuf_req_valid,
-    input logic             dup_rbuf_req_ready,
-    input logic             dup_rbuf_req_write,
-    input logic             dup_rbuf_req_half,
-    input logic [CandW-1:0] dup_rbuf_req_index,
-    input logic             sched_dup_start_valid,
-    input logic             sched_sbuf_gather_valid,
-    input logic             sched_sbuf_gather_ready,
-    input logic             sched_rr_req_valid,
-    input logic             sched_rr_req_ready,
-    input logic             rr_sched_done_valid,
-    input logic             osdq_sched_recover_valid,
-    input logic             osdq_sched_recover_ready,
-    input logic             sched_osd_start_valid,
-    input logic             sched_osd_start_ready,
-    input logic             sched_osd_flush_valid,
-    input logic             osd_sched_done_valid,
-    input logic             sched_osdq_abort
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic                 eng_sched_job_valid,
+    input logic                 eng_sched_job_ready,
+    input logic     [CandW-1:0] eng_sched_job_num_cand,
+    input logic                 eng_sched_job_parity,
+    input logic                 sched_eng_done_valid,
+    input logic                 sched_rbuf_wr_valid,
+    input logic                 sched_rbuf_wr_half,
+    input logic     [CandW-1:0] sched_rbuf_wr_index,
+    input logic     [      2:0] sched_rbuf_wr_flags,
+    input logic                 osdq_rbuf_req_valid,
+    input logic                 osdq_rbuf_req_ready,
+    input logic                 osdq_rbuf_req_write,
+    input logic                 osdq_rbuf_req_half,
+    input logic     [CandW-1:0] osdq_rbuf_req_index,
+    input logic     [      2:0] osdq_rbuf_req_flags,
+    input outcome_e             osdq_rbuf_req_outcome,
+    input logic                 dup_rbuf_req_valid,
+    input logic                 dup_rbuf_req_ready,
+    input logic                 dup_rbuf_req_write,
+    input logic                 dup_rbuf_req_half,
+    input logic     [CandW-1:0] dup_rbuf_req_index,
+    input logic     [      2:0] dup_rbuf_req_flags,
+    input logic                 sched_dup_start_valid,
+    input logic                 sched_sbuf_gather_valid,
+    input logic                 sched_sbuf_gather_ready,
+    input logic                 sched_rr_req_valid,
+    input logic                 sched_rr_req_ready,
+    input logic                 rr_sched_done_valid,
+    input logic                 osdq_sched_recover_valid,
+    input logic                 osdq_sched_recover_ready,
+    input logic                 sched_osd_start_valid,
+    input logic                 sched_osd_start_ready,
+    input logic                 sched_osd_flush_valid,
+    input logic                 osd_sched_done_valid,
+    input logic                 sched_osdq_abort
 );
 
   localparam int unsigned BoundW = 16;
@@ -69,6 +73,19 @@ module rwb_record_update_chk
     end else begin
       if (sched_eng_done_valid) job_open_q <= 1'b0;
       if (sched_rbuf_wr_valid) recorded_q[sched_rbuf_wr_index] <= 1'b1;
+    end
+  end
+
+  // RECORD FLAGS
+  // Rejected, escalated and two-path, as the last write of each record left them
+  logic [MaxCand-1:0][2:0] flags_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flags_q <= '0;
+    end else begin
+      if (sched_rbuf_wr_valid) flags_q[sched_rbuf_wr_index] <= sched_rbuf_wr_flags;
+      if (osdq_update) flags_q[osdq_rbuf_req_index] <= osdq_rbuf_req_flags;
     end
   end
 
@@ -156,6 +173,16 @@ module rwb_record_update_chk
       dup_update |-> job_open_q && !sched_eng_done_valid && dup_rbuf_req_half == job_parity_q &&
       dup_rbuf_req_index < job_size_q && recorded_q[dup_rbuf_req_index]);
 
+  // An OSD record keeps the flags of its list decode, and an ABORTED record carries none.
+  a_osdq_flags :
+  assert property (@(posedge clk) disable iff (!rst_n) osdq_update |->
+      ((osdq_rbuf_req_outcome == OUTCOME_ABORTED) ? (osdq_rbuf_req_flags == '0) :
+       (osdq_rbuf_req_flags == flags_q[osdq_rbuf_req_index])));
+
+  a_dup_flags :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dup_update |-> dup_rbuf_req_flags == flags_q[dup_rbuf_req_index]);
+
   // STATUS
   a_status_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -167,37 +194,47 @@ module rwb_record_update_chk
 endmodule
 
 bind rwb_pdcch_top rwb_record_update_chk u_rwb_record_update_chk (
-    .clk                     (clk),
-    .rst_n                   (rst_sync_n),
-    .eng_sched_job_valid     (eng_sched_job_valid),
-    .eng_sched_job_ready     (eng_sched_job_ready),
-    .eng_sched_job_num_cand  (eng_sched_job.num_cand),
-    .eng_sched_job_parity    (eng_sched_job.parity),
-    .sched_eng_done_valid    (sched_eng_done_valid),
-    .sched_rbuf_wr_valid     (sched_rbuf_wr_valid),
-    .sched_rbuf_wr_half      (sched_rbuf_wr_half),
-    .sched_rbuf_wr_index     (sched_rbuf_wr_index),
-    .osdq_rbuf_req_valid     (osdq_rbuf_req_valid),
-    .osdq_rbuf_req_ready     (osdq_rbuf_req_ready),
-    .osdq_rbuf_req_write     (osdq_rbuf_req_write),
-    .osdq_rbuf_req_half      (osdq_rbuf_req_half),
-    .osdq_rbuf_req_index     (osdq_rbuf_req_index),
-    .dup_rbuf_req_valid      (dup_rbuf_req_valid),
-    .dup_rbuf_req_ready      (dup_rbuf_req_ready),
-    .dup_rbuf_req_write      (dup_rbuf_req_write),
-    .dup_rbuf_req_half       (dup_rbuf_req_half),
-    .dup_rbuf_req_index      (dup_rbuf_req_index),
-    .sched_dup_start_valid   (sched_dup_start_valid),
-    .sched_sbuf_gather_valid (sched_sbuf_gather_valid),
-    .sched_sbuf_gather_ready (sched_sbuf_gather_ready),
-    .sched_rr_req_valid      (sched_rr_req_valid),
-    .sched_rr_req_ready      (sched_rr_req_ready),
-    .rr_sched_done_valid     (rr_sched_done_valid),
+    .clk(clk),
+    .rst_n(rst_sync_n),
+    .eng_sched_job_valid(eng_sched_job_valid),
+    .eng_sched_job_ready(eng_sched_job_ready),
+    .eng_sched_job_num_cand(eng_sched_job.num_cand),
+    .eng_sched_job_parity(eng_sched_job.parity),
+    .sched_eng_done_valid(sched_eng_done_valid),
+    .sched_rbuf_wr_valid(sched_rbuf_wr_valid),
+    .sched_rbuf_wr_half(sched_rbuf_wr_half),
+    .sched_rbuf_wr_index(sched_rbuf_wr_index),
+    .sched_rbuf_wr_flags({
+      sched_rbuf_wr_record.rejected, sched_rbuf_wr_record.escalated, sched_rbuf_wr_record.two_path
+    }),
+    .osdq_rbuf_req_valid(osdq_rbuf_req_valid),
+    .osdq_rbuf_req_ready(osdq_rbuf_req_ready),
+    .osdq_rbuf_req_write(osdq_rbuf_req_write),
+    .osdq_rbuf_req_half(osdq_rbuf_req_half),
+    .osdq_rbuf_req_index(osdq_rbuf_req_index),
+    .osdq_rbuf_req_flags({
+      osdq_rbuf_req_record.rejected, osdq_rbuf_req_record.escalated, osdq_rbuf_req_record.two_path
+    }),
+    .osdq_rbuf_req_outcome(osdq_rbuf_req_record.outcome),
+    .dup_rbuf_req_valid(dup_rbuf_req_valid),
+    .dup_rbuf_req_ready(dup_rbuf_req_ready),
+    .dup_rbuf_req_write(dup_rbuf_req_write),
+    .dup_rbuf_req_half(dup_rbuf_req_half),
+    .dup_rbuf_req_index(dup_rbuf_req_index),
+    .dup_rbuf_req_flags({
+      dup_rbuf_req_record.rejected, dup_rbuf_req_record.escalated, dup_rbuf_req_record.two_path
+    }),
+    .sched_dup_start_valid(sched_dup_start_valid),
+    .sched_sbuf_gather_valid(sched_sbuf_gather_valid),
+    .sched_sbuf_gather_ready(sched_sbuf_gather_ready),
+    .sched_rr_req_valid(sched_rr_req_valid),
+    .sched_rr_req_ready(sched_rr_req_ready),
+    .rr_sched_done_valid(rr_sched_done_valid),
     .osdq_sched_recover_valid(osdq_sched_recover_valid),
     .osdq_sched_recover_ready(osdq_sched_recover_ready),
-    .sched_osd_start_valid   (sched_osd_start_valid),
-    .sched_osd_start_ready   (sched_osd_start_ready),
-    .sched_osd_flush_valid   (sched_osd_flush_valid),
-    .osd_sched_done_valid    (osd_sched_done_valid),
-    .sched_osdq_abort        (sched_osdq_abort)
+    .sched_osd_start_valid(sched_osd_start_valid),
+    .sched_osd_start_ready(sched_osd_start_ready),
+    .sched_osd_flush_valid(sched_osd_flush_valid),
+    .osd_sched_done_valid(osd_sched_done_valid),
+    .sched_osdq_abort(sched_osdq_abort)
 );

@@ -2,33 +2,44 @@
 module rwb_sched_dispatch_chk
   import rwb_pkg::*;
 (
-    input logic                 clk,
-    input logic                 rst_n,
-    input logic                 sched_rr_req_valid,
-    input logic                 sched_rr_req_ready,
-    input logic                 sched_rr_req_half,
-    input logic                 sched_rr_req_osd,
-    input logic [ListLaneW-1:0] sched_rr_req_lane,
-    input logic                 rr_sched_done_valid,
-    input logic                 sched_dec_start_valid,
-    input logic                 sched_dec_start_ready,
-    input logic                 sched_dec_start_half,
-    input logic [    SlotW-1:0] sched_dec_start_slot,
-    input logic                 dec_sched_done_valid,
-    input logic                 osd_recover_busy,
-    input logic                 osd_recover_take,
-    input logic                 sched_cc_req_valid,
-    input logic [    SlotW-1:0] sched_cc_req_slot,
-    input logic                 leader_valid,
-    input logic [ListLaneW-1:0] dispatch_lane,
-    input logic [    SlotW-1:0] dispatch_slot,
-    input logic [ListLaneW-1:0] group_last_lane,
-    input logic [          1:0] dispatch_half_state,
-    input logic [    SlotW-1:0] dispatch_half_slot,
-    input logic [    SlotW-1:0] decode_half_slot,
-    input logic [ListLanes-1:0] escalate_pending,
-    input logic [ 2**SlotW-1:0] slot_busy,
-    input logic [ 2**SlotW-1:0] slot_built
+    input logic                                              clk,
+    input logic                                              rst_n,
+    input logic                                              sched_rr_req_valid,
+    input logic                                              sched_rr_req_ready,
+    input logic                                              sched_rr_req_half,
+    input logic                                              sched_rr_req_osd,
+    input logic [       ListLaneW-1:0]                       sched_rr_req_lane,
+    input logic                                              rr_sched_done_valid,
+    input logic [        SoftSumW-1:0]                       rr_sched_done_sum,
+    input logic                                              sched_dec_start_valid,
+    input logic                                              sched_dec_start_ready,
+    input logic                                              sched_dec_start_two_path,
+    input logic [       ListLaneW-1:0]                       sched_dec_start_lane,
+    input logic [             AlW-1:0]                       sched_dec_start_al_log2,
+    input logic [           SizeW-1:0]                       sched_dec_start_dci_size,
+    input logic                                              sched_dec_start_early_reject,
+    input logic [RejectThresholdW-1:0]                       sched_dec_start_reject_threshold,
+    input logic [        SoftSumW-1:0]                       sched_dec_start_soft_sum,
+    input logic                                              sched_dec_start_half,
+    input logic [           SlotW-1:0]                       sched_dec_start_slot,
+    input logic                                              collect_dispatch_early_reject,
+    input logic [      OsdClasses-1:0][RejectThresholdW-1:0] regs_sched_reject_threshold,
+    input logic                                              start_escalation,
+    input logic                                              dec_sched_done_valid,
+    input logic                                              osd_recover_busy,
+    input logic                                              osd_recover_take,
+    input logic                                              sched_cc_req_valid,
+    input logic [           SlotW-1:0]                       sched_cc_req_slot,
+    input logic                                              leader_valid,
+    input logic [       ListLaneW-1:0]                       dispatch_lane,
+    input logic [           SlotW-1:0]                       dispatch_slot,
+    input logic [       ListLaneW-1:0]                       group_last_lane,
+    input logic [                 1:0]                       dispatch_half_state,
+    input logic [           SlotW-1:0]                       dispatch_half_slot,
+    input logic [           SlotW-1:0]                       decode_half_slot,
+    input logic [       ListLanes-1:0]                       escalate_pending,
+    input logic [        2**SlotW-1:0]                       slot_busy,
+    input logic [        2**SlotW-1:0]                       slot_built
 );
 
   localparam logic [1:0] HalfRecover = 2'd1;
@@ -55,10 +66,54 @@ module rwb_sched_dispatch_chk
     end
   end
 
+  // S OF EACH LANE
+  // Kept here from the done of every list recovery, for the lane and half that it was asked for
+  logic                                                            recover_osd_q;
+  logic                                                            recover_half_q;
+  logic [       ListLaneW-1:0]                                     recover_lane_q;
+  logic                                                            start_valid_q;
+  logic [       OsdClassW-1:0]                                     start_class;
+  logic [RejectThresholdW-1:0]                                     start_class_threshold;
+
+  logic [                 1:0][       ListLanes-1:0][SoftSumW-1:0] lane_soft_sum_q;
+  logic [      OsdClasses-1:0][RejectThresholdW-1:0]               thresholds_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      recover_osd_q   <= 1'b0;
+      recover_half_q  <= 1'b0;
+      recover_lane_q  <= '0;
+      lane_soft_sum_q <= '0;
+      start_valid_q   <= 1'b0;
+      thresholds_q    <= '0;
+    end else begin
+      if (sched_rr_req_valid && sched_rr_req_ready) begin
+        recover_osd_q  <= sched_rr_req_osd;
+        recover_half_q <= sched_rr_req_half;
+        recover_lane_q <= sched_rr_req_lane;
+      end
+      if (rr_sched_done_valid && !recover_osd_q) begin
+        lane_soft_sum_q[recover_half_q][recover_lane_q] <= rr_sched_done_sum;
+      end
+      start_valid_q <= sched_dec_start_valid && !sched_dec_start_ready;
+      thresholds_q  <= regs_sched_reject_threshold;
+    end
+  end
+
+  // A decode takes the threshold that its class had in the cycle before its start is offered.
+  assign start_class = osd_class(sched_dec_start_al_log2, sched_dec_start_dci_size);
+  assign start_class_threshold = (start_class >= OsdClassW'(OsdClasses)) ?
+      thresholds_q[OsdClasses-1] : thresholds_q[start_class];
+
   // An OSD recovery names no channel half.
   a_rr_half_free :
   assert property (@(posedge clk) disable iff (!rst_n) sched_rr_req_valid && !osd_recover_busy |->
       !(decoding_q && sched_rr_req_half == decode_half_q));
+
+  // The lane of a done is taken from the last request, so requests must not overlap.
+  a_rr_one_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sched_rr_req_valid && sched_rr_req_ready |-> rr_open_q == '0);
 
   a_osd_recover_alone :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -93,6 +148,35 @@ module rwb_sched_dispatch_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       sched_cc_req_valid && escalate_pending != '0 |-> sched_cc_req_slot != decode_half_slot);
 
+  // EARLY REJECTION
+  a_start_reject_kind :
+  assert property (@(posedge clk) disable iff (!rst_n) sched_dec_start_valid |->
+      sched_dec_start_early_reject == (collect_dispatch_early_reject && !sched_dec_start_two_path));
+
+  a_start_reject_off :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sched_dec_start_valid && !sched_dec_start_early_reject |->
+      sched_dec_start_reject_threshold == '0 && sched_dec_start_soft_sum == '0);
+
+  a_start_soft_sum :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sched_dec_start_valid && sched_dec_start_early_reject |->
+      sched_dec_start_soft_sum == lane_soft_sum_q[sched_dec_start_half][sched_dec_start_lane]);
+
+  a_start_reject_threshold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sched_dec_start_valid && !start_valid_q && sched_dec_start_early_reject |->
+      sched_dec_start_reject_threshold == start_class_threshold);
+
+  c_reject_start :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      sched_dec_start_valid && sched_dec_start_early_reject && !start_escalation);
+
+  c_reject_escalation :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      sched_dec_start_valid && sched_dec_start_early_reject && start_escalation &&
+      sched_dec_start_lane != '0);
+
   // Both slots taken while the older pair's last group escalates
   c_escalation_holds_slot :
   cover property (@(posedge clk) disable iff (!rst_n) escalate_pending != '0 && slot_busy == '1);
@@ -100,31 +184,42 @@ module rwb_sched_dispatch_chk
 endmodule
 
 bind rwb_sched_dispatch rwb_sched_dispatch_chk u_rwb_sched_dispatch_chk (
-    .clk                  (clk),
-    .rst_n                (rst_n),
-    .sched_rr_req_valid   (sched_rr_req_valid),
-    .sched_rr_req_ready   (sched_rr_req_ready),
-    .sched_rr_req_half    (sched_rr_req.half),
-    .sched_rr_req_osd     (sched_rr_req.osd),
-    .sched_rr_req_lane    (sched_rr_req.lane),
-    .rr_sched_done_valid  (rr_sched_done_valid),
-    .sched_dec_start_valid(sched_dec_start_valid),
-    .sched_dec_start_ready(sched_dec_start_ready),
-    .sched_dec_start_half (sched_dec_start.half),
-    .sched_dec_start_slot (sched_dec_start.slot),
-    .dec_sched_done_valid (dec_sched_done_valid),
-    .osd_recover_busy     (osd_recover_busy_q),
-    .osd_recover_take     (osd_recover_take),
-    .sched_cc_req_valid   (sched_cc_req_valid),
-    .sched_cc_req_slot    (sched_cc_req.slot),
-    .leader_valid         (leader_valid_q),
-    .dispatch_lane        (dispatch_lane_q),
-    .dispatch_slot        (dispatch_slot_q),
-    .group_last_lane      (group_last_lane),
-    .dispatch_half_state  (half_state_q[dispatch_half_q]),
-    .dispatch_half_slot   (half_slot_q[dispatch_half_q]),
-    .decode_half_slot     (half_slot_q[decode_half_q]),
-    .escalate_pending     (escalate_pending_q),
-    .slot_busy            (slot_busy_q),
-    .slot_built           (slot_built_q)
+    .clk                             (clk),
+    .rst_n                           (rst_n),
+    .sched_rr_req_valid              (sched_rr_req_valid),
+    .sched_rr_req_ready              (sched_rr_req_ready),
+    .sched_rr_req_half               (sched_rr_req.half),
+    .sched_rr_req_osd                (sched_rr_req.osd),
+    .sched_rr_req_lane               (sched_rr_req.lane),
+    .rr_sched_done_valid             (rr_sched_done_valid),
+    .rr_sched_done_sum               (rr_sched_done_sum),
+    .sched_dec_start_valid           (sched_dec_start_valid),
+    .sched_dec_start_ready           (sched_dec_start_ready),
+    .sched_dec_start_two_path        (sched_dec_start.two_path),
+    .sched_dec_start_lane            (sched_dec_start.lane),
+    .sched_dec_start_al_log2         (sched_dec_start.params.al_log2),
+    .sched_dec_start_dci_size        (sched_dec_start.params.dci_size),
+    .sched_dec_start_early_reject    (sched_dec_start.early_reject),
+    .sched_dec_start_reject_threshold(sched_dec_start.reject_threshold),
+    .sched_dec_start_soft_sum        (sched_dec_start.soft_sum),
+    .sched_dec_start_half            (sched_dec_start.half),
+    .sched_dec_start_slot            (sched_dec_start.slot),
+    .collect_dispatch_early_reject   (collect_dispatch_early_reject),
+    .regs_sched_reject_threshold     (regs_sched_reject_threshold),
+    .start_escalation                (start_escalation_q),
+    .dec_sched_done_valid            (dec_sched_done_valid),
+    .osd_recover_busy                (osd_recover_busy_q),
+    .osd_recover_take                (osd_recover_take),
+    .sched_cc_req_valid              (sched_cc_req_valid),
+    .sched_cc_req_slot               (sched_cc_req.slot),
+    .leader_valid                    (leader_valid_q),
+    .dispatch_lane                   (dispatch_lane_q),
+    .dispatch_slot                   (dispatch_slot_q),
+    .group_last_lane                 (group_last_lane),
+    .dispatch_half_state             (half_state_q[dispatch_half_q]),
+    .dispatch_half_slot              (half_slot_q[dispatch_half_q]),
+    .decode_half_slot                (half_slot_q[decode_half_q]),
+    .escalate_pending                (escalate_pending_q),
+    .slot_busy                       (slot_busy_q),
+    .slot_built                      (slot_built_q)
 );

@@ -10,6 +10,7 @@ module rwb_scheduler_chk
     input logic                           eng_sched_job_parity,
     input logic                           eng_sched_job_osd_enable,
     input logic                           eng_sched_job_adaptive,
+    input logic                           eng_sched_job_early_reject,
     input logic                           eng_sched_abort,
     input logic                           sched_eng_cand_req_valid,
     input logic                           sched_eng_cand_req_parity,
@@ -38,8 +39,12 @@ module rwb_scheduler_chk
     input logic           [  MaxRnti-1:0] sched_dec_member_mask,
     input logic           [ListLaneW-1:0] sched_dec_member_lane,
     input logic                           dec_sched_result_valid,
+    input logic                           dec_sched_result_pass,
+    input logic                           dec_sched_result_rejected,
     input logic                           sched_osdq_job_valid,
     input logic                           sched_osdq_member_valid,
+    input logic           [    CandW-1:0] sched_osdq_member_index,
+    input logic           [          2:0] sched_osdq_member_flags,
     input logic                           sched_rbuf_wr_valid,
     input logic                           sched_rbuf_wr_half,
     input logic           [    CandW-1:0] sched_rbuf_wr_index,
@@ -73,6 +78,11 @@ module rwb_scheduler_chk
   logic [ListLanes-1:0] escalate_left_q;
   logic [ListLanes-1:0] escalate_first;
   logic [          7:0] escalation_count_q;
+  logic                 job_early_reject_q;
+  logic                 result_rejected;
+  logic                 decode_rejected_q;
+  logic                 decode_results_q;
+  logic [          7:0] rejection_count_q;
 
   assign job_accept    = eng_sched_job_valid && eng_sched_job_ready;
   assign cc_accept     = sched_cc_req_valid && sched_cc_req_ready;
@@ -83,20 +93,22 @@ module rwb_scheduler_chk
   // JOB TRACKING
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      job_held_q     <= 1'b0;
-      job_parity_q   <= 1'b0;
-      job_num_cand_q <= '0;
-      job_abort_q    <= 1'b0;
-      job_osd_q      <= 1'b0;
-      job_adaptive_q <= 1'b0;
-      job_cands_q    <= '0;
+      job_held_q         <= 1'b0;
+      job_parity_q       <= 1'b0;
+      job_num_cand_q     <= '0;
+      job_abort_q        <= 1'b0;
+      job_osd_q          <= 1'b0;
+      job_adaptive_q     <= 1'b0;
+      job_early_reject_q <= 1'b0;
+      job_cands_q        <= '0;
     end else if (job_accept) begin
-      job_held_q     <= 1'b1;
-      job_parity_q   <= eng_sched_job_parity;
-      job_num_cand_q <= eng_sched_job_num_cand;
-      job_abort_q    <= eng_sched_abort;
-      job_osd_q      <= eng_sched_job_osd_enable;
-      job_adaptive_q <= eng_sched_job_adaptive;
+      job_held_q         <= 1'b1;
+      job_parity_q       <= eng_sched_job_parity;
+      job_num_cand_q     <= eng_sched_job_num_cand;
+      job_abort_q        <= eng_sched_abort;
+      job_osd_q          <= eng_sched_job_osd_enable;
+      job_adaptive_q     <= eng_sched_job_adaptive;
+      job_early_reject_q <= eng_sched_job_early_reject;
       for (int unsigned i = 0; i < MaxCand; i++) begin
         job_cands_q[i] <= (CandW'(i) < eng_sched_job_num_cand);
       end
@@ -182,6 +194,31 @@ module rwb_scheduler_chk
     end
   end
 
+  // REJECTION TRACKING
+  // A rejection is counted once per decode, at its first member result.
+  assign result_rejected = dec_sched_result_valid && dec_sched_result_rejected;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      decode_rejected_q <= 1'b0;
+      decode_results_q  <= 1'b0;
+      rejection_count_q <= '0;
+    end else begin
+      if (start_accept) begin
+        decode_rejected_q <= 1'b0;
+        decode_results_q  <= 1'b0;
+      end else if (dec_sched_result_valid) begin
+        decode_rejected_q <= dec_sched_result_rejected;
+        decode_results_q  <= 1'b1;
+      end
+      if (job_accept) begin
+        rejection_count_q <= '0;
+      end else if (result_rejected && !decode_rejected_q) begin
+        rejection_count_q <= rejection_count_q + 1'b1;
+      end
+    end
+  end
+
   // OSD QUEUE ORDER
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -249,6 +286,14 @@ module rwb_scheduler_chk
   a_done_escalations :
   assert property (@(posedge clk) disable iff (!rst_n)
       sched_eng_done_valid |-> sched_eng_done.escalations == escalation_count_q);
+
+  a_done_rejections :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sched_eng_done_valid |-> sched_eng_done.rejections == rejection_count_q);
+
+  a_done_rejections_off :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sched_eng_done_valid && !job_early_reject_q |-> sched_eng_done.rejections == '0);
 
   a_done_osd_counts :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -333,12 +378,58 @@ module rwb_scheduler_chk
   a_flags_list_only :
   assert property (@(posedge clk) disable iff (!rst_n) sched_rbuf_wr_valid &&
       !(sched_rbuf_wr_record.outcome inside {OUTCOME_PASS, OUTCOME_FAIL}) |->
-      !sched_rbuf_wr_record.two_path && !sched_rbuf_wr_record.escalated);
+      !sched_rbuf_wr_record.two_path && !sched_rbuf_wr_record.escalated &&
+      !sched_rbuf_wr_record.rejected);
 
   a_flags_one :
   assert property (@(posedge clk) disable iff (!rst_n) sched_rbuf_wr_valid && job_adaptive_q &&
       sched_rbuf_wr_record.outcome inside {OUTCOME_PASS, OUTCOME_FAIL} |->
       sched_rbuf_wr_record.two_path != sched_rbuf_wr_record.escalated);
+
+  // EARLY REJECTION
+  // Only an eight-path decode of a job with early_reject is rejected, and every member of it is
+  // a FAIL.
+  a_result_rejected :
+  assert property (@(posedge clk) disable iff (!rst_n) result_rejected |->
+      !dec_sched_result_pass && job_early_reject_q && !decode_two_path_q);
+
+  a_result_rejected_all :
+  assert property (@(posedge clk) disable iff (!rst_n) dec_sched_result_valid && decode_results_q
+      |-> dec_sched_result_rejected == decode_rejected_q);
+
+  a_record_rejected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sched_rbuf_wr_valid && sched_rbuf_wr_record.rejected |->
+      $past(
+      result_rejected
+  ) && sched_rbuf_wr_record.outcome == OUTCOME_FAIL && !sched_rbuf_wr_record.two_path);
+
+  a_record_rejected_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) sched_rbuf_wr_valid && $past(
+      result_rejected
+  ) |-> sched_rbuf_wr_record.rejected);
+
+  a_record_rejected_off :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sched_rbuf_wr_valid && !job_early_reject_q |-> !sched_rbuf_wr_record.rejected);
+
+  // The queue's entry names the decode's flags as its record does.
+  a_osdq_member_flags :
+  assert property (@(posedge clk) disable iff (!rst_n) sched_osdq_member_valid |->
+      sched_rbuf_wr_valid && sched_osdq_member_index == sched_rbuf_wr_index &&
+      sched_osdq_member_flags == {sched_rbuf_wr_record.rejected, sched_rbuf_wr_record.escalated,
+                                  sched_rbuf_wr_record.two_path});
+
+  c_rejected_record :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      sched_rbuf_wr_valid && sched_rbuf_wr_record.rejected);
+
+  c_rejected_escalation :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      sched_rbuf_wr_valid && sched_rbuf_wr_record.rejected && sched_rbuf_wr_record.escalated);
+
+  c_rejected_merged :
+  cover property (@(posedge clk) disable iff (!rst_n) result_rejected && decode_rejected_q);
 
   // ADAPTIVE STARTS
   a_start_release :
@@ -477,46 +568,55 @@ module rwb_scheduler_chk
 endmodule
 
 bind rwb_scheduler rwb_scheduler_chk u_rwb_scheduler_chk (
-    .clk                      (clk),
-    .rst_n                    (rst_n),
-    .eng_sched_job_valid      (eng_sched_job_valid),
-    .eng_sched_job_ready      (eng_sched_job_ready),
-    .eng_sched_job_num_cand   (eng_sched_job.num_cand),
-    .eng_sched_job_parity     (eng_sched_job.parity),
-    .eng_sched_job_osd_enable (eng_sched_job.osd_enable),
-    .eng_sched_job_adaptive   (eng_sched_job.adaptive),
-    .eng_sched_abort          (eng_sched_abort),
-    .sched_eng_cand_req_valid (sched_eng_cand_req_valid),
+    .clk(clk),
+    .rst_n(rst_n),
+    .eng_sched_job_valid(eng_sched_job_valid),
+    .eng_sched_job_ready(eng_sched_job_ready),
+    .eng_sched_job_num_cand(eng_sched_job.num_cand),
+    .eng_sched_job_parity(eng_sched_job.parity),
+    .eng_sched_job_osd_enable(eng_sched_job.osd_enable),
+    .eng_sched_job_adaptive(eng_sched_job.adaptive),
+    .eng_sched_job_early_reject(eng_sched_job.early_reject),
+    .eng_sched_abort(eng_sched_abort),
+    .sched_eng_cand_req_valid(sched_eng_cand_req_valid),
     .sched_eng_cand_req_parity(sched_eng_cand_req_parity),
-    .sched_eng_cand_req_index (sched_eng_cand_req_index),
-    .eng_sched_cand_valid     (eng_sched_cand_valid),
-    .sched_eng_done_valid     (sched_eng_done_valid),
-    .sched_eng_done           (sched_eng_done),
-    .sched_sbuf_gather_valid  (sched_sbuf_gather_valid),
-    .sched_sbuf_gather_ready  (sched_sbuf_gather_ready),
-    .sched_sbuf_gather        (sched_sbuf_gather),
-    .sched_cc_req_valid       (sched_cc_req_valid),
-    .sched_cc_req_ready       (sched_cc_req_ready),
-    .sched_cc_req             (sched_cc_req),
-    .cc_sched_done_valid      (cc_sched_done_valid),
-    .sched_rr_req_valid       (sched_rr_req_valid),
-    .sched_rr_req_ready       (sched_rr_req_ready),
-    .sched_rr_req             (sched_rr_req),
-    .rr_sched_done_valid      (rr_sched_done_valid),
-    .sched_dec_start_valid    (sched_dec_start_valid),
-    .sched_dec_start_ready    (sched_dec_start_ready),
-    .sched_dec_start          (sched_dec_start),
-    .dec_sched_done_valid     (dec_sched_done_valid),
-    .dec_sched_done_escalate  (dec_sched_done_escalate),
-    .sched_dec_member_valid   (sched_dec_member_valid),
-    .sched_dec_member_ready   (sched_dec_member_ready),
-    .sched_dec_member_mask    (sched_dec_member_mask),
-    .sched_dec_member_lane    (sched_dec_member_lane),
-    .dec_sched_result_valid   (dec_sched_result_valid),
-    .sched_osdq_job_valid     (sched_osdq_job_valid),
-    .sched_osdq_member_valid  (sched_osdq_member_valid),
-    .sched_rbuf_wr_valid      (sched_rbuf_wr_valid),
-    .sched_rbuf_wr_half       (sched_rbuf_wr_half),
-    .sched_rbuf_wr_index      (sched_rbuf_wr_index),
-    .sched_rbuf_wr_record     (sched_rbuf_wr_record)
+    .sched_eng_cand_req_index(sched_eng_cand_req_index),
+    .eng_sched_cand_valid(eng_sched_cand_valid),
+    .sched_eng_done_valid(sched_eng_done_valid),
+    .sched_eng_done(sched_eng_done),
+    .sched_sbuf_gather_valid(sched_sbuf_gather_valid),
+    .sched_sbuf_gather_ready(sched_sbuf_gather_ready),
+    .sched_sbuf_gather(sched_sbuf_gather),
+    .sched_cc_req_valid(sched_cc_req_valid),
+    .sched_cc_req_ready(sched_cc_req_ready),
+    .sched_cc_req(sched_cc_req),
+    .cc_sched_done_valid(cc_sched_done_valid),
+    .sched_rr_req_valid(sched_rr_req_valid),
+    .sched_rr_req_ready(sched_rr_req_ready),
+    .sched_rr_req(sched_rr_req),
+    .rr_sched_done_valid(rr_sched_done_valid),
+    .sched_dec_start_valid(sched_dec_start_valid),
+    .sched_dec_start_ready(sched_dec_start_ready),
+    .sched_dec_start(sched_dec_start),
+    .dec_sched_done_valid(dec_sched_done_valid),
+    .dec_sched_done_escalate(dec_sched_done_escalate),
+    .sched_dec_member_valid(sched_dec_member_valid),
+    .sched_dec_member_ready(sched_dec_member_ready),
+    .sched_dec_member_mask(sched_dec_member_mask),
+    .sched_dec_member_lane(sched_dec_member_lane),
+    .dec_sched_result_valid(dec_sched_result_valid),
+    .dec_sched_result_pass(dec_sched_result.pass),
+    .dec_sched_result_rejected(dec_sched_result.rejected),
+    .sched_osdq_job_valid(sched_osdq_job_valid),
+    .sched_osdq_member_valid(sched_osdq_member_valid),
+    .sched_osdq_member_index(sched_osdq_member.index),
+    .sched_osdq_member_flags({
+      sched_osdq_member.decode.rejected,
+      sched_osdq_member.decode.escalated,
+      sched_osdq_member.decode.two_path
+    }),
+    .sched_rbuf_wr_valid(sched_rbuf_wr_valid),
+    .sched_rbuf_wr_half(sched_rbuf_wr_half),
+    .sched_rbuf_wr_index(sched_rbuf_wr_index),
+    .sched_rbuf_wr_record(sched_rbuf_wr_record)
 );
