@@ -336,6 +336,16 @@ job's result. It is written to status word 4 bits 23:16 and sent in
 other result fields. The scheduler reports 0 for a job without
 ``adaptive``, so the engine does not test the bit again.
 
+Early rejection bit and rejection count
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Header word 1 bit 11 is kept as ``desc_header_t.early_reject`` beside
+``adaptive`` and reaches the scheduler in ``job_ctx_t.early_reject``. The
+scheduler's ``job_result_t.rejections`` goes to status word 4 bits 31:24 and
+to ``job_event_t.rejections``, and is masked to 0 for a MALFORMED job like
+the escalation count. An aborted job keeps its count. As with escalations,
+the scheduler reports 0 for a job without the bit.
+
 Soft buffer
 -----------
 

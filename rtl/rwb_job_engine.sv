@@ -353,6 +353,7 @@ module rwb_job_engine
       eng_sched_job.start_cycle      <= job_start_cycle_q[sched_parity_q];
       eng_sched_job.first_beat_cycle <= job_first_cycle_q[sched_parity_q];
       eng_sched_job.osd_rnti_mask    <= job_header_q[sched_parity_q].osd_rnti_mask;
+      eng_sched_job.early_reject     <= job_header_q[sched_parity_q].early_reject;
       eng_sched_job.adaptive         <= job_header_q[sched_parity_q].adaptive;
       eng_sched_job.dup_enable       <= job_header_q[sched_parity_q].dup_enable;
       eng_sched_job.osd_enable       <= job_header_q[sched_parity_q].osd_enable;
@@ -403,6 +404,7 @@ module rwb_job_engine
       write_status.osd_passes   = job_result_q[write_parity_q].osd_passes;
       write_status.duplicates   = job_result_q[write_parity_q].duplicates;
       write_status.escalations  = job_result_q[write_parity_q].escalations;
+      write_status.rejections   = job_result_q[write_parity_q].rejections;
     end
   end
 
@@ -528,6 +530,7 @@ module rwb_job_engine
         job_header_q[p].osd_enable    <= check_beat_data[40];
         job_header_q[p].dup_enable    <= check_beat_data[41];
         job_header_q[p].adaptive      <= check_beat_data[42];
+        job_header_q[p].early_reject  <= check_beat_data[43];
         job_header_q[p].osd_rnti_mask <= check_beat_data[55:48];
         job_header_q[p].cycle_budget  <= check_beat_data[95:64];
         job_header_q[p].occasion      <= check_beat_data[103:96];
@@ -620,6 +623,7 @@ module rwb_job_engine
       done_event.osd_attempts = job_result_q[done_parity].osd_attempts;
       done_event.osd_passes   = job_result_q[done_parity].osd_passes;
       done_event.escalations  = job_result_q[done_parity].escalations;
+      done_event.rejections   = job_result_q[done_parity].rejections;
     end
   end
 

@@ -174,7 +174,7 @@ module rwb_job_engine_chk
   assert property (@(posedge clk) disable iff (!rst_n) eng_wr_job_valid &&
       (eng_wr_job.status.completion == COMPLETION_MALFORMED) |-> eng_wr_job.status.passes == '0 &&
       eng_wr_job.status.osd_attempts == '0 && eng_wr_job.status.osd_passes == '0 &&
-      eng_wr_job.status.escalations == '0);
+      eng_wr_job.status.escalations == '0 && eng_wr_job.status.rejections == '0);
 
   // OWNERSHIP OF PULSES AND READS
   a_stream_done_bound :
