@@ -193,9 +193,9 @@ Registers
 ---------
 
 The register file (``rwb_regs``) holds the configuration, ``ENABLE`` and
-``HALTED``, the interrupt status and enable bits, the error latch, the seven
-job counters and the ten threshold and floor pairs of the OSD acceptance
-table, all in flops. The map and the timing seen at the port are given in
+``HALTED``, the interrupt status and enable bits, the error latch, the nine
+job counters, the ten threshold and floor pairs of the OSD acceptance table
+and the escalation and rejection thresholds, all in flops. The map and the timing seen at the port are given in
 Interface, section Registers.
 
 The AXI4-Lite slave keeps AW and W in separate holding registers, so they
@@ -257,6 +257,22 @@ the reset values, a write under its strobes, hold without a write, and the
 read path of every threshold and of the counter. The counter step is
 asserted in simulation only, because the 32-bit sum took the proof engine
 about eight minutes, against 18 seconds for the rest.
+
+Rejection registers
+~~~~~~~~~~~~~~~~~~~
+
+The ten ``REJECT_THRESHOLD`` registers (word c at 0x140 + 4c) are built like
+the escalation thresholds. They reset to ``RejectThresholdReset`` of the
+package, honour the byte strobes of bits 15:0 and read back with the upper
+bits 0. They reach the scheduler unregistered as
+``regs_cfg.reject_threshold``, and the scheduler takes the value of a
+decode's class when the decode starts.
+
+``CNT_REJECTIONS`` (0x060) is the ninth counter and adds
+``eng_regs_job.rejections`` in the same flop enable as the others. The
+checker and the register proof cover the rejection thresholds and the
+counter as they cover the escalation ones, with the counter step again
+asserted in simulation only.
 
 Job engine
 ----------

@@ -24,6 +24,7 @@
 #define RWB_REG_CNT_OSD_ATTEMPTS   0x054u
 #define RWB_REG_CNT_OSD_PASSES     0x058u
 #define RWB_REG_CNT_ESCALATIONS    0x05Cu
+#define RWB_REG_CNT_REJECTIONS     0x060u
 
 /* OSD acceptance table, one threshold and one floor per code class */
 #define RWB_OSD_CLASSES            10u
@@ -32,6 +33,9 @@
 
 /* Escalation thresholds, one per code class */
 #define RWB_REG_ESC_THRESHOLD(c)   (0x100u + 4u * (uint32_t)(c))
+
+/* Rejection thresholds, one per code class */
+#define RWB_REG_REJECT_THRESHOLD(c) (0x140u + 4u * (uint32_t)(c))
 
 #define RWB_ID_VALUE               0x52574231u
 
@@ -60,6 +64,11 @@
 #define RWB_OSD_THRESHOLD_MASK     0x0000FFFFu
 #define RWB_OSD_FLOOR_MASK         0x000FFFFFu
 #define RWB_ESC_THRESHOLD_MASK     0x0000FFFFu
+#define RWB_REJECT_THRESHOLD_MASK  0x0000FFFFu
+
+/* A rejection threshold is unsigned 0.16, and all ones turns the test off for its class. */
+#define RWB_REJECT_FRACTION_BITS   16
+#define RWB_REJECT_OFF             0xFFFFu
 
 /* Class of a code of AL = 2^al_log2 and payload size a, for a <= 56 */
 #define RWB_OSD_CLASS(al_log2, a)  (2u * (uint32_t)(al_log2) + ((uint32_t)(a) > 40u ? 1u : 0u))
@@ -95,6 +104,17 @@ struct rwb_osd_accept {
   1158u, 1057u /* AL16 */ \
 }
 
+/* Reset values by class, the recommended settings of the last rejection threshold run, as an
+   initializer of uint16_t[RWB_OSD_CLASSES]. The RTL package (RejectThresholdReset) holds the same
+   table, and a new run changes both. */
+#define RWB_REJECT_THRESHOLD_RESET { \
+  0xFFFFu, 0xFFFFu, /* AL1 */ \
+  0xFFFFu, 0xFFFFu, /* AL2 */ \
+  0xFFFFu, 0xFFFFu, /* AL4 */ \
+  0xFFFFu, 0xFFFFu, /* AL8 */ \
+  0xFFFFu, 0xFFFFu /* AL16 */ \
+}
+
 #define RWB_ERROR_CODE_SHIFT       0
 #define RWB_ERROR_CODE_MASK        (0xFu << RWB_ERROR_CODE_SHIFT)
 #define RWB_ERROR_INDEX_SHIFT      16
@@ -119,7 +139,8 @@ enum rwb_engine_error {
  * Memory is little-endian, so these layouts hold on a little-endian host. */
 struct rwb_desc_header {
   uint32_t word0;          /* job_tag, num_cce, num_cand */
-  uint32_t word1;          /* num_rnti, osd_enable, dup_enable, adaptive, osd_rnti_mask */
+  uint32_t word1;          /* num_rnti, osd_enable, dup_enable, adaptive, early_reject,
+                              osd_rnti_mask */
   uint32_t cycle_budget;
   uint32_t word3;          /* occasion */
   uint64_t result_addr;
@@ -145,6 +166,7 @@ struct rwb_desc {
 #define RWB_DESC_OSD_ENABLE            (1u << 8)
 #define RWB_DESC_DUP_ENABLE            (1u << 9)
 #define RWB_DESC_ADAPTIVE              (1u << 10)
+#define RWB_DESC_EARLY_REJECT          (1u << 11)
 #define RWB_DESC_OSD_RNTI_MASK_SHIFT   16
 #define RWB_DESC_OSD_RNTI_MASK_MASK    (0xFFu << RWB_DESC_OSD_RNTI_MASK_SHIFT)
 
@@ -212,6 +234,7 @@ struct rwb_result_record {
 #define RWB_REC_RNTI_INDEX_MASK        (0x7u << RWB_REC_RNTI_INDEX_SHIFT)
 #define RWB_REC_TWO_PATH               (1u << 11)
 #define RWB_REC_ESCALATED              (1u << 12)
+#define RWB_REC_REJECTED               (1u << 13)
 #define RWB_REC_RNTI_VALUE_SHIFT       16
 #define RWB_REC_RNTI_VALUE_MASK        (0xFFFFu << RWB_REC_RNTI_VALUE_SHIFT)
 
@@ -243,7 +266,7 @@ struct rwb_status_record {
   uint32_t word1;          /* check code and index, num_cand, CCEs arrived */
   uint32_t word2;          /* passes, OSD attempts, OSD passes, duplicates */
   uint32_t cycles;
-  uint32_t word4;          /* ring index, escalations */
+  uint32_t word4;          /* ring index, escalations, rejections */
   uint32_t reserved5[3];
 };
 
@@ -279,6 +302,8 @@ struct rwb_status_record {
 #define RWB_STS_RING_INDEX_MASK        (0xFFFFu << RWB_STS_RING_INDEX_SHIFT)
 #define RWB_STS_ESCALATIONS_SHIFT      16
 #define RWB_STS_ESCALATIONS_MASK       (0xFFu << RWB_STS_ESCALATIONS_SHIFT)
+#define RWB_STS_REJECTIONS_SHIFT       24
+#define RWB_STS_REJECTIONS_MASK        (0xFFu << RWB_STS_REJECTIONS_SHIFT)
 
 enum rwb_completion {
   RWB_COMPLETION_OK = 0,

@@ -51,6 +51,7 @@ module rwb_regs
   localparam int unsigned WordW = 10;
   localparam logic [WordW-1:0] AcceptWord = RegOsdAccept[11:2];
   localparam logic [WordW-1:0] EscalationWord = RegEscThreshold[11:2];
+  localparam logic [WordW-1:0] RejectionWord = RegRejectThreshold[11:2];
 
   if (ADDR_W <= 32 || ADDR_W > HostAddrW) begin : g_bad_addr_w
     $error("rwb_regs: ADDR_W %0d must be 33 to %0d", ADDR_W, HostAddrW);
@@ -118,6 +119,7 @@ module rwb_regs
   logic [OsdClasses-1:0] write_threshold;
   logic [OsdClasses-1:0] write_floor;
   logic [OsdClasses-1:0] write_escalation;
+  logic [OsdClasses-1:0] write_rejection;
 
   assign write_ctrl       = write_commit && (write_word_q == RegCtrl[11:2]);
   assign write_base_low   = write_commit && (write_word_q == RegRingBaseLo[11:2]);
@@ -132,6 +134,7 @@ module rwb_regs
     assign write_threshold[c]  = write_commit && (write_word_q == AcceptWord + WordW'(2 * c));
     assign write_floor[c]      = write_commit && (write_word_q == AcceptWord + WordW'(2 * c + 1));
     assign write_escalation[c] = write_commit && (write_word_q == EscalationWord + WordW'(c));
+    assign write_rejection[c]  = write_commit && (write_word_q == RejectionWord + WordW'(c));
   end
 
   // CONFIGURATION
@@ -222,6 +225,20 @@ module rwb_regs
       end else if (write_escalation[c]) begin
         esc_threshold_q[c] <= (esc_threshold_q[c] & ~write_mask[EscThresholdW-1:0]) |
             write_bits[EscThresholdW-1:0];
+      end
+    end
+  end
+
+  // REJECTION THRESHOLDS
+  logic [OsdClasses-1:0][RejectThresholdW-1:0] reject_threshold_q;
+
+  for (genvar c = 0; c < OsdClasses; c++) begin : g_rejection
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        reject_threshold_q[c] <= RejectThresholdReset[c];
+      end else if (write_rejection[c]) begin
+        reject_threshold_q[c] <= (reject_threshold_q[c] & ~write_mask[RejectThresholdW-1:0]) |
+            write_bits[RejectThresholdW-1:0];
       end
     end
   end
@@ -342,6 +359,7 @@ module rwb_regs
   logic [31:0] count_osd_attempts_q;
   logic [31:0] count_osd_passes_q;
   logic [31:0] count_escalations_q;
+  logic [31:0] count_rejections_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -353,6 +371,7 @@ module rwb_regs
       count_osd_attempts_q  <= '0;
       count_osd_passes_q    <= '0;
       count_escalations_q   <= '0;
+      count_rejections_q    <= '0;
     end else if (eng_regs_job_valid) begin
       count_jobs_q          <= count_jobs_q + 32'd1;
       count_records_q       <= count_records_q + 32'(eng_regs_job.records);
@@ -362,6 +381,7 @@ module rwb_regs
       count_osd_attempts_q  <= count_osd_attempts_q + 32'(eng_regs_job.osd_attempts);
       count_osd_passes_q    <= count_osd_passes_q + 32'(eng_regs_job.osd_passes);
       count_escalations_q   <= count_escalations_q + 32'(eng_regs_job.escalations);
+      count_rejections_q    <= count_rejections_q + 32'(eng_regs_job.rejections);
     end
   end
 
@@ -416,12 +436,14 @@ module rwb_regs
       RegCntOsdAttempts[11:2]:  read_value = count_osd_attempts_q;
       RegCntOsdPasses[11:2]:    read_value = count_osd_passes_q;
       RegCntEscalations[11:2]:  read_value = count_escalations_q;
+      RegCntRejections[11:2]:   read_value = count_rejections_q;
       default:                  read_value = '0;
     endcase
     for (int unsigned c = 0; c < OsdClasses; c++) begin
       if (read_word_q == AcceptWord + WordW'(2 * c)) read_value = 32'(osd_accept_q[c].threshold);
       if (read_word_q == AcceptWord + WordW'(2 * c + 1)) read_value = 32'(osd_accept_q[c].floor);
       if (read_word_q == EscalationWord + WordW'(c)) read_value = 32'(esc_threshold_q[c]);
+      if (read_word_q == RejectionWord + WordW'(c)) read_value = 32'(reject_threshold_q[c]);
     end
   end
 
@@ -433,14 +455,15 @@ module rwb_regs
 
   // CONFIGURATION OUTPUT
   always_comb begin
-    regs_cfg                = '0;
-    regs_cfg.enable         = enable_q;
-    regs_cfg.ring_base      = HostAddrW'({ring_base_high_q, ring_base_low_q, 8'h00});
-    regs_cfg.ring_size_log2 = ring_size_q;
-    regs_cfg.ring_tail      = ring_tail_q;
-    regs_cfg.stream_timeout = stream_timeout_q;
-    regs_cfg.osd_accept     = osd_accept_q;
-    regs_cfg.esc_threshold  = esc_threshold_q;
+    regs_cfg                  = '0;
+    regs_cfg.enable           = enable_q;
+    regs_cfg.ring_base        = HostAddrW'({ring_base_high_q, ring_base_low_q, 8'h00});
+    regs_cfg.ring_size_log2   = ring_size_q;
+    regs_cfg.ring_tail        = ring_tail_q;
+    regs_cfg.stream_timeout   = stream_timeout_q;
+    regs_cfg.osd_accept       = osd_accept_q;
+    regs_cfg.esc_threshold    = esc_threshold_q;
+    regs_cfg.reject_threshold = reject_threshold_q;
   end
 
 endmodule

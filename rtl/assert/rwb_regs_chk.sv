@@ -2,40 +2,49 @@
 module rwb_regs_chk
   import rwb_pkg::*;
 (
-    input logic                                        clk,
-    input logic                                        rst_n,
-    input logic                                        s_axil_awready,
-    input logic                                        s_axil_wready,
-    input logic [              1:0]                    s_axil_bresp,
-    input logic                                        s_axil_bvalid,
-    input logic                                        s_axil_bready,
-    input logic                                        s_axil_arready,
-    input logic [             31:0]                    s_axil_rdata,
-    input logic [              1:0]                    s_axil_rresp,
-    input logic                                        s_axil_rvalid,
-    input logic                                        s_axil_rready,
-    input logic                                        regs_eng_abort,
-    input logic                                        regs_eng_enable_set,
-    input logic                                        eng_regs_error_valid,
-    input logic                                        enable_q,
-    input logic                                        halted_q,
-    input logic [         IrqW-1:0]                    irq_status_q,
-    input logic [         IrqW-1:0]                    irq_enable_q,
-    input logic                                        irq,
-    input logic [   OsdClasses-1:0][EscThresholdW-1:0] cfg_esc_threshold,
-    input logic                                        eng_regs_job_valid,
-    input logic [              7:0]                    eng_regs_job_escalations,
-    input logic [   OsdClasses-1:0]                    write_escalation,
-    input logic [EscThresholdW-1:0]                    write_mask,
-    input logic [EscThresholdW-1:0]                    write_bits,
-    input logic [   OsdClasses-1:0][EscThresholdW-1:0] esc_threshold_q,
-    input logic [             31:0]                    count_escalations_q,
-    input logic                                        read_pending_q,
-    input logic [              9:0]                    read_word_q
+    input logic                                              clk,
+    input logic                                              rst_n,
+    input logic                                              s_axil_awready,
+    input logic                                              s_axil_wready,
+    input logic [                 1:0]                       s_axil_bresp,
+    input logic                                              s_axil_bvalid,
+    input logic                                              s_axil_bready,
+    input logic                                              s_axil_arready,
+    input logic [                31:0]                       s_axil_rdata,
+    input logic [                 1:0]                       s_axil_rresp,
+    input logic                                              s_axil_rvalid,
+    input logic                                              s_axil_rready,
+    input logic                                              regs_eng_abort,
+    input logic                                              regs_eng_enable_set,
+    input logic                                              eng_regs_error_valid,
+    input logic                                              enable_q,
+    input logic                                              halted_q,
+    input logic [            IrqW-1:0]                       irq_status_q,
+    input logic [            IrqW-1:0]                       irq_enable_q,
+    input logic                                              irq,
+    input logic [      OsdClasses-1:0][   EscThresholdW-1:0] cfg_esc_threshold,
+    input logic                                              eng_regs_job_valid,
+    input logic [                 7:0]                       eng_regs_job_escalations,
+    input logic [      OsdClasses-1:0]                       write_escalation,
+    input logic [   EscThresholdW-1:0]                       write_mask,
+    input logic [   EscThresholdW-1:0]                       write_bits,
+    input logic [      OsdClasses-1:0][   EscThresholdW-1:0] esc_threshold_q,
+    input logic [                31:0]                       count_escalations_q,
+    input logic [      OsdClasses-1:0][RejectThresholdW-1:0] cfg_reject_threshold,
+    input logic [                 7:0]                       eng_regs_job_rejections,
+    input logic [      OsdClasses-1:0]                       write_rejection,
+    input logic [RejectThresholdW-1:0]                       rejection_write_mask,
+    input logic [RejectThresholdW-1:0]                       rejection_write_bits,
+    input logic [      OsdClasses-1:0][RejectThresholdW-1:0] reject_threshold_q,
+    input logic [                31:0]                       count_rejections_q,
+    input logic                                              read_pending_q,
+    input logic [                 9:0]                       read_word_q
 );
 
   localparam logic [9:0] EscalationWord = RegEscThreshold[11:2];
   localparam logic [9:0] CountWord = RegCntEscalations[11:2];
+  localparam logic [9:0] RejectionWord = RegRejectThreshold[11:2];
+  localparam logic [9:0] RejectionCountWord = RegCntRejections[11:2];
 
   // RESET
   a_quiet_in_reset :
@@ -48,6 +57,12 @@ module rwb_regs_chk
 
   a_count_escalations_reset :
   assert property (@(posedge clk) 1'b1 ##1 !rst_n |-> count_escalations_q == '0);
+
+  a_rejection_reset :
+  assert property (@(posedge clk) 1'b1 ##1 !rst_n |-> reject_threshold_q == RejectThresholdReset);
+
+  a_count_rejections_reset :
+  assert property (@(posedge clk) 1'b1 ##1 !rst_n |-> count_rejections_q == '0);
 
   a_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
@@ -144,6 +159,52 @@ module rwb_regs_chk
       count_escalations_q
   ));
 
+  // REJECTION THRESHOLDS
+  a_rejection_cfg :
+  assert property (@(posedge clk) disable iff (!rst_n) cfg_reject_threshold == reject_threshold_q);
+
+  for (genvar c = 0; c < OsdClasses; c++) begin : g_rejection
+    a_rejection_write :
+    assert property (@(posedge clk) disable iff (!rst_n) write_rejection[c] |=>
+        reject_threshold_q[c] == (($past(
+        reject_threshold_q[c]
+    ) & ~$past(
+        rejection_write_mask
+    )) | $past(
+        rejection_write_bits
+    )));
+
+    a_rejection_held :
+    assert property (@(posedge clk) disable iff (!rst_n) !write_rejection[c] |=> $stable(
+        reject_threshold_q[c]
+    ));
+
+    a_rejection_read :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        read_pending_q && (read_word_q == RejectionWord + 10'(c)) |=>
+        s_axil_rdata == 32'($past(
+        reject_threshold_q[c]
+    )));
+  end
+
+  // REJECTION COUNTER
+  a_count_rejections :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> count_rejections_q == $past(
+      count_rejections_q
+  ) + ($past(
+      eng_regs_job_valid
+  ) ? 32'($past(
+      eng_regs_job_rejections
+  )) : 32'd0));
+
+  a_count_rejections_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_pending_q && (read_word_q == RejectionCountWord) |=> s_axil_rdata == $past(
+      count_rejections_q
+  ));
+
   // INTERRUPT
   a_irq_level :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
@@ -183,6 +244,13 @@ bind rwb_regs rwb_regs_chk u_rwb_regs_chk (
     .write_bits              (write_bits[EscThresholdW-1:0]),
     .esc_threshold_q         (esc_threshold_q),
     .count_escalations_q     (count_escalations_q),
+    .cfg_reject_threshold    (regs_cfg.reject_threshold),
+    .eng_regs_job_rejections (eng_regs_job.rejections),
+    .write_rejection         (write_rejection),
+    .rejection_write_mask    (write_mask[RejectThresholdW-1:0]),
+    .rejection_write_bits    (write_bits[RejectThresholdW-1:0]),
+    .reject_threshold_q      (reject_threshold_q),
+    .count_rejections_q      (count_rejections_q),
     .read_pending_q          (read_pending_q),
     .read_word_q             (read_word_q)
 );
