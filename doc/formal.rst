@@ -74,7 +74,7 @@ Proofs
    * - ``regs``
      - ``rwb_regs``, ``ADDR_W`` 40
      - PDR
-     - 12 of ``rwb_regs_chk``
+     - 26 of ``rwb_regs_chk``
      -
    * - ``result_writer``
      - ``rwb_result_writer``, ``ADDR_W`` 40, ``ID_W`` 4, with its two
