@@ -1792,7 +1792,9 @@ each cut only adds behaviour:
   written record is a PASS for the filter, and all its key fields, are then
   free, which is the free duplicate removal. The key still changes only on
   a write, so a row never beats itself.
-- ``u_osd_queue.fits_q``, so every attempt may be admitted or refused.
+- ``u_osd_queue.fits_q``, so every attempt may be admitted or refused, and
+  an admitted one may be withdrawn in any cycle before its re-fetch is
+  granted.
 - ``u_osd_queue.head_q``, the decode at the head of the queue. Its leader
   picks the members of a walk, which may then be any subset of the waiting
   members, and its other fields only feed the OSD engine and the recovery

@@ -172,7 +172,9 @@ Unit interfaces
    * - ``osdq_sched_recover`` / ``sched_osdq_recover_done``
      - valid/ready, pulse
      - gathers and recovers an admitted decode's values again into the OSD's
-       buffer. Ready only with no list recovery outstanding or about to start
+       buffer. Ready only with no list recovery outstanding or about to start.
+       The queue withdraws the request without a grant once the attempt no
+       longer fits the budget
    * - ``osdq_sched_idle``
      - level
      - no decode queued, no attempt running and no record update pending
@@ -581,7 +583,24 @@ admitted decode then takes these steps:
 3. The per-RNTI results are kept until done. Each waiting member then gets
    the lowest-scoring passing RNTI of its mask, with a cycle each for the
    pick, the member's mask and the two halves of the comparison tree.
-   A passing member's record is written whole.
+   A passing member's record is written whole, with the ``two_path``,
+   ``escalated`` and ``rejected`` flags of the list decode.
+
+The budget is checked again while the re-fetch waits, because list
+recoveries keep priority and the grant can come after every later list
+recovery of the job. The compare of the elapsed count plus the charge
+(``fits_q``) is registered in every cycle from the admission until the grant,
+and the request (``osdq_sched_recover_valid``) is raised only while it holds.
+The compare made in the admission cycle serves the first request cycle, so
+an attempt that fits at its grant is requested and timed exactly as with a
+single check. The elapsed count steps by one a cycle, so an attempt that
+stops fitting never fits again. The queue then withdraws the request without
+a grant and handles the decode as one refused at admission: no start, no
+attempt counted, and each waiting member read and written back with
+``osd_skipped``, or written ABORTED when an abort is pending. The
+scheduler's registered ready may be high in the cycle of the withdrawal.
+Nothing is taken then, and the scheduler offers the slot again only to a new
+request.
 
 A skipped member is read and written back with ``osd_skipped``, so that its
 FAIL metric is kept. At an abort the running attempt is flushed and every
@@ -658,6 +677,10 @@ Note that an occasion whose first beat came before the exit and whose
 stream then stalls for more than 2\ :sup:`30` cycles, which only a
 disabled stream timeout allows, counts from its first beat. Its origin is
 then early by at most the previous job's decode time.
+
+The OSD queue compares every attempt with the budget twice, at its admission
+and in the cycle its re-fetch is granted, each time with the elapsed count
+of that cycle (OSD queue).
 
 Overlap
 -------

@@ -258,10 +258,16 @@ module rwb_osd_queue
         (OsdCostW'(rnti_count) << 6) + OsdCostW'(OsdFixedCost);
   end
 
-  // The compare is registered a cycle before the admission, so the charge carries that cycle.
-  always_ff @(posedge clk) begin
-    if (state_q == QUEUE_CHECK)
+  // The compare is registered a cycle ahead, so the charge carries that cycle. It is made again
+  // every cycle from the admission until the re-fetch is granted, because the grant can wait for
+  // every later list recovery of the job. The count only grows, so the fit is lost for good.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fits_q <= 1'b0;
+    end else if ((state_q == QUEUE_CHECK) || (state_q == QUEUE_ADMIT) ||
+                 (state_q == QUEUE_RECOVER)) begin
       fits_q <= ({1'b0, elapsed_q} + charge_q) <= {1'b0, sched_osdq_job.cycle_budget};
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -279,6 +285,8 @@ module rwb_osd_queue
       if (sched_osdq_abort) action_q <= ACTION_ABORT;
       else if (!fits_q) action_q <= ACTION_SKIP;
       else action_q <= ACTION_RESULT;
+    end else if ((state_q == QUEUE_RECOVER) && !fits_q) begin
+      action_q <= sched_osdq_abort ? ACTION_ABORT : ACTION_SKIP;
     end else if ((state_q == QUEUE_RUN) && sched_osdq_abort && !osd_sched_done_valid) begin
       action_q <= ACTION_ABORT;
     end
@@ -294,7 +302,10 @@ module rwb_osd_queue
         QUEUE_COST: state_q <= QUEUE_CHECK;
         QUEUE_CHECK: state_q <= QUEUE_ADMIT;
         QUEUE_ADMIT: state_q <= (!sched_osdq_abort && fits_q) ? QUEUE_RECOVER : QUEUE_PICK;
-        QUEUE_RECOVER: if (osdq_sched_recover_ready) state_q <= QUEUE_RECOVER_WAIT;
+        QUEUE_RECOVER: begin
+          if (!fits_q) state_q <= QUEUE_PICK;
+          else if (osdq_sched_recover_ready) state_q <= QUEUE_RECOVER_WAIT;
+        end
         QUEUE_RECOVER_WAIT: if (sched_osdq_recover_done) state_q <= QUEUE_START;
         QUEUE_START: if (sched_osd_start_ready) state_q <= QUEUE_RUN;
         QUEUE_RUN: if (osd_sched_done_valid || sched_osdq_abort) state_q <= QUEUE_PICK;
@@ -320,7 +331,8 @@ module rwb_osd_queue
       !sched_osdq_member_valid;
 
   // RECOVERY AND START
-  assign osdq_sched_recover_valid = (state_q == QUEUE_RECOVER);
+  // A request that stops fitting is withdrawn without a grant and its members are skipped.
+  assign osdq_sched_recover_valid = (state_q == QUEUE_RECOVER) && fits_q;
   assign osdq_sched_recover = head_q.decode;
 
   assign sched_osd_start_valid = (state_q == QUEUE_START);
@@ -431,6 +443,7 @@ module rwb_osd_queue
         decide_record.multiple_match = multiple_q;
         decide_record.two_path = head_q.decode.two_path;
         decide_record.escalated = head_q.decode.escalated;
+        decide_record.rejected = head_q.decode.rejected;
       end
       ACTION_SKIP: decide_read = 1'b1;
       default: begin

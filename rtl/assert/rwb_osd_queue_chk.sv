@@ -6,6 +6,10 @@ module rwb_osd_queue_chk
     input logic                            rst_n,
     input logic                            sched_osdq_job_valid,
     input logic                            sched_osdq_job_parity,
+    input logic           [    CycleW-1:0] sched_osdq_job_origin,
+    input logic           [          31:0] sched_osdq_job_budget,
+    input logic           [    CycleW-1:0] eng_osdq_cycle,
+    input logic           [   MaxRnti-1:0] head_rnti_mask,
     input logic                            osdq_sched_idle,
     input logic                            osdq_sched_recover_valid,
     input logic                            osdq_sched_recover_ready,
@@ -32,8 +36,32 @@ module rwb_osd_queue_chk
   logic [MaxRnti-1:0] results_left_q;
   logic [MaxCand-1:0] written_q;
   logic               request_accept;
+  logic [ CycleW-1:0] origin_q;
+  logic [       31:0] budget_q;
+  logic [        3:0] head_rntis;
+  logic [       63:0] code_length;
+  logic [       63:0] attempt_end;
+  logic               over_budget;
 
   assign request_accept = osdq_rbuf_req_valid && osdq_rbuf_req_ready;
+
+  // BUDGET
+  // Elapsed cycles from the origin plus the attempt's cost, 256 + 2N + R * (N + 64) + 512
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      origin_q <= '0;
+      budget_q <= '0;
+    end else if (sched_osdq_job_valid) begin
+      origin_q <= sched_osdq_job_origin;
+      budget_q <= sched_osdq_job_budget;
+    end
+  end
+
+  assign head_rntis = 4'($countones(head_rnti_mask));
+  assign code_length = 64'd1 << osdq_sched_recover.n_log2;
+  assign attempt_end = 64'(eng_osdq_cycle - origin_q) + 64'd768 + 2 * code_length +
+      64'(head_rntis) * (code_length + 64'd64);
+  assign over_budget = attempt_end > 64'(budget_q);
 
   // TRACKING
   always_ff @(posedge clk or negedge rst_n) begin
@@ -78,12 +106,13 @@ module rwb_osd_queue_chk
   ));
 
   // HELD REQUESTS
+  // A re-fetch request is withdrawn only once its attempt no longer fits the budget.
   a_recover_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      osdq_sched_recover_valid && !osdq_sched_recover_ready |=> osdq_sched_recover_valid &&
-      $stable(
+      osdq_sched_recover_valid && !osdq_sched_recover_ready |=> over_budget ||
+      (osdq_sched_recover_valid && $stable(
       osdq_sched_recover
-  ));
+  )));
 
   a_start_held :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -98,6 +127,10 @@ module rwb_osd_queue_chk
   ));
 
   // ATTEMPTS
+  a_refetch_fits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      osdq_sched_recover_valid && osdq_sched_recover_ready |-> !over_budget);
+
   // One attempt runs at a time, and its LLRs are recovered while none runs.
   a_one_attempt :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -154,6 +187,10 @@ module rwb_osd_queue_chk
   c_flush :
   cover property (@(posedge clk) disable iff (!rst_n) sched_osd_flush_valid);
 
+  c_refetch_withdrawn :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      osdq_sched_recover_valid && !osdq_sched_recover_ready ##1 !osdq_sched_recover_valid);
+
 endmodule
 
 bind rwb_osd_queue rwb_osd_queue_chk u_rwb_osd_queue_chk (
@@ -161,6 +198,10 @@ bind rwb_osd_queue rwb_osd_queue_chk u_rwb_osd_queue_chk (
     .rst_n                   (rst_n),
     .sched_osdq_job_valid    (sched_osdq_job_valid),
     .sched_osdq_job_parity   (sched_osdq_job.parity),
+    .sched_osdq_job_origin   (sched_osdq_job.origin),
+    .sched_osdq_job_budget   (sched_osdq_job.cycle_budget),
+    .eng_osdq_cycle          (eng_osdq_cycle),
+    .head_rnti_mask          (head_q.rnti_mask),
     .osdq_sched_idle         (osdq_sched_idle),
     .osdq_sched_recover_valid(osdq_sched_recover_valid),
     .osdq_sched_recover_ready(osdq_sched_recover_ready),

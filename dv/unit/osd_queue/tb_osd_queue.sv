@@ -3,6 +3,7 @@ module tb_osd_queue;
   import rwb_pkg::*;
 
   localparam int unsigned Jobs = 160;
+  localparam int unsigned StallCycles = 600;  // re-fetch wait of the directed jobs
   localparam int unsigned Watchdog = 200000;
   localparam int unsigned Slack = 2;  // cycles of latency allowed around an admission
 
@@ -57,6 +58,8 @@ module tb_osd_queue;
   int unsigned                               origin;
   logic             [       31:0]            budget;
   bit                                        abort_job;
+  bit                                        stall_job;
+  bit                                        directed;
   logic             [MaxRnti-1:0][RntiW-1:0] rnti;
   result_record_t                            start_record             [MaxCand];
   logic             [MaxRnti-1:0]            cand_osd_mask            [MaxCand];
@@ -72,6 +75,10 @@ module tb_osd_queue;
   bit                                        decided                  [MaxCand];
   int unsigned                               decide_cycle             [MaxCand];
   bit                                        admitted                 [MaxCand];
+  bit                                        granted                  [MaxCand];
+  int unsigned                               grant_cycle              [MaxCand];
+  bit                                        withdrawn                [MaxCand];
+  int unsigned                               withdraw_cycle           [MaxCand];
   bit                                        finished                 [MaxCand];
   bit                                        flushed                  [MaxCand];
   logic             [MaxRnti-1:0]            passed                   [MaxCand];
@@ -85,12 +92,17 @@ module tb_osd_queue;
   int unsigned                               total_passes;
   int unsigned                               total_aborted;
   int unsigned                               total_resets;
+  int unsigned                               total_withdrawn;
 
   // OSD MODEL STATE
   bit                                        osd_busy;
   logic             [MaxRnti-1:0]            osd_left;
   int unsigned                               osd_wait;
   int unsigned                               recover_wait;
+  int unsigned                               stall_left;
+  int unsigned                               stall_until;
+  bit                                        stall_open;
+  bit                                        recover_pending_q;
 
   // DESIGN
   rwb_osd_queue u_osd_queue (
@@ -182,14 +194,21 @@ module tb_osd_queue;
     return longint'(int'(at - origin));
   endfunction
 
-  assign eng_osdq_cycle = CycleW'(cycle);
+  // The count steps on the clock edge as the engine's counter does, so the queue and its checker
+  // read the same value in every cycle.
+  initial eng_osdq_cycle = '0;
+  always @(posedge clk) eng_osdq_cycle <= eng_osdq_cycle + 1'b1;
 
   // SCHEDULER SIDE: RATE RECOVERY
+  // In a stall job a request may wait long for its grant, as it does behind the list recoveries
+  // of a busy job.
   always @(posedge clk) begin
     sched_osdq_recover_done <= 1'b0;
     if (!rst_n) begin
       osdq_sched_recover_ready <= 1'b0;
       recover_wait = 0;
+      stall_left   = 0;
+      stall_open   = 1'b0;
     end else begin
       if (recover_wait > 0) begin
         recover_wait--;
@@ -197,7 +216,15 @@ module tb_osd_queue;
       end
       if (osdq_sched_recover_valid && osdq_sched_recover_ready)
         recover_wait = 4 + $urandom_range(40);
-      osdq_sched_recover_ready <= ($urandom_range(2) != 0);
+      if (osdq_sched_recover_valid && !stall_open) begin
+        stall_open = 1'b1;
+        stall_left = 0;
+        if (stall_job && !directed && $urandom_range(1) == 0) stall_left = $urandom_range(3000);
+      end
+      if (!osdq_sched_recover_valid) stall_open = 1'b0;
+      if (stall_left > 0) stall_left--;
+      if (stall_left > 0 || cycle < stall_until) osdq_sched_recover_ready <= 1'b0;
+      else osdq_sched_recover_ready <= ($urandom_range(2) != 0);
     end
   end
 
@@ -246,6 +273,7 @@ module tb_osd_queue;
   // MONITOR
   always @(posedge clk) begin
     cycle++;
+    if (!rst_n) recover_pending_q = 1'b0;
     if (rst_n) begin
       if (osdq_sched_recover_valid && current < 0) begin
         for (int unsigned d = 0; d < num_decodes; d++) begin
@@ -258,6 +286,16 @@ module tb_osd_queue;
         end
         if (current < 0) fail("recovery request names no queued decode");
       end
+      if (osdq_sched_recover_valid && osdq_sched_recover_ready && current >= 0) begin
+        granted[current]     = 1'b1;
+        grant_cycle[current] = cycle;
+      end
+      if (recover_pending_q && !osdq_sched_recover_valid && current >= 0) begin
+        withdrawn[current]      = 1'b1;
+        withdraw_cycle[current] = cycle;
+        current                 = -1;
+      end
+      recover_pending_q = osdq_sched_recover_valid && !osdq_sched_recover_ready;
       if (sched_osd_start_valid && sched_osd_start_ready) begin
         starts++;
         if (current < 0 || sched_osd_start.rnti_mask != decode_mask[current] ||
@@ -293,6 +331,7 @@ module tb_osd_queue;
   task automatic plan_job(input int unsigned job);
     int unsigned c;
     logic [1:0] flags;
+    logic rejected;
     num_cand = 1 + $urandom_range(MaxCand - 1);
     unique case (job % 4)
       0: budget = '0;
@@ -300,6 +339,8 @@ module tb_osd_queue;
       default: budget = 32'(1500 + $urandom_range(9000));
     endcase
     abort_job = (job % 5 == 4);
+    stall_job = (job % 3 == 1);
+    directed  = 1'b0;
     for (int unsigned r = 0; r < MaxRnti; r++) rnti[r] = 16'(job * 8 + r + 1);
     for (int unsigned i = 0; i < num_cand; i++) begin
       start_record[i]          = '0;
@@ -328,7 +369,9 @@ module tb_osd_queue;
       decode_size[num_decodes] = size;
       decode_mask[num_decodes] = '0;
       flags = 2'($urandom_range(2));
+      rejected = !flags[0] && ($urandom_range(2) == 0);
       decode[num_decodes] = '{
+          rejected: rejected,
           escalated: flags[1],
           two_path: flags[0],
           entry: OsdEntryW'(num_decodes % 20),
@@ -346,16 +389,64 @@ module tb_osd_queue;
         start_record[i].al_log2   = start_record[c].al_log2;
         start_record[i].two_path  = flags[0];
         start_record[i].escalated = flags[1];
+        start_record[i].rejected  = rejected;
         decode_mask[num_decodes] |= cand_osd_mask[i];
       end
-      decided[num_decodes]  = 1'b0;
+      decided[num_decodes] = 1'b0;
       admitted[num_decodes] = 1'b0;
+      granted[num_decodes] = 1'b0;
+      withdrawn[num_decodes] = 1'b0;
       finished[num_decodes] = 1'b0;
-      flushed[num_decodes]  = 1'b0;
-      passed[num_decodes]   = '0;
+      flushed[num_decodes] = 1'b0;
+      passed[num_decodes] = '0;
       num_decodes++;
       c += size;
     end
+  endtask
+
+  // One decode of two eligible members at N = 512, with a budget that fits its attempt at the
+  // admission. With stall set, the grant of its re-fetch comes too late for the budget.
+  task automatic plan_refetch_job(input bit stall);
+    num_cand    = 2;
+    num_decodes = 1;
+    abort_job   = 1'b0;
+    stall_job   = stall;
+    directed    = 1'b1;
+    for (int unsigned r = 0; r < MaxRnti; r++) rnti[r] = 16'(16'hA000 + r);
+    for (int unsigned i = 0; i < num_cand; i++) begin
+      start_record[i]          = '0;
+      start_record[i].outcome  = OUTCOME_FAIL;
+      start_record[i].dci_size = SizeW'(40);
+      start_record[i].al_log2  = AlW'(2);
+      start_record[i].metric   = RecordMetricW'(900 + i);
+      start_record[i].rejected = 1'b1;
+      cand_osd_mask[i]         = MaxRnti'(i + 1);
+      cand_decode[i]           = 0;
+    end
+    decode[0] = '{
+        rejected: 1'b1,
+        escalated: 1'b0,
+        two_path: 1'b0,
+        entry: OsdEntryW'(3),
+        rm_mode: RM_PUNCTURE,
+        n_log2: NLog2W'(9),
+        e: EW'(432),
+        dci_size: start_record[0].dci_size,
+        al_log2: start_record[0].al_log2,
+        first_cce: 7'd8,
+        leader: CandW'(0)
+    };
+    decode_first[0] = 0;
+    decode_size[0] = num_cand;
+    decode_mask[0] = cand_osd_mask[0] | cand_osd_mask[1];
+    decided[0] = 1'b0;
+    admitted[0] = 1'b0;
+    granted[0] = 1'b0;
+    withdrawn[0] = 1'b0;
+    finished[0] = 1'b0;
+    flushed[0] = 1'b0;
+    passed[0] = '0;
+    budget = 32'(attempt_cost(0) + 150);
   endtask
 
   task automatic load_records(input bit half);
@@ -380,7 +471,7 @@ module tb_osd_queue;
 
   task automatic send_members();
     for (int unsigned d = 0; d < num_decodes; d++) begin
-      idle($urandom_range(9) == 0 ? 400 : $urandom_range(60));
+      if (!directed) idle($urandom_range(9) == 0 ? 400 : $urandom_range(60));
       for (int unsigned i = 0; i < decode_size[d]; i++) begin
         int unsigned index;
         index = decode_first[d] + i;
@@ -424,6 +515,7 @@ module tb_osd_queue;
     record.al_log2        = start_record[index].al_log2;
     record.two_path       = start_record[index].two_path;
     record.escalated      = start_record[index].escalated;
+    record.rejected       = start_record[index].rejected;
     return record;
   endfunction
 
@@ -480,7 +572,7 @@ module tb_osd_queue;
         window = elapsed(push_cycle[d] > previous ? push_cycle[d] : previous);
         if (!abort_job && window - longint'(Slack) + longint'(attempt_cost(d)) > longint'(budget))
           fail($sformatf(
-               "job %0d decode %0d started with cost %0d after %0d of %0d",
+               "job %0d decode %0d admitted with cost %0d after %0d of %0d",
                job,
                d,
                attempt_cost(
@@ -489,9 +581,47 @@ module tb_osd_queue;
                window,
                budget
                ));
+        if (granted[d] && elapsed(
+                grant_cycle[d]
+            ) - longint'(Slack) + longint'(attempt_cost(
+                d
+            )) > longint'(budget))
+          fail($sformatf(
+               "job %0d decode %0d re-fetched with cost %0d after %0d of %0d",
+               job,
+               d,
+               attempt_cost(
+                   d
+               ),
+               elapsed(
+                   grant_cycle[d]
+               ),
+               budget
+               ));
+        if (withdrawn[d] && elapsed(
+                withdraw_cycle[d]
+            ) + longint'(Slack) + longint'(attempt_cost(
+                d
+            )) <= longint'(budget))
+          fail($sformatf(
+               "job %0d decode %0d withdrawn with cost %0d after %0d of %0d",
+               job,
+               d,
+               attempt_cost(
+                   d
+               ),
+               elapsed(
+                   withdraw_cycle[d]
+               ),
+               budget
+               ));
         if (flushed[d]) action = "abort";
         else if (finished[d]) action = "result";
-        else begin
+        else if (withdrawn[d] && !granted[d]) begin
+          total_withdrawn++;
+          if (abort_job && seen[first_eligible(d)].outcome == OUTCOME_ABORTED) action = "abort";
+          else action = "skip";
+        end else begin
           fail($sformatf("job %0d decode %0d started and never ended", job, d));
           action = "none";
         end
@@ -565,13 +695,14 @@ metric %0d, expected outcome %0d osd %0b skipped %0b rnti %0d metric %0d",
     int unsigned quiet;
     int unsigned waited;
     half = job[0];
-    plan_job(job);
+    if (!directed) plan_job(job);
     load_records(half);
     starts  = 0;
     current = -1;
     sched_osdq_job_valid <= 1'b1;
     // The origin lies up to a stream's length before the hand-off.
-    origin = cycle - $urandom_range(1000);
+    origin = directed ? cycle : cycle - $urandom_range(1000);
+    stall_until = (directed && stall_job) ? cycle + StallCycles : 0;
     sched_osdq_job <= '{
         rnti: rnti,
         cycle_budget: budget,
@@ -591,7 +722,7 @@ metric %0d, expected outcome %0d osd %0b skipped %0b rnti %0d metric %0d",
     join_none
     // A reset in mid-job loses the job. The queue must come out of it idle and serve the next
     // job's hand-off in the first cycle after the release.
-    if (job % 7 == 6) begin
+    if (!directed && job % 7 == 6) begin
       fork
         send_members();
         repeat (100 + $urandom_range(4000)) @(posedge clk);
@@ -624,6 +755,10 @@ metric %0d, expected outcome %0d osd %0b skipped %0b rnti %0d metric %0d",
     end
     disable fork;
     check_job(job, half);
+    if (directed && stall_job && !(withdrawn[0] && !granted[0] && starts == 0))
+      fail($sformatf("job %0d: the re-fetch waited past the budget but was not withdrawn", job));
+    if (directed && !stall_job && !(granted[0] && finished[0]))
+      fail($sformatf("job %0d: the attempt fits at its grant but did not run", job));
     sched_osdq_abort <= 1'b0;
     @(posedge clk);
   endtask
@@ -636,6 +771,8 @@ metric %0d, expected outcome %0d osd %0b skipped %0b rnti %0d metric %0d",
     total_passes            = 0;
     total_aborted           = 0;
     total_resets            = 0;
+    total_withdrawn         = 0;
+    stall_until             = 0;
     current                 = -1;
     rst_n                   = 1'b0;
     sched_osdq_job_valid    = 1'b0;
@@ -646,12 +783,20 @@ metric %0d, expected outcome %0d osd %0b skipped %0b rnti %0d metric %0d",
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
+    directed = 1'b0;
     for (int unsigned job = 0; job < Jobs; job++) run_job(job);
-    $display(
-        "tb_osd_queue: %0d jobs, %0d attempts, %0d skipped, %0d aborted, %0d OSD passes, %0d resets",
-        Jobs, total_attempts, total_skips, total_aborted, total_passes, total_resets);
+
+    // Directed pair, the re-fetch granted at once and after a long wait
+    plan_refetch_job(1'b0);
+    run_job(Jobs);
+    plan_refetch_job(1'b1);
+    run_job(Jobs + 1);
+    directed = 1'b0;
+    $display("tb_osd_queue: %0d jobs, %0d attempts, %0d skipped (%0d withdrawn), %0d aborted, %s",
+             Jobs + 2, total_attempts, total_skips, total_withdrawn, total_aborted,
+             $sformatf("%0d OSD passes, %0d resets", total_passes, total_resets));
     if (total_attempts == 0 || total_skips == 0 || total_aborted == 0 || total_passes == 0 ||
-        total_resets == 0)
+        total_resets == 0 || total_withdrawn < 2)
       fail("a kind of decision was never seen");
     if (errors != 0) $fatal(1, "tb_osd_queue: %0d errors", errors);
     $display("1 passed, 0 failed");
