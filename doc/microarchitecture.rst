@@ -172,7 +172,9 @@ Unit interfaces
    * - ``osdq_sched_recover`` / ``sched_osdq_recover_done``
      - valid/ready, pulse
      - gathers and recovers an admitted decode's values again into the OSD's
-       buffer. Ready only with no list recovery outstanding or about to start
+       buffer. Ready only with no list recovery outstanding or about to start.
+       The queue withdraws the request without a grant once the attempt no
+       longer fits the budget
    * - ``osdq_sched_idle``
      - level
      - no decode queued, no attempt running and no record update pending
@@ -193,9 +195,9 @@ Registers
 ---------
 
 The register file (``rwb_regs``) holds the configuration, ``ENABLE`` and
-``HALTED``, the interrupt status and enable bits, the error latch, the seven
-job counters and the ten threshold and floor pairs of the OSD acceptance
-table, all in flops. The map and the timing seen at the port are given in
+``HALTED``, the interrupt status and enable bits, the error latch, the nine
+job counters, the ten threshold and floor pairs of the OSD acceptance table
+and the escalation and rejection thresholds, all in flops. The map and the timing seen at the port are given in
 Interface, section Registers.
 
 The AXI4-Lite slave keeps AW and W in separate holding registers, so they
@@ -257,6 +259,22 @@ the reset values, a write under its strobes, hold without a write, and the
 read path of every threshold and of the counter. The counter step is
 asserted in simulation only, because the 32-bit sum took the proof engine
 about eight minutes, against 18 seconds for the rest.
+
+Rejection registers
+~~~~~~~~~~~~~~~~~~~
+
+The ten ``REJECT_THRESHOLD`` registers (word c at 0x140 + 4c) are built like
+the escalation thresholds. They reset to ``RejectThresholdReset`` of the
+package, honour the byte strobes of bits 15:0 and read back with the upper
+bits 0. They reach the scheduler unregistered as
+``regs_cfg.reject_threshold``, and the scheduler takes the value of a
+decode's class when the decode starts.
+
+``CNT_REJECTIONS`` (0x060) is the ninth counter and adds
+``eng_regs_job.rejections`` in the same flop enable as the others. The
+checker and the register proof cover the rejection thresholds and the
+counter as they cover the escalation ones, with the counter step again
+asserted in simulation only.
 
 Job engine
 ----------
@@ -335,6 +353,16 @@ job's result. It is written to status word 4 bits 23:16 and sent in
 ``job_event_t.escalations``, both masked to 0 for a MALFORMED job like the
 other result fields. The scheduler reports 0 for a job without
 ``adaptive``, so the engine does not test the bit again.
+
+Early rejection bit and rejection count
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Header word 1 bit 11 is kept as ``desc_header_t.early_reject`` beside
+``adaptive`` and reaches the scheduler in ``job_ctx_t.early_reject``. The
+scheduler's ``job_result_t.rejections`` goes to status word 4 bits 31:24 and
+to ``job_event_t.rejections``, and is masked to 0 for a MALFORMED job like
+the escalation count. An aborted job keeps its count. As with escalations,
+the scheduler reports 0 for a job without the bit.
 
 Soft buffer
 -----------
@@ -555,7 +583,24 @@ admitted decode then takes these steps:
 3. The per-RNTI results are kept until done. Each waiting member then gets
    the lowest-scoring passing RNTI of its mask, with a cycle each for the
    pick, the member's mask and the two halves of the comparison tree.
-   A passing member's record is written whole.
+   A passing member's record is written whole, with the ``two_path``,
+   ``escalated`` and ``rejected`` flags of the list decode.
+
+The budget is checked again while the re-fetch waits, because list
+recoveries keep priority and the grant can come after every later list
+recovery of the job. The compare of the elapsed count plus the charge
+(``fits_q``) is registered in every cycle from the admission until the grant,
+and the request (``osdq_sched_recover_valid``) is raised only while it holds.
+The compare made in the admission cycle serves the first request cycle, so
+an attempt that fits at its grant is requested and timed exactly as with a
+single check. The elapsed count steps by one a cycle, so an attempt that
+stops fitting never fits again. The queue then withdraws the request without
+a grant and handles the decode as one refused at admission: no start, no
+attempt counted, and each waiting member read and written back with
+``osd_skipped``, or written ABORTED when an abort is pending. The
+scheduler's registered ready may be high in the cycle of the withdrawal.
+Nothing is taken then, and the scheduler offers the slot again only to a new
+request.
 
 A skipped member is read and written back with ``osd_skipped``, so that its
 FAIL metric is kept. At an abort the running attempt is flushed and every
@@ -632,6 +677,10 @@ Note that an occasion whose first beat came before the exit and whose
 stream then stalls for more than 2\ :sup:`30` cycles, which only a
 disabled stream timeout allows, counts from its first beat. Its origin is
 then early by at most the previous job's decode time.
+
+The OSD queue compares every attempt with the budget twice, at its admission
+and in the cycle its re-fetch is granted, each time with the elapsed count
+of that cycle (OSD queue).
 
 Overlap
 -------
