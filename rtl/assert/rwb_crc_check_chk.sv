@@ -16,7 +16,9 @@ module rwb_crc_check_chk
     input logic                           dec_sched_result_valid,
     input member_result_t                 dec_sched_result,
     input logic                           crc_list_start_valid,
-    input logic                           lm_crc_final_valid
+    input logic                           lm_crc_final_valid,
+    input logic                           lm_crc_final_rejected,
+    input logic           [  OffsetW-1:0] lm_crc_offset
 );
 
   logic       start_take;
@@ -162,6 +164,39 @@ module rwb_crc_check_chk
       dec_sched_result_valid && !dec_sched_result.pass |-> dec_sched_result.payload == '0 &&
       dec_sched_result.confidence == '0 && !dec_sched_result.multiple_match);
 
+  // EARLY REJECTION
+  // Only an eight-path decode started with early_reject and a threshold other than all ones can
+  // be rejected, and each of its members then fails with the offset alone as its metric.
+  logic                     reject_test_q;
+  logic [RecordMetricW-1:0] offset_metric;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reject_test_q <= 1'b0;
+    end else if (start_take) begin
+      reject_test_q <= sched_dec_start.early_reject && !sched_dec_start.two_path &&
+          (sched_dec_start.reject_threshold != RejectOff);
+    end
+  end
+
+  assign offset_metric = (lm_crc_offset > OffsetW'(16'hFFFF)) ? 16'hFFFF :
+      lm_crc_offset[RecordMetricW-1:0];
+
+  a_reject_tested :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lm_crc_final_valid && lm_crc_final_rejected |-> reject_test_q);
+
+  a_result_rejected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dec_sched_result_valid |-> dec_sched_result.rejected == lm_crc_final_rejected);
+
+  a_rejected_fail :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dec_sched_result_valid && dec_sched_result.rejected |-> !dec_sched_result.pass &&
+      dec_sched_result.payload == '0 && dec_sched_result.confidence == '0 &&
+      dec_sched_result.rnti_index == '0 && dec_sched_result.rnti_value == '0 &&
+      !dec_sched_result.multiple_match && dec_sched_result.metric == offset_metric);
+
 endmodule
 
 bind rwb_crc_check rwb_crc_check_chk u_rwb_crc_check_chk (
@@ -179,5 +214,7 @@ bind rwb_crc_check rwb_crc_check_chk u_rwb_crc_check_chk (
     .dec_sched_result_valid (dec_sched_result_valid),
     .dec_sched_result       (dec_sched_result),
     .crc_list_start_valid   (crc_list_start_valid),
-    .lm_crc_final_valid     (lm_crc_final_valid)
+    .lm_crc_final_valid     (lm_crc_final_valid),
+    .lm_crc_final_rejected  (lm_crc_final_rejected),
+    .lm_crc_offset          (lm_crc_offset[0])
 );
