@@ -2,6 +2,7 @@
 """Writes the decode unit bench's vectors, with expectations from the reference model."""
 
 import argparse
+import copy
 import os
 import sys
 
@@ -13,17 +14,19 @@ from rwb_model.channel import named_rng, noise_only, quantize, transmit  # noqa:
 from rwb_model.construct import (CRC, FROZEN, PAYLOAD, build_code, info_size,  # noqa: E402
                                  rate_matched_size)
 from rwb_model.crc import rnti_mask_word  # noqa: E402
-from rwb_model.decoder import DecodeResult  # noqa: E402
+from rwb_model.decoder import REJECT_FRACTION_BITS, REJECT_OFF, DecodeResult  # noqa: E402
+from rwb_model.decoder import reject_limit as model_reject_limit  # noqa: E402
 from rwb_model.encode import encode_dci, polar_transform  # noqa: E402
 from rwb_model.fast_decoder import fast_list_decode, program_arrays  # noqa: E402
 from rwb_model.nodes import (MAX_NODES, RATE0, RATE1, REP, SPC,  # noqa: E402
                              node_program_of_mask)
 from rwb_model.job import select_member  # noqa: E402
 from rwb_model.layout import PASS  # noqa: E402
-from rwb_model.rate_recovery import recover_fixed  # noqa: E402
+from rwb_model.rate_recovery import recover_fixed, soft_sum  # noqa: E402
 from rwb_model.tables import reliability_sequence  # noqa: E402
 
 MAX_RNTI = 8
+SOFT_SUM_LIMIT = (1 << 16) - 1
 PAYLOAD_BITS = 160
 MAX_DCI = 140
 LLR_LIMIT = 127
@@ -51,6 +54,19 @@ class Case:
         self.members = list(members)
         self.needs = needs
         self.perf = perf
+        # Early rejection at the eight-path start, and the S of the case's soft values where it
+        # has any. A twin names an earlier case whose decode must take exactly as many cycles.
+        self.early_reject = 0
+        self.reject_threshold = REJECT_OFF
+        self.soft_sum = 0
+        self.values_sum = None
+        self.twin = None
+
+    def reject(self, early_reject, threshold, soft_sum_value):
+        self.early_reject = int(early_reject)
+        self.reject_threshold = int(threshold)
+        self.soft_sum = int(soft_sum_value)
+        return self
 
 
 def model_result(case, list_size=8, node_count=None):
@@ -60,10 +76,13 @@ def model_result(case, list_size=8, node_count=None):
         node_kind = node_kind[:node_count]
         node_size_log2 = node_size_log2[:node_count]
         node_first = node_first[:node_count]
-    metrics, alive, payloads, offset, early_end, order, _ = fast_list_decode(
+    limit = -1
+    if case.early_reject and list_size == 8:
+        limit = model_reject_limit(case.reject_threshold, case.soft_sum)
+    metrics, alive, payloads, offset, early_end, order, reject_node = fast_list_decode(
         case.llr, case.n_log2, case.kind, case.index, case.rows, case.crc_offset, masks,
-        case.union_mask, case.dci_size, node_kind, node_size_log2, node_first, list_size)
-    return DecodeResult(metrics, alive, payloads, offset, early_end, order)
+        case.union_mask, case.dci_size, node_kind, node_size_log2, node_first, list_size, limit)
+    return DecodeResult(metrics, alive, payloads, offset, early_end, order, reject_node)
 
 
 def program_of(case):
@@ -208,14 +227,19 @@ def pdcch_case(rng, name, dci_size, al_log2, es_n0_db, send=True, rnti=None, uni
     union_mask = union_mask if union_mask is not None else int(rng.integers(1, 256))
     sender = int(rng.choice([r for r in range(MAX_RNTI) if (union_mask >> r) & 1]))
     llr = np.zeros(code.n_size, dtype=np.int64)
+    values_sum = 0
     if not zero_llr:
         bits = encode_dci(rng.integers(0, 2, dci_size), rnti[sender], al_log2)
         received = transmit(bits, es_n0_db, rng) if send else \
             np.sqrt(10.0 ** (-es_n0_db / 10.0) / 2.0) * rng.standard_normal(bits.size)
-        llr = recover_fixed(code, quantize(received, es_n0_db))
+        values = quantize(received, es_n0_db)
+        values_sum = soft_sum(values)
+        llr = recover_fixed(code, values)
     members = members if members is not None else random_members(rng, union_mask)
-    return Case(name, code.n_log2, dci_size, code.kind, code.index, code.payload_rows,
+    case = Case(name, code.n_log2, dci_size, code.kind, code.index, code.payload_rows,
                 code.crc_offset, rnti, union_mask, llr, members, needs, perf)
+    case.values_sum = values_sum
+    return case
 
 
 def tile_mask(tiles):
@@ -322,6 +346,10 @@ class Group:
         self.idle_masks = [0] * lanes
         self.idle_llr = [None] * lanes
         self.gap = 1  # eight-path cases run before this decode
+        # Rejection fields of the two-path start, which a two-path decode must ignore
+        self.early_reject = 0
+        self.reject_threshold = REJECT_OFF
+        self.soft_sum = 0
 
     def lane_valid(self):
         return sum(1 << g for g, case in enumerate(self.lane_cases) if case is not None)
@@ -373,15 +401,19 @@ def pdcch_lane(rng, name, dci_size, al_log2, rnti, mask, want, es_n0_db, members
     members = members if members is not None else random_members(rng, mask)
     for attempt in range(400):
         llr = np.zeros(code.n_size, dtype=np.int64)
+        values_sum = 0
         if want != "zero":
             bits = encode_dci(rng.integers(0, 2, dci_size), rnti[sender], al_log2)
             if want in ("noise", "early"):
                 received = noise_only(bits.size, es_n0_db, rng)
             else:
                 received = transmit(bits, es_n0_db, rng)
-            llr = recover_fixed(code, quantize(received, es_n0_db))
+            values = quantize(received, es_n0_db)
+            values_sum = soft_sum(values)
+            llr = recover_fixed(code, values)
         case = Case(name, code.n_log2, dci_size, code.kind, code.index, code.payload_rows,
                     code.crc_offset, rnti, mask, llr, members)
+        case.values_sum = values_sum
         if lane_fits(case, want):
             return case
     raise RuntimeError(f"{name}: no channel gave a {want} lane")
@@ -564,6 +596,207 @@ def group_cases(seed):
     return groups
 
 
+# EARLY REJECTION
+
+def info_nodes(case):
+    return [j for j, node in enumerate(program_of(case)) if node.kind != RATE0]
+
+
+def node_offsets(case):
+    """Accumulated offset of the eight-path decode after each node, without rejection."""
+    saved = case.early_reject
+    case.early_reject = 0
+    offsets = [int(model_result(case, 8, count).offset)
+               for count in range(1, len(program_of(case)) + 1)]
+    case.early_reject = saved
+    return offsets
+
+
+def threshold_for(limit, soft_sum_value):
+    """The threshold below all ones whose limit floor(T * S / 2^16) is exactly limit."""
+    if not 0 <= limit < soft_sum_value <= SOFT_SUM_LIMIT:
+        raise RuntimeError(f"no threshold gives limit {limit} with S = {soft_sum_value}")
+    threshold = -(-(limit << REJECT_FRACTION_BITS) // soft_sum_value)
+    if threshold >= REJECT_OFF or model_reject_limit(threshold, soft_sum_value) != limit:
+        raise RuntimeError(f"no threshold gives limit {limit} with S = {soft_sum_value}")
+    return threshold
+
+
+def spare_soft_sum(rng, limit):
+    """An S over limit with which some threshold below all ones gives exactly limit."""
+    for _ in range(64):
+        soft_sum_value = int(rng.integers(limit + 1, SOFT_SUM_LIMIT + 1))
+        try:
+            threshold_for(limit, soft_sum_value)
+            return soft_sum_value
+        except RuntimeError:
+            continue
+    raise RuntimeError(f"no S fits limit {limit}")
+
+
+def set_limit(case, limit, soft_sum_value):
+    return case.reject(1, threshold_for(limit, soft_sum_value), soft_sum_value)
+
+
+def expect_reject(case, node):
+    """The model must reject the decode at the end of exactly this node, or not at all for -1."""
+    found = model_result(case).reject_node
+    if found != node:
+        raise RuntimeError(f"{case.name}: the model rejects at node {found}, not {node}")
+    return case
+
+
+def rising_nodes(case):
+    """Information nodes at whose end the offset is above its value at the previous node end."""
+    offsets = node_offsets(case)
+    rising = []
+    before = 0
+    for j in info_nodes(case):
+        if offsets[j] > before:
+            rising.append(j)
+        before = offsets[j]
+    return rising, offsets
+
+
+def passive_reject(rng, case):
+    """Rejection fields that must not reject: the bit clear under any threshold and S, the bit set
+    with the threshold all ones, or the bit set with a limit at or above the final offset."""
+    offset = int(model_result(case).offset)
+    draw = rng.random()
+    if draw < 0.4 or offset >= SOFT_SUM_LIMIT - 2:
+        case.reject(0, int(rng.integers(0, 1 << 16)), int(rng.integers(0, 1 << 16)))
+    elif draw < 0.5:
+        case.reject(1, REJECT_OFF, int(rng.integers(0, 1 << 16)))
+    else:
+        limit = min(offset + int(rng.choice([0, 1, int(rng.integers(0, 256))])),
+                    SOFT_SUM_LIMIT - 2)
+        set_limit(case, limit, spare_soft_sum(rng, limit))
+    return expect_reject(case, -1)
+
+
+def twin_of(case, name, perf=0):
+    twin = copy.copy(case)
+    twin.name = name
+    twin.perf = perf
+    twin.needs = 0
+    return twin
+
+
+def reject_cases(rng, timed):
+    """Eight-path decodes that the model rejects, or must not reject, at chosen node ends."""
+    cases = []
+
+    # FIRST NODE END
+    for _ in range(100):
+        case = pdcch_case(rng, "reject_first_node", 40, 2, 0.0, send=False)
+        first = info_nodes(case)[0]
+        offsets = node_offsets(case)
+        if offsets[first] > 0:
+            break
+    else:
+        raise RuntimeError("reject_first_node: no offset at the first node end")
+    cases.append(expect_reject(set_limit(case, offsets[first] - 1, case.values_sum), first))
+
+    # PARTWAY, ONE MEMBER AND THREE MERGED
+    case = pdcch_case(rng, "reject_partway", 60, 3, 0.0, send=False)
+    rising, offsets = rising_nodes(case)
+    node = rising[len(rising) // 2]
+    cases.append(expect_reject(set_limit(case, offsets[node] - 1, case.values_sum), node))
+    case = pdcch_case(rng, "reject_merged_members", 40, 1, 0.0, send=False, union_mask=0x03,
+                      members=[0x01, 0x02, 0x03])
+    rising, offsets = rising_nodes(case)
+    node = rising[len(rising) // 3]
+    cases.append(expect_reject(set_limit(case, offsets[node] - 1, case.values_sum), node))
+
+    # LAST NODE END, WITH A PATH THAT PASSES THE CRC
+    # The smallest DCI at AL1 ends with an SPC node, whose parity penalty can raise the offset at
+    # the last node end. Most codes end with a RATE1 node, which never does on the best path.
+    for _ in range(400):
+        case = pdcch_case(rng, "reject_last_node_pass", 12, 0, float(rng.uniform(-2.0, 3.0)))
+        plain = model_result(case)
+        rising, offsets = rising_nodes(case)
+        last = info_nodes(case)[-1]
+        if not plain.early_end and any(int(a) for a in plain.alive) and rising[-1:] == [last]:
+            break
+    else:
+        raise RuntimeError("reject_last_node_pass: no passing decode whose offset rises last")
+    cases.append(expect_reject(set_limit(case, offsets[last] - 1, case.values_sum), last))
+
+    # REJECTED AND DEAD AT ONE NODE END
+    for _ in range(400):
+        case = random_code_case(rng, "reject_and_dead", 7, 10.0, 40.0, send=False,
+                                crc_early=True)
+        node = end_node(case, 8)
+        rising, offsets = rising_nodes(case)
+        if node is not None and node in rising:
+            break
+    else:
+        raise RuntimeError("reject_and_dead: no early end at a node where the offset rises")
+    limit = offsets[node] - 1
+    cases.append(expect_reject(set_limit(case, limit, spare_soft_sum(rng, limit)), node))
+
+    # THRESHOLDS 0, ALL ONES AND ONE BELOW, THE BIT CLEAR
+    case = pdcch_case(rng, "reject_threshold_zero", 24, 0, 0.0, send=False)
+    case.reject(1, 0, case.values_sum)
+    if not model_result(case).rejected:
+        raise RuntimeError("reject_threshold_zero: not rejected")
+    cases.append(case)
+    clear = pdcch_case(rng, "reject_bit_clear", 60, 1, 0.0, send=False)
+    offset = int(model_result(clear).offset)
+    soft_sum_value = max(1, offset // 2)  # the limit of 0xFFFE is S - 1 here
+    cases.append(expect_reject(clear.reject(0, 0, soft_sum_value), -1))
+    case = twin_of(clear, "reject_threshold_off").reject(1, REJECT_OFF, soft_sum_value)
+    case.twin = clear.name
+    cases.append(expect_reject(case, -1))
+    case = twin_of(clear, "reject_threshold_fffe").reject(1, REJECT_OFF - 1, soft_sum_value)
+    if not model_result(case).rejected:
+        raise RuntimeError("reject_threshold_fffe: not rejected")
+    cases.append(case)
+
+    # ALL-ZERO VALUES, S = 0
+    case = pdcch_case(rng, "reject_zero_values", 40, 2, 0.0, union_mask=0x01, members=[0x01],
+                      zero_llr=True)
+    cases.append(expect_reject(case.reject(1, int(rng.integers(1, REJECT_OFF)), 0), -1))
+    case = twin_of(case, "reject_zero_values_t0").reject(1, 0, 0)
+    cases.append(expect_reject(case, -1))
+
+    # A LIMIT EQUAL TO THE FINAL OFFSET AND ONE BELOW IT
+    offset = int(model_result(timed).offset)
+    case = twin_of(timed, "reject_tight_limit")
+    case.twin = timed.name
+    cases.append(expect_reject(set_limit(case, offset, spare_soft_sum(rng, offset)), -1))
+    case = twin_of(timed, "reject_tight_over")
+    rising, _ = rising_nodes(case)
+    cases.append(expect_reject(set_limit(case, offset - 1, spare_soft_sum(rng, offset - 1)),
+                               rising[-1]))
+    return cases
+
+
+def reject_groups(rng):
+    """A four-lane two-path decode started with the bit and threshold 0, which no lane may heed,
+    and escalations of its noise lanes, one rejected and one with its limit at its offset."""
+    group = pdcch_group(rng, "reject_escalation", 40, 0,
+                        [("noise", 0x03, 0.0, [0x01, 0x02, 0x03]), ("pass", 0x04, 4.0),
+                         ("noise", 0x30, 0.0), ("fail_pass8", 0x80, 2.0)])
+    group.early_reject = 1
+    group.reject_threshold = 0
+    group.soft_sum = int(rng.integers(1, SOFT_SUM_LIMIT + 1))
+    lanes = group.lane_cases
+    if not any(model_result(case, 2).offset > 0 for case in lanes):
+        raise RuntimeError("reject_escalation: no two-path offset that threshold 0 would reject")
+    for g in (0, 2, 3):
+        if not escalates(model_result(lanes[g], 2), group.threshold):
+            raise RuntimeError(f"reject_escalation: lane {g} does not escalate")
+    rising, offsets = rising_nodes(lanes[0])
+    node = rising[len(rising) // 2]
+    expect_reject(set_limit(lanes[0], offsets[node] - 1, lanes[0].values_sum), node)
+    offset = int(model_result(lanes[2]).offset)
+    expect_reject(set_limit(lanes[2], offset, lanes[2].values_sum), -1)
+    passive_reject(rng, lanes[1])
+    passive_reject(rng, lanes[3])
+    return [group]
+
+
 def allowed_pairs():
     return [(size, al_log2) for al_log2 in range(5) for size in range(1, 141)
             if info_size(size) <= rate_matched_size(al_log2)]
@@ -641,11 +874,15 @@ def write_case(out, case):
     ascending first. The case line ends with needs and perf. A case with perf 1 is timed from the
     decoder's start to its verdict and the bench prints "PERF case=NAME cycles=...", with NAME the
     case name (perf_n512_k164, and perf_nN_kK_alL for the test plan's job). The ranks line gives
-    RANK PAYLOAD of each final position, the rank before the final re-rank."""
+    RANK PAYLOAD of each final position, the rank before the final re-rank. The line "reject BIT
+    THRESHOLD S NODE TWIN" after the case line gives the start's rejection fields, the node at
+    whose end the model rejects the decode (-1 for none) and the twin case, or "-"."""
     result = model_result(case)
     n_size = 1 << case.n_log2
     out.write(f"case {case.name} {case.n_log2} {case.dci_size} {case.crc_offset:x} "
               f"{case.union_mask:x} {case.needs} {case.perf}\n")
+    out.write(f"reject {case.early_reject} {case.reject_threshold:x} {case.soft_sum} "
+              f"{result.reject_node} {case.twin or '-'}\n")
     out.write("rnti " + " ".join(f"{r:x}" for r in case.rnti) + "\n")
     out.write("map " + " ".join(f"{int(case.kind[p])} {int(case.index[p])}"
                                 for p in range(n_size)) + "\n")
@@ -672,26 +909,37 @@ def payload_word(bits, dci_size):
 
 
 def write_members(out, case, result):
+    """Each member line ends with the rejected flag. Every member of a rejected decode fails with
+    payload 0, confidence 0, RNTI fields 0 and min(65535, offset) as its metric."""
     out.write(f"members {len(case.members)}\n")
+    rejected = bool(getattr(result, "rejected", False))
     for mask in case.members:
         record = select_member(result, mask, case.rnti, case.dci_size)
         payload = 0
         if record.outcome == PASS:
             for j, bit in enumerate(record.payload):
                 payload |= int(bit) << j
+        if rejected:
+            metric = min(PATH_METRIC_LIMIT, int(result.offset))
+            if record.outcome == PASS or record.metric != metric:
+                raise RuntimeError(f"{case.name}: rejected member {mask:x} is not a FAIL with the "
+                                   "offset as its metric")
+            out.write(f"member {mask:x} 0 0 0 0 {metric} 0 {0:040x} 1\n")
+            continue
         out.write(f"member {mask:x} {int(record.outcome == PASS)} {record.multiple_match} "
                   f"{record.rnti_index} {record.rnti_value:x} {record.metric} "
-                  f"{record.confidence} {payload:040x}\n")
+                  f"{record.confidence} {payload:040x} 0\n")
 
 
 def write_group(out, group):
     """One two-path decode. The group line gives the threshold, the lane count, lane_valid and
-    perf (1 for the escalated candidate, 2 for the four-lane decode). A used lane has a line
+    perf (1 for the escalated candidate, 2 for the four-lane decode), then the rejection fields
+    of the two-path start. A used lane has a line
     "lane G ESCALATE", its values and eight-path expectations as a case, a line "two EARLY OFFSET
     PATHS" with METRIC ALIVE RANK PAYLOAD by final position, and its members at two paths. An
     unused lane has a line "idle G MASK COUNT" and the values written to its part of the half."""
     out.write(f"group {group.name} {group.threshold} {group.lanes} {group.lane_valid():x} "
-              f"{group.perf}\n")
+              f"{group.perf} {group.early_reject} {group.reject_threshold:x} {group.soft_sum}\n")
     escalated = 0
     for g, case in enumerate(group.lane_cases):
         if case is None:
@@ -721,6 +969,22 @@ def main():
     cases = build_cases(args.seed, args.count)
     groups = group_cases(args.seed)
 
+    # Every decode above gets rejection fields that must not reject it, and the rejection cases
+    # follow them all, so that the decodes above keep their order and their cycle counts.
+    passive = named_rng("decode-reject-fields", args.seed)
+    for case in cases:
+        passive_reject(passive, case)
+    for group in groups:
+        group.early_reject = int(passive.integers(0, 2))
+        group.reject_threshold = int(passive.integers(0, 1 << 16))
+        group.soft_sum = int(passive.integers(0, 1 << 16))
+        for case in group.lane_cases:
+            if case is not None:
+                passive_reject(passive, case)
+    rejecting = named_rng("decode-reject", args.seed)
+    timed = next(case for case in cases if case.name == "perf_n512_k164")
+    extra = reject_cases(rejecting, timed) + reject_groups(rejecting)
+
     # Two-path decodes and their escalations run between eight-path cases, so that each kind of
     # decode follows the other.
     items = []
@@ -730,10 +994,11 @@ def main():
             if remaining:
                 items.append(remaining.pop(0))
         items.append(group)
-    items += remaining
+    items += remaining + extra
 
     passes = 0
     early = 0
+    rejected = 0
     escalated = 0
     with open(args.out + ".tmp", "w") as out:
         for item in items:
@@ -742,11 +1007,14 @@ def main():
                 continue
             result = write_case(out, item)
             early += int(result.early_end)
+            rejected += int(result.rejected)
             passes += int(any(int(a) for a in result.alive))
         out.write("done\n")
     os.replace(args.out + ".tmp", args.out)
-    print(f"gen_decode: {len(cases)} cases, {passes} with a live path, {early} ended early, "
-          f"{len(groups)} two-path decodes with {escalated} escalated lanes")
+    case_count = sum(1 for item in items if not isinstance(item, Group))
+    print(f"gen_decode: {case_count} cases, {passes} with a live path, {early} ended early, "
+          f"{rejected} rejected, {len(items) - case_count} two-path decodes with {escalated} "
+          f"escalated lanes")
 
 
 if __name__ == "__main__":

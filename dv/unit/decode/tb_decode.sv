@@ -31,6 +31,13 @@ module tb_decode;
     int rank[$];  // by final position, the rank before the re-rank
     logic [PayloadW-1:0] payload[$];
 
+    // EARLY REJECTION
+    bit early_reject;
+    logic [RejectThresholdW-1:0] reject_threshold;
+    logic [SoftSumW-1:0] soft_sum;
+    int reject_node;  // node at whose end the model rejects the decode, or -1
+    string twin;  // earlier case whose decode takes as many cycles, or "-"
+
     // TWO-PATH DECODE OF A LANE
     int escalate;
     int two_early;
@@ -59,6 +66,9 @@ module tb_decode;
     decode_case lane_case[ListLanes];  // null for an unused lane
     logic [MaxRnti-1:0] idle_mask[ListLanes];
     logic [LlrW-1:0] idle_llr[ListLanes][$];
+    bit early_reject;
+    logic [RejectThresholdW-1:0] reject_threshold;
+    logic [SoftSumW-1:0] soft_sum;
   endclass
 
   logic                                        clk;
@@ -96,9 +106,9 @@ module tb_decode;
   // BENCH STATE
   decode_case                                  cases                   [$];
   decode_group                                 groups                  [$];
-  pos_entry_t                                  slot_map                [2] [    MaxN];
-  logic           [        CrcW-1:0]           slot_rows               [2] [     256];
-  node_entry_t                                 slot_nodes              [2] [MaxNodes];
+  pos_entry_t                                  slot_map                [2]      [    MaxN];
+  logic           [        CrcW-1:0]           slot_rows               [2]      [     256];
+  node_entry_t                                 slot_nodes              [2]      [MaxNodes];
   member_result_t                              result_queue            [$];
   string                                       result_names            [$];
   int unsigned                                 cycle;
@@ -114,6 +124,8 @@ module tb_decode;
   int unsigned                                 split_cycles;
   bit                                          two_path_running;
   int unsigned                                 final_count;
+  int unsigned                                 node_end_count;
+  int unsigned                                 decode_cycles           [string];
   string                                       vector_path;
   string                                       unit_dir;
 
@@ -220,6 +232,7 @@ module tb_decode;
       early_count <= early_count + 1;
     end
     if (rst_n && u_dut.lm_crc_final_valid) final_count <= final_count + 1;
+    if (rst_n && u_dut.u_list_manager.lm_ld_clone_valid) node_end_count <= node_end_count + 1;
   end
 
   // SPLIT LOOP
@@ -286,6 +299,9 @@ module tb_decode;
     if (actual.payload !== expected.payload) begin
       fail($sformatf("%s: payload %h, model %h", name, actual.payload, expected.payload));
     end
+    if (actual.rejected !== expected.rejected) begin
+      fail($sformatf("%s: rejected %0b, model %0b", name, actual.rejected, expected.rejected));
+    end
   endfunction
 
   // VECTOR FILE
@@ -303,12 +319,13 @@ module tb_decode;
       int index;
       int metric;
       int confidence;
+      int rejected;
       logic [31:0] value;
       logic [PayloadW-1:0] payload;
       logic [RntiW-1:0] rnti_value;
       values = $fscanf(
           fd,
-          " %s %h %d %d %d %h %d %d %h",
+          " %s %h %d %d %d %h %d %d %h %d",
           word,
           value,
           pass,
@@ -317,8 +334,10 @@ module tb_decode;
           rnti_value,
           metric,
           confidence,
-          payload
+          payload,
+          rejected
       );
+      if (values != 10) $fatal(1, "vector file: short member line in %s", item.name);
       if (results.size() >= item.member_mask.size()) item.member_mask.push_back(MaxRnti'(value));
       else if (item.member_mask[results.size()] != MaxRnti'(value))
         $fatal(1, "vector file: member masks differ in %s", item.name);
@@ -329,6 +348,7 @@ module tb_decode;
       expected.metric         = RecordMetricW'(metric);
       expected.confidence     = ConfidenceW'(confidence);
       expected.payload        = payload;
+      expected.rejected       = rejected[0];
       results.push_back(expected);
     end
   endtask
@@ -351,6 +371,17 @@ module tb_decode;
         item.needs,
         item.perf
     );
+    begin
+      int bit_value;
+      values = $fscanf(fd, " %s %d %h %d %d %s", word, bit_value, value, count, item.reject_node,
+                       item.twin);
+      if (word != "reject" || values != 6) begin
+        $fatal(1, "vector file: expected reject in %s, found %s", item.name, word);
+      end
+      item.early_reject = bit_value[0];
+      item.reject_threshold = RejectThresholdW'(value);
+      item.soft_sum = SoftSumW'(count);
+    end
     values = $fscanf(fd, " %s", word);
     for (int r = 0; r < MaxRnti; r++) values = $fscanf(fd, " %h", item.rnti[r]);
     values = $fscanf(fd, " %s", word);
@@ -413,8 +444,27 @@ module tb_decode;
     int lane;
     int escalate;
     logic [31:0] value;
-    values =
-        $fscanf(fd, " %s %d %d %h %d", group.name, group.threshold, group.lanes, value, group.perf);
+    begin
+      int bit_value;
+      int soft_sum;
+      logic [31:0] threshold;
+      values = $fscanf(
+          fd,
+          " %s %d %d %h %d %d %h %d",
+          group.name,
+          group.threshold,
+          group.lanes,
+          value,
+          group.perf,
+          bit_value,
+          threshold,
+          soft_sum
+      );
+      if (values != 8) $fatal(1, "vector file: short group line in %s", group.name);
+      group.early_reject = bit_value[0];
+      group.reject_threshold = RejectThresholdW'(threshold);
+      group.soft_sum = SoftSumW'(soft_sum);
+    end
     group.lane_valid = ListLanes'(value);
     for (int g = 0; g < group.lanes; g++) begin
       values = $fscanf(fd, " %s %d", word, lane);
@@ -575,6 +625,9 @@ module tb_decode;
     request.slot              = SlotW'(slot);
     request.half              = half;
     request.lane              = ListLaneW'(lane);
+    request.early_reject      = item.early_reject;
+    request.reject_threshold  = item.reject_threshold;
+    request.soft_sum          = item.soft_sum;
 
     // An escalation leaves the group's lane fields in place, which an eight-path decode ignores.
     if (group != null) begin
@@ -602,6 +655,9 @@ module tb_decode;
     request.half              = half;
     request.two_path          = 1'b1;
     request.esc_threshold     = EscThresholdW'(group.threshold);
+    request.early_reject      = group.early_reject;
+    request.reject_threshold  = group.reject_threshold;
+    request.soft_sum          = group.soft_sum;
     request.lane_valid        = group.lane_valid;
     for (int g = 0; g < group.lanes; g++) begin
       request.lane_mask[g] = (group.lane_case[g] != null) ? group.lane_case[g].union_mask :
@@ -773,12 +829,55 @@ module tb_decode;
     if (finals != 1) fail($sformatf("%s: %0d final lists, one expected", name, finals));
   endfunction
 
+  // A decode ends rejected exactly when the model rejects it, and then after as many node ends as
+  // the model's program has up to the rejecting node. RATE0 nodes have no node end.
+  function automatic void check_reject(decode_case item, int unsigned ends, bit count_ends);
+    int expected_ends;
+    if (u_dut.lm_crc_final_rejected !== (item.reject_node >= 0)) begin
+      fail($sformatf(
+           "%s: rejected %b, model node %0d",
+           item.name,
+           u_dut.lm_crc_final_rejected,
+           item.reject_node
+           ));
+    end
+    if (item.reject_node < 0 || !count_ends) return;
+    expected_ends = 0;
+    for (int node = 0; node <= item.reject_node; node++) begin
+      if (item.nodes[node].kind != NODE_RATE0) expected_ends++;
+    end
+    if (ends != expected_ends) begin
+      fail($sformatf(
+           "%s: rejected after %0d node ends, model after %0d (node %0d)",
+           item.name,
+           ends,
+           expected_ends,
+           item.reject_node
+           ));
+    end
+  endfunction
+
+  // A twin decodes the same values as an earlier case with a limit that rejects nothing, and must
+  // take exactly as many cycles.
+  function automatic void check_twin(decode_case item, int unsigned cycles);
+    decode_cycles[item.name] = cycles;
+    if (item.twin == "-") return;
+    if (!decode_cycles.exists(item.twin)) begin
+      fail($sformatf("%s: twin %s has not run", item.name, item.twin));
+    end else if (decode_cycles[item.twin] != cycles) begin
+      fail($sformatf(
+           "%s: %0d cycles, twin %s %0d", item.name, cycles, item.twin, decode_cycles[item.twin]));
+    end
+  endfunction
+
   function automatic void check_eight_path_list(decode_case item);
     check_list(item.name, 0, Paths, item.early, item.offset, item.paths, item.dci_size,
                item.final_metric, item.final_alive, item.rank, item.payload);
   endfunction
 
   function automatic void check_group_lists(decode_group group);
+    if (u_dut.lm_crc_final_rejected !== 1'b0)
+      fail($sformatf("%s: two-path decode rejected", group.name));
     for (int g = 0; g < ListLanes; g++) begin
       decode_case item;
       item = (g < group.lanes) ? group.lane_case[g] : null;
@@ -868,6 +967,8 @@ module tb_decode;
     int unsigned kills;
     int unsigned earlies;
     int unsigned finals;
+    int unsigned ends;
+    int unsigned decode_time;
     bit          timed_out;
     item = cases[number];
     case_failures = 0;
@@ -876,6 +977,7 @@ module tb_decode;
     kills = kill_count;
     earlies = early_count;
     finals = final_count;
+    ends = node_end_count;
 
     // The next case's values and map go into the other half and slot while this one decodes.
     fork
@@ -888,6 +990,7 @@ module tb_decode;
           start_decode(item, number % 2, number[0], start);
         end
         wait_done(item, start, timed_out);
+        decode_time = cycle - start;
       end
       begin
         if (number + 1 < cases.size() && !reset_midway) load_item(number + 1, $urandom_range(40));
@@ -907,6 +1010,8 @@ module tb_decode;
       if (!reset_midway) check_final_count(item.name, final_count - finals);
       check_final(item);
       check_eight_path_list(item);
+      check_reject(item, node_end_count - ends, !reset_midway);
+      if (!reset_midway) check_twin(item, decode_time);
       query_members(item);
       while (result_queue.size() != 0) @(posedge clk);
       check_coverage(item, clone_count - clones, reuse_count - reuses, kill_count - kills,
@@ -932,6 +1037,7 @@ module tb_decode;
     logic        [ListLanes-1:0] expected;
     bit                          timed_out;
     int unsigned                 finals;
+    int unsigned                 ends;
     group = groups[number];
     case_failures = 0;
     expected = '0;
@@ -978,6 +1084,7 @@ module tb_decode;
           if (!expected[g]) continue;
           item   = group.lane_case[g];
           finals = final_count;
+          ends   = node_end_count;
           start_decode(item, number % 2, number[0], eight_start, group, g);
           wait_done(item, eight_start, timed_out);
           if (timed_out) break;
@@ -986,6 +1093,7 @@ module tb_decode;
           check_final_count(item.name, final_count - finals);
           check_final(item);
           check_eight_path_list(item);
+          check_reject(item, node_end_count - ends, 1'b1);
           query_members(item);
           while (result_queue.size() != 0) @(posedge clk);
         end
@@ -1031,6 +1139,7 @@ module tb_decode;
     kill_count             = 0;
     early_count            = 0;
     final_count            = 0;
+    node_end_count         = 0;
     split_count            = 0;
     split_cycles           = 0;
     rr_dec_llr_valid       = 1'b0;
