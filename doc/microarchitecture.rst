@@ -842,7 +842,7 @@ The list manager handles a node in four parts:
   cycle after, ``rwb_node_end`` gathers the syndromes, payloads and alive
   masks through the same sources and updates them from ``u = x G_m`` and the
   node's position rows in one step. The decode ends a cycle later when every
-  path is dead or the node was the last.
+  path is dead, the decode is rejected or the node was the last.
 
 The splits of a node only move metrics, origins and bits, which are small.
 The LLR stages, partial sums, pointers, syndromes and payloads move once per
@@ -965,6 +965,53 @@ steps and eight cycles (node event, preparation, one split and node end),
 plus the row wait of a 16- or 32-wide RATE1 or SPC node. Eight-path decodes
 keep their cycle counts.
 
+Early rejection in the list manager
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An eight-path decode whose start has ``early_reject`` set is tested at each of
+its node ends. The start's three fields come from the CRC check's start
+register, which holds them through the decode.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Width
+     - Meaning
+   * - ``crc_lm_start_early_reject``
+     - 1
+     - the decode asks for the test
+   * - ``crc_lm_start_reject_threshold``
+     - 16
+     - ``REJECT_THRESHOLD`` of the decode's class, 0xFFFF for off
+   * - ``crc_lm_start_soft_sum``
+     - 16
+     - S of the decode's soft values
+   * - ``lm_crc_final_rejected``
+     - 1
+     - the decode was rejected, valid with ``lm_crc_final`` and held until
+       the next start
+
+The list manager registers two values with the start. The test flag is set
+only for an eight-path decode with the bit and a threshold other than
+0xFFFF. The limit is the upper 16 bits of the 16 x 16 product of threshold
+and S, formed in one cycle from the CRC check's start register to the limit
+register, and the first node end is many cycles later.
+
+Each node end registers whether the offset is over the limit. The offset is
+final once the node's last split has placed its survivors, so this flag is
+ready a cycle before the alive masks. In the cycle after the clone command
+the decode ends when the flag is set, exactly as it ends when every path is
+dead: ``lm_ld_stop`` rises, ``lm_crc_final_early`` is set and the sequencer
+and datapath flush. ``lm_crc_final_rejected`` is set as well, also when every
+path is dead at the same node end. The last node end is tested like the
+others. A RATE0 node has no node end, but it never changes the offset, so no
+rejection is missed.
+
+The flag and limit change nothing else, so a decode that is not rejected
+takes the same cycles as without the test, and a rejected decode ends in the
+cycle in which an all-dead end at the same node would.
+
 CRC check
 ---------
 
@@ -994,6 +1041,12 @@ adds the offset to the metric with saturation and forms the confidence. The
 result is registered, so ``dec_sched_result`` comes three cycles after its
 query is taken. The RNTIs and a payload mask of A bits are registered with
 the start, so a result needs no look-up.
+
+After a rejected decode (``lm_crc_final_rejected``) the first stage registers
+no match and a zero metric at place 0, so every member gets FAIL with
+payload, confidence, RNTI fields and ``multiple_match`` at 0, and the second
+stage's sum gives ``min(65535, offset)`` as the metric. The result carries
+``rejected``, with the same three-cycle latency.
 
 Two-path lanes in the datapath and CRC check
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
