@@ -140,7 +140,8 @@ Unit interfaces
      - valid/ready, pulse
      - recovers the E values arriving on ``sbuf_rr`` into a channel-buffer
        half, or into the OSD buffer when ``osd`` is set. Done follows the
-       last LLR write
+       last LLR write and carries the request's S on ``rr_sched_done_sum``.
+       A request is taken only after the previous one's done
    * - ``rr_dec_llr``
      - write, always taken
      - 16 channel LLRs at positions ``16*addr`` to ``16*addr+15`` of a half
@@ -153,14 +154,17 @@ Unit interfaces
      - valid/ready
      - one decode from a channel half and a construction slot. Ready only
        when the decode path is idle, and a start ends the previous decode's
-       results
+       results. ``early_reject``, ``reject_threshold`` and ``soft_sum`` are
+       set only for an eight-path decode of a job with ``early_reject`` and
+       are 0 otherwise
    * - ``dec_sched_done``
      - pulse
      - the decode is complete (or ended early) and its paths are final
    * - ``sched_dec_member`` / ``dec_sched_result``
      - valid/ready, pulse
      - the result for one member mask of the finished decode. Any number of
-       queries may follow one decode
+       queries may follow one decode, and every member of a rejected decode
+       has ``rejected`` set
    * - ``sched_rbuf_wr``
      - write, always taken
      - one 256-bit record into (half, index)
@@ -521,6 +525,56 @@ of an adaptive job, however many members it has, and reports the count in
 ``job_result_t.escalations``. A cancelled escalation has no done and is not
 counted.
 
+Early rejection
+~~~~~~~~~~~~~~~
+
+The job's ``early_reject`` bit is registered at the hand-off on the collect
+side and reaches dispatch as ``collect_dispatch_early_reject``. Dispatch
+keeps S for every lane of both halves, 2 x 4 x 16 bits in flops. The lane of
+a list recovery is registered when rate recovery takes the request, and the
+done writes ``rr_sched_done_sum`` into that lane of its half. This relies on
+rate recovery taking one request at a time, which ``a_rr_one_open`` checks.
+The S of an OSD recovery is not kept. A lane's S stays until the half is
+dispatched into again, which happens only after the last escalation from the
+half has ended.
+
+Each decode start takes its rejection fields in its launch cycle, the cycle
+in which ``esc_threshold`` is sampled:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Start
+     - ``early_reject``
+     - ``reject_threshold``
+     - ``soft_sum``
+   * - eight-path, job with ``early_reject``
+     - 1
+     - ``regs_sched_reject_threshold`` of the class of the half's pair
+     - S of lane 0 of the half
+   * - escalation of lane g, job with ``early_reject``
+     - 1
+     - ``regs_sched_reject_threshold`` of the class of the decoding half's
+       pair
+     - S of lane g of the decoding half
+   * - two-path, or any job without ``early_reject``
+     - 0
+     - 0
+     - 0
+
+A class index past 9 reads class 9, as for the escalation threshold. A job
+without the bit therefore starts its decodes, and times them, as before.
+
+The collect side takes ``member_result_t.rejected`` only for an eight-path
+decode of a job with the bit and writes it into the record's ``rejected``
+flag and into ``osd_decode_t.rejected`` of the OSD queue entry, beside
+``two_path`` and ``escalated``. It counts a rejected decode once, at its last
+member result, and reports the count in ``job_result_t.rejections``. After an
+abort the members of a decode that ended are still queried, so an aborted
+job counts every rejected decode that ended. A rejected decode ends with
+``dec_sched_done`` like any early end, so dispatch, the order of outcomes and
+the OSD queue need nothing else.
+
 OSD queue
 ---------
 
@@ -717,7 +771,17 @@ the output word. A request passes these states (``recover_state_e``):
 
 Repeated passes over one row are N/16 beats apart, at least two, so the row
 read of a repeated pass does not meet the pending write of the same row and no
-bypass is needed. With beats at full rate, done comes B + 38 cycles after
+bypass is needed.
+
+Rate recovery also forms S, the sum of the magnitudes of the request's E soft
+values before repetition combining (Decoder algorithm, Early rejection). The
+second load stage adds the 16 magnitudes of the registered beat, whose lanes
+past E are already 0 and whose rotation leaves the sum unchanged, into a
+10-bit beat sum. The next cycle adds that into a 16-bit accumulator, which
+``RECOVER_SETUP`` clears. S is complete three cycles after the last beat is
+taken, long before the done, so it is simply held on ``rr_sched_done_sum``
+and no cycle is added to a recovery. The checker forms
+its own S from the beats on ``sbuf_rr`` and compares it at every done. With beats at full rate, done comes B + 38 cycles after
 the request is taken, where B is the candidate's beat count (7 to 108), so
 45 cycles at AL1 and 146 at AL16. ``rr_osd_llr`` shares the address and data
 flops of ``rr_dec_llr``, and only the valid differs.
