@@ -197,8 +197,8 @@ Registers
 The register file (``rwb_regs``) holds the configuration, ``ENABLE`` and
 ``HALTED``, the interrupt status and enable bits, the error latch, the nine
 job counters, the ten threshold and floor pairs of the OSD acceptance table
-and the escalation and rejection thresholds, all in flops. The map and the timing seen at the port are given in
-Interface, section Registers.
+and the escalation and rejection thresholds, all in flops. The map and the
+timing seen at the port are given in Interface, section Registers.
 
 The AXI4-Lite slave keeps AW and W in separate holding registers, so they
 may arrive in either order. A write commits in the cycle in which both are
