@@ -38,6 +38,7 @@ module rwb_osd_queue_chk
   logic               request_accept;
   logic [ CycleW-1:0] origin_q;
   logic [       31:0] budget_q;
+  logic [ CycleW-1:0] elapsed;
   logic [        3:0] head_rntis;
   logic [       63:0] code_length;
   logic [       63:0] attempt_end;
@@ -57,9 +58,11 @@ module rwb_osd_queue_chk
     end
   end
 
+  // The count wraps with the cycle counter, so the difference is taken at its width.
+  assign elapsed = eng_osdq_cycle - origin_q;
   assign head_rntis = 4'($countones(head_rnti_mask));
   assign code_length = 64'd1 << osdq_sched_recover.n_log2;
-  assign attempt_end = 64'(eng_osdq_cycle - origin_q) + 64'd768 + 2 * code_length +
+  assign attempt_end = 64'(elapsed) + 64'd768 + 2 * code_length +
       64'(head_rntis) * (code_length + 64'd64);
   assign over_budget = attempt_end > 64'(budget_q);
 
