@@ -441,12 +441,15 @@ skipped at once, and each of its eligible failed members gets the
 
 An admitted attempt's values are then fetched again through rate recovery,
 where list recoveries have priority, so the re-fetch can wait for every
-later list recovery of the job. The attempt is therefore checked a second
-time in the cycle its re-fetch is granted, with the same cost and the
-elapsed count of that cycle, which leaves out the wait. When the sum no
-longer fits the budget, the attempt is skipped as at the first check: it
-does not start, is not counted as an attempt, and its eligible failed
-members get ``osd_skipped``. This applies to every job. A budget of 0 skips every attempt.
+later list recovery of the job. The attempt is therefore checked again,
+with the same cost and the elapsed count of the cycle, in every cycle from
+its admission until its re-fetch is granted, so the cost leaves out the
+wait. When the sum no longer fits the budget, the attempt is skipped as at
+the first check: it does not start, is not counted as an attempt, and its
+eligible failed members get ``osd_skipped``. The elapsed count only grows,
+so no attempt is granted its re-fetch unless ``elapsed + 256 + 2N + R * (N
++ 64) + 512 <= cycle_budget`` holds in the cycle of the grant. This applies
+to every job. A budget of 0 skips every attempt.
 List decoding is never cut by the budget. An abort ends the running attempt and
 the queued ones, and their eligible failed members get ABORTED records.
 
