@@ -15,7 +15,8 @@ def generate(name, seed, out_dir):
     s = Scenario(name, seed)
     SCENARIOS[name](s)
     setup, memory, beats, events, lines, regs = s.build()
-    write_folder(out_dir, setup, memory, beats, events, lines, regs, s.summary(), s.decodes())
+    write_folder(out_dir, setup, memory, beats, events, lines, regs, s.summary(), s.decodes(),
+                 s.rejections())
     return s
 
 

@@ -4,7 +4,9 @@ from .construct import CCE_VALUES
 from .job import ScenarioError, decode_job, header_fault, malformed_status, soft_values_from_beats
 from .escalation import ESC_CLASSES, ESC_THRESHOLD_BITS, ESC_THRESHOLD_RESET
 from .osd import ACCEPT_CLASSES, RESET_ACCEPT
-from .layout import (COMPLETION_ABORTED, COMPLETION_MALFORMED, DESCRIPTOR_BYTES, FLAG_OVERRUN, FLAG_SYNC, FLAG_TIMEOUT,
+from .rejection import (REG_REJECT_THRESHOLD, REJECT_CLASSES, REJECT_THRESHOLD_BITS, REJECT_THRESHOLD_REGS,
+                        REJECT_THRESHOLD_RESET, reg_reject_threshold)
+from .layout import (ABORTED, COMPLETION_ABORTED, COMPLETION_MALFORMED, DESCRIPTOR_BYTES, FLAG_OVERRUN, FLAG_SYNC, FLAG_TIMEOUT,
                      FLAG_UNDERRUN, FLAG_WRITE_ERROR, RECORD_BYTES, STREAM_FLAGS, Descriptor)
 
 BLOCK_ID = 0x52574231
@@ -25,6 +27,7 @@ REG_ERROR = 0x030
 COUNTERS = {
     "jobs": 0x040, "records": 0x044, "passes": 0x048, "malformed": 0x04C,
     "stream_errors": 0x050, "osd_attempts": 0x054, "osd_passes": 0x058, "escalations": 0x05C,
+    "rejections": 0x060,
 }
 
 # OSD_THRESHOLD of class c at 0x080 + 8c, OSD_FLOOR at 0x084 + 8c
@@ -94,6 +97,7 @@ class JobLog:
     records: list = field(default_factory=list)
     status: object = None
     decodes: dict = field(default_factory=dict)  # candidate index: (final place, kind)
+    rejections: dict = field(default_factory=dict)  # candidate index: (reject node or -1, nodes)
 
 
 class _Blocked(Exception):
@@ -117,6 +121,7 @@ def job_counts(status, header_ok):
         "osd_attempts": status.osd_attempts * accepted,
         "osd_passes": status.osd_passes * accepted,
         "escalations": status.escalations * accepted,
+        "rejections": status.rejections * accepted,
     }
 
 
@@ -159,6 +164,7 @@ class Block:
         self.abort_attempt = None
         self.abort_after_final = None
         self.cut_before_writeback = False
+        self.rejection_used = False  # a job with early_reject or a REJECT_THRESHOLD write
         self._reset_state()
 
     # STATE
@@ -175,6 +181,7 @@ class Block:
         self.error = 0
         self.osd_accept = [list(entry) for entry in RESET_ACCEPT]
         self.esc_threshold = list(ESC_THRESHOLD_RESET)
+        self.reject_threshold = list(REJECT_THRESHOLD_RESET)
         self.counters = {name: 0 for name in COUNTERS}
         self.drop_mode = "to_tuser"
         self.fetch_opened = False
@@ -203,6 +210,10 @@ class Block:
         for c in range(ESC_CLASSES):
             if f"esc_threshold_{c}" in s or "esc_threshold" in s:
                 self.write_reg(reg_esc_threshold(c), s.get(f"esc_threshold_{c}", s.get("esc_threshold")))
+        for c in range(REJECT_CLASSES):
+            if f"reject_threshold_{c}" in s or "reject_threshold" in s:
+                self.write_reg(reg_reject_threshold(c),
+                               s.get(f"reject_threshold_{c}", s.get("reject_threshold")))
         self.write_reg(REG_IRQ_ENABLE, s.get("irq_enable", 0))
         self.write_reg(REG_CTRL, 1)
         self.write_reg(REG_RING_TAIL, s.get("tail", 0))
@@ -249,6 +260,9 @@ class Block:
             self.osd_accept[index // 2][index % 2] = value & (FLOOR_BITS if index % 2 else THRESHOLD_BITS)
         elif offset in ESC_THRESHOLD_REGS:
             self.esc_threshold[(offset - REG_ESC_THRESHOLD) // 4] = value & ESC_THRESHOLD_BITS
+        elif offset in REJECT_THRESHOLD_REGS:
+            self.reject_threshold[(offset - REG_REJECT_THRESHOLD) // 4] = value & REJECT_THRESHOLD_BITS
+            self.rejection_used = True
         if self.enable and self._has_posted_job():
             self.fetch_opened = True
 
@@ -273,6 +287,8 @@ class Block:
             values[reg_osd_floor(c)] = floor
         for c, threshold in enumerate(self.esc_threshold):
             values[reg_esc_threshold(c)] = threshold
+        for c, threshold in enumerate(self.reject_threshold):
+            values[reg_reject_threshold(c)] = threshold
         for name, counter_offset in COUNTERS.items():
             values[counter_offset] = self.counters[name] & 0xFFFFFFFF
         return values.get(offset, 0)
@@ -281,9 +297,13 @@ class Block:
         return {offset: self.read_reg(offset) for offset in END_REGISTERS}
 
     def register_offsets(self):
-        return [REG_ID, REG_CTRL, REG_STATUS, REG_RING_BASE_LO, REG_RING_BASE_HI, REG_RING_SIZE,
-                REG_RING_HEAD, REG_RING_TAIL, REG_IRQ_STATUS, REG_IRQ_ENABLE, REG_STREAM_TIMEOUT,
-                REG_ERROR] + list(COUNTERS.values()) + OSD_ACCEPT_REGS + ESC_THRESHOLD_REGS + [0x0FC]
+        """Registers compared at the end of a run. REJECT_THRESHOLD is compared only in a run that
+        uses early rejection, and the register test reads its reset values."""
+        rejection = REJECT_THRESHOLD_REGS if self.rejection_used else []
+        return ([REG_ID, REG_CTRL, REG_STATUS, REG_RING_BASE_LO, REG_RING_BASE_HI, REG_RING_SIZE,
+                 REG_RING_HEAD, REG_RING_TAIL, REG_IRQ_STATUS, REG_IRQ_ENABLE, REG_STREAM_TIMEOUT,
+                 REG_ERROR] + list(COUNTERS.values()) + OSD_ACCEPT_REGS + ESC_THRESHOLD_REGS
+                + rejection + [0x0FC])
 
     def _abort(self, enable_too):
         # Posted descriptors that ENABLE never let the engine see are not held.
@@ -455,6 +475,8 @@ class Block:
             return
 
         decodes = {}
+        rejections = {}
+        self.rejection_used |= bool(desc.early_reject)
         fault = header_fault(desc)
         if fault:
             self._receive_malformed(desc.occasion)
@@ -468,10 +490,12 @@ class Block:
                                 [tuple(entry) for entry in self.osd_accept],
                                 self.setup.get("osd_sure_budget"), self.abort_attempt,
                                 self.setup.get("osd_elapsed_floor", 0), list(self.esc_threshold),
-                                self.abort_after_final)
+                                self.abort_after_final, list(self.reject_threshold))
             result_records = result.records
             status = result.status
             decodes = result.decode_of
+            rejections = {i: (info.reject_node, info.nodes) for info in result.decode_info
+                          if info.tested for i in info.members if result_records[i].outcome != ABORTED}
             self._note_alternatives(result, result_addr, status_addr)
 
         if self.writes_point is not None:
@@ -482,7 +506,8 @@ class Block:
 
         aborting = self.abort_attempt is not None or self.abort_after_final is not None
         outcome = "MALFORMED" if fault else "ABORTED" if aborting else "OK"
-        self._write_back(JobLog(index, desc, outcome, result_records, status, decodes), not fault)
+        self._write_back(JobLog(index, desc, outcome, result_records, status, decodes, rejections),
+                         not fault)
 
     def _write_back(self, entry, header_ok):
         index, desc, result_records, status = entry.ring_index, entry.descriptor, entry.records, entry.status

@@ -112,7 +112,7 @@ def posted_job_events(index, reads, cycle, offset):
 @scenario
 def counter_timing(s):
     rntis = rnti_list(s, 2)
-    s.setup.update(ring_size=6, tail=0)
+    s.setup.update(ring_size=7, tail=0)
 
     # nothing counted in write-back
     long = long_writeback_job(s, rntis)

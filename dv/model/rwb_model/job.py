@@ -7,10 +7,12 @@ from .decoder import METRIC_LIMIT, decode
 from .escalation import (ESC_THRESHOLD_RESET, TWO_PATHS, escalates, escalation_class, form_groups,
                          lanes_for)
 from .duplicates import remove_duplicates
+from .fast_decoder import code_program_arrays
 from .layout import (ABORTED, COMPLETION_ABORTED, COMPLETION_MALFORMED, COMPLETION_OK, FAIL, INVALID,
                      MAX_CANDIDATES, MAX_CCES, MAX_RNTIS, PASS, UNDERRUN, Record, Status)
 from .osd import osd_records, uniform_accept
 from .rate_recovery import recover_fixed
+from .rejection import REJECT_THRESHOLD_RESET, reject_class, reject_test, rejected_record
 
 # header fault codes
 HEADER_NUM_CAND = 0x01
@@ -107,11 +109,31 @@ class DecodeInfo:
     records: list = field(default_factory=list)
     channel: np.ndarray = None
     code: object = None
+    soft_sum: int = None    # S of an eight-path decode tested for early rejection, else None
 
     @property
     def result(self):
         """The list result that gives the members' records."""
         return self.eight_path if self.eight_path is not None else self.two_path
+
+    @property
+    def tested(self):
+        """Whether the eight-path decode was tested for early rejection."""
+        return self.soft_sum is not None
+
+    @property
+    def reject_node(self):
+        """Node of the program at whose end the decode was rejected, or -1."""
+        return self.eight_path.reject_node if self.eight_path is not None else -1
+
+    @property
+    def rejected(self):
+        return self.reject_node >= 0
+
+    @property
+    def nodes(self):
+        """Nodes in the code's program, so the last node is nodes - 1."""
+        return int(code_program_arrays(self.code)[0].size)
 
 
 def malformed_status(desc, fault, ring_index):
@@ -160,13 +182,12 @@ def decode_order(desc, groups):
     return sorted(groups, key=lambda key: (pairs.index((key[2], key[1])), groups[key][0]))
 
 
-def list_outcomes(desc, values, cces_arrived, esc_thresholds=None):
+def list_outcomes(desc, values, cces_arrived, esc_thresholds=None, reject_thresholds=None):
     """List decoding of an accepted job. Returns the check codes, the records that list decoding
     never reaches (INVALID and UNDERRUN, None elsewhere), the DecodeInfo of every decode in decode
     order and the decode numbers in the order of final outcomes. esc_thresholds holds
-    ESC_THRESHOLD by class, ESC_THRESHOLD_RESET when not given."""
-    if esc_thresholds is None:
-        esc_thresholds = ESC_THRESHOLD_RESET
+    ESC_THRESHOLD and reject_thresholds REJECT_THRESHOLD by class, the reset values when not
+    given."""
     codes = candidate_checks(desc)
     records = [None] * desc.num_cand
     groups = {}
@@ -179,7 +200,6 @@ def list_outcomes(desc, values, cces_arrived, esc_thresholds=None):
             key = (entry.first_cce, entry.al_log2, entry.dci_size)
             groups.setdefault(key, []).append(i)
 
-    rnti_values = list(desc.rnti)
     order = decode_order(desc, groups)
     codes_of = {key: build_code(key[2], key[1]) for key in order}
     if desc.adaptive:
@@ -190,27 +210,11 @@ def list_outcomes(desc, values, cces_arrived, esc_thresholds=None):
 
     infos = []
     for number, key in enumerate(order):
-        first_cce, al_log2, dci_size = key
-        members = groups[key]
         code = codes_of[key]
-        union = 0
-        for i in members:
-            union |= desc.candidates[i].rnti_mask
-        soft = candidate_values(values, desc.candidates[members[0]])
-        channel = recover_fixed(code, soft)
-        info = DecodeInfo(number, members, key, *places[number], channel=channel, code=code)
-        if desc.adaptive:
-            info.two_path = decode(code, channel, rnti_values, union, list_size=TWO_PATHS)
-            threshold = esc_thresholds[escalation_class(al_log2, dci_size)]
-            info.escalated = escalates(info.two_path, threshold)
-        if info.escalated or not desc.adaptive:
-            info.eight_path = decode(code, channel, rnti_values, union)
-        for i in members:
-            record = select_member(info.result, desc.candidates[i].rnti_mask, rnti_values, dci_size)
-            if desc.adaptive:
-                record.two_path = int(not info.escalated)
-                record.escalated = int(info.escalated)
-            info.list_records.append(record)
+        soft = candidate_values(values, desc.candidates[groups[key][0]])
+        info = DecodeInfo(number, groups[key], key, *places[number],
+                          channel=recover_fixed(code, soft), code=code)
+        list_decode(info, desc, soft, esc_thresholds, reject_thresholds)
         infos.append(info)
 
     # ORDER OF FINAL OUTCOMES
@@ -222,6 +226,54 @@ def list_outcomes(desc, values, cces_arrived, esc_thresholds=None):
     for place, number in enumerate(final):
         infos[number].final_place = place
     return codes, records, infos, final
+
+
+def list_decode(info, desc, soft, esc_thresholds=None, reject_thresholds=None):
+    """Decodes one decode of the job as the block does, two paths first in an adaptive job and
+    eight paths with the rejection test in a job with early_reject, and fills in its results
+    and its members' list records."""
+    if esc_thresholds is None:
+        esc_thresholds = ESC_THRESHOLD_RESET
+    if reject_thresholds is None:
+        reject_thresholds = REJECT_THRESHOLD_RESET
+    _, al_log2, dci_size = info.key
+    rnti_values = list(desc.rnti)
+    union = 0
+    for i in info.members:
+        union |= desc.candidates[i].rnti_mask
+
+    if desc.adaptive:
+        info.two_path = decode(info.code, info.channel, rnti_values, union, list_size=TWO_PATHS)
+        info.escalated = escalates(info.two_path, esc_thresholds[escalation_class(al_log2, dci_size)])
+    if info.escalated or not desc.adaptive:
+        reject = None
+        if desc.early_reject:
+            reject = reject_test(reject_thresholds[reject_class(al_log2, dci_size)], soft)
+            info.soft_sum = reject[1]
+        info.eight_path = decode(info.code, info.channel, rnti_values, union, reject=reject)
+
+    info.list_records = []
+    for i in info.members:
+        if info.rejected:
+            record = rejected_record(info.eight_path)
+        else:
+            record = select_member(info.result, desc.candidates[i].rnti_mask, rnti_values, dci_size)
+        if desc.adaptive:
+            record.two_path = int(not info.escalated)
+            record.escalated = int(info.escalated)
+        info.list_records.append(record)
+    return info
+
+
+def decode_alone(desc, values, members, esc_thresholds=None, reject_thresholds=None):
+    """The DecodeInfo of one decode of desc, members being its candidate indices, as a job with
+    those values decodes it. The place in the job is not set."""
+    entry = desc.candidates[members[0]]
+    key = (entry.first_cce, entry.al_log2, entry.dci_size)
+    code = build_code(entry.dci_size, entry.al_log2)
+    soft = candidate_values(values, entry)
+    info = DecodeInfo(0, list(members), key, 0, 0, channel=recover_fixed(code, soft), code=code)
+    return list_decode(info, desc, soft, esc_thresholds, reject_thresholds)
 
 
 def abort_points(infos):
@@ -239,10 +291,11 @@ def abort_points(infos):
 
 
 def decode_job(desc, values, cces_arrived, flags, ring_index, osd_accept=None, sure_budget=None,
-               abort_attempt=None, elapsed_floor=0, esc_thresholds=None, abort_after_final=None):
+               abort_attempt=None, elapsed_floor=0, esc_thresholds=None, abort_after_final=None,
+               reject_thresholds=None):
     """Records and status of an accepted job, given the values that arrived. osd_accept holds the
-    OSD (threshold, floor) by class, all 0 when not given, and esc_thresholds ESC_THRESHOLD by
-    class, the reset values when not given. elapsed_floor is a count of cycles that the budget has
+    OSD (threshold, floor) by class, all 0 when not given, and esc_thresholds ESC_THRESHOLD and
+    reject_thresholds REJECT_THRESHOLD by class, the reset values when not given. elapsed_floor is a count of cycles that the budget has
     surely spent before any attempt, such as a gap inside the occasion.
 
     Aborts. With abort_attempt n, the job is aborted while its n-th OSD attempt runs, and with 0
@@ -251,16 +304,18 @@ def decode_job(desc, values, cces_arrived, flags, ring_index, osd_accept=None, s
     have their list outcomes final. Those keep their records, with every OSD attempt among them
     reported or skipped, unless abort_attempt n names an attempt of theirs that is then in flight;
     the later decodes get ABORTED records. k must be one of JobResult.abort_points."""
-    codes, records, infos, final = list_outcomes(desc, values, cces_arrived, esc_thresholds)
+    codes, records, infos, final = list_outcomes(desc, values, cces_arrived, esc_thresholds,
+                                                 reject_thresholds)
     return finish_job(desc, cces_arrived, flags, ring_index, codes, records, infos, final,
                       osd_accept, sure_budget, abort_attempt, elapsed_floor, abort_after_final)
 
 
 def abort_outcomes(desc, values, cces_arrived, flags, ring_index, osd_accept=None, sure_budget=None,
-                   elapsed_floor=0, esc_thresholds=None):
+                   elapsed_floor=0, esc_thresholds=None, reject_thresholds=None):
     """JobResult of an abort at every point of the order of final outcomes, by the count of final
     decodes k, with no OSD attempt in flight. The job's list decoding runs once."""
-    codes, records, infos, final = list_outcomes(desc, values, cces_arrived, esc_thresholds)
+    codes, records, infos, final = list_outcomes(desc, values, cces_arrived, esc_thresholds,
+                                                 reject_thresholds)
     return {k: finish_job(desc, cces_arrived, flags, ring_index, codes, records, infos, final,
                           osd_accept, sure_budget, None, elapsed_floor, k)
             for k in abort_points(infos)}
@@ -324,14 +379,19 @@ def finish_job(desc, cces_arrived, flags, ring_index, codes, list_records, infos
     if abort_attempt is not None and osd.attempts < abort_attempt:
         raise ScenarioError(f"the job has no OSD attempt {abort_attempt} to abort")
 
-    # An escalation ends with its eight-path decode, so the count is fixed only where the decodes
-    # final at the abort are.
+    # An escalation or a rejection ends with its eight-path decode, so the counts are fixed only
+    # where the decodes final at the abort are.
     ended = len(final) if abort_after_final is None else abort_after_final
     if aborted and abort_after_final is None and any(
             infos[number].escalated for number in final[aborted_place + 1:]):
         raise ScenarioError("an escalated decode after an aborted OSD attempt may or may not end "
                             "its eight-path decode before the abort")
+    if aborted and abort_after_final is None and any(
+            infos[number].rejected for number in final[aborted_place + 1:]):
+        raise ScenarioError("a rejected decode after an aborted OSD attempt may or may not run "
+                            "before the abort")
     escalations = sum(1 for number in final[:ended] if infos[number].escalated)
+    rejections = sum(1 for number in final[:ended] if infos[number].rejected)
 
     for i, entry in enumerate(desc.candidates[: desc.num_cand]):
         alternative = osd.alternatives.get(i)
@@ -349,7 +409,8 @@ def finish_job(desc, cces_arrived, flags, ring_index, codes, list_records, infos
                     num_cand=desc.num_cand, cces_arrived=cces_arrived,
                     passes=sum(1 for r in records if r.outcome == PASS), ring_index=ring_index,
                     osd_attempts=osd.attempts, osd_passes=osd.passes,
-                    escalations=escalations if desc.adaptive else 0)
+                    escalations=escalations if desc.adaptive else 0,
+                    rejections=rejections if desc.early_reject else 0)
     loose_duplicates = False
     if desc.dup_enable:
         status.duplicates = remove_duplicates(records, desc.candidates[: desc.num_cand])

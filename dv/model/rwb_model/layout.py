@@ -55,6 +55,7 @@ class Descriptor:
     osd_enable: int = 0
     dup_enable: int = 0
     adaptive: int = 0
+    early_reject: int = 0
     osd_rnti_mask: int = 0
     cycle_budget: int = 0
     occasion: int = 0
@@ -68,7 +69,8 @@ class Descriptor:
         words = [0] * (DESCRIPTOR_BYTES // 4)
         words[0] = (self.job_tag & 0xFFFF) | ((self.num_cce & 0xFF) << 16) | ((self.num_cand & 0xFF) << 24)
         words[1] = ((self.num_rnti & 0xF) | ((self.osd_enable & 1) << 8) | ((self.dup_enable & 1) << 9)
-                    | ((self.adaptive & 1) << 10) | ((self.osd_rnti_mask & 0xFF) << 16))
+                    | ((self.adaptive & 1) << 10) | ((self.early_reject & 1) << 11)
+                    | ((self.osd_rnti_mask & 0xFF) << 16))
         words[2] = self.cycle_budget & 0xFFFFFFFF
         words[3] = self.occasion & 0xFF
         words[4] = self.result_addr & 0xFFFFFFFF
@@ -94,6 +96,7 @@ class Descriptor:
         desc.osd_enable = (words[1] >> 8) & 1
         desc.dup_enable = (words[1] >> 9) & 1
         desc.adaptive = (words[1] >> 10) & 1
+        desc.early_reject = (words[1] >> 11) & 1
         desc.osd_rnti_mask = (words[1] >> 16) & 0xFF
         desc.cycle_budget = words[2]
         desc.occasion = words[3] & 0xFF
@@ -122,6 +125,7 @@ class Record:
     al_log2: int = 0
     two_path: int = 0
     escalated: int = 0
+    rejected: int = 0
 
     def to_bytes(self):
         words = [0] * 8
@@ -132,7 +136,8 @@ class Record:
         words[5] = ((self.outcome & 0xF) | ((self.osd & 1) << 4) | ((self.duplicate & 1) << 5)
                     | ((self.multiple_match & 1) << 6) | ((self.osd_skipped & 1) << 7)
                     | ((self.rnti_index & 0x7) << 8) | ((self.two_path & 1) << 11)
-                    | ((self.escalated & 1) << 12) | ((self.rnti_value & 0xFFFF) << 16))
+                    | ((self.escalated & 1) << 12) | ((self.rejected & 1) << 13)
+                    | ((self.rnti_value & 0xFFFF) << 16))
         words[6] = (self.metric & 0xFFFF) | ((self.confidence & 0xFFF) << 16)
         words[7] = ((self.kept_index & 0x3F) | ((self.check_code & 0xFF) << 8)
                     | ((self.dci_size & 0xFF) << 16) | ((self.al_log2 & 0x7) << 24))
@@ -150,6 +155,7 @@ class Record:
         record.rnti_index = (words[5] >> 8) & 0x7
         record.two_path = (words[5] >> 11) & 1
         record.escalated = (words[5] >> 12) & 1
+        record.rejected = (words[5] >> 13) & 1
         record.rnti_value = words[5] >> 16
         record.metric = words[6] & 0xFFFF
         record.confidence = (words[6] >> 16) & 0xFFF
@@ -178,6 +184,7 @@ class Status:
     cycles: int = 0
     ring_index: int = 0
     escalations: int = 0
+    rejections: int = 0
 
     def to_bytes(self):
         words = [0] * 8
@@ -187,7 +194,8 @@ class Status:
         words[2] = ((self.passes & 0xFF) | ((self.osd_attempts & 0xFF) << 8)
                     | ((self.osd_passes & 0xFF) << 16) | ((self.duplicates & 0xFF) << 24))
         words[3] = self.cycles & 0xFFFFFFFF
-        words[4] = (self.ring_index & 0xFFFF) | ((self.escalations & 0xFF) << 16)
+        words[4] = ((self.ring_index & 0xFFFF) | ((self.escalations & 0xFF) << 16)
+                    | ((self.rejections & 0xFF) << 24))
         return b"".join(w.to_bytes(4, "little") for w in words)
 
     @classmethod
@@ -196,4 +204,4 @@ class Status:
         return cls(words[0] & 0xFFFF, (words[0] >> 16) & 0x7, words[0] & 0x1F000000,
                    words[1] & 0xFF, (words[1] >> 8) & 0xFF, (words[1] >> 16) & 0xFF, words[1] >> 24,
                    words[2] & 0xFF, (words[2] >> 8) & 0xFF, (words[2] >> 16) & 0xFF, words[2] >> 24,
-                   words[3], words[4] & 0xFFFF, (words[4] >> 16) & 0xFF)
+                   words[3], words[4] & 0xFFFF, (words[4] >> 16) & 0xFF, words[4] >> 24)

@@ -197,6 +197,23 @@ class Scenario:
         return [(index, cand, number, kind) for index, entry in sorted(last.items())
                 for cand, (number, kind) in sorted(entry.decodes.items())]
 
+    def rejections(self):
+        """(ring index, candidate, node, nodes) of every candidate whose eight-path decode was
+        tested for early rejection, from the last run of each ring index. node is the node of the
+        program at whose end the decode was rejected, or -1, and nodes the program's length."""
+        last = {}
+        for entry in self.model.log:
+            if entry.status is not None and entry.descriptor is not None:
+                last[entry.ring_index] = entry
+        return [(index, cand, node, nodes) for index, entry in sorted(last.items())
+                for cand, (node, nodes) in sorted(entry.rejections.items())]
+
+    def check_budget_end(self, *ring_indices):
+        """Asks the testbench to check that the status write request of each job at these ring
+        indices comes within its cycle budget of the budget's origin."""
+        for index in ring_indices:
+            self.setup["budget_check"] = self.setup.get("budget_check", 0) | (1 << index)
+
     def summary(self):
         out = [f"# {self.name} seed {self.seed}"]
         out.extend(f"# {note}" for note in self.notes)
@@ -209,7 +226,8 @@ class Scenario:
                        f"occasion {entry.descriptor.occasion}: {entry.outcome} "
                        f"flags {status.flags >> 24:02x} check {status.check_code:02x}@{status.check_index} "
                        f"cces {status.cces_arrived} passes {status.passes} duplicates {status.duplicates}"
-                       + (f" escalations {status.escalations}" if entry.descriptor.adaptive else ""))
+                       + (f" escalations {status.escalations}" if entry.descriptor.adaptive else "")
+                       + (f" rejections {status.rejections}" if entry.descriptor.early_reject else ""))
             sent = {(f, a, s): (r, p) for f, a, s, r, p in self.sent.get(status.job_tag, [])}
             for i, record in enumerate(entry.records):
                 entry_fields = entry.descriptor.candidates[i]
@@ -232,6 +250,9 @@ class Scenario:
                     text += " two_path"
                 if record.escalated:
                     text += " escalated"
+                if record.rejected:
+                    node, nodes = entry.rejections.get(i, (-1, 0))
+                    text += f" rejected at node {node} of {nodes}"
                 if record.duplicate:
                     text += f" duplicate of {record.kept_index}"
                 if record.check_code:

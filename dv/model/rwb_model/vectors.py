@@ -3,6 +3,7 @@ import os
 from .block import Beat
 from .escalation import ESC_CLASSES
 from .osd import ACCEPT_CLASSES
+from .rejection import REJECT_CLASSES
 
 SETUP_KEYS = [
     "ring_base", "ring_size", "stream_timeout", "irq_enable", "tail",
@@ -10,12 +11,15 @@ SETUP_KEYS = [
     "stream_stall", "watchdog",
 ]
 # osd_threshold and osd_floor write every class, osd_threshold_C and osd_floor_C then class C
-# esc_threshold writes every class of ESC_THRESHOLD, esc_threshold_C then class C
-OPTIONAL_SETUP_KEYS = (["register_setup", "abortable_jobs", "aborted_jobs", "osd_threshold", "osd_floor"]
+# esc_threshold writes every class of ESC_THRESHOLD, esc_threshold_C then class C, and
+# reject_threshold and reject_threshold_C do the same for REJECT_THRESHOLD
+OPTIONAL_SETUP_KEYS = (["register_setup", "abortable_jobs", "aborted_jobs", "budget_check",
+                        "osd_threshold", "osd_floor"]
                        + [f"osd_{name}_{c}" for c in range(ACCEPT_CLASSES)
                           for name in ("threshold", "floor")]
-                       + ["esc_threshold"] + [f"esc_threshold_{c}" for c in range(ESC_CLASSES)])
-HEX_SETUP_KEYS = {"ring_base", "irq_enable", "abortable_jobs", "aborted_jobs"}
+                       + ["esc_threshold"] + [f"esc_threshold_{c}" for c in range(ESC_CLASSES)]
+                       + ["reject_threshold"] + [f"reject_threshold_{c}" for c in range(REJECT_CLASSES)])
+HEX_SETUP_KEYS = {"ring_base", "irq_enable", "abortable_jobs", "aborted_jobs", "budget_check"}
 STATUS_CYCLES_MASK = bytes([0xFF] * 12 + [0] * 4)
 # passes, OSD attempts and OSD passes open as well
 STATUS_OSD_MASK = bytes([0xFF] * 8 + [0] * 3 + [0xFF] + [0] * 4)
@@ -95,7 +99,7 @@ def _lines(path):
 
 
 def write_folder(out_dir, setup, memory, beats, events, expect_lines, expect_regs, summary=None,
-                 decodes=()):
+                 decodes=(), rejections=()):
     os.makedirs(out_dir, exist_ok=True)
     with open(os.path.join(out_dir, "setup.txt"), "w") as handle:
         for key in SETUP_KEYS + [key for key in OPTIONAL_SETUP_KEYS if key in setup]:
@@ -127,6 +131,10 @@ def write_folder(out_dir, setup, memory, beats, events, expect_lines, expect_reg
         with open(os.path.join(out_dir, "decodes.txt"), "w") as handle:
             for index, cand, number, kind in decodes:
                 handle.write(f"{index} {cand} {number} {kind}\n")
+    if rejections:
+        with open(os.path.join(out_dir, "rejections.txt"), "w") as handle:
+            for index, cand, node, nodes in rejections:
+                handle.write(f"{index} {cand} {node} {nodes}\n")
     if summary is not None:
         with open(os.path.join(out_dir, "summary.txt"), "w") as handle:
             handle.write(summary)

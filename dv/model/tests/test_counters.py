@@ -66,7 +66,7 @@ def summed(block):
 def test_accepted_job_adds_its_status_counts():
     status = Status(num_cand=12, passes=3, osd_attempts=2, osd_passes=1, duplicates=1)
     assert job_counts(status, True) == dict(jobs=1, records=12, passes=3, malformed=0, stream_errors=0,
-                                            osd_attempts=2, osd_passes=1, escalations=0)
+                                            osd_attempts=2, osd_passes=1, escalations=0, rejections=0)
 
 
 @pytest.mark.parametrize("flag", [FLAG_UNDERRUN, FLAG_TIMEOUT, FLAG_OVERRUN, FLAG_SYNC])
@@ -83,7 +83,7 @@ def test_write_error_is_no_stream_error():
 def test_malformed_job_counts_only_as_a_job_and_malformed():
     status = Status(completion=COMPLETION_MALFORMED, check_code=2, num_cand=0)
     assert job_counts(status, False) == dict(jobs=1, records=0, passes=0, malformed=1, stream_errors=0,
-                                             osd_attempts=0, osd_passes=0, escalations=0)
+                                             osd_attempts=0, osd_passes=0, escalations=0, rejections=0)
 
 
 def test_aborted_malformed_job_is_not_malformed():
@@ -91,7 +91,7 @@ def test_aborted_malformed_job_is_not_malformed():
     status = Status(completion=COMPLETION_ABORTED, check_code=2, num_cand=5, passes=1, osd_attempts=1,
                     osd_passes=1, flags=FLAG_SYNC)
     assert job_counts(status, False) == dict(jobs=1, records=0, passes=0, malformed=0, stream_errors=0,
-                                             osd_attempts=0, osd_passes=0, escalations=0)
+                                             osd_attempts=0, osd_passes=0, escalations=0, rejections=0)
 
 
 def test_aborted_job_adds_its_abandoned_attempt():
@@ -113,7 +113,7 @@ def test_counters_follow_the_status_records():
                                                  COMPLETION_OK]
     assert statuses[2].flags == FLAG_UNDERRUN and statuses[3].flags == FLAG_WRITE_ERROR
     assert counters(block) == summed(block) == dict(jobs=4, records=6, passes=0, malformed=1,
-                                                    stream_errors=1, osd_attempts=0, osd_passes=0, escalations=0)
+                                                    stream_errors=1, osd_attempts=0, osd_passes=0, escalations=0, rejections=0)
     assert block.read_reg(REG_IRQ_STATUS) == 0xF
 
 
@@ -136,7 +136,7 @@ def test_reset_clears_every_counter_and_the_cut_job_adds_nothing():
     assert [entry.outcome for entry in block.log] == ["OK", "CUT_IN_WRITEBACK", "RESET", "OK"]
     assert block.events[2][2] == 1 and block.events[6][2] == 0
     assert counters(block) == summed(block) == dict(jobs=1, records=2, passes=0, malformed=0,
-                                                    stream_errors=0, osd_attempts=0, osd_passes=0, escalations=0)
+                                                    stream_errors=0, osd_attempts=0, osd_passes=0, escalations=0, rejections=0)
 
 
 def waiting_run(desc, gap=WAITING_GAP):
@@ -157,7 +157,7 @@ def test_aborted_malformed_job_waiting_for_its_occasion():
     assert block.events[6] == ("read_at_status", 1, 2, COUNTERS["malformed"], 0)
     assert block.log[2].status.flags == 0 and block.log[2].status.cces_arrived == 2
     assert counters(block) == summed(block) == dict(jobs=3, records=4, passes=0, malformed=0,
-                                                    stream_errors=0, osd_attempts=0, osd_passes=0, escalations=0)
+                                                    stream_errors=0, osd_attempts=0, osd_passes=0, escalations=0, rejections=0)
     assert block.read_reg(REG_IRQ_STATUS) == 0x1
 
 
