@@ -105,14 +105,16 @@ class Decode:
 
 
 def reference_fast_decode(kind, index, payload_rows, crc_offset, rnti_masks, union_mask,
-                          dci_size, channel, list_size=L):
-    """Paths in final order, offset and early end of a decode by the node rules."""
+                          dci_size, channel, list_size=L, reject_limit=None, trace=None):
+    """Paths in final order, offset and early end of a decode by the node rules. With
+    reject_limit, the decode is also tested for early rejection at every node end, and the node
+    of the rejection, or -1, is returned fifth. trace, a list, gets the offset at every node end."""
     n = len(channel)
     info = [int(k) != FROZEN for k in kind]
     state = Decode(union_mask, dci_size, list_size)
     seen = 0
     nodes = program(info, 0, n)
-    for node_type, first, m in nodes:
+    for number, (node_type, first, m) in enumerate(nodes):
         for path in state.paths:
             path.llr = node_llrs([int(v) for v in channel], path.u, first, m)
             path.x = [hard(a) for a in path.llr]
@@ -179,14 +181,23 @@ def reference_fast_decode(kind, index, payload_rows, crc_offset, rnti_masks, uni
                 else:
                     path.syndrome ^= u[i] << int(index[position])
             path.u = path.u + u
-        if not any(info[first:first + m]):
-            continue
-        for path in state.paths:
-            for r, mask in enumerate(rnti_masks):
-                if (path.alive >> r) & 1 and (path.syndrome ^ crc_offset ^ mask) & seen:
-                    path.alive &= ~(1 << r)
-        if all(path.alive == 0 for path in state.paths):
-            return state.paths, state.offset, True, nodes
+        if trace is not None:
+            trace.append(state.offset)
+        if any(info[first:first + m]):
+            for path in state.paths:
+                for r, mask in enumerate(rnti_masks):
+                    if (path.alive >> r) & 1 and (path.syndrome ^ crc_offset ^ mask) & seen:
+                        path.alive &= ~(1 << r)
+        if reject_limit is not None and state.offset > reject_limit:
+            return state.paths, state.offset, True, nodes, number
+        if any(info[first:first + m]) and all(path.alive == 0 for path in state.paths):
+            return _result(state.paths, state.offset, True, nodes, reject_limit)
 
     order = sorted(range(len(state.paths)), key=lambda q: (state.paths[q].metric, q))
-    return [state.paths[q] for q in order], state.offset, False, nodes
+    return _result([state.paths[q] for q in order], state.offset, False, nodes, reject_limit)
+
+
+def _result(paths, offset, early_end, nodes, reject_limit):
+    if reject_limit is None:
+        return paths, offset, early_end, nodes
+    return paths, offset, early_end, nodes, -1
