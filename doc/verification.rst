@@ -37,9 +37,13 @@ a key says otherwise, and ``#`` starts a comment.
    ``OSD_FLOOR[c]`` of every class c, and then ``osd_threshold_C`` and
    ``osd_floor_C`` (C = 0 to 9) write class C alone. An OSD register
    without a key keeps its reset value. ``esc_threshold`` and
-   ``esc_threshold_C`` write ``ESC_THRESHOLD`` in the same way. A scenario
-   can also write these registers with ``write_reg`` steps before its first
-   ``tail`` step.
+   ``esc_threshold_C`` write ``ESC_THRESHOLD`` in the same way, and
+   ``reject_threshold`` and ``reject_threshold_C`` write
+   ``REJECT_THRESHOLD``. A scenario can also write these registers with
+   ``write_reg`` steps before its first ``tail`` step, or between jobs
+   after a ``wait_head``, because every decode takes the thresholds of its
+   class when it starts. ``budget_check`` (hex, bit i for ring index i)
+   turns on the budget end check described below for those jobs.
 
 ``memory.hex``
    The memory image before the run: ``ADDR DATA`` per line, ADDR a 16-byte
@@ -124,8 +128,23 @@ a key says otherwise, and ``#`` starts a comment.
    field, where present, gives the decode's two-path group in an adaptive
    job.
 
+``rejections.txt``
+   Written when a job has ``early_reject``: ``INDEX CANDIDATE NODE NODES``
+   for every candidate whose eight-path decode was tested for early
+   rejection, from the last job at each ring index. NODE is the node of the
+   decode's program at whose end it was rejected, counted from 0, or -1
+   when it was not rejected, and NODES is the length of the program, so
+   NODE = NODES - 1 is the last node end. Candidates decided at two paths
+   are not listed. The testbench checks that each listed record, unless it
+   is ABORTED or a reset may have cut it, carries ``rejected`` exactly when
+   NODE is 0 or more, and reports how many were rejected at the first and
+   the last node end.
+
 ``expect_regs.txt``
    ``OFFSET VALUE MASK`` per line, read and compared at the end of the run.
+   ``REJECT_THRESHOLD`` is listed only in a run that uses early rejection
+   (a job with ``early_reject``, or a write or setting of the register),
+   and the ``registers`` test reads its reset values.
 
 ``summary.txt``
    The expected outcome of every job and candidate in readable form, with the
@@ -169,7 +188,9 @@ decodes that ended, the attempts reported and abandoned, and counts an
 abandoned attempt in ``cp_abort_abandons_attempt``. An ABORTED status of an
 adaptive job counts at least the escalated decodes whose records were kept
 and at most the model's escalations, because an escalation cut by the abort
-adds nothing.
+adds nothing. In the same way it counts at least the rejected decodes whose
+records were kept and at most the model's rejections, because a rejected
+decode whose members OSD decides can have them ABORTED.
 
 ABORTED records take no part in duplicate removal, so a kept record that
 ends ABORTED clears its partner's flag. The testbench therefore compares the
@@ -179,8 +200,9 @@ other field with the model. It reports a PASS record whose partner, kept
 over it without the abort, ended ABORTED, and counts it in
 ``cp_abort_kept_duplicate``. ``CNT_PASSES`` is masked in ``expect_regs.txt``
 for these tests, and so are ``CNT_OSD_ATTEMPTS`` and ``CNT_OSD_PASSES``
-where an abort can meet an OSD attempt, and ``CNT_ESCALATIONS`` where it can
-meet an escalation. The testbench compares every
+where an abort can meet an OSD attempt, ``CNT_ESCALATIONS`` where it can
+meet an escalation and ``CNT_REJECTIONS`` where it can meet a rejected
+decode. The testbench compares every
 counter with the status records found in memory for the jobs completed
 since the last reset, by the interface specification's rules for what each
 job adds. Every other job is compared line by line as
@@ -236,6 +258,37 @@ same step, and the testbench prints the cycle of each event. Both runs
 take the same steps and stalls up to the event, so the abort's status
 record tells what the reset met, within the few cycles that the ``CTRL``
 write takes.
+
+Budget end
+----------
+
+The model gives both forms of a record wherever timing decides whether an
+OSD attempt fits its budget, so the records alone do not show that an
+attempt ended within it. A test can therefore ask, with ``budget_check``,
+that a job's status write request (the first valid cycle of the status
+record's AW or W) comes no later than ``cycle_budget`` cycles after the
+budget's origin. The origin is the cycle in which the first beat of the
+job's occasion is taken, the first beat with the job's occasion number
+after its descriptor read request. Because the reserve in the admission
+cost covers the write-back, the check holds when every attempt ended
+within its cost, and it fails when an attempt admitted early waited too
+long for its re-fetch.
+
+The cycle in which the previous job left the scheduler is not seen at the
+ports. Where the previous job's first write request came after the first
+beat, the testbench takes that request as the origin, because the job left
+the scheduler before it. The check is then looser by that job's write-back,
+and the testbench prints which origin it used. A scenario that asks for the
+check must:
+
+- end the job's list decoding well inside the budget, because the budget
+  never cuts list decoding;
+- give the job a first beat that is taken as its occasion starts, not one
+  kept from an earlier occasion or a skipped job;
+- make the job write its status record, since a check that never runs
+  fails the test, as does a check of a job whose header failed its checks.
+
+The testbench prints the distance from the origin for every checked job.
 
 A run ends when ``RING_HEAD`` equals the expected head in
 ``expect_regs.txt`` and ``STATUS.IDLE`` is set, or when the watchdog

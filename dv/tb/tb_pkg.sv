@@ -19,9 +19,12 @@ package tb_pkg;
     longint unsigned status_address;
     int unsigned     candidates;
     logic [15:0]     tag;
+    longint unsigned cycle_budget;
+    logic [7:0]      occasion;
+    longint unsigned fetch_cycle;     // descriptor read request
   } job_t;
 
-  // Only the fields that decide which addresses a job may write are decoded.
+  // Only the fields that decide which addresses a job may write, and its budget, are decoded.
   function automatic job_t decode_descriptor(int unsigned index, logic [127:0] words_0_3,
                                              logic [127:0] words_4_7);
     job_t job;
@@ -33,6 +36,8 @@ package tb_pkg;
     job.index = index;
     job.tag = word_0[15:0];
     job.candidates = int'(word_0[31:24]);
+    job.cycle_budget = longint'(words_0_3[95:64]);
+    job.occasion = words_0_3[103:96];
     job.result_address = longint'(words_4_7[63:0]) & ADDRESS_MASK;
     job.status_address = longint'(words_4_7[127:64]) & ADDRESS_MASK;
     job.status_ok = job.status_address[4:0] == '0;
@@ -58,6 +63,8 @@ package tb_pkg;
     job_t fetched[int unsigned];
     longint unsigned completions[$];  // answer cycle of each status since the reset
     int unsigned head_seen;  // completions that RING_HEAD has shown so far
+    longint unsigned exit_bound;  // first write request of the last job completed since the reset
+    bit exit_known;
 
     // Job in write-back
     int unsigned beat_writes[int unsigned];
@@ -70,6 +77,8 @@ package tb_pkg;
     int unsigned role_beats[int unsigned];
     bit record_burst_seen;
     longint unsigned next_record_address;  // where the next record burst must start
+    longint unsigned writeback_start;
+    bit writeback_started;
 
     // Totals over the run
     job_t completed_jobs[$];
@@ -88,7 +97,8 @@ package tb_pkg;
       tail = 0;
       fetched.delete();
       completions.delete();
-      head_seen = 0;
+      head_seen  = 0;
+      exit_known = 1'b0;
       roles.delete();
       role_beats.delete();
       clear_job();
@@ -102,6 +112,7 @@ package tb_pkg;
       status_issued = 1'b0;
       status_beats_answered = 0;
       record_burst_seen = 1'b0;
+      writeback_started = 1'b0;
     endfunction
 
     function void configure(longint unsigned base, int unsigned size_log2);
@@ -166,6 +177,7 @@ package tb_pkg;
              (head + 1) % ring_entries
              ));
       fetched[index] = decode_descriptor(index, words_0_3, words_4_7);
+      fetched[index].fetch_cycle = item.issue_cycle;
     endfunction
 
     // BURST SPLIT
@@ -223,6 +235,8 @@ package tb_pkg;
         return;
       end
       job = fetched[head];
+      if (!writeback_started) writeback_start = item.issue_cycle;
+      writeback_started = 1'b1;
 
       for (int beat = 0; beat < item.beats; beat++) begin
         longint unsigned address = longint'(item.address) + 16 * beat;
@@ -312,6 +326,8 @@ package tb_pkg;
       if (fetched[head].header_ok) records_done += fetched[head].candidates;
       completions.push_back(cycle);
       completed_jobs.push_back(fetched[head]);
+      exit_bound = writeback_start;
+      exit_known = writeback_started;
       jobs_done++;
       head = (head + 1) % ring_entries;
       clear_job();

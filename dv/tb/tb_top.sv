@@ -34,7 +34,9 @@ module tb_top;
   localparam logic [11:0] REG_CNT_OSD_ATTEMPTS = 12'h054;
   localparam logic [11:0] REG_CNT_OSD_PASSES = 12'h058;
   localparam logic [11:0] REG_CNT_ESCALATIONS = 12'h05C;
+  localparam logic [11:0] REG_CNT_REJECTIONS = 12'h060;
   localparam logic [11:0] REG_ESC_THRESHOLD = 12'h100;  // class c at 4c
+  localparam logic [11:0] REG_REJECT_THRESHOLD = 12'h140;  // class c at 4c
   localparam logic [31:0] BLOCK_ID = 32'h5257_4231;
   localparam logic [31:0] CTRL_ENABLE = 32'h1;
   localparam logic [31:0] STATUS_IDLE = 32'h1;
@@ -338,9 +340,11 @@ module tb_top;
       "register_setup",
       "abortable_jobs",
       "aborted_jobs",
+      "budget_check",
       "osd_threshold",
       "osd_floor",
-      "esc_threshold"
+      "esc_threshold",
+      "reject_threshold"
   };
   longint unsigned setup[string];
   step_t steps[$];
@@ -353,6 +357,16 @@ module tb_top;
   int decode_group[int unsigned];  // two-path group of the decode, where decodes.txt gives one
   int unsigned expected_head;
   bit expected_head_known;
+
+  typedef struct {
+    int unsigned index;
+    int unsigned candidate;
+    int          node;       // node at whose end the decode was rejected, or -1
+    int unsigned nodes;
+    int          line;
+  } tested_decode_t;
+
+  tested_decode_t tested_decodes[$];
 
   function automatic void load_error(string path, int line, string message);
     load_errors++;
@@ -373,12 +387,13 @@ module tb_top;
       if (key == $sformatf("osd_threshold_%0d", c)) return 1'b1;
       if (key == $sformatf("osd_floor_%0d", c)) return 1'b1;
       if (key == $sformatf("esc_threshold_%0d", c)) return 1'b1;
+      if (key == $sformatf("reject_threshold_%0d", c)) return 1'b1;
     end
     return 1'b0;
   endfunction
 
   function automatic bit hex_setting(string key);
-    return key inside {"ring_base", "irq_enable", "abortable_jobs", "aborted_jobs"};
+    return key inside {"ring_base", "irq_enable", "abortable_jobs", "aborted_jobs", "budget_check"};
   endfunction
 
   function automatic void read_setup();
@@ -390,6 +405,7 @@ module tb_top;
     setup["register_setup"] = 1;
     setup["abortable_jobs"] = 0;
     setup["aborted_jobs"]   = 0;
+    setup["budget_check"]   = 0;
     if (handle == 0) return;
     while ($fgets(
         text, handle
@@ -473,6 +489,46 @@ module tb_top;
       decode_number[key] = int'(decimal_value(words[2]));
       decided_by_osd[key] = words[3] == "osd";
       if (words.size() == 5) decode_group[key] = int'(decimal_value(words[4]));
+    end
+    $fclose(handle);
+  endfunction
+
+  // Candidates whose eight-path decode was tested for early rejection, with the node of the
+  // rejection
+  function automatic void read_rejections();
+    string path = {vector_dir, "/rejections.txt"};
+    int handle = open_file("rejections.txt", 1'b1);
+    string text;
+    string words[$];
+    int line = 0;
+    if (handle == 0) return;
+    while ($fgets(
+        text, handle
+    ) != 0) begin
+      tested_decode_t item;
+      line++;
+      split_words(text, words);
+      if (words.size() == 0) continue;
+      if (words.size() != 4 || !is_decimal(
+              words[0]
+          ) || !is_decimal(
+              words[1]
+          ) || !is_decimal(
+              words[3]
+          ) || words[2].atoi() < -1 || words[2].atoi() >= words[3].atoi() || decimal_value(
+              words[0]
+          ) >= 32 || decimal_value(
+              words[1]
+          ) >= 64'(MAX_CANDIDATES)) begin
+        load_error(path, line, $sformatf("bad line: %s", text));
+        continue;
+      end
+      item.index = int'(decimal_value(words[0]));
+      item.candidate = int'(decimal_value(words[1]));
+      item.node = words[2].atoi();
+      item.nodes = int'(decimal_value(words[3]));
+      item.line = line;
+      tested_decodes.push_back(item);
     end
     $fclose(handle);
   endfunction
@@ -643,6 +699,7 @@ module tb_top;
     read_expect();
     read_expect_registers();
     read_decodes();
+    read_rejections();
     beats = u_stream.load({vector_dir, "/stream.hex"});
     if (beats < 0) load_errors++;
   endfunction
@@ -769,13 +826,12 @@ module tb_top;
     end
   endtask
 
-  task automatic setup_esc_registers();
+  task automatic setup_class_registers(string name, logic [11:0] base);
     string key;
     for (int c = 0; c < OSD_CLASSES; c++) begin
-      key = $sformatf("esc_threshold_%0d", c);
-      if (setup.exists(key)) reg_write(REG_ESC_THRESHOLD + 12'(4 * c), 32'(setup[key]));
-      else if (setup.exists("esc_threshold"))
-        reg_write(REG_ESC_THRESHOLD + 12'(4 * c), 32'(setup["esc_threshold"]));
+      key = $sformatf("%s_%0d", name, c);
+      if (setup.exists(key)) reg_write(base + 12'(4 * c), 32'(setup[key]));
+      else if (setup.exists(name)) reg_write(base + 12'(4 * c), 32'(setup[name]));
     end
   endtask
 
@@ -786,7 +842,8 @@ module tb_top;
     reg_write(REG_RING_SIZE, 32'(setup["ring_size"]));
     reg_write(REG_STREAM_TIMEOUT, 32'(setup["stream_timeout"]));
     setup_osd_registers();
-    setup_esc_registers();
+    setup_class_registers("esc_threshold", REG_ESC_THRESHOLD);
+    setup_class_registers("reject_threshold", REG_REJECT_THRESHOLD);
     reg_write(REG_IRQ_ENABLE, 32'(setup["irq_enable"]));
     reg_write(REG_CTRL, CTRL_ENABLE);
     reg_write(REG_RING_TAIL, 32'(setup["tail"]));
@@ -859,6 +916,90 @@ module tb_top;
   longint unsigned fetch_forbidden_cycle;
   int unsigned forbidden_fetches;
 
+  // BUDGET END
+  // The status write request of a job in budget_check must come within cycle_budget cycles of
+  // the budget's origin, the first beat of the job's occasion taken after its descriptor read
+  // request. The cycle the job before left the scheduler is not seen at the ports, so where
+  // that job's first write request came after the first beat, the origin is taken there, which
+  // is no earlier than the exit.
+  typedef struct {
+    longint unsigned cycle;
+    logic [7:0]      occasion;
+  } first_beat_t;
+
+  first_beat_t first_beats[$];
+  bit budget_checked[int unsigned];
+  int unsigned budget_checks;
+
+  always @(posedge clk)
+    if (rst_n && s_axis_tvalid && s_axis_tready && s_axis_tuser[0])
+      first_beats.push_back('{cycle, s_axis_tuser[8:1]});
+
+  function automatic void check_budget_end(job_t job, longint unsigned request_cycle);
+    longint unsigned origin = 0;
+    bit found = 1'b0;
+    string origin_note = "its first beat";
+    budget_checked[job.index] = 1'b1;
+    budget_checks++;
+    if (!job.header_ok) begin
+      fail($sformatf("budget check of job %0d, whose header failed its checks", job.index));
+      return;
+    end
+    foreach (first_beats[i])
+    if (first_beats[i].cycle >= job.fetch_cycle && first_beats[i].occasion == job.occasion) begin
+      origin = first_beats[i].cycle;
+      found  = 1'b1;
+      break;
+    end
+    if (!found) begin
+      fail($sformatf(
+           "budget check of job %0d: no first beat of occasion %0d after its fetch in cycle %0d",
+           job.index,
+           job.occasion,
+           job.fetch_cycle
+           ));
+      return;
+    end
+    if (job_checker.exit_known && job_checker.exit_bound > origin) begin
+      origin = job_checker.exit_bound;
+      origin_note = "the write-back start of the job before";
+    end
+    if (request_cycle > origin + job.cycle_budget)
+      fail($sformatf(
+           "job %0d status write request in cycle %0d, %0d cycles after its budget origin (%s), budget %0d",
+           job.index,
+           request_cycle,
+           request_cycle - origin,
+           origin_note,
+           job.cycle_budget
+           ));
+    else
+      $display(
+          "[%0d] job %0d: status write request %0d cycles after its budget origin (%s), budget %0d",
+          cycle,
+          job.index,
+          request_cycle - origin,
+          origin_note,
+          job.cycle_budget
+      );
+  endfunction
+
+  function automatic bit budget_end_due(bus_event_t item);
+    job_t job;
+    if (job_checker.posted() == 0 || !job_checker.fetched.exists(job_checker.head)) return 1'b0;
+    job = job_checker.fetched[job_checker.head];
+    return job.index < 32 && setup["budget_check"][job.index] && job.status_ok && !job_checker.status_issued &&
+        longint'(item.address) == job.status_address;
+  endfunction
+
+  function automatic void final_budget_checks();
+    for (int unsigned index = 0; index < 32; index++)
+    if (setup["budget_check"][index] && !budget_checked.exists(index))
+      fail($sformatf("budget check of job %0d never ran, because it wrote no status record", index
+           ));
+    if (budget_checks != 0) $display("budget end checked for %0d jobs", budget_checks);
+  endfunction
+
   // BUS LOG
   task automatic drain_bus_log();
     bus_event_t item;
@@ -877,7 +1018,11 @@ module tb_top;
           end
           job_checker.read_issue(item, u_mem.peek(item.address), u_mem.peek(item.address + 16));
         end
-        BUS_WRITE_ISSUE: job_checker.write_issue(item);
+        BUS_WRITE_ISSUE: begin
+          if (budget_end_due(item))
+            check_budget_end(job_checker.fetched[job_checker.head], longint'(item.issue_cycle));
+          job_checker.write_issue(item);
+        end
         default: job_checker.write_answer(item);
       endcase
     end
@@ -1316,7 +1461,9 @@ module tb_top;
   localparam int unsigned OSD_SKIPPED_BIT = 39;
   localparam int unsigned TWO_PATH_BIT = 43;
   localparam int unsigned ESCALATED_BIT = 44;
+  localparam int unsigned REJECTED_BIT = 45;
   localparam int unsigned STATUS_ESCALATIONS_LOW = 16;  // in the second status line
+  localparam int unsigned STATUS_REJECTIONS_LOW = 24;
   localparam logic [3:0] OUTCOME_UNDERRUN = 4'd3;
 
   typedef struct {
@@ -1325,8 +1472,9 @@ module tb_top;
     int unsigned osd_kept;
     int unsigned osd_aborted;
     int unsigned osd_skipped;   // kept members decided by OSD, in the skipped form
-    int group;                  // two-path group, -1 where decodes.txt gives none
-    bit escalated;              // the model's records carry escalated
+    int          group;         // two-path group, -1 where decodes.txt gives none
+    bit          escalated;     // the model's records carry escalated
+    bit          rejected;      // and rejected
   } decode_tally_t;
 
   int unsigned aborts_in_attempts;
@@ -1348,6 +1496,7 @@ module tb_top;
     int last_osd_final = -1;
     int unsigned attempts_done = 0;
     int unsigned kept_escalations = 0;  // decodes kept with escalated records
+    int unsigned kept_rejections = 0;
     int abandoned;
     logic [127:0] lines_seen[MAX_CANDIDATES][2];
     logic [127:0] model_second[MAX_CANDIDATES];
@@ -1366,7 +1515,7 @@ module tb_top;
     status_first = u_mem.peek(job.status_address);
     status_second = u_mem.peek(job.status_address + 16);
     all_cces = status_first[63:56] == status_line.data[63:56];
-    foreach (tally[d]) tally[d] = '{0, 0, 0, 0, 0, -1, 1'b0};
+    foreach (tally[d]) tally[d] = '{0, 0, 0, 0, 0, -1, 1'b0, 1'b0};
 
     // RECORDS
     for (int unsigned candidate = 0; candidate < job.candidates && job.header_ok; candidate++) begin
@@ -1393,6 +1542,7 @@ module tb_top;
       if (decoded && decode + 1 > decodes) decodes = decode + 1;
       if (decoded && decode_group.exists(key)) tally[decode].group = decode_group[key];
       if (decoded) tally[decode].escalated = second.data[ESCALATED_BIT];
+      if (decoded) tally[decode].rejected = second.data[REJECTED_BIT];
       second.mask[DUPLICATE_BIT] = 1'b0;
       second.mask[KEPT_INDEX_LOW+:6] = '0;
       if (expected_form(first, seen_first) && expected_form(second, seen_second)) begin
@@ -1457,7 +1607,10 @@ module tb_top;
       if (t.osd_kept != 0 && t.osd_skipped == 0) attempts_done++;
     end
     for (int unsigned d = 0; d < decodes; d++) begin
-      if (tally[d].escalated && (tally[d].list_kept != 0 || tally[d].osd_kept != 0)) kept_escalations++;
+      if (tally[d].escalated && (tally[d].list_kept != 0 || tally[d].osd_kept != 0))
+        kept_escalations++;
+      if (tally[d].rejected && (tally[d].list_kept != 0 || tally[d].osd_kept != 0))
+        kept_rejections++;
       if (tally[d].group < 0 || tally[d].escalated || tally[d].list_aborted == 0) continue;
       for (int unsigned other = 0; other < decodes; other++) begin
         if (tally[other].group != tally[d].group || tally[other].escalated ||
@@ -1512,16 +1665,19 @@ module tb_top;
       expected_word = first.data[31:0];
       expected_word[18:16] = COMPLETION_ABORTED;
       second.mask[STATUS_ESCALATIONS_LOW+:8] = '0;
+      second.mask[STATUS_REJECTIONS_LOW+:8] = '0;
       if (status_first[31:0] !== expected_word || status_first[55:32] !== first.data[55:32] ||
           status_first[63:56] > first.data[63:56] || status_first[71:64] != 8'(passes) ||
           abandoned < 0 || abandoned > 1 || status_first[87:80] != 8'(osd_passes) ||
           status_first[95:88] != 8'(duplicates) ||
           status_second[STATUS_ESCALATIONS_LOW+:8] < 8'(kept_escalations) ||
           status_second[STATUS_ESCALATIONS_LOW+:8] > second.data[STATUS_ESCALATIONS_LOW+:8] ||
+          status_second[STATUS_REJECTIONS_LOW+:8] < 8'(kept_rejections) ||
+          status_second[STATUS_REJECTIONS_LOW+:8] > second.data[STATUS_REJECTIONS_LOW+:8] ||
           ((status_second ^ second.data) & second.mask) != '0) begin
         memory_mismatches++;
         fail($sformatf(
-             "job %0d aborted status %h %h, expected %h %h with %0d passes, %0d OSD passes, %0d duplicates, at most %0d CCEs, %0d or %0d OSD attempts and %0d to %0d escalations",
+             "job %0d aborted status %h %h, expected %h %h with %0d passes, %0d OSD passes, %0d duplicates, at most %0d CCEs, %0d or %0d OSD attempts, %0d to %0d escalations and %0d to %0d rejections",
              index,
              status_second,
              status_first,
@@ -1534,7 +1690,9 @@ module tb_top;
              attempts_done,
              attempts_done + 1,
              kept_escalations,
-             second.data[STATUS_ESCALATIONS_LOW+:8]
+             second.data[STATUS_ESCALATIONS_LOW+:8],
+             kept_rejections,
+             second.data[STATUS_REJECTIONS_LOW+:8]
              ));
       end else if (abandoned == 1 && (first_open_osd == decodes || first_open_list <= first_open_osd)) begin
         memory_mismatches++;
@@ -1572,6 +1730,7 @@ module tb_top;
     int unsigned attempts = 0;
     int unsigned osd_passes = 0;
     int unsigned escalations = 0;
+    int unsigned rejections = 0;
     for (int i = jobs_at_reset; i < job_checker.completed_jobs.size(); i++) begin
       job_t job = job_checker.completed_jobs[i];
       logic [127:0] status = u_mem.peek(job.status_address);
@@ -1583,6 +1742,7 @@ module tb_top;
       attempts += status_field(job, 72);
       osd_passes += status_field(job, 80);
       escalations += int'(u_mem.peek(job.status_address + 16) [STATUS_ESCALATIONS_LOW+:8]);
+      rejections += int'(u_mem.peek(job.status_address + 16) [STATUS_REJECTIONS_LOW+:8]);
       if (status[27:24] != '0) stream_errors++;
     end
     check_count(REG_CNT_JOBS, "CNT_JOBS", jobs, "status records are");
@@ -1594,6 +1754,7 @@ module tb_top;
     check_count(REG_CNT_OSD_ATTEMPTS, "CNT_OSD_ATTEMPTS", attempts, "OSD attempts are counted");
     check_count(REG_CNT_OSD_PASSES, "CNT_OSD_PASSES", osd_passes, "OSD passes are counted");
     check_count(REG_CNT_ESCALATIONS, "CNT_ESCALATIONS", escalations, "escalations are counted");
+    check_count(REG_CNT_REJECTIONS, "CNT_REJECTIONS", rejections, "rejections are counted");
   endtask
 
   task automatic check_count(logic [11:0] offset, string name, int unsigned expected, string what);
@@ -1759,6 +1920,54 @@ module tb_top;
       );
   endtask
 
+  // REJECTED FLAGS
+  // Each tested candidate's record carries rejected exactly when the model rejected its decode,
+  // unless the record is ABORTED or a reset may have cut it. expect.hex compares the records in
+  // full, and this check ties each flag to its node for the run's report.
+  function automatic void check_rejections();
+    int unsigned rejected = 0;
+    int unsigned first = 0;
+    int unsigned last = 0;
+    foreach (tested_decodes[i]) begin
+      tested_decode_t item = tested_decodes[i];
+      job_t job = ring_job(item.index);
+      longint unsigned address = job.result_address + 64'(RECORD_BYTES) * item.candidate + 16;
+      logic [127:0] seen = u_mem.peek(address);
+      if (!job.header_ok || item.candidate >= job.candidates) begin
+        fail($sformatf(
+             "rejections.txt:%0d: job %0d has no record %0d", item.line, item.index, item.candidate
+             ));
+        continue;
+      end
+      if (seen[35:32] == OUTCOME_ABORTED) continue;
+      if (expect_index.exists(address) && expect_lines[expect_index[address]].cut) continue;
+      if (seen[REJECTED_BIT] != (item.node >= 0)) begin
+        memory_mismatches++;
+        fail($sformatf(
+             "job %0d record %0d has rejected %0d, the model %s",
+             item.index,
+             item.candidate,
+             seen[REJECTED_BIT],
+             item.node >= 0 ? $sformatf(
+                 "rejects its decode at node %0d of %0d", item.node, item.nodes
+             ) : "does not reject its decode"
+             ));
+      end
+      if (item.node < 0) continue;
+      rejected++;
+      if (item.node == 0) first++;
+      if (item.node == int'(item.nodes) - 1) last++;
+    end
+    if (tested_decodes.size() != 0)
+      $display(
+          "early rejection: the model rejects %0d of %0d tested records, %0d at the first node end and %0d at the last",
+          rejected,
+          tested_decodes.size(),
+          first,
+          last
+      );
+  endfunction
+
   task automatic compare_registers();
     logic [31:0] value;
     foreach (expect_registers[i]) begin
@@ -1914,6 +2123,8 @@ module tb_top;
     foreach (steps[i]) run_step(steps[i]);
     wait_for_end();
     compare_memory();
+    check_rejections();
+    final_budget_checks();
     compare_registers();
     repeat (8) @(posedge clk);
     drain_bus_log();
