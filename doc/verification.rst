@@ -201,8 +201,8 @@ over it without the abort, ended ABORTED, and counts it in
 ``cp_abort_kept_duplicate``. ``CNT_PASSES`` is masked in ``expect_regs.txt``
 for these tests, and so are ``CNT_OSD_ATTEMPTS`` and ``CNT_OSD_PASSES``
 where an abort can meet an OSD attempt, ``CNT_ESCALATIONS`` where it can
-meet an escalation and ``CNT_REJECTIONS`` where it can meet a rejected
-decode. The testbench compares every
+meet an escalation. ``CNT_REJECTIONS`` is masked in every abort test that
+uses early rejection. The testbench compares every
 counter with the status records found in memory for the jobs completed
 since the last reset, by the interface specification's rules for what each
 job adds. Every other job is compared line by line as

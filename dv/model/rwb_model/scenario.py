@@ -172,6 +172,11 @@ class Scenario:
         masks = dict(self.register_masks)
         if model.loose_status:
             masks.update(dict.fromkeys(OSD_COUNTERS, 0))
+
+        # An abort can come before a rejected decode ends, so the testbench checks the count of
+        # an abort run against the status records instead.
+        if self.setup.get("abortable_jobs") and model.rejection_used:
+            masks[COUNTERS["rejections"]] = 0
         regs = [(offset, model.read_reg(offset), masks.get(offset, 0xFFFFFFFF))
                 for offset in model.register_offsets()]
         return lines, regs
