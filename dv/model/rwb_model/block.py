@@ -261,6 +261,10 @@ class Block:
         elif offset in ESC_THRESHOLD_REGS:
             self.esc_threshold[(offset - REG_ESC_THRESHOLD) // 4] = value & ESC_THRESHOLD_BITS
         elif offset in REJECT_THRESHOLD_REGS:
+            # Decodes take the threshold as they start, so a write with a job posted would land
+            # in a job whose decodes may or may not have started.
+            if self.enable and self._has_posted_job():
+                raise ScenarioError("a REJECT_THRESHOLD write while a job is posted depends on timing")
             self.reject_threshold[(offset - REG_REJECT_THRESHOLD) // 4] = value & REJECT_THRESHOLD_BITS
             self.rejection_used = True
         if self.enable and self._has_posted_job():

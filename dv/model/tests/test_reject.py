@@ -5,7 +5,7 @@ from dataclasses import replace
 import numpy as np
 import pytest
 
-from rwb_model.block import COUNTERS, Block, job_counts
+from rwb_model.block import COUNTERS, Block, ScenarioError, job_counts
 from rwb_model.channel import Occasion, named_rng
 from rwb_model.construct import CCE_VALUES, build_code
 from rwb_model.crc import rnti_mask_word
@@ -527,6 +527,16 @@ def test_block_takes_the_threshold_at_each_job_and_counts():
     assert all(node >= 0 for node, _ in block.log[1].rejections.values())
     assert all(r.rejected for r in block.log[1].records)
     assert block.read_reg(COUNTERS["rejections"]) == 3
+
+
+def test_a_threshold_write_with_a_job_posted_is_refused():
+    s = Scenario("reject_during", 1)
+    s.place(s.descriptor(8, [(0, 0, 24, 0x1)], RNTIS, early_reject=1))
+    s.add_occasion(s.occasion(8, -2.0, "job"), "job")
+    s.setup["tail"] = 0
+    s.events += [("tail", 1), ("write_reg", reg_reject_threshold(0), 0), ("wait_head", 1)]
+    with pytest.raises(ScenarioError):
+        s.run_model()
 
 
 # VECTOR FOLDER
