@@ -40,9 +40,10 @@ a key says otherwise, and ``#`` starts a comment.
    ``esc_threshold_C`` write ``ESC_THRESHOLD`` in the same way, and
    ``reject_threshold`` and ``reject_threshold_C`` write
    ``REJECT_THRESHOLD``. A scenario can also write these registers with
-   ``write_reg`` steps before its first ``tail`` step, or between jobs
-   after a ``wait_head``, because every decode takes the thresholds of its
-   class when it starts. ``budget_check`` (hex, bit i for ring index i)
+   ``write_reg`` steps before its first ``tail`` step. A decode takes
+   ``REJECT_THRESHOLD`` of its class when it starts, so a scenario may also
+   write it between jobs, after a ``wait_head`` that leaves no job posted.
+   The model refuses a write while a job is posted. ``budget_check`` (hex, bit i for ring index i)
    turns on the budget end check described below for those jobs.
 
 ``memory.hex``
@@ -200,8 +201,8 @@ other field with the model. It reports a PASS record whose partner, kept
 over it without the abort, ended ABORTED, and counts it in
 ``cp_abort_kept_duplicate``. ``CNT_PASSES`` is masked in ``expect_regs.txt``
 for these tests, and so are ``CNT_OSD_ATTEMPTS`` and ``CNT_OSD_PASSES``
-where an abort can meet an OSD attempt, ``CNT_ESCALATIONS`` where it can
-meet an escalation. ``CNT_REJECTIONS`` is masked in every abort test that
+where an abort can meet an OSD attempt, and ``CNT_ESCALATIONS`` where it
+can meet an escalation. ``CNT_REJECTIONS`` is masked in every abort test that
 uses early rejection. The testbench compares every
 counter with the status records found in memory for the jobs completed
 since the last reset, by the interface specification's rules for what each
