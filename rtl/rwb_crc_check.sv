@@ -19,8 +19,10 @@ module rwb_crc_check
     output member_result_t                 dec_sched_result,
 
     // LIST UNITS
-    output logic        crc_list_start_valid,
-    output decode_req_t crc_list_start,
+    output logic                       crc_list_start_valid,
+    output decode_req_t                crc_list_start,
+    output logic                       crc_lm_start_reject,
+    output logic        [SoftSumW-1:0] crc_lm_start_reject_limit, // below S, so S's width
 
     input logic                               lm_crc_final_valid,
     input logic [ListLanes-1:0]               lm_crc_final_early,
@@ -40,6 +42,8 @@ module rwb_crc_check
     CHECK_RANK    = 3'd3,
     CHECK_RESULTS = 3'd4
   } check_state_e;
+
+  localparam int unsigned ProductW = RejectThresholdW + SoftSumW;
 
   check_state_e                               state_q;
   check_state_e                               state_d;
@@ -135,6 +139,27 @@ module rwb_crc_check
 
   always_ff @(posedge clk) begin
     if (start_take) crc_list_start <= sched_dec_start;
+  end
+
+  // EARLY REJECTION
+  // The test flag and the limit floor(threshold * S / 2^16) are formed from the start register
+  // while the start waits in CHECK_DRAIN, so the multiply has a whole cycle between flops and
+  // both are ready with the launch.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      crc_lm_start_reject <= 1'b0;
+    end else if (state_q == CHECK_DRAIN) begin
+      crc_lm_start_reject <= crc_list_start.early_reject && !crc_list_start.two_path &&
+          (crc_list_start.reject_threshold != RejectOff);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state_q == CHECK_DRAIN) begin
+      crc_lm_start_reject_limit <= SoftSumW'((ProductW'(crc_list_start.reject_threshold) *
+                                              ProductW'(crc_list_start.soft_sum)) >>
+                                             RejectFractionW);
+    end
   end
 
   always_ff @(posedge clk) begin

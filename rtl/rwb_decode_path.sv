@@ -38,7 +38,7 @@ module rwb_decode_path
 );
 
   logic                                      crc_list_start_valid;
-  // The escalation threshold of the start is read in the CRC check only.
+  // The escalation and rejection fields of the start are read in the CRC check only.
   /* verilator lint_off UNUSEDSIGNAL */
   decode_req_t                               crc_list_start;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -50,6 +50,8 @@ module rwb_decode_path
   logic                                      lm_crc_final_valid;
   logic        [ListLanes-1:0]               lm_crc_final_early;
   logic                                      lm_crc_final_rejected;
+  logic                                      crc_lm_start_reject;
+  logic        [ SoftSumW-1:0]               crc_lm_start_reject_limit;
   logic        [    Paths-1:0][ MetricW-1:0] lm_crc_metric;
   logic        [    Paths-1:0][   PathW-1:0] lm_crc_rank;
   logic        [    Paths-1:0]               lm_crc_active;
@@ -85,66 +87,67 @@ module rwb_decode_path
   );
 
   rwb_list_manager u_list_manager (
-      .clk                          (clk),
-      .rst_n                        (rst_n),
-      .crc_lm_start_valid           (crc_list_start_valid),
-      .crc_lm_start_slot            (crc_list_start.slot),
-      .crc_lm_start_mask            (crc_list_start.union_mask),
-      .crc_lm_start_rnti            (crc_list_start.rnti),
-      .crc_lm_start_offset          (crc_list_start.params.crc_offset),
-      .crc_lm_start_two_path        (crc_list_start.two_path),
-      .crc_lm_start_lane_valid      (crc_list_start.lane_valid),
-      .crc_lm_start_lane_mask       (crc_list_start.lane_mask),
-      .crc_lm_start_early_reject    (crc_list_start.early_reject),
-      .crc_lm_start_reject_threshold(crc_list_start.reject_threshold),
-      .crc_lm_start_soft_sum        (crc_list_start.soft_sum),
-      .ld_lm_node_valid             (ld_lm_node_valid),
-      .ld_lm_node                   (ld_lm_node),
-      .lm_ld_clone_valid            (lm_ld_clone_valid),
-      .lm_ld_clone                  (lm_ld_clone),
-      .lm_ld_stop_valid             (lm_ld_stop_valid),
-      .lm_ld_lane_hold              (lm_ld_lane_hold),
-      .dec_cc_pos_req_valid         (dec_cc_pos_req_valid),
-      .dec_cc_pos_req_slot          (dec_cc_pos_req_slot),
-      .dec_cc_pos_req_word          (dec_cc_pos_req_word),
-      .cc_dec_pos_valid             (cc_dec_pos_valid),
-      .cc_dec_pos                   (cc_dec_pos),
-      .lm_crc_final_valid           (lm_crc_final_valid),
-      .lm_crc_final_early           (lm_crc_final_early),
-      .lm_crc_final_rejected        (lm_crc_final_rejected),
-      .lm_crc_metric                (lm_crc_metric),
-      .lm_crc_rank                  (lm_crc_rank),
-      .lm_crc_active                (lm_crc_active),
-      .lm_crc_alive                 (lm_crc_alive),
-      .lm_crc_payload               (lm_crc_payload),
-      .lm_crc_offset                (lm_crc_offset)
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .crc_lm_start_valid       (crc_list_start_valid),
+      .crc_lm_start_slot        (crc_list_start.slot),
+      .crc_lm_start_mask        (crc_list_start.union_mask),
+      .crc_lm_start_rnti        (crc_list_start.rnti),
+      .crc_lm_start_offset      (crc_list_start.params.crc_offset),
+      .crc_lm_start_two_path    (crc_list_start.two_path),
+      .crc_lm_start_lane_valid  (crc_list_start.lane_valid),
+      .crc_lm_start_lane_mask   (crc_list_start.lane_mask),
+      .crc_lm_start_reject      (crc_lm_start_reject),
+      .crc_lm_start_reject_limit(crc_lm_start_reject_limit),
+      .ld_lm_node_valid         (ld_lm_node_valid),
+      .ld_lm_node               (ld_lm_node),
+      .lm_ld_clone_valid        (lm_ld_clone_valid),
+      .lm_ld_clone              (lm_ld_clone),
+      .lm_ld_stop_valid         (lm_ld_stop_valid),
+      .lm_ld_lane_hold          (lm_ld_lane_hold),
+      .dec_cc_pos_req_valid     (dec_cc_pos_req_valid),
+      .dec_cc_pos_req_slot      (dec_cc_pos_req_slot),
+      .dec_cc_pos_req_word      (dec_cc_pos_req_word),
+      .cc_dec_pos_valid         (cc_dec_pos_valid),
+      .cc_dec_pos               (cc_dec_pos),
+      .lm_crc_final_valid       (lm_crc_final_valid),
+      .lm_crc_final_early       (lm_crc_final_early),
+      .lm_crc_final_rejected    (lm_crc_final_rejected),
+      .lm_crc_metric            (lm_crc_metric),
+      .lm_crc_rank              (lm_crc_rank),
+      .lm_crc_active            (lm_crc_active),
+      .lm_crc_alive             (lm_crc_alive),
+      .lm_crc_payload           (lm_crc_payload),
+      .lm_crc_offset            (lm_crc_offset)
   );
 
   rwb_crc_check u_crc_check (
-      .clk                    (clk),
-      .rst_n                  (rst_n),
-      .sched_dec_start_valid  (sched_dec_start_valid),
-      .sched_dec_start_ready  (sched_dec_start_ready),
-      .sched_dec_start        (sched_dec_start),
-      .dec_sched_done_valid   (dec_sched_done_valid),
-      .dec_sched_done_escalate(dec_sched_done_escalate),
-      .sched_dec_member_valid (sched_dec_member_valid),
-      .sched_dec_member_ready (sched_dec_member_ready),
-      .sched_dec_member_mask  (sched_dec_member_mask),
-      .sched_dec_member_lane  (sched_dec_member_lane),
-      .dec_sched_result_valid (dec_sched_result_valid),
-      .dec_sched_result       (dec_sched_result),
-      .crc_list_start_valid   (crc_list_start_valid),
-      .crc_list_start         (crc_list_start),
-      .lm_crc_final_valid     (lm_crc_final_valid),
-      .lm_crc_final_early     (lm_crc_final_early),
-      .lm_crc_final_rejected  (lm_crc_final_rejected),
-      .lm_crc_metric          (lm_crc_metric),
-      .lm_crc_rank            (lm_crc_rank),
-      .lm_crc_active          (lm_crc_active),
-      .lm_crc_alive           (lm_crc_alive),
-      .lm_crc_payload         (lm_crc_payload),
-      .lm_crc_offset          (lm_crc_offset)
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .sched_dec_start_valid    (sched_dec_start_valid),
+      .sched_dec_start_ready    (sched_dec_start_ready),
+      .sched_dec_start          (sched_dec_start),
+      .dec_sched_done_valid     (dec_sched_done_valid),
+      .dec_sched_done_escalate  (dec_sched_done_escalate),
+      .sched_dec_member_valid   (sched_dec_member_valid),
+      .sched_dec_member_ready   (sched_dec_member_ready),
+      .sched_dec_member_mask    (sched_dec_member_mask),
+      .sched_dec_member_lane    (sched_dec_member_lane),
+      .dec_sched_result_valid   (dec_sched_result_valid),
+      .dec_sched_result         (dec_sched_result),
+      .crc_list_start_valid     (crc_list_start_valid),
+      .crc_list_start           (crc_list_start),
+      .crc_lm_start_reject      (crc_lm_start_reject),
+      .crc_lm_start_reject_limit(crc_lm_start_reject_limit),
+      .lm_crc_final_valid       (lm_crc_final_valid),
+      .lm_crc_final_early       (lm_crc_final_early),
+      .lm_crc_final_rejected    (lm_crc_final_rejected),
+      .lm_crc_metric            (lm_crc_metric),
+      .lm_crc_rank              (lm_crc_rank),
+      .lm_crc_active            (lm_crc_active),
+      .lm_crc_alive             (lm_crc_alive),
+      .lm_crc_payload           (lm_crc_payload),
+      .lm_crc_offset            (lm_crc_offset)
   );
 
 endmodule

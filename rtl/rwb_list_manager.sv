@@ -6,17 +6,16 @@ module rwb_list_manager
     input logic rst_n,
 
     // CONTROL
-    input logic                                     crc_lm_start_valid,
-    input logic [           SlotW-1:0]              crc_lm_start_slot,
-    input logic [         MaxRnti-1:0]              crc_lm_start_mask,
-    input logic [         MaxRnti-1:0][  RntiW-1:0] crc_lm_start_rnti,
-    input logic [            CrcW-1:0]              crc_lm_start_offset,
-    input logic                                     crc_lm_start_two_path,
-    input logic [       ListLanes-1:0]              crc_lm_start_lane_valid,
-    input logic [       ListLanes-1:0][MaxRnti-1:0] crc_lm_start_lane_mask,
-    input logic                                     crc_lm_start_early_reject,
-    input logic [RejectThresholdW-1:0]              crc_lm_start_reject_threshold,
-    input logic [        SoftSumW-1:0]              crc_lm_start_soft_sum,
+    input logic                              crc_lm_start_valid,
+    input logic [    SlotW-1:0]              crc_lm_start_slot,
+    input logic [  MaxRnti-1:0]              crc_lm_start_mask,
+    input logic [  MaxRnti-1:0][  RntiW-1:0] crc_lm_start_rnti,
+    input logic [     CrcW-1:0]              crc_lm_start_offset,
+    input logic                              crc_lm_start_two_path,
+    input logic [ListLanes-1:0]              crc_lm_start_lane_valid,
+    input logic [ListLanes-1:0][MaxRnti-1:0] crc_lm_start_lane_mask,
+    input logic                              crc_lm_start_reject,
+    input logic [ SoftSumW-1:0]              crc_lm_start_reject_limit,
 
     // LIST DECODER
     input  logic                        ld_lm_node_valid,
@@ -51,8 +50,6 @@ module rwb_list_manager
   localparam int unsigned PenaltyW = MagW + 1;
   localparam int unsigned LaneSlots = Paths / ListLanes;
   localparam int unsigned LaneChildren = 2 * LaneSlots;
-  localparam int unsigned ProductW = RejectThresholdW + SoftSumW;
-  localparam int unsigned LimitW = ProductW - RejectFractionW;
 
   typedef struct packed {
     logic [Paths-1:0]       source;
@@ -230,8 +227,7 @@ module rwb_list_manager
 
   // EARLY REJECTION
   logic                                                  reject_on_q;
-  logic       [   LimitW-1:0]                            reject_limit;
-  logic       [   LimitW-1:0]                            reject_limit_q;
+  logic       [ SoftSumW-1:0]                            reject_limit_q;
   logic                                                  reject_hit_q;
   logic                                                  stop_end;
 
@@ -776,22 +772,18 @@ module rwb_list_manager
   );
 
   // EARLY REJECTION
-  // The limit is floor(threshold * S / 2^16), registered at the start from the CRC check's start
-  // register, long before the first node end. Two-path decodes are never tested.
-  assign reject_limit = LimitW'((ProductW'(crc_lm_start_reject_threshold) *
-                                 ProductW'(crc_lm_start_soft_sum)) >> RejectFractionW);
-
+  // The CRC check forms the test flag and the limit ahead of the launch, and they are taken with
+  // the start like the other start fields.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       reject_on_q <= 1'b0;
     end else if (crc_lm_start_valid) begin
-      reject_on_q <= crc_lm_start_early_reject && !crc_lm_start_two_path &&
-          (crc_lm_start_reject_threshold != RejectOff);
+      reject_on_q <= crc_lm_start_reject;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (crc_lm_start_valid) reject_limit_q <= reject_limit;
+    if (crc_lm_start_valid) reject_limit_q <= crc_lm_start_reject_limit;
   end
 
   // The offset is final once the node's last split has placed its survivors, so the compare is

@@ -16,6 +16,8 @@ module rwb_crc_check_chk
     input logic                           dec_sched_result_valid,
     input member_result_t                 dec_sched_result,
     input logic                           crc_list_start_valid,
+    input logic                           crc_lm_start_reject,
+    input logic           [ SoftSumW-1:0] crc_lm_start_reject_limit,
     input logic                           lm_crc_final_valid,
     input logic                           lm_crc_final_rejected,
     input logic           [  OffsetW-1:0] lm_crc_offset
@@ -168,16 +170,25 @@ module rwb_crc_check_chk
   // Only an eight-path decode started with early_reject and a threshold other than all ones can
   // be rejected, and each of its members then fails with the offset alone as its metric.
   logic                     reject_test_q;
+  logic [     SoftSumW-1:0] reject_limit_q;
   logic [RecordMetricW-1:0] offset_metric;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      reject_test_q <= 1'b0;
+      reject_test_q  <= 1'b0;
+      reject_limit_q <= '0;
     end else if (start_take) begin
       reject_test_q <= sched_dec_start.early_reject && !sched_dec_start.two_path &&
           (sched_dec_start.reject_threshold != RejectOff);
+      reject_limit_q <= SoftSumW'((32'(sched_dec_start.reject_threshold) *
+                                   32'(sched_dec_start.soft_sum)) >> RejectFractionW);
     end
   end
+
+  a_reject_launch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      crc_list_start_valid |-> crc_lm_start_reject == reject_test_q &&
+      (!reject_test_q || crc_lm_start_reject_limit == reject_limit_q));
 
   assign offset_metric = (lm_crc_offset > OffsetW'(16'hFFFF)) ? 16'hFFFF :
       lm_crc_offset[RecordMetricW-1:0];
@@ -200,21 +211,23 @@ module rwb_crc_check_chk
 endmodule
 
 bind rwb_crc_check rwb_crc_check_chk u_rwb_crc_check_chk (
-    .clk                    (clk),
-    .rst_n                  (rst_n),
-    .sched_dec_start_valid  (sched_dec_start_valid),
-    .sched_dec_start_ready  (sched_dec_start_ready),
-    .sched_dec_start        (sched_dec_start),
-    .dec_sched_done_valid   (dec_sched_done_valid),
-    .dec_sched_done_escalate(dec_sched_done_escalate),
-    .sched_dec_member_valid (sched_dec_member_valid),
-    .sched_dec_member_ready (sched_dec_member_ready),
-    .sched_dec_member_mask  (sched_dec_member_mask),
-    .sched_dec_member_lane  (sched_dec_member_lane),
-    .dec_sched_result_valid (dec_sched_result_valid),
-    .dec_sched_result       (dec_sched_result),
-    .crc_list_start_valid   (crc_list_start_valid),
-    .lm_crc_final_valid     (lm_crc_final_valid),
-    .lm_crc_final_rejected  (lm_crc_final_rejected),
-    .lm_crc_offset          (lm_crc_offset[0])
+    .clk                      (clk),
+    .rst_n                    (rst_n),
+    .sched_dec_start_valid    (sched_dec_start_valid),
+    .sched_dec_start_ready    (sched_dec_start_ready),
+    .sched_dec_start          (sched_dec_start),
+    .dec_sched_done_valid     (dec_sched_done_valid),
+    .dec_sched_done_escalate  (dec_sched_done_escalate),
+    .sched_dec_member_valid   (sched_dec_member_valid),
+    .sched_dec_member_ready   (sched_dec_member_ready),
+    .sched_dec_member_mask    (sched_dec_member_mask),
+    .sched_dec_member_lane    (sched_dec_member_lane),
+    .dec_sched_result_valid   (dec_sched_result_valid),
+    .dec_sched_result         (dec_sched_result),
+    .crc_list_start_valid     (crc_list_start_valid),
+    .crc_lm_start_reject      (crc_lm_start_reject),
+    .crc_lm_start_reject_limit(crc_lm_start_reject_limit),
+    .lm_crc_final_valid       (lm_crc_final_valid),
+    .lm_crc_final_rejected    (lm_crc_final_rejected),
+    .lm_crc_offset            (lm_crc_offset[0])
 );
