@@ -969,8 +969,13 @@ Early rejection in the list manager
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 An eight-path decode whose start has ``early_reject`` set is tested at each of
-its node ends. The start's three fields come from the CRC check's start
-register, which holds them through the decode.
+its node ends. The CRC check forms the test flag and the limit from its start
+register while the start waits in ``CHECK_DRAIN``. The flag is set only for an
+eight-path decode with the bit and a threshold other than 0xFFFF, and the
+limit is the upper 16 bits of the 16 x 16 product of threshold and S. The
+multiply has a whole cycle from the start register to the limit register, and
+both are ready in the cycle of the launch, in which the list manager takes
+them with the other start fields. The limit is below S, so it has S's width.
 
 .. list-table::
    :header-rows: 1
@@ -978,25 +983,16 @@ register, which holds them through the decode.
    * - Port
      - Width
      - Meaning
-   * - ``crc_lm_start_early_reject``
+   * - ``crc_lm_start_reject``
      - 1
-     - the decode asks for the test
-   * - ``crc_lm_start_reject_threshold``
+     - the decode is tested
+   * - ``crc_lm_start_reject_limit``
      - 16
-     - ``REJECT_THRESHOLD`` of the decode's class, 0xFFFF for off
-   * - ``crc_lm_start_soft_sum``
-     - 16
-     - S of the decode's soft values
+     - ``floor(REJECT_THRESHOLD[c] * S / 2**16)``
    * - ``lm_crc_final_rejected``
      - 1
      - the decode was rejected, valid with ``lm_crc_final`` and held until
        the next start
-
-The list manager registers two values with the start. The test flag is set
-only for an eight-path decode with the bit and a threshold other than
-0xFFFF. The limit is the upper 16 bits of the 16 x 16 product of threshold
-and S, formed in one cycle from the CRC check's start register to the limit
-register, and the first node end is many cycles later.
 
 Each node end registers whether the offset is over the limit. The offset is
 final once the node's last split has placed its survivors, so this flag is
