@@ -619,24 +619,17 @@ module rwb_sched_dispatch
   // EARLY REJECTION
   // An eight-path decode of a job with early_reject, an escalation included, takes the threshold
   // of its class when it is launched and the S of the lane it reads. The fields are 0 otherwise.
-  function automatic logic [RejectThresholdW-1:0] class_reject_threshold(
-      input logic [OsdClasses-1:0][RejectThresholdW-1:0] thresholds,
-      input logic [OsdClassW-1:0] class_index);
-    if (class_index >= OsdClassW'(OsdClasses)) return thresholds[OsdClasses-1];
-    return thresholds[class_index];
-  endfunction
-
   assign start_reject = collect_dispatch_early_reject && !start_two_path;
-  assign start_reject_threshold = !start_reject ? '0 : class_reject_threshold(
-      regs_sched_reject_threshold, start_class
-  );
+  assign start_reject_threshold = !start_reject ? '0 :
+      (start_class >= OsdClassW'(OsdClasses)) ? regs_sched_reject_threshold[OsdClasses-1] :
+      regs_sched_reject_threshold[start_class];
   assign start_soft_sum = start_reject ? half_lane_soft_sum_q[start_half_q][0] : '0;
 
   assign escalate_params = slot_params_q[half_slot_q[decode_half_q]];
   assign escalate_class = osd_class(escalate_params.al_log2, escalate_params.dci_size);
-  assign escalate_reject_threshold = !collect_dispatch_early_reject ? '0 : class_reject_threshold(
-      regs_sched_reject_threshold, escalate_class
-  );
+  assign escalate_reject_threshold = !collect_dispatch_early_reject ? '0 :
+      (escalate_class >= OsdClassW'(OsdClasses)) ? regs_sched_reject_threshold[OsdClasses-1] :
+      regs_sched_reject_threshold[escalate_class];
   assign escalate_soft_sum = collect_dispatch_early_reject ?
       half_lane_soft_sum_q[decode_half_q][escalate_lane] : '0;
 
