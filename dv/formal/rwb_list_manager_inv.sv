@@ -48,7 +48,10 @@ module rwb_list_manager_inv
     input logic       [  Paths-1:0]                 prep_lm_parity,
     input logic       [  Paths-1:0][Paths-1:0][Pes-1:0] prep_lm_sorted_onehot,
     input logic                                     two_path_q,
-    input logic       [ListLanes-1:0]               lane_hold_q
+    input logic       [ListLanes-1:0]               lane_hold_q,
+    input logic                                     reject_on_q,
+    input logic                                     reject_hit_q,
+    input logic                                     lm_crc_final_rejected
 );
 
   localparam int unsigned LaneSlots = Paths / ListLanes;
@@ -304,6 +307,11 @@ module rwb_list_manager_inv
       end
       if (valid_m2) f_children : assert (child_valid_m2 == children);
       if (valid_m3) f_places : assert (places_ok);
+
+      // The environments start every decode with the rejection test off, so the proofs keep to
+      // the decodes they covered before it. Without this aid the induction may start in a
+      // rejection that no trace reaches.
+      f_reject_off : assert (!reject_on_q && !reject_hit_q && !lm_crc_final_rejected);
     end
   end
 
@@ -356,5 +364,8 @@ bind rwb_list_manager rwb_list_manager_inv u_list_manager_inv (
     .prep_lm_parity       (prep_lm_parity),
     .prep_lm_sorted_onehot(prep_lm_sorted_onehot),
     .two_path_q           (two_path_q),
-    .lane_hold_q          (lane_hold_q)
+    .lane_hold_q          (lane_hold_q),
+    .reject_on_q          (reject_on_q),
+    .reject_hit_q         (reject_hit_q),
+    .lm_crc_final_rejected(lm_crc_final_rejected)
 );
