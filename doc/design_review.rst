@@ -394,3 +394,86 @@ the threshold rule is set for accuracy and does not limit how many
 noise-only candidates escalate. With all 45 noise candidates escalated the
 estimate is near 24,000 cycles, so the job target in adaptive mode is
 measured at the reset thresholds (``make perf``).
+
+Early rejection of noise-only candidates
+----------------------------------------
+
+Early rejection changes rate recovery, the list manager's node end, the
+CRC check, the scheduler, the OSD queue's admission, the descriptor, the
+records and the registers. The plan was read again with it before design
+work. The registered multiply and the node-end compare fit the clock, S
+fits 16 bits, and a decode of all-zero values is never rejected. Five faults
+were shown and the plan was fixed for each.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 10 30 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R23
+     - AL1 class 0 holds A = 12 (rate 0.33) and A = 40 (rate 0.59), whose
+       1% points are about 3 dB apart. A threshold set in the 1-in-1,000
+       tail of correct A = 40 decodes lies in the bulk of correct A = 12
+       decodes at their own 1% point, so common short DCIs were rejected.
+       ``ESC_THRESHOLD``, measured at 40 and 60 bits, had the same fault.
+     - lost grants
+     - Each class is measured at its smallest size (12 or 41 bits) and at
+       the test sizes, each at its own SNRs, and the largest value holds.
+       ``ESC_THRESHOLD`` is measured again the same way, and accuracy with
+       the bit is measured at A = 12 and 41 as well.
+     - ``make reject-thresholds`` and ``make esc-thresholds`` at 12, 40, 41
+       and 60 bits, and ``make accuracy-reject`` at those sizes
+   * - R24
+     - AL1 with A = 40 at list-8's 10% point. The frames that list-8 loses
+       end with noise-like metrics, so the gate rejects most of them, and
+       had rejection barred OSD, the attempts that recover them would
+       never run.
+     - target miss
+     - A rejected decode stays eligible for OSD by the usual rules, and the
+       OSD targets are measured with the bit set.
+     - ``make osd-targets-reject``, and ``reject_osd`` (a rejected
+       candidate that passes by OSD and one skipped by the budget)
+   * - R25
+     - An adaptive job with the bit. A frame that eight paths decode loses
+       its correct path early in a two-path lane, whose wrong paths gather
+       noise-like metrics until a CRC bit kills them. The gate rejected the
+       lane instead of escalating it, and a threshold loose enough to keep
+       those frames, shared with eight-path decodes, weakened their gate.
+     - weak feature
+     - Only eight-path decodes, escalations included, are tested. Two-path
+       lanes are never rejected.
+     - ``reject_adaptive_two_path`` (threshold 0, no lane rejected),
+       ``reject_escalations`` (noise lanes escalate and their escalations
+       are rejected with both flags), the decode bench's two-path and
+       escalation cases, and ``make reject-thresholds`` with and without
+       ``adaptive``
+   * - R26
+     - An adaptive job with OSD and an AL1 pair of noise. Decodes shorter
+       than recoveries leave a half free whenever a recovery ends, so list
+       recovery, which has priority, never leaves rate recovery idle until
+       the job's last group. An attempt admitted early waited for every
+       later recovery while its cost allowed for none, and the job ended
+       past its budget. Release 1.1 has this fault in four-lane groups.
+     - budget overrun
+     - An admitted attempt is checked against the budget again in every
+       cycle until its re-fetch is granted, with the same cost and the
+       elapsed count of that cycle, and skipped with ``osd_skipped``
+       records once it no longer fits. This applies to every job.
+     - ``reject_osd_recheck`` and ``reject_osd_recheck_adaptive`` with the
+       testbench's budget-end check, the OSD queue bench's long re-fetch
+       waits, and ``a_refetch_fits`` of ``rwb_osd_queue_chk`` in every run
+   * - R27
+     - AL4 with A = 40 near its 1% point. Doubling the demapper's gain
+       clips about a quarter of the 6-bit values, so S grows 1.73 times
+       while the offset, made of small wrong-sign values, doubles. The
+       ratio of the same frames rose about 16%, and in the 1-in-1,000 tail
+       the loss grew several times.
+     - lost grants
+     - The ratio is not taken as scale-free. Thresholds are measured at the
+       nominal soft-value scale and at twice it, and the largest value
+       holds.
+     - ``make reject-thresholds`` at both scales
