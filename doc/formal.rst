@@ -98,23 +98,24 @@ Proofs
        the basis (8)
    * - ``list``
      - ``rwb_list_decoder`` and ``rwb_list_manager`` in ``rwb_list_env``,
-       eight paths, N = 32
+       eight paths, N = 32, early rejection off
      - bounded, 22 cycles
      - 10 of ``rwb_list_manager_chk`` and 5 of ``rwb_list_decoder_chk``
      -
    * - ``list_lanes``
      - ``rwb_list_manager`` with its node preparation and node end in
        ``rwb_list_lanes_env``, two paths in one to four lanes, the datapath
-       free
+       free, early rejection off
      - k-induction, depth 2
      - ``a_paths_distinct``, ``a_lane_full_ranks``, ``a_lane_one_rank``,
        ``a_lane_stays_full``, ``a_lane_grows``, ``a_lane_sources`` and
        ``a_lane_clone_sources`` of ``rwb_list_manager_chk``, and the port
        forms of 4 of ``rwb_list_decoder_chk``
-     - node, split, path and lane invariants (30)
+     - node, split, path, rejection and lane invariants (31)
    * - ``list_lanes_joined``
      - ``rwb_list_decoder`` and ``rwb_list_manager`` in
-       ``rwb_list_lanes_joined_env``, two paths in one to four lanes, N = 32
+       ``rwb_list_lanes_joined_env``, two paths in one to four lanes, N = 32,
+       early rejection off
      - bounded, 23 cycles
      - the same 7 of ``rwb_list_manager_chk``, its 3 clone rules, and the
        port forms of ``a_node_after_clone`` and ``a_node_kind_size`` of
@@ -143,20 +144,21 @@ Proofs
      - walk and root invariants (14)
    * - ``list_manager``
      - ``rwb_list_manager`` with its node preparation and node end in
-       ``rwb_list_manager_env``, the datapath free
+       ``rwb_list_manager_env``, the datapath free, early rejection off
      - k-induction, depth 2
      - ``a_one_split``, ``a_place_from_live`` and ``a_stop_is_early_end``
        of ``rwb_list_manager_chk``, and the port forms of 4 of
        ``rwb_list_decoder_chk``
-     - node, split and path invariants (20)
+     - node, split, path and rejection invariants (21)
    * - ``list_manager_lanes``
      - ``rwb_list_manager`` with its node preparation and node end in
        ``rwb_list_manager_lane_env``, two or eight paths at each start with
-       lanes and lane masks free, the datapath free
+       lanes and lane masks free, the datapath free, early rejection off
      - k-induction, depth 2
      - 15 lane properties of ``rwb_list_manager_chk`` besides the three of
        ``list_manager``, and the port forms of 4 of ``rwb_list_decoder_chk``
-     - node, split and path invariants (20), lane invariants (13)
+     - node, split, path and rejection invariants (21), lane invariants
+       (13)
    * - ``budget_origin``
      - ``rwb_budget_origin`` in ``rwb_budget_origin_env``
      - k-induction, depth 2
@@ -708,7 +710,7 @@ above it without a gap) and with free lane masks.
   end alone (``rwb_list_lanes_env.sv``), with the datapath free under the
   contract of the ``list_manager`` proof (Split by assume-guarantee,
   below). The manager sees no code length, and its node events are free
-  under that contract.
+  under that contract. Every start has the rejection test off.
 - ``list_lanes_joined`` joins the list decoder as the ``list`` proof does
   (``rwb_list_lanes_joined_env.sv``), at N = 32. This is the shortest code,
   and it gives ``lanes = min(4, 512 / N) = 4``, all the lanes the decoder
@@ -737,9 +739,9 @@ The ``list_lanes`` proof cuts the wires of the ``list_manager`` proof except
 the stage 1 compares and the stage 2 ranks, which the rank properties rest
 on. It also cuts each lane's dead verdict (``end_lm_lane_dead``), so any
 lane can end at any node end. The datapath contract, the port forms of
-the clone properties and the node and split aids are those of the
-``list_manager`` proof (``rwb_list_manager_inv.sv``), which allow one split
-per node at two paths. ``rwb_list_lanes_inv.sv`` adds the lane aids,
+the clone properties and the node, split and rejection aids are those of
+the ``list_manager`` proof (``rwb_list_manager_inv.sv``), which allow one
+split per node at two paths. ``rwb_list_lanes_inv.sv`` adds the lane aids,
 which state that:
 
 - the stage 2 compares and keep bits are those of the held child metrics
@@ -845,7 +847,8 @@ The list decoder proof adds its own rows to this table.
 
 The environment of the first part (``rwb_list_manager_env.sv``) drives any
 sequence of starts, node LLRs, stops and resets that these rules allow, and
-answers the position port two cycles after each request.
+answers the position port two cycles after each request. It ties the
+rejection flag and limit of every start low (Early rejection, below).
 ``rwb_list_manager_inv.sv``, bound to the list manager, holds the port view
 of the wait, the three assumptions, the port forms of the clone properties
 and the proof aids:
@@ -858,7 +861,8 @@ and the proof aids:
   only the lanes of the splits so far changed, and for SPC the parity flip
   equal to lane 0 and to the parity of the other changed lanes,
 - the placement in stage 3, where every placed slot takes one distinct
-  child of an active parent.
+  child of an active parent,
+- no rejection state (``f_reject_off``).
 
 The stage 1 compares (``ahead``) and the stage 2 ranks (``child_rank``) are
 cut to free values, so any set of children may survive. Every property of
@@ -921,7 +925,8 @@ with two-path decoding free. Its environment
 (``rwb_list_manager_lane_env.sv``) gives every start a free
 ``crc_lm_start_two_path``, ``crc_lm_start_lane_valid`` and
 ``crc_lm_start_lane_mask``, so one trace can run two-path and eight-path
-decodes in any order, and it covers both list sizes. The datapath, the
+decodes in any order, and it covers both list sizes. The rejection flag and
+limit are tied low, as in the ``list_manager`` proof. The datapath, the
 position port and the other rules are those of the ``list_manager`` proof.
 One assumption is added, the dispatcher's rule that a group fills its lanes
 from lane 0: the lanes in use at two paths are lane 0 and the lanes after it
@@ -1020,6 +1025,27 @@ induction step fails on ``a_lane_grows``. The base case of a depth-2 proof
 does not reach a split, so we also ran the fault copy's proof as a bounded
 proof of 16 cycles, which fails ``a_lane_sources`` in cycle 7, at the first split of a decode
 with all four lanes in use.
+
+Early rejection
+~~~~~~~~~~~~~~~
+
+The list proofs take the rejection test off. The environments of
+``list``, ``list_lanes``, ``list_lanes_joined``, ``list_manager`` and
+``list_manager_lanes`` tie ``crc_lm_start_reject`` and
+``crc_lm_start_reject_limit`` of the list manager low, so every decode runs
+as a decode of a job without ``early_reject`` does. The shared aid
+``f_reject_off`` states that the test flag, the registered verdict of the
+node end and ``lm_crc_final_rejected`` are all low. Without it the
+induction step of the three unbounded proofs may start from a rejection
+that no trace reaches.
+
+A rejection ends the decode at a node end with the same stop as an end with
+every path dead. The ``list``, ``list_lanes`` and ``list_manager`` proofs
+cut the all-dead verdict, so they cover that stop at any node end. The
+rejection itself is not proved. The limit from the CRC check, the compare
+at each node end, the rejected final list and the member results of a
+rejected decode are checked in simulation by ``rwb_crc_check_chk`` and
+``rwb_list_manager_chk``, and against the model by the decode bench.
 
 Pointers by assume-guarantee
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1344,6 +1370,9 @@ Not proved
   ``a_renormalized``, ``a_alive_only_live``,
   ``a_rows_ahead`` and the end-of-decode properties of the list manager are
   not in the proof, because the cut metrics and verdicts make them free.
+- Early rejection is not proved, because every list proof runs with the
+  test off (Early rejection, above). The checkers and the decode bench
+  check it in simulation.
 - At two paths the lane invariants hold for traces of any length
   (``list_lanes``) under the datapath contract, which ``list_lanes_joined``
   checks against the list decoder to 23 cycles and simulation checks
