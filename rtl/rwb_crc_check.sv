@@ -44,6 +44,8 @@ module rwb_crc_check
   } check_state_e;
 
   localparam int unsigned ProductW = RejectThresholdW + SoftSumW;
+  localparam int unsigned HalfW = SoftSumW / 2;
+  localparam int unsigned PartialW = RejectThresholdW + HalfW;
 
   check_state_e                               state_q;
   check_state_e                               state_d;
@@ -66,6 +68,11 @@ module rwb_crc_check
   logic         [ ListLanes-1:0][MetricW-1:0] second_metric;
   logic         [ ListLanes-1:0][MetricW-1:0] front_metric_q;
   logic         [ ListLanes-1:0][MetricW-1:0] second_metric_q;
+
+  // EARLY REJECTION
+  logic         [  PartialW-1:0]              partial_low_q;
+  logic         [  PartialW-1:0]              partial_high_q;
+  logic         [  ProductW-1:0]              product;
 
   // ESCALATION VERDICT
   logic         [ ListLanes-1:0]              lane_alive;
@@ -142,9 +149,8 @@ module rwb_crc_check
   end
 
   // EARLY REJECTION
-  // The test flag and the limit floor(threshold * S / 2^16) are formed from the start register
-  // while the start waits in CHECK_DRAIN, so the multiply has a whole cycle between flops and
-  // both are ready with the launch.
+  // The test flag is formed from the start register while the start waits in CHECK_DRAIN, and is
+  // ready with the launch.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       crc_lm_start_reject <= 1'b0;
@@ -154,12 +160,23 @@ module rwb_crc_check
     end
   end
 
+  // The limit floor(threshold * S / 2^16) takes two cycles, because the whole multiply misses the
+  // clock. Each half of S is multiplied in CHECK_DRAIN and the two products are added while
+  // crc_list_start_valid is high, so the limit follows the start by a cycle, long before the
+  // first node end.
   always_ff @(posedge clk) begin
     if (state_q == CHECK_DRAIN) begin
-      crc_lm_start_reject_limit <= SoftSumW'((ProductW'(crc_list_start.reject_threshold) *
-                                              ProductW'(crc_list_start.soft_sum)) >>
-                                             RejectFractionW);
+      partial_low_q  <= PartialW'(crc_list_start.reject_threshold) *
+          PartialW'(crc_list_start.soft_sum[HalfW-1:0]);
+      partial_high_q <= PartialW'(crc_list_start.reject_threshold) *
+          PartialW'(crc_list_start.soft_sum[SoftSumW-1:HalfW]);
     end
+  end
+
+  assign product = ProductW'(partial_low_q) + (ProductW'(partial_high_q) << HalfW);
+
+  always_ff @(posedge clk) begin
+    if (crc_list_start_valid) crc_lm_start_reject_limit <= SoftSumW'(product >> RejectFractionW);
   end
 
   always_ff @(posedge clk) begin

@@ -227,6 +227,7 @@ module rwb_list_manager
 
   // EARLY REJECTION
   logic                                                  reject_on_q;
+  logic                                                  limit_take_q;
   logic       [ SoftSumW-1:0]                            reject_limit_q;
   logic                                                  reject_hit_q;
   logic                                                  stop_end;
@@ -772,8 +773,8 @@ module rwb_list_manager
   );
 
   // EARLY REJECTION
-  // The CRC check forms the test flag and the limit ahead of the launch, and they are taken with
-  // the start like the other start fields.
+  // The test flag is taken with the start. The limit is taken a cycle later, when the CRC check
+  // has finished its multiply, and is first compared at a node end many cycles on.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       reject_on_q <= 1'b0;
@@ -782,8 +783,16 @@ module rwb_list_manager
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      limit_take_q <= 1'b0;
+    end else begin
+      limit_take_q <= crc_lm_start_valid;
+    end
+  end
+
   always_ff @(posedge clk) begin
-    if (crc_lm_start_valid) reject_limit_q <= crc_lm_start_reject_limit;
+    if (limit_take_q) reject_limit_q <= crc_lm_start_reject_limit;
   end
 
   // The offset is final once the node's last split has placed its survivors, so the compare is

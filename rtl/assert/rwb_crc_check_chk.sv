@@ -187,8 +187,12 @@ module rwb_crc_check_chk
 
   a_reject_launch :
   assert property (@(posedge clk) disable iff (!rst_n)
-      crc_list_start_valid |-> crc_lm_start_reject == reject_test_q &&
-      (!reject_test_q || crc_lm_start_reject_limit == reject_limit_q));
+      crc_list_start_valid |-> crc_lm_start_reject == reject_test_q);
+
+  // The limit follows the launch by a cycle.
+  a_reject_limit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      crc_list_start_valid && reject_test_q |=> crc_lm_start_reject_limit == reject_limit_q);
 
   assign offset_metric = (lm_crc_offset > OffsetW'(16'hFFFF)) ? 16'hFFFF :
       lm_crc_offset[RecordMetricW-1:0];

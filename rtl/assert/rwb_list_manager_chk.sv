@@ -43,6 +43,7 @@ module rwb_list_manager_chk
     input logic       [    Paths-1:0][PayloadW-1:0]           payload_q,
     input logic                                               crc_lm_start_reject,
     input logic                                               reject_on_q,
+    input logic                                               limit_take_q,
     input logic       [  OffsetW-1:0]                         reject_limit,
     input logic                                               lm_crc_final_rejected
 );
@@ -264,11 +265,16 @@ module rwb_list_manager_chk
       lm_crc_final_rejected |-> reject_on_q && !two_path_q);
 
   a_reject_limit_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) busy_q && !crc_lm_start_valid |=> $stable(
+  assert property (@(posedge clk) disable iff (!rst_n)
+      busy_q && !crc_lm_start_valid && !limit_take_q |=> $stable(
       reject_limit
   ) && $stable(
       reject_on_q
   ));
+
+  // The limit is taken a cycle after the start, so no node end may come before it.
+  a_reject_limit_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) crc_lm_start_valid |=> !node_end);
 
   // Offsets never fall, so a decode with the test on ends rejected exactly when its final offset
   // is over the limit.
@@ -488,6 +494,7 @@ bind rwb_list_manager rwb_list_manager_chk u_rwb_list_manager_chk (
     .payload_q               (lm_crc_payload),
     .crc_lm_start_reject     (crc_lm_start_reject),
     .reject_on_q             (reject_on_q),
+    .limit_take_q            (limit_take_q),
     .reject_limit            (OffsetW'(reject_limit_q)),
     .lm_crc_final_rejected   (lm_crc_final_rejected)
 );
