@@ -1083,12 +1083,18 @@ Early rejection in the list manager
 
 An eight-path decode whose start has ``early_reject`` set is tested at each of
 its node ends. The CRC check forms the test flag and the limit from its start
-register while the start waits in ``CHECK_DRAIN``. The flag is set only for an
-eight-path decode with the bit and a threshold other than 0xFFFF, and the
-limit is the upper 16 bits of the 16 x 16 product of threshold and S. The
-multiply has a whole cycle from the start register to the limit register, and
-both are ready in the cycle of the launch, in which the list manager takes
-them with the other start fields. The limit is below S, so it has S's width.
+register. The flag is set only for an eight-path decode with the bit and a
+threshold other than 0xFFFF. It is registered while the start waits in
+``CHECK_DRAIN``, so it is ready with the launch, and the list manager takes it
+with the other start fields. The limit is the upper 16 bits of the 16 x 16
+product of threshold and S. In one cycle the multiply missed the clock in
+synthesis of the decode path, so it is split in two stages. The threshold is
+multiplied by each byte of S in ``CHECK_DRAIN``, and the two partial products
+are added in the cycle of the launch. The limit is therefore ready a cycle
+after the launch, and the list manager takes it a cycle after the start. The
+first node end comes many cycles later, and ``a_reject_limit_taken`` of the
+list manager's checker asserts that none comes in the cycle after a start. The
+limit is below S, so it has S's width.
 
 .. list-table::
    :header-rows: 1
@@ -1101,7 +1107,8 @@ them with the other start fields. The limit is below S, so it has S's width.
      - the decode is tested
    * - ``crc_lm_start_reject_limit``
      - 16
-     - ``floor(REJECT_THRESHOLD[c] * S / 2**16)``
+     - ``floor(REJECT_THRESHOLD[c] * S / 2**16)``, valid in the cycle after
+       ``crc_list_start_valid``
    * - ``lm_crc_final_rejected``
      - 1
      - the decode was rejected, valid with ``lm_crc_final`` and held until
