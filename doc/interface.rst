@@ -499,27 +499,27 @@ reject-thresholds``).
      - 1
      - 1 to 40, 41 to 140
      - 0x140, 0x144
-     - RESET_0, RESET_1
+     - 10,135, 3,951
    * - 2, 3
      - 2
      - 1 to 40, 41 to 140
      - 0x148, 0x14C
-     - RESET_2, RESET_3
+     - 15,891, 10,027
    * - 4, 5
      - 4
      - 1 to 40, 41 to 140
      - 0x150, 0x154
-     - RESET_4, RESET_5
+     - 20,520, 15,763
    * - 6, 7
      - 8
      - 1 to 40, 41 to 140
      - 0x158, 0x15C
-     - RESET_6, RESET_7
+     - 17,001, 13,608
    * - 8, 9
      - 16
      - 1 to 40, 41 to 140
      - 0x160, 0x164
-     - RESET_8, RESET_9
+     - 12,519, 10,209
 
 An eight-path decode, an escalation included, takes the threshold of its
 class once, in the cycle the decode starts. A write whose B response came

@@ -108,11 +108,11 @@ struct rwb_osd_accept {
    initializer of uint16_t[RWB_OSD_CLASSES]. The RTL package (RejectThresholdReset) holds the same
    table, and a new run changes both. */
 #define RWB_REJECT_THRESHOLD_RESET { \
-  0xFFFFu, 0xFFFFu, /* AL1 */ \
-  0xFFFFu, 0xFFFFu, /* AL2 */ \
-  0xFFFFu, 0xFFFFu, /* AL4 */ \
-  0xFFFFu, 0xFFFFu, /* AL8 */ \
-  0xFFFFu, 0xFFFFu /* AL16 */ \
+  10135u, 3951u, /* AL1 */ \
+  15891u, 10027u, /* AL2 */ \
+  20520u, 15763u, /* AL4 */ \
+  17001u, 13608u, /* AL8 */ \
+  12519u, 10209u /* AL16 */ \
 }
 
 #define RWB_ERROR_CODE_SHIFT       0

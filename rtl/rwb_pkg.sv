@@ -200,16 +200,16 @@ package rwb_pkg;
 
   // Reset values, the recommended settings of the rejection threshold run, by class
   localparam logic [OsdClasses-1:0][RejectThresholdW-1:0] RejectThresholdReset = '{
-      9: 16'hFFFF,  // AL16, A > 40
-      8: 16'hFFFF,  // AL16, A <= 40
-      7: 16'hFFFF,
-      6: 16'hFFFF,  // AL8
-      5: 16'hFFFF,
-      4: 16'hFFFF,  // AL4
-      3: 16'hFFFF,
-      2: 16'hFFFF,  // AL2
-      1: 16'hFFFF,
-      0: 16'hFFFF  // AL1
+      9: 16'd10209,  // AL16, A > 40
+      8: 16'd12519,  // AL16, A <= 40
+      7: 16'd13608,
+      6: 16'd17001,  // AL8
+      5: 16'd15763,
+      4: 16'd20520,  // AL4
+      3: 16'd10027,
+      2: 16'd15891,  // AL2
+      1: 16'd3951,
+      0: 16'd10135  // AL1
   };
 
   function automatic logic [OsdClassW-1:0] osd_class(input logic [AlW-1:0] al_log2,

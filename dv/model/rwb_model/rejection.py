@@ -2,19 +2,19 @@ from .layout import FAIL, Record
 from .osd import ACCEPT_CLASSES, osd_class
 from .rate_recovery import soft_sum
 
-# Reset values of REJECT_THRESHOLD by class, the same table as the package's RejectThresholdReset.
-# All ones turns the test off, and stands until the threshold run gives the recommended values.
+# Reset values of REJECT_THRESHOLD by class, the same table as the package's RejectThresholdReset,
+# the recommended settings of the rejection threshold run
 REJECT_THRESHOLD_RESET = (
-    0xFFFF,  # AL1, A <= 40
-    0xFFFF,  # AL1, A > 40
-    0xFFFF,  # AL2
-    0xFFFF,
-    0xFFFF,  # AL4
-    0xFFFF,
-    0xFFFF,  # AL8
-    0xFFFF,
-    0xFFFF,  # AL16
-    0xFFFF,
+    10135,  # AL1, A <= 40
+    3951,  # AL1, A > 40
+    15891,  # AL2
+    10027,
+    20520,  # AL4
+    15763,
+    17001,  # AL8
+    13608,
+    12519,  # AL16
+    10209,
 )
 REJECT_THRESHOLD_BITS = 0xFFFF
 REJECT_CLASSES = ACCEPT_CLASSES
