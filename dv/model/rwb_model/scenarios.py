@@ -1279,3 +1279,4 @@ from . import osd_scenarios, abort_scenarios  # noqa: E402,F401  registers the O
 from . import traffic_scenarios  # noqa: E402,F401  registers the random traffic scenarios
 from . import counter_scenarios  # noqa: E402,F401  registers the counter timing scenarios
 from . import adaptive_scenarios  # noqa: E402,F401  registers the adaptive decoding scenarios
+from . import reject_scenarios  # noqa: E402,F401  registers the early rejection scenarios
