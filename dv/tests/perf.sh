@@ -11,12 +11,15 @@ mkdir -p "$OUT"
 # The decode bench times each perf case from the decoder's start to its
 # verdict, and runs in the background beside the job runs. The test plan's job
 # runs alone, so the span from the descriptor request to the last write
-# response is the job time. It runs with eight paths and with adaptive
-# decoding, OSD on and the budget of 24,000 cycles, and both are held to the
-# target. The same jobs with OSD disabled are printed for comparison.
+# response is the job time. It runs in the four combinations of adaptive
+# decoding and early rejection, at the reset thresholds, with OSD on and the
+# budget of 24,000 cycles, and each is held to the target. The jobs without
+# either bit and with adaptive decoding alone also run with OSD disabled, for
+# comparison.
 make --no-print-directory unit-decode BUILD="$OUT" SIM_ONLY=1 > "$OUT/decode.log" 2>&1 &
 decode_pid=$!
-printf 'perf_job 1\nperf_job_no_osd 1\nperf_job_adaptive 1\nperf_job_adaptive_no_osd 1\n' > "$OUT/list.txt"
+printf '%s 1\n' perf_job perf_job_no_osd perf_job_adaptive perf_job_adaptive_no_osd perf_job_reject \
+  perf_job_adaptive_reject > "$OUT/list.txt"
 top_rc=0
 TEST_LIST=$OUT/list.txt KNOWN_LIST=/dev/null BUILD=$OUT bash dv/tests/run_top.sh > "$OUT/top.log" 2>&1 ||
   top_rc=$?
@@ -54,6 +57,11 @@ job_adaptive=$(span_of perf_job_adaptive_1)
 job_adaptive_no_osd=$(span_of perf_job_adaptive_no_osd_1)
 [ -n "$job_adaptive_no_osd" ] ||
   { echo "perf: no figure for the adaptive job without OSD in $OUT/top.log" >&2; exit 1; }
+job_reject=$(span_of perf_job_reject_1)
+[ -n "$job_reject" ] || { echo "perf: no figure for the job with early rejection in $OUT/top.log" >&2; exit 1; }
+job_adaptive_reject=$(span_of perf_job_adaptive_reject_1)
+[ -n "$job_adaptive_reject" ] ||
+  { echo "perf: no figure for the adaptive job with early rejection in $OUT/top.log" >&2; exit 1; }
 
 # A figure over its target fails the run, after every figure is printed.
 missed=0
@@ -70,6 +78,8 @@ report "candidate N=512 K=164, start to verdict" "$candidate" 1100
 report "escalated N=512 K=164, two to eight paths" "$escalated" 1100
 report "test plan job, descriptor request to status" "$job" 24000
 report "the same job, adaptive" "$job_adaptive" 24000
+report "the same job, early rejection" "$job_reject" 24000
+report "the same job, adaptive and early rejection" "$job_adaptive_reject" 24000
 printf '%-44s %7d cycles\n' "the same job with OSD disabled" "$job_no_osd"
 printf '%-44s %7d cycles\n' "the same job, adaptive, OSD disabled" "$job_adaptive_no_osd"
 printf '%-44s %7d cycles\n' "four-lane two-path group" "$four_lane"
