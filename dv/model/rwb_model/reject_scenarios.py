@@ -15,41 +15,21 @@ from .layout import FAIL, PASS
 from .osd import osd_records
 from .osd_scenarios import OPEN_BUDGET, RECOVERY_DB, UNIFORM_ACCEPT, osd_defaults
 from .rate_recovery import recover_fixed, soft_sum
+from .rejection import (REG_CNT_REJECTIONS, REJECT_CLASSES, read_reject_thresholds, reg_reject_threshold,
+                        reject_descriptors, write_reject_thresholds)
 from .scenarios import SCENARIOS, require, rnti_list, scenario, test_plan_job
 
-REJECT_CLASSES = 10
-REG_REJECT_THRESHOLD = 0x140
-REG_CNT_REJECTIONS = 0x060
 REG_CNT_ESCALATIONS = COUNTERS["escalations"]
 THRESHOLD_ONE = 1 << 16
 CTRL_ABORT_ENABLE = 3
 
 
-def reg_reject_threshold(reject_class):
-    return REG_REJECT_THRESHOLD + 4 * reject_class
-
-
-def reject_descriptors(s, share=1.0, rng=None):
-    """Descriptors made from here on get the early_reject bit, each with probability share when rng
-    is given."""
-    plain = s.descriptor
-
-    def descriptor(*args, **fields):
-        if "early_reject" not in fields:
-            fields["early_reject"] = int(rng.random() < share) if rng is not None else 1
-        return plain(*args, **fields)
-
-    s.descriptor = descriptor
-
-
 def write_reject(s, thresholds, events=None):
     """REJECT_THRESHOLD writes, placed where the next job takes them."""
-    events = s.events if events is None else events
-    events += [("write_reg", reg_reject_threshold(c), value) for c, value in sorted(thresholds.items())]
-
-
-def read_reject(s, thresholds):
-    s.events += [("read_reg", reg_reject_threshold(c), value & 0xFFFF) for c, value in sorted(thresholds.items())]
+    if events is None:
+        write_reject_thresholds(s, thresholds)
+    else:
+        events += [("write_reg", reg_reject_threshold(c), value) for c, value in sorted(thresholds.items())]
 
 
 # EIGHT-PATH DECODES WITH THE TEST
@@ -255,7 +235,7 @@ def reject_node_ends(s):
     s.add_occasion(occasion, "job0")
     s.setup["tail"] = 0
     write_reject(s, thresholds)
-    read_reject(s, thresholds)
+    read_reject_thresholds(s, thresholds)
     s.events.append(("tail", 1))
     s.notes.append(f"thresholds {thresholds}; rejected at node 0 of {first.nodes}, {middle_node} of "
                    f"{middle.nodes}, the last of {last.nodes} with a pass, {merged_node} of {merged.nodes} "
@@ -308,13 +288,13 @@ def reject_thresholds(s):
     high = rejections(second, second_occasion.values, dict.fromkeys(range(REJECT_CLASSES), REJECT_OFF))
     require(low >= 8 and high == 0, f"reject_thresholds: {low} and {high} rejections")
     s.setup["tail"] = 0
-    read_reject(s, dict.fromkeys(range(REJECT_CLASSES), REJECT_OFF))
+    read_reject_thresholds(s, dict.fromkeys(range(REJECT_CLASSES), REJECT_OFF))
     s.events.append(("read_reg", REG_CNT_REJECTIONS, 0))
     write_reject(s, zero)
-    read_reject(s, zero)
+    read_reject_thresholds(s, zero)
     s.events += [("tail", 1), ("wait_head", 1), ("wait_cycles", 20), ("read_reg", REG_CNT_REJECTIONS, low)]
     write_reject(s, off)
-    read_reject(s, off)
+    read_reject_thresholds(s, off)
     s.events += [("tail", 2), ("wait_head", 2), ("wait_cycles", 20), ("read_reg", REG_CNT_REJECTIONS, low)]
 
     # byte lanes, then threshold 0 for the job without the bit
@@ -597,7 +577,7 @@ def reject_between(s):
     write_reject(s, first_set)
     s.events += [("tail", 2), ("wait_head", 2)]
     write_reject(s, second_set)
-    read_reject(s, second_set)
+    read_reject_thresholds(s, second_set)
     s.events += [("tail", 4), ("wait_head", 4), ("wait_cycles", 20),
                  ("read_reg", REG_CNT_REJECTIONS, before + after)]
     s.notes.append(f"jobs 1 and 3 have the bit and reject {before} and {after} decodes, at {first_set} and "
@@ -642,6 +622,7 @@ def recheck_job(s, adaptive):
     else:
         write_reject(s, {0: 0, 1: 0})
     s.events.append(("tail", 1))
+    s.check_budget_end(0)
     return desc
 
 
@@ -798,17 +779,9 @@ def reject_traffic(base):
         values = {c: int(draw.choice(TRAFFIC_THRESHOLDS)) for c in range(REJECT_CLASSES)}
         SCENARIOS[f"adaptive_{base}"](s)
 
-        # thresholds go in before the first post and again after every reset, in the run and in
-        # the model's run
-        writes = []
-        write_reject(s, values, writes)
-        for events in (s.events, s.model_events):
-            if events is None:
-                continue
-            resets = [i for i, event in enumerate(events) if event[0] == "reset"]
-            for i in reversed(resets):
-                events[i + 1:i + 1] = writes
-            events[:0] = writes
+        # the testbench writes them before the first post and again after every reset
+        for c, value in values.items():
+            s.setup[f"reject_threshold_{c}"] = value
         if s.setup.get("abortable_jobs"):
             s.register_masks[REG_CNT_REJECTIONS] = 0
         s.notes.append(f"early_reject share 0.5, REJECT_THRESHOLD {values}")
