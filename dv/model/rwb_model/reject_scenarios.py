@@ -685,24 +685,30 @@ def job_after(s, name, place=True, **fields):
     return after, occasion
 
 
-# Delays from the last beat. Seeds 1 to 20 step across the job's decodes, and seeds from 101 step
-# cycle by cycle across the first rejection and the start of the decode after it.
+# Delays from the last beat. Seeds up to 100 step across the job's decodes, 150 cycles apart from
+# 100, and seeds from 101 step cycle by cycle from the delay given for each scenario. Without
+# stream stalls the decodes sit at fixed cycles after the last beat (see the test plan).
 ABORT_COARSE = (100, 150)
-ABORT_FINE = 400
+ABORT_FINE = 620
+ABORT_FINE_ESCALATION = 820
 
 
-def abort_delay(s):
+def abort_delay(s, fine):
     if s.seed <= 100:
         return ABORT_COARSE[0] + ABORT_COARSE[1] * (s.seed - 1)
-    return ABORT_FINE + (s.seed - 101)
+    return fine + (s.seed - 101)
 
 
 def abort_scenario(s, adaptive):
+    # Every seed has the jobs of seed 1, so that the decodes sit at the same cycles after the last
+    # beat and the seed moves only the abort.
+    seed, s.seed = s.seed, 1
     thresholds, beats = reject_abort_job(s, "job0", adaptive)
     _, occasion = job_after(s, "job1", early_reject=0, adaptive=0)
+    s.seed = seed
     s.add_occasion(occasion, "job1")
-    delay = abort_delay(s)
-    s.setup.update(stream_stall=0, mem_latency_min=8, mem_latency_max=8)
+    delay = abort_delay(s, ABORT_FINE_ESCALATION if adaptive else ABORT_FINE)
+    s.setup.update(stream_stall=0, ar_stall=0, r_stall=0, mem_latency_min=8, mem_latency_max=8)
     s.setup["tail"] = 0
     s.setup["abortable_jobs"] = 0x1
     write_reject(s, thresholds)
