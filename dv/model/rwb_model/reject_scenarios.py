@@ -33,13 +33,24 @@ def write_reject(s, thresholds, events=None):
 
 
 # EIGHT-PATH DECODES WITH THE TEST
-def run_nodes(code, channel, rntis, union, count, limit=-1):
+def run_nodes(code, channel, rntis, union, count, limit=-1, list_size=8):
     """The fast decode over the first count nodes of the program."""
     masks = np.array([rnti_mask_word(int(r)) for r in rntis], dtype=np.int64)
     kinds, sizes, firsts = code_program_arrays(code)
     return fast_list_decode(np.asarray(channel, dtype=np.int64), code.n_log2, code.kind, code.index,
                             code.payload_rows, code.crc_offset, masks, union, code.dci_size,
-                            kinds[:count], sizes[:count], firsts[:count], 8, limit)
+                            kinds[:count], sizes[:count], firsts[:count], list_size, limit)
+
+
+def two_path_end(lane, desc, cand):
+    """Node at whose end the lane's two-path decode stops."""
+    entry = desc.candidates[cand]
+    code = build_code(entry.dci_size, entry.al_log2)
+    nodes = len(code_program_arrays(code)[0])
+    for count in range(1, nodes + 1):
+        if run_nodes(code, lane.channel, desc.rnti, entry.rnti_mask, count, list_size=2)[4]:
+            return count - 1
+    return nodes - 1
 
 
 @dataclass
@@ -585,42 +596,50 @@ def reject_between(s):
 
 
 # SECOND OSD ADMISSION CHECK
-# Budgets of the jobs below, in cycles from the first beat, chosen between the elapsed count at
-# which the eligible decode leaves the OSD queue and the one at which its re-fetch is granted,
-# each plus the attempt's cost. The first check then admits the attempt and the second skips it.
-RECHECK_BUDGET = 4000
-RECHECK_BUDGET_ADAPTIVE = 4000
+# Budgets in cycles from the first beat, with no stall anywhere. The eligible decode left the OSD
+# queue at an elapsed count of 675 cycles (835 adaptive) and its re-fetch was granted at 2,129
+# (2,087), so with the attempt's cost of 2,368 the first check admits it from a budget of 3,043
+# (3,203) and the second from 4,497 (4,455). With an open budget the job's status write came at
+# 3,464 (3,423), so a budget between that and the first check's bound is missed by a block that
+# runs the attempt, and met by one that skips it at its grant.
+RECHECK_BUDGET = 3250
+RECHECK_BUDGET_ADAPTIVE = 3310
 RECHECK_DECODES = 47
+RECHECK_TWO_PATH_END = 8
 
 
 def recheck_job(s, adaptive):
-    """An eligible AL1 56-bit noise decode of seven OSD RNTIs first in decode order, then 47 AL1
-    60-bit noise decodes that OSD cannot take (A > 56). Plain, they are rejected at threshold 0,
-    and adaptive, they run in four-lane groups without escalating, so every decode after the
-    first is shorter than its rate recovery, and the first decode's re-fetch waits for all of
-    them."""
+    """An eligible AL1 40-bit noise decode of seven OSD RNTIs first in decode order, then 47 AL1
+    40-bit noise decodes of RNTI 0 alone, which OSD does not take. Plain, they are rejected at
+    the end of node 0 at threshold 0, and adaptive, they run in four-lane groups whose lanes all
+    die at node 8 without escalating. Either way every decode after the first is shorter than
+    its rate recovery, so list recovery keeps rate recovery busy and the first decode's re-fetch
+    waits for all of them. One pair keeps the recoveries back to back, with no construction
+    between."""
     rntis = rnti_list(s, 8)
-    entries = [(0, 0, 56, 0xFF)] + [(1 + i, 0, 60, 0x01) for i in range(RECHECK_DECODES)]
+    entries = [(0, 0, 40, 0xFF)] + [(1 + i, 0, 40, 0x01) for i in range(RECHECK_DECODES)]
     budget = RECHECK_BUDGET_ADAPTIVE if adaptive else RECHECK_BUDGET
     desc = s.descriptor(48, entries, rntis, early_reject=int(not adaptive), adaptive=int(adaptive),
                         osd_enable=1, osd_rnti_mask=0xFE, cycle_budget=budget)
     occasion = s.occasion(48, 0.0, "job0")
-    if adaptive:
-        # no decode may escalate, so every group ends at its two-path verdict
-        for cand in range(len(entries)):
-            fill_lane(s, occasion, desc, cand, lambda lane: not lane.escalated, 0, "job0", draws=200)
-    else:
-        for cand in range(len(entries)):
-            fill_trial(s, occasion, desc, cand, lambda t: rejected_at(t, 0) >= 0, "job0", draws=200)
+    for cand in range(len(entries)):
+        if adaptive:
+            fill_lane(s, occasion, desc, cand, lambda lane, cand=cand: (
+                not lane.escalated and two_path_end(lane, desc, cand) == RECHECK_TWO_PATH_END),
+                0, "job0", draws=400)
+        else:
+            fill_trial(s, occasion, desc, cand, lambda t: rejected_at(t, 0) == 0, "job0", draws=400)
     s.place(desc)
     s.add_occasion(occasion, "job0")
-    s.setup.update(stream_stall=0, mem_latency_min=8, mem_latency_max=8)
+    for key in ("stream_stall", "ar_stall", "aw_stall", "w_stall", "b_stall", "r_stall"):
+        s.setup[key] = 0
+    s.setup.update(mem_latency_min=8, mem_latency_max=8)
     osd_defaults(s)
     s.setup["tail"] = 0
     if adaptive:
-        write_thresholds(s, {0: 0, 1: 0})
+        write_thresholds(s, {0: 0})
     else:
-        write_reject(s, {0: 0, 1: 0})
+        write_reject(s, {0: 0})
     s.events.append(("tail", 1))
     s.check_budget_end(0)
     return desc
@@ -631,7 +650,7 @@ def reject_osd_recheck(s):
     desc = recheck_job(s, adaptive=False)
     s.notes.append(f"budget {desc.cycle_budget}: the attempt of candidate 0 (cost 2,368 with the reserve) "
                    "fits when it leaves the queue and no longer when its re-fetch is granted after 47 "
-                   "rejected AL1 decodes; the job must end within its budget")
+                   "AL1 decodes rejected at node 0; the job must end within its budget")
 
 
 @scenario
