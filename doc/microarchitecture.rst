@@ -140,7 +140,8 @@ Unit interfaces
      - valid/ready, pulse
      - recovers the E values arriving on ``sbuf_rr`` into a channel-buffer
        half, or into the OSD buffer when ``osd`` is set. Done follows the
-       last LLR write
+       last LLR write and carries the request's S on ``rr_sched_done_sum``.
+       A request is taken only after the previous one's done
    * - ``rr_dec_llr``
      - write, always taken
      - 16 channel LLRs at positions ``16*addr`` to ``16*addr+15`` of a half
@@ -153,14 +154,17 @@ Unit interfaces
      - valid/ready
      - one decode from a channel half and a construction slot. Ready only
        when the decode path is idle, and a start ends the previous decode's
-       results
+       results. ``early_reject``, ``reject_threshold`` and ``soft_sum`` are
+       set only for an eight-path decode of a job with ``early_reject`` and
+       are 0 otherwise
    * - ``dec_sched_done``
      - pulse
      - the decode is complete (or ended early) and its paths are final
    * - ``sched_dec_member`` / ``dec_sched_result``
      - valid/ready, pulse
      - the result for one member mask of the finished decode. Any number of
-       queries may follow one decode
+       queries may follow one decode, and every member of a rejected decode
+       has ``rejected`` set
    * - ``sched_rbuf_wr``
      - write, always taken
      - one 256-bit record into (half, index)
@@ -197,8 +201,8 @@ Registers
 The register file (``rwb_regs``) holds the configuration, ``ENABLE`` and
 ``HALTED``, the interrupt status and enable bits, the error latch, the nine
 job counters, the ten threshold and floor pairs of the OSD acceptance table
-and the escalation and rejection thresholds, all in flops. The map and the timing seen at the port are given in
-Interface, section Registers.
+and the escalation and rejection thresholds, all in flops. The map and the
+timing seen at the port are given in Interface, section Registers.
 
 The AXI4-Lite slave keeps AW and W in separate holding registers, so they
 may arrive in either order. A write commits in the cycle in which both are
@@ -549,6 +553,56 @@ of an adaptive job, however many members it has, and reports the count in
 ``job_result_t.escalations``. A cancelled escalation has no done and is not
 counted.
 
+Early rejection
+~~~~~~~~~~~~~~~
+
+The job's ``early_reject`` bit is registered at the hand-off on the collect
+side and reaches dispatch as ``collect_dispatch_early_reject``. Dispatch
+keeps S for every lane of both halves, 2 x 4 x 16 bits in flops. The lane of
+a list recovery is registered when rate recovery takes the request, and the
+done writes ``rr_sched_done_sum`` into that lane of its half. This relies on
+rate recovery taking one request at a time, which ``a_rr_one_open`` checks.
+The S of an OSD recovery is not kept. A lane's S stays until the half is
+dispatched into again, which happens only after the last escalation from the
+half has ended.
+
+Each decode start takes its rejection fields in its launch cycle, the cycle
+in which ``esc_threshold`` is sampled:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Start
+     - ``early_reject``
+     - ``reject_threshold``
+     - ``soft_sum``
+   * - eight-path, job with ``early_reject``
+     - 1
+     - ``regs_sched_reject_threshold`` of the class of the half's pair
+     - S of lane 0 of the half
+   * - escalation of lane g, job with ``early_reject``
+     - 1
+     - ``regs_sched_reject_threshold`` of the class of the decoding half's
+       pair
+     - S of lane g of the decoding half
+   * - two-path, or any job without ``early_reject``
+     - 0
+     - 0
+     - 0
+
+A class index past 9 reads class 9, as for the escalation threshold. A job
+without the bit therefore starts its decodes, and times them, as before.
+
+The collect side takes ``member_result_t.rejected`` only for an eight-path
+decode of a job with the bit and writes it into the record's ``rejected``
+flag and into ``osd_decode_t.rejected`` of the OSD queue entry, beside
+``two_path`` and ``escalated``. It counts a rejected decode once, at its last
+member result, and reports the count in ``job_result_t.rejections``. After an
+abort the members of a decode that ended are still queried, so an aborted
+job counts every rejected decode that ended. A rejected decode ends with
+``dec_sched_done`` like any early end, so dispatch, the order of outcomes and
+the OSD queue need nothing else.
+
 OSD queue
 ---------
 
@@ -766,7 +820,17 @@ the output word. A request passes these states (``recover_state_e``):
 
 Repeated passes over one row are N/16 beats apart, at least two, so the row
 read of a repeated pass does not meet the pending write of the same row and no
-bypass is needed. With beats at full rate, done comes B + 38 cycles after
+bypass is needed.
+
+Rate recovery also forms S, the sum of the magnitudes of the request's E soft
+values before repetition combining (Decoder algorithm, Early rejection). The
+second load stage adds the 16 magnitudes of the registered beat, whose lanes
+past E are already 0 and whose rotation leaves the sum unchanged, into a
+10-bit beat sum. The next cycle adds that into a 16-bit accumulator, which
+``RECOVER_SETUP`` clears. S is complete three cycles after the last beat is
+taken, long before the done, so it is simply held on ``rr_sched_done_sum``
+and no cycle is added to a recovery. The checker forms
+its own S from the beats on ``sbuf_rr`` and compares it at every done. With beats at full rate, done comes B + 38 cycles after
 the request is taken, where B is the candidate's beat count (7 to 108), so
 45 cycles at AL1 and 146 at AL16. ``rr_osd_llr`` shares the address and data
 flops of ``rr_dec_llr``, and only the valid differs.
@@ -891,7 +955,7 @@ The list manager handles a node in four parts:
   cycle after, ``rwb_node_end`` gathers the syndromes, payloads and alive
   masks through the same sources and updates them from ``u = x G_m`` and the
   node's position rows in one step. The decode ends a cycle later when every
-  path is dead or the node was the last.
+  path is dead, the decode is rejected or the node was the last.
 
 The splits of a node only move metrics, origins and bits, which are small.
 The LLR stages, partial sums, pointers, syndromes and payloads move once per
@@ -1014,6 +1078,53 @@ steps and eight cycles (node event, preparation, one split and node end),
 plus the row wait of a 16- or 32-wide RATE1 or SPC node. Eight-path decodes
 keep their cycle counts.
 
+Early rejection in the list manager
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An eight-path decode whose start has ``early_reject`` set is tested at each of
+its node ends. The start's three fields come from the CRC check's start
+register, which holds them through the decode.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Width
+     - Meaning
+   * - ``crc_lm_start_early_reject``
+     - 1
+     - the decode asks for the test
+   * - ``crc_lm_start_reject_threshold``
+     - 16
+     - ``REJECT_THRESHOLD`` of the decode's class, 0xFFFF for off
+   * - ``crc_lm_start_soft_sum``
+     - 16
+     - S of the decode's soft values
+   * - ``lm_crc_final_rejected``
+     - 1
+     - the decode was rejected, valid with ``lm_crc_final`` and held until
+       the next start
+
+The list manager registers two values with the start. The test flag is set
+only for an eight-path decode with the bit and a threshold other than
+0xFFFF. The limit is the upper 16 bits of the 16 x 16 product of threshold
+and S, formed in one cycle from the CRC check's start register to the limit
+register, and the first node end is many cycles later.
+
+Each node end registers whether the offset is over the limit. The offset is
+final once the node's last split has placed its survivors, so this flag is
+ready a cycle before the alive masks. In the cycle after the clone command
+the decode ends when the flag is set, exactly as it ends when every path is
+dead: ``lm_ld_stop`` rises, ``lm_crc_final_early`` is set and the sequencer
+and datapath flush. ``lm_crc_final_rejected`` is set as well, also when every
+path is dead at the same node end. The last node end is tested like the
+others. A RATE0 node has no node end, but it never changes the offset, so no
+rejection is missed.
+
+The flag and limit change nothing else, so a decode that is not rejected
+takes the same cycles as without the test, and a rejected decode ends in the
+cycle in which an all-dead end at the same node would.
+
 CRC check
 ---------
 
@@ -1043,6 +1154,12 @@ adds the offset to the metric with saturation and forms the confidence. The
 result is registered, so ``dec_sched_result`` comes three cycles after its
 query is taken. The RNTIs and a payload mask of A bits are registered with
 the start, so a result needs no look-up.
+
+After a rejected decode (``lm_crc_final_rejected``) the first stage registers
+no match and a zero metric at place 0, so every member gets FAIL with
+payload, confidence, RNTI fields and ``multiple_match`` at 0, and the second
+stage's sum gives ``min(65535, offset)`` as the metric. The result carries
+``rejected``, with the same three-cycle latency.
 
 Two-path lanes in the datapath and CRC check
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
