@@ -506,16 +506,20 @@ module tb_top;
         text, handle
     ) != 0) begin
       tested_decode_t item;
+      int node;
       line++;
       split_words(text, words);
       if (words.size() == 0) continue;
+      // The simulator's atoi() reads "-1" as 0, so the node is scanned with its sign.
+      node = -2;
+      if (words.size() == 4) void'($sscanf(words[2], "%d", node));
       if (words.size() != 4 || !is_decimal(
               words[0]
           ) || !is_decimal(
               words[1]
           ) || !is_decimal(
               words[3]
-          ) || words[2].atoi() < -1 || words[2].atoi() >= words[3].atoi() || decimal_value(
+          ) || node < -1 || node >= words[3].atoi() || decimal_value(
               words[0]
           ) >= 32 || decimal_value(
               words[1]
@@ -525,7 +529,7 @@ module tb_top;
       end
       item.index = int'(decimal_value(words[0]));
       item.candidate = int'(decimal_value(words[1]));
-      item.node = words[2].atoi();
+      item.node = node;
       item.nodes = int'(decimal_value(words[3]));
       item.line = line;
       tested_decodes.push_back(item);
