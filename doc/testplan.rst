@@ -578,6 +578,154 @@ point is not known ahead of the RTL). The escalation count of an aborted
 job is checked only between the escalated decodes it kept and the model's
 count.
 
+Early rejection
+---------------
+
+These scenarios set the descriptor bit ``early_reject``. Each draws its
+soft values until the model's eight-path decode gives the case it names,
+and picks each class's ``REJECT_THRESHOLD`` from that decode's own
+accumulated offset at every node end, which gives the range of thresholds
+that rejects it at a chosen node end and at none before. The generator then
+checks with the model's decoder that the chosen thresholds give the case.
+The thresholds reset to 0xFFFF, which turns the test off, so every scenario
+writes them before it posts the job. The run is compared with the model
+record for record, including ``rejected``, status word 4 and
+``CNT_REJECTIONS``, and the testbench ties each record's ``rejected`` flag
+to the node at which the model rejects the decode (``rejections.txt``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Scenario
+     - Covers
+   * - ``reject_node_ends``
+     - one decode per class: AL1 noise rejected at the end of node 0 (a REP
+       node) with the limit one below the offset there, AL4 noise rejected
+       partway with the limit equal to the offset of the node end before,
+       an AL2 56-bit DCI rejected at the last node end although a path
+       passes the CRC, a merged AL8 decode of two members whose first
+       member would pass, AL16 noise rejected and dead at the same node
+       end, and an AL2 DCI kept with the limit equal to its largest offset,
+       one below the threshold that would reject it. The thresholds are
+       read back
+   * - ``reject_thresholds``
+     - every class at 0 in a job with the bit, at 0xFFFF in the next job
+       and at 0 again in a job without the bit, on 12 candidates of 40 and
+       60 bits over all levels. The thresholds are written between the jobs
+       and read back, two of them by byte lanes, and ``CNT_REJECTIONS`` is
+       read after each job against counts that the scenario forms from the
+       decoder alone
+   * - ``reject_zero_sum``
+     - AL1, AL2 and AL4 candidates on all-zero CCEs (S = 0, a merged decode
+       among them) at threshold 0, which are never rejected, beside an AL8
+       candidate over the same CCEs and one noise CCE that is rejected at
+       0, and a clean AL8 DCI of the same class whose offset stays 0
+   * - ``reject_adaptive_two_path``
+     - an adaptive job with every threshold at 0. A two-path pass and a
+       two-path failure whose offsets rose keep their ``two_path`` records,
+       and a noise escalation and a DCI escalation that would pass at eight
+       paths are both rejected, so only eight-path decodes are tested
+   * - ``reject_escalations``
+     - an adaptive job at the reset ``ESC_THRESHOLD`` values, where noise
+       lanes escalate. In an AL1 group two noise escalations are rejected
+       and a weak DCI escalates and passes below its class's threshold, both
+       lanes of an AL2 group escalate and are rejected, an AL4 escalation of
+       two members is rejected, and an AL1 56-bit escalation is not tested
+       because its class is at 0xFFFF. Rejected records carry ``escalated``
+       and ``rejected``, and ``CNT_ESCALATIONS`` and ``CNT_REJECTIONS`` are
+       read after the job
+   * - ``reject_osd``
+     - one occasion in three jobs: an AL1 56-bit frame that list decoding
+       loses, rejected partway and recovered by OSD (PASS with ``osd`` and
+       ``rejected``), beside rejected noise of the same class that OSD does
+       not pass. The second job's budget of 1,000 cycles is below the cost
+       of one attempt with the reserve (1,216), so both decodes are skipped
+       with ``osd_skipped`` and ``rejected``. The third job is adaptive with
+       ``ESC_THRESHOLD[1]`` at 65,535, so the frame's record also carries
+       ``escalated``
+   * - ``reject_osd_recheck``, ``reject_osd_recheck_adaptive``
+     - the second OSD admission check, with the budget-end check of the
+       testbench. An eligible AL1 40-bit decode of seven OSD RNTIs comes
+       first, and 47 AL1 decodes of the same pair follow that OSD does not
+       take: rejected at node 0 with threshold 0 in the plain job, and in
+       four-lane groups whose lanes all end early at node 8 without
+       escalating in the adaptive job, which has no ``early_reject``. Every
+       decode is then shorter than its rate recovery, so list recovery keeps
+       rate recovery busy and the attempt's re-fetch waits for all of them.
+       With no stall anywhere, the eligible decode's list decoding ended
+       673 cycles after the first beat (834 adaptive), its re-fetch was
+       granted at 2,129 (2,087) and, with an open budget, the status write
+       request came at 3,464 (3,423). The budgets of 3,250 and 3,310 cycles
+       therefore admit the attempt at the first check (cost 2,368), and a
+       block that ran it would miss the budget. The attempt's skipped
+       record was written as the elapsed count passed the budget less the
+       cost, and the status write request came at 2,277 (2,356)
+   * - ``reject_between``
+     - four jobs on one occasion with OSD and duplicate removal: without the
+       bit, with it, without it and with it. The thresholds are written
+       before the first job and again after the second, so the two jobs
+       with the bit reject different decodes, and the job without the bit
+       after a job with it must equal the first record for record
+   * - ``reject_abort``
+     - a job with five noise decodes at N = 512 (two AL4 40-bit and three
+       AL8 60-bit) that are rejected partway, and an AL2 DCI, aborted after
+       its last beat, followed by a job without the bit. The jobs of every
+       seed are those of seed 1 and nothing on the stream or the read
+       channels stalls, so the decodes sit at fixed cycles after the last
+       beat and the seed moves only the abort: seed n up to 100 aborts
+       100 + 150(n - 1) cycles after the last beat, and seed n from 101
+       aborts 620 + (n - 101) cycles after it. Seed 4 lands in decode 0,
+       seed 6 before the first AL8 decode and seed 9 in decode 3. The
+       first decode's rejection ended it 634 cycles after the last beat and
+       the next decode started 8 cycles later. Seeds 107, 108, 111, 114 and
+       115 take effect 2 cycles before, in, and 1, 4 and 5 cycles after the
+       cycle of that rejection, and only seed 115 lets the next decode start.
+       Each run is checked by the abort rules, with the kept decode's
+       ``rejected`` record
+   * - ``reject_abort_escalation``
+     - the job of ``reject_abort`` in adaptive mode, where every noise
+       decode escalates at the reset ``ESC_THRESHOLD`` values and its
+       escalation is rejected. Seeds map to delays as in ``reject_abort``,
+       with the fine steps from 820. Seeds 5 and 11 land in the escalations
+       of decodes 0 and 2, which run to their end and keep their
+       ``escalated`` and ``rejected`` records, and seed 6 in the two-path
+       decode of decode 1, whose escalation is cancelled. Seeds 106, 107,
+       109, 112 and 116 take effect 2 cycles before, in, and 1, 4 and 11
+       cycles after the cycle in which the first escalation is rejected
+       (832 cycles after the last beat)
+   * - ``reject_reset``
+     - the job of ``reject_abort``, in adaptive mode on even seeds, cut by a
+       reset 300 to 1,500 cycles after its last beat (seeds 1 to 4), in its
+       rejected decodes. The testbench's access in the first cycle after
+       the reset follows as after every reset. A job without the bit and one
+       with it follow from slot 0, with the thresholds written again
+       because the reset restores 0xFFFF
+   * - ``reject_traffic_jobs``, ``reject_traffic_abort``,
+       ``reject_traffic_reset``
+     - the random traffic scenarios with ``early_reject`` set in half of
+       the jobs and ``adaptive`` in half, random escalation thresholds as in
+       the adaptive traffic runs and random rejection thresholds per class
+       (0, 2,000, 4,000, 8,000, 12,000, 16,000 or 0xFFFF), written by the
+       testbench from the setup so that they also hold after a reset, with
+       OSD, duplicates, stalls, aborts and resets
+   * - ``perf_job_adaptive_reject``
+     - the test plan's job with ``adaptive`` and ``early_reject`` set, OSD
+       on, a budget of 24,000 cycles and the reset thresholds.
+       ``perf_job_reject``, with ``early_reject`` alone, runs only in
+       ``make perf``
+
+``make perf`` holds the test plan's job to 24,000 cycles in the four
+combinations of ``adaptive`` and ``early_reject``, at the reset thresholds
+with OSD on, and prints the candidate figures of the decode bench as
+before.
+
+The abort and fine placements above were measured on this RTL with a
+probe of the decoder's start and done and the list manager's final
+report, which is not part of the testbench, so a change of decode timing or
+of the testbench's random stalls can move them. We do not test a
+``REJECT_THRESHOLD`` write while a job is posted, whose effect depends on
+which decodes have started.
+
 Cover points
 ------------
 

@@ -8,7 +8,7 @@ from .adaptive_scenarios import (CLEAN_DB, ESC_LIMIT, ESC_RESET, MARGINAL_DB, ad
 from .block import COUNTERS, REG_CTRL
 from .construct import CCE_VALUES, build_code
 from .crc import rnti_mask_word
-from .decoder import REJECT_OFF, decode, reject_limit
+from .decoder import REJECT_OFF, decode
 from .fast_decoder import code_program_arrays, fast_list_decode
 from .job import candidate_values, decode_job, select_member
 from .layout import FAIL, PASS
@@ -45,10 +45,13 @@ def run_nodes(code, channel, rntis, union, count, limit=-1, list_size=8):
 def two_path_end(lane, desc, cand):
     """Node at whose end the lane's two-path decode stops."""
     entry = desc.candidates[cand]
+    union = 0
+    for i in members_of(desc, cand):
+        union |= desc.candidates[i].rnti_mask
     code = build_code(entry.dci_size, entry.al_log2)
     nodes = len(code_program_arrays(code)[0])
     for count in range(1, nodes + 1):
-        if run_nodes(code, lane.channel, desc.rnti, entry.rnti_mask, count, list_size=2)[4]:
+        if run_nodes(code, lane.channel, desc.rnti, union, count, list_size=2)[4]:
             return count - 1
     return nodes - 1
 
@@ -596,12 +599,13 @@ def reject_between(s):
 
 
 # SECOND OSD ADMISSION CHECK
-# Budgets in cycles from the first beat, with no stall anywhere. The eligible decode left the OSD
-# queue at an elapsed count of 675 cycles (835 adaptive) and its re-fetch was granted at 2,129
-# (2,087), so with the attempt's cost of 2,368 the first check admits it from a budget of 3,043
-# (3,203) and the second from 4,497 (4,455). With an open budget the job's status write came at
-# 3,464 (3,423), so a budget between that and the first check's bound is missed by a block that
-# runs the attempt, and met by one that skips it at its grant.
+# Budgets in cycles from the first beat, with no stall anywhere. The eligible decode's list
+# decoding ended 673 cycles after the first beat (834 adaptive), where its attempt leaves the OSD
+# queue, and its re-fetch was granted at 2,129 (2,087). With the attempt's cost of 2,368 the
+# first check admits it from a budget of 3,041 (3,202) and the check at the grant from 4,497
+# (4,455). With an open budget the job's status write request came at 3,464 (3,423), so a budget
+# between that and the first check's bound is missed by a block that runs the attempt and met by
+# one that skips it while its re-fetch waits.
 RECHECK_BUDGET = 3250
 RECHECK_BUDGET_ADAPTIVE = 3310
 RECHECK_DECODES = 47
