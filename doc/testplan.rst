@@ -694,12 +694,14 @@ to the node at which the model rejects the decode (``rejections.txt``).
        cycles after the cycle in which the first escalation is rejected
        (832 cycles after the last beat)
    * - ``reject_reset``
-     - the job of ``reject_abort``, in adaptive mode on even seeds, cut by a
-       reset 300 to 1,500 cycles after its last beat (seeds 1 to 4), in its
-       rejected decodes. The testbench's access in the first cycle after
-       the reset follows as after every reset. A job without the bit and one
-       with it follow from slot 0, with the thresholds written again
-       because the reset restores 0xFFFF
+     - the job of ``reject_abort`` with the draws of seed 1, in adaptive
+       mode on even seeds, cut by a reset 550, 750, 1,000 and 1,200 cycles
+       after its last beat (seeds 1 to 4), which fell in its first rejected
+       decode, its first rejected escalation, its third rejected decode and
+       its second rejected escalation. The testbench's access in the first
+       cycle after the reset follows as after every reset. A job without
+       the bit and one with it follow from slot 0, with the thresholds
+       written again because the reset restores 0xFFFF
    * - ``reject_traffic_jobs``, ``reject_traffic_abort``,
        ``reject_traffic_reset``
      - the random traffic scenarios with ``early_reject`` set in half of

@@ -763,8 +763,10 @@ def reject_abort_escalation(s):
                    "adaptive or early_reject bit")
 
 
-# Delays from the last beat that land in job 0's rejected decodes
-RESET_DELAYS = (300, 700, 1100, 1500)
+# Delays from the last beat, measured with no stream or read stall: seed 1 lands in the first
+# rejected decode, seed 2 in the first rejected escalation, seed 3 in the third rejected decode and
+# seed 4 in the second rejected escalation.
+RESET_DELAYS = (550, 750, 1000, 1200)
 
 
 @scenario
@@ -772,16 +774,18 @@ def reject_reset(s):
     # The first cycle after the reset carries a register read, a stream beat and ready memory
     # channels, which the testbench drives after every reset. The thresholds are back at their
     # reset values after it, so they are written again before the next job with the bit.
-    thresholds, beats = reject_abort_job(s, "job0", adaptive=s.seed % 2 == 0)
+    seed, s.seed = s.seed, 1
+    thresholds, beats = reject_abort_job(s, "job0", adaptive=seed % 2 == 0)
     after, occasion = job_after(s, "job1", place=False, early_reject=0, adaptive=0)
     again, again_occasion = job_after(s, "job2", place=False, early_reject=1, adaptive=0)
+    s.seed = seed
     noise = eight_path_trial(again_occasion.values, again, [1])
     require(rejected_at(noise, thresholds[4]) >= 0, "reject_reset: job 2's noise candidate is kept")
     s.gap(RESET_DELAYS[-1] + 3000)
     s.add_occasion(occasion, "job1")
     s.add_occasion(again_occasion, "job2")
     delay = RESET_DELAYS[(s.seed - 1) % len(RESET_DELAYS)]
-    s.setup.update(stream_stall=0, mem_latency_min=8, mem_latency_max=8)
+    s.setup.update(stream_stall=0, ar_stall=0, r_stall=0, mem_latency_min=8, mem_latency_max=8)
     s.setup["tail"] = 0
     write_reject(s, thresholds)
     s.events += [("tail", 1), ("wait_stream", beats), ("wait_cycles", delay)]
