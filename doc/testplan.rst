@@ -615,11 +615,22 @@ to the node at which the model rejects the decode (``rejections.txt``).
        and read back, two of them by byte lanes, and ``CNT_REJECTIONS`` is
        read after each job against counts that the scenario forms from the
        decoder alone
+   * - ``reject_limits``
+     - one noise decode per class on one occasion in two jobs, the first
+       with each threshold at the lowest value that keeps its decode and the
+       second one below it, which rejects every decode. The AL16 60-bit
+       candidate holds only -32 and +31, so its S is near the largest
+       (about 54,400) and its offset passes 4,095
    * - ``reject_zero_sum``
      - AL1, AL2 and AL4 candidates on all-zero CCEs (S = 0, a merged decode
        among them) at threshold 0, which are never rejected, beside an AL8
        candidate over the same CCEs and one noise CCE that is rejected at
        0, and a clean AL8 DCI of the same class whose offset stays 0
+   * - ``reject_invalid_underrun``
+     - every threshold at 0 and an occasion that ends with ``tlast`` after 6
+       of its 16 CCEs: the noise decodes that arrived are rejected, and the
+       INVALID (K over E, a fifth size) and UNDERRUN records carry no
+       ``rejected``
    * - ``reject_adaptive_two_path``
      - an adaptive job with every threshold at 0. A two-path pass and a
        two-path failure whose offsets rose keep their ``two_path`` records,

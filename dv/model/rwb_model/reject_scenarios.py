@@ -321,6 +321,54 @@ def reject_thresholds(s):
                    "early_reject bit and rejects none at 0")
 
 
+# LIMITS OF EVERY CLASS
+@scenario
+def reject_limits(s):
+    # One noise decode per class on one occasion, in two jobs. Job 0 sets each class's threshold to
+    # the lowest that keeps its decode, where offset * 2**16 <= threshold * S holds with the largest
+    # offset, and job 1 sets it one lower, which rejects every decode. The AL16 60-bit candidate
+    # holds values of -32 and +31 only, so its S is near the largest (1,728 x 32) and its offset
+    # passes 4,095.
+    rntis = rnti_list(s, 2)
+    entries = [(0, 4, 40, 0x3), (16, 4, 60, 0x1), (32, 3, 40, 0x2), (40, 3, 60, 0x3), (48, 2, 40, 0x1),
+               (52, 2, 60, 0x2), (56, 1, 40, 0x3), (58, 1, 60, 0x1), (60, 0, 40, 0x2), (61, 0, 60, 0x3)]
+    descs = [s.descriptor(62, entries, rntis, early_reject=1) for _ in range(2)]
+    desc = descs[0]
+    occasion = s.occasion(62, 0.0, "shared")
+    rng = s.rng("extreme")
+    code = build_code(60, 4)
+    span = slice(16 * CCE_VALUES, 16 * CCE_VALUES + code.e_size)
+    occasion.values[span] = np.where(rng.random(code.e_size) < 0.5, -32, 31)
+
+    def limited(trial):
+        return trial.offsets[-1] > 0 and trial.ratio() < REJECT_OFF
+
+    kept = {}
+    for cand in range(len(entries)):
+        if cand == 1:
+            trial = eight_path_trial(occasion.values, desc, [cand])
+            require(limited(trial) and trial.offsets[-1] > 4095, "reject_limits: the extreme AL16 decode")
+        else:
+            trial = fill_trial(s, occasion, desc, cand, limited, "shared")
+        kept[reject_class(desc, cand)] = (trial.ratio(), trial)
+    for klass, (threshold, trial) in kept.items():
+        require(rejected_at(trial, threshold) < 0 and rejected_at(trial, threshold - 1) >= 0,
+                f"reject_limits: class {klass} at {threshold}")
+    for job, item in enumerate(descs):
+        s.place(item)
+        s.add_occasion(occasion, f"job{job}")
+    s.setup["tail"] = 0
+    write_reject(s, {c: value for c, (value, _) in kept.items()})
+    s.events += [("tail", 1), ("wait_head", 1)]
+    write_reject(s, {c: value - 1 for c, (value, _) in kept.items()})
+    s.events += [("tail", 2), ("wait_head", 2), ("wait_cycles", 20),
+                 ("read_reg", REG_CNT_REJECTIONS, len(entries))]
+    extreme = kept[9][1]
+    s.notes.append(f"thresholds {dict((c, v) for c, (v, _) in sorted(kept.items()))} keep every decode in "
+                   f"job 0, one less rejects each in job 1; the AL16 60-bit decode has S = "
+                   f"{extreme.soft_sum} and a largest offset of {extreme.offsets[-1]}")
+
+
 # S = 0
 @scenario
 def reject_zero_sum(s):
@@ -353,6 +401,30 @@ def reject_zero_sum(s):
     s.notes.append(f"candidates 0, 1, 2 and 5 on all-zero CCEs at threshold 0, candidate 3 with S = "
                    f"{trials[3].soft_sum} rejected at node {rejected_at(trials[3], 0)}, and a clean AL8 "
                    "DCI kept at 0")
+
+
+# RECORDS THAT NO DECODE GIVES
+@scenario
+def reject_invalid_underrun(s):
+    # A job with the bit and every threshold 0 whose occasion ends with tlast after 6 of its 16
+    # CCEs. Noise on the CCEs that arrived is rejected, while INVALID candidates (a K over E and a
+    # fifth DCI size) and UNDERRUN candidates on the missing CCEs carry no rejected flag.
+    rntis = rnti_list(s, 2)
+    entries = [(0, 0, 40, 0x1), (1, 0, 88, 0x1), (2, 1, 40, 0x3), (4, 0, 24, 0x2), (5, 0, 60, 0x1),
+               (0, 1, 30, 0x1), (8, 2, 40, 0x1), (12, 0, 40, 0x2), (4, 1, 24, 0x1), (3, 0, 20, 0x1)]
+    desc = s.descriptor(16, entries, rntis, early_reject=1)
+    occasion = s.occasion(16, 0.0, "job0")
+    for cand in (0, 2, 3, 4, 5, 8):
+        fill_trial(s, occasion, desc, cand, lambda t: rejected_at(t, 0) >= 0, "job0")
+    s.place(desc)
+    beats = s.beats_for(occasion.values, "job0")[: -(-6 * CCE_VALUES // 16)]
+    beats[-1].tlast = 1
+    s.add_beats(beats)
+    s.setup["tail"] = 0
+    write_reject(s, dict.fromkeys(range(REJECT_CLASSES), 0))
+    s.events.append(("tail", 1))
+    s.notes.append("6 of 16 CCEs arrive; candidates 0, 2, 3, 4, 5 and 8 are rejected at threshold 0, 1 (K "
+                   "over E) and 9 (a fifth size) are INVALID and 6 and 7 UNDERRUN")
 
 
 # ADAPTIVE JOBS
