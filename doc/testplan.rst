@@ -636,6 +636,14 @@ to the node at which the model rejects the decode (``rejections.txt``).
        two-path failure whose offsets rose keep their ``two_path`` records,
        and a noise escalation and a DCI escalation that would pass at eight
        paths are both rejected, so only eight-path decodes are tested
+   * - ``reject_lane_sums``
+     - two AL1 groups of four noise lanes that all escalate, one in each
+       channel half, with the soft values of half the lanes halved so that
+       their S is about half the others', and lane g halved in one group
+       where it is not in the other. At one class threshold every full lane
+       is kept and every halved lane rejected, and each verdict would turn
+       with the S of any lane of the other kind, so each escalation must
+       take the S of its own lane and half
    * - ``reject_escalations``
      - an adaptive job at the reset ``ESC_THRESHOLD`` values, where noise
        lanes escalate. In an AL1 group two noise escalations are rejected

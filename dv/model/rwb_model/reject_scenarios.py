@@ -3,8 +3,8 @@ from dataclasses import dataclass
 import numpy as np
 
 from .adaptive_scenarios import (CLEAN_DB, ESC_LIMIT, ESC_RESET, MARGINAL_DB, adaptive_descriptors, esc_class,
-                                 escalates_and_passes, escalations, fill_lane, members_of, passes_two,
-                                 write_thresholds)
+                                 escalates_and_passes, escalations, fill_lane, lane_outcome, members_of,
+                                 passes_two, write_thresholds)
 from .block import COUNTERS, REG_CTRL
 from .construct import CCE_VALUES, build_code
 from .crc import rnti_mask_word
@@ -483,6 +483,67 @@ def reject_adaptive_two_path(s):
                    f"and lane 1 fails (best {failed.best}) at two paths, lanes 2 (noise, best {noise.best}) "
                    f"and 3 (DCI, best {weak.best}) escalate and are rejected; AL2 group: noise fails and a "
                    "DCI passes at two paths")
+
+
+def verdict(trial, threshold, soft_sum):
+    """Whether the decode is rejected when tested with the given S."""
+    return decode(trial.code, trial.channel, trial.rntis, trial.union, reject=(threshold, soft_sum)).rejected
+
+
+# lanes whose soft values are halved, by lane of the two groups of reject_lane_sums
+HALVED_LANES = (False, True, False, True, True, False, True, False)
+
+
+@scenario
+def reject_lane_sums(s):
+    # Two AL1 groups of four noise lanes that all escalate, one in each channel half. The soft
+    # values of half the lanes are halved, so that their S is about half that of the others, and
+    # lane g of one group is halved where lane g of the other is not. The class threshold is the
+    # lowest that keeps lane 0. Every full lane is kept and every halved lane rejected, and each
+    # verdict would turn with the S of any lane of the other kind, so each escalation must take
+    # the S of its own lane and half.
+    adaptive_descriptors(s)
+    reject_descriptors(s)
+    rntis = rnti_list(s, 1)
+    entries = [(i, 0, 40, 0x1) for i in range(len(HALVED_LANES))]
+    desc = s.descriptor(8, entries, rntis)
+    occasion = s.occasion(8, 0.0, "job0")
+    trials = {}
+    threshold = None
+
+    def fits(cand, trial):
+        if threshold is None:
+            return trial.ratio() < REJECT_OFF
+        if verdict(trial, threshold, trial.soft_sum) != HALVED_LANES[cand]:
+            return False
+        others = [c for c in trials if HALVED_LANES[c] != HALVED_LANES[cand]]
+        return all(verdict(trial, threshold, trials[c].soft_sum) != HALVED_LANES[cand]
+                   and verdict(trials[c], threshold, trial.soft_sum) != HALVED_LANES[c] for c in others)
+
+    for cand in range(len(entries)):
+        span = slice(CCE_VALUES * cand, CCE_VALUES * (cand + 1))
+        for number in range(20000):
+            values = s.occasion(8, 0.0, "lane", cand, number).values[span]
+            occasion.values[span] = values // 2 if HALVED_LANES[cand] else values
+            if not lane_outcome(occasion.values, desc, [cand], ESC_LIMIT).escalated:
+                continue
+            trial = lane_trial(occasion, desc, cand)
+            if trial.offsets[-1] > 0 and fits(cand, trial):
+                trials[cand] = trial
+                break
+        else:
+            raise RuntimeError(f"reject_lane_sums: no draw for lane {cand}")
+        if threshold is None:
+            threshold = trial.ratio()
+    s.place(desc)
+    s.add_occasion(occasion, "job0")
+    s.setup["tail"] = 0
+    write_thresholds(s, {0: ESC_LIMIT})
+    write_reject(s, {0: threshold})
+    s.events.append(("tail", 1))
+    s.notes.append(f"REJECT_THRESHOLD[0] = {threshold}; lane S {[trials[c].soft_sum for c in range(len(entries))]}, "
+                   "full lanes kept and halved lanes rejected, each verdict turned by the S of a lane of the "
+                   "other kind")
 
 
 @scenario
