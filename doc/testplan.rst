@@ -636,6 +636,7 @@ to the node at which the model rejects the decode (``rejections.txt``).
        two-path failure whose offsets rose keep their ``two_path`` records,
        and a noise escalation and a DCI escalation that would pass at eight
        paths are both rejected, so only eight-path decodes are tested
+       (R25)
    * - ``reject_lane_sums``
      - two AL1 groups of four noise lanes that all escalate, one in each
        channel half, with the soft values of half the lanes halved so that
@@ -652,7 +653,7 @@ to the node at which the model rejects the decode (``rejections.txt``).
        two members is rejected, and an AL1 56-bit escalation is not tested
        because its class is at 0xFFFF. Rejected records carry ``escalated``
        and ``rejected``, and ``CNT_ESCALATIONS`` and ``CNT_REJECTIONS`` are
-       read after the job
+       read after the job (R25)
    * - ``reject_osd``
      - one occasion in three jobs: an AL1 56-bit frame that list decoding
        loses, rejected partway and recovered by OSD (PASS with ``osd`` and
@@ -661,7 +662,7 @@ to the node at which the model rejects the decode (``rejections.txt``).
        of one attempt with the reserve (1,216), so both decodes are skipped
        with ``osd_skipped`` and ``rejected``. The third job is adaptive with
        ``ESC_THRESHOLD[1]`` at 65,535, so the frame's record also carries
-       ``escalated``
+       ``escalated`` (R24)
    * - ``reject_osd_recheck``, ``reject_osd_recheck_adaptive``
      - the second OSD admission check, with the budget-end check of the
        testbench. An eligible AL1 40-bit decode of seven OSD RNTIs comes
@@ -678,7 +679,7 @@ to the node at which the model rejects the decode (``rejections.txt``).
        therefore admit the attempt at the first check (cost 2,368), and a
        block that ran it would miss the budget. The attempt's skipped
        record was written as the elapsed count passed the budget less the
-       cost, and the status write request came at 2,277 (2,356)
+       cost, and the status write request came at 2,277 (2,356) (R26)
    * - ``reject_between``
      - four jobs on one occasion with OSD and duplicate removal: without the
        bit, with it, without it and with it. The thresholds are written
