@@ -15,8 +15,8 @@ from .layout import FAIL, PASS
 from .osd import osd_records
 from .osd_scenarios import OPEN_BUDGET, RECOVERY_DB, UNIFORM_ACCEPT, osd_defaults
 from .rate_recovery import recover_fixed, soft_sum
-from .rejection import (REG_CNT_REJECTIONS, REJECT_CLASSES, read_reject_thresholds, reg_reject_threshold,
-                        reject_descriptors, write_reject_thresholds)
+from .rejection import (REG_CNT_REJECTIONS, REJECT_CLASSES, REJECT_THRESHOLD_RESET, read_reject_thresholds,
+                        reg_reject_threshold, reject_descriptors, write_reject_thresholds)
 from .scenarios import SCENARIOS, require, rnti_list, scenario, test_plan_job
 
 REG_CNT_ESCALATIONS = COUNTERS["escalations"]
@@ -291,7 +291,8 @@ def class_job(s, name, **fields):
 @scenario
 def reject_thresholds(s):
     # Every class at threshold 0 in a job with the bit, at 0xFFFF in the next, and at 0 again in a
-    # job without the bit. The thresholds are written between the jobs and read back, and
+    # job without the bit. The reset values are read first, the thresholds are written between the
+    # jobs and read back, and
     # CNT_REJECTIONS is read after each job against counts formed here from the decoder alone.
     zero = dict.fromkeys(range(REJECT_CLASSES), 0)
     off = dict.fromkeys(range(REJECT_CLASSES), 0xFFFFFFFF)
@@ -302,7 +303,7 @@ def reject_thresholds(s):
     high = rejections(second, second_occasion.values, dict.fromkeys(range(REJECT_CLASSES), REJECT_OFF))
     require(low >= 8 and high == 0, f"reject_thresholds: {low} and {high} rejections")
     s.setup["tail"] = 0
-    read_reject_thresholds(s, dict.fromkeys(range(REJECT_CLASSES), REJECT_OFF))
+    read_reject_thresholds(s, dict(enumerate(REJECT_THRESHOLD_RESET)))
     s.events.append(("read_reg", REG_CNT_REJECTIONS, 0))
     write_reject(s, zero)
     read_reject_thresholds(s, zero)
