@@ -14,6 +14,7 @@ from py3gpp import helper
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "model"))
 from rwb_model.construct import FROZEN, build_code  # noqa: E402
 from rwb_model.nodes import node_program_for  # noqa: E402
+from rwb_model.rate_recovery import soft_sum  # noqa: E402
 
 VALUES_PER_CCE = 108
 CRC_BITS = 24
@@ -276,7 +277,7 @@ def write_recover(path, rng):
         channel = recover(values, 1 << n_log2, mode)
         beats = [values[start:start + LANES] for start in range(0, e_size, LANES)]
         lines.append(f"{dci_size} {al_log2} {number % 2} {e_size} {n_log2} {MODES[mode]} "
-                     f"{len(beats)}")
+                     f"{len(beats)} {soft_sum(values)}")
         lines += [f"{pack(beat, SOFT_BITS):024x}" for beat in beats]
         lines += [f"{pack(channel[start:start + LANES], 8):032x}"
                   for start in range(0, len(channel), LANES)]

@@ -70,6 +70,7 @@ module tb_construct;
   logic [Lanes-1:0][LlrW-1:0] rr_osd_llr_data;
   logic rr_sched_done_valid;
   logic rr_sched_done_half;
+  logic [SoftSumW-1:0] rr_sched_done_sum;
 
   rwb_code_construct u_code_construct (
       .clk                  (clk),
@@ -113,7 +114,8 @@ module tb_construct;
       .rr_osd_llr_addr    (rr_osd_llr_addr),
       .rr_osd_llr_data    (rr_osd_llr_data),
       .rr_sched_done_valid(rr_sched_done_valid),
-      .rr_sched_done_half (rr_sched_done_half)
+      .rr_sched_done_half (rr_sched_done_half),
+      .rr_sched_done_sum  (rr_sched_done_sum)
   );
 
   // VECTORS
@@ -143,6 +145,7 @@ module tb_construct;
     int n_log2;
     int rm_mode;
     int beats;
+    int soft_sum;
     logic [SoftWordW-1:0] data[$];
     logic [WordW-1:0] words[$];
   endclass
@@ -238,14 +241,15 @@ module tb_construct;
       recover_vector vector = new();
       status = $fscanf(
           fd,
-          "%d %d %d %d %d %d %d",
+          "%d %d %d %d %d %d %d %d",
           vector.dci_size,
           vector.al_log2,
           vector.half,
           vector.e,
           vector.n_log2,
           vector.rm_mode,
-          vector.beats
+          vector.beats,
+          vector.soft_sum
       );
       repeat (vector.beats) begin
         logic [SoftWordW-1:0] beat;
@@ -491,6 +495,7 @@ module tb_construct;
   bit llr_half;
   bit llr_done;
   bit llr_osd;  // every other recovery goes to the OSD port
+  logic [SoftSumW-1:0] llr_soft_sum;
 
   initial llr_osd = 1'b1;
 
@@ -510,7 +515,10 @@ module tb_construct;
       llr_writes++;
     end
     if (rst_n && rr_sched_done_valid) begin
-      if (llr_done || llr_expected.size() != 0 || rr_sched_done_half != llr_half) llr_errors++;
+      if (llr_done || llr_expected.size() != 0 || rr_sched_done_half != llr_half ||
+          rr_sched_done_sum !== llr_soft_sum) begin
+        llr_errors++;
+      end
       llr_done = 1'b1;
     end
   end
@@ -525,6 +533,7 @@ module tb_construct;
     llr_writes = 0;
     llr_done = 1'b0;
     llr_half = vector.half[0];
+    llr_soft_sum = SoftSumW'(vector.soft_sum);
     llr_osd = !llr_osd;
     foreach (vector.words[index]) llr_expected.push_back(vector.words[index]);
 
