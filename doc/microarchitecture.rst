@@ -771,7 +771,10 @@ the output word. A request passes these states (``recover_state_e``):
 
 Repeated passes over one row are N/16 beats apart, at least two, so the row
 read of a repeated pass does not meet the pending write of the same row and no
-bypass is needed.
+bypass is needed. With beats at full rate, done comes B + 38 cycles after
+the request is taken, where B is the candidate's beat count (7 to 108), so
+45 cycles at AL1 and 146 at AL16. ``rr_osd_llr`` shares the address and data
+flops of ``rr_dec_llr``, and only the valid differs.
 
 Rate recovery also forms S, the sum of the magnitudes of the request's E soft
 values before repetition combining (Decoder algorithm, Early rejection). The
@@ -780,11 +783,9 @@ past E are already 0 and whose rotation leaves the sum unchanged, into a
 10-bit beat sum. The next cycle adds that into a 16-bit accumulator, which
 ``RECOVER_SETUP`` clears. S is complete three cycles after the last beat is
 taken, long before the done, so it is simply held on ``rr_sched_done_sum``
-and no cycle is added to a recovery. The checker forms
-its own S from the beats on ``sbuf_rr`` and compares it at every done. With beats at full rate, done comes B + 38 cycles after
-the request is taken, where B is the candidate's beat count (7 to 108), so
-45 cycles at AL1 and 146 at AL16. ``rr_osd_llr`` shares the address and data
-flops of ``rr_dec_llr``, and only the valid differs.
+and no cycle is added to a recovery. The checker forms its own S from the
+beats on ``sbuf_rr`` and compares it at every done, and the construction
+unit bench compares it with the model's.
 
 Lanes and paired reads
 ~~~~~~~~~~~~~~~~~~~~~~
