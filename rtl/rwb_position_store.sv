@@ -28,16 +28,17 @@ module rwb_position_store
   localparam int unsigned DistanceW = 8;
 
   // SLOT STORAGE
-  logic [Slots-1:0]            pos_re;
-  logic [Slots-1:0][WordW-1:0] pos_rdata;
-  logic [Slots-1:0][SizeW-1:0] slot_a_padded_q;
+  // Each slot keeps A' - 1, the distance of payload row 0, so a read subtracts only the index.
+  logic       [Slots-1:0]                pos_re;
+  pos_entry_t [Slots-1:0][ PosLanes-1:0] pos_rdata;
+  logic       [Slots-1:0][DistanceW-1:0] slot_top_distance_q;
 
   for (genvar slot = 0; slot < Slots; slot++) begin : g_slot
     assign pos_re[slot] = dec_cc_pos_req_valid && (dec_cc_pos_req_slot == SlotW'(slot));
 
     always_ff @(posedge clk) begin
       if (scan_store_a_padded_valid && (scan_store_a_padded_slot == SlotW'(slot))) begin
-        slot_a_padded_q[slot] <= scan_store_a_padded;
+        slot_top_distance_q[slot] <= DistanceW'(scan_store_a_padded - SizeW'(1));
       end
     end
 
@@ -59,9 +60,8 @@ module rwb_position_store
   // The word leaves the slot RAM in the first cycle, and each payload lane looks its row up in
   // the second. Row k of the slot's A' is entry A' - 1 - k of the row table.
   logic                                     pos_valid_p1;
-  logic       [   SlotW-1:0]                pos_slot_p1;
+  logic       [PosLanes-1:0][    SlotW-1:0] pos_slot_p1;
   pos_entry_t [PosLanes-1:0]                pos_lane_p1;
-  logic       [   SizeW-1:0]                pos_a_padded_p1;
   logic       [PosLanes-1:0][DistanceW-1:0] pos_distance_p1;
   logic       [PosLanes-1:0][     CrcW-1:0] pos_payload_row_p1;
   pos_row_t   [PosLanes-1:0]                pos_row_p1;
@@ -76,16 +76,16 @@ module rwb_position_store
     end
   end
 
+  // One copy of the slot per lane keeps the fan-out of each select low on the path to the row
+  // table. The copies are equal in every cycle.
   always_ff @(posedge clk) begin
-    if (dec_cc_pos_req_valid) pos_slot_p1 <= dec_cc_pos_req_slot;
+    if (dec_cc_pos_req_valid) pos_slot_p1 <= {PosLanes{dec_cc_pos_req_slot}};
   end
 
-  assign pos_lane_p1 = pos_rdata[pos_slot_p1];
-  assign pos_a_padded_p1 = slot_a_padded_q[pos_slot_p1];
-
   for (genvar lane = 0; lane < PosLanes; lane++) begin : g_lane
-    assign pos_distance_p1[lane] = DistanceW'(pos_a_padded_p1 - SizeW'(1) -
-                                              SizeW'(pos_lane_p1[lane].index));
+    assign pos_lane_p1[lane] = pos_rdata[pos_slot_p1[lane]][lane];
+    assign pos_distance_p1[lane] = slot_top_distance_q[pos_slot_p1[lane]] -
+        DistanceW'(pos_lane_p1[lane].index);
 
     always_comb begin
       pos_row_p1[lane].entry = pos_lane_p1[lane];
