@@ -205,6 +205,17 @@ esc-thresholds:
 	@$(PYTHON) dv/model/esc_thresholds.py --processes 3 $(if $(QUICK),,--full) \
 		--save $(BUILD)/esc_thresholds.pkl
 
+# REJECTION THRESHOLDS
+# The smallest REJECT_THRESHOLD of each class at which early rejection loses at most one frame in
+# 1,000 that eight-path decoding decodes, over the class's smallest and test sizes, the 10% and
+# 1% points, two soft-value scales and both modes, with the noise-only candidates rejected at it.
+# QUICK=1 gives a first look in minutes.
+REJECT_PROCESSES ?= 4
+.PHONY: reject-thresholds
+reject-thresholds:
+	@$(PYTHON) dv/model/reject_thresholds.py --processes $(REJECT_PROCESSES) $(if $(QUICK),,--full) \
+		--save $(BUILD)/reject_thresholds$(if $(QUICK),_quick).pkl
+
 # The 1% BLER of adaptive decoding at ESC_THRESHOLDS (classes 0 to 9, the reset values when
 # empty) against float list-8, and the OSD false alarms of noise-only candidates decoded in
 # adaptive mode at the reset OSD values

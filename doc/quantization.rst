@@ -1367,6 +1367,106 @@ at the 10% point, decoded the same way, recover OSD fractions within the
 spread of the OSD target run (0.568 at AL1 with 40 bits, against 0.521 of
 2,065 lost frames).
 
+Rejection thresholds
+--------------------
+
+A job with ``early_reject`` ends an eight-path decode at the first node end
+where ``offset * 2**16 > REJECT_THRESHOLD[c] * S``, with S the sum of the
+magnitudes of the decode's E soft values. The threshold is an unsigned
+fraction with 16 fraction bits, and 0xFFFF turns the test off. A frame is
+lost to rejection when eight-path decoding gives the sent payload and the
+test rejects the decode. The offset never decreases, so a decode that
+passes its last node end passes every one, and a frame that eight-path
+decoding decodes is kept exactly when the threshold is at least
+``ceil(offset * 2**16 / S)`` with its final offset. One eight-path decode per
+frame therefore gives the threshold that the frame needs.
+
+We recommend for each class the smallest threshold at which rejection loses
+at most one frame in 1,000 of those that eight-path decoding decodes. The
+rule must hold in every one of 16 conditions of the class, and the largest
+of their thresholds is the recommended value:
+
+- the class's smallest size (12 bits, or 41 above the 40-bit split) and its
+  test size (40 or 60 bits);
+- the SNRs of eight-path decoding's 10% and 1% block error rates, each size
+  at its own;
+- the nominal soft-value scale (RMS 5) and twice it (RMS 10);
+- without and with ``adaptive``. With ``adaptive`` only the frames that
+  escalate at the reset ``ESC_THRESHOLD`` reach an eight-path decode.
+
+First estimate
+~~~~~~~~~~~~~~
+
+``make reject-thresholds QUICK=1`` ran 10,000 frames per condition, 1,000
+per search point and 2,000 noise-only candidates per size and scale, in
+162 s on 4 processes. At 10,000 frames a condition allows about nine
+losses, so these values can move by a few percent in the full run.
+
+.. list-table:: First estimate of REJECT_THRESHOLD, 10,000 frames per condition
+   :header-rows: 1
+
+   * - Class
+     - AL
+     - Threshold
+     - Hex
+     - Set by
+   * - 0
+     - 1
+     - 10,181
+     - 0x27C5
+     - A = 12, RMS 10, 10% point
+   * - 1
+     - 1
+     - 3,957
+     - 0x0F75
+     - A = 41, RMS 10, 10% point
+   * - 2
+     - 2
+     - 15,761
+     - 0x3D91
+     - A = 12, RMS 5, 10% point
+   * - 3
+     - 2
+     - 9,965
+     - 0x26ED
+     - A = 41, RMS 5, 10% point
+   * - 4
+     - 4
+     - 20,428
+     - 0x4FCC
+     - A = 12, RMS 5, 10% point
+   * - 5
+     - 4
+     - 15,829
+     - 0x3DD5
+     - A = 41, RMS 5, 10% point
+   * - 6
+     - 8
+     - 17,057
+     - 0x42A1
+     - A = 12, RMS 5, 10% point
+   * - 7
+     - 8
+     - 13,745
+     - 0x35B1
+     - A = 41, RMS 10, 10% point
+   * - 8
+     - 16
+     - 12,484
+     - 0x30C4
+     - A = 12, RMS 5, 10% point
+   * - 9
+     - 16
+     - 10,247
+     - 0x2807
+     - A = 41, RMS 10, 10% point
+
+The smallest size sets every class, and the test sizes alone would need
+about half as much in most classes (4,087 at AL1 with 40 bits against 10,181).
+At these values no noise-only candidate of a test size was rejected, and
+at the smallest sizes at most 45% were, all of them in the second half of
+the node program.
+
 Not measured
 ------------
 

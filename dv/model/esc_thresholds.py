@@ -11,24 +11,33 @@ import numpy as np
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 from osd_targets import recover  # noqa: E402
-from rwb_model.channel import named_rng, noise_only, quantize, transmit  # noqa: E402
+from rwb_model.channel import SOFT_RMS, named_rng, noise_only, quantize, transmit  # noqa: E402
 from rwb_model.construct import build_code  # noqa: E402
 from rwb_model.decoder import decode  # noqa: E402
 from rwb_model.encode import encode_dci  # noqa: E402
-from rwb_model.escalation import all_dead, best_metric  # noqa: E402
+from rwb_model.escalation import ESC_THRESHOLD_RESET, all_dead, best_metric  # noqa: E402
 from rwb_model.job import select_member  # noqa: E402
 from rwb_model.layout import PASS  # noqa: E402
 from rwb_model.osd import osd_class  # noqa: E402
+from rwb_model.rate_recovery import soft_sum  # noqa: E402
 
-# one class per level and side of the 40-bit split, at the sizes of the accuracy run
-CLASSES = [(al_log2, size) for al_log2 in range(5) for size in (40, 60)]
+# Each class is measured at its smallest size and at the size of the accuracy run, because one
+# class holds codes of very different rates.
+CLASS_SIZES = ((12, 40), (41, 60))
+LEVELS = tuple(range(5))
+SIZES = tuple(size for pair in CLASS_SIZES for size in pair)
+# soft-value RMS as a multiple of the nominal
+SCALES = (1, 2)
 TARGETS = (0.10, 0.01)
 LOSS_LIMIT = 1.0e-3
 RNTIS = 8
 CHUNK = 2500
 # rough Es/N0 (dB) at 1% list-8 BLER, only to place the search grid
-GUESS_DB = {(0, 40): 3.1, (0, 60): 5.1, (1, 40): -0.8, (1, 60): 0.9, (2, 40): -4.25,
-            (2, 60): -3.0, (3, 40): -7.3, (3, 60): -6.1, (4, 40): -10.3, (4, 60): -9.1}
+GUESS_DB = {(0, 12): -0.45, (0, 40): 3.1, (0, 41): 3.3, (0, 60): 5.1,
+            (1, 12): -3.75, (1, 40): -0.8, (1, 41): -0.7, (1, 60): 0.9,
+            (2, 12): -7.0, (2, 40): -4.25, (2, 41): -4.25, (2, 60): -3.0,
+            (3, 12): -9.9, (3, 40): -7.3, (3, 41): -7.2, (3, 60): -6.1,
+            (4, 12): -12.7, (4, 40): -10.3, (4, 41): -10.4, (4, 60): -9.1}
 SEARCH_STEP_DB = 0.25
 SEARCH_BELOW = 7
 SEARCH_ABOVE = 3
@@ -39,11 +48,32 @@ FULL = {"trials": 100000, "search_trials": 4000, "noise": 50000}
 QUICK = {"trials": 5000, "search_trials": 1000, "noise": 2500}
 
 
+def class_keys(levels, sizes=SIZES):
+    return [(al_log2, size) for al_log2 in levels for size in SIZES if size in sizes]
+
+
+def key_class(key):
+    return osd_class(*key)
+
+
 def outcome(result, rnti, size, payload):
     record = select_member(result, 1, [rnti], size)
     if record.outcome != PASS:
         return FAILED, record.metric
     return (RIGHT if np.array_equal(record.payload, payload) else WRONG), record.metric
+
+
+def chunks(trials):
+    return [(chunk, min(CHUNK, trials - chunk * CHUNK)) for chunk in range(-(-trials // CHUNK))]
+
+
+def gather(parts, count):
+    """Arrays of each key joined in chunk order from (key, chunk, arrays) parts."""
+    joined = {}
+    for key, chunk, arrays in parts:
+        joined.setdefault(key, []).append((chunk, arrays))
+    return {key: tuple(np.concatenate([arrays[i] for _, arrays in sorted(items, key=lambda x: x[0])])
+                       for i in range(count)) for key, items in joined.items()}
 
 
 # SEARCH
@@ -75,14 +105,14 @@ def crossing(curve, target):
     return None
 
 
-def search(pool, classes, trials):
-    """Es/N0 of each target BLER for eight-path decoding, by class."""
+def search(pool, keys, trials):
+    """Es/N0 of each target BLER for eight-path decoding at the nominal scale, by code."""
     grids = {key: [round(GUESS_DB[key] + SEARCH_STEP_DB * i, 2)
-                   for i in range(-SEARCH_BELOW, SEARCH_ABOVE + 1)] for key in classes}
-    curves = {key: {} for key in classes}
+                   for i in range(-SEARCH_BELOW, SEARCH_ABOVE + 1)] for key in keys}
+    curves = {key: {} for key in keys}
     for widening in range(MAX_WIDENINGS + 1):
-        tasks = [(*key, snr, chunk, min(CHUNK, trials - chunk * CHUNK)) for key, grid in grids.items()
-                 for snr in grid if snr not in curves[key] for chunk in range(-(-trials // CHUNK))]
+        tasks = [(*key, snr, chunk, count) for key, grid in grids.items()
+                 for snr in grid if snr not in curves[key] for chunk, count in chunks(trials)]
         for key, snr, count, errors in pool.imap_unordered(search_chunk, tasks):
             done = curves[key].setdefault(snr, [0, 0])
             done[0] += count
@@ -99,75 +129,105 @@ def search(pool, classes, trials):
                 grown = True
         if not grown or widening == MAX_WIDENINGS:
             break
-    points = {key: tuple(crossing(curves[key], target) for target in TARGETS) for key in classes}
+    points = {key: tuple(crossing(curves[key], target) for target in TARGETS) for key in keys}
     return points, curves
 
 
+def placed_points(pool, keys, trials):
+    """The search's points, or an exit naming every code whose targets it did not bracket."""
+    points, curves = search(pool, keys, trials)
+    unplaced = [key for key in keys if None in points[key]]
+    for key in unplaced:
+        print(f"AL{1 << key[0]} A={key[1]}: the search did not bracket {TARGETS} BLER: "
+              f"{sorted(curves[key].items())}")
+    if unplaced:
+        sys.exit(1)
+    return points, curves
+
+
+def print_search(curves):
+    print("search: eight-path BLER by Es/N0 (dB) at the nominal scale, errors/trials")
+    for key in sorted(curves, key=lambda pair: (key_class(pair), pair[1])):
+        text = ", ".join(f"{snr:.2f}:{e}/{n}" for snr, (n, e) in sorted(curves[key].items()))
+        print(f"  AL{1 << key[0]} A={key[1]}: {text}")
+    print()
+
+
 # FRAMES
-def frame_chunk(task):
-    """Per frame the two-path outcome, its record metric and whether every path died, and the
-    eight-path outcome on the same values."""
-    al_log2, size, es_n0_db, chunk, trials = task
+def frame_values(al_log2, size, es_n0_db, scale, chunk, trials):
+    """Payload, RNTI, soft values and channel LLRs of each frame of a chunk. Both scales take
+    the same received values, so a frame differs between them by its quantization only."""
     rng = named_rng("esc_thresholds", "frames", al_log2, size, f"{es_n0_db:.2f}", chunk)
     code = build_code(size, al_log2)
+    for trial in range(trials):
+        payload = rng.integers(0, 2, size).astype(np.uint8)
+        rnti = int(rng.integers(1, 1 << 16))
+        soft = quantize(transmit(encode_dci(payload, rnti, al_log2), es_n0_db, rng), es_n0_db,
+                        SOFT_RMS * scale)
+        yield code, payload, rnti, soft, recover(code, soft, trial)
+
+
+def frame_chunk(task):
+    """Per frame the two-path outcome, its record metric and whether every path died, the
+    eight-path outcome on the same values, and the eight-path decode's final offset and S."""
+    al_log2, size, es_n0_db, scale, chunk, trials = task
     two = np.zeros(trials, dtype=np.int8)
     metric = np.zeros(trials, dtype=np.int64)
     dead = np.zeros(trials, dtype=bool)
     eight = np.zeros(trials, dtype=np.int8)
-    for trial in range(trials):
-        payload = rng.integers(0, 2, size).astype(np.uint8)
-        rnti = int(rng.integers(1, 1 << 16))
-        llr = recover(code, quantize(transmit(encode_dci(payload, rnti, al_log2), es_n0_db, rng),
-                                     es_n0_db), trial)
+    offset = np.zeros(trials, dtype=np.int64)
+    total = np.zeros(trials, dtype=np.int64)
+    frames = frame_values(al_log2, size, es_n0_db, scale, chunk, trials)
+    for trial, (code, payload, rnti, soft, llr) in enumerate(frames):
         result = decode(code, llr, [rnti], 1, list_size=2)
         two[trial], metric[trial] = outcome(result, rnti, size, payload)
         dead[trial] = all_dead(result)
-        eight[trial] = outcome(decode(code, llr, [rnti], 1), rnti, size, payload)[0]
-    return (al_log2, size), es_n0_db, chunk, (two, metric, dead, eight)
+        result = decode(code, llr, [rnti], 1)
+        eight[trial] = outcome(result, rnti, size, payload)[0]
+        offset[trial] = int(result.offset)
+        total[trial] = soft_sum(soft)
+    return (al_log2, size, scale, es_n0_db), chunk, (two, metric, dead, eight, offset, total)
+
+
+def run_frames(pool, keys, points, scales, trials):
+    """Frame arrays by (al_log2, size, scale) and Es/N0."""
+    tasks = [(*key, snr, scale, chunk, count) for key in keys for scale in scales
+             for snr in points[key] for chunk, count in chunks(trials)]
+    frames = {}
+    for (al_log2, size, scale, snr), arrays in gather(pool.imap_unordered(frame_chunk, tasks),
+                                                      6).items():
+        frames.setdefault((al_log2, size, scale), {})[snr] = arrays
+    return frames
 
 
 # NOISE-ONLY CANDIDATES
 def noise_chunk(task):
     """Per candidate the two-path record metric with eight RNTIs, or -1 when a path lives."""
-    al_log2, size, es_n0_db, chunk, trials = task
+    al_log2, size, es_n0_db, scale, chunk, trials = task
     rng = named_rng("esc_thresholds", "noise", al_log2, size, chunk)
     code = build_code(size, al_log2)
     metric = np.zeros(trials, dtype=np.int64)
     for trial in range(trials):
         rntis = [int(r) for r in rng.integers(1, 1 << 16, RNTIS)]
-        llr = recover(code, quantize(noise_only(code.e_size, es_n0_db, rng), es_n0_db), trial)
+        llr = recover(code, quantize(noise_only(code.e_size, es_n0_db, rng), es_n0_db,
+                                     SOFT_RMS * scale), trial)
         result = decode(code, llr, rntis, (1 << RNTIS) - 1, list_size=2)
         metric[trial] = best_metric(result) if all_dead(result) else -1
-    return (al_log2, size), chunk, metric
+    return (al_log2, size, scale), chunk, (metric,)
 
 
-def run_trials(pool, classes, points, trials, noise):
-    tasks = [(*key, snr, chunk, min(CHUNK, trials - chunk * CHUNK)) for key in classes
-             for snr in points[key] for chunk in range(-(-trials // CHUNK))]
-    parts = {}
-    for key, snr, chunk, arrays in pool.imap_unordered(frame_chunk, tasks):
-        parts.setdefault((key, snr), []).append((chunk, arrays))
-    frames = {}
-    for (key, snr), chunks in parts.items():
-        chunks.sort(key=lambda part: part[0])
-        frames.setdefault(key, {})[snr] = tuple(np.concatenate([arrays[i] for _, arrays in chunks])
-                                                for i in range(4))
-
+def run_noise(pool, keys, points, scales, noise):
     # noise at the gain of the 10% point, as the OSD target run takes it
-    tasks = [(*key, points[key][0], chunk, min(CHUNK, noise - chunk * CHUNK)) for key in classes
-             for chunk in range(-(-noise // CHUNK))]
-    noise_parts = {}
-    for key, chunk, metric in pool.imap_unordered(noise_chunk, tasks):
-        noise_parts.setdefault(key, []).append((chunk, metric))
-    noise_metrics = {key: np.concatenate([m for _, m in sorted(chunks, key=lambda part: part[0])])
-                     for key, chunks in noise_parts.items()}
-    return frames, noise_metrics
+    tasks = [(*key, points[key][0], scale, chunk, count) for key in keys for scale in scales
+             for chunk, count in chunks(noise)]
+    return {key: arrays[0] for key, arrays in
+            gather(pool.imap_unordered(noise_chunk, tasks), 1).items()}
 
 
 # THRESHOLDS
 def losses(arrays, threshold):
     """Frames that eight-path decoding decodes and adaptive decoding at the threshold loses."""
-    two, metric, dead, eight = arrays
+    two, metric, dead, eight = arrays[:4]
     escalated = (two == FAILED) & dead & (metric <= threshold)
     return int(np.sum((eight == RIGHT) & (two != RIGHT) & ~escalated))
 
@@ -175,7 +235,7 @@ def losses(arrays, threshold):
 def smallest_threshold(arrays):
     """Smallest threshold within the loss limit, or None when frames that never escalate (a
     wrong two-path pass, or a path still alive) already exceed it."""
-    two, metric, dead, eight = arrays
+    two, metric, dead, eight = arrays[:4]
     at_risk = (eight == RIGHT) & (two != RIGHT)
     allowed = int(LOSS_LIMIT * np.sum(eight == RIGHT))
     fixed = int(np.sum(at_risk & ~((two == FAILED) & dead)))
@@ -187,66 +247,88 @@ def smallest_threshold(arrays):
 
 
 def escalations(arrays, threshold):
-    two, metric, dead, _ = arrays
+    two, metric, dead = arrays[:3]
     return int(np.sum((two == FAILED) & dead & (metric <= threshold)))
 
 
 def report(points, curves, frames, noise, elapsed, processes):
-    rows, missing = [], []
-    for key in sorted(frames, key=lambda pair: osd_class(*pair)):
-        chosen = [smallest_threshold(frames[key][snr]) for snr in points[key]]
-        if None in chosen:
-            missing.append(key)
-            continue
-        rows.append((key, chosen, max(chosen)))
+    """Per class the largest of the smallest thresholds over its sizes, scales and SNRs."""
+    print_search(curves)
+    chosen, missing = {}, []
+    for condition in sorted(frames):
+        key = condition[:2]
+        for snr in points[key]:
+            own = smallest_threshold(frames[condition][snr])
+            if own is None:
+                missing.append((condition, snr))
+            chosen[(condition, snr)] = own
+    classes = sorted({key_class(condition[:2]) for condition in frames})
+    recommended = {c: max((own for (condition, _), own in chosen.items()
+                           if key_class(condition[:2]) == c and own is not None), default=0)
+                   for c in classes}
 
-    print("search: eight-path BLER by Es/N0 (dB), errors/trials")
-    for key in sorted(curves, key=lambda pair: osd_class(*pair)):
-        text = ", ".join(f"{snr:.2f}:{e}/{n}" for snr, (n, e) in sorted(curves[key].items()))
-        print(f"  AL{1 << key[0]} A={key[1]}: {text}")
-    print()
-    print("per SNR: Es/N0, frames, eight-path right, two-path right / wrong / failed, failed with "
-          "a path alive, smallest threshold at this SNR, losses and escalated frames at the "
-          "recommended threshold, adaptive wins (two-path right, eight-path not)")
-    for key, chosen, threshold in rows:
-        for snr, own in zip(points[key], chosen):
-            two, metric, dead, eight = frames[key][snr]
-            print(f"  c{osd_class(*key)} AL{1 << key[0]} A={key[1]} {snr:6.2f} dB  {two.size:6d}  "
-                  f"{int(np.sum(eight == RIGHT)):6d}  {int(np.sum(two == RIGHT))}/"
-                  f"{int(np.sum(two == WRONG))}/{int(np.sum(two == FAILED))}  "
-                  f"{int(np.sum((two == FAILED) & ~dead))}  {own:5d}  "
-                  f"{losses(frames[key][snr], threshold)}  "
-                  f"{escalations(frames[key][snr], threshold)}  "
+    print("per size, scale and SNR: frames, eight-path right, two-path right / wrong / failed, "
+          "failed with a path alive, smallest threshold here, then losses and escalated frames "
+          "at the recommended threshold and at the reset value, and adaptive wins (two-path "
+          "right, eight-path not)")
+    for condition in sorted(frames, key=lambda item: (key_class(item[:2]), item[1], item[2])):
+        al_log2, size, scale = condition
+        c = key_class(condition[:2])
+        for snr, target in zip(points[condition[:2]], TARGETS):
+            arrays = frames[condition][snr]
+            two, _, dead, eight = arrays[:4]
+            own = chosen[(condition, snr)]
+            print(f"  c{c} AL{1 << al_log2} A={size} x{scale} {target:.0%} {snr:6.2f} dB  "
+                  f"{two.size:6d}  {int(np.sum(eight == RIGHT)):6d}  "
+                  f"{int(np.sum(two == RIGHT))}/{int(np.sum(two == WRONG))}/"
+                  f"{int(np.sum(two == FAILED))}  {int(np.sum((two == FAILED) & ~dead))}  "
+                  f"{'none' if own is None else own:>5}  "
+                  f"{losses(arrays, recommended[c])} {escalations(arrays, recommended[c])}  "
+                  f"{losses(arrays, ESC_THRESHOLD_RESET[c])} "
+                  f"{escalations(arrays, ESC_THRESHOLD_RESET[c])}  "
                   f"{int(np.sum((two == RIGHT) & (eight != RIGHT)))}")
     print()
-    print("recommended ESC_THRESHOLD by class, losses per eight-path successes at 10% / 1%, "
-          f"noise-only candidates ({RNTIS} RNTIs) escalated")
-    print("class  AL  A   Es/N0 10%   Es/N0 1%  threshold  losses 10%  losses 1%  "
-          "noise escalated")
-    for key, chosen, threshold in rows:
-        counts = []
-        for snr in points[key]:
-            eight = frames[key][snr][3]
-            counts.append(f"{losses(frames[key][snr], threshold)}/{int(np.sum(eight == RIGHT))}")
-        escalated = noise[key][(noise[key] >= 0) & (noise[key] <= threshold)].size
-        print(f"{osd_class(*key):5d}  {1 << key[0]:<3d} {key[1]:<3d} {points[key][0]:9.2f}  "
-              f"{points[key][1]:9.2f}  {threshold:9d}  {counts[0]:>10s}  {counts[1]:>9s}  "
-              f"{escalated}/{noise[key].size} = {escalated / noise[key].size:.4f}")
+
+    print("recommended ESC_THRESHOLD by class, the largest smallest threshold over the class's "
+          "conditions, against the reset value, and the noise-only candidates "
+          f"({RNTIS} RNTIs, 10% point gain) that escalate at it")
+    print("class  AL  sizes   threshold  set by                reset  excess  noise escalated")
+    for c in classes:
+        setting = [(own, condition, snr) for (condition, snr), own in chosen.items()
+                   if key_class(condition[:2]) == c and own is not None]
+        own, condition, snr = max(setting, key=lambda item: item[0])
+        threshold = recommended[c]
+        reset = ESC_THRESHOLD_RESET[c]
+        escalated = []
+        for key in sorted(noise):
+            if key_class(key[:2]) == c:
+                metric = noise[key]
+                count = metric[(metric >= 0) & (metric <= threshold)].size
+                escalated.append(f"A={key[1]} x{key[2]} {count}/{metric.size}")
+        sizes = "/".join(str(size) for size in sorted({k[1] for k in frames if key_class(k[:2]) == c}))
+        print(f"{c:5d}  {1 << (c // 2):<3d} {sizes:7s} {threshold:9d}  "
+              f"A={condition[1]} x{condition[2]} {snr:6.2f} dB  {reset:5d}  "
+              f"{max(0, threshold - reset):6d}  " + ", ".join(escalated))
     print(f"run time {elapsed:.0f} s on {processes} processes")
-    for key in missing:
-        print(f"no threshold meets the limit for AL{1 << key[0]} A={key[1]}")
+    for condition, snr in missing:
+        print(f"no threshold meets the limit for AL{1 << condition[0]} A={condition[1]} "
+              f"x{condition[2]} at {snr:.2f} dB")
     return not missing
 
 
 def main():
     parser = argparse.ArgumentParser(description="Escalation thresholds of adaptive decoding.")
     parser.add_argument("--full", action="store_true",
-                        help=f"{FULL['trials']} frames per SNR and class, {FULL['search_trials']} "
-                             f"per search point, {FULL['noise']} noise-only candidates per class")
-    parser.add_argument("--trials", type=int, help="frames per SNR and class")
+                        help=f"{FULL['trials']} frames per SNR, size and scale, "
+                             f"{FULL['search_trials']} per search point, {FULL['noise']} "
+                             "noise-only candidates per size and scale")
+    parser.add_argument("--trials", type=int, help="frames per SNR, size and scale")
     parser.add_argument("--search-trials", type=int, help="frames per search point")
-    parser.add_argument("--noise", type=int, help="noise-only candidates per class")
-    parser.add_argument("--levels", type=int, nargs="+", default=range(5), help="al_log2 values")
+    parser.add_argument("--noise", type=int, help="noise-only candidates per size and scale")
+    parser.add_argument("--levels", type=int, nargs="+", default=LEVELS, help="al_log2 values")
+    parser.add_argument("--sizes", type=int, nargs="+", default=SIZES, choices=SIZES)
+    parser.add_argument("--scales", type=int, nargs="+", default=SCALES, choices=SCALES,
+                        help="soft-value RMS as a multiple of the nominal")
     parser.add_argument("--processes", type=int, default=3)
     parser.add_argument("--save", help="keep the trial data in this file")
     parser.add_argument("--load", help="report from trial data saved by an earlier run")
@@ -261,16 +343,11 @@ def main():
             points, curves, frames, noise, elapsed, counts = pickle.load(handle)
         args.trials, args.search_trials, args.noise = counts
     else:
-        classes = [key for key in CLASSES if key[0] in args.levels]
+        keys = class_keys(args.levels, args.sizes)
         with multiprocessing.Pool(args.processes) as pool:
-            points, curves = search(pool, classes, args.search_trials)
-            unplaced = [key for key in classes if None in points[key]]
-            if unplaced:
-                for key in unplaced:
-                    print(f"AL{1 << key[0]} A={key[1]}: the search did not bracket "
-                          f"{TARGETS} BLER: {sorted(curves[key].items())}")
-                sys.exit(1)
-            frames, noise = run_trials(pool, classes, points, args.trials, args.noise)
+            points, curves = placed_points(pool, keys, args.search_trials)
+            frames = run_frames(pool, keys, points, args.scales, args.trials)
+            noise = run_noise(pool, keys, points, args.scales, args.noise)
         elapsed = time.time() - start
         if args.save:
             os.makedirs(os.path.dirname(os.path.abspath(args.save)), exist_ok=True)
@@ -279,8 +356,8 @@ def main():
                              (args.trials, args.search_trials, args.noise)), handle)
     print(f"seeds named esc_thresholds/search/AL/A/ES_N0/CHUNK, esc_thresholds/frames/AL/A/ES_N0/"
           f"CHUNK and esc_thresholds/noise/AL/A/CHUNK, {CHUNK} trials per chunk, "
-          f"{args.trials} frames per SNR, {args.search_trials} per search point, "
-          f"{args.noise} noise-only candidates per class")
+          f"{args.trials} frames per SNR, size and scale, {args.search_trials} per search point, "
+          f"{args.noise} noise-only candidates per size and scale")
     if not report(points, curves, frames, noise, elapsed, args.processes):
         sys.exit(1)
 
