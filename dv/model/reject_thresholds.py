@@ -18,14 +18,15 @@ from rwb_model.channel import SOFT_RMS, named_rng, noise_only, quantize  # noqa:
 from rwb_model.construct import build_code  # noqa: E402
 from rwb_model.decoder import REJECT_FRACTION_BITS, REJECT_OFF, decode  # noqa: E402
 from rwb_model.escalation import ESC_THRESHOLD_RESET  # noqa: E402
-from rwb_model.fast_decoder import code_program_arrays  # noqa: E402
+from rwb_model.crc import rnti_mask_word  # noqa: E402
+from rwb_model.fast_decoder import code_program_arrays, fast_list_decode  # noqa: E402
 from rwb_model.rate_recovery import soft_sum  # noqa: E402
 
 MODES = ("plain", "adaptive")
 # largest threshold that leaves the test on
 LARGEST = REJECT_OFF - 1
 CHECKED_FRAMES = 400
-FULL = {"trials": 200000, "search_trials": 4000, "noise": 20000}
+FULL = {"trials": 200000, "search_trials": 4000, "noise": 10000}
 QUICK = {"trials": 10000, "search_trials": 1000, "noise": 2000}
 
 
@@ -92,22 +93,52 @@ def check_chunk(task):
 
 
 # NOISE-ONLY CANDIDATES
+def dead_node_end(code, llr, rntis, mask):
+    """Node end (1 is the first) at which an eight-path decode without rejection stops: where
+    every path died, or the last node. The decode of a program's first k nodes is the start of
+    the whole decode, so the first prefix that ends early is found by bisection."""
+    node_kind, node_size_log2, node_first = code_program_arrays(code)
+    masks = np.array([rnti_mask_word(r) for r in rntis], dtype=np.int64)
+    channel = np.asarray(llr, dtype=np.int64)
+
+    def dies_within(count):
+        return fast_list_decode(channel, code.n_log2, code.kind, code.index, code.payload_rows,
+                                code.crc_offset, masks, mask, code.dci_size, node_kind[:count],
+                                node_size_log2[:count], node_first[:count])[4]
+
+    low, high = 1, node_kind.size
+    if not dies_within(high):
+        return high
+    while low < high:
+        middle = (low + high) // 2
+        if dies_within(middle):
+            high = middle
+        else:
+            low = middle + 1
+    return low
+
+
 def noise_chunk(task):
-    """Per candidate, eight RNTIs, the node at whose end it was rejected (-1 when it was not)
+    """Per candidate with eight RNTIs: the node end at which it stops without rejection, the node
+    end at which it is rejected at the class's threshold and at the size's own (0 when it is not),
     and whether list decoding passed it."""
-    al_log2, size, es_n0_db, scale, chunk, trials, threshold = task
+    al_log2, size, es_n0_db, scale, chunk, trials, thresholds = task
     rng = named_rng("reject_thresholds", "noise", al_log2, size, chunk)
     code = build_code(size, al_log2)
-    node = np.full(trials, -1, dtype=np.int64)
+    mask = (1 << RNTIS) - 1
+    ends = np.zeros((trials, 1 + len(thresholds)), dtype=np.int64)
     passed = np.zeros(trials, dtype=bool)
     for trial in range(trials):
         rntis = [int(r) for r in rng.integers(1, 1 << 16, RNTIS)]
         soft = quantize(noise_only(code.e_size, es_n0_db, rng), es_n0_db, SOFT_RMS * scale)
-        result = decode(code, recover(code, soft, trial), rntis, (1 << RNTIS) - 1,
-                        reject=(threshold, soft_sum(soft)))
-        node[trial] = result.reject_node
-        passed[trial] = bool(np.any(result.alive != 0)) and not result.early_end
-    return (al_log2, size, scale), chunk, (node, passed)
+        llr = recover(code, soft, trial)
+        ends[trial, 0] = dead_node_end(code, llr, rntis, mask)
+        for column, threshold in enumerate(thresholds, 1):
+            result = decode(code, llr, rntis, mask, reject=(threshold, soft_sum(soft)))
+            ends[trial, column] = result.reject_node + 1
+            if column == 1:
+                passed[trial] = bool(np.any(result.alive != 0)) and not result.early_end
+    return (al_log2, size, scale), chunk, (ends, passed)
 
 
 def program_length(al_log2, size):
@@ -163,23 +194,31 @@ def report(points, curves, frames, noise, thresholds, elapsed, processes):
     print()
 
     print(f"recommended REJECT_THRESHOLD by class (0.16 format), the condition that sets it, and "
-          f"the noise-only candidates ({RNTIS} RNTIs, 10% point gain) rejected at it: rejected, "
-          "rejected at a node end in the first half of the program, mean node end of the "
-          "rejected ones (1 is the first node) against the program length, and list passes")
+          f"the noise-only candidates ({RNTIS} RNTIs, 10% point gain) by size and scale. Node ends "
+          "count from 1 against the program length. Without rejection: mean node end at which "
+          "the decode stops. At the class's threshold, then at the largest threshold of the size "
+          "alone: rejected, rejected within the first half of the program, mean node end of the "
+          "rejected ones and mean node end at which every candidate stops. List passes at the "
+          "class's threshold")
     for c in sorted(best):
         value, condition, snr, mode = best[c]
         print(f"  class {c}  {value:5d} (0x{value:04X}, ratio {value / (1 << REJECT_FRACTION_BITS):.4f})"
               f"  set by A={condition[1]} x{condition[2]} {snr:.2f} dB {mode}")
         for key in sorted(k for k in noise if key_class(k[:2]) == c):
-            node, passed = noise[key]
+            ends, passed = noise[key]
             length = program_length(*key[:2])
-            rejected = node >= 0
-            early = rejected & (2 * (node + 1) <= length)
-            mean = float(np.mean(node[rejected] + 1)) if rejected.any() else float("nan")
-            flag = "" if 2 * int(early.sum()) >= node.size else "  fewer than half before the middle"
-            print(f"    A={key[1]} x{key[2]}  {int(rejected.sum())}/{node.size} = "
-                  f"{rejected.mean():.3f}  first half {early.mean():.3f}  mean node end "
-                  f"{mean:.1f} of {length}  passes {int(passed.sum())}{flag}")
+            text = [f"A={key[1]} x{key[2]} ({ends.shape[0]})  {np.mean(ends[:, 0]):.1f} of {length}"]
+            for column, name in ((1, "class"), (2, f"own {thresholds['size'][key[:2]]}")):
+                node = ends[:, column]
+                rejected = node > 0
+                early = rejected & (2 * node <= length)
+                mean = f"{np.mean(node[rejected]):.1f}" if rejected.any() else "-"
+                stop = np.where(rejected, node, ends[:, 0])
+                text.append(f"{name}: {rejected.mean():.3f} {early.mean():.3f} {mean} "
+                            f"{np.mean(stop):.1f}")
+            flag = "" if 2 * np.sum((ends[:, 1] > 0) & (2 * ends[:, 1] <= length)) >= \
+                ends.shape[0] else "  fewer than half rejected before the middle"
+            print("    " + "  ".join(text) + f"  passes {int(passed.sum())}{flag}")
     print()
     values = [best[c][0] for c in sorted(best)]
     print("REJECT_THRESHOLDS = " + " ".join(str(v) for v in values))
@@ -228,9 +267,13 @@ def main():
                       "test")
                 sys.exit(1)
 
-            best = recommend(thresholds_by_condition(points, frames))
-            thresholds = {c: best[c][0] for c in best}
-            tasks = [(*key, points[key][0], scale, chunk, count, thresholds[key_class(key)])
+            found = thresholds_by_condition(points, frames)
+            best = recommend(found)
+            thresholds = {"class": {c: best[c][0] for c in best},
+                          "size": {key: max(value for (condition, _, _), value in found.items()
+                                            if condition[:2] == key) for key in keys}}
+            tasks = [(*key, points[key][0], scale, chunk, count,
+                      (thresholds["class"][key_class(key)], thresholds["size"][key]))
                      for key in keys for scale in args.scales for chunk, count in chunks(args.noise)]
             noise = gather(pool.imap_unordered(noise_chunk, tasks), 2)
         elapsed = time.time() - start
