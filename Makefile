@@ -216,6 +216,22 @@ reject-thresholds:
 	@$(PYTHON) dv/model/reject_thresholds.py --processes $(REJECT_PROCESSES) $(if $(QUICK),,--full) \
 		--save $(BUILD)/reject_thresholds$(if $(QUICK),_quick).pkl
 
+# The 1% BLER with early rejection at REJECT_THRESHOLDS (classes 0 to 9, the model's reset values
+# when empty) against float list-8, at the accuracy sizes and the classes' smallest sizes, with and
+# without adaptive decoding, and the OSD targets at the reset OSD values with every eight-path
+# decode tested for rejection. ADAPTIVE=1 runs the OSD targets in adaptive mode.
+REJECT_THRESHOLDS ?=
+OSD_REJECT_TRIALS ?= 100000
+.PHONY: accuracy-reject osd-targets-reject
+accuracy-reject:
+	@$(PYTHON) dv/model/accuracy.py --processes $(REJECT_PROCESSES) --early-reject $(REJECT_THRESHOLDS) \
+		--adaptive $(ESC_THRESHOLDS)
+
+osd-targets-reject:
+	@$(PYTHON) dv/model/osd_targets.py --processes $(REJECT_PROCESSES) --reset-values \
+		--early-reject $(REJECT_THRESHOLDS) $(if $(ADAPTIVE),--adaptive $(ESC_THRESHOLDS)) \
+		--trials $(OSD_REJECT_TRIALS) --save $(BUILD)/osd_targets_reject$(if $(ADAPTIVE),_adaptive).pkl
+
 # The 1% BLER of adaptive decoding at ESC_THRESHOLDS (classes 0 to 9, the reset values when
 # empty) against float list-8, and the OSD false alarms of noise-only candidates decoded in
 # adaptive mode at the reset OSD values

@@ -17,34 +17,52 @@ from rwb_model.escalation import ESC_THRESHOLD_RESET, escalates  # noqa: E402
 from rwb_model.job import select_member  # noqa: E402
 from rwb_model.layout import PASS  # noqa: E402
 from rwb_model.osd import osd_class  # noqa: E402
-from rwb_model.rate_recovery import recover_fixed, recover_float  # noqa: E402
+from rwb_model.rate_recovery import recover_fixed, recover_float, soft_sum  # noqa: E402
+from reject_thresholds import chosen_thresholds  # noqa: E402
 
 MODES = {"fixed": FIXED, "bitlevel": BIT_FIXED, "float": EXACT, "minsum": MIN_SUM}
 QUANTIZED = (FIXED, BIT_FIXED)
 ADAPTIVE = "adaptive"
+REJECT = "reject"
+ADAPTIVE_REJECT = "adaptive reject"
 ADAPTIVE_NAMES = ("fixed", "float", ADAPTIVE)
 PROCESSES = min(4, os.cpu_count())
 CASES = [(0, 40), (0, 60), (2, 40), (2, 60), (4, 40), (4, 60)]
+# the smallest size of each class, measured with early rejection only
+SMALL_CASES = [(0, 12), (0, 41), (2, 12), (2, 41), (4, 12), (4, 41)]
 # rough Es/N0 (dB) at 1% BLER, only to place the first grid
 GUESS_DB = {0: 4.0, 2: -3.0, 4: -9.0}
+SMALL_GUESS_DB = {(0, 12): -0.5, (0, 41): 3.3, (2, 12): -7.0, (2, 41): -4.25, (4, 12): -12.7,
+                  (4, 41): -10.4}
 RNTI = 0x4A5B
 TARGET_BLER = 0.01
 MAX_WIDENINGS = 4
 
 
 def run_chunk(task):
-    """Block errors per decoder, and the frames that adaptive decoding escalated."""
+    """Block errors per decoder, and the frames that adaptive decoding escalated and that early
+    rejection rejected. thresholds holds ESC_THRESHOLD and REJECT_THRESHOLD by class."""
     al_log2, size, snr_db, chunk, trials, rms, names, thresholds = task
     rng = named_rng("accuracy", al_log2, size, f"{snr_db:.2f}", chunk)
     code = build_code(size, al_log2)
+    c = osd_class(al_log2, size)
     errors = dict.fromkeys(names, 0)
-    escalated = 0
+    counts = dict.fromkeys(("escalated", "rejected", "escalations rejected"), 0)
     for _ in range(trials):
         payload = rng.integers(0, 2, size).astype(np.uint8)
         received = transmit(encode_dci(payload, RNTI, al_log2), snr_db, rng)
         records = {}
+        rejected = False
         for name in names:
-            if name == ADAPTIVE:
+            if name in (ADAPTIVE, ADAPTIVE_REJECT):
+                continue
+            if name == REJECT:
+                soft = quantize(received, snr_db, rms)
+                result = decode(code, recover_fixed(code, soft), [RNTI], 1,
+                                reject=(thresholds["reject"][c], soft_sum(soft)))
+                rejected = result.rejected
+                counts["rejected"] += int(rejected)
+                records[name] = select_member(result, 1, [RNTI], size)
                 continue
             if MODES[name] in QUANTIZED:
                 llr = recover_fixed(code, quantize(received, snr_db, rms))
@@ -58,15 +76,17 @@ def run_chunk(task):
             llr = recover_fixed(code, quantize(received, snr_db, rms))
             result = decode(code, llr, [RNTI], 1, list_size=2)
             record = select_member(result, 1, [RNTI], size)
-            if escalates(result, thresholds[osd_class(al_log2, size)]):
-                record = records["fixed"]
-                escalated += 1
-            records[ADAPTIVE] = record
+            escalated = escalates(result, thresholds["esc"][c])
+            counts["escalated"] += int(escalated)
+            records[ADAPTIVE] = records["fixed"] if escalated else record
+            if ADAPTIVE_REJECT in names:
+                records[ADAPTIVE_REJECT] = records[REJECT] if escalated else record
+                counts["escalations rejected"] += int(escalated and rejected)
 
         for name, record in records.items():
             if record.outcome != PASS or not np.array_equal(record.payload, payload):
                 errors[name] += 1
-    return (al_log2, size, snr_db), trials, errors, escalated
+    return (al_log2, size, snr_db), trials, errors, counts
 
 
 SWEEP_POINTS = [(0, 40, 3.0), (2, 40, -4.5), (4, 40, -10.0)]
@@ -114,7 +134,7 @@ def rms_sweep(pool, trials):
 
 def measure(pool, points, rms, min_errors, max_trials, chunk_trials, names, thresholds):
     """Trials at every point until each mode has min_errors errors or max_trials are spent."""
-    totals = {p: [0, dict.fromkeys(names, 0), 0, 0] for p in points}
+    totals = {p: [0, dict.fromkeys(names, 0), 0, {}] for p in points}
     while True:
         tasks = []
         for point, (trials, errors, chunks, _) in totals.items():
@@ -127,9 +147,10 @@ def measure(pool, points, rms, min_errors, max_trials, chunk_trials, names, thre
             totals[point][2] += 1
         if not tasks:
             return totals
-        for point, trials, errors, escalated in pool.imap_unordered(run_chunk, tasks):
+        for point, trials, errors, counts in pool.imap_unordered(run_chunk, tasks):
             totals[point][0] += trials
-            totals[point][3] += escalated
+            for name, count in counts.items():
+                totals[point][3][name] = totals[point][3].get(name, 0) + count
             for name in names:
                 totals[point][1][name] += errors[name]
 
@@ -195,22 +216,39 @@ def main():
                         help="decode in adaptive mode beside the float and bit-exact decoders only, "
                              "without the RMS sweep, at ESC_THRESHOLD of classes 0 to 9 (the reset "
                              "values when none are given)")
+    parser.add_argument("--early-reject", type=int, nargs="*", metavar="T",
+                        help="decode with early rejection beside the float and bit-exact decoders "
+                             "only, also at 12 and 41 bits and without the RMS sweep, at "
+                             "REJECT_THRESHOLD of classes 0 to 9 (the model's reset values when "
+                             "none are given). With --adaptive, also in adaptive mode with and "
+                             "without rejection")
     args = parser.parse_args()
     if args.adaptive is not None:
         args.adaptive = list(args.adaptive or ESC_THRESHOLD_RESET)
         if len(args.adaptive) != len(ESC_THRESHOLD_RESET):
             parser.error(f"--adaptive takes {len(ESC_THRESHOLD_RESET)} thresholds")
+    if args.early_reject is not None:
+        args.early_reject = chosen_thresholds(args.early_reject, parser)
     if args.quick:
         args.min_errors, args.max_trials, args.step = 30, 6000, 0.5
-    names = ADAPTIVE_NAMES if args.adaptive else tuple(MODES)
-    if args.adaptive:
+    cases = CASES
+    if args.early_reject:
+        names = ("fixed", "float", REJECT) + ((ADAPTIVE, ADAPTIVE_REJECT) if args.adaptive else ())
+        cases = CASES + SMALL_CASES
+    elif args.adaptive:
+        names = ADAPTIVE_NAMES
+    else:
+        names = tuple(MODES)
+    thresholds = {"esc": args.adaptive, "reject": args.early_reject}
+    if args.adaptive or args.early_reject:
         args.sweep_trials = 0
         if args.out == parser.get_default("out"):
-            args.out = "build/model/accuracy_adaptive.rst"
+            args.out = ("build/model/accuracy" + ("_adaptive" if args.adaptive else "")
+                        + ("_reject" if args.early_reject else "") + ".rst")
 
     start = time.time()
-    for al_log2, size in CASES:
-        run_chunk((al_log2, size, 0.0, 0, 1, args.rms, names, args.adaptive))
+    for al_log2, size in cases:
+        run_chunk((al_log2, size, 0.0, 0, 1, args.rms, names, thresholds))
 
     with multiprocessing.Pool(args.processes) as pool:
         sweep = rms_sweep(pool, args.sweep_trials) if args.sweep_trials else []
@@ -220,10 +258,11 @@ def main():
 
         # coarse pass on the float decoder to place the grid
         coarse = {}
-        for al_log2, size in CASES:
-            coarse[(al_log2, size)] = [GUESS_DB[al_log2] + d for d in np.arange(-3.0, 3.01, 1.0)]
+        for al_log2, size in cases:
+            guess = SMALL_GUESS_DB.get((al_log2, size), GUESS_DB[al_log2])
+            coarse[(al_log2, size)] = [guess + d for d in np.arange(-3.0, 3.01, 1.0)]
         points = [(a, s, snr) for (a, s), grid in coarse.items() for snr in grid]
-        rough = measure(pool, points, args.rms, 20, 1000, 250, names, args.adaptive)
+        rough = measure(pool, points, args.rms, 20, 1000, 250, names, thresholds)
         grids = {}
         for (al_log2, size), grid in coarse.items():
             blers = [rough[(al_log2, size, snr)][1]["float"] / rough[(al_log2, size, snr)][0] for snr in grid]
@@ -234,7 +273,7 @@ def main():
 
         totals = measure_grids(
             grids, lambda points: measure(pool, points, args.rms, args.min_errors, args.max_trials, 500,
-                                          names, args.adaptive),
+                                          names, thresholds),
             args.step, names)
 
     rows = []
@@ -253,7 +292,28 @@ def main():
     def gap(found, name):
         return None if None in (found[name], found["float"]) else found[name] - found["float"]
 
-    if args.adaptive:
+    if args.early_reject:
+        lines = [".. list-table:: Es/N0 (dB) at 1% BLER with early rejection, AWGN, QPSK",
+                 "   :header-rows: 1", "",
+                 "   * - AL", "     - A", "     - REJECT_THRESHOLD", "     - float, list 8",
+                 "     - bit-exact, list 8", "     - rejection", "     - loss, list 8 (dB)",
+                 "     - loss, rejection (dB)"]
+        if args.adaptive:
+            lines += ["     - ESC_THRESHOLD", "     - adaptive", "     - adaptive, rejection",
+                      "     - loss, adaptive (dB)", "     - loss, adaptive, rejection (dB)"]
+        for al_log2, size, found in rows:
+            c = osd_class(al_log2, size)
+            lines += [f"   * - {1 << al_log2}", f"     - {size}", f"     - {args.early_reject[c]}",
+                      f"     - {fmt(found['float'])}", f"     - {fmt(found['fixed'])}",
+                      f"     - {fmt(found[REJECT])}", f"     - {fmt(gap(found, 'fixed'))}",
+                      f"     - {fmt(gap(found, REJECT))}"]
+            if args.adaptive:
+                lines += [f"     - {args.adaptive[c]}", f"     - {fmt(found[ADAPTIVE])}",
+                          f"     - {fmt(found[ADAPTIVE_REJECT])}",
+                          f"     - {fmt(gap(found, ADAPTIVE))}",
+                          f"     - {fmt(gap(found, ADAPTIVE_REJECT))}"]
+        rows = []
+    elif args.adaptive:
         lines = [".. list-table:: Es/N0 (dB) at 1% BLER, adaptive decoding, AWGN, QPSK",
                  "   :header-rows: 1", "",
                  "   * - AL", "     - A", "     - ESC_THRESHOLD", "     - float, list 8",
@@ -290,11 +350,15 @@ def main():
     for al_log2, size, name, grid, blers, trials in detail:
         points = ", ".join(f"{snr:.2f}:{b:.4f}/{n}" for snr, b, n in zip(grid, blers, trials))
         lines.append(f"AL{1 << al_log2} A={size} {name}: {points}")
-    if args.adaptive:
+    counted = [name for name, on in (("escalated", args.adaptive), ("rejected", args.early_reject),
+                                     ("escalations rejected", args.adaptive and args.early_reject))
+               if on]
+    for name in counted:
         for (al_log2, size), grid in grids.items():
-            fractions = [totals[(al_log2, size, snr)][3] / totals[(al_log2, size, snr)][0] for snr in grid]
+            fractions = [totals[(al_log2, size, snr)][3].get(name, 0) / totals[(al_log2, size, snr)][0]
+                         for snr in grid]
             points = ", ".join(f"{snr:.2f}:{f:.4f}" for snr, f in zip(grid, fractions))
-            lines.append(f"AL{1 << al_log2} A={size} escalated fraction: {points}")
+            lines.append(f"AL{1 << al_log2} A={size} {name} fraction: {points}")
     text = "\n".join(lines) + "\n"
     os.makedirs(os.path.dirname(os.path.abspath(args.out)), exist_ok=True)
     with open(args.out, "w") as handle:

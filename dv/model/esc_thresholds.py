@@ -72,8 +72,10 @@ def gather(parts, count):
     joined = {}
     for key, chunk, arrays in parts:
         joined.setdefault(key, []).append((chunk, arrays))
-    return {key: tuple(np.concatenate([arrays[i] for _, arrays in sorted(items, key=lambda x: x[0])])
-                       for i in range(count)) for key, items in joined.items()}
+    ordered = {key: [arrays for _, arrays in sorted(items, key=lambda item: item[0])]
+               for key, items in joined.items()}
+    return {key: tuple(np.concatenate([arrays[i] for arrays in parts]) for i in range(count))
+            for key, parts in ordered.items()}
 
 
 # SEARCH
@@ -251,6 +253,14 @@ def escalations(arrays, threshold):
     return int(np.sum((two == FAILED) & dead & (metric <= threshold)))
 
 
+def largest(chosen, c, scales):
+    """Largest smallest threshold of class c over the conditions at the given scales, with the
+    condition and SNR that set it, or None when the class has none."""
+    setting = [(own, condition, snr) for (condition, snr), own in chosen.items()
+               if key_class(condition[:2]) == c and condition[2] in scales and own is not None]
+    return max(setting, key=lambda item: item[0]) if setting else None
+
+
 def report(points, curves, frames, noise, elapsed, processes):
     """Per class the largest of the smallest thresholds over its sizes, scales and SNRs."""
     print_search(curves)
@@ -263,14 +273,13 @@ def report(points, curves, frames, noise, elapsed, processes):
                 missing.append((condition, snr))
             chosen[(condition, snr)] = own
     classes = sorted({key_class(condition[:2]) for condition in frames})
-    recommended = {c: max((own for (condition, _), own in chosen.items()
-                           if key_class(condition[:2]) == c and own is not None), default=0)
-                   for c in classes}
+    scales = sorted({condition[2] for condition in frames})
+    recommended = {c: largest(chosen, c, scales)[0] for c in classes}
 
     print("per size, scale and SNR: frames, eight-path right, two-path right / wrong / failed, "
           "failed with a path alive, smallest threshold here, then losses and escalated frames "
-          "at the recommended threshold and at the reset value, and adaptive wins (two-path "
-          "right, eight-path not)")
+          "at the recommended threshold of every scale and at the reset value, and adaptive wins "
+          "(two-path right, eight-path not)")
     for condition in sorted(frames, key=lambda item: (key_class(item[:2]), item[1], item[2])):
         al_log2, size, scale = condition
         c = key_class(condition[:2])
@@ -290,25 +299,30 @@ def report(points, curves, frames, noise, elapsed, processes):
     print()
 
     print("recommended ESC_THRESHOLD by class, the largest smallest threshold over the class's "
-          "conditions, against the reset value, and the noise-only candidates "
-          f"({RNTIS} RNTIs, 10% point gain) that escalate at it")
-    print("class  AL  sizes   threshold  set by                reset  excess  noise escalated")
+          "conditions at each scale alone and over every scale, with the condition that sets it "
+          "and its excess over the reset value")
     for c in classes:
-        setting = [(own, condition, snr) for (condition, snr), own in chosen.items()
-                   if key_class(condition[:2]) == c and own is not None]
-        own, condition, snr = max(setting, key=lambda item: item[0])
-        threshold = recommended[c]
-        reset = ESC_THRESHOLD_RESET[c]
-        escalated = []
-        for key in sorted(noise):
-            if key_class(key[:2]) == c:
-                metric = noise[key]
-                count = metric[(metric >= 0) & (metric <= threshold)].size
-                escalated.append(f"A={key[1]} x{key[2]} {count}/{metric.size}")
-        sizes = "/".join(str(size) for size in sorted({k[1] for k in frames if key_class(k[:2]) == c}))
-        print(f"{c:5d}  {1 << (c // 2):<3d} {sizes:7s} {threshold:9d}  "
-              f"A={condition[1]} x{condition[2]} {snr:6.2f} dB  {reset:5d}  "
-              f"{max(0, threshold - reset):6d}  " + ", ".join(escalated))
+        text = []
+        for group in [[scale] for scale in scales] + ([scales] if len(scales) > 1 else []):
+            found = largest(chosen, c, group)
+            if found is None:
+                continue
+            own, condition, snr = found
+            excess = max(0, own - ESC_THRESHOLD_RESET[c])
+            text.append(f"x{'/'.join(str(g) for g in group)}: {own:5d} (A={condition[1]} "
+                        f"x{condition[2]} {snr:.2f} dB, excess {excess})")
+        print(f"  class {c} AL{1 << (c // 2)} reset {ESC_THRESHOLD_RESET[c]:5d}  "
+              + "  ".join(text))
+    print()
+    print(f"noise-only candidates ({RNTIS} RNTIs, 10% point gain) that escalate at the "
+          "recommended threshold of every scale and at the reset value")
+    for key in sorted(noise, key=lambda item: (key_class(item[:2]), item[1], item[2])):
+        c = key_class(key[:2])
+        metric = noise[key]
+        counts = [metric[(metric >= 0) & (metric <= t)].size
+                  for t in (recommended[c], ESC_THRESHOLD_RESET[c])]
+        print(f"  c{c} AL{1 << key[0]} A={key[1]} x{key[2]}  {counts[0]}/{metric.size}  "
+              f"{counts[1]}/{metric.size}  median metric {int(np.median(metric))}")
     print(f"run time {elapsed:.0f} s on {processes} processes")
     for condition, snr in missing:
         print(f"no threshold meets the limit for AL{1 << condition[0]} A={condition[1]} "

@@ -24,7 +24,7 @@ from rwb_model.osd import (ACCEPT_CLASSES, DEFAULT_FLOOR, RESET_ACCEPT, THRESHOL
                            find_basis, free_syndromes, osd_class, score_attempt)
 from rwb_model.osd_float import build_float_code, order1, recover_llr  # noqa: E402
 from rwb_model.crc import rnti_mask_word  # noqa: E402
-from rwb_model.rate_recovery import recover_fixed  # noqa: E402
+from rwb_model.rate_recovery import recover_fixed, soft_sum  # noqa: E402
 
 LEVELS = [0, 1, 2, 3, 4]
 REQUIRED_LEVELS = [0, 2, 4]
@@ -64,14 +64,19 @@ def random_rntis(rng):
     return [int(r) for r in rng.integers(1, 1 << 16, RNTIS)]
 
 
-def list_result(code, llr, rnti, mask, al_log2, thresholds):
+def list_result(code, llr, rnti, mask, al_log2, thresholds, rejection=None, soft=None):
     """Eight-path list decoding, or with thresholds adaptive decoding: two paths, and eight when
-    every path died with a metric within the class's threshold. Also tells whether it escalated."""
+    every path died with a metric within the class's threshold. Also tells whether it escalated.
+    With rejection (REJECT_THRESHOLD by class) every eight-path decode is tested for early
+    rejection on the S of its soft values."""
+    test = None
+    if rejection is not None:
+        test = (rejection[osd_class(al_log2, code.dci_size)], soft_sum(soft))
     if thresholds is None:
-        return decode(code, llr, rnti, mask), False
+        return decode(code, llr, rnti, mask, reject=test), False
     result = decode(code, llr, rnti, mask, list_size=2)
     if escalates(result, thresholds[osd_class(al_log2, code.dci_size)]):
-        return decode(code, llr, rnti, mask), True
+        return decode(code, llr, rnti, mask, reject=test), True
     return result, False
 
 
@@ -121,8 +126,9 @@ def sent_index(wrong_basis):
 def noise_chunk(task):
     """Per trial: list decoding passed, total, and per RNTI the winning score, its free-bit match
     and the lowest score with matching free bits (NONE when no test word matches). In adaptive
-    mode also whether the decode escalated and whether eight-path decoding alone passed."""
-    al_log2, size, chunk, trials, es_n0_db, thresholds = task
+    mode also whether the decode escalated and whether eight-path decoding alone passed, and
+    whether list decoding ended by early rejection."""
+    al_log2, size, chunk, trials, es_n0_db, thresholds, rejection = task
     rng = named_rng("osd_targets", "noise", al_log2, size, chunk)
     code = build_code(size, al_log2)
     osd_code = build_osd_code(size, al_log2)
@@ -133,15 +139,18 @@ def noise_chunk(task):
     consistent = np.full((trials, RNTIS), NONE, dtype=np.int64)
     escalated = np.zeros(trials, dtype=bool)
     eight_pass = np.zeros(trials, dtype=bool)
+    rejected = np.zeros(trials, dtype=bool)
     for trial in range(trials):
         rnti = random_rntis(rng)
-        llr = recover(code, quantize(noise_only(code.e_size, es_n0_db, rng), es_n0_db), trial)
+        soft = quantize(noise_only(code.e_size, es_n0_db, rng), es_n0_db)
+        llr = recover(code, soft, trial)
         result, escalated[trial] = list_result(code, llr, rnti, (1 << RNTIS) - 1, al_log2,
-                                               thresholds)
+                                               thresholds, rejection, soft)
         list_pass[trial] = list_passed(result)
+        rejected[trial] = result.rejected
         if thresholds is not None:
-            eight_pass[trial] = (list_pass[trial] if escalated[trial]
-                                 else list_passed(decode(code, llr, rnti, (1 << RNTIS) - 1)))
+            eight_pass[trial] = (list_pass[trial] if escalated[trial] else list_passed(
+                list_result(code, llr, rnti, (1 << RNTIS) - 1, al_log2, None, rejection, soft)[0]))
         totals[trial] = int(np.abs(llr)[osd_code.transmitted].sum())
         state = attempt_basis(osd_code, llr)
         for r in range(RNTIS):
@@ -151,7 +160,7 @@ def noise_chunk(task):
             if best_consistent != NONE:
                 consistent[trial, r] = word_scores[best_consistent]
     return (al_log2, size), chunk, list_pass, totals, scores, crc_ok, consistent, escalated, \
-        eight_pass
+        eight_pass, rejected
 
 
 # FRAMES AT 10% BLER
@@ -206,8 +215,10 @@ def lost_frame(osd_code, float_code, llr, received, es_n0_db, payload, rnti, lis
 
 
 def frame_chunk(task):
-    """Every frame that list decoding loses, through both OSDs."""
-    al_log2, size, es_n0_db, chunk, trials, thresholds = task
+    """Every frame that list decoding loses, through both OSDs. With early rejection a lost frame
+    also tells whether the decode was rejected and whether list decoding without rejection
+    loses it too."""
+    al_log2, size, es_n0_db, chunk, trials, thresholds, rejection = task
     rng = named_rng("osd_targets", "frames", al_log2, size, chunk)
     code = build_code(size, al_log2)
     osd_code = build_osd_code(size, al_log2)
@@ -217,13 +228,22 @@ def frame_chunk(task):
         payload = rng.integers(0, 2, size).astype(np.uint8)
         rnti = int(rng.integers(1, 1 << 16))
         received = transmit(encode_dci(payload, rnti, al_log2), es_n0_db, rng)
-        llr = recover(code, quantize(received, es_n0_db), trial)
-        result, _ = list_result(code, llr, [rnti], 1, al_log2, thresholds)
+        soft = quantize(received, es_n0_db)
+        llr = recover(code, soft, trial)
+        result, _ = list_result(code, llr, [rnti], 1, al_log2, thresholds, rejection, soft)
         record = select_member(result, 1, [rnti], size)
         if record.outcome == PASS and np.array_equal(record.payload, payload):
             continue
-        lost.append(lost_frame(osd_code, float_code, llr, received, es_n0_db, payload, rnti,
-                               record.outcome == PASS))
+        frame = lost_frame(osd_code, float_code, llr, received, es_n0_db, payload, rnti,
+                           record.outcome == PASS)
+        frame["rejected"] = result.rejected
+        frame["lost without rejection"] = True
+        if result.rejected:
+            plain = select_member(list_result(code, llr, [rnti], 1, al_log2, thresholds)[0], 1,
+                                  [rnti], size)
+            frame["lost without rejection"] = not (plain.outcome == PASS
+                                                   and np.array_equal(plain.payload, payload))
+        lost.append(frame)
     return al_log2, size, chunk, trials, lost
 
 
@@ -415,10 +435,10 @@ def simulate(args):
     points = {key: ten_percent_point(curve) for key, curve in curves.items()}
 
     # noise and frames, each pair quantized with the gain of its own 10% point
-    noise_tasks = [(al, size, chunk, CHUNK, points[(al, size)], args.adaptive) for al, size in pairs
-                   for chunk in range(-(-args.trials // CHUNK))]
-    frame_tasks = [(al, size, points[(al, size)], chunk, CHUNK, args.adaptive) for al, size in pairs
-                   for chunk in range(-(-args.frames // CHUNK))]
+    noise_tasks = [(al, size, chunk, CHUNK, points[(al, size)], args.adaptive, args.early_reject)
+                   for al, size in pairs for chunk in range(-(-args.trials // CHUNK))]
+    frame_tasks = [(al, size, points[(al, size)], chunk, CHUNK, args.adaptive, args.early_reject)
+                   for al, size in pairs for chunk in range(-(-args.frames // CHUNK))]
     noise_parts = {}
     for key, chunk, *arrays in pool.imap_unordered(noise_chunk, noise_tasks):
         noise_parts.setdefault(key, []).append((chunk, arrays))
@@ -435,10 +455,14 @@ def simulate(args):
     if args.adaptive:
         adaptive = {key: tuple(np.concatenate([arrays[i] for _, arrays in parts]) for i in (5, 6))
                     for key, parts in noise_parts.items()}
+    rejected = {}
+    if args.early_reject:
+        rejected = {key: np.concatenate([arrays[7] for _, arrays in parts])
+                    for key, parts in noise_parts.items()}
     for key, parts in frames.items():
         parts.sort(key=lambda part: part[0])
         frames[key] = (sum(part[1] for part in parts), [f for part in parts for f in part[2]])
-    return points, noise, frames, adaptive
+    return points, noise, frames, adaptive, rejected
 
 
 # REPORT
@@ -598,6 +622,24 @@ def report_adaptive(noise, adaptive, settings, thresholds):
               f"{int(eight_pass.sum()):17d}  {false_alarms(noise[key], threshold, floor, RNTIS):6d}")
 
 
+def report_rejection(noise, rejected, frames, settings, rejection):
+    print("early rejection at REJECT_THRESHOLD of the class: noise-only candidates rejected and "
+          f"OSD false alarms ({RNTIS} RNTIs) at the pair's setting. Lost frames with rejection, "
+          "those rejected, those lost without rejection too, and the fraction recovered by OSD "
+          "of all lost frames and of those lost without rejection")
+    print("AL  A   threshold  candidates  rejected  alarms  lost  rejected  lost without  "
+          "recovered  recovered of lost without")
+    for key in sorted(rejected):
+        threshold, floor, _ = settings[key]["design"]
+        _, lost = frames[key]
+        before = [frame for frame in lost if frame["lost without rejection"]]
+        print(f"{label(key)} {rejection[osd_class(*key)]:9d}  {rejected[key].size:10d}  "
+              f"{int(rejected[key].sum()):8d}  {false_alarms(noise[key], threshold, floor, RNTIS):6d}  "
+              f"{len(lost):4d}  {sum(frame['rejected'] for frame in lost):8d}  {len(before):12d}  "
+              f"{recovered(lost, threshold, floor) / max(len(lost), 1):9.3f}  "
+              f"{recovered(before, threshold, floor) / max(len(before), 1):25.3f}")
+
+
 def report(points, noise, frames, floors, settings):
     print("osd targets: seeds named osd_targets/noise/AL/A/CHUNK and "
           f"osd_targets/frames/AL/A/CHUNK, {CHUNK} trials per chunk")
@@ -647,30 +689,41 @@ def main():
     parser.add_argument("--adaptive", type=int, nargs="*", metavar="T",
                         help="list decoding in adaptive mode, with OSD on its final outcome, at "
                              "ESC_THRESHOLD of classes 0 to 9 (the reset values when none are given)")
+    parser.add_argument("--early-reject", type=int, nargs="*", metavar="T",
+                        help="test every eight-path decode for early rejection, at "
+                             "REJECT_THRESHOLD of classes 0 to 9 (the model's reset values when "
+                             "none are given)")
     args = parser.parse_args()
     if args.adaptive is not None:
         args.adaptive = list(args.adaptive or ESC_THRESHOLD_RESET)
         if len(args.adaptive) != len(ESC_THRESHOLD_RESET):
             parser.error(f"--adaptive takes {len(ESC_THRESHOLD_RESET)} thresholds")
+    if args.early_reject is not None:
+        from reject_thresholds import chosen_thresholds
+        args.early_reject = chosen_thresholds(args.early_reject, parser)
     start = time.time()
     if args.load:
         with open(args.load, "rb") as handle:
             saved = pickle.load(handle)
         points, noise, frames = saved[:3]
-        adaptive, thresholds = saved[3:] if len(saved) > 3 else ({}, None)
+        adaptive, thresholds = saved[3:5] if len(saved) > 3 else ({}, None)
+        rejected, rejection = saved[5:7] if len(saved) > 5 else ({}, None)
     else:
-        points, noise, frames, adaptive = simulate(args)
-        thresholds = args.adaptive
+        points, noise, frames, adaptive, rejected = simulate(args)
+        thresholds, rejection = args.adaptive, args.early_reject
         if args.save:
             os.makedirs(os.path.dirname(os.path.abspath(args.save)), exist_ok=True)
             with open(args.save, "wb") as handle:
-                pickle.dump((points, noise, frames, adaptive, thresholds), handle)
+                pickle.dump((points, noise, frames, adaptive, thresholds, rejected, rejection),
+                            handle)
     floors, settings = choose_settings(noise, frames, args)
     if args.other:
         report_other(points, noise, frames, settings, args)
     else:
         if adaptive:
             report_adaptive(noise, adaptive, settings, thresholds)
+        if rejected:
+            report_rejection(noise, rejected, frames, settings, rejection)
         report(points, noise, frames, floors, settings)
     print(f"run time {time.time() - start:.0f} s on {args.processes} processes")
 

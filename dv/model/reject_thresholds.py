@@ -20,6 +20,7 @@ from rwb_model.decoder import REJECT_FRACTION_BITS, REJECT_OFF, decode  # noqa: 
 from rwb_model.escalation import ESC_THRESHOLD_RESET  # noqa: E402
 from rwb_model.crc import rnti_mask_word  # noqa: E402
 from rwb_model.fast_decoder import code_program_arrays, fast_list_decode  # noqa: E402
+from rwb_model.osd import ACCEPT_CLASSES  # noqa: E402
 from rwb_model.rate_recovery import soft_sum  # noqa: E402
 
 MODES = ("plain", "adaptive")
@@ -202,12 +203,14 @@ def report(points, curves, frames, noise, thresholds, elapsed, processes):
           "class's threshold")
     for c in sorted(best):
         value, condition, snr, mode = best[c]
-        print(f"  class {c}  {value:5d} (0x{value:04X}, ratio {value / (1 << REJECT_FRACTION_BITS):.4f})"
-              f"  set by A={condition[1]} x{condition[2]} {snr:.2f} dB {mode}")
+        ratio = value / (1 << REJECT_FRACTION_BITS)
+        print(f"  class {c}  {value:5d} (0x{value:04X}, ratio {ratio:.4f})  set by "
+              f"A={condition[1]} x{condition[2]} {snr:.2f} dB {mode}")
         for key in sorted(k for k in noise if key_class(k[:2]) == c):
             ends, passed = noise[key]
             length = program_length(*key[:2])
-            text = [f"A={key[1]} x{key[2]} ({ends.shape[0]})  {np.mean(ends[:, 0]):.1f} of {length}"]
+            text = [f"A={key[1]} x{key[2]} ({ends.shape[0]})  "
+                    f"{np.mean(ends[:, 0]):.1f} of {length}"]
             for column, name in ((1, "class"), (2, f"own {thresholds['size'][key[:2]]}")):
                 node = ends[:, column]
                 rejected = node > 0
@@ -224,6 +227,17 @@ def report(points, curves, frames, noise, thresholds, elapsed, processes):
     print("REJECT_THRESHOLDS = " + " ".join(str(v) for v in values))
     print("hex: " + ", ".join(f"{c}: 16'h{v:04X}" for c, v in zip(sorted(best), values)))
     print(f"run time {elapsed:.0f} s on {processes} processes")
+    return values
+
+
+def chosen_thresholds(values, parser):
+    """REJECT_THRESHOLD of classes 0 to 9 as given, or the model's reset values when none are."""
+    if not values:
+        from rwb_model.rejection import REJECT_THRESHOLD_RESET
+        values = REJECT_THRESHOLD_RESET
+    values = list(values)
+    if len(values) != ACCEPT_CLASSES or not all(0 <= value <= REJECT_OFF for value in values):
+        parser.error(f"REJECT_THRESHOLD takes {ACCEPT_CLASSES} values of 0 to {REJECT_OFF}")
     return values
 
 
@@ -274,7 +288,8 @@ def main():
                                             if condition[:2] == key) for key in keys}}
             tasks = [(*key, points[key][0], scale, chunk, count,
                       (thresholds["class"][key_class(key)], thresholds["size"][key]))
-                     for key in keys for scale in args.scales for chunk, count in chunks(args.noise)]
+                     for key in keys for scale in args.scales
+                     for chunk, count in chunks(args.noise)]
             noise = gather(pool.imap_unordered(noise_chunk, tasks), 2)
         elapsed = time.time() - start
         if args.save:
