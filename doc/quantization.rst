@@ -1394,78 +1394,358 @@ of their thresholds is the recommended value:
 - without and with ``adaptive``. With ``adaptive`` only the frames that
   escalate at the reset ``ESC_THRESHOLD`` reach an eight-path decode.
 
-First estimate
-~~~~~~~~~~~~~~
+Method
+~~~~~~
 
-``make reject-thresholds QUICK=1`` ran 10,000 frames per condition, 1,000
-per search point and 2,000 noise-only candidates per size and scale, in
-162 s on 4 processes. At 10,000 frames a condition allows about nine
-losses, so these values can move by a few percent in the full run.
+``make reject-thresholds`` runs ``python3 dv/model/reject_thresholds.py
+--full`` on 4 processes (``REJECT_PROCESSES``) on the bit-exact model and
+keeps its trials in ``build/reject_thresholds.pkl``, from which ``--load``
+reprints the tables. It shares its search and its frames with the
+escalation threshold run, so both runs see the same SNR points and the same
+received values. For each class it contains:
 
-.. list-table:: First estimate of REJECT_THRESHOLD, 10,000 frames per condition
+- The search for eight-path decoding's 10% and 1% points at each of the two
+  sizes, with one RNTI, at RMS 5. Eleven points 0.25 dB apart run 4,000
+  frames each. The RMS 10 conditions use the same points.
+- 200,000 frames at each point and scale, each decoded at two and at eight
+  paths from the same soft values. The run keeps the two-path outcome, its
+  metric and whether every path died, and the eight-path outcome, final
+  offset and S. Both scales quantize the same received values.
+- 400 frames of each condition decoded again with the test at the frame's
+  needed threshold and at one below it. The run fails unless the first
+  keeps the frame and the second rejects it.
+- 10,000 noise-only candidates per size and scale, with eight random RNTIs,
+  quantized with the gain of the size's 10% point. Each is decoded at eight
+  paths with the class's threshold and with the largest threshold of its
+  size alone. The node end at which it stops without rejection is found by
+  decoding prefixes of the node program.
+
+The model's speed was measured first. An eight-path decode takes 0.1 ms
+(AL1) to 0.35 ms (AL16 with 60 bits) on one process, and a frame with its
+stimulus and both decodes 0.3 to 0.7 ms. At 200,000 frames a condition
+allows about 180 losses at the 10% point and 198 at the 1% point. The
+thresholds of the even and of the odd chunks alone differ by at most 1.4%
+in any condition and by at most 0.4% in the condition that sets a class.
+The run took 3,035 s on 4 processes on a shared machine.
+``make reject-thresholds QUICK=1`` runs 10,000 frames per condition, 1,000
+per search point and 2,000 noise-only candidates, in about three minutes.
+Its values were within 1% of those below. The seeds are those of the
+escalation run for the search and the frames, and
+``reject_thresholds/noise/AL/A/CHUNK`` for the noise-only candidates, in
+chunks of 2,500 trials.
+
+Results
+~~~~~~~
+
+.. list-table:: Recommended REJECT_THRESHOLD, ``make reject-thresholds``, 200,000 frames per condition
    :header-rows: 1
 
    * - Class
      - AL
-     - Threshold
+     - A
+     - REJECT_THRESHOLD
      - Hex
-     - Set by
+     - Ratio
+     - Set by (A, scale, point)
+     - Largest at the test size
    * - 0
      - 1
-     - 10,181
-     - 0x27C5
-     - A = 12, RMS 10, 10% point
+     - 12, 40
+     - 10,135
+     - 0x2797
+     - 0.155
+     - 12, RMS 10, 10%
+     - 4,118
    * - 1
      - 1
-     - 3,957
-     - 0x0F75
-     - A = 41, RMS 10, 10% point
+     - 41, 60
+     - 3,951
+     - 0x0F6F
+     - 0.060
+     - 41, RMS 10, 10%
+     - 1,808
    * - 2
      - 2
-     - 15,761
-     - 0x3D91
-     - A = 12, RMS 5, 10% point
+     - 12, 40
+     - 15,891
+     - 0x3E13
+     - 0.242
+     - 12, RMS 10, 10%
+     - 10,181
    * - 3
      - 2
-     - 9,965
-     - 0x26ED
-     - A = 41, RMS 5, 10% point
+     - 41, 60
+     - 10,027
+     - 0x272B
+     - 0.153
+     - 41, RMS 10, 10%
+     - 7,393
    * - 4
      - 4
-     - 20,428
-     - 0x4FCC
-     - A = 12, RMS 5, 10% point
+     - 12, 40
+     - 20,520
+     - 0x5028
+     - 0.313
+     - 12, RMS 10, 10%
+     - 15,896
    * - 5
      - 4
-     - 15,829
-     - 0x3DD5
-     - A = 41, RMS 5, 10% point
+     - 41, 60
+     - 15,763
+     - 0x3D93
+     - 0.241
+     - 41, RMS 10, 10%
+     - 13,483
    * - 6
      - 8
-     - 17,057
-     - 0x42A1
-     - A = 12, RMS 5, 10% point
+     - 12, 40
+     - 17,001
+     - 0x4269
+     - 0.259
+     - 12, RMS 5, 10%
+     - 13,760
    * - 7
      - 8
-     - 13,745
-     - 0x35B1
-     - A = 41, RMS 10, 10% point
+     - 41, 60
+     - 13,608
+     - 0x3528
+     - 0.208
+     - 41, RMS 5, 10%
+     - 12,029
    * - 8
      - 16
-     - 12,484
-     - 0x30C4
-     - A = 12, RMS 5, 10% point
+     - 12, 40
+     - 12,519
+     - 0x30E7
+     - 0.191
+     - 12, RMS 5, 10%
+     - 10,266
    * - 9
      - 16
-     - 10,247
-     - 0x2807
-     - A = 41, RMS 10, 10% point
+     - 41, 60
+     - 10,209
+     - 0x27E1
+     - 0.156
+     - 41, RMS 5, 10%
+     - 9,081
 
-The smallest size sets every class, and the test sizes alone would need
-about half as much in most classes (4,087 at AL1 with 40 bits against 10,181).
-At these values no noise-only candidate of a test size was rejected, and
-at the smallest sizes at most 45% were, all of them in the second half of
-the node program.
+The ratio is the threshold over 2\ :sup:`16`. The last column is the
+largest threshold over the eight conditions of the class's test size alone.
+We note the following:
+
+- The 10% point of the smallest size sets every class. A short DCI at its
+  own SNR keeps a higher offset against S than a long one, because it is
+  decoded at an SNR 1.2 to 3.6 dB lower.
+- The scale changes a condition's threshold by at most 0.6%, because the
+  quantizer clips at 6.4 times the RMS and at 3.2 times it after doubling,
+  so few values clip at either scale. RMS 10 sets classes 0 to 5, each by
+  less than 0.5%.
+- On the same frames the adaptive conditions cannot need more than the
+  plain ones, because the frames that escalate are a subset. The largest
+  adaptive value of a class is 1.5% to 20% below its plain value. At RMS 10 the two-path metrics double, so few
+  frames escalate at the reset ``ESC_THRESHOLD`` (none at AL4 and above).
+
+.. list-table:: Noise-only candidates with eight RNTIs, 10,000 per size and scale
+   :header-rows: 1
+
+   * - Class
+     - A
+     - Nodes
+     - Node end without rejection
+     - Rejected, RMS 5
+     - Rejected, RMS 10
+     - Node end of the rejected, RMS 5
+     - Rejected at the size's own threshold, RMS 5
+     - The same, RMS 10
+   * - 0
+     - 12
+     - 12
+     - 10.3
+     - 0.032
+     - 0.038
+     - 10.4
+     - 0.032
+     - 0.038
+   * - 0
+     - 40
+     - 17
+     - 12.7
+     - 0
+     - 0
+     - none
+     - 0.004
+     - 0.007
+   * - 1
+     - 41
+     - 17
+     - 12.2
+     - 0.006
+     - 0.010
+     - 12.1
+     - 0.006
+     - 0.010
+   * - 1
+     - 60
+     - 18
+     - 13.1
+     - 0
+     - 0
+     - none
+     - 0.0003
+     - 0.0005
+   * - 2
+     - 12
+     - 20
+     - 16.8
+     - 0.092
+     - 0.105
+     - 17.2
+     - 0.092
+     - 0.105
+   * - 2
+     - 40
+     - 22
+     - 19.2
+     - 0
+     - 0
+     - none
+     - 0.233
+     - 0.284
+   * - 3
+     - 41
+     - 25
+     - 22.8
+     - 0.265
+     - 0.314
+     - 21.6
+     - 0.265
+     - 0.314
+   * - 3
+     - 60
+     - 25
+     - 24.0
+     - 0
+     - 0
+     - none
+     - 0.340
+     - 0.423
+   * - 4
+     - 12
+     - 24
+     - 20.8
+     - 0.134
+     - 0.150
+     - 21.1
+     - 0.134
+     - 0.150
+   * - 4
+     - 40
+     - 29
+     - 26.8
+     - 0
+     - 0
+     - none
+     - 0.452
+     - 0.491
+   * - 5
+     - 41
+     - 29
+     - 27.0
+     - 0.477
+     - 0.523
+     - 25.5
+     - 0.477
+     - 0.523
+   * - 5
+     - 60
+     - 37
+     - 34.4
+     - 0
+     - 0
+     - none
+     - 0.616
+     - 0.668
+   * - 6
+     - 12
+     - 24
+     - 20.8
+     - 0.024
+     - 0.022
+     - 21.1
+     - 0.024
+     - 0.022
+   * - 6
+     - 40
+     - 29
+     - 26.8
+     - 0
+     - 0
+     - none
+     - 0.052
+     - 0.053
+   * - 7
+     - 41
+     - 29
+     - 27.0
+     - 0.075
+     - 0.070
+     - 26.3
+     - 0.075
+     - 0.070
+   * - 7
+     - 60
+     - 37
+     - 34.4
+     - 0
+     - 0
+     - none
+     - 0.070
+     - 0.072
+   * - 8
+     - 12
+     - 24
+     - 20.8
+     - 0.007
+     - 0.006
+     - 21.1
+     - 0.007
+     - 0.006
+   * - 8
+     - 40
+     - 29
+     - 26.8
+     - 0
+     - 0
+     - none
+     - 0.010
+     - 0.008
+   * - 9
+     - 41
+     - 29
+     - 27.0
+     - 0.009
+     - 0.010
+     - 26.7
+     - 0.009
+     - 0.010
+   * - 9
+     - 60
+     - 37
+     - 34.4
+     - 0
+     - 0
+     - none
+     - 0.006
+     - 0.005
+
+The node ends count from 1. Nearly every noise-only candidate already runs
+to the last few nodes without rejection, because its paths die only at the
+CRC bits late in the program. In every class fewer than half of the
+noise-only candidates are rejected before the middle of the node program,
+and none is rejected in its first half, so every class is listed as a known
+issue. At the test sizes no candidate is rejected at the recommended
+values. At the size's own threshold at most 67% would be (AL4 with 60 bits,
+RMS 10), at node 30 of 37. One candidate of class 7 passed list decoding.
 
 Not measured
 ------------
