@@ -953,36 +953,39 @@ Method
 ``make esc-thresholds`` runs ``python3 dv/model/esc_thresholds.py --full``
 on 3 processes on the bit-exact model and keeps its trials in the build
 folder, from which ``--load`` reprints the tables. Each class is measured
-at one DCI size, 40 bits for the lower class and 60 bits for the upper, the
-sizes of the accuracy table. For each class the run contains:
+at two DCI sizes, its smallest (12 bits for the lower class and 41 for the
+upper) and the size of the accuracy table (40 or 60 bits), and at two
+soft-value scales, RMS 5 and RMS 10. For each class the run contains:
 
 - A search for the Es/N0 of eight-path decoding's 10% and 1% block error
-  rates, with one RNTI. Eleven points 0.25 dB apart run 4,000 frames each,
-  and each crossing is interpolated in log BLER between its two neighbours.
-- 100,000 frames at each of the two points, with a random payload and a
-  random RNTI, tested against that RNTI only. Every frame is decoded at two
-  and at eight paths from the same soft values. The run keeps the two-path
-  outcome (PASS with the sent payload, PASS with another payload, FAIL), the
-  best metric of a failed decode and whether every path was dead, and the
-  eight-path outcome.
-- 50,000 noise-only candidates, quantized with the gain of the class's 10%
-  point as in the OSD target run, each decoded at two paths against eight
-  random RNTIs. The table gives the fraction that escalates at the
-  recommended threshold.
+  rates at each size, with one RNTI, at RMS 5. Eleven points 0.25 dB apart
+  run 4,000 frames each, and each crossing is interpolated in log BLER
+  between its two neighbours.
+- 100,000 frames at each of the two points of each size and scale, with a
+  random payload and a random RNTI, tested against that RNTI only. Every
+  frame is decoded at two and at eight paths from the same soft values.
+  The run keeps the two-path outcome (PASS with the sent payload, PASS with
+  another payload, FAIL), the best metric of a failed decode and whether
+  every path was dead, and the eight-path outcome. Both scales quantize the
+  same received values.
+- 50,000 noise-only candidates per size and scale, quantized with the gain
+  of the size's 10% point as in the OSD target run, each decoded at two
+  paths against eight random RNTIs.
 
 The seeds are named ``esc_thresholds/search/AL/A/ES_N0/CHUNK``,
 ``esc_thresholds/frames/AL/A/ES_N0/CHUNK`` and
-``esc_thresholds/noise/AL/A/CHUNK``, in chunks of 2,500 trials. The last run
-took 8,317 s on 3 processes at low priority on a machine shared with
-layout, proof and CI runs, and gave the same thresholds as the run before
-it, which took 2,742 s. ``make esc-thresholds QUICK=1`` runs 5,000 frames per point,
-1,000 per search point and 2,500 noise-only candidates, in a few minutes,
-for a first look. It is not part of CI.
+``esc_thresholds/noise/AL/A/CHUNK``, in chunks of 2,500 trials, so the
+frames of the 40- and 60-bit codes at RMS 5 are those of the release's run.
+The last run took 1,506 s on 3 processes on a shared machine, and gave the
+release's thresholds and losses for those codes. ``make esc-thresholds
+QUICK=1`` runs 5,000 frames per point, 1,000 per search point and 2,500
+noise-only candidates, in a few minutes, for a first look. It is not part
+of CI.
 
 Results
 ~~~~~~~
 
-.. list-table:: Recommended escalation thresholds, ``make esc-thresholds``, 100,000 frames per point
+.. list-table:: Escalation thresholds of the 40- and 60-bit codes at RMS 5, ``make esc-thresholds``, 100,000 frames per point
    :header-rows: 1
 
    * - Class
@@ -1178,6 +1181,121 @@ decoding loses 14% to 17% of the frames at the 10% point and 3% to 5% at the
 1% point. In adaptive mode an empty candidate therefore costs a two-path and
 an eight-path decode at any threshold that meets the loss limit, and the
 saving comes from the candidates that pass at two paths.
+
+Smallest sizes and twice the scale
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The reset values were set at 40 and 60 bits, and every class needs more at
+its smallest size (12 or 41 bits). The short code is decoded at a lower SNR,
+where a failed two-path list of a good frame ends with a larger metric. The
+table gives, by class, the smallest threshold over the smallest size's two
+points at RMS 5, its excess over the reset value, the frames of that size
+that adaptive decoding loses at the reset value (against those that
+eight-path decoding decodes), and the largest threshold over both sizes at
+RMS 10. The 10% point of the smallest size sets every value.
+
+.. list-table:: Escalation thresholds at the smallest sizes and at RMS 10, ``make esc-thresholds``, 100,000 frames per point
+   :header-rows: 1
+
+   * - Class
+     - AL
+     - ESC_THRESHOLD reset
+     - Smallest size, RMS 5
+     - Excess
+     - Lost at the reset value, 10% point
+     - Lost at the reset value, 1% point
+     - Both sizes, RMS 10
+   * - 0
+     - 1
+     - 33
+     - 77
+     - 44
+     - 15,343 of 90,319
+     - 5,143 of 98,853
+     - 155
+   * - 1
+     - 1
+     - 17
+     - 33
+     - 16
+     - 8,639 of 90,107
+     - 2,043 of 98,984
+     - 66
+   * - 2
+     - 2
+     - 157
+     - 224
+     - 67
+     - 12,787 of 90,463
+     - 3,629 of 98,941
+     - 448
+   * - 3
+     - 2
+     - 118
+     - 154
+     - 36
+     - 4,979 of 89,785
+     - 1,101 of 98,872
+     - 308
+   * - 4
+     - 4
+     - 466
+     - 562
+     - 96
+     - 10,279 of 90,294
+     - 2,648 of 98,749
+     - 1,128
+   * - 5
+     - 4
+     - 409
+     - 460
+     - 51
+     - 3,311 of 89,695
+     - 701 of 98,926
+     - 923
+   * - 6
+     - 8
+     - 785
+     - 916
+     - 131
+     - 8,311 of 90,230
+     - 1,565 of 99,249
+     - 1,826
+   * - 7
+     - 8
+     - 704
+     - 775
+     - 71
+     - 2,643 of 90,512
+     - 722 of 98,854
+     - 1,557
+   * - 8
+     - 16
+     - 1,158
+     - 1,334
+     - 176
+     - 7,440 of 89,958
+     - 1,759 of 98,999
+     - 2,654
+   * - 9
+     - 16
+     - 1,057
+     - 1,156
+     - 99
+     - 2,110 of 89,916
+     - 492 of 99,120
+     - 2,300
+
+At the reset values adaptive decoding loses 2.3% to 17% of the frames of
+the smallest size at its 10% point, against a limit of 0.1%. The metric
+grows with the soft-value scale, so at RMS 10 every class needs about twice
+its RMS 5 value, and at the reset values adaptive decoding loses 9% to 23%
+of the test-size frames at the 10% point. Nearly every noise-only candidate
+escalates at the RMS 5 values at RMS 5 and at the RMS 10 values at RMS 10
+(at least 49,899 of 50,000 per size and scale), so a larger threshold costs
+noise-only candidates almost nothing more. A larger reset value is needed in every
+class, by 16 (class 1) to 176 (class 8) at RMS 5. At RMS 10 a demapper
+needs the doubled values, which we give so that software can program them.
 
 Accuracy in adaptive mode
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1758,9 +1876,9 @@ Not measured
   bit-exact threshold.
 - The accuracy at AL2 and AL8, at DCI sizes other than 40 and 60 bits, and
   at block error rates other than 1%, in either mode.
-- Escalation thresholds at DCI sizes other than 40 and 60 bits, for decodes
-  with several RNTIs or members, and at SNRs other than the 10% and 1%
-  points.
+- Escalation and rejection thresholds at DCI sizes other than 12, 40, 41
+  and 60 bits, at scales other than RMS 5 and 10, for decodes with several
+  RNTIs or members, and at SNRs other than the 10% and 1% points.
 - OSD false alarms in adaptive mode beyond 20,000 noise-only candidates per
   pair, and OSD recovery in adaptive mode beyond 2,500 frames per pair.
 - The 12-bit metric saturation and the punctured and shortened values on
