@@ -427,8 +427,10 @@ algorithm, Adaptive list escalation). The class is that of the OSD table.
 The reset values are the recommended settings, each the smallest threshold
 at which adaptive decoding loses at most one frame in 1,000 that eight-path
 decoding decodes, on the model's trials at the SNRs of eight-path
-decoding's 1% and 10% block error rates for the class (``make
-esc-thresholds``).
+decoding's 1% and 10% block error rates for the smallest and the test size
+of the class, at the nominal soft-value scale and at twice it (``make
+esc-thresholds``). The best metric grows with the scale, so at the nominal
+scale alone about half of each value would do.
 
 .. list-table::
    :header-rows: 1
@@ -442,27 +444,27 @@ esc-thresholds``).
      - 1
      - 1 to 40, 41 to 140
      - 0x100, 0x104
-     - 33, 17
+     - 155, 66
    * - 2, 3
      - 2
      - 1 to 40, 41 to 140
      - 0x108, 0x10C
-     - 157, 118
+     - 448, 308
    * - 4, 5
      - 4
      - 1 to 40, 41 to 140
      - 0x110, 0x114
-     - 466, 409
+     - 1,128, 923
    * - 6, 7
      - 8
      - 1 to 40, 41 to 140
      - 0x118, 0x11C
-     - 785, 704
+     - 1,826, 1,557
    * - 8, 9
      - 16
      - 1 to 40, 41 to 140
      - 0x120, 0x124
-     - 1,158, 1,057
+     - 2,654, 2,300
 
 A group of decodes takes the thresholds of its class once, in the cycle its
 two-path decode starts, so a write whose B response came before software

@@ -943,9 +943,11 @@ decode passed a wrong payload, kept a path alive or failed with a metric
 over the threshold. We recommend for each class the smallest threshold at
 which adaptive decoding loses at most one frame in 1,000 of those that
 eight-path decoding decodes. The rule must hold at each of two SNRs, those
-of eight-path decoding's 10% and 1% block error rates, so the recommended
-value is the larger of the two thresholds found there. These values are the
-reset values of ``ESC_THRESHOLD``.
+of eight-path decoding's 10% and 1% block error rates, at the class's
+smallest and test sizes and at both soft-value scales below, so the
+recommended value is the largest of the thresholds found there. These
+values are the reset values of ``ESC_THRESHOLD`` (Smallest sizes and twice
+the scale, below).
 
 Method
 ~~~~~~
@@ -1294,8 +1296,12 @@ of the test-size frames at the 10% point. Nearly every noise-only candidate
 escalates at the RMS 5 values at RMS 5 and at the RMS 10 values at RMS 10
 (at least 49,899 of 50,000 per size and scale), so a larger threshold costs
 noise-only candidates almost nothing more. A larger reset value is needed in every
-class, by 16 (class 1) to 176 (class 8) at RMS 5. At RMS 10 a demapper
-needs the doubled values, which we give so that software can program them.
+class, by 16 (class 1) to 176 (class 8) at RMS 5 and by 49 to 1,496 at RMS
+10. As for the rejection thresholds, the largest value over both sizes and
+both scales holds, so the reset values are now those of the last column:
+155, 66, 448, 308, 1,128, 923, 1,826, 1,557, 2,654 and 2,300 for classes 0
+to 9. At RMS 5 they escalate more failed two-path decodes of codewords than
+needed, which costs time on those failures only.
 
 Accuracy in adaptive mode
 ~~~~~~~~~~~~~~~~~~~~~~~~~

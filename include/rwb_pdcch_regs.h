@@ -97,11 +97,11 @@ struct rwb_osd_accept {
    initializer of uint16_t[RWB_OSD_CLASSES]. The RTL package (EscThresholdReset) and the model
    (ESC_THRESHOLD_RESET) hold the same table, and a new run changes all three. */
 #define RWB_ESC_THRESHOLD_RESET { \
-  33u, 17u, /* AL1 */ \
-  157u, 118u, /* AL2 */ \
-  466u, 409u, /* AL4 */ \
-  785u, 704u, /* AL8 */ \
-  1158u, 1057u /* AL16 */ \
+  155u, 66u, /* AL1 */ \
+  448u, 308u, /* AL2 */ \
+  1128u, 923u, /* AL4 */ \
+  1826u, 1557u, /* AL8 */ \
+  2654u, 2300u /* AL16 */ \
 }
 
 /* Reset values by class, the recommended settings of the last rejection threshold run, as an

@@ -178,16 +178,16 @@ package rwb_pkg;
 
   // Reset values, the recommended settings of the escalation threshold run, by class
   localparam logic [OsdClasses-1:0][EscThresholdW-1:0] EscThresholdReset = '{
-      9: 16'd1057,  // AL16, A > 40
-      8: 16'd1158,  // AL16, A <= 40
-      7: 16'd704,
-      6: 16'd785,  // AL8
-      5: 16'd409,
-      4: 16'd466,  // AL4
-      3: 16'd118,
-      2: 16'd157,  // AL2
-      1: 16'd17,
-      0: 16'd33  // AL1
+      9: 16'd2300,  // AL16, A > 40
+      8: 16'd2654,  // AL16, A <= 40
+      7: 16'd1557,
+      6: 16'd1826,  // AL8
+      5: 16'd923,
+      4: 16'd1128,  // AL4
+      3: 16'd308,
+      2: 16'd448,  // AL2
+      1: 16'd66,
+      0: 16'd155  // AL1
   };
 
   // EARLY REJECTION

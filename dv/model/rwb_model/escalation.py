@@ -4,16 +4,16 @@ from .osd import ACCEPT_CLASSES, osd_class
 
 # Reset values of ESC_THRESHOLD by class, the same table as the package's EscThresholdReset
 ESC_THRESHOLD_RESET = (
-    33,    # AL1, A <= 40
-    17,    # AL1, A > 40
-    157,   # AL2
-    118,
-    466,   # AL4
-    409,
-    785,   # AL8
-    704,
-    1158,  # AL16
-    1057,
+    155,  # AL1, A <= 40
+    66,  # AL1, A > 40
+    448,  # AL2
+    308,
+    1128,  # AL4
+    923,
+    1826,  # AL8
+    1557,
+    2654,  # AL16
+    2300,
 )
 ESC_THRESHOLD_BITS = 0xFFFF
 ESC_CLASSES = ACCEPT_CLASSES
