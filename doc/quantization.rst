@@ -1865,6 +1865,162 @@ issue. At the test sizes no candidate is rejected at the recommended
 values. At the size's own threshold at most 67% would be (AL4 with 60 bits,
 RMS 10), at node 30 of 37. One candidate of class 7 passed list decoding.
 
+Accuracy with early rejection
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make accuracy-reject`` runs ``python3 dv/model/accuracy.py
+--early-reject T0 ... T9 --adaptive`` at the thresholds of
+``REJECT_THRESHOLDS`` (the model's reset values when empty) and
+``ESC_THRESHOLDS``. Each frame is decoded in floating point, at eight paths
+bit-exact without and with rejection, and in adaptive mode without and with
+rejection, from the same received values. The run covers the accuracy
+sizes and the smallest size of each class (12 and 41 bits) at AL1, AL4 and
+AL16, with the grid, seeds and stopping rules of the accuracy run. The run
+below took 791 s on 4 processes, with 1,081,500 trials on the grid, at the
+recommended rejection thresholds and the reset ``ESC_THRESHOLD``.
+
+.. list-table:: Es/N0 (dB) at 1% BLER with early rejection at the recommended thresholds, ``make accuracy-reject``
+   :header-rows: 1
+
+   * - AL
+     - A
+     - REJECT_THRESHOLD
+     - Float, list 8
+     - Bit-exact, list 8
+     - Rejection
+     - Loss, list 8 (dB)
+     - Loss, rejection (dB)
+     - Loss, adaptive (dB)
+     - Loss, adaptive with rejection (dB)
+   * - 1
+     - 40
+     - 10,135
+     - 3.05
+     - 3.13
+     - 3.13
+     - 0.07
+     - 0.07
+     - 0.08
+     - 0.08
+   * - 1
+     - 60
+     - 3,951
+     - 5.05
+     - 5.13
+     - 5.13
+     - 0.08
+     - 0.08
+     - 0.09
+     - 0.09
+   * - 4
+     - 40
+     - 20,520
+     - -4.32
+     - -4.25
+     - -4.25
+     - 0.06
+     - 0.06
+     - 0.08
+     - 0.08
+   * - 4
+     - 60
+     - 15,763
+     - -3.06
+     - -3.01
+     - -3.01
+     - 0.05
+     - 0.05
+     - 0.06
+     - 0.06
+   * - 16
+     - 40
+     - 12,519
+     - -10.37
+     - -10.34
+     - -10.34
+     - 0.03
+     - 0.03
+     - 0.04
+     - 0.04
+   * - 16
+     - 60
+     - 10,209
+     - -9.21
+     - -9.14
+     - -9.14
+     - 0.07
+     - 0.07
+     - 0.07
+     - 0.07
+   * - 1
+     - 12
+     - 10,135
+     - -0.27
+     - -0.22
+     - -0.22
+     - 0.05
+     - 0.05
+     - 0.92
+     - 0.92
+   * - 1
+     - 41
+     - 3,951
+     - 3.19
+     - 3.25
+     - 3.25
+     - 0.05
+     - 0.06
+     - 0.46
+     - 0.46
+   * - 4
+     - 12
+     - 20,520
+     - -6.84
+     - -6.81
+     - -6.81
+     - 0.03
+     - 0.03
+     - 0.58
+     - 0.58
+   * - 4
+     - 41
+     - 15,763
+     - -4.23
+     - -4.17
+     - -4.17
+     - 0.06
+     - 0.06
+     - 0.24
+     - 0.25
+   * - 16
+     - 12
+     - 12,519
+     - -12.87
+     - -12.83
+     - -12.82
+     - 0.03
+     - 0.04
+     - 0.45
+     - 0.45
+   * - 16
+     - 41
+     - 10,209
+     - -10.23
+     - -10.20
+     - -10.19
+     - 0.03
+     - 0.03
+     - 0.14
+     - 0.14
+
+Rejection costs at most 0.01 dB at every size, and every loss with
+rejection alone is within the 0.2 dB target. At 40 and 60 bits no frame of
+the grid was rejected. At 12 and 41 bits at most 0.3% of the frames of a
+grid point were rejected, at the lowest points. Adaptive decoding at the
+reset ``ESC_THRESHOLD`` misses the target at the smallest sizes, by up to
+0.72 dB at AL1 with 12 bits, with and without rejection, because those
+values are too small there (Escalation thresholds).
+
 Not measured
 ------------
 
