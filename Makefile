@@ -219,9 +219,13 @@ reject-thresholds:
 # The 1% BLER with early rejection at REJECT_THRESHOLDS (classes 0 to 9, the model's reset values
 # when empty) against float list-8, at the accuracy sizes and the classes' smallest sizes, with and
 # without adaptive decoding, and the OSD targets at the reset OSD values with every eight-path
-# decode tested for rejection. ADAPTIVE=1 runs the OSD targets in adaptive mode.
+# decode tested for rejection. ADAPTIVE=1 runs the OSD targets in adaptive mode, and
+# OSD_REJECT_SIZES sets their DCI sizes.
 REJECT_THRESHOLDS ?=
 OSD_REJECT_TRIALS ?= 100000
+OSD_REJECT_SIZES ?= 40 56
+empty :=
+space := $(empty) $(empty)
 .PHONY: accuracy-reject osd-targets-reject
 accuracy-reject:
 	@$(PYTHON) dv/model/accuracy.py --processes $(REJECT_PROCESSES) --early-reject $(REJECT_THRESHOLDS) \
@@ -230,7 +234,8 @@ accuracy-reject:
 osd-targets-reject:
 	@$(PYTHON) dv/model/osd_targets.py --processes $(REJECT_PROCESSES) --reset-values \
 		--early-reject $(REJECT_THRESHOLDS) $(if $(ADAPTIVE),--adaptive $(ESC_THRESHOLDS)) \
-		--trials $(OSD_REJECT_TRIALS) --save $(BUILD)/osd_targets_reject$(if $(ADAPTIVE),_adaptive).pkl
+		--sizes $(OSD_REJECT_SIZES) --trials $(OSD_REJECT_TRIALS) \
+		--save $(BUILD)/osd_targets_reject_$(subst $(space),_,$(strip $(OSD_REJECT_SIZES)))$(if $(ADAPTIVE),_adaptive).pkl
 
 # The 1% BLER of adaptive decoding at ESC_THRESHOLDS (classes 0 to 9, the reset values when
 # empty) against float list-8, and the OSD false alarms of noise-only candidates decoded in

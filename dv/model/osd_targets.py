@@ -36,7 +36,9 @@ RECOVERY_TARGET = 0.2
 CHUNK = 2500
 # rough Es/N0 (dB) at 10% list-8 BLER, only to place the search grid
 GUESS_DB = {(0, 40): 2.0, (0, 56): 4.0, (1, 40): -1.75, (1, 56): -0.5, (2, 40): -5.25,
-            (2, 56): -4.0, (3, 40): -8.25, (3, 56): -7.25, (4, 40): -11.25, (4, 56): -10.25}
+            (2, 56): -4.0, (3, 40): -8.25, (3, 56): -7.25, (4, 40): -11.25, (4, 56): -10.25,
+            (0, 12): -1.5, (1, 12): -4.75, (2, 12): -8.0, (3, 12): -11.0, (4, 12): -14.0,
+            (0, 41): 2.25, (1, 41): -1.75, (2, 41): -5.0, (3, 41): -8.25, (4, 41): -11.25}
 SEARCH_STEP_DB = 0.25
 SEARCH_POINTS = 9
 SEARCH_TRIALS = 1500
@@ -140,6 +142,7 @@ def noise_chunk(task):
     escalated = np.zeros(trials, dtype=bool)
     eight_pass = np.zeros(trials, dtype=bool)
     rejected = np.zeros(trials, dtype=bool)
+    plain_pass = np.zeros(trials, dtype=bool)
     for trial in range(trials):
         rnti = random_rntis(rng)
         soft = quantize(noise_only(code.e_size, es_n0_db, rng), es_n0_db)
@@ -148,6 +151,10 @@ def noise_chunk(task):
                                                thresholds, rejection, soft)
         list_pass[trial] = list_passed(result)
         rejected[trial] = result.rejected
+        plain_pass[trial] = list_pass[trial]
+        if result.rejected:
+            plain_pass[trial] = list_passed(list_result(code, llr, rnti, (1 << RNTIS) - 1,
+                                                        al_log2, thresholds)[0])
         if thresholds is not None:
             eight_pass[trial] = (list_pass[trial] if escalated[trial] else list_passed(
                 list_result(code, llr, rnti, (1 << RNTIS) - 1, al_log2, None, rejection, soft)[0]))
@@ -160,7 +167,7 @@ def noise_chunk(task):
             if best_consistent != NONE:
                 consistent[trial, r] = word_scores[best_consistent]
     return (al_log2, size), chunk, list_pass, totals, scores, crc_ok, consistent, escalated, \
-        eight_pass, rejected
+        eight_pass, rejected, plain_pass
 
 
 # FRAMES AT 10% BLER
@@ -417,7 +424,9 @@ def classify(lost, threshold, floor):
 
 
 def guess_db(al_log2, size):
-    """Grid centre, linear in A between the measured sizes."""
+    """Grid centre, from the table or linear in A between the measured sizes."""
+    if (al_log2, size) in GUESS_DB:
+        return GUESS_DB[(al_log2, size)]
     low, high = GUESS_DB[(al_log2, SIZES[0])], GUESS_DB[(al_log2, SIZES[-1])]
     return round((low + (high - low) * (size - SIZES[0]) / (SIZES[-1] - SIZES[0])) * 4) / 4
 
@@ -457,7 +466,7 @@ def simulate(args):
                     for key, parts in noise_parts.items()}
     rejected = {}
     if args.early_reject:
-        rejected = {key: np.concatenate([arrays[7] for _, arrays in parts])
+        rejected = {key: tuple(np.concatenate([arrays[i] for _, arrays in parts]) for i in (7, 8))
                     for key, parts in noise_parts.items()}
     for key, parts in frames.items():
         parts.sort(key=lambda part: part[0])
@@ -624,17 +633,20 @@ def report_adaptive(noise, adaptive, settings, thresholds):
 
 def report_rejection(noise, rejected, frames, settings, rejection):
     print("early rejection at REJECT_THRESHOLD of the class: noise-only candidates rejected and "
-          f"OSD false alarms ({RNTIS} RNTIs) at the pair's setting. Lost frames with rejection, "
-          "those rejected, those lost without rejection too, and the fraction recovered by OSD "
-          "of all lost frames and of those lost without rejection")
-    print("AL  A   threshold  candidates  rejected  alarms  lost  rejected  lost without  "
+          f"OSD false alarms ({RNTIS} RNTIs) at the pair's setting with and without rejection. "
+          "Lost frames with rejection, those rejected, those lost without rejection too, and the "
+          "fraction recovered by OSD of all lost frames and of those lost without rejection")
+    print("AL  A   threshold  candidates  rejected  alarms  without  lost  rejected  lost without  "
           "recovered  recovered of lost without")
     for key in sorted(rejected):
         threshold, floor, _ = settings[key]["design"]
         _, lost = frames[key]
         before = [frame for frame in lost if frame["lost without rejection"]]
-        print(f"{label(key)} {rejection[osd_class(*key)]:9d}  {rejected[key].size:10d}  "
-              f"{int(rejected[key].sum()):8d}  {false_alarms(noise[key], threshold, floor, RNTIS):6d}  "
+        was_rejected, plain_pass = rejected[key]
+        plain = (plain_pass,) + tuple(noise[key][1:])
+        print(f"{label(key)} {rejection[osd_class(*key)]:9d}  {was_rejected.size:10d}  "
+              f"{int(was_rejected.sum()):8d}  {false_alarms(noise[key], threshold, floor, RNTIS):6d}  "
+              f"{false_alarms(plain, threshold, floor, RNTIS):7d}  "
               f"{len(lost):4d}  {sum(frame['rejected'] for frame in lost):8d}  {len(before):12d}  "
               f"{recovered(lost, threshold, floor) / max(len(lost), 1):9.3f}  "
               f"{recovered(before, threshold, floor) / max(len(before), 1):25.3f}")
