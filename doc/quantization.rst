@@ -1875,9 +1875,13 @@ Accuracy with early rejection
 bit-exact without and with rejection, and in adaptive mode without and with
 rejection, from the same received values. The run covers the accuracy
 sizes and the smallest size of each class (12 and 41 bits) at AL1, AL4 and
-AL16, with the grid, seeds and stopping rules of the accuracy run. The run
-below took 791 s on 4 processes, with 1,081,500 trials on the grid, at the
-recommended rejection thresholds and the reset ``ESC_THRESHOLD``.
+AL16, with the grid, seeds and stopping rules of the accuracy run. We ran
+it twice at the recommended rejection thresholds, once at the reset
+``ESC_THRESHOLD`` (791 s on 4 processes, 1,081,500 trials on the grid) and
+once at the escalation thresholds measured at RMS 5 (77, 33, 224, 154,
+562, 460, 916, 775, 1,334 and 1,156 for classes 0 to 9, 673 s, 939,500
+trials). Both runs gave the same crossings for the three eight-path
+columns.
 
 .. list-table:: Es/N0 (dB) at 1% BLER with early rejection at the recommended thresholds, ``make accuracy-reject``
    :header-rows: 1
@@ -1890,8 +1894,9 @@ recommended rejection thresholds and the reset ``ESC_THRESHOLD``.
      - Rejection
      - Loss, list 8 (dB)
      - Loss, rejection (dB)
-     - Loss, adaptive (dB)
-     - Loss, adaptive with rejection (dB)
+     - Loss, adaptive at the reset ESC_THRESHOLD, without / with rejection (dB)
+     - ESC_THRESHOLD measured at RMS 5
+     - Loss, adaptive at it, without / with rejection (dB)
    * - 1
      - 40
      - 10,135
@@ -1900,8 +1905,9 @@ recommended rejection thresholds and the reset ``ESC_THRESHOLD``.
      - 3.13
      - 0.07
      - 0.07
-     - 0.08
-     - 0.08
+     - 0.08 / 0.08
+     - 77
+     - 0.07 / 0.07
    * - 1
      - 60
      - 3,951
@@ -1910,8 +1916,9 @@ recommended rejection thresholds and the reset ``ESC_THRESHOLD``.
      - 5.13
      - 0.08
      - 0.08
-     - 0.09
-     - 0.09
+     - 0.09 / 0.09
+     - 33
+     - 0.08 / 0.08
    * - 4
      - 40
      - 20,520
@@ -1920,8 +1927,9 @@ recommended rejection thresholds and the reset ``ESC_THRESHOLD``.
      - -4.25
      - 0.06
      - 0.06
-     - 0.08
-     - 0.08
+     - 0.08 / 0.08
+     - 562
+     - 0.06 / 0.06
    * - 4
      - 60
      - 15,763
@@ -1930,8 +1938,9 @@ recommended rejection thresholds and the reset ``ESC_THRESHOLD``.
      - -3.01
      - 0.05
      - 0.05
-     - 0.06
-     - 0.06
+     - 0.06 / 0.06
+     - 460
+     - 0.05 / 0.05
    * - 16
      - 40
      - 12,519
@@ -1940,8 +1949,9 @@ recommended rejection thresholds and the reset ``ESC_THRESHOLD``.
      - -10.34
      - 0.03
      - 0.03
-     - 0.04
-     - 0.04
+     - 0.04 / 0.04
+     - 1,334
+     - 0.03 / 0.03
    * - 16
      - 60
      - 10,209
@@ -1950,8 +1960,9 @@ recommended rejection thresholds and the reset ``ESC_THRESHOLD``.
      - -9.14
      - 0.07
      - 0.07
-     - 0.07
-     - 0.07
+     - 0.07 / 0.07
+     - 1,156
+     - 0.06 / 0.06
    * - 1
      - 12
      - 10,135
@@ -1960,8 +1971,9 @@ recommended rejection thresholds and the reset ``ESC_THRESHOLD``.
      - -0.22
      - 0.05
      - 0.05
-     - 0.92
-     - 0.92
+     - 0.92 / 0.92
+     - 77
+     - 0.06 / 0.06
    * - 1
      - 41
      - 3,951
@@ -1970,8 +1982,9 @@ recommended rejection thresholds and the reset ``ESC_THRESHOLD``.
      - 3.25
      - 0.05
      - 0.06
-     - 0.46
-     - 0.46
+     - 0.46 / 0.46
+     - 33
+     - 0.06 / 0.06
    * - 4
      - 12
      - 20,520
@@ -1980,8 +1993,9 @@ recommended rejection thresholds and the reset ``ESC_THRESHOLD``.
      - -6.81
      - 0.03
      - 0.03
-     - 0.58
-     - 0.58
+     - 0.58 / 0.58
+     - 562
+     - 0.02 / 0.02
    * - 4
      - 41
      - 15,763
@@ -1990,8 +2004,9 @@ recommended rejection thresholds and the reset ``ESC_THRESHOLD``.
      - -4.17
      - 0.06
      - 0.06
-     - 0.24
-     - 0.25
+     - 0.24 / 0.25
+     - 460
+     - 0.06 / 0.06
    * - 16
      - 12
      - 12,519
@@ -2000,8 +2015,9 @@ recommended rejection thresholds and the reset ``ESC_THRESHOLD``.
      - -12.82
      - 0.03
      - 0.04
-     - 0.45
-     - 0.45
+     - 0.45 / 0.45
+     - 1,334
+     - 0.05 / 0.06
    * - 16
      - 41
      - 10,209
@@ -2010,8 +2026,9 @@ recommended rejection thresholds and the reset ``ESC_THRESHOLD``.
      - -10.19
      - 0.03
      - 0.03
-     - 0.14
-     - 0.14
+     - 0.14 / 0.14
+     - 1,156
+     - 0.04 / 0.04
 
 Rejection costs at most 0.01 dB at every size, and every loss with
 rejection alone is within the 0.2 dB target. At 40 and 60 bits no frame of
@@ -2019,7 +2036,9 @@ the grid was rejected. At 12 and 41 bits at most 0.3% of the frames of a
 grid point were rejected, at the lowest points. Adaptive decoding at the
 reset ``ESC_THRESHOLD`` misses the target at the smallest sizes, by up to
 0.72 dB at AL1 with 12 bits, with and without rejection, because those
-values are too small there (Escalation thresholds).
+values are too small there (Escalation thresholds). At the escalation
+thresholds measured at RMS 5 every adaptive loss, with and without
+rejection, is within 0.08 dB.
 
 Not measured
 ------------
