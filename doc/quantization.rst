@@ -2040,17 +2040,146 @@ values are too small there (Escalation thresholds). At the escalation
 thresholds measured at RMS 5 every adaptive loss, with and without
 rejection, is within 0.08 dB.
 
+OSD with early rejection
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make osd-targets-reject`` runs ``python3 dv/model/osd_targets.py
+--reset-values --early-reject T0 ... T9`` at the reset OSD values, with
+every eight-path decode tested at ``REJECT_THRESHOLDS``. A rejected decode
+goes to OSD as any failed one. The candidates and frames are those of the
+OSD target run, with its seeds, 100,000 noise-only candidates and 20,000
+frames per pair. Each rejected noise-only candidate and each rejected lost
+frame is also decoded without rejection, so the run gives the false alarms
+and the recovery without the bit on the same trials. ``ADAPTIVE=1`` decodes
+in adaptive mode at ``ESC_THRESHOLDS``, and ``OSD_REJECT_SIZES`` sets the
+sizes (40 and 56 bits by default). We ran it at 40 and 56 bits without and
+with ``adaptive`` at the reset ``ESC_THRESHOLD`` (288 s and 350 s on 4
+processes), and at 12 and 41 bits without ``adaptive`` (234 s).
+
+At 40 and 56 bits no noise-only candidate and no frame was rejected, in
+either mode. The false alarms are those of the OSD target run, 8 to 10 per
+100,000 candidates with eight RNTIs, and without ``adaptive`` the recovered
+fractions are those of the OSD target run (52.1% at AL1 with 40 bits). In
+adaptive mode, on 20,000 frames per pair, OSD recovers 52.3%, 14.2%, 15.5%,
+16.0%, 1.6%, 0.8%, 1.1%, 0.3%, 1.0% and 0.3% of the lost frames (classes 0
+to 9).
+
+.. list-table:: OSD at 12 and 41 bits with early rejection, reset OSD values, 100,000 noise-only candidates and 20,000 frames per pair
+   :header-rows: 1
+
+   * - AL
+     - A
+     - REJECT_THRESHOLD
+     - Noise-only candidates rejected
+     - OSD false alarms, with / without rejection
+     - Lost frames, with / without rejection
+     - Lost frames rejected
+     - Recovered, of all lost / of those lost without rejection
+   * - 1
+     - 12
+     - 10,135
+     - 3,235
+     - 0 / 0
+     - 2,124 / 2,104
+     - 60
+     - 0.000 / 0.000
+   * - 1
+     - 41
+     - 3,951
+     - 571
+     - 0 / 0
+     - 1,887 / 1,875
+     - 44
+     - 0.000 / 0.000
+   * - 2
+     - 12
+     - 15,891
+     - 9,462
+     - 0 / 0
+     - 2,079 / 2,062
+     - 64
+     - 0.000 / 0.000
+   * - 2
+     - 41
+     - 10,027
+     - 25,723
+     - 0 / 0
+     - 1,992 / 1,976
+     - 172
+     - 0.086 / 0.087
+   * - 4
+     - 12
+     - 20,520
+     - 13,410
+     - 0 / 0
+     - 2,129 / 2,115
+     - 58
+     - 0.007 / 0.007
+   * - 4
+     - 41
+     - 15,763
+     - 47,787
+     - 0 / 0
+     - 2,011 / 1,993
+     - 273
+     - 0.011 / 0.012
+   * - 8
+     - 12
+     - 17,001
+     - 2,200
+     - 0 / 0
+     - 1,914 / 1,900
+     - 44
+     - 0.006 / 0.006
+   * - 8
+     - 41
+     - 13,608
+     - 7,340
+     - 0 / 0
+     - 1,873 / 1,852
+     - 185
+     - 0.009 / 0.009
+   * - 16
+     - 12
+     - 12,519
+     - 663
+     - 0 / 0
+     - 1,989 / 1,975
+     - 36
+     - 0.009 / 0.009
+   * - 16
+     - 41
+     - 10,209
+     - 848
+     - 0 / 0
+     - 2,000 / 1,976
+     - 150
+     - 0.007 / 0.008
+
+At 12 and 41 bits rejection adds 12 to 24 lost frames per 20,000 at the
+10% point, in line with the loss limit, and OSD recovers the lost frames as
+well with rejection as without it. No noise-only candidate gave a false
+alarm with or without rejection. Note that OSD recovers at most 8.7% of the
+lost frames at these sizes, because the reset OSD thresholds were set at 40
+and 56 bits.
+
 Not measured
 ------------
 
 - Duplicate removal, which changes flags only and has no fixed-point choice.
 - OSD at DCI sizes other than 40 and 56 bits (and 48 bits at AL1 and
-  AL2), noise-only candidates at other gains, and false alarms on DCIs sent
-  to other RNTIs beyond the 5,000 per pair given above.
+  AL2, and 12 and 41 bits with early rejection), noise-only candidates at
+  other gains, and false alarms on DCIs sent to other RNTIs beyond the
+  5,000 per pair given above.
+- OSD with early rejection at 12 and 41 bits in adaptive mode, and OSD in
+  adaptive mode at the escalation thresholds measured at 12 and 41 bits.
 - False alarms of the floating-point OSD. Its recovery is taken at the
   bit-exact threshold.
-- The accuracy at AL2 and AL8, at DCI sizes other than 40 and 60 bits, and
-  at block error rates other than 1%, in either mode.
+- The accuracy at AL2 and AL8, at DCI sizes other than 40 and 60 bits (and
+  12 and 41 bits with early rejection), at block error rates other than 1%,
+  and at RMS 10, in any mode.
+- The cycles that early rejection saves. Node ends are counted in nodes of
+  the program, not in cycles.
 - Escalation and rejection thresholds at DCI sizes other than 12, 40, 41
   and 60 bits, at scales other than RMS 5 and 10, for decodes with several
   RNTIs or members, and at SNRs other than the 10% and 1% points.
