@@ -1660,8 +1660,10 @@ We note the following:
   less than 0.5%.
 - On the same frames the adaptive conditions cannot need more than the
   plain ones, because the frames that escalate are a subset. The largest
-  adaptive value of a class is 1.5% to 20% below its plain value. At RMS 10 the two-path metrics double, so few
-  frames escalate at the reset ``ESC_THRESHOLD`` (none at AL4 and above).
+  adaptive value of a class is 1.5% to 20% below its plain value. At RMS 10
+  the two-path metrics double, so few frames escalate at the reset
+  ``ESC_THRESHOLD`` (at most 9 of about 180,000 per condition at AL4 and
+  above).
 
 .. list-table:: Noise-only candidates with eight RNTIs, 10,000 per size and scale
    :header-rows: 1
@@ -1857,11 +1859,10 @@ We note the following:
      - 0.005
 
 The node ends count from 1. Nearly every noise-only candidate already runs
-to the last few nodes without rejection, because its paths die only at the
-CRC bits late in the program. In every class fewer than half of the
-noise-only candidates are rejected before the middle of the node program,
-and none is rejected in its first half, so every class is listed as a known
-issue. At the test sizes no candidate is rejected at the recommended
+to the last few nodes without rejection, where its paths die at the CRC
+bits. In every class fewer than half of the noise-only candidates are
+rejected before the middle of the node program, and none is rejected in its
+first half, so every class is a known issue of the feature. At the test sizes no candidate is rejected at the recommended
 values. At the size's own threshold at most 67% would be (AL4 with 60 bits,
 RMS 10), at node 30 of 37. One candidate of class 7 passed list decoding.
 
