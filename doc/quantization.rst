@@ -1662,8 +1662,7 @@ We note the following:
   plain ones, because the frames that escalate are a subset. The largest
   adaptive value of a class is 1.5% to 20% below its plain value. At RMS 10
   the two-path metrics double, so few frames escalate at the reset
-  ``ESC_THRESHOLD`` (at most 9 of about 180,000 per condition at AL4 and
-  above).
+  ``ESC_THRESHOLD`` (at most 9 frames per condition at AL4 and above).
 
 .. list-table:: Noise-only candidates with eight RNTIs, 10,000 per size and scale
    :header-rows: 1
