@@ -1666,8 +1666,9 @@ We note the following:
   less than 0.5%.
 - On the same frames the adaptive conditions cannot need more than the
   plain ones, because the frames that escalate are a subset. The largest
-  adaptive value of a class is 1.5% to 20% below its plain value. At RMS 10 the two-path metrics double, so few
-  frames escalate at the reset ``ESC_THRESHOLD`` (none at AL4 and above).
+  adaptive value of a class is 1.5% to 20% below its plain value. At RMS 10
+  the two-path metrics double, so few frames escalate at the reset
+  ``ESC_THRESHOLD`` (at most 9 frames per condition at AL4 and above).
 
 .. list-table:: Noise-only candidates with eight RNTIs, 10,000 per size and scale
    :header-rows: 1
@@ -1863,11 +1864,10 @@ We note the following:
      - 0.005
 
 The node ends count from 1. Nearly every noise-only candidate already runs
-to the last few nodes without rejection, because its paths die only at the
-CRC bits late in the program. In every class fewer than half of the
-noise-only candidates are rejected before the middle of the node program,
-and none is rejected in its first half, so every class is listed as a known
-issue. At the test sizes no candidate is rejected at the recommended
+to the last few nodes without rejection, where its paths die at the CRC
+bits. In every class fewer than half of the noise-only candidates are
+rejected before the middle of the node program, and none is rejected in its
+first half, so every class is a known issue of the feature. At the test sizes no candidate is rejected at the recommended
 values. At the size's own threshold at most 67% would be (AL4 with 60 bits,
 RMS 10), at node 30 of 37. One candidate of class 7 passed list decoding.
 
@@ -1881,9 +1881,13 @@ Accuracy with early rejection
 bit-exact without and with rejection, and in adaptive mode without and with
 rejection, from the same received values. The run covers the accuracy
 sizes and the smallest size of each class (12 and 41 bits) at AL1, AL4 and
-AL16, with the grid, seeds and stopping rules of the accuracy run. The run
-below took 791 s on 4 processes, with 1,081,500 trials on the grid, at the
-recommended rejection thresholds and the reset ``ESC_THRESHOLD``.
+AL16, with the grid, seeds and stopping rules of the accuracy run. We ran
+it twice at the recommended rejection thresholds, once at the reset
+``ESC_THRESHOLD`` (791 s on 4 processes, 1,081,500 trials on the grid) and
+once at the escalation thresholds measured at RMS 5 (77, 33, 224, 154,
+562, 460, 916, 775, 1,334 and 1,156 for classes 0 to 9, 673 s, 939,500
+trials). Both runs gave the same crossings for the three eight-path
+columns.
 
 .. list-table:: Es/N0 (dB) at 1% BLER with early rejection at the recommended thresholds, ``make accuracy-reject``
    :header-rows: 1
@@ -1896,8 +1900,9 @@ recommended rejection thresholds and the reset ``ESC_THRESHOLD``.
      - Rejection
      - Loss, list 8 (dB)
      - Loss, rejection (dB)
-     - Loss, adaptive (dB)
-     - Loss, adaptive with rejection (dB)
+     - Loss, adaptive at the reset ESC_THRESHOLD, without / with rejection (dB)
+     - ESC_THRESHOLD measured at RMS 5
+     - Loss, adaptive at it, without / with rejection (dB)
    * - 1
      - 40
      - 10,135
@@ -1906,8 +1911,9 @@ recommended rejection thresholds and the reset ``ESC_THRESHOLD``.
      - 3.13
      - 0.07
      - 0.07
-     - 0.08
-     - 0.08
+     - 0.08 / 0.08
+     - 77
+     - 0.07 / 0.07
    * - 1
      - 60
      - 3,951
@@ -1916,8 +1922,9 @@ recommended rejection thresholds and the reset ``ESC_THRESHOLD``.
      - 5.13
      - 0.08
      - 0.08
-     - 0.09
-     - 0.09
+     - 0.09 / 0.09
+     - 33
+     - 0.08 / 0.08
    * - 4
      - 40
      - 20,520
@@ -1926,8 +1933,9 @@ recommended rejection thresholds and the reset ``ESC_THRESHOLD``.
      - -4.25
      - 0.06
      - 0.06
-     - 0.08
-     - 0.08
+     - 0.08 / 0.08
+     - 562
+     - 0.06 / 0.06
    * - 4
      - 60
      - 15,763
@@ -1936,8 +1944,9 @@ recommended rejection thresholds and the reset ``ESC_THRESHOLD``.
      - -3.01
      - 0.05
      - 0.05
-     - 0.06
-     - 0.06
+     - 0.06 / 0.06
+     - 460
+     - 0.05 / 0.05
    * - 16
      - 40
      - 12,519
@@ -1946,8 +1955,9 @@ recommended rejection thresholds and the reset ``ESC_THRESHOLD``.
      - -10.34
      - 0.03
      - 0.03
-     - 0.04
-     - 0.04
+     - 0.04 / 0.04
+     - 1,334
+     - 0.03 / 0.03
    * - 16
      - 60
      - 10,209
@@ -1956,8 +1966,9 @@ recommended rejection thresholds and the reset ``ESC_THRESHOLD``.
      - -9.14
      - 0.07
      - 0.07
-     - 0.07
-     - 0.07
+     - 0.07 / 0.07
+     - 1,156
+     - 0.06 / 0.06
    * - 1
      - 12
      - 10,135
@@ -1966,8 +1977,9 @@ recommended rejection thresholds and the reset ``ESC_THRESHOLD``.
      - -0.22
      - 0.05
      - 0.05
-     - 0.92
-     - 0.92
+     - 0.92 / 0.92
+     - 77
+     - 0.06 / 0.06
    * - 1
      - 41
      - 3,951
@@ -1976,8 +1988,9 @@ recommended rejection thresholds and the reset ``ESC_THRESHOLD``.
      - 3.25
      - 0.05
      - 0.06
-     - 0.46
-     - 0.46
+     - 0.46 / 0.46
+     - 33
+     - 0.06 / 0.06
    * - 4
      - 12
      - 20,520
@@ -1986,8 +1999,9 @@ recommended rejection thresholds and the reset ``ESC_THRESHOLD``.
      - -6.81
      - 0.03
      - 0.03
-     - 0.58
-     - 0.58
+     - 0.58 / 0.58
+     - 562
+     - 0.02 / 0.02
    * - 4
      - 41
      - 15,763
@@ -1996,8 +2010,9 @@ recommended rejection thresholds and the reset ``ESC_THRESHOLD``.
      - -4.17
      - 0.06
      - 0.06
-     - 0.24
-     - 0.25
+     - 0.24 / 0.25
+     - 460
+     - 0.06 / 0.06
    * - 16
      - 12
      - 12,519
@@ -2006,8 +2021,9 @@ recommended rejection thresholds and the reset ``ESC_THRESHOLD``.
      - -12.82
      - 0.03
      - 0.04
-     - 0.45
-     - 0.45
+     - 0.45 / 0.45
+     - 1,334
+     - 0.05 / 0.06
    * - 16
      - 41
      - 10,209
@@ -2016,8 +2032,9 @@ recommended rejection thresholds and the reset ``ESC_THRESHOLD``.
      - -10.19
      - 0.03
      - 0.03
-     - 0.14
-     - 0.14
+     - 0.14 / 0.14
+     - 1,156
+     - 0.04 / 0.04
 
 Rejection costs at most 0.01 dB at every size, and every loss with
 rejection alone is within the 0.2 dB target. At 40 and 60 bits no frame of
@@ -2025,19 +2042,150 @@ the grid was rejected. At 12 and 41 bits at most 0.3% of the frames of a
 grid point were rejected, at the lowest points. Adaptive decoding at the
 reset ``ESC_THRESHOLD`` misses the target at the smallest sizes, by up to
 0.72 dB at AL1 with 12 bits, with and without rejection, because those
-values are too small there (Escalation thresholds).
+values are too small there (Escalation thresholds). At the escalation
+thresholds measured at RMS 5 every adaptive loss, with and without
+rejection, is within 0.08 dB.
+
+OSD with early rejection
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make osd-targets-reject`` runs ``python3 dv/model/osd_targets.py
+--reset-values --early-reject T0 ... T9`` at the reset OSD values, with
+every eight-path decode tested at ``REJECT_THRESHOLDS``. A rejected decode
+goes to OSD as any failed one. The candidates and frames are those of the
+OSD target run, with its seeds, 100,000 noise-only candidates and 20,000
+frames per pair. Each rejected noise-only candidate and each rejected lost
+frame is also decoded without rejection, so the run gives the false alarms
+and the recovery without the bit on the same trials. ``ADAPTIVE=1`` decodes
+in adaptive mode at ``ESC_THRESHOLDS``, and ``OSD_REJECT_SIZES`` sets the
+sizes (40 and 56 bits by default). We ran it at 40 and 56 bits without and
+with ``adaptive`` at the reset ``ESC_THRESHOLD`` (288 s and 350 s on 4
+processes), and at 12 and 41 bits without ``adaptive`` (234 s).
+
+At 40 and 56 bits no noise-only candidate and no frame was rejected, in
+either mode. The false alarms are those of the OSD target run, 8 to 10 per
+100,000 candidates with eight RNTIs, and without ``adaptive`` the recovered
+fractions are those of the OSD target run (52.1% at AL1 with 40 bits). In
+adaptive mode, on 20,000 frames per pair, OSD recovers 52.3%, 14.2%, 15.5%,
+16.0%, 1.6%, 0.8%, 1.1%, 0.3%, 1.0% and 0.3% of the lost frames (classes 0
+to 9).
+
+.. list-table:: OSD at 12 and 41 bits with early rejection, reset OSD values, 100,000 noise-only candidates and 20,000 frames per pair
+   :header-rows: 1
+
+   * - AL
+     - A
+     - REJECT_THRESHOLD
+     - Noise-only candidates rejected
+     - OSD false alarms, with / without rejection
+     - Lost frames, with / without rejection
+     - Lost frames rejected
+     - Recovered, of all lost / of those lost without rejection
+   * - 1
+     - 12
+     - 10,135
+     - 3,235
+     - 0 / 0
+     - 2,124 / 2,104
+     - 60
+     - 0.000 / 0.000
+   * - 1
+     - 41
+     - 3,951
+     - 571
+     - 0 / 0
+     - 1,887 / 1,875
+     - 44
+     - 0.000 / 0.000
+   * - 2
+     - 12
+     - 15,891
+     - 9,462
+     - 0 / 0
+     - 2,079 / 2,062
+     - 64
+     - 0.000 / 0.000
+   * - 2
+     - 41
+     - 10,027
+     - 25,723
+     - 0 / 0
+     - 1,992 / 1,976
+     - 172
+     - 0.086 / 0.087
+   * - 4
+     - 12
+     - 20,520
+     - 13,410
+     - 0 / 0
+     - 2,129 / 2,115
+     - 58
+     - 0.007 / 0.007
+   * - 4
+     - 41
+     - 15,763
+     - 47,787
+     - 0 / 0
+     - 2,011 / 1,993
+     - 273
+     - 0.011 / 0.012
+   * - 8
+     - 12
+     - 17,001
+     - 2,200
+     - 0 / 0
+     - 1,914 / 1,900
+     - 44
+     - 0.006 / 0.006
+   * - 8
+     - 41
+     - 13,608
+     - 7,340
+     - 0 / 0
+     - 1,873 / 1,852
+     - 185
+     - 0.009 / 0.009
+   * - 16
+     - 12
+     - 12,519
+     - 663
+     - 0 / 0
+     - 1,989 / 1,975
+     - 36
+     - 0.009 / 0.009
+   * - 16
+     - 41
+     - 10,209
+     - 848
+     - 0 / 0
+     - 2,000 / 1,976
+     - 150
+     - 0.007 / 0.008
+
+At 12 and 41 bits rejection adds 12 to 24 lost frames per 20,000 at the
+10% point, in line with the loss limit, and OSD recovers the lost frames as
+well with rejection as without it. No noise-only candidate gave a false
+alarm with or without rejection. Note that OSD recovers at most 8.7% of the
+lost frames at these sizes, because the reset OSD thresholds were set at 40
+and 56 bits.
 
 Not measured
 ------------
 
 - Duplicate removal, which changes flags only and has no fixed-point choice.
 - OSD at DCI sizes other than 40 and 56 bits (and 48 bits at AL1 and
-  AL2), noise-only candidates at other gains, and false alarms on DCIs sent
-  to other RNTIs beyond the 5,000 per pair given above.
+  AL2, and 12 and 41 bits with early rejection), noise-only candidates at
+  other gains, and false alarms on DCIs sent to other RNTIs beyond the
+  5,000 per pair given above.
+- OSD with early rejection at 12 and 41 bits in adaptive mode, and OSD in
+  adaptive mode at the escalation thresholds measured at 12 and 41 bits.
 - False alarms of the floating-point OSD. Its recovery is taken at the
   bit-exact threshold.
-- The accuracy at AL2 and AL8, at DCI sizes other than 40 and 60 bits, and
-  at block error rates other than 1%, in either mode.
+- The accuracy at AL2 and AL8, at DCI sizes other than 40 and 60 bits (and
+  12 and 41 bits with early rejection), at block error rates other than 1%,
+  and at RMS 10, in any mode.
+- The cycles that early rejection saves. Node ends are counted in nodes of
+  the program, not in cycles.
 - Escalation and rejection thresholds at DCI sizes other than 12, 40, 41
   and 60 bits, at scales other than RMS 5 and 10, for decodes with several
   RNTIs or members, and at SNRs other than the 10% and 1% points.
