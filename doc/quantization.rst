@@ -1516,7 +1516,9 @@ of their thresholds is the recommended value:
   at its own;
 - the nominal soft-value scale (RMS 5) and twice it (RMS 10);
 - without and with ``adaptive``. With ``adaptive`` only the frames that
-  escalate at the reset ``ESC_THRESHOLD`` reach an eight-path decode.
+  escalate at release 1.1's ``ESC_THRESHOLD`` (33 to 1,158) reach an
+  eight-path decode. Larger escalation thresholds escalate more frames, but
+  never more than the plain conditions hold, so the plain value bounds them.
 
 Method
 ~~~~~~
@@ -1882,7 +1884,7 @@ bit-exact without and with rejection, and in adaptive mode without and with
 rejection, from the same received values. The run covers the accuracy
 sizes and the smallest size of each class (12 and 41 bits) at AL1, AL4 and
 AL16, with the grid, seeds and stopping rules of the accuracy run. We ran
-it twice at the recommended rejection thresholds, once at the reset
+it twice at the recommended rejection thresholds, once at release 1.1's
 ``ESC_THRESHOLD`` (791 s on 4 processes, 1,081,500 trials on the grid) and
 once at the escalation thresholds measured at RMS 5 (77, 33, 224, 154,
 562, 460, 916, 775, 1,334 and 1,156 for classes 0 to 9, 673 s, 939,500
@@ -1900,7 +1902,7 @@ columns.
      - Rejection
      - Loss, list 8 (dB)
      - Loss, rejection (dB)
-     - Loss, adaptive at the reset ESC_THRESHOLD, without / with rejection (dB)
+     - Loss, adaptive at release 1.1's ESC_THRESHOLD, without / with rejection (dB)
      - ESC_THRESHOLD measured at RMS 5
      - Loss, adaptive at it, without / with rejection (dB)
    * - 1
@@ -2039,12 +2041,19 @@ columns.
 Rejection costs at most 0.01 dB at every size, and every loss with
 rejection alone is within the 0.2 dB target. At 40 and 60 bits no frame of
 the grid was rejected. At 12 and 41 bits at most 0.3% of the frames of a
-grid point were rejected, at the lowest points. Adaptive decoding at the
-reset ``ESC_THRESHOLD`` misses the target at the smallest sizes, by up to
+grid point were rejected, at the lowest points. Adaptive decoding at
+release 1.1's ``ESC_THRESHOLD`` misses the target at the smallest sizes, by up to
 0.72 dB at AL1 with 12 bits, with and without rejection, because those
 values are too small there (Escalation thresholds). At the escalation
 thresholds measured at RMS 5 every adaptive loss, with and without
 rejection, is within 0.08 dB.
+
+A third run, at the reset values of both tables (``make accuracy-reject``
+with no variables, 3 processes beside other runs), gave on the same grid
+losses of 0.03 to 0.08 dB for eight paths with and without rejection and
+0.02 to 0.08 dB in adaptive mode with and without rejection, at all twelve
+codes of the table. At 40 and 60 bits no frame was rejected, and at 12 and
+41 bits at most 0.3% of a grid point's frames.
 
 OSD with early rejection
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2059,7 +2068,7 @@ frame is also decoded without rejection, so the run gives the false alarms
 and the recovery without the bit on the same trials. ``ADAPTIVE=1`` decodes
 in adaptive mode at ``ESC_THRESHOLDS``, and ``OSD_REJECT_SIZES`` sets the
 sizes (40 and 56 bits by default). We ran it at 40 and 56 bits without and
-with ``adaptive`` at the reset ``ESC_THRESHOLD`` (288 s and 350 s on 4
+with ``adaptive`` at release 1.1's ``ESC_THRESHOLD`` (288 s and 350 s on 4
 processes), and at 12 and 41 bits without ``adaptive`` (234 s).
 
 At 40 and 56 bits no noise-only candidate and no frame was rejected, in

@@ -8,10 +8,17 @@ candidates against up to eight RNTIs, with an order-1 OSD retry for failed
 candidates of up to 56 payload bits. A job can ask for adaptive decoding,
 which decodes every candidate with two paths first, up to four candidates at
 once, and decodes again with eight paths only the failures whose metric is
-within their class's escalation threshold. It writes one 32-byte record per
-candidate and one status record through a 128-bit AXI4 master.
+within their class's escalation threshold. A job can also ask for early
+rejection, which ends an eight-path decode at the first node end where its
+accumulated metric offset, against the sum of its soft-value magnitudes,
+shows noise. It writes one 32-byte record per candidate and one status
+record through a 128-bit AXI4 master.
 
-This is release 1.1: release 1.0 with adaptive list escalation. It holds
+This is release 1.1 (release 1.0 with adaptive list escalation) with early
+rejection of noise-only candidates added. Early rejection has its
+specification, model, tests and threshold run, but not yet the proofs,
+mutant rows, cover points, layout and release runs of a release, so it is
+not yet a release of its own. It holds
 the RTL of the whole block (`rtl/`), its testbench, bus models, Python
 reference model and unit benches (`dv/`), the specifications and notes
 (`doc/`), the constraints and layout settings (`syn/`), the register header
@@ -77,6 +84,17 @@ under Known issues below.
   Records carry `two_path` or `escalated`, and the status record and
   `CNT_ESCALATIONS` count escalations. Jobs without the bit decode as
   before, record for record.
+- Early rejection, by the descriptor bit `early_reject`: rate recovery
+  sums the magnitudes of each decode's soft values (`S`), and an eight-path
+  decode, an escalation included, ends as a FAIL record with `rejected` at
+  the first node end where its offset exceeds `REJECT_THRESHOLD[c] * S`
+  (unsigned 0.16, per class, reset to the values that the threshold run
+  recommends). Two-path lanes are never rejected, a rejected candidate
+  stays eligible for OSD, and the status record and `CNT_REJECTIONS` count
+  rejections. Jobs without the bit decode as in release 1.1.
+- An OSD attempt is checked against the budget again in every cycle until
+  its re-fetch through rate recovery is granted, so a wait for later list
+  recoveries can no longer take a job past its budget.
 - Result writer with several INCR bursts outstanding, never across 4 KiB.
 
 ## Documents
@@ -148,7 +166,14 @@ which runs `make lint test elab perf coverage mutants` in that order, with
 
 `make accuracy`, `make osd-targets`, `make osd-targets-48`, `make osd-other-rnti`,
 `make esc-thresholds`, `make accuracy-adaptive`, `make osd-targets-adaptive`,
+`make reject-thresholds`, `make accuracy-reject`, `make osd-targets-reject`,
 `make synth`, `make pnr`, `make equiv` and `make gate` run outside CI.
+
+- `make reject-thresholds` measures the recommended `REJECT_THRESHOLD` of
+  each class on the model, with the noise-only candidates rejected at it,
+  and `make accuracy-reject` and `make osd-targets-reject` measure accuracy
+  and the OSD targets with early rejection at given thresholds
+  (`REJECT_THRESHOLDS`, the reset values by default).
 
 - `make esc-thresholds` measures the recommended `ESC_THRESHOLD` of each
   class on the model, and `make accuracy-adaptive` and
@@ -173,10 +198,10 @@ pytest, at the versions that `.ci/run` installs.
 In a clean clone on this machine (8 cores), the whole of `.ci/run`,
 installs included, took 19 minutes against an aim of 30 on an earlier
 commit with three proofs fewer. Release 1.0's candidate took 39 minutes
-alone on the machine. With adaptive decoding's 44 top-level tests, its
-two-path bench cases, seven more proofs and ten more mutant rows, a run on commit 4436034, with model runs beside it, passed every check up
-to `make mutants` in about 50 minutes and was stopped in `make mutants`
-after 66 minutes.
+alone on the machine. With early rejection's 44 top-level tests and bench
+cases, a run on commit ef9f745 with an empty `HOME` passed every check in
+31 minutes (136 core-minutes), with the threshold runs on 4 more processes
+beside it. How long `.ci/run` takes on two cores has not been measured.
 
 Before the checks were spread over the cores it took 36 minutes.
 
@@ -214,36 +239,43 @@ any failure fails its target and the run.
 
 ## Measured results
 
-Release 1.1's RTL and model are those of commit 852dd9c, on which
-synthesis, layout, equivalence, the gate-level test and the model runs were
-made. The commits after it change only checkers, proofs, mutants, cover
-points and documents. The CI figures come from a run of
-`.ci/run` on commit 4436034 in a clean clone with an empty `HOME`.
+Each figure names the make target that gave it. Release 1.1's RTL and
+model are those of commit 852dd9c, on which its layout, equivalence and
+gate-level runs were made, and those were not rerun after early rejection
+was added (known issues). The CI figures come from a run of `.ci/run` on
+commit ef9f745 in a clean clone with an empty `HOME`, and the figures of
+`make perf` from commit 66703bc, which holds the reset values of
+`ESC_THRESHOLD` measured at the smallest sizes and twice the scale.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
 | One candidate, N = 512, K = 164, decoder start to verdict, eight paths | 1,100 cycles | 645 cycles | `make perf` |
 | Escalated candidate, N = 512, K = 164, two-path start to eight-path verdict | 1,100 cycles | 1,063 cycles | `make perf` |
 | Test plan job of 48 candidates, OSD enabled, budget 24,000, descriptor request to status response | 24,000 cycles | 22,336 cycles (16,773 with OSD disabled) | `make perf` |
-| The same job with `adaptive` set, reset thresholds | 24,000 cycles | 22,707 cycles (22,953 with OSD disabled) | `make perf` |
+| The same job with `adaptive` set, reset thresholds | 24,000 cycles | 23,256 cycles (23,253 with OSD disabled) | `make perf` |
+| The same job with `early_reject` set, reset thresholds | 24,000 cycles | 22,299 cycles, no decode rejected (known issues) | `make perf` |
+| The same job with `adaptive` and `early_reject` set | 24,000 cycles | 23,103 cycles, no decode rejected | `make perf` |
 | Four-lane two-path decode at N = 128, start to done | none | 156 cycles | `make perf` |
-| Bit-exact against floating-point list-8 at 1% BLER (AL 1, 4, 16; 40 and 60 bits), eight paths | within 0.2 dB | 0.03 to 0.08 dB, measured on commit 33207f8 and not rerun for release 1.1 (known issues) | `make accuracy` |
-| Adaptive decoding at the reset thresholds against floating-point list-8 at 1% BLER, same conditions | within 0.2 dB | 0.04 to 0.09 dB, at most 0.02 dB more than eight-path decoding, measured on commit 01d1363 and not rerun for release 1.1 (known issues) | `make accuracy-adaptive` |
+| Bit-exact against floating-point list-8 at 1% BLER (AL 1, 4, 16; 40 and 60 bits), eight paths | within 0.2 dB | 0.03 to 0.08 dB, on the same grid and seeds as `make accuracy`, in the run of `make accuracy-reject` on this commit's model (also 0.03 to 0.05 dB at 12 and 41 bits) | `make accuracy-reject` |
+| Adaptive decoding at the reset thresholds against floating-point list-8 at 1% BLER, same conditions and also 12 and 41 bits | within 0.2 dB | 0.02 to 0.08 dB at 12, 40, 41 and 60 bits. At release 1.1's `ESC_THRESHOLD` the loss was 0.14 to 0.92 dB at 12 and 41 bits (known issues) | `make accuracy-reject` |
+| Early rejection at the reset thresholds against floating-point list-8 at 1% BLER, same conditions and 12 and 41 bits, alone and with `adaptive` | within 0.2 dB | 0.03 to 0.08 dB alone, 0.02 to 0.08 dB with `adaptive`, at most 0.01 dB more than without rejection | `make accuracy-reject` |
 | OSD false alarms on noise-only candidates with eight RNTIs, 100,000 per pair, reset values | at most 1 in 10,000 | 8 to 10 per pair. AL1: 9 (40 bits), 10 (56 bits). AL2: 10, 9. AL4: 9, 8. AL8: 9, 9. AL16: 10, 8 | `make osd-targets` |
-| The same in adaptive mode at the reset thresholds, 100,000 per pair | at most 1 in 10,000 | 8 to 10 per pair, the same counts as above. 99,997 to 100,000 of each pair's candidates escalated | `make osd-targets-adaptive OSD_ADAPTIVE_TRIALS=100000` |
-| Frames lost by list decoding that OSD recovers, at list decoding's 10% BLER, reset values | at least 20% | met at AL1 with 40 bits only. AL1: 52.1% (40 bits), 12.8% (56 bits). AL2: 15.4%, 15.8%. AL4: 1.6%, 0.7%. AL8: 1.0%, 0.2%. AL16: 0.9%, 0.2%. In adaptive mode, on 2,500 frames per pair: 56.8%, 11.2%, 17.4%, 14.1%, 1.7%, 0.4%, 1.4%, 0.4%, 2.6%, 0.9% | `make osd-targets`, `make osd-targets-adaptive` |
-| Recommended `ESC_THRESHOLD`, 100,000 frames at each of eight-path decoding's 10% and 1% points, at most 1 lost in 1,000 | reset values | 33, 17, 157, 118, 466, 409, 785, 704, 1,158, 1,057 (classes 0 to 9), equal to the reset values. 50,000 of 50,000 noise-only candidates escalate in every class (known issues) | `make esc-thresholds` |
-| Worst setup slack at 2,353 ps, slow corner, whole design, synthesis only | 0 ps or more | +58.6 ps with an ideal clock and +43 ps against the layout estimate (803,006 cells). Worst path `u_code_construct.u_position_store.pos_slot_p1` to `cc_dec_pos`, 23 levels | `make synth`, run through `make gate` |
-| Worst setup slack at 2,353 ps, slow corner, `rwb_decode_path` alone, synthesis only | 0 ps or more | +127.5 ps with an ideal clock and +17 ps against the layout estimate (499,952 cells). Worst path `u_list_manager.metric_q` to `ahead_m2`, 26 levels | `make synth UNIT=rwb_decode_path`, run through `make pnr` |
-| Layout at 2,353 ps, WC and BC, unit by unit (below) | routed, no DRC violation, setup and hold slack 0 ps or more | all 14 units meet it, at worst +243.5 ps setup (WC, `rwb_decode_path`) and +12.5 ps hold (BC, `rwb_osd_table_store`) | `make pnr` |
-| Routed netlists against their RTL | all proved | 14 of 14 proved | `make equiv` |
-| Synthesized top, `smoke` from X, control outputs after the reset | passes, all known | passes, none unknown | `make gate` |
-| Top-level tests against the model | all pass | 153 of 153 in the simulator (44 of them adaptive), and the 19 of them that also run in Verilator pass there | `make test` |
-| Line and branch coverage of `rtl/`, top-level tests and ten unit benches | 90% each | 98.8% of lines, 98.2% of branches | `make coverage` |
-| Test plan cover points | each hit, or listed as a known miss | 54 of 54 hit (10 of them for two-path lanes and escalations) | `make coverage` |
-| Formal proofs (22 proofs and their cover runs, 7 of them on two-path decoding or adaptive jobs) | all pass | all pass, 2,235 s wall beside the other CI checks on a machine also loaded by model runs; the longest runs were the two-path root proof (1,786 s) and the bounded list proof (1,720 s). `doc/formal.rst` gives the times of an earlier run | `make formal` |
-| Mutants (deliberate test bugs) | each killed or proved equivalent, at most 2 waived | 52 rows: 44 killed, 6 proved equivalent (M004, M005, M046 and M058 by eqy, M015 and M045 by lemmas), 2 waived (M013, M048). Ten rows (M053 to M063, M057 removed because it did not build) were drawn over the lines that adaptive decoding added or changed, half in control logic. Every row that runs was seen to behave as recorded: 48 of the 50 in `make mutants` of a CI run on commit 1a320e4 (stopped before M056 and M062 ended), M056 and M062 alone with the runner, and 29 rows in the run on 4436034 before it was stopped | `make mutants` |
-| The whole check, `.ci/run` in a clean clone with an empty `HOME` | passes, about 30 minutes | lint, test, elab, perf, formal and coverage passed on commit 4436034, whose code is the release's, in about 50 minutes on a machine also loaded by model runs. The run was stopped in `make mutants` after 66 minutes, with 29 of its 50 rows run, all as recorded, so the whole `.ci/run` was not completed before the release (known issues) | `.ci/run` (`make ci`) |
+| The same in adaptive mode at the reset thresholds, 100,000 per pair | at most 1 in 10,000 | 8 to 10 per pair, the same counts as above. 99,997 to 100,000 of each pair's candidates escalated (release 1.1's `ESC_THRESHOLD`, not rerun at the new reset values) | `make osd-targets-adaptive OSD_ADAPTIVE_TRIALS=100000` |
+| The same with `early_reject` at the reset rejection thresholds, 100,000 per pair, with and without `adaptive` (release 1.1's `ESC_THRESHOLD`) | at most 1 in 10,000 | 8 to 10 per pair, the counts without the bit, because no noise-only candidate of 40 or 56 bits is rejected. At 12 and 41 bits, 0 with and without the bit | `make osd-targets-reject` |
+| Frames lost by list decoding that OSD recovers, at list decoding's 10% BLER, reset values | at least 20% | met at AL1 with 40 bits only. AL1: 52.1% (40 bits), 12.8% (56 bits). AL2: 15.4%, 15.8%. AL4: 1.6%, 0.7%. AL8: 1.0%, 0.2%. AL16: 0.9%, 0.2%. In adaptive mode, on 2,500 frames per pair: 56.8%, 11.2%, 17.4%, 14.1%, 1.7%, 0.4%, 1.4%, 0.4%, 2.6%, 0.9%. With `early_reject` no lost frame of 40 or 56 bits is rejected, so recovery is as without it, and at 12 and 41 bits rejection adds 12 to 24 lost frames per 20,000 and leaves the recovered fraction unchanged | `make osd-targets`, `make osd-targets-adaptive`, `make osd-targets-reject` |
+| Recommended `ESC_THRESHOLD`, 100,000 frames at each of eight-path decoding's 10% and 1% points, at the smallest (12 or 41 bits) and test sizes, at RMS 5 and 10, at most 1 lost in 1,000 | reset values | 155, 66, 448, 308, 1,128, 923, 1,826, 1,557, 2,654, 2,300 (classes 0 to 9), set by the smallest size at RMS 10, now the reset values (release 1.1's, measured at 40 and 60 bits at RMS 5, were 33 to 1,158). At least 49,899 of 50,000 noise-only candidates escalate per size and scale (known issues) | `make esc-thresholds` |
+| Recommended `REJECT_THRESHOLD`, 200,000 frames per condition at eight-path decoding's 10% and 1% points, smallest and test sizes, RMS 5 and 10, with and without `adaptive`, at most 1 lost in 1,000 | reset values | 10,135, 3,951, 15,891, 10,027, 20,520, 15,763, 17,001, 13,608, 12,519, 10,209 (classes 0 to 9, ratios 0.060 to 0.313), each set by the smallest size at its 10% point, equal to the reset values. Noise-only candidates rejected at them: none at 40 and 60 bits, 0.6% to 52% at 12 and 41 bits, and in no class half of them before the middle of the node program (known issues) | `make reject-thresholds` |
+| Worst setup slack at 2,353 ps, slow corner, whole design, synthesis only | 0 ps or more | +74.3 ps with an ideal clock and +11 ps against the layout estimate, on commit 32d8e3d, whose RTL differs from this commit's only in the reset values of `ESC_THRESHOLD`. Worst path `u_job_engine.eng_wr_cycle` to `u_result_writer.status_cycles_q`, 37 levels, and against the estimate `u_list_decoder.node_size_q` to `ld_lm_node` | `make synth` |
+| Worst setup slack at 2,353 ps, slow corner, `rwb_decode_path` alone, synthesis only | 0 ps or more | +72.3 ps with an ideal clock and +32 ps against the layout estimate (505,362 cells), on commit 5a7a9f6. Worst path `u_crc_check.crc_list_start` to `partial_low_q`, 38 levels, the first stage of the rejection limit's multiply | `make synth UNIT=rwb_decode_path` |
+| Layout at 2,353 ps, WC and BC, unit by unit (below), release 1.1's RTL (commit 852dd9c), not rerun with early rejection | routed, no DRC violation, setup and hold slack 0 ps or more | all 14 units meet it, at worst +243.5 ps setup (WC, `rwb_decode_path`) and +12.5 ps hold (BC, `rwb_osd_table_store`) | `make pnr` |
+| Routed netlists against their RTL, release 1.1's RTL | all proved | 14 of 14 proved, not rerun with early rejection | `make equiv` |
+| Synthesized top, `smoke` from X, control outputs after the reset, release 1.1's RTL | passes, all known | passes, none unknown, not rerun with early rejection | `make gate` |
+| Top-level tests against the model | all pass | 197 of 197 in the simulator (44 of them adaptive and 44 with early rejection), and the 27 of them that also run in Verilator pass there | `make test` |
+| Line and branch coverage of `rtl/`, top-level tests and ten unit benches | 90% each | 98.9% of lines, 98.2% of branches | `make coverage` |
+| Test plan cover points | each hit, or listed as a known miss | 54 of 54 hit (10 of them for two-path lanes and escalations, none yet for early rejection) | `make coverage` |
+| Formal proofs (22 proofs and their cover runs, 7 of them on two-path decoding or adaptive jobs) | all pass | all pass, 770 s wall beside the other CI checks on commit ef9f745; the longest runs were the bounded list proof (593 s) and the two-path root proof (586 s). The list proofs take early rejection off, and no proof covers it yet (known issues) | `make formal` |
+| Mutants (deliberate test bugs) | each killed or proved equivalent, at most 2 waived | 52 rows: 44 killed, 6 proved equivalent (M004, M005, M046 and M058 by eqy, M015 and M045 by lemmas), 2 waived (M013, M048). Ten rows (M053 to M063, M057 removed because it did not build) were drawn over the lines that adaptive decoding added or changed, half in control logic. All 50 rows that run behaved as recorded in the CI run on commit ef9f745, where 15 rows had moved with the lines that early rejection changed. No row is drawn over early rejection's lines yet (known issues) | `make mutants` |
+| The whole check, `.ci/run` in a clean clone with an empty `HOME` | passes, about 30 minutes | passed on commit ef9f745 in 31 minutes on 8 cores, with model runs on 4 more processes beside it | `.ci/run` (`make ci`) |
 
 The accuracy figures, the node sizes, the OSD settings and the escalation
 thresholds are in `doc/quantization.rst`.
@@ -289,19 +321,25 @@ and `dv/coverage/known_misses.txt` are empty). This release has no known
 data corruption or hang. Each line gives the issue, then its reason.
 
 - **OSD recovery is met at 1 of 10 pairs** (only AL1 with 40 bits recovers a fifth of the lost frames, 52.1%,
-  and 56.8% in adaptive mode; the other pairs 0.2% to 15.8%) (`make osd-targets`).
+  and 56.8% in adaptive mode; the other pairs 0.2% to 15.8%, and at most
+  8.7% at 12 and 41 bits, whose classes' thresholds are set at 40 and 56
+  bits) (`make osd-targets`, `make osd-targets-reject`).
   At AL2 and above most lost frames have several wrong basis decisions,
   which order 1 cannot repair, and at AL1/56 the false-alarm limit holds
   the threshold at 1,536.
 - **The false-alarm margin is small** (8 to 10 in 100,000 against 10),
   because each OSD threshold is the largest within the limit on the same
   seeded trials.
-- **The accuracy runs were not rerun for release 1.1** (`make accuracy`,
-  `make accuracy-adaptive`), because at low priority beside the layout,
-  proof and CI runs they would not have finished in the time. Their
-  figures are from commits 33207f8 and 01d1363, and the model's decoder and
-  escalation code have changed since (two-path decoding was added and the
-  escalation table moved), so they are not figures of the release's model.
+- **`make accuracy` and `make accuracy-adaptive` were not rerun by
+  themselves**, because `make accuracy-reject` decodes the same grid with
+  the same seeds in every mode and gives their figures on this commit's
+  model.
+- **Release 1.1's `ESC_THRESHOLD` reset values were too small at the
+  smallest sizes** (adaptive decoding lost 0.14 to 0.92 dB at 12 and 41
+  bits, and 2.3% to 17% of the frames at their 10% point). The reset values
+  are now the largest over the smallest and test sizes at RMS 5 and 10, so
+  at RMS 5 they escalate more failed codewords than needed. OSD targets in
+  adaptive mode were not rerun at the new values.
 - **OSD accepts DCIs sent to other RNTIs in up to 6 of 5,000 per pair**
   (`make osd-other-rnti`, not rerun for this release), about as often as
   list decoding passes them, and the requirement covers noise-only
@@ -309,9 +347,39 @@ data corruption or hang. Each line gives the issue, then its reason.
 - **OSD class settings are measured at 40 and 56 bits, and at 48 bits for
   AL1 and AL2 only** (`make osd-targets-48`, not rerun for this release),
   so other sizes of a class are taken to be no worse.
-- **Escalation thresholds are measured at 40 and 60 bits with one RNTI**,
+- **Escalation and rejection thresholds are measured at each class's
+  smallest and test sizes (12 or 41, and 40 or 60 bits) with one RNTI**,
   so other sizes, merged decodes and several RNTIs are taken to be no
   worse.
+- **Early rejection rejects no noise-only candidate of the test sizes at
+  the recommended thresholds** (`make reject-thresholds`: none of 10,000
+  per size and scale at 40 and 60 bits, 0.6% to 52% at 12 and 41 bits, and
+  those only in the second half of the node program, so every class has
+  fewer than half rejected before the middle). A correct decode of the
+  smallest size at its 10% point reaches an offset ratio that noise reaches
+  only near its end, and the threshold must keep those decodes (lost
+  grants, otherwise). The test plan's job with the bit therefore rejects no
+  decode and takes as long as without it (`make perf`).
+- **No proof covers early rejection yet**, because the list proofs tie the
+  rejection test off and the record proofs state nothing about the
+  `rejected` flag or the rejection count.
+  Rejection is checked by checker assertions, the decode bench and the
+  top-level tests against the model. No mutant row, fault copy or test plan
+  cover point targets it yet.
+- **Layout, equivalence and the gate-level test were not rerun with early
+  rejection** (`make pnr`, `make equiv`, `make gate`), so their figures are
+  those of release 1.1's RTL. Synthesis was rerun, and the top's margin
+  against the layout estimate is +11 ps.
+- **An OSD attempt that stops fitting is skipped as soon as it does**, not
+  in the cycle a grant would have come, so its `osd_skipped` records can be
+  final a few cycles earlier than the specification's first wording gave.
+  Records and counts are the same, because the elapsed count only grows.
+- **The testbench's budget-end check takes the origin from the port**, the
+  later of the occasion's first beat and the previous job's first record
+  write, which is looser than the scheduler's exit by that job's
+  write-back. Its scenarios keep list decoding inside the budget.
+- **No test writes `REJECT_THRESHOLD` while a job is posted**, because the
+  model refuses a write at that point, which timing decides.
 - **Accuracy, thresholds and the floor assume soft values at an RMS of 5
   LSB**, because a real demapper's scaling has not been measured.
 - **False alarms are counted on the model only**, because 100,000 trials
@@ -341,12 +409,8 @@ data corruption or hang. Each line gives the issue, then its reason.
 - **The bounded list proof and the two-path root proof take up to about
   1,800 s on a loaded machine**, because the list manager's contract is
   asserted in the first and the second closes only by a slow depth-1
-  induction, so a run may take 3,000 s and `.ci/run` takes over an hour
-  against the 30 minutes we aim for.
-- **The whole `.ci/run` was not completed on the release's code before the
-  release**, because its last run was stopped in `make mutants` to land in
-  time. Every other check passed in it, and every mutant row was seen to
-  behave as recorded across that run, an earlier CI run and the runner.
+  induction, so a run may take 3,000 s. On two cores `.ci/run` would take
+  far longer than on eight.
 - **The two-path list invariant holds for any length only under the
   datapath contract**, which `list_lanes_joined` checks against the list
   decoder to 23 cycles (a bound of 25 took 640 s) and simulation beyond.
@@ -377,8 +441,9 @@ data corruption or hang. Each line gives the issue, then its reason.
   accepts either form of each OSD-eligible record**, because which attempts
   fit depends on timing. Status counts and counters are checked against the
   records found.
-- **Abort and reset cases in OSD attempts, duplicate removal and adaptive
-  jobs are placed by cycle counts measured on this RTL**, so a change of
+- **Abort and reset cases in OSD attempts, duplicate removal, adaptive
+  jobs and rejected decodes are placed by cycle counts measured on this
+  RTL**, so a change of
   decode timing can move an event out of its window. Adaptive aborts
   (`adaptive_abort`, seeds 1 to 19) are not placed at chosen points of the
   order of final outcomes.
