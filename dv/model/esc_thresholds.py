@@ -330,11 +330,12 @@ def report(points, curves, frames, noise, elapsed, processes):
     return not missing
 
 
-def main():
-    parser = argparse.ArgumentParser(description="Escalation thresholds of adaptive decoding.")
+def run_arguments(parser, full, quick, processes):
+    """Options shared by the escalation and rejection threshold runs. Counts left unset take the
+    full or quick values."""
     parser.add_argument("--full", action="store_true",
-                        help=f"{FULL['trials']} frames per SNR, size and scale, "
-                             f"{FULL['search_trials']} per search point, {FULL['noise']} "
+                        help=f"{full['trials']} frames per SNR, size and scale, "
+                             f"{full['search_trials']} per search point, {full['noise']} "
                              "noise-only candidates per size and scale")
     parser.add_argument("--trials", type=int, help="frames per SNR, size and scale")
     parser.add_argument("--search-trials", type=int, help="frames per search point")
@@ -343,13 +344,19 @@ def main():
     parser.add_argument("--sizes", type=int, nargs="+", default=SIZES, choices=SIZES)
     parser.add_argument("--scales", type=int, nargs="+", default=SCALES, choices=SCALES,
                         help="soft-value RMS as a multiple of the nominal")
-    parser.add_argument("--processes", type=int, default=3)
+    parser.add_argument("--processes", type=int, default=processes)
     parser.add_argument("--save", help="keep the trial data in this file")
     parser.add_argument("--load", help="report from trial data saved by an earlier run")
     args = parser.parse_args()
-    for name, value in (FULL if args.full else QUICK).items():
+    for name, value in (full if args.full else quick).items():
         if getattr(args, name) is None:
             setattr(args, name, value)
+    return args
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Escalation thresholds of adaptive decoding.")
+    args = run_arguments(parser, FULL, QUICK, 3)
 
     start = time.time()
     if args.load:

@@ -10,9 +10,9 @@ import numpy as np
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
-from esc_thresholds import (CHUNK, LEVELS, LOSS_LIMIT, RIGHT, RNTIS, SCALES, SIZES,  # noqa: E402
-                            TARGETS, FAILED, chunks, class_keys, frame_values, gather, key_class,
-                            outcome, placed_points, print_search, run_frames)
+from esc_thresholds import (CHUNK, LOSS_LIMIT, RIGHT, RNTIS, TARGETS, FAILED,  # noqa: E402
+                            chunks, class_keys, frame_values, gather, key_class, outcome,
+                            placed_points, print_search, run_arguments, run_frames)
 from osd_targets import recover  # noqa: E402
 from rwb_model.channel import SOFT_RMS, named_rng, noise_only, quantize  # noqa: E402
 from rwb_model.construct import build_code  # noqa: E402
@@ -243,24 +243,7 @@ def chosen_thresholds(values, parser):
 
 def main():
     parser = argparse.ArgumentParser(description="Early rejection thresholds.")
-    parser.add_argument("--full", action="store_true",
-                        help=f"{FULL['trials']} frames per SNR, size and scale, "
-                             f"{FULL['search_trials']} per search point, {FULL['noise']} "
-                             "noise-only candidates per size and scale")
-    parser.add_argument("--trials", type=int, help="frames per SNR, size and scale")
-    parser.add_argument("--search-trials", type=int, help="frames per search point")
-    parser.add_argument("--noise", type=int, help="noise-only candidates per size and scale")
-    parser.add_argument("--levels", type=int, nargs="+", default=LEVELS, help="al_log2 values")
-    parser.add_argument("--sizes", type=int, nargs="+", default=SIZES, choices=SIZES)
-    parser.add_argument("--scales", type=int, nargs="+", default=SCALES, choices=SCALES,
-                        help="soft-value RMS as a multiple of the nominal")
-    parser.add_argument("--processes", type=int, default=4)
-    parser.add_argument("--save", help="keep the trial data in this file")
-    parser.add_argument("--load", help="report from trial data saved by an earlier run")
-    args = parser.parse_args()
-    for name, value in (FULL if args.full else QUICK).items():
-        if getattr(args, name) is None:
-            setattr(args, name, value)
+    args = run_arguments(parser, FULL, QUICK, 4)
 
     start = time.time()
     if args.load:
