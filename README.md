@@ -199,9 +199,9 @@ In a clean clone on this machine (8 cores), the whole of `.ci/run`,
 installs included, took 19 minutes against an aim of 30 on an earlier
 commit with three proofs fewer. Release 1.0's candidate took 39 minutes
 alone on the machine. With early rejection's 44 top-level tests and bench
-cases, a run on commit ef9f745 with an empty `HOME` passed every check in
-31 minutes (136 core-minutes), with the threshold runs on 4 more processes
-beside it. How long `.ci/run` takes on two cores has not been measured.
+cases, a run on commit 02f2cfe with an empty `HOME` passed every check in
+29 minutes (150 core-minutes), with model runs on 7 more processes beside
+it. How long `.ci/run` takes on two cores has not been measured.
 
 Before the checks were spread over the cores it took 36 minutes.
 
@@ -243,9 +243,8 @@ Each figure names the make target that gave it. Release 1.1's RTL and
 model are those of commit 852dd9c, on which its layout, equivalence and
 gate-level runs were made, and those were not rerun after early rejection
 was added (known issues). The CI figures come from a run of `.ci/run` on
-commit ef9f745 in a clean clone with an empty `HOME`, and the figures of
-`make perf` from commit 66703bc, which holds the reset values of
-`ESC_THRESHOLD` measured at the smallest sizes and twice the scale.
+commit 02f2cfe in a clean clone with an empty `HOME`. The commits after it
+change only documents and the threshold scripts' option parsing.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
@@ -273,9 +272,9 @@ commit ef9f745 in a clean clone with an empty `HOME`, and the figures of
 | Top-level tests against the model | all pass | 197 of 197 in the simulator (44 of them adaptive and 44 with early rejection), and the 27 of them that also run in Verilator pass there | `make test` |
 | Line and branch coverage of `rtl/`, top-level tests and ten unit benches | 90% each | 98.9% of lines, 98.2% of branches | `make coverage` |
 | Test plan cover points | each hit, or listed as a known miss | 54 of 54 hit (10 of them for two-path lanes and escalations, none yet for early rejection) | `make coverage` |
-| Formal proofs (22 proofs and their cover runs, 7 of them on two-path decoding or adaptive jobs) | all pass | all pass, 770 s wall beside the other CI checks on commit ef9f745; the longest runs were the bounded list proof (593 s) and the two-path root proof (586 s). The list proofs take early rejection off, and no proof covers it yet (known issues) | `make formal` |
-| Mutants (deliberate test bugs) | each killed or proved equivalent, at most 2 waived | 52 rows: 44 killed, 6 proved equivalent (M004, M005, M046 and M058 by eqy, M015 and M045 by lemmas), 2 waived (M013, M048). Ten rows (M053 to M063, M057 removed because it did not build) were drawn over the lines that adaptive decoding added or changed, half in control logic. All 50 rows that run behaved as recorded in the CI run on commit ef9f745, where 15 rows had moved with the lines that early rejection changed. No row is drawn over early rejection's lines yet (known issues) | `make mutants` |
-| The whole check, `.ci/run` in a clean clone with an empty `HOME` | passes, about 30 minutes | passed on commit ef9f745 in 31 minutes on 8 cores, with model runs on 4 more processes beside it | `.ci/run` (`make ci`) |
+| Formal proofs (22 proofs and their cover runs, 7 of them on two-path decoding or adaptive jobs) | all pass | all pass, 1,013 s wall beside the other CI checks on commit 02f2cfe; the longest runs were the bounded list proof (773 s) and the two-path root proof (759 s). The list proofs take early rejection off, and no proof covers it yet (known issues) | `make formal` |
+| Mutants (deliberate test bugs) | each killed or proved equivalent, at most 2 waived | 52 rows: 44 killed, 6 proved equivalent (M004, M005, M046 and M058 by eqy, M015 and M045 by lemmas), 2 waived (M013, M048). Ten rows (M053 to M063, M057 removed because it did not build) were drawn over the lines that adaptive decoding added or changed, half in control logic. All 50 rows that run behaved as recorded in the CI runs on commits ef9f745 and 02f2cfe, where 20 rows had moved with the lines that early rejection changed. No row is drawn over early rejection's lines yet (known issues) | `make mutants` |
+| The whole check, `.ci/run` in a clean clone with an empty `HOME` | passes, about 30 minutes | passed on commit 02f2cfe in 29 minutes on 8 cores, with model runs on 7 more processes beside it (and on ef9f745 in 31 minutes) | `.ci/run` (`make ci`) |
 
 The accuracy figures, the node sizes, the OSD settings and the escalation
 thresholds are in `doc/quantization.rst`.
