@@ -109,12 +109,12 @@ figure.
 Results
 -------
 
-``make coverage`` ran in ``.ci/run`` of commit 1a320e4 on this machine's 8
-cores (``JOBS`` at its default, one less than the cores) over the 153
-top-level tests and the ten unit benches, all passing, and took 1,076 s
-while model and proof runs loaded the machine as well. Builds are nearly
-all of that time, because the coverage counters make large C++ files and
-``-j`` cannot split one file.
+``make coverage`` ran in ``.ci/run`` of commit 02f2cfe on this machine's 8
+cores (``JOBS`` at its default, one less than the cores) over the 197
+top-level tests and the ten unit benches, all passing, and took 586 s
+while model runs loaded the machine as well. Builds are nearly all of that
+time, because the coverage counters make large C++ files and ``-j`` cannot
+split one file.
 
 ===========================  ========  =====  =====  ==========  =====  =====
 File                         Line hit  Total      %  Branch hit  Total      %
@@ -123,13 +123,13 @@ rwb_budget_origin.sv                5      5  100.0           8      8  100.0
 rwb_code_construct.sv              37     37  100.0          53     54   98.1
 rwb_construct_interleave.sv         9      9  100.0          20     20  100.0
 rwb_construct_walk.sv              33     33  100.0          40     40  100.0
-rwb_crc_check.sv                   45     45  100.0          67     70   95.7
+rwb_crc_check.sv                   49     49  100.0          75     78   96.2
 rwb_desc_check.sv                  45     45  100.0          48     48  100.0
 rwb_dup_filter.sv                  44     45   97.8          49     52   94.2
 rwb_fifo.sv                        14     14  100.0          20     20  100.0
 rwb_job_engine.sv                  73     74   98.6         111    116   95.7
 rwb_list_decoder.sv                94     97   96.9          79     82   96.3
-rwb_list_manager.sv               102    102  100.0         111    112   99.1
+rwb_list_manager.sv               112    112  100.0         121    122   99.2
 rwb_node_classify.sv               22     24   91.7          22     22  100.0
 rwb_node_end.sv                    49     49  100.0          51     52   98.1
 rwb_node_prep.sv                   31     31  100.0          14     14  100.0
@@ -137,7 +137,7 @@ rwb_node_sequencer.sv              31     31  100.0          38     38  100.0
 rwb_osd.sv                         40     41   97.6          68     70   97.1
 rwb_osd_basis.sv                   18     18  100.0          20     20  100.0
 rwb_osd_columns.sv                 26     26  100.0          36     36  100.0
-rwb_osd_queue.sv                   68     69   98.6          76     80   95.0
+rwb_osd_queue.sv                   71     72   98.6          77     82   93.9
 rwb_osd_score.sv                   41     45   91.1          49     52   94.2
 rwb_osd_table_build.sv              9      9  100.0          10     10  100.0
 rwb_osd_table_store.sv             16     16  100.0          16     16  100.0
@@ -145,21 +145,21 @@ rwb_pkg.sv                         12     12  100.0           2      2  100.0
 rwb_position_store.sv               8      8  100.0           8      8  100.0
 rwb_ram_1p.sv                       6      6  100.0           8      8  100.0
 rwb_ram_1r1w.sv                     6      6  100.0          10     10  100.0
-rwb_rate_recovery.sv               49     50   98.0          64     66   97.0
-rwb_regs.sv                        61     61  100.0          52     52  100.0
+rwb_rate_recovery.sv               55     56   98.2          72     74   97.3
+rwb_regs.sv                        64     64  100.0          56     56  100.0
 rwb_reliability_sort.sv            45     45  100.0          52     52  100.0
 rwb_reset_sync.sv                   1      1  100.0           2      2  100.0
 rwb_result_buffer.sv                6      6  100.0           8      8  100.0
 rwb_result_writer.sv               41     42   97.6          68     68  100.0
-rwb_sched_collect.sv               64     64  100.0          74     74  100.0
-rwb_sched_dispatch.sv              67     67  100.0          96     96  100.0
+rwb_sched_collect.sv               66     66  100.0          80     80  100.0
+rwb_sched_dispatch.sv              69     69  100.0         117    118   99.2
 rwb_skid_buffer.sv                  7      7  100.0          12     12  100.0
 rwb_soft_buffer.sv                 32     32  100.0          64     64  100.0
 rwb_soft_gather.sv                 24     24  100.0          26     26  100.0
-Total                            1281   1296   98.8        1552   1580   98.2
+Total                            1311   1326   98.9        1610   1640   98.2
 ===========================  ========  =====  =====  ==========  =====  =====
 
-Line points are 98.8% hit and branch points 98.2%, against the target
+Line points are 98.9% hit and branch points 98.2%, against the target
 of 90% for each. ``rwb_construct_rom.sv``, ``rwb_decode_path.sv``,
 ``rwb_scheduler.sv`` and ``rwb_pdcch_top.sv`` have no points (the first by
 exclusion, the others hold only declarations, instances and plain
@@ -170,65 +170,66 @@ Every cover point was hit, with these counts:
 =======================================  =======  ======
 Cover point                                 Hits  Status
 =======================================  =======  ======
-``cp_abort_abandons_attempt``               4184  hit
-``cp_abort_decoding``                         22  hit
-``cp_abort_during_escalation``                 9  hit
-``cp_abort_during_osd``                       33  hit
-``cp_abort_idle``                              6  hit
-``cp_abort_kept_duplicate``                  275  hit
+``cp_abort_abandons_attempt``               4659  hit
+``cp_abort_decoding``                         33  hit
+``cp_abort_during_escalation``                13  hit
+``cp_abort_during_osd``                       36  hit
+``cp_abort_idle``                              7  hit
+``cp_abort_kept_duplicate``                  283  hit
 ``cp_abort_mid_stream``                        3  hit
 ``cp_desc_read_error``                         1  hit
 ``cp_disable_with_job_held``                7045  hit
-``cp_dup_disabled_job``                      291  hit
-``cp_dup_removed``                           114  hit
-``cp_escalate_lane0``                        145  hit
-``cp_escalate_lane1``                         49  hit
-``cp_escalate_lane2``                         32  hit
-``cp_escalate_lane3``                          6  hit
-``cp_group_all_escalate``                     29  hit
-``cp_invalid_candidate``                      55  hit
-``cp_invalid_fifth_size``                      1  hit
-``cp_invalid_k_over_e``                       47  hit
-``cp_job_48_candidates``                      16  hit
-``cp_lane_ends_early_while_other_runs``      135  hit
-``cp_malformed_header``                       32  hit
-``cp_merged_decode``                         202  hit
+``cp_dup_disabled_job``                      358  hit
+``cp_dup_removed``                           131  hit
+``cp_escalate_lane0``                        233  hit
+``cp_escalate_lane1``                         75  hit
+``cp_escalate_lane2``                         45  hit
+``cp_escalate_lane3``                         18  hit
+``cp_group_all_escalate``                     50  hit
+``cp_invalid_candidate``                      65  hit
+``cp_invalid_fifth_size``                      2  hit
+``cp_invalid_k_over_e``                       56  hit
+``cp_job_48_candidates``                      21  hit
+``cp_lane_ends_early_while_other_runs``      176  hit
+``cp_malformed_header``                       34  hit
+``cp_merged_decode``                         263  hit
 ``cp_multiple_match``                          3  hit
-``cp_node_rate0``                          16250  hit
-``cp_node_rate1``                           8407  hit
-``cp_node_rep``                            17826  hit
-``cp_node_spc``                            14289  hit
+``cp_node_rate0``                          21057  hit
+``cp_node_rate1``                          10544  hit
+``cp_node_rep``                            23246  hit
+``cp_node_spc``                            18169  hit
 ``cp_occasion_wrap``                           1  hit
-``cp_osd_admitted``                          532  hit
-``cp_osd_budget_zero``                        17  hit
-``cp_osd_pass``                               90  hit
-``cp_osd_refused_budget``                    218  hit
-``cp_overrun``                                23  hit
-``cp_puncture``                             1165  hit
+``cp_osd_admitted``                          657  hit
+``cp_osd_budget_zero``                        24  hit
+``cp_osd_pass``                              101  hit
+``cp_osd_refused_budget``                    298  hit
+``cp_overrun``                                25  hit
+``cp_puncture``                             1491  hit
 ``cp_records_cross_4k``                        3  hit
-``cp_repetition``                            456  hit
-``cp_reset_cuts_writeback``                60220  hit
-``cp_reset_during_osd``                       28  hit
+``cp_repetition``                            593  hit
+``cp_reset_cuts_writeback``                60273  hit
+``cp_reset_during_osd``                       32  hit
 ``cp_reset_in_fetch``                         20  hit
 ``cp_reset_in_writeback``                     24  hit
-``cp_reset_leaves_lines``                    756  hit
+``cp_reset_leaves_lines``                    773  hit
 ``cp_reset_mid_stream``                       12  hit
 ``cp_ring_wrap``                               3  hit
-``cp_shorten``                               748  hit
+``cp_shorten``                              1012  hit
 ``cp_status_addr_misaligned``                  1  hit
 ``cp_stream_sync``                             3  hit
 ``cp_stream_timeout``                          3  hit
-``cp_two_jobs_held``                      503188  hit
-``cp_two_path_four_lanes``                    41  hit
-``cp_two_path_one_lane``                     213  hit
-``cp_two_path_two_lanes``                     50  hit
-``cp_underrun``                               11  hit
+``cp_two_jobs_held``                      602820  hit
+``cp_two_path_four_lanes``                    67  hit
+``cp_two_path_one_lane``                     311  hit
+``cp_two_path_two_lanes``                     73  hit
+``cp_underrun``                               12  hit
 ``cp_write_error``                             2  hit
 =======================================  =======  ======
 
 The whole run does not say which test hit a point. For the ten points of
-two-path lanes and escalations, a run of ``dv/coverage/run.sh`` restricted
-to 26 adaptive tests (``adaptive_lanes`` seeds 1 and 2,
+two-path lanes and escalations, a run of ``dv/coverage/run.sh`` made before
+early rejection, with release 1.1's reset values of ``ESC_THRESHOLD``, and
+restricted to 26 adaptive tests (``adaptive_lanes`` seeds 1 and 2,
 ``adaptive_construction_wait``, ``adaptive_lane_mix`` and
 ``adaptive_thresholds`` seed 1, every seed of ``adaptive_abort`` and
 ``adaptive_traffic_abort`` seeds 1 and 2), summed over the runs, gave:
@@ -290,6 +291,11 @@ where Verilator does not count them.
 - An OSD attempt with no RNTI left after its first pass (``OSD_DRAIN`` in
   ``rwb_osd.sv``), because the queue starts an attempt only with at least
   one RNTI.
+- An admitted OSD attempt that stops fitting its budget in the cycle of an
+  abort (``rwb_osd_queue.sv``), which no test places.
+- The class clamp of the rejection threshold's select in the dispatcher,
+  which no class reaches (at most class 9), as for the escalation
+  threshold.
 - The reduction of ``n1`` in TS 38.212 section 5.3.1, which no PDCCH length
   meets (E = 108 AL gives E / 2^(n-1) = 1.69, above 9/8).
 

@@ -460,8 +460,9 @@ data corruption or hang. Each line gives the issue, then its reason.
 - **A counter read with its AR handshake in the cycle of the status
   response is not tested**, because the testbench sees that response only
   during the cycle.
-- **`cp_escalate_lane3` is thin** (6 hits in the whole coverage run, and
-  of the adaptive tests only `adaptive_construction_wait` seed 1 hits it),
+- **`cp_escalate_lane3` is thin** (18 hits in the whole coverage run, and
+  of the adaptive tests only `adaptive_construction_wait` seed 1 hit it in
+  a run with release 1.1's escalation thresholds),
   because four-lane groups with an escalation in the last lane are rare in
   the scenarios.
 - **In `dup_list_and_osd` the list pass also has the higher confidence**, so
