@@ -91,7 +91,10 @@ under Known issues below.
   (unsigned 0.16, per class, reset to the values that the threshold run
   recommends). Two-path lanes are never rejected, a rejected candidate
   stays eligible for OSD, and the status record and `CNT_REJECTIONS` count
-  rejections. Jobs without the bit decode as in release 1.1.
+  rejections. Jobs without the bit decode as in release 1.1, except for
+  the budget check below and, in adaptive jobs, the new reset values of
+  `ESC_THRESHOLD`, measured again at the smallest sizes and twice the
+  soft-value scale.
 - An OSD attempt is checked against the budget again in every cycle until
   its re-fetch through rate recovery is granted, so a wait for later list
   recoveries can no longer take a job past its budget.
