@@ -16,6 +16,17 @@ lemma="$(cd "$(dirname "$0")" && pwd)/lemma/reset_unread.sv"
 
 command -v sby > /dev/null || { echo "error: sby is not on PATH" >&2; exit 3; }
 
+# A lemma may keep submodules of the unit as black boxes, named one a line in a .boxes file
+# beside it. Their outputs are free, so the lemma then holds whatever they do.
+boxes=()
+box_list="${bind_file%.sv}.boxes"
+if [[ -f "${box_list}" ]]; then
+  while read -r box _; do
+    [[ -z "${box}" || "${box}" == \#* ]] && continue
+    boxes+=(--blackboxed-module "${box}")
+  done < "${box_list}"
+fi
+
 # The RAM models are black boxes, so the lemma holds for any read data.
 sed -e 's/\s*\(#\|\/\/\).*//' -e '/^\s*$/d' -e "s|^|${root}/|" \
   "${root}/rtl/rwb_pdcch_top.f" "${root}/rtl/macros/fakeram_models.f" > "${work}/design.f"
@@ -27,7 +38,7 @@ mode prove
 abc pdr
 
 [script]
-read_slang -f ${work}/design.f --top ${module} --blackboxed-module rwb_fakeram_model ${lemma} ${bind_file}
+read_slang -f ${work}/design.f --top ${module} --blackboxed-module rwb_fakeram_model ${boxes[*]:-} --unroll-limit=1000000 ${lemma} ${bind_file}
 hierarchy -top ${module}
 cutpoint -blackbox
 prep -top ${module}
