@@ -13,7 +13,4 @@
     .group_last_lane           (u_dispatch.group_last_lane),
     .start_lane_q              (u_dispatch.start_lane_q),
     .escalation_count_q        (u_collect.escalation_count_q),
-    .sched_rbuf_wr_outcome     (sched_rbuf_wr_record.outcome),
-    .sched_rbuf_wr_two_path    (sched_rbuf_wr_record.two_path),
-    .sched_rbuf_wr_escalated   (sched_rbuf_wr_record.escalated),
     .sched_eng_done_escalations(sched_eng_done.escalations),

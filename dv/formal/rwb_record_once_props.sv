@@ -104,10 +104,22 @@ module rwb_record_once_props
     input logic [ListLaneW-1:0]                             group_last_lane = '0,
     input logic [ListLaneW-1:0]                             start_lane_q = '0,
     input logic [          7:0]                             escalation_count_q = '0,
-    input logic [          3:0]                             sched_rbuf_wr_outcome = '0,
-    input logic                                             sched_rbuf_wr_two_path = 1'b0,
-    input logic                                             sched_rbuf_wr_escalated = 1'b0,
-    input logic [          7:0]                             sched_eng_done_escalations = '0
+    input logic [          7:0]                             sched_eng_done_escalations = '0,
+
+    // RECORD FLAGS AND EARLY REJECTION
+    input logic [3:0] sched_rbuf_wr_outcome,
+    input logic       sched_rbuf_wr_two_path,
+    input logic       sched_rbuf_wr_escalated,
+    input logic       sched_rbuf_wr_rejected,
+    input logic       eng_sched_job_early_reject,
+    input logic       dec_sched_result_pass,
+    input logic       dec_sched_result_rejected,
+    input logic       job_early_reject_q,
+    input logic [7:0] rejection_count_q,
+    input logic [7:0] sched_eng_done_rejections,
+    input logic             sched_osdq_member_valid,
+    input logic [CandW-1:0] sched_osdq_member_index,
+    input logic [      2:0] sched_osdq_member_flags
 );
 
   localparam logic [2:0] SchedIdle = 3'd0;
@@ -200,6 +212,84 @@ module rwb_record_once_props
     end
   end
 
+  // EARLY REJECTION
+  // The job's bit, the kind of the running decode and the verdict of its first member result, as
+  // the scheduler checker keeps them. A rejection is counted once per decode, at that result.
+  logic       job_early_reject_copy_q;
+  logic       result_two_path_q;
+  logic       decode_rejected_q;
+  logic       decode_results_q;
+  logic [7:0] rejections_q;
+  logic       result_rejected;
+  logic       past_rejected_q;
+  logic       rejection_pending;
+
+  assign result_rejected = dec_sched_result_valid && dec_sched_result_rejected;
+
+  always_ff @(posedge clk) past_rejected_q <= rst_n && result_rejected;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_early_reject_copy_q <= 1'b0;
+      result_two_path_q       <= 1'b0;
+      decode_rejected_q       <= 1'b0;
+      decode_results_q        <= 1'b0;
+      rejections_q            <= '0;
+    end else begin
+      if (job_accept) job_early_reject_copy_q <= eng_sched_job_early_reject;
+      if (start_accept) result_two_path_q <= sched_dec_start_two_path;
+      if (job_accept || start_accept) begin
+        decode_rejected_q <= 1'b0;
+        decode_results_q  <= 1'b0;
+      end else if (dec_sched_result_valid) begin
+        decode_rejected_q <= dec_sched_result_rejected;
+        decode_results_q  <= 1'b1;
+      end
+      if (job_accept) rejections_q <= '0;
+      else if (result_rejected && !decode_rejected_q) rejections_q <= rejections_q + 8'd1;
+    end
+  end
+
+  // These are the decode path's a_result_rejected and a_result_rejected_all of the scheduler
+  // checker. The verdict is otherwise free, for every member of every eight-path decode.
+  always_comb begin
+    if (rst_n) begin
+      if (result_rejected) begin
+        a_result_rejected :
+        assume (!dec_sched_result_pass && job_early_reject_copy_q && !result_two_path_q);
+      end
+      if (dec_sched_result_valid && decode_results_q) begin
+        a_result_rejected_all : assume (dec_sched_result_rejected == decode_rejected_q);
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      if (sched_rbuf_wr_valid && sched_rbuf_wr_rejected) begin
+        a_record_rejected :
+        assert (past_valid_q && past_rejected_q && sched_rbuf_wr_outcome == 4'(OUTCOME_FAIL) &&
+                !sched_rbuf_wr_two_path);
+      end
+      if (sched_rbuf_wr_valid && past_valid_q && past_rejected_q) begin
+        a_record_rejected_kept : assert (sched_rbuf_wr_rejected);
+      end
+      if (sched_rbuf_wr_valid && !job_early_reject_copy_q) begin
+        a_record_rejected_off : assert (!sched_rbuf_wr_rejected);
+      end
+      if (sched_osdq_member_valid) begin
+        a_osdq_member_flags :
+        assert (sched_rbuf_wr_valid && sched_osdq_member_index == sched_rbuf_wr_index &&
+                sched_osdq_member_flags ==
+                {sched_rbuf_wr_rejected, sched_rbuf_wr_escalated, sched_rbuf_wr_two_path});
+      end
+      if (sched_eng_done_valid) begin
+        a_done_rejections : assert (sched_eng_done_rejections == rejections_q);
+        if (!job_early_reject_copy_q) a_done_rejections_off : assert (sched_eng_done_rejections == '0);
+      end
+    end
+  end
+
   // RECORD COUNTS
   logic [MaxCand-1:0][1:0] records_q;
   logic [MaxCand-1:0] written;
@@ -263,6 +353,8 @@ module rwb_record_once_props
   assign half0_token = (half0_live != '0) && half_last_q[0];
   assign half1_token = (half1_live != '0) && half_last_q[1];
   assign quiet_state = (sched_state_q != SchedRun);
+  assign rejection_pending = decode_rejected_q &&
+      ((active_members_q != '0) || (member_state_q != MemberIdle));
   assign load_sum = (CandW + 1)'(load_count_q) + (CandW + 1)'(load_valid_q) +
       (CandW + 1)'(cand_req_q) +
       (sched_eng_cand_req_valid ? (CandW + 1)'(job_num_cand_q - sched_eng_cand_req_index) : '0);
@@ -293,6 +385,18 @@ module rwb_record_once_props
       f_no_write_idle :
       assert (!(sched_state_q inside {SchedIdle, SchedDone}) || !sched_rbuf_wr_valid);
       f_status : assert (sched_eng_done_valid == (sched_state_q == SchedDone));
+
+      // Rejection copies and count
+      f_query_open : assert (query_open_q == (member_state_q == MemberWait));
+      f_early_reject_copy : assert (job_early_reject_copy_q == job_early_reject_q);
+      if (!ADAPTIVE) f_result_kind : assert (!result_two_path_q);
+      f_rejections_off :
+      assert (job_early_reject_copy_q || (rejections_q == '0 && !decode_rejected_q));
+      f_rejected_results :
+      assert (!decode_rejected_q || (decode_results_q && !result_two_path_q));
+      f_rejection_count : assert (rejections_q == rejection_count_q + 8'(rejection_pending));
+      f_done_rejections :
+      assert ((sched_state_q != SchedDone) || sched_eng_done_rejections == rejection_count_q);
 
       // Work outside the run state
       f_quiet_members :
@@ -597,7 +701,13 @@ module rwb_record_once_props
                   (job_adaptive_copy_q && !final_two_path_q[sched_rbuf_wr_index]));
         end
         if (sched_rbuf_wr_valid && !record_list) begin
-          a_flags_list_only : assert (!sched_rbuf_wr_two_path && !sched_rbuf_wr_escalated);
+          a_flags_list_only :
+          assert (!sched_rbuf_wr_two_path && !sched_rbuf_wr_escalated && !sched_rbuf_wr_rejected);
+        end
+        if (sched_rbuf_wr_valid && sched_rbuf_wr_rejected) begin
+          a_record_rejected_final :
+          assert (record_list && final_q[sched_rbuf_wr_index] &&
+                  !final_two_path_q[sched_rbuf_wr_index]);
         end
         if (sched_dec_start_valid && job_adaptive_copy_q && escalations_left_q != '0) begin
           a_escalation_order :
@@ -630,6 +740,7 @@ module rwb_record_once_props
         f_decoding : assert (decoding_q == decode_busy_q);
         f_escalations_copy : assert (escalations_left_q == collect_escalate_left_q);
         f_escalation_count : assert (escalations_q == escalation_count_q);
+        f_result_kind_copy : assert (result_two_path_q == decode_two_path_copy_q);
         f_start_escalation : assert (sched_dec_start_valid || !start_escalation_q);
 
         // Decode kinds and flags
@@ -771,6 +882,8 @@ module rwb_record_once_props
       if (rst_n) begin
         c_escalated_record : cover (sched_rbuf_wr_valid && record_list && sched_rbuf_wr_escalated);
         c_two_path_record : cover (sched_rbuf_wr_valid && record_list && sched_rbuf_wr_two_path);
+        c_rejected_escalation :
+        cover (sched_rbuf_wr_valid && sched_rbuf_wr_rejected && sched_rbuf_wr_escalated);
         if (STATUS_COVER) begin
           c_status_escalations : cover (sched_eng_done_valid && sched_eng_done_escalations != '0);
         end
@@ -786,6 +899,8 @@ module rwb_record_once_props
       c_member_write :
       cover (sched_rbuf_wr_valid && member_state_q == MemberIdle &&
                               job_size_q == CandW'(3) && sched_state_q == SchedRun);
+      c_rejected_record : cover (sched_rbuf_wr_valid && sched_rbuf_wr_rejected);
+      c_rejected_merged : cover (result_rejected && decode_rejected_q);
     end
   end
 

@@ -134,7 +134,7 @@ module rwb_record_once_chk
       sched_rbuf_wr_escalated == (job_adaptive_q && !final_two_path_q[sched_rbuf_wr_index]));
 
   // A rejection ends an eight-path decode only, so a rejected record names one.
-  a_record_rejected :
+  a_record_rejected_final :
   assert property (@(posedge clk) disable iff (!rst_n) sched_rbuf_wr_valid &&
       sched_rbuf_wr_rejected |->
       record_list && final_q[sched_rbuf_wr_index] && !final_two_path_q[sched_rbuf_wr_index]);

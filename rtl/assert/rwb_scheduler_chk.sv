@@ -204,7 +204,7 @@ module rwb_scheduler_chk
       decode_results_q  <= 1'b0;
       rejection_count_q <= '0;
     end else begin
-      if (start_accept) begin
+      if (job_accept || start_accept) begin
         decode_rejected_q <= 1'b0;
         decode_results_q  <= 1'b0;
       end else if (dec_sched_result_valid) begin
