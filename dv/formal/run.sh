@@ -109,7 +109,8 @@ rwb_record_update_props.sv rwb_record_env.sv rwb_record_adaptive_env_bind.sv \
 rwb_record_update_bind.sv|smtbmc bitwuzla 3|28|\
 u_result_buffer.half_read_data u_dup_filter.g_key*.record u_osd_queue.head_q u_osd_queue.fits_q
 osd_queue|rwb_osd_queue||rwb_pkg.sv rwb_fifo.sv rwb_osd_queue.sv|\
-${start} rwb_fifo_inv.sv rwb_osd_queue_props.sv rwb_osd_queue_bind.sv|smtbmc yices 2|12|queue_out_data pending_q member_wait_q member_mask_q member_leader_q result_q result_payload_q"
+${start} rwb_fifo_inv.sv rwb_osd_queue_props.sv rwb_osd_queue_bind.sv|smtbmc yices 2|12|\
+queue_out_data pending_q member_wait_q member_mask_q member_leader_q result_q result_payload_q"
 
 # ONE PROOF
 # Leaves one line per task in the proof folder: name, task, engine, verdict, seconds, detail.
