@@ -1,8 +1,8 @@
 Formal proofs
 =============
 
-We prove the properties of twelve bound checkers with SymbiYosys, at the
-parameters listed below, in twenty-two proofs. Eleven of them take one unit
+We prove the properties of thirteen bound checkers with SymbiYosys, at the
+parameters listed below, in twenty-three proofs. Twelve of them take one unit
 each (the scheduler twice), and eleven take a group of units: the whole OSD
 engine, the list decoder with its node sequencer (three proofs), the list
 decoder with the list manager (two), the list manager with its node
@@ -165,33 +165,43 @@ Proofs
      - both of ``rwb_budget_origin_chk``
      - event age and order invariants (7)
    * - ``record_once``
-     - ``rwb_scheduler``, 48 candidates
+     - ``rwb_scheduler``, 48 candidates, ``early_reject`` and the
+       rejection verdicts free
      - k-induction, depth 3
-     - 3 of ``rwb_record_once_chk``
-     - scheduler invariants (44)
+     - 3 of ``rwb_record_once_chk``, and the 6 rejection properties of
+       ``rwb_scheduler_chk`` (Early rejection, below)
+     - scheduler invariants (51)
    * - ``record_path``
      - ``rwb_scheduler``, ``rwb_dup_filter``, ``rwb_osd_queue`` and
        ``rwb_result_buffer`` in ``rwb_record_env``, up to 4 candidates and
-       2 RNTIs
+       2 RNTIs, rejection as in ``record_once``
      - k-induction, depth 3
-     - 3 of ``rwb_record_once_chk`` and all 5 of
-       ``rwb_record_update_chk``
-     - scheduler invariants (44), record path invariants (58), FIFO
+     - 3 of ``rwb_record_once_chk``, the same 6 of ``rwb_scheduler_chk``,
+       and 5 of ``rwb_record_update_chk``
+     - scheduler invariants (51), record path invariants (58), FIFO
        invariants (5)
    * - ``record_once_adaptive``
-     - ``rwb_scheduler``, 48 candidates, ``adaptive`` free
+     - ``rwb_scheduler``, 48 candidates, ``adaptive``, ``early_reject``
+       and the verdicts free
      - k-induction, depth 3
-     - all 5 of ``rwb_record_once_chk``, and ``a_flags_list_only``,
+     - all 6 of ``rwb_record_once_chk``, and ``a_flags_list_only``,
        ``a_escalation_order``, ``a_escalation_only_escalated``,
-       ``a_member_lane`` and ``a_done_escalations`` of ``rwb_scheduler_chk``
-     - scheduler invariants (41), escalation invariants (38)
+       ``a_member_lane``, ``a_done_escalations`` and the 6 rejection
+       properties of ``rwb_scheduler_chk``
+     - scheduler invariants (47), escalation invariants (39)
    * - ``record_path_adaptive``
      - as ``record_path``, with ``adaptive`` free
      - k-induction, depth 3
-     - all 5 of ``rwb_record_once_chk``, the same 5 of
-       ``rwb_scheduler_chk`` and all 5 of ``rwb_record_update_chk``
-     - scheduler invariants (41), escalation invariants (38), record path
+     - all 6 of ``rwb_record_once_chk``, the same 11 of
+       ``rwb_scheduler_chk`` and 5 of ``rwb_record_update_chk``
+     - scheduler invariants (47), escalation invariants (39), record path
        invariants (58), FIFO invariants (5)
+   * - ``osd_queue``
+     - ``rwb_osd_queue`` with its ``rwb_fifo``, the head entry, the member
+       walk and the OSD results free
+     - k-induction, depth 2
+     - ``a_refetch_fits`` of ``rwb_osd_queue_chk``
+     - budget and queue invariants (15), FIFO invariants (5)
 
 The three FIFO depths give a body of one entry with a one-bit pointer, a
 body of three that wraps short of a power of two (the depth in the result
@@ -1381,9 +1391,20 @@ Not proved
   and that an eight-path start lane fits the half. These follow from the
   grouping of the scheduler and are checked in simulation only, by
   ``a_root_in_range``.
-- The adaptive record proofs take the decode path's verdicts and escalation
-  bits free, so they do not show that an escalation verdict is right. The
-  decode bench and the top-level tests check it against the model.
+- The record proofs take the decode path's verdicts, escalation bits and
+  rejection verdicts free, so they do not show that an escalation or a
+  rejection is right. The decode bench and the top-level tests check both
+  against the model.
+- ``a_osdq_flags`` and ``a_dup_flags`` of ``rwb_record_update_chk`` (an OSD
+  or duplicate rewrite keeps the record's ``two_path``, ``escalated`` and
+  ``rejected`` flags) are not in the record path proofs, because the OSD
+  queue's head entry, which carries the flags of an OSD record, is cut
+  there. The proofs show that the queue's entry gets the flags of the
+  decode's records (``a_osdq_member_flags``). Simulation checks the rest.
+- ``a_recover_held`` of ``rwb_osd_queue_chk`` is not in the ``osd_queue``
+  proof. Its elapsed count wraps after 2\ :sup:`32` cycles, while the
+  queue's count saturates and withdraws the request, so the property fails
+  for a job that runs that long, which no simulation reaches.
 - One record per candidate is proved with the duplicate filter, OSD queue
   and result buffer for jobs of up to four candidates and two RNTIs only.
   At 48 candidates it is proved for the scheduler's own writes, with its
@@ -1400,7 +1421,7 @@ Not proved
   CRC. So are the column unit's table conversion and the sort order, and
   the engine's request loop, which stops asking for columns when
   ``bas_osd_full`` rises or every rank has been asked.
-- The other 22 checkers have no formal form and run in simulation
+- The other 21 checkers have no formal form and run in simulation
   only.
 - Checks for unknown values have no meaning in a two-valued proof. The
   ``a_known`` properties, ``a_out_data_known`` and ``a_rdata_known`` have no
@@ -2039,6 +2060,173 @@ The times are from one run of ``FORMAL_ONLY="record_once_adaptive
 record_path_adaptive"`` of ``dv/formal/run.sh`` with both proofs at once,
 which took 377 s in all, on a machine with a load average of about 20 from
 other work.
+
+Early rejection
+~~~~~~~~~~~~~~~
+
+All four record proofs take the job's ``early_reject`` bit and the
+``rejected`` bit of every member result free. The only assumptions added
+are the decode path's contract as the scheduler checker states it:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assumption
+     - Reason
+   * - ``a_result_rejected``
+     - A rejected member result is a FAIL, from an eight-path decode
+       (escalations included) of a job with ``early_reject``.
+   * - ``a_result_rejected_all``
+     - Every member result of one decode carries the same verdict, because
+       the decode ends once for all its members.
+
+Pass or fail, payloads and metrics stay free, so every mix of rejected,
+failed and passed decodes is covered, merged decodes and escalations
+included. The properties come from ``rwb_scheduler_chk`` and
+``rwb_record_once_chk``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Rule
+   * - ``a_record_rejected``
+     - A record with ``rejected`` follows a rejected member result, is a
+       FAIL and is not ``two_path``.
+   * - ``a_record_rejected_kept``
+     - The record written from a rejected member result carries
+       ``rejected``.
+   * - ``a_record_rejected_off``
+     - A job without ``early_reject`` writes no record with ``rejected``.
+   * - ``a_record_rejected_final``
+     - A record with ``rejected`` is a PASS or FAIL record of a candidate
+       whose final decode, an eight-path one, has ended (adaptive proofs
+       only, where the final decodes are followed).
+   * - ``a_flags_list_only``
+     - ABORTED, INVALID and UNDERRUN records carry none of the three flags
+       (adaptive proofs only).
+   * - ``a_osdq_member_flags``
+     - The OSD queue's member entry goes with the record write of the same
+       index and carries the record's ``rejected``, ``escalated`` and
+       ``two_path`` flags.
+   * - ``a_done_rejections``, ``a_done_rejections_off``
+     - The status counts one rejection for every decode whose first member
+       result was rejected, and none in a job without the bit.
+
+The checker counts a rejection at the first member result of a decode, and
+the collect side at the last, so the count aid ``f_rejection_count`` adds
+the one decode whose members are still being queried. Six further aids tie
+the job bit, the decode kind and the verdict history to the collect side.
+The formal copy of the verdict history, like the checker's, is cleared at
+each job accept and decode start. All four proofs still close at depth 3.
+
+The cover runs of all four proofs reach a rejected record
+(``c_rejected_record``) at step 21 and a second member result of a
+rejected decode (``c_rejected_merged``) at step 25, and the adaptive runs a
+record that is both escalated and rejected (``c_rejected_escalation``) at
+step 24. No cover of the four runs lies beyond step 26.
+
+Fault F20 of ``dv/formal/faults.tsv`` writes a rejected member result as a
+PASS. Run bounded from reset at 24 cycles, ``record_once`` fails
+``a_record_rejected`` with a trace (``bash dv/formal/faults.sh F20``, 183 s).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Proof run
+     - Seconds
+     - Reachability run
+     - Seconds
+   * - ``record_once``
+     - PASS, k-induction depth 3
+     - 57
+     - PASS, depth 40
+     - 74
+   * - ``record_path``
+     - PASS, k-induction depth 3
+     - 86
+     - PASS, depth 28
+     - 287
+   * - ``record_once_adaptive``
+     - PASS, k-induction depth 3
+     - 76
+     - PASS, depth 40
+     - 123
+   * - ``record_path_adaptive``
+     - PASS, k-induction depth 3
+     - 113
+     - PASS, depth 28
+     - 323
+   * - ``osd_queue``
+     - PASS, k-induction depth 2
+     - 22
+     - PASS, depth 12
+     - 3
+
+The times are wall seconds from three runs of ``make formal`` with
+``FORMAL_JOBS=1`` side by side, with ``FORMAL_ONLY`` set to
+``"osd_queue record_once"``, ``record_path`` and ``"record_once_adaptive
+record_path_adaptive"``, on a machine loaded by other work. The three runs
+took 88 s, 223 s and 372 s of CPU time (user and system).
+
+Re-fetch within the budget
+--------------------------
+
+The ``osd_queue`` proof takes ``rwb_osd_queue`` and its FIFO alone, with
+the cycle counter, the job, the members and every answer from the
+scheduler, the OSD engine and the result buffer free. It proves
+``a_refetch_fits``: no re-fetch is granted unless the elapsed count of that
+cycle plus the attempt's cost, 256 + 2N + R(N + 64) + 512, fits the budget
+(Decoder, OSD, Budget). The checker's count is the counter minus the
+origin taken at the hand-off, and its cost is taken from the head entry,
+so the property does not read the queue's own count, lag or charge.
+
+Three groups of wires are cut: the FIFO's output data, so that the head of
+every attempt is free apart from its N, the member walk (pending, waiting,
+masks and leaders), and the OSD results. The last two only decide how the
+members are written back.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assumption
+     - Reason
+   * - ``f_counter_step``
+     - The engine's counter steps by one every cycle.
+   * - ``f_job_held``, ``f_job_idle``
+     - The scheduler's job registers hold from the hand-off to the next
+       job, which it hands over only to an idle queue.
+   * - ``f_origin_recent``
+     - The origin lies less than 2\ :sup:`30` cycles before the hand-off,
+       as in ``budget_origin``.
+   * - ``f_member_in_job``, ``f_queue_room``
+     - Members follow the hand-off, and a job queues at most one decode per
+       candidate, so the queue never overflows (the checker's
+       ``a_queue_room``).
+   * - ``f_head_size``
+     - N of a queued decode is at most 512.
+
+The aids tie the queue's count to the counter and the hand-off (with the
+saturated count as the other case), its lag and charge to the origin and
+the head's cost, and the registered fit to the count of the next cycle. The
+set is inductive at depth 1, and we run at depth 2 (15 s with its cover
+run of 2 s, ``FORMAL_ONLY=osd_queue make formal``). The aids
+``f_count_origin`` and ``f_fits_count`` restate the count and the fit in
+the checker's order of terms. Earlier sets without them gave no answer to
+the induction step in 150 s with Yices or 200 s with Bitwuzla, while the
+step without ``a_refetch_fits`` closed in 4 s.
+
+Fault F21 stops the compare after the admission, so a request keeps the fit
+of its admission however long it waits. A bounded run of 14 cycles fails
+with a trace at step 8, on ``f_fits`` and ``f_fits_count``, the aids that
+tie the registered fit to the count. With the aids turned into cover
+statements, the bounded run had not decided step 8 after two minutes, so
+``a_refetch_fits`` itself has not been seen to fail on this fault in a
+proof. In the simulator, the ``osd_queue`` unit bench with seed 1 fails
+``a_refetch_fits`` ten times on the same copy. The cover run reaches a
+granted re-fetch (``c_refetch``) at step 7 and a withdrawn request
+(``c_refetch_withdrawn``) at step 8.
 
 Budget origin
 -------------
