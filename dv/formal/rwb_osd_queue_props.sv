@@ -6,32 +6,32 @@ module rwb_osd_queue_props
     input logic rst_n,
 
     // PORTS
-    input logic                  sched_osdq_job_valid,
-    input osd_job_t              sched_osdq_job,
-    input logic     [CycleW-1:0] eng_osdq_cycle,
-    input logic                  sched_osdq_member_valid,
-    input logic                  osdq_sched_idle,
-    input logic                  osdq_sched_recover_valid,
-    input logic                  osdq_sched_recover_ready,
-    input osd_decode_t           osdq_sched_recover,
+    input logic                     sched_osdq_job_valid,
+    input osd_job_t                 sched_osdq_job,
+    input logic        [CycleW-1:0] eng_osdq_cycle,
+    input logic                     sched_osdq_member_valid,
+    input logic                     osdq_sched_idle,
+    input logic                     osdq_sched_recover_valid,
+    input logic                     osdq_sched_recover_ready,
+    input osd_decode_t              osdq_sched_recover,
 
     // QUEUE STATE
-    input logic             [       3:0] state_q,
-    input logic                          queue_out_valid,
-    input logic                          queue_empty,
-    input logic                          push_valid,
-    input logic                          queue_in_ready,
-    input logic [$clog2(MaxCand + 1)-1:0] queue_count,
-    input osd_queue_entry_t              queue_out_data,   // cut, so the head is free
-    input osd_queue_entry_t              head_q,
-    input logic             [OsdCostW-1:0] cost_q,
-    input logic             [  CycleW:0] charge_q,
-    input logic                          fits_q,
-    input logic             [CycleW-1:0] elapsed_q,
-    input logic                          origin_valid_q,
-    input logic             [CycleW-1:0] origin_q,
-    input logic             [CycleW-1:0] handoff_cycle_q,
-    input logic             [CycleW-1:0] lag_q
+    input logic             [                    3:0] state_q,
+    input logic                                       queue_out_valid,
+    input logic                                       queue_empty,
+    input logic                                       push_valid,
+    input logic                                       queue_in_ready,
+    input logic             [$clog2(MaxCand + 1)-1:0] queue_count,
+    input osd_queue_entry_t                           queue_out_data,   // cut, so the head is free
+    input osd_queue_entry_t                           head_q,
+    input logic             [           OsdCostW-1:0] cost_q,
+    input logic             [               CycleW:0] charge_q,
+    input logic                                       fits_q,
+    input logic             [             CycleW-1:0] elapsed_q,
+    input logic                                       origin_valid_q,
+    input logic             [             CycleW-1:0] origin_q,
+    input logic             [             CycleW-1:0] handoff_cycle_q,
+    input logic             [             CycleW-1:0] lag_q
 );
 
   localparam logic [3:0] QueueIdle = 4'd0;
@@ -59,11 +59,11 @@ module rwb_osd_queue_props
   logic past_held_q;
 
   always_ff @(posedge clk) begin
-    past_valid_q   <= 1'b1;
-    past_rst_n_q   <= rst_n;
-    past_cycle_q   <= eng_osdq_cycle;
-    past_job_q     <= sched_osdq_job;
-    past_held_q    <= rst_n && osdq_sched_recover_valid && !osdq_sched_recover_ready;
+    past_valid_q <= 1'b1;
+    past_rst_n_q <= rst_n;
+    past_cycle_q <= eng_osdq_cycle;
+    past_job_q   <= sched_osdq_job;
+    past_held_q  <= rst_n && osdq_sched_recover_valid && !osdq_sched_recover_ready;
   end
 
   // BUDGET
@@ -72,7 +72,7 @@ module rwb_osd_queue_props
   logic [CycleW-1:0] chk_origin_q;
   logic [      31:0] budget_q;
   logic [CycleW-1:0] elapsed;
-  logic [    CycleW:0] attempt_end;
+  logic [  CycleW:0] attempt_end;
   logic              over_budget;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -143,7 +143,9 @@ module rwb_osd_queue_props
       assert (!(attempt_state || state_q == QueueCost) || (job_seen_q && !origin_valid_q));
       f_head_cost :
       assert (!(attempt_state || state_q == QueueCost) ||
-              (head_q.decode.n_log2 <= MaxNLog2 && 32'(cost_q) == attempt_cost(head_q)));
+              (head_q.decode.n_log2 <= MaxNLog2 && 32'(cost_q) == attempt_cost(
+          head_q
+      )));
       f_charge :
       assert (!attempt_state ||
               charge_q == (CycleW + 1)'(cost_q) + (CycleW + 1)'(lag_q) + (CycleW + 1)'(1));
@@ -164,8 +166,8 @@ module rwb_osd_queue_props
   always_comb begin
     if (rst_n) begin
       c_refetch : cover (osdq_sched_recover_valid && osdq_sched_recover_ready);
-      c_refetch_withdrawn : cover (past_valid_q && past_rst_n_q && past_held_q &&
-                                   !osdq_sched_recover_valid);
+      c_refetch_withdrawn :
+      cover (past_valid_q && past_rst_n_q && past_held_q && !osdq_sched_recover_valid);
     end
   end
 

@@ -107,16 +107,16 @@ module rwb_record_once_props
     input logic [          7:0]                             sched_eng_done_escalations = '0,
 
     // RECORD FLAGS AND EARLY REJECTION
-    input logic [3:0] sched_rbuf_wr_outcome,
-    input logic       sched_rbuf_wr_two_path,
-    input logic       sched_rbuf_wr_escalated,
-    input logic       sched_rbuf_wr_rejected,
-    input logic       eng_sched_job_early_reject,
-    input logic       dec_sched_result_pass,
-    input logic       dec_sched_result_rejected,
-    input logic       job_early_reject_q,
-    input logic [7:0] rejection_count_q,
-    input logic [7:0] sched_eng_done_rejections,
+    input logic [      3:0] sched_rbuf_wr_outcome,
+    input logic             sched_rbuf_wr_two_path,
+    input logic             sched_rbuf_wr_escalated,
+    input logic             sched_rbuf_wr_rejected,
+    input logic             eng_sched_job_early_reject,
+    input logic             dec_sched_result_pass,
+    input logic             dec_sched_result_rejected,
+    input logic             job_early_reject_q,
+    input logic [      7:0] rejection_count_q,
+    input logic [      7:0] sched_eng_done_rejections,
     input logic             sched_osdq_member_valid,
     input logic [CandW-1:0] sched_osdq_member_index,
     input logic [      2:0] sched_osdq_member_flags
@@ -285,7 +285,8 @@ module rwb_record_once_props
       end
       if (sched_eng_done_valid) begin
         a_done_rejections : assert (sched_eng_done_rejections == rejections_q);
-        if (!job_early_reject_copy_q) a_done_rejections_off : assert (sched_eng_done_rejections == '0);
+        if (!job_early_reject_copy_q)
+          a_done_rejections_off : assert (sched_eng_done_rejections == '0);
       end
     end
   end
@@ -392,8 +393,7 @@ module rwb_record_once_props
       if (!ADAPTIVE) f_result_kind : assert (!result_two_path_q);
       f_rejections_off :
       assert (job_early_reject_copy_q || (rejections_q == '0 && !decode_rejected_q));
-      f_rejected_results :
-      assert (!decode_rejected_q || (decode_results_q && !result_two_path_q));
+      f_rejected_results : assert (!decode_rejected_q || (decode_results_q && !result_two_path_q));
       f_rejection_count : assert (rejections_q == rejection_count_q + 8'(rejection_pending));
       f_done_rejections :
       assert ((sched_state_q != SchedDone) || sched_eng_done_rejections == rejection_count_q);
