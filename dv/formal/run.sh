@@ -46,21 +46,21 @@ osd_sort_mag_ready
 list|rwb_list_env|NLog2=5|rwb_pkg.sv rwb_ram_1r1w.sv rwb_node_sequencer.sv rwb_list_decoder.sv \
 rwb_node_prep.sv rwb_node_end.sv rwb_list_manager.sv|${start} rwb_clone_contract_props.sv \
 rwb_list_env.sv rwb_node_prep_env.sv rwb_list_manager_props.sv rwb_list_invariant_props.sv \
-rwb_list_decoder_props.sv|\
+rwb_list_decoder_props.sv rwb_list_reject_props.sv|\
 bmc smtbmc bitwuzla 22|27|\
 u_list_decoder.lane_out u_list_manager.u_node_prep.hard_p2 u_list_manager.u_node_prep.magnitude_p2 \
 u_list_manager.u_node_prep.sorted_magnitude u_list_manager.u_node_prep.sorted_onehot \
 u_list_manager.child_metric u_list_manager.end_lm_dead
 list_lanes|rwb_list_lanes_env||rwb_pkg.sv rwb_node_prep.sv rwb_node_end.sv rwb_list_manager.sv|\
 ${start} rwb_list_lanes_env.sv rwb_node_prep_env.sv rwb_list_lanes_props.sv rwb_list_manager_inv.sv \
-rwb_list_lanes_inv.sv|\
+rwb_list_lanes_inv.sv rwb_list_reject_props.sv|\
 smtbmc bitwuzla 2|36|u_list_manager.u_node_prep.hard_p2 u_list_manager.u_node_prep.magnitude_p2 \
 u_list_manager.u_node_prep.sorted_magnitude u_list_manager.u_node_prep.sorted_onehot \
 u_list_manager.child_metric u_list_manager.end_lm_dead u_list_manager.end_lm_lane_dead
 list_lanes_joined|rwb_list_lanes_joined_env|NLog2=5|rwb_pkg.sv rwb_ram_1r1w.sv \
 rwb_node_sequencer.sv rwb_list_decoder.sv rwb_node_prep.sv rwb_node_end.sv rwb_list_manager.sv|\
 ${start} rwb_clone_contract_props.sv rwb_list_lanes_joined_env.sv rwb_node_prep_env.sv \
-rwb_list_lanes_props.sv|bmc smtbmc bitwuzla 23|23|\
+rwb_list_lanes_props.sv rwb_list_reject_props.sv|bmc smtbmc bitwuzla 23|23|\
 u_list_decoder.lane_out u_list_manager.u_node_prep.hard_p2 u_list_manager.u_node_prep.magnitude_p2 \
 u_list_manager.u_node_prep.sorted_magnitude u_list_manager.u_node_prep.sorted_onehot \
 u_list_manager.child_metric u_list_manager.end_lm_dead u_list_manager.end_lm_lane_dead
@@ -80,14 +80,14 @@ u_list_decoder.lane_out u_list_decoder.beta_q* u_list_decoder.decision_q \
 u_list_decoder.source_lower_e* u_list_decoder.source_upper_e* u_list_decoder.channel_group*
 list_manager|rwb_list_manager_env||rwb_pkg.sv rwb_node_prep.sv rwb_node_end.sv \
 rwb_list_manager.sv|${start} rwb_list_manager_env.sv rwb_node_prep_env.sv rwb_list_manager_props.sv \
-rwb_list_manager_inv.sv|smtbmc bitwuzla 2|24|u_list_manager.u_node_prep.hard_p2 \
+rwb_list_manager_inv.sv rwb_list_reject_props.sv|smtbmc bitwuzla 2|24|u_list_manager.u_node_prep.hard_p2 \
 u_list_manager.u_node_prep.magnitude_p2 u_list_manager.u_node_prep.sorted_magnitude \
 u_list_manager.u_node_prep.sorted_onehot u_list_manager.child_metric u_list_manager.ahead \
 u_list_manager.child_rank u_list_manager.end_lm_dead
 list_manager_lanes|rwb_list_manager_lane_env||rwb_pkg.sv rwb_node_prep.sv rwb_node_end.sv \
 rwb_list_manager.sv|${start} rwb_list_manager_lane_env.sv rwb_node_prep_env.sv \
 rwb_list_manager_props.sv rwb_list_manager_inv.sv rwb_list_manager_lane_props.sv \
-rwb_list_manager_lane_inv.sv|smtbmc bitwuzla 2|24|u_list_manager.u_node_prep.hard_p2 \
+rwb_list_manager_lane_inv.sv rwb_list_reject_props.sv|smtbmc bitwuzla 2|24|u_list_manager.u_node_prep.hard_p2 \
 u_list_manager.u_node_prep.magnitude_p2 u_list_manager.u_node_prep.sorted_magnitude \
 u_list_manager.u_node_prep.sorted_onehot u_list_manager.child_metric
 budget_origin|rwb_budget_origin_env||rwb_pkg.sv rwb_budget_origin.sv|\

@@ -14,6 +14,8 @@ module rwb_list_lanes_joined_env
     input logic        [ListLanes-1:0][MaxRnti-1:0] start_lane_mask,
     input logic        [ MaxRnti-1:0][RntiW-1:0] start_rnti,
     input logic        [    CrcW-1:0]            start_offset,
+    input logic                                  start_reject,
+    input logic        [SoftSumW-1:0]            start_reject_limit,
     input node_entry_t                           program_entry,
     input pos_row_t    [PosLanes-1:0]            position_rows
 );
@@ -74,6 +76,20 @@ module rwb_list_lanes_joined_env
       .lm_ld_clone          (lm_ld_clone)
   );
 
+  // EARLY REJECTION
+  // The CRC check gives the limit a cycle after the start and holds it until the next one. It
+  // never asks for the test at two paths.
+  logic [SoftSumW-1:0] reject_limit_q;
+  logic                lm_crc_final_rejected;
+
+  always_ff @(posedge clk) begin
+    if (start_valid) reject_limit_q <= start_reject_limit;
+  end
+
+  always_comb begin
+    if (rst_n && start_valid) a_reject_eight_path : assume (!start_reject);
+  end
+
   rwb_list_manager u_list_manager (
       .clk                      (clk),
       .rst_n                    (rst_n),
@@ -85,8 +101,8 @@ module rwb_list_lanes_joined_env
       .crc_lm_start_two_path    (1'b1),
       .crc_lm_start_lane_valid  (start_lane_valid),
       .crc_lm_start_lane_mask   (start_lane_mask),
-      .crc_lm_start_reject      (1'b0),
-      .crc_lm_start_reject_limit('0),
+      .crc_lm_start_reject      (start_reject),
+      .crc_lm_start_reject_limit(reject_limit_q),
       .ld_lm_node_valid         (ld_lm_node_valid),
       .ld_lm_node               (ld_lm_node),
       .lm_ld_clone_valid        (lm_ld_clone_valid),
@@ -100,7 +116,7 @@ module rwb_list_lanes_joined_env
       .cc_dec_pos               (position_rows),
       .lm_crc_final_valid       (lm_crc_final_valid),
       .lm_crc_final_early       (lm_crc_final_early),
-      .lm_crc_final_rejected    (),
+      .lm_crc_final_rejected    (lm_crc_final_rejected),
       .lm_crc_metric            (lm_crc_metric),
       .lm_crc_rank              (lm_crc_rank),
       .lm_crc_active            (lm_crc_active),

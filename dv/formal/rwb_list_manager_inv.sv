@@ -51,7 +51,11 @@ module rwb_list_manager_inv
     input logic       [ListLanes-1:0]               lane_hold_q,
     input logic                                     reject_on_q,
     input logic                                     reject_hit_q,
-    input logic                                     lm_crc_final_rejected
+    input logic                                     lm_crc_final_rejected,
+    input logic                                     limit_take_q,
+    input logic       [SoftSumW-1:0]                reject_limit_q,
+    input logic       [SoftSumW-1:0]                crc_lm_start_reject_limit,
+    input logic       [ OffsetW-1:0]                offset
 );
 
   localparam int unsigned LaneSlots = Paths / ListLanes;
@@ -308,10 +312,19 @@ module rwb_list_manager_inv
       if (valid_m2) f_children : assert (child_valid_m2 == children);
       if (valid_m3) f_places : assert (places_ok);
 
-      // The environments start every decode with the rejection test off, so the proofs keep to
-      // the decodes they covered before it. Without this aid the induction may start in a
-      // rejection that no trace reaches.
-      f_reject_off : assert (!reject_on_q && !reject_hit_q && !lm_crc_final_rejected);
+
+      // Rejection state. Outside a node the registered verdict matches the offset against the
+      // limit, and a verdict over the limit lasts only until the decode has stopped.
+      f_reject_eight : assert (!reject_on_q || !two_path_q);
+      f_reject_hit_on : assert (!reject_hit_q || reject_on_q);
+      if (busy_q && reject_hit_q) f_reject_hit_end : assert (lm_ld_clone_valid || update_done_q);
+      if (lm_crc_final_rejected) f_rejected_hit : assert (reject_hit_q && !busy_q);
+      if (decode_open_q && !limit_take_q) begin
+        f_reject_limit : assert (reject_limit_q == crc_lm_start_reject_limit);
+        if (reject_on_q && !in_node) begin
+          f_reject_offset : assert (reject_hit_q == (offset > OffsetW'(reject_limit_q)));
+        end
+      end
     end
   end
 
@@ -367,5 +380,9 @@ bind rwb_list_manager rwb_list_manager_inv u_list_manager_inv (
     .lane_hold_q          (lane_hold_q),
     .reject_on_q          (reject_on_q),
     .reject_hit_q         (reject_hit_q),
-    .lm_crc_final_rejected(lm_crc_final_rejected)
+    .lm_crc_final_rejected(lm_crc_final_rejected),
+    .limit_take_q         (limit_take_q),
+    .reject_limit_q       (reject_limit_q),
+    .crc_lm_start_reject_limit(crc_lm_start_reject_limit),
+    .offset               (offset_q[0])
 );

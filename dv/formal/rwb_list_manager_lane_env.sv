@@ -10,6 +10,8 @@ module rwb_list_manager_lane_env
     input logic        [  MaxRnti-1:0]              start_mask,
     input logic        [  MaxRnti-1:0][  RntiW-1:0] start_rnti,
     input logic        [     CrcW-1:0]              start_offset,
+    input logic                                     start_reject,
+    input logic        [SoftSumW-1:0]               start_reject_limit,
     input logic                                     start_two_path,
     input logic        [ListLanes-1:0]              start_lane_valid,
     input logic        [ListLanes-1:0][MaxRnti-1:0] start_lane_mask,
@@ -40,6 +42,24 @@ module rwb_list_manager_lane_env
       .rst_n(rst_n)
   );
 
+  // EARLY REJECTION
+  // The CRC check gives the limit a cycle after the start and holds it until the next one. It
+  // never asks for the test at two paths.
+  logic [SoftSumW-1:0] reject_limit_q;
+  logic                final_rejected;
+
+  always_ff @(posedge clk) begin
+    if (start_valid) reject_limit_q <= start_reject_limit;
+  end
+
+  always_comb begin
+    if (rst_n && start_valid) a_reject_eight_path : assume (!(start_two_path && start_reject));
+  end
+
+  always_comb begin
+    if (rst_n) f_reject_end : cover (final_valid && final_rejected);
+  end
+
   rwb_list_manager u_list_manager (
       .clk                      (clk),
       .rst_n                    (rst_n),
@@ -51,8 +71,8 @@ module rwb_list_manager_lane_env
       .crc_lm_start_two_path    (start_two_path),
       .crc_lm_start_lane_valid  (start_lane_valid),
       .crc_lm_start_lane_mask   (start_lane_mask),
-      .crc_lm_start_reject      (1'b0),
-      .crc_lm_start_reject_limit('0),
+      .crc_lm_start_reject      (start_reject),
+      .crc_lm_start_reject_limit(reject_limit_q),
       .ld_lm_node_valid         (node_valid),
       .ld_lm_node               (node),
       .lm_ld_clone_valid        (clone_valid),
@@ -66,7 +86,7 @@ module rwb_list_manager_lane_env
       .cc_dec_pos               (position_rows),
       .lm_crc_final_valid       (final_valid),
       .lm_crc_final_early       (final_early),
-      .lm_crc_final_rejected    (),
+      .lm_crc_final_rejected    (final_rejected),
       .lm_crc_metric            (final_metric),
       .lm_crc_rank              (final_rank),
       .lm_crc_active            (final_active),
