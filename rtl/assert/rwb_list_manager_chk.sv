@@ -297,6 +297,35 @@ module rwb_list_manager_chk
       lm_crc_final_rejected
   ));
 
+  // The verdict follows the start's bit, never comes at two paths, and ends the decode in the
+  // second cycle after a node's clone with nothing after it until the next start.
+  logic asked_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      asked_q <= 1'b0;
+    end else if (crc_lm_start_valid) begin
+      asked_q <= crc_lm_start_reject;
+    end
+  end
+
+  a_reject_asked :
+  assert property (@(posedge clk) disable iff (!rst_n) lm_crc_final_rejected |-> asked_q);
+
+  a_reject_two_path_never :
+  assert property (@(posedge clk) disable iff (!rst_n) two_path_q |-> !lm_crc_final_rejected);
+
+  a_reject_node_end_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lm_crc_final_valid && lm_crc_final_rejected |-> $past(
+      lm_ld_clone_valid, 2
+  ));
+
+  a_reject_no_later_node :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lm_crc_final_rejected && !lm_crc_final_valid |-> !busy_q && !lm_ld_clone_valid &&
+      !lm_ld_stop_valid);
+
   // EIGHT PATHS
   a_eight_no_hold :
   assert property (@(posedge clk) disable iff (!rst_n) !two_path_q |-> lane_hold_q == '0);
