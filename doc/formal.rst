@@ -98,29 +98,33 @@ Proofs
        the basis (8)
    * - ``list``
      - ``rwb_list_decoder`` and ``rwb_list_manager`` in ``rwb_list_env``,
-       eight paths, N = 32, early rejection off
+       eight paths, N = 32, rejection verdict free
      - bounded, 22 cycles
-     - 10 of ``rwb_list_manager_chk`` and 5 of ``rwb_list_decoder_chk``
-     -
+     - 10 of ``rwb_list_manager_chk`` and 5 of ``rwb_list_decoder_chk``,
+       and the 11 rejection properties of ``rwb_list_manager_chk``
+     - rejection aids (4)
    * - ``list_lanes``
      - ``rwb_list_manager`` with its node preparation and node end in
        ``rwb_list_lanes_env``, two paths in one to four lanes, the datapath
-       free, early rejection off
+       free, rejection limit free
      - k-induction, depth 2
      - ``a_paths_distinct``, ``a_lane_full_ranks``, ``a_lane_one_rank``,
        ``a_lane_stays_full``, ``a_lane_grows``, ``a_lane_sources`` and
        ``a_lane_clone_sources`` of ``rwb_list_manager_chk``, and the port
-       forms of 4 of ``rwb_list_decoder_chk``
-     - node, split, path, rejection and lane invariants (31)
+       forms of 4 of ``rwb_list_decoder_chk``, and the 11 rejection
+       properties of ``rwb_list_manager_chk``
+     - node, split, path, rejection and lane invariants (36), rejection
+       aids (4)
    * - ``list_lanes_joined``
      - ``rwb_list_decoder`` and ``rwb_list_manager`` in
        ``rwb_list_lanes_joined_env``, two paths in one to four lanes, N = 32,
-       early rejection off
+       rejection limit free
      - bounded, 23 cycles
      - the same 7 of ``rwb_list_manager_chk``, its 3 clone rules, and the
        port forms of ``a_node_after_clone`` and ``a_node_kind_size`` of
-       ``rwb_list_decoder_chk``
-     -
+       ``rwb_list_decoder_chk``, and the 11 rejection properties of
+       ``rwb_list_manager_chk``
+     - rejection aids (4)
    * - ``list_pointer``
      - ``rwb_list_decoder`` with its node sequencer in
        ``rwb_list_pointer_env``, eight paths, N = 32 to 512, clone commands
@@ -144,21 +148,24 @@ Proofs
      - walk and root invariants (14)
    * - ``list_manager``
      - ``rwb_list_manager`` with its node preparation and node end in
-       ``rwb_list_manager_env``, the datapath free, early rejection off
+       ``rwb_list_manager_env``, the datapath free, rejection verdict free
      - k-induction, depth 2
      - ``a_one_split``, ``a_place_from_live`` and ``a_stop_is_early_end``
        of ``rwb_list_manager_chk``, and the port forms of 4 of
-       ``rwb_list_decoder_chk``
-     - node, split, path and rejection invariants (21)
+       ``rwb_list_decoder_chk``, and the 11 rejection properties of
+       ``rwb_list_manager_chk``
+     - node, split, path and rejection invariants (26), rejection aids (4)
    * - ``list_manager_lanes``
      - ``rwb_list_manager`` with its node preparation and node end in
        ``rwb_list_manager_lane_env``, two or eight paths at each start with
-       lanes and lane masks free, the datapath free, early rejection off
+       lanes and lane masks free, the datapath free, rejection verdict
+       free at eight paths
      - k-induction, depth 2
      - 15 lane properties of ``rwb_list_manager_chk`` besides the three of
-       ``list_manager``, and the port forms of 4 of ``rwb_list_decoder_chk``
-     - node, split, path and rejection invariants (21), lane invariants
-       (13)
+       ``list_manager``, the port forms of 4 of ``rwb_list_decoder_chk``,
+       and the 11 rejection properties of ``rwb_list_manager_chk``
+     - node, split, path and rejection invariants (26), lane invariants
+       (13), rejection aids (4)
    * - ``budget_origin``
      - ``rwb_budget_origin`` in ``rwb_budget_origin_env``
      - k-induction, depth 2
@@ -710,7 +717,8 @@ above it without a gap) and with free lane masks.
   end alone (``rwb_list_lanes_env.sv``), with the datapath free under the
   contract of the ``list_manager`` proof (Split by assume-guarantee,
   below). The manager sees no code length, and its node events are free
-  under that contract. Every start has the rejection test off.
+  under that contract. The rejection flag is low at every start, as the
+  CRC check gives it at two paths, and the limit is free.
 - ``list_lanes_joined`` joins the list decoder as the ``list`` proof does
   (``rwb_list_lanes_joined_env.sv``), at N = 32. This is the shortest code,
   and it gives ``lanes = min(4, 512 / N) = 4``, all the lanes the decoder
@@ -847,8 +855,8 @@ The list decoder proof adds its own rows to this table.
 
 The environment of the first part (``rwb_list_manager_env.sv``) drives any
 sequence of starts, node LLRs, stops and resets that these rules allow, and
-answers the position port two cycles after each request. It ties the
-rejection flag and limit of every start low (Early rejection, below).
+answers the position port two cycles after each request. It gives every
+start a free rejection flag and limit (Early rejection, below).
 ``rwb_list_manager_inv.sv``, bound to the list manager, holds the port view
 of the wait, the three assumptions, the port forms of the clone properties
 and the proof aids:
@@ -862,7 +870,8 @@ and the proof aids:
   equal to lane 0 and to the parity of the other changed lanes,
 - the placement in stage 3, where every placed slot takes one distinct
   child of an active parent,
-- no rejection state (``f_reject_off``).
+- the rejection state against the offset and the limit (Early rejection,
+  below).
 
 The stage 1 compares (``ahead``) and the stage 2 ranks (``child_rank``) are
 cut to free values, so any set of children may survive. Every property of
@@ -917,6 +926,15 @@ only the count, which that proof cuts, so only the list proof finds it. F4
 has no trace in any proof, because the bounded runs stop before a full
 list, so ``faults.sh F4`` does not count it as found.
 
+The old lines of F2 and F4 are gone since the placement became one struct
+per slot for the list and one for the lanes, so ``faults.sh F2`` and
+``faults.sh F4`` now stop with an error. Rows F15 and F16 plant the same two
+faults in the current lines and run bounded from reset. F15 fails
+``a_paths_distinct`` in the ``list`` proof and ``f_places`` in the
+``list_manager`` proof at 16 cycles. F16 fails ``f_places`` in the
+``list_manager`` proof at 20 cycles, which reach a split on a full list, so
+F4's fault now has a trace. F1, F3, F5, F6 and F7 are still found.
+
 Lanes of the list manager
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -926,7 +944,7 @@ with two-path decoding free. Its environment
 ``crc_lm_start_two_path``, ``crc_lm_start_lane_valid`` and
 ``crc_lm_start_lane_mask``, so one trace can run two-path and eight-path
 decodes in any order, and it covers both list sizes. The rejection flag and
-limit are tied low, as in the ``list_manager`` proof. The datapath, the
+limit are free at eight paths (Early rejection, above). The datapath, the
 position port and the other rules are those of the ``list_manager`` proof.
 One assumption is added, the dispatcher's rule that a group fills its lanes
 from lane 0: the lanes in use at two paths are lane 0 and the lanes after it
@@ -1029,23 +1047,181 @@ with all four lanes in use.
 Early rejection
 ~~~~~~~~~~~~~~~
 
-The list proofs take the rejection test off. The environments of
-``list``, ``list_lanes``, ``list_lanes_joined``, ``list_manager`` and
-``list_manager_lanes`` tie ``crc_lm_start_reject`` and
-``crc_lm_start_reject_limit`` of the list manager low, so every decode runs
-as a decode of a job without ``early_reject`` does. The shared aid
-``f_reject_off`` states that the test flag, the registered verdict of the
-node end and ``lm_crc_final_rejected`` are all low. Without it the
-induction step of the three unbounded proofs may start from a rejection
-that no trace reaches.
+The five proofs that contain the list manager (``list``, ``list_lanes``,
+``list_lanes_joined``, ``list_manager`` and ``list_manager_lanes``) take the
+rejection verdict free. Each environment gives every start a free
+``crc_lm_start_reject``, and loads a free 16-bit limit into a register at
+the start, which drives ``crc_lm_start_reject_limit``. The limit therefore
+changes in the cycle after a start and holds until the next start, as the
+CRC check drives it. The CRC check never asks for the test at two paths,
+and the environments assume the same (``a_reject_eight_path``, an assertion
+of ``rwb_list_manager_chk`` in simulation). At two paths the flag is
+therefore low at every start of ``list_lanes`` and ``list_lanes_joined``,
+and ``list_manager_lanes`` mixes rejected eight-path decodes with two-path
+ones. A rejection is one more early end, and every other property of these
+proofs holds with it.
 
-A rejection ends the decode at a node end with the same stop as an end with
-every path dead. The ``list``, ``list_lanes`` and ``list_manager`` proofs
-cut the all-dead verdict, so they cover that stop at any node end. The
-rejection itself is not proved. The limit from the CRC check, the compare
-at each node end, the rejected final list and the member results of a
-rejected decode are checked in simulation by ``rwb_crc_check_chk`` and
-``rwb_list_manager_chk``, and against the model by the decode bench.
+The formal forms are in ``rwb_list_reject_props.sv``, under the labels of
+``rwb_list_manager_chk``, and every one of the five proofs has all of them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Rule
+   * - ``a_reject_off``
+     - a start with the flag low leaves the test off
+   * - ``a_reject_asked``, ``a_reject_only_on``
+     - a rejected decode was started with the flag, at eight paths
+   * - ``a_reject_two_path_never``
+     - a two-path decode is never rejected
+   * - ``a_reject_limit_taken``
+     - no node end comes in the cycle after a start, before the limit is
+       taken
+   * - ``a_reject_verdict``
+     - at the final list of a decode started with the flag,
+       ``lm_crc_final_rejected`` is set exactly when ``lm_crc_offset[0]``
+       is over the limit
+   * - ``a_reject_at_node_end``
+     - a node end whose offset is over the limit gives the final list,
+       rejected, two cycles after its clone
+   * - ``a_reject_node_end_only``
+     - a rejected final list comes two cycles after a clone
+   * - ``a_reject_stops``
+     - a rejected final list comes with the stop and
+       ``lm_crc_final_early`` equal to 1, as an early end does
+   * - ``a_reject_no_later_node``
+     - after a rejected final list the manager is idle, with no clone and no
+       stop, until the next start
+   * - ``a_reject_held``
+     - ``lm_crc_final_rejected`` holds while the manager is idle
+
+Together they give the rule of the Decoder algorithm (Early rejection) as
+the list manager sees it: a decode with the flag ends rejected at the first
+node end whose offset is over the limit, and at no other time. The node end
+is seen at the ports, as the clone command that follows it, and the offset
+and limit are the port values, so a limit taken in the wrong cycle fails the
+proof. The offset at the clone is the accumulated offset after the node's
+last renormalization, since no split runs between a node end and the end
+of the decode. The simulation forms read the manager's registered limit and
+the offset at the node end instead. ``a_reject_asked``,
+``a_reject_two_path_never``, ``a_reject_node_end_only`` and
+``a_reject_no_later_node`` were added to the checker with the proofs.
+
+The aid ``f_reject_off`` is gone. Its place in ``rwb_list_manager_inv.sv``
+is taken by these aids:
+
+- the test flag only at eight paths, and a registered verdict only with the
+  flag,
+- a verdict while busy only in the two cycles after a node end, and
+  ``lm_crc_final_rejected`` only with the verdict, once the manager is idle,
+- the taken limit equal to the port limit in an open decode from the second
+  cycle after its start,
+- outside a node, the registered verdict equal to the compare of the offset
+  with the taken limit.
+
+``rwb_list_reject_props.sv`` adds four more: its copies of the start flags
+equal to the manager's, a clone only while busy, the update in the cycle
+after a clone, and the registered verdict set in the cycle after a clone
+over the limit. With them ``list_lanes``, ``list_manager`` and
+``list_manager_lanes`` stay inductive at depth 2.
+
+The cover statement ``f_reject_end`` (a rejected final list) is in the
+environments of ``list``, ``list_manager`` and ``list_manager_lanes``.
+The reachability runs reach it in cycle 12 in ``list_manager`` and
+``list_manager_lanes`` and in cycle 18 in ``list``, at the first node end
+of a decode.
+
+Rows F9 to F14 of ``dv/formal/faults.tsv`` each plant one rejection fault
+in a copy of ``rwb_list_manager.sv``, and each row runs its proofs bounded
+from reset at 16 cycles. ``dv/formal/faults.sh`` finds every one of them
+with a trace. The table gives the first failures that the bounded runs
+report. A run stops at its first failing cycle, so a property that fails
+later in the same trace is not listed. For F9 we also ran ``list_lanes``
+with the engine's ``--keep-going`` option, which goes on past failures.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Fault
+     - Proofs
+     - First failures
+   * - F9
+     - the flag dropped from the node-end test, so a two-path lane is
+       tested against the limit with lane 0's offset
+     - ``list_lanes``, ``list_manager_lanes``
+     - ``f_reject_hit_on`` in both, and in the run past failures
+       ``a_reject_two_path_never``, ``a_reject_asked`` and
+       ``a_reject_only_on`` at the rejected final list
+   * - F10
+     - ``>=`` in place of ``>`` in the test
+     - ``list_manager``
+     - ``f_reject_offset``
+   * - F11
+     - a rejection no longer ends the decode, only the stop is sent
+     - ``list_manager``
+     - ``a_stop_is_early_end``, ``a_reject_at_node_end``,
+       ``a_reject_no_later_node``, ``f_reject_hit_end``, ``f_rejected_hit``
+   * - F12
+     - the limit taken with the start, a cycle before the CRC check has it
+     - ``list_manager``
+     - ``f_reject_limit``
+   * - F13
+     - the test on at every start
+     - ``list_manager``
+     - ``a_reject_off``, ``f_asked_on``
+   * - F14
+     - no rejected flag when every path dies at the same node end
+     - ``list_manager``
+     - ``a_reject_verdict``, ``a_reject_at_node_end``
+
+We ran each row with ``BUILD=build FORMAL_JOBS=1 bash dv/formal/faults.sh
+ID``, one at a time. The runs took 31 to 140 s of CPU time each.
+
+We ran each of the five proofs before and after the change with ``FORMAL_ONLY=NAME FORMAL_JOBS=1 make formal``,
+two or three proofs at a time on the 8-core machine while other work kept
+its load average at about 20 to 30. The CPU times below are user and system
+time of the whole target, so they include reading the design twice, and
+the split into proof and reachability run is the process time that the
+formal tool reports for each.
+
+Four of the proofs cost about the same or a little less with the rejection
+free, within the spread of runs on a loaded machine. The ``list`` proof
+costs about 10% more, 14 s in its proof run and 26 s in its reachability
+run, which now also reaches ``f_reject_end``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - CPU s before (proof, reachability)
+     - CPU s with the rejection free (proof, reachability)
+   * - ``list``
+     - 398 (246, 150)
+     - 438 (260, 176)
+   * - ``list_lanes``
+     - 156 (40, 114)
+     - 144 (43, 99)
+   * - ``list_lanes_joined``
+     - 247 (178, 68)
+     - 234 (160, 73)
+   * - ``list_manager``
+     - 161 (42, 117)
+     - 154 (55, 98)
+   * - ``list_manager_lanes``
+     - 165 (64, 99)
+     - 156 (62, 93)
+
+We also tried other engines, and kept the ones in the table. Yices in place
+of Bitwuzla in the ``list_manager`` proof left its induction step
+undecided after 10 minutes, where Bitwuzla takes under a minute. Bitwuzla
+in place of Yices in the ``list_manager`` reachability run took 45 s to
+reach cycle 15 and did not reach cycle 16 in the next two minutes, where
+Yices finishes the whole run in about 100 s. ABC's ``bmc3`` in place of
+Bitwuzla in the ``list`` proof took 639 s to reach cycle 19 of 22. The
+cover depth costs nothing past the last cover statement reached, because
+the reachability run stops once every statement is reached.
 
 Pointers by assume-guarantee
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1370,9 +1546,13 @@ Not proved
   ``a_renormalized``, ``a_alive_only_live``,
   ``a_rows_ahead`` and the end-of-decode properties of the list manager are
   not in the proof, because the cut metrics and verdicts make them free.
-- Early rejection is not proved, because every list proof runs with the
-  test off (Early rejection, above). The checkers and the decode bench
-  check it in simulation.
+- Early rejection is proved in the list manager only, from the flag and
+  limit at its ports (Early rejection, above). How the CRC check forms them
+  (the guard on two paths and on a threshold of 0xFFFF, and the two-stage
+  multiply), and the member results of a rejected decode, are checked in
+  simulation by ``rwb_crc_check_chk`` and against the model by the decode
+  bench. That a two-path lane is never rejected rests on the assumption
+  ``a_reject_eight_path``, which only simulation checks.
 - At two paths the lane invariants hold for traces of any length
   (``list_lanes``) under the datapath contract, which ``list_lanes_joined``
   checks against the list decoder to 23 cycles and simulation checks
