@@ -1177,11 +1177,12 @@ with the engine's ``--keep-going`` option, which goes on past failures.
      - ``a_reject_verdict``, ``a_reject_at_node_end``
 
 We ran each row with ``BUILD=build FORMAL_JOBS=1 bash dv/formal/faults.sh
-ID``, one at a time. The runs took 31 to 140 s of CPU time each.
+ID``, one at a time. The runs took 32 to 140 s of CPU time each.
 
-We ran each of the five proofs before and after the change with ``FORMAL_ONLY=NAME FORMAL_JOBS=1 make formal``,
-two or three proofs at a time on the 8-core machine while other work kept
-its load average at about 20 to 30. The CPU times below are user and system
+We ran each of the five proofs on commit 197c12e and with the rejection
+free, with ``FORMAL_ONLY=NAME FORMAL_JOBS=1 make formal``, two or three
+proofs at a time on the 8-core machine while other work kept its load
+average at about 20 to 30. The CPU times below are user and system
 time of the whole target, so they include reading the design twice, and
 the split into proof and reachability run is the process time that the
 formal tool reports for each.
@@ -1214,8 +1215,8 @@ run, which now also reaches ``f_reject_end``.
      - 156 (62, 93)
 
 We also tried other engines, and kept the ones in the table. Yices in place
-of Bitwuzla in the ``list_manager`` proof left its induction step
-undecided after 10 minutes, where Bitwuzla takes under a minute. Bitwuzla
+of Bitwuzla in the ``list_manager`` proof had not finished its induction
+step after 10 minutes, where Bitwuzla takes under a minute. Bitwuzla
 in place of Yices in the ``list_manager`` reachability run took 45 s to
 reach cycle 15 and did not reach cycle 16 in the next two minutes, where
 Yices finishes the whole run in about 100 s. ABC's ``bmc3`` in place of
