@@ -1220,7 +1220,11 @@ step after 10 minutes, where Bitwuzla takes under a minute. Bitwuzla
 in place of Yices in the ``list_manager`` reachability run took 45 s to
 reach cycle 15 and did not reach cycle 16 in the next two minutes, where
 Yices finishes the whole run in about 100 s. ABC's ``bmc3`` in place of
-Bitwuzla in the ``list`` proof took 639 s to reach cycle 19 of 22. The
+Bitwuzla in the ``list`` proof took 639 s to reach cycle 19 of 22. Yices
+in place of Bitwuzla took 272 s of process time in the
+``list_lanes_joined`` proof run, against 160 s, and had not finished the
+induction step of ``list_root_lanes`` after 5 minutes, where Bitwuzla
+finishes that proof run in 227 s. The
 cover depth costs nothing past the last cover statement reached, because
 the reachability run stops once every statement is reached.
 
