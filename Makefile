@@ -32,7 +32,8 @@ LINT_CHECKERS := $(ASSERT_FILES)
 # UNIT BENCHES
 # A unit bench is a folder dv/unit/NAME holding NAME.f with top tb_NAME. A file named verilator in
 # the folder adds a run in Verilator, with the options it holds, unless SIM_ONLY is set. A bench
-# writes its vector files under +unit_dir, which is BUILD/unit/NAME.
+# writes its vector files under +unit_dir, which is BUILD/unit/NAME. UNIT_PLUSARGS is added to
+# both runs.
 UNITS := $(foreach dir,$(wildcard dv/unit/*/), \
 	$(if $(wildcard $(dir)$(notdir $(dir:/=)).f),$(notdir $(dir:/=))))
 
@@ -131,7 +132,7 @@ $(addprefix unit-,$(UNITS)): unit-%:
 	    || { tail -n 40 $(BUILD)/unit/$*/sim.log; exit 1; }; \
 	else \
 	  timeout $(SIM_TIMEOUT) $(call sim_unit,dv/unit/$*/$*.f,tb_$*,$(SEED)) +unit_dir=$(BUILD)/unit/$* \
-	    > $(BUILD)/unit/$*/sim.log 2>&1 || { tail -n 40 $(BUILD)/unit/$*/sim.log; exit 1; }; \
+	    $(UNIT_PLUSARGS) > $(BUILD)/unit/$*/sim.log 2>&1 || { tail -n 40 $(BUILD)/unit/$*/sim.log; exit 1; }; \
 	  tail -n 1 $(BUILD)/unit/$*/sim.log; \
 	fi
 	@if [ -z "$(SIM_ONLY)" ] && [ -f dv/unit/$*/verilator ]; then \
@@ -142,7 +143,7 @@ $(addprefix unit-,$(UNITS)): unit-%:
 	    || { tail -n 40 $(BUILD)/unit/$*/verilator_build.log; exit 1; }; \
 	  if [ -z "$(COMPILE_ONLY)" ]; then \
 	    timeout $(SIM_TIMEOUT) $(BUILD)/unit/$*/verilator/Vtb_$* +unit_dir=$(BUILD)/unit/$* \
-	      +verilator+seed+$(SEED) +verilator+rand+reset+2 > $(BUILD)/unit/$*/verilator.log 2>&1 \
+	      +verilator+seed+$(SEED) +verilator+rand+reset+2 $(UNIT_PLUSARGS) > $(BUILD)/unit/$*/verilator.log 2>&1 \
 	      || { tail -n 40 $(BUILD)/unit/$*/verilator.log; exit 1; }; \
 	    grep -E '^[0-9]+ passed, [0-9]+ failed' $(BUILD)/unit/$*/verilator.log || true; \
 	  fi; \

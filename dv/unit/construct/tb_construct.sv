@@ -279,6 +279,9 @@ module tb_construct;
     end else begin
       failed++;
       $error("%s failed", name);
+      if ($test$plusargs("stop_on_failure")) begin
+        $fatal(1, "tb_construct: stopped at the first failed check");
+      end
     end
   endtask
 

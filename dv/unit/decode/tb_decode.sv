@@ -1022,6 +1022,9 @@ module tb_decode;
     progress_cycle = cycle;
     $display("case %0d %s: N=%0d A=%0d cycles=%0d %s", number, item.name, 1 << item.n_log2,
              item.dci_size, cycle - start, (case_failures == 0) ? "ok" : "FAILED");
+    if (case_failures != 0 && $test$plusargs("stop_on_failure")) begin
+      $fatal(1, "tb_decode: stopped at the first failed case");
+    end
     if (reset_midway && number + 1 < cases.size()) load_item(number + 1, 0);
   endtask
 
@@ -1110,6 +1113,9 @@ module tb_decode;
     $display("group %0d %s: N=%0d A=%0d lanes %b escalated %b cycles=%0d %s", number, group.name,
              1 << first_lane(group).n_log2, first_lane(group).dci_size, group.lane_valid, expected,
              cycle - start, (case_failures == 0) ? "ok" : "FAILED");
+    if (case_failures != 0 && $test$plusargs("stop_on_failure")) begin
+      $fatal(1, "tb_decode: stopped at the first failed group");
+    end
   endtask
 
   // Reset in mid-decode. The start that follows is driven in the first cycle after release, and
