@@ -99,13 +99,31 @@ prepare_copy() {
 # unit-NAME is the unit bench. top-NAME runs the top-level tests of lists/NAME.txt, and builds
 # only in the simulator unless a line of the list also asks for the second one. equiv compares
 # the unit with its mutant, and lemma-ID proves lemma/ID.sv on the unchanged unit. Each copy
-# builds in its own build folder, whatever BUILD the caller has set.
+# builds in its own build folder, whatever BUILD the caller has set. The make calls get a longer
+# SIM_TIMEOUT than the runner's own limit, so that a hang ends as a timeout and not as a kill.
+unit_options=(BUILD=build SIM_TIMEOUT=$((timeout_s + 60)) UNIT_PLUSARGS=+stop_on_failure)
+
+# The copies share the Verilator object cache and the top-level vector cache.
+export CCACHE_DIR="${CCACHE_DIR:-${root}/build/ccache}"
+vectors="${root}/build/vectors"
+
+# A unit bench with a Verilator run builds in it only when the simulator passes, as
+# make unit-NAME does. A bench stops at its first failed case, which is enough for a kill.
+second_run() {
+  [[ "$1" == unit-* && -f "${root}/dv/unit/${1#unit-}/verilator" ]]
+}
+
+# STAGE first builds for the simulator alone, and second also for Verilator.
 build_test() {
-  local work="$1" test="$2" simulator
+  local work="$1" test="$2" stage="${3:-first}" simulator
   case "${test}" in
     equiv | lemma-*) ;;
     unit-*)
-      make -C "${work}" "${test}" BUILD=build COMPILE_ONLY=1
+      if [[ "${stage}" == first ]]; then
+        make -C "${work}" "${test}" "${unit_options[@]}" COMPILE_ONLY=1 SIM_ONLY=1
+      else
+        make -C "${work}" "${test}" "${unit_options[@]}" COMPILE_ONLY=1
+      fi
       ;;
     top-*)
       if grep -q -E '^[^#]*[[:space:]]verilator([[:space:]]|$)' "${lists}/${test#top-}.txt"; then
@@ -118,8 +136,9 @@ build_test() {
   esac
 }
 
+# STAGE first runs a unit bench in the simulator alone, and second runs all of make unit-NAME.
 run_test() {
-  local work="$1" test="$2" module="$3"
+  local work="$1" test="$2" module="$3" stage="${4:-first}"
   case "${test}" in
     equiv)
       bash "${root}/dv/mutants/equiv.sh" "${root}" "${work}" "${module}" "${work}/equiv"
@@ -129,11 +148,15 @@ run_test() {
         "${root}/dv/mutants/lemma/${test#lemma-}.sv" "${work}/lemma"
       ;;
     unit-*)
-      timeout "${timeout_s}" make -C "${work}" "${test}" BUILD=build
+      if [[ "${stage}" == first ]]; then
+        timeout "${timeout_s}" make -C "${work}" "${test}" "${unit_options[@]}" SIM_ONLY=1
+      else
+        timeout "${timeout_s}" make -C "${work}" "${test}" "${unit_options[@]}"
+      fi
       ;;
     top-*)
-      TEST_LIST="${lists}/${test#top-}.txt" JOBS=1 timeout "${timeout_s}" \
-        make -C "${work}" test-top BUILD=build
+      VECTORS="${vectors}" TEST_LIST="${lists}/${test#top-}.txt" JOBS=1 timeout "${timeout_s}" \
+        make -C "${work}" test-top BUILD=build SIM_TIMEOUT=$((timeout_s + 60))
       ;;
   esac
 }
@@ -148,14 +171,15 @@ valid_test() {
   esac
 }
 
-# The test must pass on the unchanged RTL, or its kills mean nothing.
+# The test must pass on the unchanged RTL, or its kills mean nothing. The run builds for itself,
+# so the build alone is only tried after a failure, to tell the two apart.
 run_base() {
   local test="$1" work="${out}/base/$1" status
   prepare_copy "${work}"
-  if ! build_test "${work}" "${test}" > "${work}/build.log" 2>&1; then
-    status=no-build
-  elif run_test "${work}" "${test}" - > "${work}/run.log" 2>&1; then
+  if run_test "${work}" "${test}" - second > "${work}/run.log" 2>&1; then
     status=passed
+  elif ! build_test "${work}" "${test}" second > "${work}/build.log" 2>&1; then
+    status=no-build
   else
     status=failed
   fi
@@ -197,6 +221,13 @@ run_mutant() {
       status=unproved
   else
     run_test "${work}" "${test}" - > "${work}/run.log" 2>&1 || result=$?
+    if [[ ${result} -eq 0 ]] && second_run "${test}"; then
+      if ! build_test "${work}" "${test}" second >> "${work}/build.log" 2>&1; then
+        echo "no-build ${note}" > "${out}/results/${id}"
+        return
+      fi
+      run_test "${work}" "${test}" - second >> "${work}/run.log" 2>&1 || result=$?
+    fi
     case "${result}" in
       0) status=survived ;;
       124) status=timeout ;;
