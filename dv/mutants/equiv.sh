@@ -40,6 +40,22 @@ if [[ -f "${box_list}" ]]; then
   done < "${box_list}"
 fi
 
+# Every other submodule that the unit instantiates from a file that both sides hold unchanged
+# is a box as well. Its inputs are still proved equal, and the same source then gives the same
+# outputs, so only the proofs of its inner partitions are saved.
+unit_file="$(grep -l -E "^module ${module}\b" "${gold_root}"/rtl/*.sv || true)"
+[[ "$(wc -w <<< "${unit_file}")" -eq 1 ]] || { echo "equiv: no single file defines ${module}"; exit 1; }
+children="$(sed -n -E 's/^[[:space:]]*(rwb_[a-z0-9_]+)[[:space:]]*(#|u_).*/\1/p' "${unit_file}" | sort -u)"
+for child in ${children}; do
+  [[ " ${boxes[*]:-} " == *" ${child} "* ]] && continue
+  source="$(grep -l -E "^module ${child}\b" "${gold_root}"/rtl/*.sv || true)"
+  if [[ "$(wc -w <<< "${source}")" -eq 1 ]] &&
+    cmp -s "${source}" "${gate_root}/rtl/$(basename "${source}")"; then
+    boxes+=(--blackboxed-module "${child}")
+  fi
+done
+echo "equiv: boxes ${boxes[*]:-none}"
+
 # READ
 # Each side is read from its own tree with the shipped file lists and flattened, with the
 # register file models in place and their arrays mapped to flops. The SRAM model checks for
