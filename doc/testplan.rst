@@ -760,7 +760,10 @@ flight. ``cp_lane_ends_early_while_other_runs`` needs the lanes of the list
 manager, so it sits in ``dv/tb/tb_list_cover.sv``, which is bound into
 ``rwb_list_manager``. A lane ends early there when its bit of
 ``lm_crc_final_early`` rises, and another used lane runs on while its bit
-of ``lm_ld_lane_hold`` is low. The four points from
+of ``lm_ld_lane_hold`` is low. The two points on the node end at which a
+decode is rejected sit there too, because only the list manager sees its
+node ends. They count the node ends since the decode's start and take the
+program's last node from the flag that the node carries. The four points from
 ``cp_abort_abandons_attempt`` to ``cp_reset_leaves_lines`` sit in
 ``dv/tb/tb_top.sv`` and count what the testbench's own checks found at the
 ports, so they show that a case was checked, where the others show that
@@ -847,6 +850,17 @@ the design saw it.
        the decode runs on
    * - ``cp_abort_during_escalation``
      - an abort arrives while the eight-path decode of an escalation runs
+   * - ``cp_reject_first_node_end``, ``cp_reject_last_node_end``
+     - an eight-path decode is rejected at the first node end of its
+       program, and at its last
+   * - ``cp_reject_escalation``
+     - a record of an escalation is written with ``rejected``
+   * - ``cp_reject_osd_pass``
+     - an OSD pass is written with ``rejected``, for a decode that early
+       rejection ended
+   * - ``cp_osd_refetch_withdrawn``
+     - the OSD queue withdraws an admitted attempt's re-fetch request
+       before its grant, because the attempt no longer fits the budget
    * - ``cp_dup_removed``
      - a duplicate is marked in the result buffer
    * - ``cp_dup_disabled_job``

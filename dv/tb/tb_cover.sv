@@ -58,12 +58,16 @@ module tb_cover
     input logic           sched_dec_member_ready,
     input logic           dec_sched_result_valid,
     input member_result_t dec_sched_result,
+    input logic           sched_rbuf_wr_valid,
+    input result_record_t sched_rbuf_wr_record,
 
     // OSD AND DUPLICATES
     input logic           sched_osd_start_valid,
     input logic           sched_osd_start_ready,
     input logic           sched_osd_flush_valid,
     input logic           osd_sched_done_valid,
+    input logic           osdq_sched_recover_valid,
+    input logic           osdq_sched_recover_ready,
     input logic           osdq_rbuf_req_valid,
     input logic           osdq_rbuf_req_ready,
     input logic           osdq_rbuf_req_write,
@@ -355,6 +359,20 @@ module tb_cover
   cp_abort_during_escalation :
   cover property (@(posedge clk) rst_n && regs_eng_abort && escalating);
 
+  // EARLY REJECTION
+  cp_reject_escalation :
+  cover property (@(posedge clk) rst_n && sched_rbuf_wr_valid && sched_rbuf_wr_record.escalated &&
+                  sched_rbuf_wr_record.rejected);
+
+  cp_reject_osd_pass :
+  cover property (@(posedge clk) osdq_write && osdq_rbuf_req_record.osd &&
+                  osdq_rbuf_req_record.rejected && osdq_rbuf_req_record.outcome == OUTCOME_PASS);
+
+  // The queue drops its re-fetch request without a grant once the attempt no longer fits.
+  cp_osd_refetch_withdrawn :
+  cover property (@(posedge clk) rst_n && osdq_sched_recover_valid && !osdq_sched_recover_ready
+                  ##1 rst_n && !osdq_sched_recover_valid);
+
   // DUPLICATES
   cp_dup_removed :
   cover property (@(posedge clk) rst_n && dup_rbuf_req_valid && dup_rbuf_req_ready &&
@@ -416,10 +434,14 @@ bind rwb_pdcch_top tb_cover #(
     .sched_dec_member_ready(sched_dec_member_ready),
     .dec_sched_result_valid(dec_sched_result_valid),
     .dec_sched_result      (dec_sched_result),
+    .sched_rbuf_wr_valid   (sched_rbuf_wr_valid),
+    .sched_rbuf_wr_record  (sched_rbuf_wr_record),
     .sched_osd_start_valid (sched_osd_start_valid),
     .sched_osd_start_ready (sched_osd_start_ready),
     .sched_osd_flush_valid (sched_osd_flush_valid),
     .osd_sched_done_valid  (osd_sched_done_valid),
+    .osdq_sched_recover_valid(osdq_sched_recover_valid),
+    .osdq_sched_recover_ready(osdq_sched_recover_ready),
     .osdq_rbuf_req_valid   (osdq_rbuf_req_valid),
     .osdq_rbuf_req_ready   (osdq_rbuf_req_ready),
     .osdq_rbuf_req_write   (osdq_rbuf_req_write),

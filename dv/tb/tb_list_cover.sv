@@ -1,4 +1,4 @@
-// Cover points of the test plan on the lanes of a two-path decode, bound into the list manager.
+// Cover points of the test plan on two-path lanes and early rejection, bound into the list manager.
 module tb_list_cover
   import rwb_pkg::*;
 (
@@ -9,7 +9,11 @@ module tb_list_cover
     input logic [ListLanes-1:0] crc_lm_start_lane_valid,
     input logic [ListLanes-1:0] lm_ld_lane_hold,
     input logic                 lm_crc_final_valid,
-    input logic [ListLanes-1:0] lm_crc_final_early
+    input logic [ListLanes-1:0] lm_crc_final_early,
+    input logic                 node_end,
+    input logic                 last_end_q,
+    input logic                 reject_hit_q,
+    input logic                 stop_end
 );
 
   // TRACKING
@@ -19,12 +23,15 @@ module tb_list_cover
   logic [ListLanes-1:0] early_before;
   logic [ListLanes-1:0] lane_ends;
   logic [ListLanes-1:0] lanes_running;
+  logic [1:0]           node_ends;  // since the start, held at 3
+  logic                 reject_stop;
 
   initial begin
     running      = 1'b0;
     two_path     = 1'b0;
     lanes_used   = '0;
     early_before = '0;
+    node_ends    = '0;
   end
 
   always @(posedge clk) begin
@@ -33,6 +40,7 @@ module tb_list_cover
       two_path     <= 1'b0;
       lanes_used   <= '0;
       early_before <= '0;
+      node_ends    <= '0;
     end else begin
       if (crc_lm_start_valid) begin
         running    <= 1'b1;
@@ -42,6 +50,8 @@ module tb_list_cover
         running <= 1'b0;
       end
       early_before <= lm_crc_final_early;
+      if (crc_lm_start_valid) node_ends <= '0;
+      else if (node_end && node_ends != '1) node_ends <= node_ends + 1'b1;
     end
   end
 
@@ -55,6 +65,15 @@ module tb_list_cover
   cover property (@(posedge clk) rst_n && running && two_path && !crc_lm_start_valid &&
                   !lm_crc_final_valid && lane_ends != '0 && lanes_running != '0);
 
+  // EARLY REJECTION
+  assign reject_stop = rst_n && stop_end && reject_hit_q;
+
+  cp_reject_first_node_end :
+  cover property (@(posedge clk) reject_stop && node_ends == 2'd1);
+
+  cp_reject_last_node_end :
+  cover property (@(posedge clk) reject_stop && last_end_q);
+
 endmodule
 
 bind rwb_list_manager tb_list_cover u_tb_list_cover (
@@ -65,5 +84,9 @@ bind rwb_list_manager tb_list_cover u_tb_list_cover (
     .crc_lm_start_lane_valid(crc_lm_start_lane_valid),
     .lm_ld_lane_hold        (lm_ld_lane_hold),
     .lm_crc_final_valid     (lm_crc_final_valid),
-    .lm_crc_final_early     (lm_crc_final_early)
+    .lm_crc_final_early     (lm_crc_final_early),
+    .node_end               (node_end),
+    .last_end_q             (last_end_q),
+    .reject_hit_q           (reject_hit_q),
+    .stop_end               (stop_end)
 );
