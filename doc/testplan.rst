@@ -680,6 +680,14 @@ to the node at which the model rejects the decode (``rejections.txt``).
        block that ran it would miss the budget. The attempt's skipped
        record was written as the elapsed count passed the budget less the
        cost, and the status write request came at 2,277 (2,356) (R26)
+   * - ``reject_osd_recheck_abort``
+     - the plain job of ``reject_osd_recheck`` with the draws of seed 1,
+       aborted 864 + (n - 1) cycles after its first beat on seed n, so that
+       the abort holds when the eligible attempt stops fitting and the OSD
+       queue withdraws its re-fetch request. In runs made cycle by cycle
+       from 830 to 889, aborts at 852 and at 855 to 872 did this, and seed 1
+       sits in the middle. The run is checked by the abort rules and the
+       budget-end check
    * - ``reject_between``
      - four jobs on one occasion with OSD and duplicate removal: without the
        bit, with it, without it and with it. The thresholds are written

@@ -1283,3 +1283,4 @@ from . import traffic_scenarios  # noqa: E402,F401  registers the random traffic
 from . import counter_scenarios  # noqa: E402,F401  registers the counter timing scenarios
 from . import adaptive_scenarios  # noqa: E402,F401  registers the adaptive decoding scenarios
 from . import reject_scenarios  # noqa: E402,F401  registers the early rejection scenarios
+from . import cover_scenarios  # noqa: E402,F401  registers the scenarios added for cover points
