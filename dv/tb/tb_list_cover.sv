@@ -23,7 +23,7 @@ module tb_list_cover
   logic [ListLanes-1:0] early_before;
   logic [ListLanes-1:0] lane_ends;
   logic [ListLanes-1:0] lanes_running;
-  logic [1:0]           node_ends;  // since the start, held at 3
+  logic [          1:0] node_ends;  // since the start, held at 3
   logic                 reject_stop;
 
   initial begin
