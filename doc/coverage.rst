@@ -83,7 +83,7 @@ stand-ins for the memory macros, so ``dv/coverage/coverage.vlt`` turns their
 instrumentation off. Code in a generate branch that no bench elaborates has no
 points and is not counted.
 
-The 54 cover points are the ``cp_*`` labels of ``dv/tb/tb_cover.sv``,
+The 59 cover points are the ``cp_*`` labels of ``dv/tb/tb_cover.sv``,
 ``dv/tb/tb_list_cover.sv`` and ``dv/tb/tb_top.sv``, listed in the test
 plan. Verilator counts a cover property as a user point whatever
 ``coverage.vlt`` says, and a label's count is the sum over all runs. The
@@ -165,7 +165,8 @@ of 90% for each. ``rwb_construct_rom.sv``, ``rwb_decode_path.sv``,
 exclusion, the others hold only declarations, instances and plain
 assignments).
 
-Every cover point was hit, with these counts:
+Every cover point of that commit was hit, with these counts. The five
+points of early rejection were added after it and are given below.
 
 =======================================  =======  ======
 Cover point                                 Hits  Status
@@ -255,6 +256,37 @@ In ``adaptive_lanes`` seed 1 the model's records show exactly one group of
 two or more lanes in which every lane escalates (candidates 10 and 11 at
 AL1), and ``cp_group_all_escalate`` was hit once there.
 
+The five points of early rejection were counted in a run of
+``dv/coverage/run.sh`` restricted to the top-level tests
+``reject_node_ends``, ``reject_escalations``, ``reject_osd``,
+``reject_osd_recheck`` and ``reject_osd_recheck_adaptive``, seed 1 each,
+and the ``lib`` bench (``TEST_LIST`` of those lines,
+``COVERAGE_UNITS=lib``, ``JOBS=2``, ``MIN_LINE=0``, ``MIN_BRANCH=0``). All
+five passed and each point was hit by an existing test, so no scenario was
+added for them. The run took 756 s, 686 s of it CPU time, nearly all in the
+build.
+
+=================================  ====  ======================================
+Cover point                        Hits  Tests that hit it
+=================================  ====  ======================================
+``cp_reject_first_node_end``         49  ``reject_node_ends`` (1) and
+                                           ``reject_osd_recheck`` (48)
+``cp_reject_last_node_end``           1  ``reject_node_ends``
+``cp_reject_escalation``              8  ``reject_escalations`` (6) and
+                                           ``reject_osd`` (2)
+``cp_reject_osd_pass``                2  ``reject_osd``
+``cp_osd_refetch_withdrawn``          2  ``reject_osd_recheck`` and
+                                           ``reject_osd_recheck_adaptive``
+=================================  ====  ======================================
+
+The hits match the model's records. In ``reject_node_ends`` one decode is
+rejected at node 0 and one, a DCI that would pass, at its last node, and
+every one of the 47 decodes behind the eligible one in
+``reject_osd_recheck`` is rejected at node 0. ``reject_escalations``
+rejects five escalations, one of them a merged decode of two members.
+``reject_osd`` rejects both escalations of its adaptive job, and OSD passes
+the rejected frame in its first and third jobs.
+
 Points not hit
 --------------
 
@@ -291,13 +323,31 @@ where Verilator does not count them.
 - An OSD attempt with no RNTI left after its first pass (``OSD_DRAIN`` in
   ``rwb_osd.sv``), because the queue starts an attempt only with at least
   one RNTI.
-- An admitted OSD attempt that stops fitting its budget in the cycle of an
-  abort (``rwb_osd_queue.sv``), which no test places.
-- The class clamp of the rejection threshold's select in the dispatcher,
-  which no class reaches (at most class 9), as for the escalation
-  threshold.
+- An admitted OSD attempt that stops fitting its budget while an abort
+  holds (``rwb_osd_queue.sv``), which no test placed. The test
+  ``reject_osd_recheck_abort``, added since, places it (below).
+- The class clamp of the rejection threshold's select in the dispatcher.
+  No valid level gives a class above 9, but the select is formed in every
+  cycle from the slot that the next start would read, so a run from a
+  random state takes the clamp while that slot still holds a random level
+  above 4. No run from a random state with early rejection did so then,
+  and ``reject_zero_sum`` seed 3, added since, does (below). Seeds 4, 6
+  and 7 of that scenario from a random state took the escalation
+  threshold's clamp the same way.
 - The reduction of ``n1`` in TS 38.212 section 5.3.1, which no PDCCH length
   meets (E = 108 AL gives E / 2^(n-1) = 1.69, above 9/8).
+
+The two lines added for these misses were run in the coverage build of the
+restricted run above, one test at a time with the testbench's own options,
+and their data read for the two branches. ``reject_osd_recheck_abort`` was
+run with its abort 830 to 889 cycles after the first beat, and the OSD
+queue took its abort arm as the fit was lost at 852 and at 855 to 872
+cycles, so seed 1 aborts at 864. ``reject_zero_sum`` from a random state
+took the class clamp of the rejection threshold's select on seeds 3, 4
+and 8 of seeds 3 to 9 (235 times on seed 3), and every run passed. Both
+branches depend on timing or on the random start state, so a change of
+decode timing or of the registers without a reset can lose them, and the
+next whole coverage run will show it.
 
 Known misses
 ------------
