@@ -344,10 +344,13 @@ run with its abort 830 to 889 cycles after the first beat, and the OSD
 queue took its abort arm as the fit was lost at 852 and at 855 to 872
 cycles, so seed 1 aborts at 864. ``reject_zero_sum`` from a random state
 took the class clamp of the rejection threshold's select on seeds 3, 4
-and 8 of seeds 3 to 9 (235 times on seed 3), and every run passed. Both
-branches depend on timing or on the random start state, so a change of
-decode timing or of the registers without a reset can lose them, and the
-next whole coverage run will show it.
+and 8 of seeds 3 to 9 (235 times on seed 3), and every run passed. A
+second restricted run of ``dv/coverage/run.sh``, with the same options
+over the five tests above and the two new lines, passed all seven and hit
+both branches from those lines, and took 1,438 s (1,368 s CPU time) on
+the loaded machine. Both branches depend on timing or on the random start
+state, so a change of decode timing or of the registers without a reset
+can lose them, and the next whole coverage run will show it.
 
 Known misses
 ------------
