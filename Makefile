@@ -10,6 +10,9 @@ PYTHON ?= python3
 SIM_TIMEOUT ?= 900
 JOBS ?= $(shell nproc)
 
+# Vector folders are shared by every target and kept by a stamp of their inputs (dv/tests/run_top.sh).
+export VECTORS ?= $(BUILD)/vectors
+
 RTL_LIST := rtl/$(TOP).f
 ASSERT_LIST := rtl/rwb_pdcch_assert.f
 MACRO_LIST := rtl/macros/fakeram_models.f

@@ -6,6 +6,7 @@ cd "$(dirname "$0")/../.."
 cores=$(nproc)
 BUILD=${1:-${BUILD:-build}}
 OUT=$BUILD/coverage
+export VECTORS=${VECTORS:-$BUILD/vectors}
 JOBS=${JOBS:-$((cores > 2 ? cores - 1 : 1))}
 UNIT_JOBS=${UNIT_JOBS:-$JOBS}
 SEED=${SEED:-1}

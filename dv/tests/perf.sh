@@ -5,6 +5,7 @@ cd "$(dirname "$0")/../.."
 
 BUILD=${BUILD:-build}
 OUT=$BUILD/perf
+export VECTORS=${VECTORS:-$BUILD/vectors}
 mkdir -p "$OUT"
 
 # RUNS

@@ -90,12 +90,35 @@ if [ -s "$OUT/jobs_second.txt" ]; then
 fi
 
 # VECTORS
+# Vector folders are kept in VECTORS under a stamp of the model's sources, the Python packages,
+# the scenario and the seed, so that targets and mutant copies that share the folder generate
+# each one once. A folder is written under a temporary name and renamed when complete, because
+# several runners can generate the same one at once. A failed generation is never kept.
 generate() {
+  local key folder temp
+  key=$(printf '%s\n' "$model_stamp" "$1" "$2" | sha256sum | cut -c1-20)
+  folder=$VECTORS/${1}_${2}_$key
   rm -rf "$3"
-  python3 dv/model/gen_vectors.py --scenario "$1" --seed "$2" --out "$3" > "$3.gen.log" 2>&1 ||
-    echo "generator failed" >> "$3.gen.log"
+  if [ -d "$folder" ]; then
+    echo "vectors from $folder" > "$3.gen.log"
+  else
+    temp=$(mktemp -d "$VECTORS/.${1}_${2}.XXXXXX")
+    if python3 dv/model/gen_vectors.py --scenario "$1" --seed "$2" --out "$temp" > "$3.gen.log" 2>&1; then
+      mv -T "$temp" "$folder" 2> /dev/null || rm -rf "$temp"
+    else
+      rm -rf "$temp"
+      echo "generator failed" >> "$3.gen.log"
+      return
+    fi
+  fi
+  ln -s "$folder" "$3"
 }
+VECTORS=${VECTORS:-$BUILD/vectors}
+mkdir -p "$VECTORS"
+VECTORS=$(cd "$VECTORS" && pwd)
+model_stamp=$(bash dv/tests/stamp.sh --model) || fail_setup "cannot hash the model's sources"
 export -f generate
+export VECTORS model_stamp
 xargs -P "$JOBS" -L 1 bash -c 'generate "$0" "$@"' < "$OUT/generate.txt"
 
 # LONGEST FIRST
@@ -105,7 +128,7 @@ xargs -P "$JOBS" -L 1 bash -c 'generate "$0" "$@"' < "$OUT/generate.txt"
 longest_first() {
   local name seed init rest size
   while read -r name seed init rest; do
-    size=$(du -sk "$OUT/$name" 2> /dev/null | cut -f1) || size=0
+    size=$(du -skL "$OUT/$name" 2> /dev/null | cut -f1) || size=0
     echo "$([ "$init" = - ] && echo 0 || echo 1) ${size:-0} $name $seed $init $rest"
   done < "$1" | sort -s -k1,1nr -k2,2nr | cut -d' ' -f3- > "$1.sorted"
   mv "$1.sorted" "$1"
