@@ -9,6 +9,7 @@ SEED ?= 1
 PYTHON ?= python3
 SIM_TIMEOUT ?= 900
 JOBS ?= $(shell nproc)
+COVERAGE_CONFIG := dv/coverage/coverage.vlt
 
 # Vector folders are shared by every target and kept by a stamp of their inputs (dv/tests/run_top.sh).
 export VECTORS ?= $(BUILD)/vectors
@@ -118,42 +119,60 @@ elab:
 # longest, and the output of each target is printed whole when the target ends. The benches
 # build on two cores each, because several build at once.
 test:
-	@$(MAKE) -j$(JOBS) --output-sync=target UNIT_BUILD_JOBS=2 test-top test-units test-model
+	@$(MAKE) -j$(JOBS) --output-sync=target UNIT_BUILD_JOBS=2 UNIT_COVERAGE=$(COVERAGE_CONFIG) \
+	  TOP_COVERAGE=$(COVERAGE_CONFIG) test-top test-units test-model
 
 test-model:
 	@$(PYTHON) -m pytest -p no:cacheprovider dv/model -q
 
 test-units: $(addprefix unit-,$(UNITS_ORDERED))
 
+# A passing run leaves a stamp of its inputs (dv/tests/stamp.sh) beside its log, so that make perf
+# and make coverage can take the run over instead of repeating it. With UNIT_COVERAGE, which make
+# test sets, the Verilator run is built with coverage and leaves its data for make coverage.
+UNIT_COVERAGE ?=
+
 $(addprefix unit-,$(UNITS)): unit-%:
 	@$(call require,$(SIM_TOOL))
 	@mkdir -p $(BUILD)/unit/$*
+	@rm -f $(BUILD)/unit/$*/{sim,verilator}.stamp $(BUILD)/unit/$*/verilator.dat
 	@echo "unit $* in the simulator, seed $(SEED)"
 	@if [ -n "$(COMPILE_ONLY)" ]; then \
 	  $(call sim_unit_compile,dv/unit/$*/$*.f,tb_$*) > $(BUILD)/unit/$*/sim.log 2>&1 \
 	    || { tail -n 40 $(BUILD)/unit/$*/sim.log; exit 1; }; \
 	else \
+	  stamp=$$(bash dv/tests/stamp.sh sim $* $(SEED) $(SIM_TIMEOUT)) || stamp=; \
 	  timeout $(SIM_TIMEOUT) $(call sim_unit,dv/unit/$*/$*.f,tb_$*,$(SEED)) +unit_dir=$(BUILD)/unit/$* \
 	    > $(BUILD)/unit/$*/sim.log 2>&1 || { tail -n 40 $(BUILD)/unit/$*/sim.log; exit 1; }; \
 	  tail -n 1 $(BUILD)/unit/$*/sim.log; \
+	  [ -z "$$stamp" ] || echo "$$stamp" > $(BUILD)/unit/$*/sim.stamp; \
 	fi
 	@if [ -z "$(SIM_ONLY)" ] && [ -f dv/unit/$*/verilator ]; then \
 	  $(call require,verilator); \
 	  echo "unit $* in Verilator, seed $(SEED)"; \
-	  $(VERILATOR_SIM) $$(cat dv/unit/$*/verilator) --top-module tb_$* -f dv/unit/$*/$*.f \
+	  stamp=$$(bash dv/tests/stamp.sh verilator $* $(SEED) $(SIM_TIMEOUT) $(UNIT_COVERAGE)) || stamp=; \
+	  $(VERILATOR_SIM) $(if $(UNIT_COVERAGE),--coverage-line --coverage-user $(UNIT_COVERAGE)) \
+	    $$(cat dv/unit/$*/verilator) --top-module tb_$* -f dv/unit/$*/$*.f \
 	    -Mdir $(BUILD)/unit/$*/verilator > $(BUILD)/unit/$*/verilator_build.log 2>&1 \
 	    || { tail -n 40 $(BUILD)/unit/$*/verilator_build.log; exit 1; }; \
 	  if [ -z "$(COMPILE_ONLY)" ]; then \
 	    timeout $(SIM_TIMEOUT) $(BUILD)/unit/$*/verilator/Vtb_$* +unit_dir=$(BUILD)/unit/$* \
-	      +verilator+seed+$(SEED) +verilator+rand+reset+2 > $(BUILD)/unit/$*/verilator.log 2>&1 \
-	      || { tail -n 40 $(BUILD)/unit/$*/verilator.log; exit 1; }; \
+	      +verilator+seed+$(SEED) +verilator+rand+reset+2 \
+	      $(if $(UNIT_COVERAGE),+verilator+coverage+file+$(BUILD)/unit/$*/verilator.dat) \
+	      > $(BUILD)/unit/$*/verilator.log 2>&1 || { tail -n 40 $(BUILD)/unit/$*/verilator.log; exit 1; }; \
 	    grep -E '^[0-9]+ passed, [0-9]+ failed' $(BUILD)/unit/$*/verilator.log || true; \
+	    [ -z "$$stamp" ] || echo "$$stamp" > $(BUILD)/unit/$*/verilator.stamp; \
 	  fi; \
 	fi
 
 # The top-level runner takes its batch wrapper from SIM_BATCH and each test's seed from the list.
+# Its Verilator runs build with coverage when TOP_COVERAGE names the configuration, into one
+# object folder that make coverage builds into too.
+TOP_COVERAGE ?=
+
 test-top:
 	@SIM_BATCH="$(SIM_BATCH)" BUILD=$(BUILD) COMPILE_ONLY=$(COMPILE_ONLY) \
+	  VERILATOR_COVERAGE=$(TOP_COVERAGE) VERILATOR_OBJ=$(BUILD)/verilator/tb_top$(if $(TOP_COVERAGE),_coverage) \
 	  bash dv/tests/run_top.sh
 
 # PERFORMANCE
@@ -166,7 +185,7 @@ perf:
 # top-level list and the unit benches. Fails under MIN_LINE or MIN_BRANCH percent (90 each) and
 # on a cover point that no test hits unless dv/coverage/known_misses.txt lists it.
 coverage:
-	@SEED=$(SEED) bash dv/coverage/run.sh $(BUILD)
+	@SEED=$(SEED) SIM_TIMEOUT=$(SIM_TIMEOUT) bash dv/coverage/run.sh $(BUILD)
 
 # FORMAL
 # Proofs of the library, register, result writer, OSD, list and record count properties, about

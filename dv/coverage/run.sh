@@ -57,12 +57,21 @@ mkdir -p "$OUT/unit" "$OUT/data"
 # UNIT BENCHES
 # Each bench is built and run as one task, and the tasks run beside the top-level runner, so
 # that the cores stay busy while it generates vectors and builds. A task leaves its exit code
-# in sim.rc, or 125 when the bench does not build.
+# in sim.rc, or 125 when the bench does not build. A passing run of make test with coverage and
+# the same stamp is taken over instead, and judged here as a run of this task.
 unit_task() {
   local out=$1 unit=$2 seed=$3 rc=0
   local folder=$out/unit/$unit
-  local options=()
+  local options=() stamp earlier=$BUILD/unit/$unit
   mkdir -p "$folder"
+  stamp=$(bash dv/tests/stamp.sh verilator "$unit" "$seed" "$SIM_TIMEOUT" "$CONFIG") || stamp=
+  if [ -n "$stamp" ] && [ "$(cat "$earlier/verilator.stamp" 2> /dev/null)" = "$stamp" ] &&
+    [ -s "$earlier/verilator.dat" ] && cp "$earlier/verilator.log" "$folder/sim.log" &&
+    cp "$earlier/verilator.dat" "$out/data/unit_$unit.dat"; then
+    echo "$earlier" > "$folder/reused"
+    echo 0 > "$folder/sim.rc"
+    return
+  fi
   if [ -s "dv/unit/$unit/verilator" ]; then
     read -r -d '' -a options < "dv/unit/$unit/verilator" || true
   fi
@@ -79,7 +88,7 @@ unit_task() {
   echo "$rc" > "$folder/sim.rc"
 }
 export -f unit_task
-export SIM_TIMEOUT CONFIG
+export SIM_TIMEOUT CONFIG BUILD
 
 echo "coverage: ${UNITS// /, } in the background, $UNIT_JOBS at a time"
 printf "%s $SEED\n" $UNITS > "$OUT/unit/jobs.txt"
@@ -93,6 +102,7 @@ units_pid=$!
 echo "coverage: running the top-level tests, $JOBS jobs"
 top_rc=0
 SIM_BATCH=tools/sim_verilator.sh SECOND_SIMULATOR='' VERILATOR_COVERAGE=$CONFIG \
+  VERILATOR_OBJ=$BUILD/verilator/tb_top_coverage VERILATOR_REUSE=$BUILD/top/verilator \
   TEST_LIST=$TEST_LIST KNOWN_LIST=$KNOWN_LIST BUILD=$OUT JOBS=$JOBS SIM_TIMEOUT=$SIM_TIMEOUT \
   bash dv/tests/run_top.sh > "$OUT/top.log" 2>&1 || top_rc=$?
 top_seconds=$((SECONDS - start))
@@ -165,6 +175,10 @@ echo
 cat "$OUT/covers.txt"
 echo
 echo "coverage: ${#tests[@]} top-level tests and ${UNITS// /, } passed in $((SECONDS - start)) s"
+reused_top=$(find "$OUT/top/sim" -name '*.reused' | wc -l)
+reused_units=$(find "$OUT/unit" -name reused | wc -l)
+echo "coverage: $reused_top top-level runs and $reused_units benches taken over from make test" \
+  "with the same stamp"
 echo "coverage: summary in $OUT/summary.txt, cover points in $OUT/covers.txt, points never hit in" \
   "$OUT/misses.txt, annotated source in $OUT/annotated"
 [ "$summary_rc" -eq 0 ] || fail "under the limits or a cover point missed, see the FAIL lines above"
