@@ -178,7 +178,7 @@ test-top:
 # PERFORMANCE
 # Prints the candidate and job latency against their targets, and fails when either is missed.
 perf:
-	@BUILD=$(BUILD) bash dv/tests/perf.sh
+	@BUILD=$(BUILD) SEED=$(SEED) SIM_TIMEOUT=$(SIM_TIMEOUT) bash dv/tests/perf.sh
 
 # COVERAGE
 # Line and branch coverage of rtl/ and the test plan's cover points in Verilator, over the

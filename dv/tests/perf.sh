@@ -17,21 +17,31 @@ mkdir -p "$OUT"
 # budget of 24,000 cycles, and each is held to the target. The jobs without
 # either bit and with adaptive decoding alone also run with OSD disabled, for
 # comparison.
-make --no-print-directory unit-decode BUILD="$OUT" SIM_ONLY=1 > "$OUT/decode.log" 2>&1 &
-decode_pid=$!
+# The decode bench's run in make test is taken over when its stamp is that of this run.
+log=$OUT/unit/decode/sim.log
+earlier=$BUILD/unit/decode
+stamp=$(bash dv/tests/stamp.sh sim decode "${SEED:-1}" "${SIM_TIMEOUT:-900}") || stamp=
+decode_pid=
+if [ -n "$stamp" ] && [ "$(cat "$earlier/sim.stamp" 2> /dev/null)" = "$stamp" ]; then
+  log=$earlier/sim.log
+  echo "perf: decode bench run of make test taken over, $log" > "$OUT/decode.log"
+else
+  make --no-print-directory unit-decode BUILD="$OUT" SIM_ONLY=1 SEED="${SEED:-1}" \
+    SIM_TIMEOUT="${SIM_TIMEOUT:-900}" > "$OUT/decode.log" 2>&1 &
+  decode_pid=$!
+fi
 printf '%s 1\n' perf_job perf_job_no_osd perf_job_adaptive perf_job_adaptive_no_osd perf_job_reject \
   perf_job_adaptive_reject > "$OUT/list.txt"
 top_rc=0
 TEST_LIST=$OUT/list.txt KNOWN_LIST=/dev/null BUILD=$OUT bash dv/tests/run_top.sh > "$OUT/top.log" 2>&1 ||
   top_rc=$?
 decode_rc=0
-wait "$decode_pid" || decode_rc=$?
+[ -z "$decode_pid" ] || wait "$decode_pid" || decode_rc=$?
 
 # CANDIDATE
 # The N=512, K=164 candidate is held to the latency target, and the test
 # plan's (N, K) pairs and the split loop are printed beside it.
 [ "$decode_rc" -eq 0 ] || { tail -n 20 "$OUT/decode.log"; echo "perf: decode bench failed" >&2; exit 1; }
-log=$OUT/unit/decode/sim.log
 candidate=$(grep -ho 'PERF candidate_cycles=[0-9]*' "$log" | head -n 1 | cut -d= -f2)
 [ -n "$candidate" ] || { echo "perf: no candidate figure in $log" >&2; exit 1; }
 split=$(grep -ho 'PERF split_cycles=[0-9.]*' "$log" | head -n 1 | cut -d= -f2)
