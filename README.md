@@ -225,7 +225,7 @@ when the target ends.
   writes the vector files, then runs the simulator's batch and the Verilator
   tests at once. Tests that start from a random state start first, and then
   those with the most vector data.
-- `make perf` runs the decode bench beside the two job runs.
+- `make perf` runs the decode bench beside the six job runs.
 - `make coverage` runs the top-level tests on all cores but one, with the
   unit benches beside them.
 - `make formal` runs one proof per core, the bounded list proof first. That
@@ -236,6 +236,32 @@ when the target ends.
   installs it), with the cache in `build/ccache`. The Verilator runtime is
   then compiled once for each set of options, and a mutant's bench compiles
   only the objects that its fault changes.
+
+We also avoid doing the same simulation work twice in one CI run.
+
+- The model writes each vector folder once. The folders are kept in
+  `build/vectors` (or the folder that `VECTORS` names), each under a hash
+  of the model's Python sources, the versions of Python and its packages,
+  the scenario and the seed, and every target links its tests to them.
+  A mutant copy can point `VECTORS` at the main build folder.
+- `make test` builds its Verilator runs, top-level and bench, with coverage
+  on, and each passing run leaves its coverage data and a stamp of its
+  inputs (`dv/tests/stamp.sh`). The stamp is a hash of every file of the
+  Makefile, `rtl/`, `dv/`, `include/` and `tools/`, the versions of the
+  simulators, the compiler and the Python packages, and the run's options,
+  seed and arguments, with the vector folder replaced by a hash of its
+  files.
+- `make coverage` takes over a passing run of `make test` with the same
+  stamp, copies its log and data and judges it by its own rules, and runs
+  every other test and bench itself. It prints how many runs it took over.
+  The top-level testbench with coverage is built in one object folder,
+  `build/verilator/tb_top_coverage`, which both targets use.
+- `make perf` takes over the decode bench's run in the simulator from
+  `make test` when the stamps are the same.
+
+A missing or different stamp, or a failed run, makes the target run the
+work itself, so a target run alone or from a clean build folder does all
+of it.
 
 Each test, bench, proof and mutant row is judged as when it runs alone, and
 any failure fails its target and the run.
