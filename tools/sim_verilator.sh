@@ -17,12 +17,16 @@ if [ -n "${VERILATOR_COVERAGE:-}" ]; then
 fi
 
 # A build whose stamp (dv/tests/stamp.sh) is that of the binary in the object folder is skipped.
-# Verilator's own check would build again when only the number of build jobs differs.
+# Verilator's own check would build again when only the number of build jobs differs. The stamp
+# also holds every input file that the last build listed, for sources outside the repository.
 stamp_script=$(cd "$(dirname "$0")/.." && pwd)/dv/tests/stamp.sh
 
 build() {
-  local stamp
-  stamp=$(bash "$stamp_script" build "$1" "$(sha256sum < "$1")" "$2" "${coverage[@]}") || stamp=
+  local stamp inputs
+  inputs=$(sed -e 's/^[^:]*://' -e 's/\\$//' "$3/V$2__ver.d" 2> /dev/null | tr ' ' '\n' | sed '/^$/d' |
+    sort -u | xargs -r sha256sum 2>&1 | sha256sum)
+  stamp=$(bash "$stamp_script" build "$1" "$(sha256sum < "$1")" "$2" "${coverage[@]}" "$inputs") ||
+    stamp=
   if [ -n "$stamp" ] && [ -x "$3/V$2" ] && [ "$(cat "$3/build.stamp" 2> /dev/null)" = "$stamp" ]; then
     echo "$3/V$2 has the stamp of this build"
     return
@@ -75,6 +79,9 @@ if ! build "$filelist" "$top" "$obj" "$jobs" > "$outdir/build.log" 2>&1; then
   done < "$joblist"
   exit 0
 fi
+build_stamp=$(cat "$obj/build.stamp" 2> /dev/null) || build_stamp=
+[ -n "$build_stamp" ] || STAMP_BASE=
+STAMP_BASE=${STAMP_BASE:+$STAMP_BASE $build_stamp}
 
 # TAKING OVER
 # A run's stamp adds its options and arguments to that of the sources, with a file or folder
