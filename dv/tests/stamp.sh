@@ -20,7 +20,8 @@ base() {
   find -H "${sources[@]}" -type f -not -path '*/__pycache__/*' -print0 |
     sort -z | xargs -0 sha256sum
   if [ "${sources[0]}" != dv/model ]; then
-    for tool in verilator poppy "${CXX:-g++}"; do
+    simulator=$(sed -n 's/^SIM_TOOL[[:space:]]*:\?=[[:space:]]*//p' tools/tools.mk)
+    for tool in verilator "${simulator:-missing}" "${CXX:-g++}"; do
       echo "$tool: $(command -v "$tool" || echo missing)"
       "$tool" --version 2>&1 || true
     done
