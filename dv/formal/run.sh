@@ -151,6 +151,29 @@ run_proof() {
     cut_script+=$'\n'"opt_clean"
   fi
 
+  # MODEL
+  # The design is read, cut and prepared once, and both tasks read the prepared model, so the
+  # proof and its reachability run see the same netlist.
+  cat > "${work}/model.ys" << YS
+read_slang --unroll-limit=1000000 --no-implicit-memories --top ${top} ${options[*]} ${sources[*]}
+${cut_script}
+prep -top ${top}
+async2sync
+write_rtlil model.il
+YS
+
+  : > "${work}/result"
+  local task engine begin end verdict=PASS detail=""
+  begin="$(date +%s.%N)"
+  (cd "${work}" && yosys -q -l model.log model.ys > /dev/null 2>&1) || verdict=ERROR
+  [[ -s "${work}/model.il" ]] || verdict=ERROR
+  end="$(date +%s.%N)"
+  [[ "${verdict}" == PASS ]] || detail="the design did not read, see ${work}/model.log"
+  printf '%s|model|read, prep|%s|%s|%s\n' "${name}" "${verdict}" \
+    "$(awk -v begin="${begin}" -v end="${end}" 'BEGIN { printf "%.1f", end - begin }')" \
+    "${detail}" >> "${work}/result"
+  local model_verdict="${verdict}"
+
   cat > "${work}/${name}.sby" << SBY
 [tasks]
 prove
@@ -169,17 +192,19 @@ prove: ${prover}
 cover: smtbmc yices
 
 [script]
-read_slang --unroll-limit=1000000 --no-implicit-memories --top ${top} ${options[*]} ${sources[*]}
-${cut_script}
-prep -top ${top}
-async2sync
+read_rtlil model.il
+
+[files]
+${work}/model.il
 SBY
 
-  : > "${work}/result"
-  local task engine begin end verdict detail
   for task in ${tasks}; do
     engine="${prover}${induction:+ k=${induction}}${bound:+ bmc ${bound}}"
     [[ "${task}" == cover ]] && engine="smtbmc bmc ${cover_depth}"
+    if [[ "${model_verdict}" != PASS ]]; then
+      printf '%s|%s|%s|ERROR|0.0|no model\n' "${name}" "${task}" "${engine}" >> "${work}/result"
+      continue
+    fi
     begin="$(date +%s.%N)"
     (cd "${work}" && sby -f "${name}.sby" "${task}" > "${task}.log" 2>&1) || true
     end="$(date +%s.%N)"
@@ -198,8 +223,10 @@ SBY
         verdict=UNDECIDED
         ;;
       *)
+        # A run that gave no verdict is an error, not a failed proof, so a fault copy that does
+        # not build is never counted as found.
         detail="sby ${verdict:-gave no verdict}, see ${work}/${task}.log"
-        verdict=FAIL
+        verdict=ERROR
         ;;
     esac
     printf '%s|%s|%s|%s|%s|%s\n' "${name}" "${task}" "${engine}" "${verdict}" \
@@ -230,7 +257,7 @@ failed=0
 [[ ${#names[@]} -gt 0 ]] || { echo "error: no proof matches '${only}'" >&2; exit 1; }
 printf '%-14s %-6s %-20s %-10s %8s\n' proof task engine verdict seconds
 for name in "${names[@]}"; do
-  if [[ "$(wc -l < "${build}/${name}/result" 2> /dev/null || echo 0)" -ne $(wc -w <<< "${tasks}") ]]; then
+  if [[ "$(wc -l < "${build}/${name}/result" 2> /dev/null || echo 0)" -ne $(($(wc -w <<< "${tasks}") + 1)) ]]; then
     printf '%-14s %-6s %-20s %-10s %8s  %s\n' "${name}" - - FAIL - "a task left no result"
     failed=1
     continue
