@@ -10,10 +10,11 @@ preparation and node end (three), and the scheduler with the duplicate
 filter, the OSD queue and the result buffer (two). Seven of them cover
 two-path decoding or adaptive jobs. Every proof but the two joined list
 proofs (``list`` and ``list_lanes_joined``) holds for traces of any
-length. ``make formal`` runs ``dv/formal/run.sh``, which runs each proof and
-a reachability run beside it, prints one line per run and fails unless every
-run passes. A run that cannot
-start, ends in an error or ends undecided counts as a failure. The files are
+length. ``make formal`` runs ``dv/formal/run.sh``, which reads and prepares
+each proof's design once and then runs the proof and a reachability run
+beside it on that model. It prints one line per step and fails unless every
+step passes. A design that does not read, and a run that cannot start, ends
+in an error or ends undecided, count as failures. The files are
 in ``dv/formal`` and the work folders in ``$(BUILD)/formal``.
 
 Properties and their twins
@@ -1756,9 +1757,9 @@ in seconds for each run (3,000), after which the run is undecided. In a CI
 run beside layout and model runs that loaded the machine to a load average
 of 30 to 50, the bounded list proof took 1,711 s and the two-path root
 proof 1,753 s, so the limit was raised from 1,800 s to leave room for a
-loaded or slower machine. Each proof leaves its ``.sby``
-file and the logs in its work folder, and a failed proof leaves its trace in
-the engine folder there. An undecided result from a k-induction proof (the
+loaded or slower machine. Each proof leaves ``model.ys``, ``model.il``,
+its ``.sby`` file and the logs in its work folder, and a failed proof
+leaves its trace in the engine folder there. An undecided result from a k-induction proof (the
 result writer, the OSD basis, the OSD engine, the record count or the list
 pointers) means
 that induction failed. Raising its depth in the table of ``run.sh``
@@ -1768,8 +1769,35 @@ runs out of time is undecided too, and fails the target.
 The last field of a table line lists wires that become free values in the
 proof. The script cuts them after ``proc`` and drops the logic that only
 fed them before ``prep``, so the list proof never builds the LLR datapath
-or the sort. The list proof reads the decoder in full first, which takes
-about half a minute of each run.
+or the sort. The list proof reads the decoder in full first.
+
+Each proof starts with one Yosys run (``model.ys`` in its work folder) that
+reads the sources, applies the cuts, and runs ``prep`` and ``async2sync``.
+It writes the prepared design to ``model.il``, and the ``.sby`` file of the
+proof and of its reachability run only reads that file, so both runs see
+the same netlist and the design is elaborated once. The report shows this
+step as the proof's ``model`` line with its wall time. If the design does
+not read, the ``model`` line and both runs are reported as ERROR. A run
+that ends without a verdict is reported as ERROR as well, never as FAIL, so
+``faults.sh`` does not count a fault copy that does not build as found.
+
+We measured the saving with ``FORMAL_ONLY="list_manager record_path osd
+fifo_d4" FORMAL_JOBS=1 make formal`` on commit 001bec1 and with the shared
+model, one run each, side by side on one core each, on the 8-core machine
+at a load average of about 15 to 20. The user and system time of the target
+fell from 433 s to 393 s. The model step took 30.0 s of wall time for
+``list_manager``, 15.9 s for ``record_path``, 6.6 s for ``osd`` and 0.1 s
+for ``fifo_d4``, and is now paid once per proof. The prepared netlists that
+the formal tool builds for each run (``design_prep.il``) are the same as
+before, apart from the relative source paths in their attributes.
+
+A reachability run stops as soon as every cover statement is reached, so
+it seldom runs to its depth. It does write a trace for each cover it
+reaches, and in the runs above the VCD files took 14 s of the
+``list_manager`` run, 18 s of the ``osd`` run and 33 s of the
+``record_path`` run. Leaving them out would save that time, but would
+leave only the witness files, which must be replayed to be read, so we
+keep them.
 
 A fault copy checks that a proof can fail. ``dv/formal/faults.sh ID``
 copies ``rtl/`` to ``$(BUILD)/formal-faults/ID``, replaces the one line
