@@ -65,7 +65,7 @@ include dv/mutants/mutants.mk
 require = for tool in $(1); do command -v $$tool >/dev/null || \
 	{ echo "error: $$tool is not on PATH" >&2; exit 1; }; done
 
-.PHONY: all ci ci-checks lint lint-verilator lint-verilator-design lint-verilator-checkers \
+.PHONY: all ci ci-checks ci-formal lint lint-verilator lint-verilator-design lint-verilator-checkers \
 	lint-slang elab test test-model test-units test-top perf accuracy osd-targets osd-targets-48 \
 	osd-other-rnti coverage formal pnr equiv gate $(addprefix unit-,$(UNITS))
 
@@ -78,10 +78,18 @@ all: lint test elab
 CI_CHECKS := lint test elab perf coverage mutants
 
 ci:
-	@$(MAKE) -j2 --output-sync=target formal ci-checks
+	@$(MAKE) -j2 --output-sync=target ci-formal ci-checks
+
+# Each target's wall and CPU time (its own and its children's) is printed when it ends.
+ci-formal:
+	@TIMEFORMAT="ci: make formal took %0R s, %0U s user and %0S s system on $$(nproc) cores"; \
+	  time $(MAKE) formal
 
 ci-checks:
-	@for target in $(CI_CHECKS); do $(MAKE) $$target; done
+	@for target in $(CI_CHECKS); do \
+	  TIMEFORMAT="ci: make $$target took %0R s, %0U s user and %0S s system on $$(nproc) cores"; \
+	  time $(MAKE) $$target; \
+	done
 
 # LINT
 # The three reads are independent and each runs on one core, so they run at once.
