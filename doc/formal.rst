@@ -1790,12 +1790,16 @@ fell from 433 s to 393 s. The model step took 30.0 s of wall time for
 for ``fifo_d4``, and is now paid once per proof. The prepared netlists that
 the formal tool builds for each run (``design_prep.il``) are the same as
 before, apart from the relative source paths in their attributes.
+A whole ``make formal FORMAL_JOBS=3`` with the shared model then passed
+every line in 888 s of wall time and 2,266 s of user and system time, of
+which the 23 model steps took 298 s.
 
 A reachability run stops as soon as every cover statement is reached, so
 it seldom runs to its depth. It does write a trace for each cover it
 reaches, and in the runs above the VCD files took 14 s of the
 ``list_manager`` run, 18 s of the ``osd`` run and 33 s of the
-``record_path`` run. Leaving them out would save that time, but would
+``record_path`` run. In the whole ``make formal`` they took 200 s of wall
+time over all reachability runs. Leaving them out would save that time, but would
 leave only the witness files, which must be replayed to be read, so we
 keep them.
 
