@@ -1188,7 +1188,8 @@ We ran each of the five proofs on commit 197c12e and with the rejection
 free, with ``FORMAL_ONLY=NAME FORMAL_JOBS=1 make formal``, two or three
 proofs at a time on the 8-core machine while other work kept its load
 average at about 20 to 30. The CPU times below are user and system
-time of the whole target, so they include reading the design twice, and
+time of the whole target, which then read and prepared the design once for
+each of its two runs, and
 the split into proof and reachability run is the process time that the
 formal tool reports for each.
 
@@ -1498,8 +1499,8 @@ a later region at eight paths and a root read beside a held lane (all cycle
 
 The times are from one run of each with ``FORMAL_ONLY``, the two side by
 side on one core each, on a machine with a load average of about 20 to 25
-from other work. About a minute and a half of each run goes to reading and
-preparing the design.
+from other work. About a minute and a half of each run went to reading and
+preparing the design, which is now done once for both runs.
 
 Row F6 of ``dv/formal/faults.tsv`` makes a step at two paths point each
 slot's stage at the same slot of the neighbouring lane (``slot ^ 2``) in
@@ -1744,8 +1745,8 @@ two-path root proof about 480 s with one other proof beside it.
      - PASS, depth 28
      - 444.4
 
-About 35 s of each list run is spent reading and preparing the design, and
-over a minute of the proof run on its last cycle. A bound of 23 cycles gave
+Reading and preparing the design took about 35 s for each of the list
+proof's two runs when each run did it alone, and over a minute of the proof run on its last cycle. A bound of 23 cycles gave
 no answer in eight minutes (see List invariant).
 
 Running the proofs
@@ -2127,8 +2128,8 @@ The times are from one run of ``FORMAL_ONLY="record_once record_path" make
 formal`` with both proofs at once, which took 352 s in all, on a machine
 with a load average of about 15 from other work. The record path's two runs
 took 351 s together, which is over the five minutes we aim for by about a
-minute. About 45 s of each record path run is spent reading and preparing
-the design, and its reachability run spends most of its time on the OSD
+minute. Each record path run then spent about 45 s reading and preparing
+the design, which is now done once for both runs, and its reachability run spends most of its time on the OSD
 covers at steps 25 and 26.
 
 Adaptive jobs
