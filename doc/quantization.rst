@@ -141,8 +141,8 @@ DCI at AL1, AL4 and AL16 over AWGN with QPSK, with one RNTI. A block error is
 any outcome other than PASS with the transmitted payload. The figures were
 measured by ``make accuracy``, which runs ``python3 dv/model/accuracy.py``
 with its defaults on four processes and prints its run time, seeds and trial
-counts with the table. The last run took 1,885 s, with 441,000 trials on the
-grid.
+counts with the table. The last run, on commit 197c12e, took 4,796 s on 4
+processes on a heavily loaded machine, with 441,000 trials on the grid.
 
 The script first places a grid for each case. A coarse pass of seven points
 1 dB apart runs each point until every decoder has 20 block errors or the
@@ -224,6 +224,9 @@ crossings themselves.
      - -9.14
      - -0.04
      - 0.07
+
+The rerun on commit 197c12e gave the same crossings and the same RMS sweep
+as the run before it.
 
 The loss is the bit-exact decoder against the floating-point decoder, and
 every loss is within the 0.2 dB target of the requirements. The node loss
@@ -996,7 +999,7 @@ Results
      - Es/N0 at 10% (dB)
      - Es/N0 at 1% (dB)
      - Smallest threshold at 1%
-     - ESC_THRESHOLD
+     - Threshold at 40 or 60 bits
      - Lost at 10%
      - Lost at 1%
      - Noise-only candidates escalated
@@ -1101,9 +1104,9 @@ Results
      - 23 of 99,078
      - 1.000
 
-The losses are counted at the recommended threshold, against the frames
-that eight-path decoding decodes at that point. The 10% point sets the
-threshold of every class, because its failed two-path decodes reach higher
+The losses are counted at the threshold of the 40- or 60-bit code, against
+the frames that eight-path decoding decodes at that point. The 10% point
+sets the threshold of every class, because its failed two-path decodes reach higher
 metrics. At AL1 the metrics are small integers, so one step of the
 threshold moves the loss by far more than elsewhere (87 frames at 33 and 137
 at 32 with 40 bits). No two-path decode passed a wrong payload and no
@@ -1112,7 +1115,7 @@ whose metric is over the threshold. Adaptive decoding also gains a few frames, w
 paths and fail at eight (39 to 64 per 100,000 at the 10% point, 4 to 11 at
 the 1% point).
 
-Every noise-only candidate escalates at the recommended values, so the
+Every noise-only candidate escalates at these thresholds, so the
 metric does not tell noise from a codeword here. A two-path list on noise
 ends early with less metric than the list of a failed codeword. We expect
 that noise lists die at an earlier CRC check, but we have not measured where
@@ -1125,7 +1128,7 @@ candidates and the losses at the threshold that escalates half of them:
    * - Class
      - Median noise metric
      - Largest noise metric
-     - ESC_THRESHOLD
+     - Threshold at 40 or 60 bits
      - Lost at the median, 10% / 1% point
    * - 0
      - 12
@@ -1187,12 +1190,12 @@ saving comes from the candidates that pass at two paths.
 Smallest sizes and twice the scale
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The reset values were set at 40 and 60 bits, and every class needs more at
-its smallest size (12 or 41 bits). The short code is decoded at a lower SNR,
+Release 1.1's reset values were set at 40 and 60 bits, and every class
+needs more at its smallest size (12 or 41 bits). The short code is decoded at a lower SNR,
 where a failed two-path list of a good frame ends with a larger metric. The
 table gives, by class, the smallest threshold over the smallest size's two
-points at RMS 5, its excess over the reset value, the frames of that size
-that adaptive decoding loses at the reset value (against those that
+points at RMS 5, its excess over release 1.1's value, the frames of that
+size that adaptive decoding loses at that value (against those that
 eight-path decoding decodes), and the largest threshold over both sizes at
 RMS 10. The 10% point of the smallest size sets every value.
 
@@ -1201,11 +1204,11 @@ RMS 10. The 10% point of the smallest size sets every value.
 
    * - Class
      - AL
-     - ESC_THRESHOLD reset
+     - ESC_THRESHOLD, release 1.1
      - Smallest size, RMS 5
      - Excess
-     - Lost at the reset value, 10% point
-     - Lost at the reset value, 1% point
+     - Lost at release 1.1's value, 10% point
+     - Lost at release 1.1's value, 1% point
      - Both sizes, RMS 10
    * - 0
      - 1
@@ -1288,10 +1291,10 @@ RMS 10. The 10% point of the smallest size sets every value.
      - 492 of 99,120
      - 2,300
 
-At the reset values adaptive decoding loses 2.3% to 17% of the frames of
+At release 1.1's values adaptive decoding loses 2.3% to 17% of the frames of
 the smallest size at its 10% point, against a limit of 0.1%. The metric
 grows with the soft-value scale, so at RMS 10 every class needs about twice
-its RMS 5 value, and at the reset values adaptive decoding loses 9% to 23%
+its RMS 5 value, and at release 1.1's values adaptive decoding loses 9% to 23%
 of the test-size frames at the 10% point. Nearly every noise-only candidate
 escalates at the RMS 5 values at RMS 5 and at the RMS 10 values at RMS 10
 (at least 49,899 of 50,000 per size and scale), so a larger threshold costs
@@ -1307,15 +1310,16 @@ Accuracy in adaptive mode
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``make accuracy-adaptive`` runs ``python3 dv/model/accuracy.py --adaptive``
-at the thresholds of ``ESC_THRESHOLDS`` (the recommended values by
-default). Each frame is decoded at two paths and takes the eight-path
-result when it escalates. The run decodes in floating point, at eight paths
+at the thresholds of ``ESC_THRESHOLDS`` (the model's reset values when
+empty). Each frame is decoded at two paths and takes the eight-path result
+when it escalates. The run decodes in floating point, at eight paths
 bit-exact and in adaptive mode only, with the grid, seeds and stopping
 rules of the accuracy run, so it sees the same received values as the table
-in Accuracy and repeats its float and bit-exact crossings. The last run took
-2,009 s on 2 processes, with 439,500 trials on the grid.
+in Accuracy and repeats its float and bit-exact crossings. The last run, on
+commit 197c12e at the reset values, took 521 s on 3 processes, with 439,500
+trials on the grid.
 
-.. list-table:: Es/N0 (dB) at 1% BLER in adaptive mode at the recommended thresholds, ``make accuracy-adaptive``
+.. list-table:: Es/N0 (dB) at 1% BLER in adaptive mode at the reset values of ESC_THRESHOLD, ``make accuracy-adaptive``
    :header-rows: 1
 
    * - AL
@@ -1329,79 +1333,90 @@ in Accuracy and repeats its float and bit-exact crossings. The last run took
      - Escalated frames near the crossing
    * - 1
      - 40
-     - 33
+     - 155
      - 3.05
      - 3.13
-     - 3.14
+     - 3.13
      - 0.07
-     - 0.08
+     - 0.07
      - 0.042 at 3.25 dB
    * - 1
      - 60
-     - 17
+     - 66
      - 5.05
      - 5.13
-     - 5.14
+     - 5.13
      - 0.08
-     - 0.09
+     - 0.08
      - 0.049 at 5.25 dB
    * - 4
      - 40
-     - 466
+     - 1,128
      - -4.32
      - -4.25
-     - -4.24
+     - -4.25
      - 0.06
-     - 0.08
+     - 0.06
      - 0.074 at -4.25 dB
    * - 4
      - 60
-     - 409
+     - 923
      - -3.06
      - -3.01
      - -3.01
      - 0.05
-     - 0.06
+     - 0.05
      - 0.075 at -3.00 dB
    * - 16
      - 40
-     - 1,158
+     - 2,654
      - -10.37
      - -10.34
-     - -10.33
+     - -10.34
      - 0.03
-     - 0.04
+     - 0.03
      - 0.061 at -10.25 dB
    * - 16
      - 60
-     - 1,057
+     - 2,300
      - -9.21
      - -9.14
-     - -9.13
+     - -9.14
      - 0.07
-     - 0.07
+     - 0.06
      - 0.091 at -9.25 dB
 
 Every adaptive loss is within the 0.2 dB target, and adaptive decoding
-costs at most 0.02 dB against eight-path decoding. The losses here are
-taken from the unrounded crossings, so they can differ by 0.01 dB from the
-table in Accuracy. The last column gives the fraction of frames that
-escalated at the grid point nearest the adaptive crossing.
+costs nothing against eight-path decoding to two decimals. At AL16 with
+60 bits it gains 0.01 dB from the few frames that pass at two paths and
+fail at eight. The losses here are taken from the unrounded crossings, so
+they can differ by 0.01 dB from the table in Accuracy.
+
+The last column gives the fraction of frames that escalated at the grid
+point nearest the adaptive crossing. Both AL1 crossings lie midway between
+two grid points, and the column gives the upper one. At the lower one
+(3.00 and 5.00 dB) 0.072 and 0.082 of the frames escalated.
+
+At release 1.1's values (33 to 1,158) the adaptive crossings were up to
+0.01 dB higher and cost up to 0.02 dB against eight-path decoding. The
+escalated fractions near the crossings were the same to three decimals, so
+the larger reset values add few escalations there.
 
 OSD in adaptive mode
 ~~~~~~~~~~~~~~~~~~~~
 
 ``make osd-targets-adaptive`` runs the OSD target run with ``--adaptive``
-at the thresholds of ``ESC_THRESHOLDS`` (the recommended values by default)
-and at the reset OSD values. Every noise-only candidate takes the two-path
-decode, the eight-path decode when it escalates, and OSD on the final
-outcome when that fails, as an adaptive job does. The candidates of a pair
-share their seeds with the OSD target run. We ran 100,000 candidates and
-2,500 frames per pair (``OSD_ADAPTIVE_TRIALS=100000 ADAPTIVE_PROCESSES=2``).
-The run took 106 minutes on 2 processes on a machine shared with layout,
-proof and CI runs.
+at the thresholds of ``ESC_THRESHOLDS`` (the model's reset values when
+empty) and at the reset OSD values. Every noise-only candidate takes the
+two-path decode, the eight-path decode when it escalates, and OSD on the
+final outcome when that fails, as an adaptive job does. The frames at each
+pair's 10% point are decoded the same way. The candidates and frames of a
+pair share their seeds with the OSD target run. The last run, on commit
+197c12e at the reset values, used the target's defaults of 100,000
+noise-only candidates and 2,500 frames per pair and took 392 s on 3
+processes.
 
-.. list-table:: Noise-only candidates in adaptive mode at the reset OSD values, 100,000 per pair, 8 RNTIs
+.. list-table:: Noise-only candidates in adaptive mode at the reset values, ``make osd-targets-adaptive``, 100,000 per pair, 8 RNTIs
    :header-rows: 1
 
    * - AL
@@ -1413,83 +1428,167 @@ proof and CI runs.
      - OSD false alarms
    * - 1
      - 40
-     - 33
+     - 155
      - 100,000
      - 0
      - 0
      - 9
    * - 1
      - 56
-     - 17
+     - 66
      - 100,000
      - 3
      - 3
      - 10
    * - 2
      - 40
-     - 157
+     - 448
      - 100,000
      - 1
      - 1
      - 10
    * - 2
      - 56
-     - 118
+     - 308
      - 100,000
      - 0
      - 0
      - 9
    * - 4
      - 40
-     - 466
-     - 99,997
+     - 1,128
+     - 100,000
      - 0
      - 0
      - 9
    * - 4
      - 56
-     - 409
+     - 923
      - 100,000
      - 0
      - 0
      - 8
    * - 8
      - 40
-     - 785
+     - 1,826
      - 99,999
      - 2
      - 1
      - 9
    * - 8
      - 56
-     - 704
-     - 99,999
+     - 1,557
+     - 100,000
      - 1
      - 1
      - 9
    * - 16
      - 40
-     - 1,158
+     - 2,654
      - 100,000
      - 0
      - 0
      - 10
    * - 16
      - 56
-     - 1,057
+     - 2,300
      - 100,000
      - 0
      - 0
      - 8
 
-All but five candidates escalate. OSD therefore sees nearly the same
-candidates as in a job without ``adaptive``, and every pair gives the same
-false alarms as the OSD target run, 8 to 10 in 100,000, within the limit of
-10. At AL8 with 40 bits one candidate that did not escalate passed at two
-paths, where eight paths alone does not pass it. The 2,500 frames per pair
-at the 10% point, decoded the same way, recover OSD fractions within the
-spread of the OSD target run (0.568 at AL1 with 40 bits, against 0.521 of
-2,065 lost frames).
+Every candidate but one escalates. That one, at AL8 with 40 bits, passed at
+two paths, where eight paths alone does not pass it. OSD therefore sees the
+same candidates as in a job without ``adaptive``, and every pair gives the
+same false alarms as the OSD target run, 8 to 10 in 100,000, within the
+limit of 10. In every class the largest threshold within the limit with
+eight RNTIs is the reset value.
+
+.. list-table:: Frames lost in adaptive mode at the 10% point, recovered by OSD at the reset values, ``make osd-targets-adaptive``, 2,500 frames per pair
+   :header-rows: 1
+
+   * - AL
+     - A
+     - Es/N0 (dB)
+     - Lost of 2,500
+     - Recovered
+     - Fraction
+     - Fraction in the OSD target run
+   * - 1
+     - 40
+     - 2.12
+     - 239
+     - 136
+     - 0.569
+     - 0.521
+   * - 1
+     - 56
+     - 3.91
+     - 212
+     - 19
+     - 0.090
+     - 0.128
+   * - 2
+     - 40
+     - -1.79
+     - 234
+     - 40
+     - 0.171
+     - 0.154
+   * - 2
+     - 56
+     - -0.58
+     - 260
+     - 36
+     - 0.138
+     - 0.158
+   * - 4
+     - 40
+     - -5.24
+     - 287
+     - 5
+     - 0.017
+     - 0.016
+   * - 4
+     - 56
+     - -4.12
+     - 251
+     - 1
+     - 0.004
+     - 0.007
+   * - 8
+     - 40
+     - -8.30
+     - 280
+     - 4
+     - 0.014
+     - 0.010
+   * - 8
+     - 56
+     - -7.14
+     - 235
+     - 1
+     - 0.004
+     - 0.002
+   * - 16
+     - 40
+     - -11.23
+     - 226
+     - 6
+     - 0.027
+     - 0.009
+   * - 16
+     - 56
+     - -10.18
+     - 219
+     - 2
+     - 0.009
+     - 0.002
+
+No lost frame was accepted with a wrong payload. With 212 to 287 lost
+frames per pair the fractions are coarse, and above AL2 they rest on one to
+six frames. As in the OSD target run, the recovery target of one fifth is
+met at AL1 with 40 bits only.
 
 Rejection thresholds
 --------------------
@@ -2075,7 +2174,7 @@ At 40 and 56 bits no noise-only candidate and no frame was rejected, in
 either mode. The false alarms are those of the OSD target run, 8 to 10 per
 100,000 candidates with eight RNTIs, and without ``adaptive`` the recovered
 fractions are those of the OSD target run (52.1% at AL1 with 40 bits). In
-adaptive mode, on 20,000 frames per pair, OSD recovers 52.3%, 14.2%, 15.5%,
+adaptive mode at release 1.1's values, on 20,000 frames per pair, OSD recovers 52.3%, 14.2%, 15.5%,
 16.0%, 1.6%, 0.8%, 1.1%, 0.3%, 1.0% and 0.3% of the lost frames (classes 0
 to 9).
 
@@ -2186,8 +2285,9 @@ Not measured
   AL2, and 12 and 41 bits with early rejection), noise-only candidates at
   other gains, and false alarms on DCIs sent to other RNTIs beyond the
   5,000 per pair given above.
-- OSD with early rejection at 12 and 41 bits in adaptive mode, and OSD in
-  adaptive mode at the escalation thresholds measured at 12 and 41 bits.
+- OSD with early rejection at 12 and 41 bits in adaptive mode, OSD with
+  early rejection in adaptive mode at the reset values of ESC_THRESHOLD, and
+  OSD in adaptive mode at 12 and 41 bits.
 - False alarms of the floating-point OSD. Its recovery is taken at the
   bit-exact threshold.
 - The accuracy at AL2 and AL8, at DCI sizes other than 40 and 60 bits (and
@@ -2198,7 +2298,7 @@ Not measured
 - Escalation and rejection thresholds at DCI sizes other than 12, 40, 41
   and 60 bits, at scales other than RMS 5 and 10, for decodes with several
   RNTIs or members, and at SNRs other than the 10% and 1% points.
-- OSD false alarms in adaptive mode beyond 20,000 noise-only candidates per
+- OSD false alarms in adaptive mode beyond 100,000 noise-only candidates per
   pair, and OSD recovery in adaptive mode beyond 2,500 frames per pair.
 - The 12-bit metric saturation and the punctured and shortened values on
   their own.
