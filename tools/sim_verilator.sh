@@ -21,12 +21,18 @@ fi
 # also holds every input file that the last build listed, for sources outside the repository.
 stamp_script=$(cd "$(dirname "$0")/.." && pwd)/dv/tests/stamp.sh
 
-build() {
-  local stamp inputs
+build_stamp() {
+  local inputs
   inputs=$(sed -e 's/^[^:]*://' -e 's/\\$//' "$3/V$2__ver.d" 2> /dev/null | tr ' ' '\n' | sed '/^$/d' |
     sort -u | xargs -r sha256sum 2>&1 | sha256sum)
-  stamp=$(bash "$stamp_script" build "$1" "$(sha256sum < "$1")" "$2" "${coverage[@]}" "$inputs") ||
-    stamp=
+  bash "$stamp_script" build "$1" "$(sha256sum < "$1")" "$2" "${coverage[@]}" "$inputs"
+}
+
+# The stamp is written after the build, from the input list that the build has just written, so
+# that the next check reads the same list.
+build() {
+  local stamp
+  stamp=$(build_stamp "$@") || stamp=
   if [ -n "$stamp" ] && [ -x "$3/V$2" ] && [ "$(cat "$3/build.stamp" 2> /dev/null)" = "$stamp" ]; then
     echo "$3/V$2 has the stamp of this build"
     return
@@ -35,6 +41,7 @@ build() {
   mkdir -p "$3"
   verilator --binary --assert --timing --timescale 1ns/1ps --x-assign unique --x-initial unique \
     "${coverage[@]}" -j "$4" --top-module "$2" -f "$1" -Mdir "$3" || return
+  stamp=$(build_stamp "$@") || stamp=
   [ -z "$stamp" ] || echo "$stamp" > "$3/build.stamp"
 }
 
