@@ -109,12 +109,13 @@ figure.
 Results
 -------
 
-``make coverage`` ran in ``.ci/run`` of commit 02f2cfe on this machine's 8
-cores (``JOBS`` at its default, one less than the cores) over the 197
-top-level tests and the ten unit benches, all passing, and took 586 s
-while model runs loaded the machine as well. Builds are nearly all of that
-time, because the coverage counters make large C++ files and ``-j`` cannot
-split one file.
+``make coverage`` ran in ``.ci/run`` of commit 38060c8, restricted to two
+cores (``JOBS`` at its default, one less than the cores, so one), over the
+199 top-level tests and the ten unit benches, all passing, and took
+1,125 s. It took over the ten bench runs of ``make test`` by their stamps.
+The top-level testbench was built again there, because that commit wrote
+its build stamp before the build (How CI uses the cores, in the README), so
+no top-level run was taken over.
 
 ===========================  ========  =====  =====  ==========  =====  =====
 File                         Line hit  Total      %  Branch hit  Total      %
@@ -127,7 +128,7 @@ rwb_crc_check.sv                   49     49  100.0          75     78   96.2
 rwb_desc_check.sv                  45     45  100.0          48     48  100.0
 rwb_dup_filter.sv                  44     45   97.8          49     52   94.2
 rwb_fifo.sv                        14     14  100.0          20     20  100.0
-rwb_job_engine.sv                  73     74   98.6         111    116   95.7
+rwb_job_engine.sv                  73     74   98.6         112    116   96.6
 rwb_list_decoder.sv                94     97   96.9          79     82   96.3
 rwb_list_manager.sv               112    112  100.0         121    122   99.2
 rwb_node_classify.sv               22     24   91.7          22     22  100.0
@@ -137,7 +138,7 @@ rwb_node_sequencer.sv              31     31  100.0          38     38  100.0
 rwb_osd.sv                         40     41   97.6          68     70   97.1
 rwb_osd_basis.sv                   18     18  100.0          20     20  100.0
 rwb_osd_columns.sv                 26     26  100.0          36     36  100.0
-rwb_osd_queue.sv                   71     72   98.6          77     82   93.9
+rwb_osd_queue.sv                   71     72   98.6          78     82   95.1
 rwb_osd_score.sv                   41     45   91.1          49     52   94.2
 rwb_osd_table_build.sv              9      9  100.0          10     10  100.0
 rwb_osd_table_store.sv             16     16  100.0          16     16  100.0
@@ -152,27 +153,26 @@ rwb_reset_sync.sv                   1      1  100.0           2      2  100.0
 rwb_result_buffer.sv                6      6  100.0           8      8  100.0
 rwb_result_writer.sv               41     42   97.6          68     68  100.0
 rwb_sched_collect.sv               66     66  100.0          80     80  100.0
-rwb_sched_dispatch.sv              69     69  100.0         117    118   99.2
+rwb_sched_dispatch.sv              69     69  100.0         118    118  100.0
 rwb_skid_buffer.sv                  7      7  100.0          12     12  100.0
 rwb_soft_buffer.sv                 32     32  100.0          64     64  100.0
 rwb_soft_gather.sv                 24     24  100.0          26     26  100.0
-Total                            1311   1326   98.9        1610   1640   98.2
+Total                            1311   1326   98.9        1613   1640   98.4
 ===========================  ========  =====  =====  ==========  =====  =====
 
-Line points are 98.9% hit and branch points 98.2%, against the target
+Line points are 98.9% hit and branch points 98.4%, against the target
 of 90% for each. ``rwb_construct_rom.sv``, ``rwb_decode_path.sv``,
 ``rwb_scheduler.sv`` and ``rwb_pdcch_top.sv`` have no points (the first by
 exclusion, the others hold only declarations, instances and plain
 assignments).
 
-Every cover point of that commit was hit, with these counts. The five
-points of early rejection were added after it and are given below.
+Every cover point was hit, with these counts.
 
 =======================================  =======  ======
 Cover point                                 Hits  Status
 =======================================  =======  ======
 ``cp_abort_abandons_attempt``               4659  hit
-``cp_abort_decoding``                         33  hit
+``cp_abort_decoding``                         34  hit
 ``cp_abort_during_escalation``                13  hit
 ``cp_abort_during_osd``                       36  hit
 ``cp_abort_idle``                              7  hit
@@ -180,7 +180,7 @@ Cover point                                 Hits  Status
 ``cp_abort_mid_stream``                        3  hit
 ``cp_desc_read_error``                         1  hit
 ``cp_disable_with_job_held``                7045  hit
-``cp_dup_disabled_job``                      358  hit
+``cp_dup_disabled_job``                      360  hit
 ``cp_dup_removed``                           131  hit
 ``cp_escalate_lane0``                        233  hit
 ``cp_escalate_lane1``                         75  hit
@@ -190,24 +190,29 @@ Cover point                                 Hits  Status
 ``cp_invalid_candidate``                      65  hit
 ``cp_invalid_fifth_size``                      2  hit
 ``cp_invalid_k_over_e``                       56  hit
-``cp_job_48_candidates``                      21  hit
+``cp_job_48_candidates``                      22  hit
 ``cp_lane_ends_early_while_other_runs``      176  hit
 ``cp_malformed_header``                       34  hit
-``cp_merged_decode``                         263  hit
+``cp_merged_decode``                         264  hit
 ``cp_multiple_match``                          3  hit
-``cp_node_rate0``                          21057  hit
-``cp_node_rate1``                          10544  hit
-``cp_node_rep``                            23246  hit
-``cp_node_spc``                            18169  hit
+``cp_node_rate0``                          21096  hit
+``cp_node_rate1``                          10567  hit
+``cp_node_rep``                            23322  hit
+``cp_node_spc``                            18205  hit
 ``cp_occasion_wrap``                           1  hit
 ``cp_osd_admitted``                          657  hit
 ``cp_osd_budget_zero``                        24  hit
 ``cp_osd_pass``                              101  hit
+``cp_osd_refetch_withdrawn``                   4  hit
 ``cp_osd_refused_budget``                    298  hit
 ``cp_overrun``                                25  hit
-``cp_puncture``                             1491  hit
+``cp_puncture``                             1493  hit
 ``cp_records_cross_4k``                        3  hit
-``cp_repetition``                            593  hit
+``cp_reject_escalation``                      38  hit
+``cp_reject_first_node_end``                 113  hit
+``cp_reject_last_node_end``                    2  hit
+``cp_reject_osd_pass``                         4  hit
+``cp_repetition``                            595  hit
 ``cp_reset_cuts_writeback``                60273  hit
 ``cp_reset_during_osd``                       32  hit
 ``cp_reset_in_fetch``                         20  hit
@@ -215,7 +220,7 @@ Cover point                                 Hits  Status
 ``cp_reset_leaves_lines``                    773  hit
 ``cp_reset_mid_stream``                       12  hit
 ``cp_ring_wrap``                               3  hit
-``cp_shorten``                              1012  hit
+``cp_shorten``                              1022  hit
 ``cp_status_addr_misaligned``                  1  hit
 ``cp_stream_sync``                             3  hit
 ``cp_stream_timeout``                          3  hit

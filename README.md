@@ -16,9 +16,10 @@ record through a 128-bit AXI4 master.
 
 This is release 1.1 (release 1.0 with adaptive list escalation) with early
 rejection of noise-only candidates added. Early rejection has its
-specification, model, tests and threshold run, but not yet the proofs,
-mutant rows, cover points, layout and release runs of a release, so it is
-not yet a release of its own. It holds
+specification, model, tests, threshold runs, proofs, fault copies, mutant
+rows, cover points, synthesis and layout, but not every figure of this
+README has been rerun on its code, so it is not yet a release of its own.
+It holds
 the RTL of the whole block (`rtl/`), its testbench, bus models, Python
 reference model and unit benches (`dv/`), the specifications and notes
 (`doc/`), the constraints and layout settings (`syn/`), the register header
@@ -198,15 +199,42 @@ pytest, at the versions that `.ci/run` installs.
 
 ### How CI uses the cores
 
-In a clean clone on this machine (8 cores), the whole of `.ci/run`,
-installs included, took 19 minutes against an aim of 30 on an earlier
-commit with three proofs fewer. Release 1.0's candidate took 39 minutes
-alone on the machine. With early rejection's 44 top-level tests and bench
-cases, a run on commit 02f2cfe with an empty `HOME` passed every check in
-29 minutes (150 core-minutes), with model runs on 7 more processes beside
-it. How long `.ci/run` takes on two cores has not been measured.
+`.ci/run` must finish within 120 minutes on the machine that CI gives,
+which may have only two cores, and we aim for 100 there. We measure it in a
+clean clone with an empty `HOME`, restricted to two cores with
+`taskset -c 0,1`, so that `nproc`, and with it `JOBS`, `FORMAL_JOBS` and
+`MUTANT_JOBS`, follows the cores that the run may use. The other six cores
+held the other work on the machine, pinned away from those two. The
+eight-core run had the machine to itself.
 
-Before the checks were spread over the cores it took 36 minutes.
+| Target | Two cores, commit 38060c8: wall (CPU) | Eight cores, commit 7814993: wall (CPU) |
+| --- | --- | --- |
+| `make lint` | 59 s (56 s) | 29 s (41 s) |
+| `make test` | 2,500 s (3,042 s) | 603 s (2,705 s) |
+| `make elab` | 4 s (1 s) | 1 s (1 s) |
+| `make perf` | 97 s (97 s) | 44 s (122 s) |
+| `make coverage` | 1,125 s (1,207 s) | 121 s (579 s) |
+| `make mutants` | 681 s (1,358 s) | 255 s (1,881 s) |
+| `make formal`, beside the others | 2,782 s (2,239 s) | 695 s (2,136 s) |
+| `.ci/run`, installs included | 74 min 33 s (133 min) | 17 min 41 s (125 min) |
+
+On two cores `make test` sets the pace. Its Verilator build of the
+top-level testbench with coverage took 1,704 s of the run's wall time,
+shared with the simulator's batch and the proofs, and the 27 Verilator
+top-level runs wait for it. On commit 38060c8 the build's stamp was
+written before the build, so `make coverage` built the testbench again and
+ran all 199 top-level tests itself (`0 top-level runs ... taken over`);
+commit 7814993 writes the stamp after the build, which removes that second
+build and those 27 runs from `make coverage`. The two-core run of
+7814993 was not made. On eight cores, where that commit took over the 27
+Verilator runs and the ten bench runs, `make coverage` took 121 s.
+
+Before this work `make test` and `make coverage` each generated every vector folder, built the top-level testbench in
+Verilator and ran its 27 Verilator tests, `make perf` ran the decode bench
+again, every mutant row on a bench built it in Verilator as well, and each
+proof read its design twice. A run of the earlier commit 197c12e's
+targets one after another on 8 cores, with six other runs loading the
+machine, spent 41 CPU-minutes in `make test` and 45 in `make coverage`.
 
 `make formal` keeps a few cores busy for most of its time, in the bounded
 list proofs and the two-path root proof, so `make ci` runs it beside the
@@ -231,11 +259,17 @@ when the target ends.
 - `make formal` runs one proof per core, the bounded list proof first. That
   proof runs its proof and its reachability run one after the other, and
   sets the length of the target.
-- `make mutants` runs one row per core, the eqy and lemma proofs first.
+- `make mutants` runs one row per core, the eqy and lemma proofs first. A
+  row on a unit bench builds and runs it in the simulator first, stopped at
+  its first failed case, and builds it in Verilator only when the simulator
+  passes. Its copies share the main build folder's ccache and vector
+  folders. The base runs of the unchanged RTL build each test once.
+- `make formal` reads and prepares each proof's design once, for its proof
+  and its reachability run.
 - Verilator's C++ builds go through ccache when it is installed (`.ci/run`
   installs it), with the cache in `build/ccache`. The Verilator runtime is
-  then compiled once for each set of options, and a mutant's bench compiles
-  only the objects that its fault changes.
+  then compiled once for each set of options.
+- `make ci` prints the wall and CPU time of each target when it ends.
 
 We also avoid doing the same simulation work twice in one CI run.
 
@@ -268,12 +302,11 @@ any failure fails its target and the run.
 
 ## Measured results
 
-Each figure names the make target that gave it. Release 1.1's RTL and
-model are those of commit 852dd9c, on which its layout, equivalence and
-gate-level runs were made, and those were not rerun after early rejection
-was added (known issues). The CI figures come from a run of `.ci/run` on
-commit 02f2cfe in a clean clone with an empty `HOME`. The commits after it
-change only documents and the threshold scripts' option parsing.
+Each figure names the make target that gave it. Where a figure names
+commit 197c12e, its RTL is this commit's and its model differs only in the
+test scenarios. Figures without a commit come from the runs on earlier
+commits that the table names or, for the performance, coverage, proof and
+mutant figures, from the CI runs in How CI uses the cores.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
@@ -284,33 +317,33 @@ change only documents and the threshold scripts' option parsing.
 | The same job with `early_reject` set, reset thresholds | 24,000 cycles | 22,299 cycles, no decode rejected (known issues) | `make perf` |
 | The same job with `adaptive` and `early_reject` set | 24,000 cycles | 23,103 cycles, no decode rejected | `make perf` |
 | Four-lane two-path decode at N = 128, start to done | none | 156 cycles | `make perf` |
-| Bit-exact against floating-point list-8 at 1% BLER (AL 1, 4, 16; 40 and 60 bits), eight paths | within 0.2 dB | 0.03 to 0.08 dB, on the same grid and seeds as `make accuracy`, in the run of `make accuracy-reject` on this commit's model (also 0.03 to 0.05 dB at 12 and 41 bits) | `make accuracy-reject` |
-| Adaptive decoding at the reset thresholds against floating-point list-8 at 1% BLER, same conditions and also 12 and 41 bits | within 0.2 dB | 0.02 to 0.08 dB at 12, 40, 41 and 60 bits. At release 1.1's `ESC_THRESHOLD` the loss was 0.14 to 0.92 dB at 12 and 41 bits (known issues) | `make accuracy-reject` |
+| Bit-exact against floating-point list-8 at 1% BLER (AL 1, 4, 16; 40 and 60 bits), eight paths | within 0.2 dB | 0.03 to 0.08 dB in `make accuracy` on commit 197c12e, whose model is this commit's, and the same in `make accuracy-reject` on the same grid and seeds (also 0.03 to 0.05 dB at 12 and 41 bits) | `make accuracy`, `make accuracy-reject` |
+| Adaptive decoding at the reset thresholds against floating-point list-8 at 1% BLER, same conditions and also 12 and 41 bits | within 0.2 dB | 0.03 to 0.08 dB at 40 and 60 bits in `make accuracy-adaptive` on commit 197c12e, and 0.02 to 0.08 dB at 12, 40, 41 and 60 bits in `make accuracy-reject`. At release 1.1's `ESC_THRESHOLD` the loss was 0.14 to 0.92 dB at 12 and 41 bits (known issues) | `make accuracy-adaptive`, `make accuracy-reject` |
 | Early rejection at the reset thresholds against floating-point list-8 at 1% BLER, same conditions and 12 and 41 bits, alone and with `adaptive` | within 0.2 dB | 0.03 to 0.08 dB alone, 0.02 to 0.08 dB with `adaptive`, at most 0.01 dB more than without rejection | `make accuracy-reject` |
-| OSD false alarms on noise-only candidates with eight RNTIs, 100,000 per pair, reset values | at most 1 in 10,000 | 8 to 10 per pair. AL1: 9 (40 bits), 10 (56 bits). AL2: 10, 9. AL4: 9, 8. AL8: 9, 9. AL16: 10, 8 | `make osd-targets` |
-| The same in adaptive mode at the reset thresholds, 100,000 per pair | at most 1 in 10,000 | 8 to 10 per pair, the same counts as above. 99,997 to 100,000 of each pair's candidates escalated (release 1.1's `ESC_THRESHOLD`, not rerun at the new reset values) | `make osd-targets-adaptive OSD_ADAPTIVE_TRIALS=100000` |
-| The same with `early_reject` at the reset rejection thresholds, 100,000 per pair, with and without `adaptive` (release 1.1's `ESC_THRESHOLD`) | at most 1 in 10,000 | 8 to 10 per pair, the counts without the bit, because no noise-only candidate of 40 or 56 bits is rejected. At 12 and 41 bits, 0 with and without the bit | `make osd-targets-reject` |
-| Frames lost by list decoding that OSD recovers, at list decoding's 10% BLER, reset values | at least 20% | met at AL1 with 40 bits only. AL1: 52.1% (40 bits), 12.8% (56 bits). AL2: 15.4%, 15.8%. AL4: 1.6%, 0.7%. AL8: 1.0%, 0.2%. AL16: 0.9%, 0.2%. In adaptive mode, on 2,500 frames per pair: 56.8%, 11.2%, 17.4%, 14.1%, 1.7%, 0.4%, 1.4%, 0.4%, 2.6%, 0.9%. With `early_reject` no lost frame of 40 or 56 bits is rejected, so recovery is as without it, and at 12 and 41 bits rejection adds 12 to 24 lost frames per 20,000 and leaves the recovered fraction unchanged | `make osd-targets`, `make osd-targets-adaptive`, `make osd-targets-reject` |
+| OSD false alarms on noise-only candidates with eight RNTIs, 100,000 per pair, reset values | at most 1 in 10,000 | 8 to 10 per pair, on commit 197c12e. AL1: 9 (40 bits), 10 (56 bits). AL2: 10, 9. AL4: 9, 8. AL8: 9, 9. AL16: 10, 8 | `make osd-targets` |
+| The same in adaptive mode at the reset thresholds, 100,000 per pair | at most 1 in 10,000 | 8 to 10 per pair at the reset values of this commit, on commit 197c12e. 99,999 to 100,000 of each pair's candidates escalated | `make osd-targets-adaptive OSD_ADAPTIVE_TRIALS=100000` |
+| The same with `early_reject` at the reset rejection thresholds, 100,000 per pair, with and without `adaptive` (release 1.1's `ESC_THRESHOLD`) | at most 1 in 10,000 | 8 to 10 per pair, the counts without the bit, because no noise-only candidate of 40 or 56 bits is rejected (without `adaptive` also on commit 197c12e, with the same counts). At 12 and 41 bits, 0 with and without the bit | `make osd-targets-reject` |
+| Frames lost by list decoding that OSD recovers, at list decoding's 10% BLER, reset values | at least 20% | met at AL1 with 40 bits only, on commit 197c12e. AL1: 52.1% (40 bits), 12.8% (56 bits). AL2: 15.4%, 15.8%. AL4: 1.6%, 0.7%. AL8: 1.0%, 0.2%. AL16: 0.9%, 0.2%. In adaptive mode at this commit's `ESC_THRESHOLD`, on 2,500 frames per pair: 56.9%, 9.0%, 17.1%, 13.8%, 1.7%, 0.4%, 1.4%, 0.4%, 2.7%, 0.9%. With `early_reject` no lost frame of 40 or 56 bits is rejected, so recovery is as without it, and at 12 and 41 bits rejection adds 12 to 24 lost frames per 20,000 and leaves the recovered fraction unchanged | `make osd-targets`, `make osd-targets-adaptive`, `make osd-targets-reject` |
 | Recommended `ESC_THRESHOLD`, 100,000 frames at each of eight-path decoding's 10% and 1% points, at the smallest (12 or 41 bits) and test sizes, at RMS 5 and 10, at most 1 lost in 1,000 | reset values | 155, 66, 448, 308, 1,128, 923, 1,826, 1,557, 2,654, 2,300 (classes 0 to 9), set by the smallest size at RMS 10, now the reset values (release 1.1's, measured at 40 and 60 bits at RMS 5, were 33 to 1,158). At least 49,899 of 50,000 noise-only candidates escalate per size and scale (known issues) | `make esc-thresholds` |
 | Recommended `REJECT_THRESHOLD`, 200,000 frames per condition at eight-path decoding's 10% and 1% points, smallest and test sizes, RMS 5 and 10, with and without `adaptive`, at most 1 lost in 1,000 | reset values | 10,135, 3,951, 15,891, 10,027, 20,520, 15,763, 17,001, 13,608, 12,519, 10,209 (classes 0 to 9, ratios 0.060 to 0.313), each set by the smallest size at its 10% point, equal to the reset values. Noise-only candidates rejected at them: none at 40 and 60 bits, 0.6% to 52% at 12 and 41 bits, and in no class half of them before the middle of the node program (known issues) | `make reject-thresholds` |
-| Worst setup slack at 2,353 ps, slow corner, whole design, synthesis only | 0 ps or more | +74.3 ps with an ideal clock and +11 ps against the layout estimate, on commit 32d8e3d, whose RTL differs from this commit's only in the reset values of `ESC_THRESHOLD`. Worst path `u_job_engine.eng_wr_cycle` to `u_result_writer.status_cycles_q`, 37 levels, and against the estimate `u_list_decoder.node_size_q` to `ld_lm_node` | `make synth` |
-| Worst setup slack at 2,353 ps, slow corner, `rwb_decode_path` alone, synthesis only | 0 ps or more | +72.3 ps with an ideal clock and +32 ps against the layout estimate (505,362 cells), on commit 5a7a9f6. Worst path `u_crc_check.crc_list_start` to `partial_low_q`, 38 levels, the first stage of the rejection limit's multiply | `make synth UNIT=rwb_decode_path` |
-| Layout at 2,353 ps, WC and BC, unit by unit (below), release 1.1's RTL (commit 852dd9c), not rerun with early rejection | routed, no DRC violation, setup and hold slack 0 ps or more | all 14 units meet it, at worst +243.5 ps setup (WC, `rwb_decode_path`) and +12.5 ps hold (BC, `rwb_osd_table_store`) | `make pnr` |
-| Routed netlists against their RTL, release 1.1's RTL | all proved | 14 of 14 proved, not rerun with early rejection | `make equiv` |
-| Synthesized top, `smoke` from X, control outputs after the reset, release 1.1's RTL | passes, all known | passes, none unknown, not rerun with early rejection | `make gate` |
-| Top-level tests against the model | all pass | 197 of 197 in the simulator (44 of them adaptive and 44 with early rejection), and the 27 of them that also run in Verilator pass there | `make test` |
-| Line and branch coverage of `rtl/`, top-level tests and ten unit benches | 90% each | 98.9% of lines, 98.2% of branches | `make coverage` |
-| Test plan cover points | each hit, or listed as a known miss | 54 of 54 hit (10 of them for two-path lanes and escalations, none yet for early rejection) | `make coverage` |
-| Formal proofs (22 proofs and their cover runs, 7 of them on two-path decoding or adaptive jobs) | all pass | all pass, 1,013 s wall beside the other CI checks on commit 02f2cfe; the longest runs were the bounded list proof (773 s) and the two-path root proof (759 s). The list proofs take early rejection off, and no proof covers it yet (known issues) | `make formal` |
-| Mutants (deliberate test bugs) | each killed or proved equivalent, at most 2 waived | 52 rows: 44 killed, 6 proved equivalent (M004, M005, M046 and M058 by eqy, M015 and M045 by lemmas), 2 waived (M013, M048). Ten rows (M053 to M063, M057 removed because it did not build) were drawn over the lines that adaptive decoding added or changed, half in control logic. All 50 rows that run behaved as recorded in the CI runs on commits ef9f745 and 02f2cfe, where 20 rows had moved with the lines that early rejection changed. No row is drawn over early rejection's lines yet (known issues) | `make mutants` |
-| The whole check, `.ci/run` in a clean clone with an empty `HOME` | passes, about 30 minutes | passed on commit 02f2cfe in 29 minutes on 8 cores, with model runs on 7 more processes beside it (and on ef9f745 in 31 minutes) | `.ci/run` (`make ci`) |
+| Worst setup slack at 2,353 ps, slow corner, whole design, synthesis only | 0 ps or more | +121.6 ps with an ideal clock and +43 ps against the layout estimate (809,190 cells), on commit 197c12e, whose RTL is this commit's. Worst path `u_osd_queue.elapsed_q` to `u_osd_queue.fits_q` (the second OSD admission check), 37 levels, and against the estimate `u_list_decoder.node_size_q` to a list decoder bank | `make synth` |
+| Worst setup slack at 2,353 ps, slow corner, `rwb_decode_path` alone, synthesis only | 0 ps or more | +72.3 ps with an ideal clock and +32 ps against the layout estimate (505,362 cells), in the synthesis of `make pnr UNIT=rwb_decode_path` on commit 197c12e. Worst path `u_crc_check.crc_list_start` to `partial_low_q`, 38 levels, the first stage of the rejection limit's multiply | `make synth UNIT=rwb_decode_path` |
+| Layout at 2,353 ps, WC and BC, unit by unit (below) | routed, no DRC violation, setup and hold slack 0 ps or more | all 14 units meet it. The 7 units whose RTL or ports changed with early rejection were laid out again on commit 197c12e, at worst +308.0 ps setup (WC, `rwb_decode_path`) and +12.9 ps hold (BC, `rwb_osd_queue`). The other 7 are release 1.1's layouts (known issues) | `make pnr` |
+| Routed netlists against their RTL | all proved | 14 of 14 proved, the 7 units laid out again on commit 197c12e among them | `make equiv` |
+| Synthesized top, `smoke` from X, control outputs after the reset | passes, all known | passes, none unknown, on the netlist of commit 197c12e | `make gate` |
+| Top-level tests against the model | all pass | 199 of 199 in the simulator (44 of them adaptive and 46 with early rejection), and the 27 of them that also run in Verilator pass there, in the CI runs | `make test` |
+| Line and branch coverage of `rtl/`, top-level tests and ten unit benches | 90% each | 98.9% of lines, 98.4% of branches, in the two-core CI run on commit 38060c8 | `make coverage` |
+| Test plan cover points | each hit, or listed as a known miss | 59 of 59 hit (10 of them for two-path lanes and escalations and 5 for early rejection), in the same run | `make coverage` |
+| Formal proofs (23 proofs and their cover runs, 7 of them on two-path decoding or adaptive jobs and 10 with the rejection verdict free) | all pass | all pass in the CI runs; on two cores the longest runs were the bounded list proof (713 s) and its cover run (427 s). Every fault copy of `dv/formal/faults.tsv` was found with a trace when its proof was run on it (F2 and F4 left the table, their lines gone, and F15 and F16 plant the same faults) | `make formal` |
+| Mutants (deliberate test bugs) | each killed or proved equivalent, at most 2 waived | 62 rows: 51 killed, 9 proved equivalent (M004, M005, M046 and M058 by eqy, M015, M045, M068, M073 and M074 by lemmas), 2 waived (M013, M048). Ten rows (M064 to M074, M069 removed because it did not build) were drawn over the lines that early rejection added or changed, half in control logic, as the ten before them were for adaptive decoding. All 60 rows that run behaved as recorded in the CI runs | `make mutants` |
+| The whole check, `.ci/run` in a clean clone with an empty `HOME` | passes within 100 minutes on two cores | passed on two cores on commit 38060c8 in 74 min 33 s, and on eight cores on commit 7814993 in 17 min 41 s, alone on the machine (How CI uses the cores) | `.ci/run` (`make ci`) |
 
 The accuracy figures, the node sizes, the OSD settings and the escalation
 thresholds are in `doc/quantization.rst`.
 
 ### Layout
 
-The whole top (about 803,000 cells) is far past 40,000 cells, so every unit
+The whole top (about 809,000 cells) is far past 40,000 cells, so every unit
 below the top is laid out alone at its full size, from the same
 `syn/config.mk` and `syn/rwb_pdcch_top.sdc`, at 2,353 ps. A unit's ports
 carry the SDC's port delays (a fifth of the period for maximum delays, 50 ps
@@ -323,24 +356,31 @@ and tap cells. Area is the placed cells' area, macros included. The
 construction unit is placed at 25% utilization and a density of 0.40,
 because at 40%, and at 30% once its code size was registered, the router
 left about 270 to 280 spacing and short faults. All 14 were laid out and
-checked on commit 852dd9c, whose RTL is that of the release.
+checked on commit 852dd9c, the RTL of release 1.1. The seven units whose
+RTL or ports changed with early rejection (`rwb_regs`, `rwb_soft_buffer`,
+whose configuration port gained the rejection thresholds, `rwb_job_engine`,
+`rwb_scheduler`, `rwb_osd_queue`, `rwb_rate_recovery` and
+`rwb_decode_path`) were laid out and proved again on commit 197c12e, whose
+RTL is this commit's, and their rows give those runs. The decode path's
+layout took 66 minutes on two cores, and its hold repair added 24,818
+buffers.
 
 | Unit | Size | Cells | Area (um²) | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | Equivalence (`make equiv`) | Make target |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `rwb_reset_sync` | full | 10 | 5 | +1732.4 | +67.0 | +1813.8 | +31.1 | proved | `make pnr UNIT=rwb_reset_sync` |
 | `rwb_result_buffer` | full | 3,168 | 3,452 | +1348.2 | +52.2 | +1378.4 | +18.6 | proved | `make pnr UNIT=rwb_result_buffer` |
 | `rwb_osd_table_store` | full | 4,646 | 6,096 | +1112.5 | +69.6 | +1520.5 | +12.5 | proved (x free) | `make pnr UNIT=rwb_osd_table_store` |
-| `rwb_regs` | full | 6,065 | 840 | +689.7 | +30.9 | +1312.6 | +26.9 | proved | `make pnr UNIT=rwb_regs` |
-| `rwb_soft_buffer` | full | 6,215 | 12,054 | +881.4 | +74.5 | +1438.2 | +34.0 | proved (x free) | `make pnr UNIT=rwb_soft_buffer` |
+| `rwb_regs` | full | 7,338 | 1,001 | +650.1 | +28.8 | +1293.4 | +23.8 | proved | `make pnr UNIT=rwb_regs` |
+| `rwb_soft_buffer` | full | 5,535 | 12,026 | +951.4 | +56.4 | +1450.1 | +24.7 | proved (x free) | `make pnr UNIT=rwb_soft_buffer` |
 | `rwb_result_writer` | full | 8,279 | 1,088 | +259.0 | +26.6 | +1093.6 | +20.4 | proved (x free) | `make pnr UNIT=rwb_result_writer` |
 | `rwb_dup_filter` | full | 20,382 | 2,836 | +569.6 | +34.8 | +1468.9 | +26.6 | proved (x free) | `make pnr UNIT=rwb_dup_filter` |
-| `rwb_job_engine` | full | 21,262 | 3,001 | +560.7 | +54.8 | +1251.3 | +29.3 | proved | `make pnr UNIT=rwb_job_engine` |
-| `rwb_scheduler` | full | 22,000 | 2,862 | +840.7 | +40.9 | +1382.4 | +27.6 | proved (x free) | `make pnr UNIT=rwb_scheduler` |
-| `rwb_osd_queue` | full | 22,757 | 3,073 | +384.8 | +41.7 | +1284.9 | +26.2 | proved (x free) | `make pnr UNIT=rwb_osd_queue` |
-| `rwb_rate_recovery` | full | 30,267 | 3,948 | +1294.9 | +60.5 | +1617.5 | +25.0 | proved | `make pnr UNIT=rwb_rate_recovery` |
+| `rwb_job_engine` | full | 21,520 | 3,027 | +572.7 | +54.3 | +1255.5 | +25.9 | proved | `make pnr UNIT=rwb_job_engine` |
+| `rwb_scheduler` | full | 23,036 | 2,994 | +780.1 | +37.9 | +1347.6 | +24.5 | proved (x free) | `make pnr UNIT=rwb_scheduler` |
+| `rwb_osd_queue` | full | 22,366 | 3,071 | +401.9 | +15.1 | +1276.4 | +12.9 | proved (x free) | `make pnr UNIT=rwb_osd_queue` |
+| `rwb_rate_recovery` | full | 30,605 | 3,982 | +1174.3 | +62.8 | +1586.7 | +28.5 | proved | `make pnr UNIT=rwb_rate_recovery` |
 | `rwb_code_construct` | full, 25% utilization | 44,911 | 6,568 | +948.6 | +65.7 | +1471.7 | +22.9 | proved | `make pnr UNIT=rwb_code_construct` |
 | `rwb_osd` | full | 161,027 | 21,412 | +760.9 | +71.3 | +1397.0 | +29.2 | proved (x free) | `make pnr UNIT=rwb_osd` |
-| `rwb_decode_path` | full | 617,972 | 79,155 | +243.5 | +45.9 | +1141.8 | +19.2 | proved (x free) | `make pnr UNIT=rwb_decode_path` |
+| `rwb_decode_path` | full | 615,420 | 78,792 | +308.0 | +56.2 | +1132.8 | +18.4 | proved (x free) | `make pnr UNIT=rwb_decode_path` |
 
 ## Known issues
 
@@ -349,7 +389,7 @@ and `dv/coverage/known_misses.txt` are empty). This release has no known
 data corruption or hang. Each line gives the issue, then its reason.
 
 - **OSD recovery is met at 1 of 10 pairs** (only AL1 with 40 bits recovers a fifth of the lost frames, 52.1%,
-  and 56.8% in adaptive mode; the other pairs 0.2% to 15.8%, and at most
+  and 56.9% in adaptive mode; the other pairs 0.2% to 15.8%, and at most
   8.7% at 12 and 41 bits, whose classes' thresholds are set at 40 and 56
   bits) (`make osd-targets`, `make osd-targets-reject`).
   At AL2 and above most lost frames have several wrong basis decisions,
@@ -358,16 +398,11 @@ data corruption or hang. Each line gives the issue, then its reason.
 - **The false-alarm margin is small** (8 to 10 in 100,000 against 10),
   because each OSD threshold is the largest within the limit on the same
   seeded trials.
-- **`make accuracy` and `make accuracy-adaptive` were not rerun by
-  themselves**, because `make accuracy-reject` decodes the same grid with
-  the same seeds in every mode and gives their figures on this commit's
-  model.
 - **Release 1.1's `ESC_THRESHOLD` reset values were too small at the
   smallest sizes** (adaptive decoding lost 0.14 to 0.92 dB at 12 and 41
   bits, and 2.3% to 17% of the frames at their 10% point). The reset values
   are now the largest over the smallest and test sizes at RMS 5 and 10, so
-  at RMS 5 they escalate more failed codewords than needed. OSD targets in
-  adaptive mode were not rerun at the new values.
+  at RMS 5 they escalate more failed codewords than needed.
 - **OSD accepts DCIs sent to other RNTIs in up to 6 of 5,000 per pair**
   (`make osd-other-rnti`, not rerun for this release), about as often as
   list decoding passes them, and the requirement covers noise-only
@@ -388,16 +423,27 @@ data corruption or hang. Each line gives the issue, then its reason.
   only near its end, and the threshold must keep those decodes (lost
   grants, otherwise). The test plan's job with the bit therefore rejects no
   decode and takes as long as without it (`make perf`).
-- **No proof covers early rejection yet**, because the list proofs tie the
-  rejection test off and the record proofs state nothing about the
-  `rejected` flag or the rejection count.
-  Rejection is checked by checker assertions, the decode bench and the
-  top-level tests against the model. No mutant row, fault copy or test plan
-  cover point targets it yet.
-- **Layout, equivalence and the gate-level test were not rerun with early
-  rejection** (`make pnr`, `make equiv`, `make gate`), so their figures are
-  those of release 1.1's RTL. Synthesis was rerun, and the top's margin
-  against the layout estimate is +11 ps.
+- **The list manager has no two-path guard of its own on the rejection
+  test**, because the CRC check starts every two-path decode with the
+  flag cleared. The list proofs assume that rule, only the checker
+  (`a_reject_eight_path`) checks it in simulation, and how the CRC check
+  forms the flag and the limit is not proved.
+- **An OSD or duplicate rewrite keeping a record's `rejected` flag is not
+  proved**, because the record proofs cut the OSD queue's head entry. They
+  prove the flag only on a record whose decode ended by rejection and on
+  the queue entry written from it. The rewrite is checked by checker
+  assertions and against the model.
+- **The OSD queue's budget property closes only with two aids that restate
+  the sum**, and its proof assumes the scheduler's side (a held job, a job
+  handed only to an idle queue, N of 512 or less, an origin under 2^30
+  cycles old). Fault copy F21 fails the aids before the property itself,
+  as F10 and F12 fail aids of the list proofs first.
+- **Seven units were not laid out again with early rejection**
+  (`rwb_dup_filter`, `rwb_result_buffer`, `rwb_result_writer`, `rwb_osd`,
+  `rwb_code_construct`, `rwb_osd_table_store`, `rwb_reset_sync`). Their
+  RTL is unchanged, but the first three take package structs whose
+  reserved bits were renamed to `rejected` and `rejections` with the same
+  widths, and no layout checks them on this RTL.
 - **An OSD attempt that stops fitting is skipped as soon as it does**, not
   in the cycle a grant would have come, so its `osd_skipped` records can be
   final a few cycles earlier than the specification's first wording gave.
@@ -413,7 +459,7 @@ data corruption or hang. Each line gives the issue, then its reason.
 - **False alarms are counted on the model only**, because 100,000 trials
   per pair take too long in simulation. The model is bit-exact to the RTL
   on every test.
-- **The whole top is not laid out in one piece**, because at about 803,000
+- **The whole top is not laid out in one piece**, because at about 809,000
   cells each unit is laid out alone with budgeted port delays, so the paths
   between units are timed only in synthesis with estimated wires.
 - **Adaptive decoding saves no decoding time on noise-only candidates**,
@@ -434,11 +480,17 @@ data corruption or hang. Each line gives the issue, then its reason.
   properties need the 16 children's ranks to be a permutation, which no
   engine closed by induction. Later splits on a full list are checked in
   simulation.
-- **The bounded list proof and the two-path root proof take up to about
-  1,800 s on a loaded machine**, because the list manager's contract is
-  asserted in the first and the second closes only by a slow depth-1
-  induction, so a run may take 3,000 s. On two cores `.ci/run` would take
-  far longer than on eight.
+- **On two cores `make test` and the proofs beside it take most of the
+  run** (2,500 s and 2,782 s of a 74-minute run on commit 38060c8),
+  because the Verilator build of the top-level testbench with coverage
+  alone took 1,704 s there and the bounded list proof and the two-path root
+  proof are the longest proofs. The margin to the 100-minute aim is about
+  25 minutes.
+- **`make test` on eight cores peaks at about 20 GB of the machine's 24**
+  (19.7 GB in the run on commit 7814993), because the simulator's run of
+  the OSD bench alone takes 8 to 15 GB while the testbench builds in
+  Verilator beside it. A run with other work beside it (model runs of
+  about 2 GB) lost that bench to the kernel's out-of-memory killer.
 - **The two-path list invariant holds for any length only under the
   datapath contract**, which `list_lanes_joined` checks against the list
   decoder to 23 cycles (a bound of 25 took 640 s) and simulation beyond.
@@ -452,9 +504,6 @@ data corruption or hang. Each line gives the issue, then its reason.
 - **One record per candidate is proved with the duplicate filter, OSD queue
   and result buffer only for jobs of up to 4 candidates and 2 RNTIs**,
   because larger models do not close. The scheduler alone is proved at 48.
-- **Fault copy F4 has no trace in any proof**, because the bounded runs
-  stop before a full list and only the induction step of `list_manager`
-  fails on it, so `dv/formal/faults.sh F4` does not count it as found.
 - **The OSD parity is proved at 4 rows and 8 positions with scores, sort
   order and tables free**, because larger models do not close. Scores, the
   CRC check and the threshold of a winner are checked in simulation.
@@ -471,10 +520,14 @@ data corruption or hang. Each line gives the issue, then its reason.
   records found.
 - **Abort and reset cases in OSD attempts, duplicate removal, adaptive
   jobs and rejected decodes are placed by cycle counts measured on this
-  RTL**, so a change of
+  RTL** (`reject_osd_recheck_abort`, which reaches the OSD queue's
+  withdrawal in the cycle of an abort, among them), so a change of
   decode timing can move an event out of its window. Adaptive aborts
   (`adaptive_abort`, seeds 1 to 19) are not placed at chosen points of the
   order of final outcomes.
+- **The dispatcher's class clamp of the threshold select is reached only
+  from a random start state** (`reject_zero_sum` seed 3), because no valid
+  aggregation level reaches it.
 - **No test writes `ESC_THRESHOLD` while an adaptive job decodes**, because
   which groups take the new value depends on timing.
 - **No port shows a running OSD attempt**, so a traffic reset run cannot
@@ -511,8 +564,11 @@ data corruption or hang. Each line gives the issue, then its reason.
   against py3gpp only at AL8 and AL16.
 - **Mutants M013 and M048 are waived, and M045 is proved equivalent only
   under the scheduler's order**, for the reasons in `dv/mutants/README.rst`.
-- **Mutants M055 and M062 are caught only by checker assertions**, because
-  with either fault the records still match the model.
+- **Mutants M055, M062, M065 and M067 are caught only by checker
+  assertions**, because with any of these faults the records still match
+  the model. M074 is proved equivalent under the CRC check's rule that a
+  list decode starts only after the last one's final list, which only
+  `a_list_start_idle` checks in simulation.
 - **Some code repeats in the formal environments**, most of it port
   hook-ups of the list decoder and list manager in the joined and
   manager-only environments and the formal twins of checker properties,
