@@ -138,8 +138,9 @@ which runs `make lint test elab perf coverage mutants` in that order, with
 - `make perf` prints the latency figures against their targets, and fails
   when a run fails, a figure cannot be read or either figure is over its
   target.
-- `make coverage` reruns the top-level tests and the unit benches in
-  Verilator with coverage on, and fails under 90% of the line or of the
+- `make coverage` runs the top-level tests and the unit benches in
+  Verilator with coverage on, taking over the runs of `make test` whose
+  inputs are the same, and fails under 90% of the line or of the
   branch points of `rtl/`, or on a cover point of the test plan that no
   test hits and that `dv/coverage/known_misses.txt` does not list.
 - `make formal` proves the properties of the FIFO, skid buffer, reset
@@ -163,7 +164,11 @@ which runs `make lint test elab perf coverage mutants` in that order, with
   eight paths. The record proofs are repeated with `adaptive` and the
   escalation verdicts free, which proves one record per candidate from its
   final decode, the `two_path` and `escalated` flags and the escalation
-  count.
+  count. The list and record proofs take the early rejection verdict free,
+  which proves that a rejection ends only an eight-path decode at a node
+  end past its limit and that the `rejected` flag and count follow it, and
+  a proof of the OSD queue alone shows that no re-fetch starts past the
+  budget.
 - `make mutants` reruns every deliberate one-line fault of
   `dv/mutants/table.tsv` recorded as killed or equivalent, and fails unless
   each still is.
