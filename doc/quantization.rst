@@ -2176,7 +2176,12 @@ either mode. The false alarms are those of the OSD target run, 8 to 10 per
 fractions are those of the OSD target run (52.1% at AL1 with 40 bits). In
 adaptive mode at release 1.1's values, on 20,000 frames per pair, OSD recovers 52.3%, 14.2%, 15.5%,
 16.0%, 1.6%, 0.8%, 1.1%, 0.3%, 1.0% and 0.3% of the lost frames (classes 0
-to 9).
+to 9). We ran both modes at 40 and 56 bits again on commit 197c12e, with
+``adaptive`` at the current reset values of ``ESC_THRESHOLD`` (337 s and
+467 s on 4 processes). Again no noise-only candidate and no lost frame was
+rejected, and the false alarms were 8 to 10 per pair. In adaptive mode OSD
+then recovers 52.0%, 12.7%, 15.4%, 15.9%, 1.6%, 0.7%, 1.0%, 0.2%, 0.9% and
+0.2% of the lost frames.
 
 .. list-table:: OSD at 12 and 41 bits with early rejection, reset OSD values, 100,000 noise-only candidates and 20,000 frames per pair
    :header-rows: 1
