@@ -6,8 +6,7 @@ cd "$(dirname "$0")/../.."
 # Prints a hash of the sources, the tools and the words given. A run is taken over from an
 # earlier one only when both have the same stamp, so everything that can decide a verdict is
 # hashed: every file of the design, testbench, model, scripts and tool settings, the simulators'
-# and compilers' versions, and the Python packages that the model and the benches import.
-# STAMP_BASE names a base computed earlier in the same run, to save the file reads. With
+# and compilers' versions, and the Python packages that the model and the benches import. With
 # --model only the model's sources and the Python packages are hashed, which is all that a
 # vector folder depends on.
 sources=(Makefile rtl dv include tools)
@@ -36,7 +35,5 @@ for name in ("numpy", "numba", "galois", "py3gpp", "llvmlite"):
         print(name, "missing")'
 }
 
-if [ -z "${STAMP_BASE:-}" ]; then
-  STAMP_BASE=$(base | sha256sum | cut -d' ' -f1)
-fi
-printf '%s\n' "$STAMP_BASE" "$@" | sha256sum | cut -d' ' -f1
+base_hash=$(base | sha256sum | cut -d' ' -f1)
+printf '%s\n' "$base_hash" "$@" | sha256sum | cut -d' ' -f1
