@@ -1,16 +1,20 @@
 Formal proofs
 =============
 
-We prove the properties of thirteen bound checkers with SymbiYosys, at the
+We prove the properties of fourteen bound checkers with SymbiYosys, at the
 parameters listed below, in twenty-three proofs. Twelve of them take one unit
 each (the scheduler twice), and eleven take a group of units: the whole OSD
 engine, the list decoder with its node sequencer (three proofs), the list
 decoder with the list manager (two), the list manager with its node
 preparation and node end (three), and the scheduler with the duplicate
 filter, the OSD queue and the result buffer (two). Seven of them cover
-two-path decoding or adaptive jobs. Every proof but the two joined list
-proofs (``list`` and ``list_lanes_joined``) holds for traces of any
-length. ``make formal`` runs ``dv/formal/run.sh``, which reads and prepares
+two-path decoding or adaptive jobs. Nine take early rejection in: the five
+proofs that contain the list manager take the rejection flag and limit of
+every start free (the flag low at two paths), and the four record proofs
+take the job's ``early_reject`` bit and every rejection verdict free. The
+``osd_queue`` proof covers the second OSD admission check. Every proof but
+the two joined list proofs (``list`` and ``list_lanes_joined``) holds for
+traces of any length. ``make formal`` runs ``dv/formal/run.sh``, which reads and prepares
 each proof's design once and then runs the proof and a reachability run
 beside it on that model. It prints one line per step and fails unless every
 step passes. A design that does not read, and a run that cannot start, ends
@@ -155,7 +159,8 @@ Proofs
        of ``rwb_list_manager_chk``, and the port forms of 4 of
        ``rwb_list_decoder_chk``, and the 11 rejection properties of
        ``rwb_list_manager_chk``
-     - node, split, path and rejection invariants (26), rejection aids (4)
+     - node, split, path and rejection invariants (26), the eight-path
+       aid of the environment (1), rejection aids (4)
    * - ``list_manager_lanes``
      - ``rwb_list_manager`` with its node preparation and node end in
        ``rwb_list_manager_lane_env``, two or eight paths at each start with
@@ -170,7 +175,8 @@ Proofs
    * - ``budget_origin``
      - ``rwb_budget_origin`` in ``rwb_budget_origin_env``
      - k-induction, depth 2
-     - both of ``rwb_budget_origin_chk``
+     - ``a_origin_later`` of ``rwb_budget_origin_chk`` (its other property,
+       ``a_exit_apart``, is assumed)
      - event age and order invariants (7)
    * - ``record_once``
      - ``rwb_scheduler``, 48 candidates, ``early_reject`` and the
@@ -178,7 +184,7 @@ Proofs
      - k-induction, depth 3
      - 3 of ``rwb_record_once_chk``, and the 6 rejection properties of
        ``rwb_scheduler_chk`` (Early rejection, below)
-     - scheduler invariants (51)
+     - scheduler invariants (55)
    * - ``record_path``
      - ``rwb_scheduler``, ``rwb_dup_filter``, ``rwb_osd_queue`` and
        ``rwb_result_buffer`` in ``rwb_record_env``, up to 4 candidates and
@@ -186,7 +192,7 @@ Proofs
      - k-induction, depth 3
      - 3 of ``rwb_record_once_chk``, the same 6 of ``rwb_scheduler_chk``,
        and 5 of ``rwb_record_update_chk``
-     - scheduler invariants (51), record path invariants (58), FIFO
+     - scheduler invariants (55), record path invariants (58), FIFO
        invariants (5)
    * - ``record_once_adaptive``
      - ``rwb_scheduler``, 48 candidates, ``adaptive``, ``early_reject``
@@ -1450,8 +1456,9 @@ path's parent pointer (``source_lower_e``, ``source_upper_e``) and the new
 partial sums (``beta_effective``) are cut as well. The partial sums, decided
 bits, stage words and root operands therefore stay in the model with free
 contents, so ``a_held_state`` speaks of every value they can hold. In
-``list_root_lanes`` the pointers, partial sums and decided bits are cut,
-because the root read uses none of them.
+``list_root_lanes`` the step results, the operands taken through the
+parent pointers, the partial sums and the decided bits are cut, because the
+root read uses none of them.
 
 A held slot writes no stage, so the formal form of the pointer rule in
 ``rwb_list_decoder_props.sv`` now keeps its bits per slot and leaves a held
@@ -1602,8 +1609,10 @@ Not proved
   CRC. So are the column unit's table conversion and the sort order, and
   the engine's request loop, which stops asking for columns when
   ``bas_osd_full`` rises or every rank has been asked.
-- The other 21 checkers have no formal form and run in simulation
-  only.
+- ``rwb_node_sequencer_chk`` and ``rwb_crc_check_chk`` give only
+  assumptions of the list proofs (the node program rules and
+  ``a_list_start_idle``). These two and the other 18 checkers are not
+  proved and run in simulation only.
 - Checks for unknown values have no meaning in a two-valued proof. The
   ``a_known`` properties, ``a_out_data_known`` and ``a_rdata_known`` have no
   formal form, and the unknown-value terms are left out of ``a_aw_fields``
@@ -1618,13 +1627,25 @@ Not proved
 Results
 -------
 
-Measured by ``make formal`` inside ``make ci`` in a clean clone of commit
-1a320e4, beside the other CI checks on this machine's 8 cores, while model
-runs and other proof runs loaded the machine as well (load average 30 to
-50). The times are per run, and the whole target took 2,031 s
-of wall time. They are pessimistic: on a machine with no other load the
-bounded list proof took 937 s in an earlier run of ``.ci/run``, and the
-two-path root proof about 480 s with one other proof beside it.
+All 23 proofs and their reachability runs passed in the CI runs of
+``make formal``, beside the other checks of ``make ci`` in a clean clone
+(README, How CI uses the cores). On two cores, on commit 38060c8, the
+target took 2,782 s of wall time and 2,239 s of CPU time, and its longest
+runs were the bounded list proof (713 s) and that proof's reachability run
+(427 s). On eight cores, on commit 7814993, it took 695 s of wall time and
+2,136 s of CPU time. The RTL and proofs of those commits are this commit's.
+Their times per proof are not given here.
+
+The table gives the times per proof of an earlier CI run, of commit
+1a320e4 on this machine's 8 cores, with model runs and other proof runs
+loading it as well (load average 30 to 50). That commit holds the RTL of
+release 1.1 and 22 proofs, without early rejection and without
+``osd_queue``. The whole target took 2,031 s of wall time. The times with
+early rejection, measured proof by proof on commit 197c12e or later, are
+given under Early rejection in List invariant and in One record per
+candidate. On a machine with no other load the bounded list proof took
+937 s in an earlier run of ``.ci/run``, and the two-path root proof about
+480 s with one other proof beside it.
 
 .. list-table::
    :header-rows: 1
@@ -1760,12 +1781,12 @@ of 30 to 50, the bounded list proof took 1,711 s and the two-path root
 proof 1,753 s, so the limit was raised from 1,800 s to leave room for a
 loaded or slower machine. Each proof leaves ``model.ys``, ``model.il``,
 its ``.sby`` file and the logs in its work folder, and a failed proof
-leaves its trace in the engine folder there. An undecided result from a k-induction proof (the
-result writer, the OSD basis, the OSD engine, the record count or the list
-pointers) means
-that induction failed. Raising its depth in the table of ``run.sh``
-searches further from reset for a real trace. A bounded proof (``bmc`` and its depth in the engine field) that
-runs out of time is undecided too, and fails the target.
+leaves its trace in the engine folder there. An undecided result from a
+k-induction proof (every proof whose engine field is ``smtbmc`` with a
+depth) means that induction failed. Raising its depth in the table of
+``run.sh`` searches further from reset for a real trace. A bounded proof
+(``bmc`` and its depth in the engine field) that runs out of time is
+undecided too, and fails the target.
 
 The last field of a table line lists wires that become free values in the
 proof. The script cuts them after ``proc`` and drops the logic that only
@@ -1813,8 +1834,90 @@ proof task fails with a trace. An induction step that no longer closes is
 reported, but it does not count as found, because it shows no reachable
 failure. Where the row's proof is an induction, the row's ``bound`` column
 can ask for a bounded run from reset at that depth instead
-(``FORMAL_BOUND``), to get a trace. Further arguments name other proofs to
-run on the same copy.
+(``FORMAL_BOUND``), to get a trace. The bound then applies to every proof
+of the row. Further arguments name other proofs to run on the same copy. A
+fault run has no reachability runs.
+
+The table holds 15 rows. Each row was found with a trace by the proof given
+below when ``faults.sh`` ran it, in the runs of the whole table for this
+release (README, Measured results). The sections above give each fault in
+full. Rows F2 and F4 left the table when their lines were rewritten, and F15
+and F16 plant the same faults. There are no rows F17 to F19.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Proofs, bound
+     - Fault
+     - Found by
+   * - F1
+     - ``list_pointer``, 12
+     - the last slot keeps its own pointers in a clone
+     - ``a_pointer_current`` in cycle 9
+   * - F3
+     - ``list``, its own 22
+     - seven survivors in the split that fills the list
+     - ``a_list_grows`` in cycle 19
+   * - F5
+     - ``list_manager_lanes``, 16
+     - a lane's extra child taken from the next lane
+     - ``a_lane_sources`` in cycle 7
+   * - F6
+     - ``list_pointer_lanes``, 10
+     - at two paths a step points each slot's stage at slot ``s ^ 2``
+     - ``a_pointer_held`` and ``a_pointer_in_lane`` in cycle 8
+   * - F7
+     - ``list_lanes`` and ``list_lanes_joined``, their own engines
+     - one survivor in a lane in place of two
+     - ``a_lane_grows`` of ``list_lanes_joined`` in cycle 13.
+       ``list_lanes`` fails only its induction step, which does not count
+   * - F8
+     - ``record_once_adaptive``, 28
+     - escalated lanes kept among the lanes to query
+     - a trace of the bounded run, whose failing property is not recorded.
+       The induction step fails on ``f_final_lanes`` and ``f_lanes_apart``
+   * - F9
+     - ``list_lanes`` and ``list_manager_lanes``, 16
+     - the flag dropped from the node-end test
+     - ``f_reject_hit_on`` in both
+   * - F10
+     - ``list_manager``, 16
+     - ``>=`` in place of ``>`` in the node-end test
+     - ``f_reject_offset``
+   * - F11
+     - ``list_manager``, 16
+     - a rejection sends the stop but does not end the decode
+     - ``a_stop_is_early_end``, ``a_reject_at_node_end`` and others
+   * - F12
+     - ``list_manager``, 16
+     - the limit taken with the start
+     - ``f_reject_limit``
+   * - F13
+     - ``list_manager``, 16
+     - the test on at every start
+     - ``a_reject_off`` and ``f_asked_on``
+   * - F14
+     - ``list_manager``, 16
+     - no rejected flag when every path dies at the rejecting node end
+     - ``a_reject_verdict`` and ``a_reject_at_node_end``
+   * - F15
+     - ``list`` and ``list_manager``, 16
+     - a sibling placed with the same decision
+     - ``a_paths_distinct`` of ``list`` in cycle 15, ``f_places`` of
+       ``list_manager``
+   * - F16
+     - ``list_manager``, 20
+     - on a full list a freed slot takes itself as its source
+     - ``f_places``
+   * - F20
+     - ``record_once``, 24
+     - a rejected member result written as a PASS
+     - ``a_record_rejected``
+   * - F21
+     - ``osd_queue``, 14
+     - the fit no longer compared after the admission
+     - ``f_fits`` and ``f_fits_count`` at step 8
 
 A new property goes into the unit's checker as SVA and into
 ``dv/formal/NAME_props.sv`` under the same label. A new proof is one line of
@@ -1896,8 +1999,10 @@ Induction of the scheduler proof
 
 Bounded search does not reach far enough, because a job needs about 35
 cycles to reach its status with one candidate. We prove the rule by
-k-induction with 44 proof aids (``f_`` labels in the props file), which tie
-the counts to the scheduler's own state:
+k-induction with 55 proof aids (``f_`` labels in the props file), which tie
+the counts to the scheduler's own state. Seven of them came with early
+rejection and are described there (Early rejection, below). The others
+state that:
 
 - The done bit of a candidate equals its count, plus the write in the
   output register.
@@ -2065,7 +2170,7 @@ each cut only adds behaviour:
 Proof aids
 ^^^^^^^^^^
 
-The record path adds 58 aids to the 44 of the scheduler:
+The record path adds 58 aids to the 55 of the scheduler:
 
 - A copy of the job (open, parity, size, written records) that equals the
   scheduler's.
@@ -2201,8 +2306,11 @@ Proof aids
 Seven aids of the scheduler proof describe the idle adaptive state or a
 decode of one lane (``f_adaptive_idle``, ``f_half_release``,
 ``f_half_pending``, ``f_start_ready``, ``f_decode_busy``,
-``f_active_last`` and ``f_dispatch_free``). They are left out, and 38 aids
-take their place:
+``f_active_last`` and ``f_dispatch_free``), and ``f_result_kind`` says
+that every decode runs at eight paths. These eight are left out, and
+39 aids take their place. ``f_result_kind_copy`` makes the formal copy of
+the running decode's kind equal the scheduler's, and the others state
+that:
 
 - The used lanes of a half are lanes 0 upwards, each holds at least one
   member, no two share one, and together they hold the half's members. A
@@ -2234,7 +2342,9 @@ that set in two.
 Fault F8 of ``dv/formal/faults.tsv`` keeps the escalated lanes among the
 lanes to query after the two-path done, so their two-path results are
 written as records. On a copy with F8 the induction of
-``record_once_adaptive`` fails on ``f_final_lanes`` and ``f_lanes_apart``.
+``record_once_adaptive`` fails on ``f_final_lanes`` and ``f_lanes_apart``,
+and ``dv/formal/faults.sh F8`` runs that proof bounded at 28 cycles from
+reset, which gives a trace.
 In the simulator the same copy fails ``a_record_final`` and
 ``a_member_lane`` in ``adaptive_lane_mix`` with seed 1, where the
 escalation then writes a second record (``a_record_once``), and in
@@ -2390,7 +2500,7 @@ the cycle counter, the job, the members and every answer from the
 scheduler, the OSD engine and the result buffer free. It proves
 ``a_refetch_fits``: no re-fetch is granted unless the elapsed count of that
 cycle plus the attempt's cost, 256 + 2N + R(N + 64) + 512, fits the budget
-(Decoder, OSD, Budget). The checker's count is the counter minus the
+(Decoder algorithm, OSD, Budget). The checker's count is the counter minus the
 origin taken at the hand-off, and its cost is taken from the head entry,
 so the property does not read the queue's own count, lag or charge.
 
