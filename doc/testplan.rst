@@ -5,8 +5,11 @@ Every test is self-checking. Expected values come from the reference model
 or from the specification, and a test that cannot run fails. ``make test``
 runs the model self-tests, the unit benches and the top-level scenarios
 below with fixed seeds and assertions on, and each top-level run adds random
-stalls on every port unless the scenario turns them off. The checks listed
-under Not done are not in this release.
+stalls on every port unless the scenario turns them off. The top-level list
+(``dv/tests/top_tests.txt``) holds 199 runs of 112 scenarios, 44 of them
+in the adaptive scenarios and 46 in those of early rejection. The tables
+below give every run by its seed. Three more scenarios run only in
+``make perf``. The checks listed under Not done are not in this release.
 
 Model self-tests
 ----------------
@@ -90,7 +93,26 @@ Model self-tests
   after a reset with the cut job adding nothing, and the counters of every
   counter scenario equal to the sum over its status records. The values of
   reads placed 1, 2 and 5 cycles after a status response and during a job,
-  and the refusal of placed reads that depend on timing.
+  and the refusal of placed reads that depend on timing;
+- adaptive decoding (``test_adaptive.py``): the lanes per code length and
+  the groups of a job, each two-path lane against its decode alone and the
+  two-path decoder against a slow implementation, the escalation rule at
+  thresholds 0, 65,535 and the boundary, class by class, the flags and the
+  escalation count, the order of final outcomes, the OSD queue in that
+  order and the abort points as prefixes of it;
+- early rejection (``test_reject.py``): the limit as the floor of the
+  product, S taken over the soft values before repetition, the rule at a
+  node end, rejection at the last node over a pass and together with an
+  all-dead end, thresholds 0 and 0xFFFF, S = 0, each class's own threshold,
+  no test at two paths, both flags on a rejected escalation, one rejection
+  for merged members, jobs without the bit unchanged in both modes, OSD of
+  a rejected decode with the flag kept, the budget rules, rejections counted
+  once per decode (aborts included), the register table and its reset
+  values, the layout of the new fields, the refusal of a threshold write
+  while a job is posted, and ``rejections.txt``;
+- the floating-point OSD (``test_osd_float.py``) against galois and a
+  brute-force order-1 search, and the accuracy script's SNR grid
+  (``test_accuracy.py``).
 
 Unit benches
 ------------
@@ -110,12 +132,27 @@ Unit benches
        its smallest and largest size, CRC bits inside RATE1 and SPC nodes,
        an SPC node with even and with odd parity, a RATE1 node whose splits
        overflow the list, and random codes over every allowed (A, AL) pair.
-       Prints the latency of the N = 512, K = 164 candidate and of the ten
-       candidate types of the test plan's job
+       Two-path decodes in groups of one, two and four lanes, with passes,
+       noise, early ends, merged members, escalations that pass and fail,
+       thresholds 0, 65,535 and between, wide RATE1 and SPC nodes
+       (``rate1_spc_n128``, ``al1_a84_k108``, ``tiled_rate1_spc``), back to
+       back groups and random groups. Early rejection at the first node end,
+       partway in one decode and in three merged members, at the last node
+       over a CRC pass, together with an all-dead end, at thresholds 0,
+       0xFFFE and 0xFFFF, with the bit clear, with S = 0, with the limit at
+       the final offset and one below, and in a four-lane group whose
+       two-path lanes must ignore threshold 0 while one escalation is
+       rejected (``reject_escalation``). A decode must end rejected exactly
+       when the model rejects it, after the model's count of node ends.
+       Prints the latency of the N = 512, K = 164 candidate, of the ten
+       candidate types of the test plan's job, of an escalated N = 512
+       candidate (``perf_escalated_lane0``) and of a four-lane group at
+       N = 128
    * - ``dv/unit/construct``
      - construction and rate recovery at every level, the puncturing and
-       shortening switch, the smallest padded DCI, K = E. Every allowed
-       pair is built and read back while the other slot builds: its
+       shortening switch, the smallest padded DCI, K = E, and the soft-value
+       sum S of every recovery against the model. Every allowed pair is
+       built and read back while the other slot builds: its
        parameters, its node program against the model, every position word
        with its CRC rows, and for A <= 56 its OSD table under random ready.
        A reset cuts a build
@@ -152,7 +189,12 @@ Unit benches
      - the OSD queue with the result buffer against a behavioural OSD
        engine and the budget and record rules, over 160 jobs: budgets of 0,
        all ones and in between, aborts, resets in mid-job, stalled rate
-       recovery, and attempt, skip and abort records checked field by field
+       recovery, and attempt, skip and abort records checked field by field.
+       Two directed jobs hold one decode of two rejected members at
+       N = 512 with a budget that fits its attempt at the admission. In one
+       the re-fetch grant comes 600 cycles late, so the attempt stops
+       fitting and its request is withdrawn (the second admission check,
+       R26), and the records keep ``rejected``
    * - ``dv/unit/otab``
      - the OSD table store against a copy of the tables written: every
        entry of both parities written and read back, writes and reads that
@@ -167,60 +209,81 @@ Top-level scenarios
    :header-rows: 1
 
    * - Scenario
+     - Seeds
      - Covers
    * - ``smoke``
+     - 1 (also in Verilator)
      - one fixed job of four 40-bit candidates at AL1 to AL8 on 16 CCEs with
        one RNTI and one DCI
    * - ``random_jobs``
+     - 1 to 5 (2 and 4 from a random state, 2 also in Verilator)
      - three random jobs per seed (seeds 1 to 5) over all five levels, up to
        four DCI sizes and one to eight RNTIs, DCIs and noise, random ring
        base and size and random stalls, every record field. A job has 1 to
        12 candidates, and the first job at seed 4 has 1 to 48. The jobs
        carry running occasion numbers from a random start
    * - ``two_jobs_held``, ``ring_wrap``, ``three_short_jobs_wstall``
+     - ``two_jobs_held`` 1, ``ring_wrap`` 1 and 2, ``three_short_jobs_wstall``
+       1 and 2
      - job ownership and ring order (R2)
    * - ``one_job_held``
+     - 1
      - one job held alone, first on parity 0 and then on parity 1, each
        waiting behind a long stream gap, with ``STATUS`` read as one job
        held and not idle both times
    * - ``desc_read_error``, ``status_addr_misaligned``
+     - 1 each
      - halting errors (R4)
    * - ``malformed_header``, ``invalid_mixed``
+     - 1 each
      - header and candidate checks (R6)
    * - ``early_tlast``, ``tuser_mid_occasion``, ``timeout_mid_occasion``
+     - ``early_tlast`` 1, ``tuser_mid_occasion`` 1, ``timeout_mid_occasion`` 1
+       and 2
      - UNDERRUN and resynchronisation (R3)
    * - ``missing_tlast``, ``missing_tlast_extra``
+     - 1 each
      - OVERRUN, and the next occasion kept with its own descriptor (R16)
    * - ``missing_tlast_numbered``
+     - 1
      - occasion 41 without ``tlast`` directly followed by the first beat of
        42, each decoded by its own descriptor
    * - ``occasion_wrap``
+     - 1
      - five jobs numbered 253 to 1, with junk in ``tuser[8:1]`` of every
        beat but the first
    * - ``occasion_skipped``
+     - 1 and 2 (2 from a random state)
      - ahead numbers: jobs 11 and 12 (MALFORMED) end at the first beat of
        13, job 11 after a stray beat (``UNDERRUN`` and ``SYNC``), and job 20
        ends at 147, which is 127 ahead
    * - ``occasion_behind``
+     - 1 and 2 (2 from a random state, 1 also in Verilator)
      - behind numbers: a repeated occasion dropped to its ``tlast``, one
        without ``tlast`` dropped to the next first beat, one 128 behind, and
        one before a MALFORMED job, all without flags
    * - ``occasion_late_after_timeout``
+     - 1
      - two jobs held with the timeout on: occasion 0 times out, its rest and
        a resent copy are dropped, and occasion 1 arrives 30,000 cycles late
        and is still decoded by job 1
    * - ``occasion_kept_over_abort``
+     - 1
      - the first beat of occasion 2 ends job 1, waits through an abort with
        no job held, and is decoded by job 2, posted after the abort
    * - ``late_occasion``
+     - 1
      - an occasion that starts long after the timeout value (R14)
    * - ``reset_mid_stream``, ``reset_in_fetch``
+     - ``reset_mid_stream`` 1 and 2 (2 from a random state, 1 also in
+       Verilator), ``reset_in_fetch`` 1
      - a reset 20 beats into an occasion (``reset_mid_stream``), and a
        reset while descriptor 0 is read and another in the occasion of job
        1 (``reset_in_fetch``). Descriptor reads are the only requests that
        can be outstanding at these resets, and the stream resynchronises at
        the next ``tuser`` beat (R3, R5)
    * - ``reset_in_writeback``
+     - 1 and 2 (1 also in Verilator)
      - a reset while job 0 writes its records under heavy B and W
        backpressure, with three writes open, one of them waiting only for
        B, and a descriptor read in flight. Each line of job 0 must hold its
@@ -228,13 +291,16 @@ Top-level scenarios
        next jobs must complete exactly, and no response from before the
        reset may be taken (R5)
    * - ``all_zero_cce``
+     - 1
      - an all-zero CCE inside a candidate and as a whole AL1 candidate (R1,
        R13). The generator requires both DCIs to pass and the all-zero
        candidates to fail
    * - ``two_rnti_match``, ``merged``
+     - 1 each
      - multiple-match flag and per-member selection, each drawn until the
        model gives the case it names
    * - ``rerank_tail``
+     - 1
      - the final re-rank (R8). A shortened 71-bit AL2 candidate ends in
        RATE0 nodes, and its soft values are scaled by ten and clipped so
        that those nodes add penalties. The generator draws until skipping
@@ -242,25 +308,33 @@ Top-level scenarios
        Shortened tails add nothing at the usual soft-value scale, so no
        other scenario reaches this
    * - ``stop_before_rate0``
+     - 1
      - 16 noise candidates of one RNTI over all five levels, each drawn until
        its decode ends early at a node that a RATE0 node follows and whose
        FAIL metric that node's penalty would change. The generator compares
        the model with a copy of it that lets the RATE0 node's metric update
        through after the stop
    * - ``repetition``, ``punct_short_switch``, ``smallest_dci``
+     - 1 each
      - rate-matching corner cases of the requirements. The generator
        requires repetition for every candidate of ``repetition``, the mode
        switch and a changed node program across it in
        ``punct_short_switch``, and a node program that the padding changes
        for every size below 12 in ``smallest_dci``
    * - ``write_error``, ``disable_idle``, ``registers``
+     - ``write_error`` 1, ``disable_idle`` 1, ``registers`` 1 (also in
+       Verilator)
      - write errors, the quiet stop, the register map and counters, and in
-       ``registers`` the reset value and read-back of every OSD class
-       register
+       ``registers`` the reset value and read-back of every register, the
+       OSD class, ``ESC_THRESHOLD`` and ``REJECT_THRESHOLD`` tables and
+       ``CNT_ESCALATIONS`` and ``CNT_REJECTIONS`` included
    * - ``abort``, ``abort_decoding``
+     - ``abort`` 1, ``abort_decoding`` 1 and 2
      - abort during the stream and during decoding, checked by properties
        because which candidates end ABORTED depends on timing
    * - ``abort_in_osd``, ``reset_in_osd``
+     - ``abort_in_osd`` 1, ``reset_in_osd`` 1 and 2 (2 from a random state, 1
+       also in Verilator)
      - an abort, and a reset, 3,000 cycles after the last beat of a job
        whose second decode has a list pass for RNTI 0 and an OSD attempt
        over RNTIs 1 to 7 at N = 512, followed by a noise decode that queues
@@ -274,6 +348,7 @@ Top-level scenarios
        DCI at AL1 by OSD without flagging it as a duplicate of job 0's AL4
        record
    * - ``abort_in_dup``, ``reset_in_dup``
+     - ``abort_in_dup`` 1, ``reset_in_dup`` 1 and 2 (2 from a random state)
      - an abort, and a reset, in the duplicate removal of a job of 48 merged
        AL8 and AL16 passes of one DCI, placed 1,750 cycles after its last
        beat with no stream stall. The abort leaves the records of the plain
@@ -284,80 +359,100 @@ Top-level scenarios
        and the first record write came at 1,939. Seed 2 of both reset cases
        starts from a random state
    * - ``records_cross_4k``
+     - 1
      - three jobs of 20 records that start five records below a 4 KiB
        boundary, end exactly on one, and start on one, so the record bursts
        are cut at the boundary
    * - ``osd_recovers``
+     - 1
      - two 56-bit AL1 frames that list decoding loses and OSD recovers,
        next to a list pass
    * - ``osd_threshold_reject``
+     - 1
      - an OSD winner with matching free bits but a score over
        ``OSD_THRESHOLD``
    * - ``osd_all_zero_floor``
+     - 1
      - four candidates on all-zero CCEs, attempted and rejected by
        ``OSD_FLOOR`` (R7)
    * - ``osd_ties``
+     - 1
      - soft values of two magnitudes, so the sort orders most positions by
        index, with a frame that only OSD recovers
    * - ``osd_two_jobs_held``
+     - 1
      - two held jobs with 20 OSD-eligible pairs each, all attempted, with a
        frame that only OSD recovers in each (R17)
    * - ``osd_budget_zero``, ``osd_budget_fits``
+     - 1 each
      - budget 0, where every eligible member gets ``osd_skipped``, and a
        budget that fits every attempt, both with exact records
    * - ``osd_late_occasion``
+     - 1
      - a job whose occasion comes 60,000 cycles after the previous job has
        left, with a budget of 20,000 cycles that its attempts fit only when
        counted from its first beat (R15)
    * - ``osd_budget_partial``
+     - 1
      - a budget of 12,000 cycles, where each eligible decode's records may
        take the attempted or the skipped form
    * - ``osd_class_thresholds``
+     - 1
      - an AL1 40-bit and an AL1 56-bit frame lost by list decoding whose OSD
        winners lie between 1,664 and 3,500, with class 0 at 3,500, class 1
        at 1,664 and every other class at 0, so only the 40-bit frame is
        accepted, and each outcome would turn with the other class's entry
    * - ``osd_reset_values``
+     - 1
      - no OSD register written, with an AL1 40-bit frame that OSD recovers
        only through class 0's reset threshold of 4,096 and an AL1 56-bit
        frame recovered at class 1's reset threshold of 1,536
    * - ``osd_write_in_attempt``
+     - 1
      - an AL1 56-bit frame lost by list decoding that OSD recovers only for
        RNTI 7 of eight, with class 1 loose (threshold 65,535, floor 0). Class
        1 is made strict 1,100 cycles after the last beat, after the attempt
        has taken its setting and before its last RNTI is scored, so the
        frame must still pass. The next job repeats the frame and must fail
    * - ``osd_queue_full``
+     - 1
      - 48 AL1 decodes of eight RNTIs on 48 CCEs, all eligible, with an open
        budget. The list decodes end several times faster than the attempts,
        so most of the decodes wait in the queue at once, and all 48 are
        attempted. The last one queued recovers a frame that list decoding
        lost
    * - ``osd_budget_wide``, ``osd_budget_behind_job``
+     - 1 each
      - four jobs with budgets of 2\ :sup:`25`, 2\ :sup:`28`, 2\ :sup:`31`
        and 0xC000_0000, each with a frame that only OSD recovers, and a job
        with a budget of 12,000 cycles held behind four attempts of about
        5,000 cycles each, so that its attempt fits only when the budget
        counts from the previous job's exit
    * - ``osd_budget_slow_occasion``
+     - 1
      - a job whose occasion pauses 140,000 cycles (over 2\ :sup:`17`) after
        its first beat, with a budget of 100,000, so its attempt must be
        skipped, after a job that recovers the same frame with an open budget
    * - ``dup_al8_al16``
+     - 1
      - one DCI sent at AL16 and found again by two AL8 candidates on the
        same first CCE, which form one decode and are not duplicates of each
        other. AL16 has the higher confidence and is kept
    * - ``dup_three_levels``
+     - 1
      - one DCI found at AL4, AL8 and AL16 on overlapping CCEs with rising
        confidence, so the AL4 record names the AL8 record, itself a
        duplicate
    * - ``dup_equal_confidence``
+     - 1
      - two AL8 and AL16 pairs whose LLRs are equal, so the lower index is
        kept in each
    * - ``dup_disabled``
+     - 1
      - the occasions of the three runs above under ``dup_enable`` = 0, with
        no record flagged
    * - ``dup_list_and_osd``
+     - 1 and 2
      - one 56-bit DCI passed by list decoding at AL4 and by OSD at AL1 on
        the AL4 candidate's last CCE, so the OSD record is the duplicate. In
        two more jobs the budget of 2,600 cycles (most likely attempted) and
@@ -365,6 +460,7 @@ Top-level scenarios
        record's line is checked in the form the timing gives, with the
        duplicate count of the status left open
    * - ``traffic_jobs``
+     - 1 to 3, 11 and 12 (1 also in Verilator)
      - four random jobs per seed (seeds 1 to 3, 11 and 12) with OSD enabled at the
        threshold 1,664 and floor 128, ``dup_enable`` set, random stalls on
        every channel and random memory latency. Each seed has a budget of
@@ -376,6 +472,7 @@ Top-level scenarios
        entries, and a job of 16 CCEs that also holds the OSD-only DCI,
        which then takes 32 CCEs
    * - ``traffic_abort``
+     - 1, 2 and 5 (1 also in Verilator)
      - up to two random jobs, then a job of eight RNTIs and short DCIs with an
        open budget, aborted at a random delay after its last beat, from 0 to
        2,500 cycles past the admission cost of its attempts, then one or two
@@ -384,6 +481,7 @@ Top-level scenarios
        rules. Seeds 1 and 2 and seed 5, whose abort meets both list decoding
        and an OSD attempt
    * - ``traffic_reset``
+     - 1 to 3 and 6 (1 from a random state, 3 also in Verilator)
      - as ``traffic_abort`` with a reset in place of the abort, then one or
        two new jobs from slot 0. On a third of the seeds the reset is placed
        by the bus instead: once the first record burst's address is taken,
@@ -393,12 +491,14 @@ Top-level scenarios
        attempt (see ``traffic_reset_probe``), seed 3 with the first record
        burst stored and seed 6 with only its address taken
    * - ``traffic_reset_probe``
+     - 2
      - ``traffic_reset`` of the same seed with an abort in place of the reset
        and no job after it. The vectors and stalls are the same up to the
        event, so the abort falls within a few cycles of the reset, and its
        status record shows whether the reset met an OSD attempt. On seed 2
        the attempt in flight is abandoned
    * - ``counter_timing``
+     - 1 (also in Verilator)
      - job 0 of 48 AL1 candidates, with ``CNT_RECORDS``, ``CNT_PASSES`` and
        ``CNT_JOBS`` read after its first record write response and before
        its status response. Then 54 jobs posted one at a time, in turn a
@@ -411,6 +511,7 @@ Top-level scenarios
        response of each kind of job. ``CNT_RECORDS`` is also read after the
        last beat of each OSD job
    * - ``counter_abort``
+     - 1
      - a counted job, then two MALFORMED jobs aborted while they wait for an
        occasion that comes 20,000 cycles later, with ``CNT_MALFORMED`` and
        ``IRQ_STATUS`` read 2 cycles after their status responses, which
@@ -420,18 +521,22 @@ Top-level scenarios
        ``counter_timing`` is read 1 or 2 cycles after the status response.
        The abandoned attempt counts once in the status and the counter
    * - ``counter_reset``
+     - 1 (also in Verilator)
      - two counted jobs, then a reset in the OSD attempt of a third as in
        ``reset_in_osd``, after which every counter and ``RING_HEAD`` read 0.
        Two jobs then count from 0, one read 1 cycle and one 2 cycles after
        its status response. A reset follows in the write-back of a job of
        48 records, placed by ``wait_writes``, and one more job counts from 0
    * - ``abort_kept_duplicate``
+     - 1 (also in Verilator)
      - a DCI found at AL8 and AL16, with the AL16 record kept, and seven
        AL16 decodes at N = 512 between the two in decode order. The abort
        falls 1,500 to 4,500 cycles after the last beat, so the AL8 record is
        final and the AL16 record ABORTED, and the AL8 record must then lose
        its duplicate flag. The next job sends the DCI again at AL8
    * - ``abort_in_osd_recovery``, ``reset_in_osd_recovery``
+     - ``abort_in_osd_recovery`` 10, 20, 29 and 30, ``reset_in_osd_recovery``
+       13 and 29
      - an abort, and a reset, after the last beat of a job whose first
        decode is an eligible AL16 noise candidate of eight RNTIs, followed by
        three AL16 list passes. Seed n places the event 400 + 20(n - 1)
@@ -441,6 +546,7 @@ Top-level scenarios
        The abort runs seeds 10, 20, 29 and 30 (580 to 980 cycles) and the
        reset seeds 13 and 29. The next job decodes four AL16 DCIs
    * - ``abort_at_osd_report``
+     - 115, 116 and 144
      - an abort about the report of the only attempt of a job, which
        recovers an AL1 56-bit frame, checked by the abort rules, with the
        frame repeated by the next job. Seed n above 100 places the abort
@@ -448,16 +554,20 @@ Top-level scenarios
        just before its report, seed 116 keeps its PASS record with an
        ABORTED status, and seed 144 lands in the last cycle before write-back
    * - ``abort_idle``
+     - 1
      - abort with no job held, while enabled and while disabled with a
        descriptor posted, each followed by stray beats (one with ``tlast``)
        that must be dropped up to the next ``tuser`` beat without ``SYNC``
    * - ``tail_high_bits``
+     - 1
      - ``RING_TAIL`` written with bits above ``RING_SIZE``, including a
        byte-lane write, with the head wrapping and the empty ring holding
    * - ``perf_candidate``
+     - 1
      - one N = 512, K = 164 candidate with no stalls. Its records are
        compared as in any run, and its latency is not reported
    * - ``perf_job``
+     - 1
      - the test plan's job: 48 candidates of 40 and 60 bits over all five
        levels on 128 CCEs, eight RNTIs tested on every candidate, three
        DCIs, no stalls and a fixed memory latency of 16 cycles. Its
@@ -465,9 +575,10 @@ Top-level scenarios
        ``perf_job_no_osd``, the same job with OSD disabled, runs only in
        ``make perf``
 
-Runs marked ``random-init`` in ``dv/tests/top_tests.txt`` start the block
-from a random state, and runs marked ``verilator`` also run in the second
-simulator. In every run, after the first reset and after every ``reset``
+Runs marked ``random-init`` in ``dv/tests/top_tests.txt`` (17 runs, given
+as from a random state in the tables) start the block from a random state,
+and runs marked ``verilator`` (27 runs) also run in Verilator, beside the
+simulator that runs every test. In every run, after the first reset and after every ``reset``
 step, the testbench drives a register read, offers a stream beat where one
 is left, and holds the memory model's AR, AW and W readies high in the
 first cycle after release. The read must be served.
@@ -502,18 +613,22 @@ record, including ``two_path``, ``escalated``, status word 4 and
    :header-rows: 1
 
    * - Scenario
+     - Seeds
      - Covers
    * - ``adaptive_lanes``
+     - 1 and 2 (2 also in Verilator)
      - 40-bit pairs at AL4, AL2 and AL1, so groups of one, two and four
        lanes, with short last groups at AL2 (three decodes) and AL1 (six).
        A DCI passes at two paths in lane 0 of each pair, and AL1 noise
        lanes end early at different metrics while DCI lanes run to the last
        node
    * - ``adaptive_fast_nodes``
+     - 1 and 2
      - two-path decodes of codes with 32-wide RATE1 and SPC nodes at one,
        two and four lanes: AL1 with A = 84 and 76, AL2 with 60 and AL4 with
        120 bits, with passes and escalations (R20)
    * - ``adaptive_lane_mix``
+     - 1 and 2 (1 also in Verilator)
      - one AL1 group of four 56-bit decodes: a pass at two paths, an
        escalation that passes, an escalation that fails and takes OSD, and a
        failure above the threshold that does not escalate and also takes
@@ -521,17 +636,20 @@ record, including ``two_path``, ``escalated``, status word 4 and
        group holds a merged decode of two members, one passed and one
        failed, which does not escalate
    * - ``adaptive_thresholds``
+     - 1
      - reads of every ``ESC_THRESHOLD`` reset value and of
        ``CNT_ESCALATIONS``, then a job of all ten classes with every
        threshold at 0 and one with every threshold at 65,535, each
        threshold read back. The escalation counts read after each job are
        computed by the scenario from the two-path decodes
    * - ``adaptive_construction_wait``
+     - 1 and 2 (2 from a random state)
      - twelve pairs, the second of six AL1 decodes and the others of one or
        two, with every threshold at 65,535 and mostly noise, so the last
        decode of most pairs escalates while the pair after next waits for a
        construction slot (R19)
    * - ``adaptive_abort``
+     - 1 to 19 (5 also in Verilator)
      - an adaptive job with OSD (an AL1 group with escalations in lanes 0
        and 2, a non-escalating failure in lane 1 that queues for OSD ahead
        of lane 2, a second AL1 group and an AL2 group) aborted 40 to 3,000
@@ -542,24 +660,31 @@ record, including ``two_path``, ``escalated``, status word 4 and
        escalate final together, and the status may count fewer
        escalations than the model. A job without the bit follows (R21)
    * - ``adaptive_reset``
+     - 1 to 6 (2 from a random state, 4 also in Verilator)
      - the job of ``adaptive_abort`` cut by a reset 490 to 620 cycles after
        its last beat, in its escalations (seeds 1 to 6), with the register
        read in the first cycle after the reset. A job without the bit
        follows from slot 0
    * - ``adaptive_dup``
+     - 1
      - one DCI at AL16 whose AL8 candidate passes only after escalating and
        whose AL16 candidate passes at two paths, removed as duplicates
    * - ``adaptive_between``
+     - 1 (also in Verilator)
      - a job without the bit, an adaptive job with every threshold at
        65,535 and a job without the bit again, on one occasion with OSD and
        duplicate removal. The last job is held to the model's release 1.0
        records, which equal those of the first
    * - ``adaptive_traffic_jobs``, ``adaptive_traffic_abort``,
        ``adaptive_traffic_reset``
+     - ``adaptive_traffic_jobs`` 1 to 3 (2 also in Verilator),
+       ``adaptive_traffic_abort`` 1 and 2, ``adaptive_traffic_reset`` 1 and 2
+       (1 from a random state)
      - the random traffic scenarios with ``adaptive`` set in half of the
        jobs and random thresholds per class (0, 16, 64, the reset value or
        65,535), with OSD, duplicates, stalls, aborts and resets
    * - ``perf_job_adaptive``
+     - 1
      - the test plan's job with ``adaptive`` set, OSD on, a budget of
        24,000 cycles and the reset thresholds. ``perf_job_adaptive_no_osd``
        runs only in ``make perf``
@@ -597,8 +722,10 @@ to the node at which the model rejects the decode (``rejections.txt``).
    :header-rows: 1
 
    * - Scenario
+     - Seeds
      - Covers
    * - ``reject_node_ends``
+     - 1 and 2 (1 also in Verilator)
      - one decode per class: AL1 noise rejected at the end of node 0 (a REP
        node) with the limit one below the offset there, AL4 noise rejected
        partway with the limit equal to the offset of the node end before,
@@ -609,6 +736,7 @@ to the node at which the model rejects the decode (``rejections.txt``).
        one below the threshold that would reject it. The thresholds are
        read back
    * - ``reject_thresholds``
+     - 1
      - every class at 0 in a job with the bit, at 0xFFFF in the next job
        and at 0 again in a job without the bit, on 12 candidates of 40 and
        60 bits over all levels. The thresholds are written between the jobs
@@ -616,28 +744,33 @@ to the node at which the model rejects the decode (``rejections.txt``).
        read after each job against counts that the scenario forms from the
        decoder alone
    * - ``reject_limits``
+     - 1 and 2 (2 from a random state)
      - one noise decode per class on one occasion in two jobs, the first
        with each threshold at the lowest value that keeps its decode and the
        second one below it, which rejects every decode. The AL16 60-bit
        candidate holds only -32 and +31, so its S is near the largest
        (about 54,400) and its offset passes 4,095
    * - ``reject_zero_sum``
+     - 1 and 3 (all from a random state)
      - AL1, AL2 and AL4 candidates on all-zero CCEs (S = 0, a merged decode
        among them) at threshold 0, which are never rejected, beside an AL8
        candidate over the same CCEs and one noise CCE that is rejected at
        0, and a clean AL8 DCI of the same class whose offset stays 0
    * - ``reject_invalid_underrun``
+     - 1
      - every threshold at 0 and an occasion that ends with ``tlast`` after 6
        of its 16 CCEs: the noise decodes that arrived are rejected, and the
        INVALID (K over E, a fifth size) and UNDERRUN records carry no
        ``rejected``
    * - ``reject_adaptive_two_path``
+     - 1 and 2 (1 also in Verilator)
      - an adaptive job with every threshold at 0. A two-path pass and a
        two-path failure whose offsets rose keep their ``two_path`` records,
        and a noise escalation and a DCI escalation that would pass at eight
        paths are both rejected, so only eight-path decodes are tested
        (R25)
    * - ``reject_lane_sums``
+     - 1 and 2 (2 also in Verilator)
      - two AL1 groups of four noise lanes that all escalate, one in each
        channel half, with the soft values of half the lanes halved so that
        their S is about half the others', and lane g halved in one group
@@ -646,6 +779,7 @@ to the node at which the model rejects the decode (``rejections.txt``).
        with the S of any lane of the other kind, so each escalation must
        take the S of its own lane and half
    * - ``reject_escalations``
+     - 1 and 2 (2 from a random state)
      - an adaptive job at the reset ``ESC_THRESHOLD`` values, where noise
        lanes escalate. In an AL1 group two noise escalations are rejected
        and a weak DCI escalates and passes below its class's threshold, both
@@ -655,6 +789,7 @@ to the node at which the model rejects the decode (``rejections.txt``).
        and ``rejected``, and ``CNT_ESCALATIONS`` and ``CNT_REJECTIONS`` are
        read after the job (R25)
    * - ``reject_osd``
+     - 1
      - one occasion in three jobs: an AL1 56-bit frame that list decoding
        loses, rejected partway and recovered by OSD (PASS with ``osd`` and
        ``rejected``), beside rejected noise of the same class that OSD does
@@ -664,6 +799,8 @@ to the node at which the model rejects the decode (``rejections.txt``).
        ``ESC_THRESHOLD[1]`` at 65,535, so the frame's record also carries
        ``escalated`` (R24)
    * - ``reject_osd_recheck``, ``reject_osd_recheck_adaptive``
+     - ``reject_osd_recheck`` 1, ``reject_osd_recheck_adaptive`` 1 (also in
+       Verilator)
      - the second OSD admission check, with the budget-end check of the
        testbench. An eligible AL1 40-bit decode of seven OSD RNTIs comes
        first, and 47 AL1 decodes of the same pair follow that OSD does not
@@ -681,6 +818,7 @@ to the node at which the model rejects the decode (``rejections.txt``).
        record was written as the elapsed count passed the budget less the
        cost, and the status write request came at 2,277 (2,356) (R26)
    * - ``reject_osd_recheck_abort``
+     - 1
      - the plain job of ``reject_osd_recheck`` with the draws of seed 1,
        aborted 864 + (n - 1) cycles after its first beat on seed n, so that
        the abort holds when the eligible attempt stops fitting and the OSD
@@ -689,12 +827,14 @@ to the node at which the model rejects the decode (``rejections.txt``).
        sits in the middle. The run is checked by the abort rules and the
        budget-end check
    * - ``reject_between``
+     - 1 (also in Verilator)
      - four jobs on one occasion with OSD and duplicate removal: without the
        bit, with it, without it and with it. The thresholds are written
        before the first job and again after the second, so the two jobs
        with the bit reject different decodes, and the job without the bit
        after a job with it must equal the first record for record
    * - ``reject_abort``
+     - 4, 6, 9, 107, 108, 111, 114 and 115 (108 also in Verilator)
      - a job with five noise decodes at N = 512 (two AL4 40-bit and three
        AL8 60-bit) that are rejected partway, and an AL2 DCI, aborted after
        its last beat, followed by a job without the bit. The jobs of every
@@ -711,6 +851,7 @@ to the node at which the model rejects the decode (``rejections.txt``).
        Each run is checked by the abort rules, with the kept decode's
        ``rejected`` record
    * - ``reject_abort_escalation``
+     - 5, 6, 11, 106, 107, 109, 112 and 116
      - the job of ``reject_abort`` in adaptive mode, where every noise
        decode escalates at the reset ``ESC_THRESHOLD`` values and its
        escalation is rejected. Seeds map to delays as in ``reject_abort``,
@@ -722,6 +863,7 @@ to the node at which the model rejects the decode (``rejections.txt``).
        cycles after the cycle in which the first escalation is rejected
        (832 cycles after the last beat)
    * - ``reject_reset``
+     - 1 to 4 (2 from a random state, 3 also in Verilator)
      - the job of ``reject_abort`` with the draws of seed 1, in adaptive
        mode on even seeds, cut by a reset 550, 750, 1,000 and 1,200 cycles
        after its last beat (seeds 1 to 4), which fell in its first rejected
@@ -732,6 +874,9 @@ to the node at which the model rejects the decode (``rejections.txt``).
        written again because the reset restores 0xFFFF
    * - ``reject_traffic_jobs``, ``reject_traffic_abort``,
        ``reject_traffic_reset``
+     - ``reject_traffic_jobs`` 1 and 2 (2 also in Verilator),
+       ``reject_traffic_abort`` 1 and 2, ``reject_traffic_reset`` 1 and 2 (1
+       from a random state)
      - the random traffic scenarios with ``early_reject`` set in half of
        the jobs and ``adaptive`` in half, random escalation thresholds as in
        the adaptive traffic runs and random rejection thresholds per class
@@ -739,6 +884,7 @@ to the node at which the model rejects the decode (``rejections.txt``).
        testbench from the setup so that they also hold after a reset, with
        OSD, duplicates, stalls, aborts and resets
    * - ``perf_job_adaptive_reject``
+     - 1
      - the test plan's job with ``adaptive`` and ``early_reject`` set, OSD
        on, a budget of 24,000 cycles and the reset thresholds.
        ``perf_job_reject``, with ``early_reject`` alone, runs only in
@@ -748,6 +894,71 @@ to the node at which the model rejects the decode (``rejections.txt``).
 combinations of ``adaptive`` and ``early_reject``, at the reset thresholds
 with OSD on, and prints the candidate figures of the decode bench as
 before.
+
+Each part of early rejection is checked by these tests, with the cover
+points below and the proofs of the formal notes (Formal proofs, Early
+rejection):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Feature
+     - Tests
+   * - The test at node ends: the first, one partway, the last over a CRC
+       pass, an end that is also all dead, and limits at and one below the
+       offset
+     - ``reject_node_ends``, ``reject_limits``, the decode bench's
+       rejection cases and ``test_reject.py``. Cover points
+       ``cp_reject_first_node_end`` and ``cp_reject_last_node_end``
+   * - S and the class thresholds: S = 0, the S of each lane and channel
+       half, an offset past 4,095, each class its own threshold
+     - ``reject_zero_sum``, ``reject_lane_sums``, ``reject_limits``,
+       ``reject_node_ends``, and the construct bench for S
+   * - Escalations: two-path lanes never tested, rejected escalations with
+       ``escalated`` and ``rejected``
+     - ``reject_adaptive_two_path``, ``reject_escalations``,
+       ``reject_lane_sums``, ``reject_osd`` (third job) and the decode
+       bench's ``reject_escalation`` group. Cover point
+       ``cp_reject_escalation``
+   * - OSD of rejected decodes: eligible as any FAIL, the OSD record and a
+       skipped record keep ``rejected``
+     - ``reject_osd`` and the OSD queue bench. Cover point
+       ``cp_reject_osd_pass``
+   * - The second admission check, in every job
+     - ``reject_osd_recheck`` and ``reject_osd_recheck_adaptive`` with the
+       budget-end check, ``reject_osd_recheck_abort`` and the OSD queue
+       bench's directed jobs. Cover point ``cp_osd_refetch_withdrawn``
+   * - Records: ``rejected`` only on FAIL records of tested decodes, tied
+       to the model's rejecting node (``rejections.txt``), never on INVALID
+       or UNDERRUN records
+     - every scenario of this section, and ``reject_invalid_underrun``
+   * - Aborts
+     - ``reject_abort``, ``reject_abort_escalation``,
+       ``reject_osd_recheck_abort`` and ``reject_traffic_abort``
+   * - Resets
+     - ``reject_reset`` and ``reject_traffic_reset``, each with the access
+       in the first cycle after the reset
+   * - Random traffic
+     - ``reject_traffic_jobs``, ``reject_traffic_abort`` and
+       ``reject_traffic_reset``
+   * - ``REJECT_THRESHOLD``: reset values, read-back, byte lanes, writes
+       between jobs, 0xFFFF restored by a reset
+     - ``registers``, ``reject_thresholds``, ``reject_node_ends``,
+       ``reject_between`` and ``reject_reset``
+   * - ``CNT_REJECTIONS``
+     - ``registers`` (reset value), ``reject_thresholds`` and
+       ``reject_escalations`` (read after each job), and the end-of-run
+       register check of every scenario without an abort
+   * - Status counts (rejections in status word 4)
+     - every scenario of this section, compared with the model, and for
+       aborted jobs held between the rejected records kept and the model's
+       count
+   * - Jobs without the bit, before and after jobs with it
+     - ``reject_between``, ``reject_thresholds`` (third job) and
+       ``reject_osd_recheck_adaptive``
+   * - The test plan's job with the bit
+     - ``perf_job_adaptive_reject``, and ``perf_job_reject`` in
+       ``make perf``
 
 The abort and fine placements above were measured on this RTL with a
 probe of the decoder's start and done and the list manager's final
@@ -759,10 +970,12 @@ which decodes have started.
 Cover points
 ------------
 
-The rows of the top-level table are also written as SVA cover points in
-``dv/tb/tb_cover.sv``, which is bound into the block and watches its ports
-and the links between its units. Both simulators compile them, and
-``make coverage`` counts their hits in Verilator (``doc/coverage.rst``).
+The rows of the top-level tables are also written as 59 SVA cover points.
+Most of them (52) are in ``dv/tb/tb_cover.sv``, which is bound into the
+block and watches its ports and the links between its units. Both
+simulators compile them, and ``make coverage`` counts their hits in
+Verilator and fails on a point that no test hits unless the known misses
+list it (Coverage).
 A reset cover point is hit when ``rst_n`` falls while the event is in
 flight. ``cp_lane_ends_early_while_other_runs`` needs the lanes of the list
 manager, so it sits in ``dv/tb/tb_list_cover.sv``, which is bound into
@@ -848,7 +1061,8 @@ the design saw it.
        ``cp_two_path_four_lanes``
      - a two-path decode starts with lane 0 alone, lanes 0 and 1, or all
        four lanes
-   * - ``cp_escalate_lane0`` to ``cp_escalate_lane3``
+   * - ``cp_escalate_lane0``, ``cp_escalate_lane1``,
+       ``cp_escalate_lane2``, ``cp_escalate_lane3``
      - a two-path decode ends with that lane escalating
    * - ``cp_group_all_escalate``
      - a two-path decode of two or more lanes ends with every used lane
@@ -912,5 +1126,14 @@ issues, with its reason.
   duplicate filter, the OSD queue and the result buffer in the composition,
   and a bound on a job's time in the scheduler that counts the cycles spent
   waiting on a neighbour.
+- A proof of how the CRC check forms the rejection flag and limit (no test
+  at two paths, a threshold of 0xFFFF, the two-stage multiply), and of an
+  OSD or duplicate rewrite that keeps a record's ``rejected`` flag. Checker
+  assertions and the comparison with the model check both.
+- A proof of the second OSD admission check with the scheduler in the
+  model. The ``osd_queue`` proof assumes the scheduler's side.
+- A write of ``REJECT_THRESHOLD`` while a job is posted, or of
+  ``ESC_THRESHOLD`` while an adaptive job decodes, whose effect depends on
+  timing.
 - A layout of the whole top in one piece, so that the paths between units
   are timed after placement.
