@@ -42,6 +42,26 @@ A run counts only when it passes by the rules of ``make test`` and leaves its
 data. The top-level runner judges the top-level tests, and a unit bench must
 exit 0 with a ``N passed, 0 failed`` line.
 
+Runs taken over from make test
+------------------------------
+
+``make test`` builds its Verilator runs with the same coverage
+configuration: the 27 top-level tests marked ``verilator`` and the ten
+unit benches. Each passing run leaves its coverage data and a stamp of its
+inputs (``dv/tests/stamp.sh``), a hash of every file of the Makefile,
+``rtl/``, ``dv/``, ``include/`` and ``tools/``, of the versions of the
+simulators, the compiler and the Python packages, and of the run's options,
+seed and arguments, with the vector folder replaced by a hash of its files.
+``make coverage`` takes over a run whose stamp equals the one it would
+give: it copies that run's log and data, judges the log by the rules
+above, and does not run it again. Every other run it makes itself, so a
+missing or different stamp, a failed run or a clean build folder costs
+time but never changes a verdict. Both targets build the top-level
+testbench with coverage in one object folder
+(``BUILD/verilator/tb_top_coverage``), which a later build with the same
+stamp skips. The target prints how many top-level runs and benches it took
+over.
+
 The run writes into ``BUILD/coverage``:
 
 .. list-table::
@@ -112,10 +132,14 @@ Results
 ``make coverage`` ran in ``.ci/run`` of commit 38060c8, restricted to two
 cores (``JOBS`` at its default, one less than the cores, so one), over the
 199 top-level tests and the ten unit benches, all passing, and took
-1,125 s. It took over the ten bench runs of ``make test`` by their stamps.
+1,125 s (1,207 s of CPU time). Its RTL, tests and benches are this
+commit's. It took over the ten bench runs of ``make test`` by their stamps.
 The top-level testbench was built again there, because that commit wrote
-its build stamp before the build (How CI uses the cores, in the README), so
-no top-level run was taken over.
+its build stamp before the build (README, How CI uses the cores), so no
+top-level run was taken over. Commit 7814993 writes the stamp after the
+build, and in its CI run on eight cores ``make coverage`` took over the 27
+Verilator runs and the ten bench runs and took 121 s. That run's figures
+are not given here.
 
 ===========================  ========  =====  =====  ==========  =====  =====
 File                         Line hit  Total      %  Branch hit  Total      %
@@ -161,7 +185,7 @@ Total                            1311   1326   98.9        1613   1640   98.4
 ===========================  ========  =====  =====  ==========  =====  =====
 
 Line points are 98.9% hit and branch points 98.4%, against the target
-of 90% for each. ``rwb_construct_rom.sv``, ``rwb_decode_path.sv``,
+of 90% for each, and all 59 cover points are hit (``make coverage``). ``rwb_construct_rom.sv``, ``rwb_decode_path.sv``,
 ``rwb_scheduler.sv`` and ``rwb_pdcch_top.sv`` have no points (the first by
 exclusion, the others hold only declarations, instances and plain
 assignments).
@@ -295,9 +319,14 @@ the rejected frame in its first and third jobs.
 Points not hit
 --------------
 
-The misses fall into these groups. The waits and the saturations are logic
-that no test reaches. The other groups either cannot be reached or run
-where Verilator does not count them.
+The misses of the whole run before the CI runs, on commit 02f2cfe, fall
+into the groups below. The run on commit 38060c8 hit three branch points
+more: the dispatcher's class clamp (``rwb_sched_dispatch.sv``, now 118 of
+118), one of the OSD queue and one of the job engine. Its list of points
+never hit (``misses.txt``) was not compared with these groups point by
+point. The waits and the saturations are logic that no test reaches. The
+other groups either cannot be reached or run where Verilator does not
+count them.
 
 - The default arm of a state case that names every state, in the job
   engine, dup filter, OSD queue, OSD, OSD score, rate recovery, result writer
@@ -329,15 +358,17 @@ where Verilator does not count them.
   ``rwb_osd.sv``), because the queue starts an attempt only with at least
   one RNTI.
 - An admitted OSD attempt that stops fitting its budget while an abort
-  holds (``rwb_osd_queue.sv``), which no test placed. The test
-  ``reject_osd_recheck_abort``, added since, places it (below).
+  holds (``rwb_osd_queue.sv``), which no test placed on commit 02f2cfe.
+  ``reject_osd_recheck_abort``, added since, places it, and the
+  restricted runs below hit it.
 - The class clamp of the rejection threshold's select in the dispatcher.
   No valid level gives a class above 9, but the select is formed in every
   cycle from the slot that the next start would read, so a run from a
   random state takes the clamp while that slot still holds a random level
-  above 4. No run from a random state with early rejection did so then,
-  and ``reject_zero_sum`` seed 3, added since, does (below). Seeds 4, 6
-  and 7 of that scenario from a random state took the escalation
+  above 4. No run from a random state with early rejection did so on
+  commit 02f2cfe. ``reject_zero_sum`` seed 3, added since, does (below),
+  and the run on commit 38060c8 hit every branch of the dispatcher. Seeds
+  4, 6 and 7 of that scenario from a random state took the escalation
   threshold's clamp the same way.
 - The reduction of ``n1`` in TS 38.212 section 5.3.1, which no PDCCH length
   meets (E = 108 AL gives E / 2^(n-1) = 1.69, above 9/8).
