@@ -27,7 +27,8 @@ README.
      - wrong result
      - The CRC test is applied to the survivors after the selection. A
        failing survivor is marked dead, and the candidate ends when every
-       path is dead.
+       path is dead. The ranking of dead children after live ones that
+       this fix first used is replaced by R13.
      - ``all_zero_cce``, the model's noise false-alarm self-test, and the
        decode unit bench cases ``crc_kills_survivor`` and
        ``noise_one_rnti``. Covered in part: the false-alarm rate is
@@ -124,7 +125,7 @@ README.
      - A compact flop copy of the pair's table is loaded at the start of
        each attempt.
      - the OSD unit bench, which checks one column a cycle and the attempt's
-       cycle bound, and the bound assertion in the OSD checker
+       cycle bound, and ``a_cycle_bound`` of ``rwb_osd_chk`` in every run
    * - R11
      - The budget counted from activation and the job target from the
        descriptor read, so OSD packed to the budget pushed the test job past
@@ -143,7 +144,9 @@ README.
      - ``dv/unit/sort``, and synthesis of ``rwb_reliability_sort`` alone
        (``make synth UNIT=rwb_reliability_sort``)
 
-A second reading of the plan found five more faults:
+A second reading of the plan found five more faults. Two of them correct
+fixes above: R13 replaces the ranking rule of R1, and R15 replaces the
+budget start of R11.
 
 .. list-table::
    :header-rows: 1
@@ -338,7 +341,9 @@ per N and the time of four AL1 recoveries were found as planned.
      - ``adaptive_construction_wait`` (seeds 1 and 2, the second from a
        random state), in which most pairs' last decode escalates while the
        pair after next waits for a slot, and the slot checks of
-       ``rwb_sched_dispatch_chk`` in every run. ``adaptive_abort`` cancels
+       ``rwb_sched_dispatch_chk`` (``a_start_slot_held``,
+       ``a_escalation_slot_held``, ``a_build_not_escalating``) in every
+       run. ``adaptive_abort`` cancels
        pending escalations. The proofs ``record_once_adaptive`` (scheduler
        alone, 48 candidates) and ``record_path_adaptive`` (with the
        duplicate filter, OSD queue and result buffer, up to 4 candidates)
@@ -386,8 +391,8 @@ per N and the time of four AL1 recoveries were found as planned.
        candidate, from its two-path start to its eight-path verdict, and the
        escalation verdict is formed in the CRC check's ranking cycle.
      - ``make perf``: 1,063 cycles for the decode bench's
-       ``perf_escalated`` case, from the two-path start to the eight-path
-       verdict, against 1,100
+       ``perf_escalated_lane0`` case (``PERF escalated_cycles``), from the
+       two-path start to the eight-path verdict, against 1,100
 
 The reading could not bound the test plan's job in adaptive mode, because
 the threshold rule is set for accuracy and does not limit how many
@@ -448,8 +453,12 @@ were shown and the plan was fixed for each.
        lanes are never rejected.
      - ``reject_adaptive_two_path`` (threshold 0, no lane rejected),
        ``reject_escalations`` (noise lanes escalate and their escalations
-       are rejected with both flags), the decode bench's two-path and
-       escalation cases, and ``make reject-thresholds`` with and without
+       are rejected with both flags), the decode bench's
+       ``reject_escalation`` group (a four-lane two-path decode at threshold
+       0 with no lane rejected, and a rejected escalation), the proofs of
+       the list manager with two-path lanes (``a_reject_two_path_never``,
+       under the assumption that the CRC check never asks for the test at
+       two paths), and ``make reject-thresholds`` with and without
        ``adaptive``
    * - R26
      - An adaptive job with OSD and an AL1 pair of noise. Decodes shorter
@@ -464,8 +473,10 @@ were shown and the plan was fixed for each.
        elapsed count of that cycle, and skipped with ``osd_skipped``
        records once it no longer fits. This applies to every job.
      - ``reject_osd_recheck`` and ``reject_osd_recheck_adaptive`` with the
-       testbench's budget-end check, the OSD queue bench's long re-fetch
-       waits, and ``a_refetch_fits`` of ``rwb_osd_queue_chk`` in every run
+       testbench's budget-end check, ``reject_osd_recheck_abort``, the OSD
+       queue bench's long re-fetch waits, ``a_refetch_fits`` of
+       ``rwb_osd_queue_chk`` in every run, and the ``osd_queue`` proof of
+       ``make formal`` with fault row F21
    * - R27
      - AL4 with A = 40 near its 1% point. Doubling the demapper's gain
        clips about a quarter of the 6-bit values, so S grows 1.73 times
