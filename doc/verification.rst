@@ -5,8 +5,18 @@ The top-level testbench (``dv/tb``) drives the block through three bus
 models: an AXI4-Lite master, an AXI4-Stream source and an AXI4 memory. It
 reads a test's vector folder, written by the Python reference model
 (``dv/model``), runs the jobs and compares memory and registers with the
-model's expectations. The model is written from doc/interface.rst and
-doc/decoder.rst alone.
+model's expectations. The model is written from the Interface
+specification and the Decoder algorithm alone.
+
+Every run of ``dv/tests/top_tests.txt`` (199 runs of 112 scenarios, each
+given with its seed in the Test plan) runs in the simulator with the
+checkers of ``rtl/assert`` bound in and the 59 cover points of ``dv/tb``.
+The 27 runs marked ``verilator`` also run in Verilator, and the 17 runs
+marked ``random-init`` start the block from a random state. The ten unit
+benches under ``dv/unit`` check single units against the model or, where
+the Test plan says so, against references of their own. ``make coverage`` runs every test and bench in
+Verilator for line, branch and cover point counts (Coverage), and the
+proofs of ``make formal`` cover what the Formal proofs list.
 
 Vector folder
 -------------
