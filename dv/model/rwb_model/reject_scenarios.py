@@ -6,6 +6,7 @@ from .adaptive_scenarios import (CLEAN_DB, ESC_LIMIT, ESC_RESET, MARGINAL_DB, ad
                                  escalates_and_passes, escalations, fill_lane, lane_outcome, members_of,
                                  passes_two, write_thresholds)
 from .block import COUNTERS, REG_CTRL
+from .channel import SOFT_RMS, noise_only, quantize
 from .construct import CCE_VALUES, build_code
 from .crc import rnti_mask_word
 from .decoder import REJECT_OFF, decode
@@ -971,3 +972,56 @@ def perf_job_adaptive_reject(s):
     adaptive_descriptors(s)
     reject_descriptors(s)
     test_plan_job(s, osd_enable=1)
+
+
+# Noise-only job at the setting where the reset thresholds reject most: AL4 with 41 bits, the
+# smallest size of class 5, at twice the nominal soft-value scale. In the model about half of such
+# candidates are rejected, at node ends 22 to 28 of 29 counted from 1, about two node ends before
+# their paths die at the CRC bits.
+NOISE_JOB_CANDIDATES = 48
+NOISE_JOB_SIZE = 41
+NOISE_JOB_LEVEL = 2
+NOISE_JOB_CCES = 128
+NOISE_JOB_DB = -5.0
+NOISE_JOB_SCALE = 2
+
+
+def noise_job(s, early_reject):
+    """48 AL4 41-bit noise candidates spread over 128 CCEs, eight RNTIs tested on each, OSD off
+    and no stalls. Both scenarios draw under one name, so that their jobs differ in the bit
+    alone. Returns the number of decodes that the reset thresholds reject."""
+    name, s.name = s.name, "perf_noise"
+    s.junk_bits = False
+    rntis = rnti_list(s, 8)
+    span = NOISE_JOB_CCES - (1 << NOISE_JOB_LEVEL)
+    entries = [(span * k // (NOISE_JOB_CANDIDATES - 1), NOISE_JOB_LEVEL, NOISE_JOB_SIZE, 0xFF)
+               for k in range(NOISE_JOB_CANDIDATES)]
+    desc = s.descriptor(NOISE_JOB_CCES, entries, rntis, early_reject=early_reject, osd_enable=0,
+                        cycle_budget=24000)
+    occasion = s.occasion(NOISE_JOB_CCES, NOISE_JOB_DB, "job0")
+    received = noise_only(occasion.values.size, NOISE_JOB_DB, s.rng("noise", "job0"))
+    occasion.values[:] = quantize(received, NOISE_JOB_DB, NOISE_JOB_SCALE * SOFT_RMS)
+    s.place(desc)
+    s.add_occasion(occasion, "job0")
+    s.name = name
+
+    s.setup["tail"] = 1
+    for key in ("ar_stall", "aw_stall", "w_stall", "b_stall", "r_stall", "stream_stall"):
+        s.setup[key] = 0
+    s.setup["mem_latency_min"] = s.setup["mem_latency_max"] = 16
+    count = rejections(desc, occasion.values, REJECT_THRESHOLD_RESET)
+    require(count >= NOISE_JOB_CANDIDATES // 4, f"{name}: {count} rejections at the reset thresholds")
+    return count
+
+
+@scenario
+def perf_noise_reject(s):
+    count = noise_job(s, early_reject=1)
+    s.notes.append(f"{count} of {NOISE_JOB_CANDIDATES} decodes rejected at the reset thresholds")
+
+
+@scenario
+def perf_noise_no_reject(s):
+    count = noise_job(s, early_reject=0)
+    s.notes.append(f"the job of perf_noise_reject without early_reject, where the reset thresholds would "
+                   f"reject {count} of its {NOISE_JOB_CANDIDATES} decodes")
