@@ -16,7 +16,9 @@ mkdir -p "$OUT"
 # decoding and early rejection, at the reset thresholds, with OSD on and the
 # budget of 24,000 cycles, and each is held to the target. The jobs without
 # either bit and with adaptive decoding alone also run with OSD disabled, for
-# comparison.
+# comparison. A job of 48 noise-only candidates at AL4 with 41 bits, where the
+# reset thresholds reject most, runs with and without early rejection and OSD
+# disabled, and the two spans are printed with no target.
 # The decode bench's run in make test is taken over when its stamp is that of this run.
 log=$OUT/unit/decode/sim.log
 earlier=$BUILD/unit/decode
@@ -31,7 +33,7 @@ else
   decode_pid=$!
 fi
 printf '%s 1\n' perf_job perf_job_no_osd perf_job_adaptive perf_job_adaptive_no_osd perf_job_reject \
-  perf_job_adaptive_reject > "$OUT/list.txt"
+  perf_job_adaptive_reject perf_noise_reject perf_noise_no_reject > "$OUT/list.txt"
 top_rc=0
 TEST_LIST=$OUT/list.txt KNOWN_LIST=/dev/null BUILD=$OUT bash dv/tests/run_top.sh > "$OUT/top.log" 2>&1 ||
   top_rc=$?
@@ -73,6 +75,20 @@ job_reject=$(span_of perf_job_reject_1)
 job_adaptive_reject=$(span_of perf_job_adaptive_reject_1)
 [ -n "$job_adaptive_reject" ] ||
   { echo "perf: no figure for the adaptive job with early rejection in $OUT/top.log" >&2; exit 1; }
+noise_reject=$(span_of perf_noise_reject_1) || true
+[ -n "$noise_reject" ] ||
+  { echo "perf: no figure for the noise job with early rejection in $OUT/top.log" >&2; exit 1; }
+noise_no_reject=$(span_of perf_noise_no_reject_1) || true
+[ -n "$noise_no_reject" ] ||
+  { echo "perf: no figure for the noise job without early rejection in $OUT/top.log" >&2; exit 1; }
+
+# The testbench prints the rejected records of a run, each checked against the model.
+noise_log=$OUT/top/sim/perf_noise_reject_1.log
+noise_rejected=$(grep -o 'early rejection: the model rejects [0-9]* of [0-9]* tested records' "$noise_log" |
+  head -n 1 | sed -E 's/.* rejects ([0-9]+) of ([0-9]+) .*/\1 \2/') || true
+[[ "$noise_rejected" =~ ^[0-9]+\ [0-9]+$ ]] ||
+  { echo "perf: no count of rejected records in $noise_log" >&2; exit 1; }
+read -r noise_rejected noise_tested <<< "$noise_rejected"
 
 # A figure over its target fails the run, after every figure is printed.
 missed=0
@@ -94,6 +110,10 @@ report "the same job, adaptive and early rejection" "$job_adaptive_reject" 24000
 printf '%-44s %7d cycles\n' "the same job with OSD disabled" "$job_no_osd"
 printf '%-44s %7d cycles\n' "the same job, adaptive, OSD disabled" "$job_adaptive_no_osd"
 printf '%-44s %7d cycles\n' "four-lane two-path group" "$four_lane"
+printf '%-44s %7d cycles, %d of %d records rejected\n' "noise job AL4 41 bits, early rejection" \
+  "$noise_reject" "$noise_rejected" "$noise_tested"
+printf '%-44s %7d cycles\n' "the same job without early rejection" "$noise_no_reject"
+printf '%-44s %7d cycles\n' "saved by early rejection" "$((noise_no_reject - noise_reject))"
 printf '%-44s %7s cycles\n' "split loop, per split" "$split"
 grep -ho 'PERF case=perf_n[0-9]*_k[0-9]*_al[0-9]* .*' "$log" |
   sed -E 's/.*case=perf_n[0-9]+_k[0-9]+_al([0-9]+) n=([0-9]+) k=([0-9]+) nodes=([0-9]+) cycles=([0-9]+)/\2 \3 \1 \4 \5/' |
