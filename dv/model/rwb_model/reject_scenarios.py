@@ -976,8 +976,8 @@ def perf_job_adaptive_reject(s):
 
 # Noise-only job at the setting where the reset thresholds reject most: AL4 with 41 bits, the
 # smallest size of class 5, at twice the nominal soft-value scale. In the model about half of such
-# candidates are rejected, at node ends 22 to 28 of 29 counted from 1, about two node ends before
-# their paths die at the CRC bits.
+# candidates are rejected, at the ends of nodes 21 to 27 of 29, about two node ends before their
+# paths die at the CRC bits.
 NOISE_JOB_CANDIDATES = 48
 NOISE_JOB_SIZE = 41
 NOISE_JOB_LEVEL = 2
@@ -989,7 +989,7 @@ NOISE_JOB_SCALE = 2
 def noise_job(s, early_reject):
     """48 AL4 41-bit noise candidates spread over 128 CCEs, eight RNTIs tested on each, OSD off
     and no stalls. Both scenarios draw under one name, so that their jobs differ in the bit
-    alone. Returns the number of decodes that the reset thresholds reject."""
+    alone. Returns a note on the decodes that the reset thresholds reject."""
     name, s.name = s.name, "perf_noise"
     s.junk_bits = False
     rntis = rnti_list(s, 8)
@@ -1009,19 +1009,28 @@ def noise_job(s, early_reject):
     for key in ("ar_stall", "aw_stall", "w_stall", "b_stall", "r_stall", "stream_stall"):
         s.setup[key] = 0
     s.setup["mem_latency_min"] = s.setup["mem_latency_max"] = 16
-    count = rejections(desc, occasion.values, REJECT_THRESHOLD_RESET)
-    require(count >= NOISE_JOB_CANDIDATES // 4, f"{name}: {count} rejections at the reset thresholds")
-    return count
+
+    # rejected node and the node where the decode stops without the test
+    threshold = REJECT_THRESHOLD_RESET[reject_class(desc, 0)]
+    ends = []
+    for cand in range(NOISE_JOB_CANDIDATES):
+        trial = eight_path_trial(occasion.values, desc, [cand])
+        node = rejected_at(trial, threshold)
+        if node >= 0:
+            ends.append((node, trial.stop_node))
+    require(len(ends) >= NOISE_JOB_CANDIDATES // 4, f"{name}: {len(ends)} rejections at the reset thresholds")
+    return (f"{len(ends)} of {NOISE_JOB_CANDIDATES} decodes rejected at REJECT_THRESHOLD {threshold}, at the "
+            f"ends of nodes {min(node for node, _ in ends)} to {max(node for node, _ in ends)} of "
+            f"{trial.nodes}, {sum(stop - node for node, stop in ends)} node ends in all before they would "
+            "stop without the test")
 
 
 @scenario
 def perf_noise_reject(s):
-    count = noise_job(s, early_reject=1)
-    s.notes.append(f"{count} of {NOISE_JOB_CANDIDATES} decodes rejected at the reset thresholds")
+    s.notes.append(noise_job(s, early_reject=1))
 
 
 @scenario
 def perf_noise_no_reject(s):
-    count = noise_job(s, early_reject=0)
-    s.notes.append(f"the job of perf_noise_reject without early_reject, where the reset thresholds would "
-                   f"reject {count} of its {NOISE_JOB_CANDIDATES} decodes")
+    note = noise_job(s, early_reject=0)
+    s.notes.append(f"the job of perf_noise_reject without early_reject, which with the bit has {note}")
