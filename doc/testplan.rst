@@ -743,11 +743,54 @@ to the node at which the model rejects the decode (``rejections.txt``).
        on, a budget of 24,000 cycles and the reset thresholds.
        ``perf_job_reject``, with ``early_reject`` alone, runs only in
        ``make perf``
+   * - ``perf_noise_reject``, ``perf_noise_no_reject``
+     - 48 noise-only AL4 candidates of 41 bits spread over 128 CCEs, eight
+       RNTIs tested on each, soft values at twice the nominal scale (RMS 10
+       at the gain of -5 dB), OSD disabled, no stalls and a fixed memory
+       latency of 16 cycles. The first job has ``early_reject`` at the
+       reset thresholds and the second is the same job without it. Both
+       run only in ``make perf``
 
 ``make perf`` holds the test plan's job to 24,000 cycles in the four
 combinations of ``adaptive`` and ``early_reject``, at the reset thresholds
 with OSD on, and prints the candidate figures of the decode bench as
-before.
+before. No decode of that job is rejected, because its DCIs are 40 and 60
+bits long, where the reset thresholds never reject noise.
+
+The noise-only job shows what early rejection saves where it acts. AL4
+with 41 bits at RMS 10 is the condition in which the rejection threshold
+run (``make reject-thresholds``, quantization notes, "Rejection
+thresholds") found the largest share of noise-only candidates rejected at
+the recommended values, which are the reset values (52%). ``make perf``
+prints the spans of both jobs, the records of the first that carry
+``rejected`` as the testbench counts them, and the difference, with no
+target. Every record, its ``rejected`` flag and the status record's
+rejection count are checked against the model in both runs. A figure that
+cannot be read fails the run.
+
+.. list-table:: Noise-only job of 48 AL4 41-bit candidates, OSD disabled, ``make perf JOBS=1`` on commit 7096a81
+   :header-rows: 1
+
+   * - Run
+     - Span, descriptor request to status response
+     - Rejected records
+   * - ``perf_noise_no_reject``
+     - 17,785 cycles
+     - none (no bit)
+   * - ``perf_noise_reject``
+     - 16,960 cycles
+     - 19 of 48
+   * - Saved by early rejection
+     - 825 cycles (4.6%)
+     - 43 cycles per rejected decode
+
+In the model (the scenario's summary) the 19 decodes are rejected at the
+ends of nodes 22 to 27 of their 29, counted from 0, which is 40 node ends
+in all before the same decodes end without the test. Without the bit each
+decode takes about 370 cycles, as the decode bench's N = 512, K = 64 case
+at AL4 (369 cycles), so list decoding sets the job's length and the saving
+shows in full. The other figures of ``make perf`` were the same as before
+the two jobs were added.
 
 The abort and fine placements above were measured on this RTL with a
 probe of the decoder's start and done and the list manager's final
