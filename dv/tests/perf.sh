@@ -57,14 +57,14 @@ grep -q 'PERF case=perf_n[0-9]*_k[0-9]*_al' "$log" ||
 
 # JOB
 [ "$top_rc" -eq 0 ] || { tail -n 20 "$OUT/top.log"; echo "perf: job run failed" >&2; exit 1; }
-job=$(grep -o 'PASS perf_job_1 .*span=[0-9]*' "$OUT/top.log" | head -n 1 | grep -o 'span=[0-9]*' | cut -d= -f2)
-[ -n "$job" ] || { echo "perf: no job figure in $OUT/top.log" >&2; exit 1; }
-job_no_osd=$(grep -o 'PASS perf_job_no_osd_1 .*span=[0-9]*' "$OUT/top.log" | head -n 1 |
-  grep -o 'span=[0-9]*' | cut -d= -f2)
-[ -n "$job_no_osd" ] || { echo "perf: no figure for the job without OSD in $OUT/top.log" >&2; exit 1; }
+# A lookup that finds nothing leaves its figure empty, and the check below it fails the run.
 span_of() {
-  grep -o "PASS $1 .*span=[0-9]*" "$OUT/top.log" | head -n 1 | grep -o 'span=[0-9]*' | cut -d= -f2
+  grep -o "PASS $1 .*span=[0-9]*" "$OUT/top.log" | head -n 1 | grep -o 'span=[0-9]*' | cut -d= -f2 || true
 }
+job=$(span_of perf_job_1)
+[ -n "$job" ] || { echo "perf: no job figure in $OUT/top.log" >&2; exit 1; }
+job_no_osd=$(span_of perf_job_no_osd_1)
+[ -n "$job_no_osd" ] || { echo "perf: no figure for the job without OSD in $OUT/top.log" >&2; exit 1; }
 job_adaptive=$(span_of perf_job_adaptive_1)
 [ -n "$job_adaptive" ] || { echo "perf: no figure for the adaptive job in $OUT/top.log" >&2; exit 1; }
 job_adaptive_no_osd=$(span_of perf_job_adaptive_no_osd_1)
@@ -75,10 +75,10 @@ job_reject=$(span_of perf_job_reject_1)
 job_adaptive_reject=$(span_of perf_job_adaptive_reject_1)
 [ -n "$job_adaptive_reject" ] ||
   { echo "perf: no figure for the adaptive job with early rejection in $OUT/top.log" >&2; exit 1; }
-noise_reject=$(span_of perf_noise_reject_1) || true
+noise_reject=$(span_of perf_noise_reject_1)
 [ -n "$noise_reject" ] ||
   { echo "perf: no figure for the noise job with early rejection in $OUT/top.log" >&2; exit 1; }
-noise_no_reject=$(span_of perf_noise_no_reject_1) || true
+noise_no_reject=$(span_of perf_noise_no_reject_1)
 [ -n "$noise_no_reject" ] ||
   { echo "perf: no figure for the noise job without early rejection in $OUT/top.log" >&2; exit 1; }
 

@@ -258,7 +258,7 @@ when the target ends.
   writes the vector files, then runs the simulator's batch and the Verilator
   tests at once. Tests that start from a random state start first, and then
   those with the most vector data.
-- `make perf` runs the decode bench beside the six job runs.
+- `make perf` runs the decode bench beside the eight job runs.
 - `make coverage` runs the top-level tests on all cores but one, with the
   unit benches beside them.
 - `make formal` runs one proof per core, the bounded list proof first. That
@@ -322,6 +322,7 @@ mutant figures, from the CI runs in How CI uses the cores.
 | The same job with `early_reject` set, reset thresholds | 24,000 cycles | 22,299 cycles, no decode rejected (known issues) | `make perf` |
 | The same job with `adaptive` and `early_reject` set | 24,000 cycles | 23,103 cycles, no decode rejected | `make perf` |
 | Four-lane two-path decode at N = 128, start to done | none | 156 cycles | `make perf` |
+| Job of 48 noise-only AL4 candidates of 41 bits at twice the nominal soft-value scale, OSD disabled, with and without `early_reject` at the reset thresholds | none | 16,960 cycles with the bit (19 of 48 decodes rejected, each at one of its last seven node ends) and 17,785 without it, 825 cycles saved | `make perf` |
 | Bit-exact against floating-point list-8 at 1% BLER (AL 1, 4, 16; 40 and 60 bits), eight paths | within 0.2 dB | 0.03 to 0.08 dB in `make accuracy` on commit 197c12e, whose model is this commit's, and the same in `make accuracy-reject` on the same grid and seeds (also 0.03 to 0.05 dB at 12 and 41 bits) | `make accuracy`, `make accuracy-reject` |
 | Adaptive decoding at the reset thresholds against floating-point list-8 at 1% BLER, same conditions and also 12 and 41 bits | within 0.2 dB | 0.03 to 0.08 dB at 40 and 60 bits in `make accuracy-adaptive` on commit 197c12e, and 0.02 to 0.08 dB at 12, 40, 41 and 60 bits in `make accuracy-reject`. At release 1.1's `ESC_THRESHOLD` the loss was 0.14 to 0.92 dB at 12 and 41 bits (known issues) | `make accuracy-adaptive`, `make accuracy-reject` |
 | Early rejection at the reset thresholds against floating-point list-8 at 1% BLER, same conditions and 12 and 41 bits, alone and with `adaptive` | within 0.2 dB | 0.03 to 0.08 dB alone, 0.02 to 0.08 dB with `adaptive`, at most 0.01 dB more than without rejection, in `make accuracy-reject` on commit 197c12e (1,077 s on 4 processes), which gave the same crossings as the run before it | `make accuracy-reject` |
