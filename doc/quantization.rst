@@ -321,7 +321,9 @@ of its lost frames instead of 52.1% at 4,096. With the split at 40 bits a
      - 0.169
 
 The 48-bit trials ran in 347 s on 3 processes, and the figures above are
-reprinted from them with ``--load`` and ``--reset-values``. The largest
+reprinted from them with ``--load`` and ``--reset-values``. A rerun on
+commit 197c12e, whose decoder model is release 1.2's, gave every figure of
+the table again. The largest
 threshold within the limit for 48 bits is 2,560 at AL1 and 10,368 at AL2,
 so the margin is wide.
 
@@ -331,7 +333,9 @@ Measurement
 ``make osd-targets`` runs ``python3 dv/model/osd_targets.py`` on the
 bit-exact model with its fast-node list decoder, at every level with DCI
 sizes of 40 and 56 bits. The last run took 3,460 s on 3 processes on a
-machine shared with other jobs (load average about 25 on 8 cores), and
+machine shared with other jobs (load average about 25 on 8 cores). A rerun
+on commit 197c12e, whose decoder model is release 1.2's, gave every figure
+of this section again in 375 s on 3 processes, and
 ``--load`` reprints its tables from the trials it keeps in the build folder
 in one to two minutes. ``--levels`` and ``--sizes`` restrict the run. By
 default each pair is reported at the largest threshold within the limit at
@@ -854,7 +858,8 @@ a codeword, which comes closer to an accepted word than noise does.
 ``make osd-other-rnti`` sends 5,000 such DCIs per pair at the pair's 10%
 point, tests each against eight other RNTIs, and reports at the reset
 values and at the searched floor of the last ``make osd-targets`` run. It
-took 150 s on 3 processes.
+took 150 s on 3 processes. A rerun on commit 197c12e, after the OSD target
+rerun, gave the table below again in 28 s on 3 processes.
 
 .. list-table:: DCIs sent to another RNTI, 5,000 per pair, each tested against eight other RNTIs
    :header-rows: 1
@@ -982,7 +987,10 @@ The seeds are named ``esc_thresholds/search/AL/A/ES_N0/CHUNK``,
 ``esc_thresholds/noise/AL/A/CHUNK``, in chunks of 2,500 trials, so the
 frames of the 40- and 60-bit codes at RMS 5 are those of the release's run.
 The last run took 1,506 s on 3 processes on a shared machine, and gave the
-release's thresholds and losses for those codes. ``make esc-thresholds
+release's thresholds and losses for those codes. A rerun on commit 197c12e,
+whose decoder model is release 1.2's, gave every figure below again (the
+same thresholds, frame counts, losses and escalations), in 2,505 s on 3
+processes beside other runs. ``make esc-thresholds
 QUICK=1`` runs 5,000 frames per point, 1,000 per search point and 2,500
 noise-only candidates, in a few minutes, for a first look. It is not part
 of CI.
@@ -2168,7 +2176,9 @@ and the recovery without the bit on the same trials. ``ADAPTIVE=1`` decodes
 in adaptive mode at ``ESC_THRESHOLDS``, and ``OSD_REJECT_SIZES`` sets the
 sizes (40 and 56 bits by default). We ran it at 40 and 56 bits without and
 with ``adaptive`` at release 1.1's ``ESC_THRESHOLD`` (288 s and 350 s on 4
-processes), and at 12 and 41 bits without ``adaptive`` (234 s).
+processes), and at 12 and 41 bits without ``adaptive`` (234 s). The run
+at 12 and 41 bits was made again on commit 197c12e and gave the table
+below again (902 s on 1 process).
 
 At 40 and 56 bits no noise-only candidate and no frame was rejected, in
 either mode. The false alarms are those of the OSD target run, 8 to 10 per

@@ -308,8 +308,8 @@ any failure fails its target and the run.
 ## Measured results
 
 Each figure names the make target that gave it. Where a figure names
-commit 197c12e, its RTL is this commit's and its model differs only in the
-test scenarios. Figures without a commit come from the runs on earlier
+commit 197c12e, its design RTL and decoder model are this release's, and
+only checker assertions and test scenarios were added since. Figures without a commit come from the runs on earlier
 commits that the table names or, for the performance, coverage, proof and
 mutant figures, from the CI runs in How CI uses the cores.
 
@@ -330,7 +330,7 @@ mutant figures, from the CI runs in How CI uses the cores.
 | The same in adaptive mode at the reset thresholds, 100,000 per pair | at most 1 in 10,000 | 8 to 10 per pair at the reset values of this commit, on commit 197c12e. 99,999 to 100,000 of each pair's candidates escalated | `make osd-targets-adaptive OSD_ADAPTIVE_TRIALS=100000` |
 | The same with `early_reject` at the reset rejection thresholds, 100,000 per pair, with and without `adaptive` | at most 1 in 10,000 | 8 to 10 per pair, the counts without the bit, because no noise-only candidate of 40 or 56 bits is rejected, on commit 197c12e in both modes (with `adaptive` at this commit's `ESC_THRESHOLD`, where no lost frame of 40 or 56 bits is rejected either). At 12 and 41 bits, 0 with and without the bit | `make osd-targets-reject` |
 | Frames lost by list decoding that OSD recovers, at list decoding's 10% BLER, reset values | at least 20% | met at AL1 with 40 bits only, on commit 197c12e. AL1: 52.1% (40 bits), 12.8% (56 bits). AL2: 15.4%, 15.8%. AL4: 1.6%, 0.7%. AL8: 1.0%, 0.2%. AL16: 0.9%, 0.2%. In adaptive mode at this commit's `ESC_THRESHOLD`, on 2,500 frames per pair: 56.9%, 9.0%, 17.1%, 13.8%, 1.7%, 0.4%, 1.4%, 0.4%, 2.7%, 0.9%. With `early_reject` no lost frame of 40 or 56 bits is rejected, so recovery is as without it, and at 12 and 41 bits rejection adds 12 to 24 lost frames per 20,000 and leaves the recovered fraction unchanged | `make osd-targets`, `make osd-targets-adaptive`, `make osd-targets-reject` |
-| Recommended `ESC_THRESHOLD`, 100,000 frames at each of eight-path decoding's 10% and 1% points, at the smallest (12 or 41 bits) and test sizes, at RMS 5 and 10, at most 1 lost in 1,000 | reset values | 155, 66, 448, 308, 1,128, 923, 1,826, 1,557, 2,654, 2,300 (classes 0 to 9), set by the smallest size at RMS 10, now the reset values (release 1.1's, measured at 40 and 60 bits at RMS 5, were 33 to 1,158). At least 49,899 of 50,000 noise-only candidates escalate per size and scale (known issues) | `make esc-thresholds` |
+| Recommended `ESC_THRESHOLD`, 100,000 frames at each of eight-path decoding's 10% and 1% points, at the smallest (12 or 41 bits) and test sizes, at RMS 5 and 10, at most 1 lost in 1,000 | reset values | 155, 66, 448, 308, 1,128, 923, 1,826, 1,557, 2,654, 2,300 (classes 0 to 9), set by the smallest size at RMS 10, equal to the reset values, in the rerun on commit 197c12e (2,505 s on 3 processes), which gave the same figures as the run before it (release 1.1's values, measured at 40 and 60 bits at RMS 5, were 33 to 1,158). At least 49,899 of 50,000 noise-only candidates escalate per size and scale (known issues) | `make esc-thresholds` |
 | Recommended `REJECT_THRESHOLD`, 200,000 frames per condition at eight-path decoding's 10% and 1% points, smallest and test sizes, RMS 5 and 10, with and without `adaptive`, at most 1 lost in 1,000 | reset values | 10,135, 3,951, 15,891, 10,027, 20,520, 15,763, 17,001, 13,608, 12,519, 10,209 (classes 0 to 9, ratios 0.060 to 0.313), each set by the smallest size at its 10% point, equal to the reset values. Noise-only candidates rejected at them: none at 40 and 60 bits, 0.6% to 52% at 12 and 41 bits, and in no class half of them before the middle of the node program (known issues) | `make reject-thresholds` |
 | Worst setup slack at 2,353 ps, slow corner, whole design, synthesis only | 0 ps or more | +121.6 ps with an ideal clock and +43 ps against the layout estimate (809,190 cells), on commit 197c12e, whose RTL is this commit's. Worst path `u_osd_queue.elapsed_q` to `u_osd_queue.fits_q` (the second OSD admission check), 37 levels, and against the estimate `u_list_decoder.node_size_q` to a list decoder bank | `make synth` |
 | Worst setup slack at 2,353 ps, slow corner, `rwb_decode_path` alone, synthesis only | 0 ps or more | +72.3 ps with an ideal clock and +32 ps against the layout estimate (505,362 cells), in the synthesis of `make pnr UNIT=rwb_decode_path` on commit 197c12e. Worst path `u_crc_check.crc_list_start` to `partial_low_q`, 38 levels, the first stage of the rejection limit's multiply | `make synth UNIT=rwb_decode_path` |
@@ -340,7 +340,7 @@ mutant figures, from the CI runs in How CI uses the cores.
 | Top-level tests against the model | all pass | 199 of 199 in the simulator (44 of them adaptive and 46 with early rejection), and the 27 of them that also run in Verilator pass there, in the CI runs | `make test` |
 | Line and branch coverage of `rtl/`, top-level tests and ten unit benches | 90% each | 98.9% of lines, 98.4% of branches, in the two-core CI run on commit 38060c8 | `make coverage` |
 | Test plan cover points | each hit, or listed as a known miss | 59 of 59 hit (10 of them for two-path lanes and escalations and 5 for early rejection), in the same run | `make coverage` |
-| Formal proofs (23 proofs and their cover runs, 7 of them on two-path decoding or adaptive jobs and 10 with the rejection verdict free) | all pass | all pass in the CI runs; on two cores the longest runs were the bounded list proof (713 s) and its cover run (427 s). Every fault copy of `dv/formal/faults.tsv` was found with a trace when its proof was run on it (F2 and F4 left the table, their lines gone, and F15 and F16 plant the same faults) | `make formal` |
+| Formal proofs (23 proofs and their cover runs, 7 of them on two-path decoding or adaptive jobs, 9 with the rejection verdict free and 1 of the second OSD admission check) | all pass | all pass in the CI runs; on two cores the longest runs were the bounded list proof (713 s) and its cover run (427 s). Every fault copy of `dv/formal/faults.tsv` was found with a trace when its proof was run on it (F2 and F4 left the table, their lines gone, and F15 and F16 plant the same faults) | `make formal` |
 | Mutants (deliberate test bugs) | each killed or proved equivalent, at most 2 waived | 62 rows: 51 killed, 9 proved equivalent (M004, M005, M046 and M058 by eqy, M015, M045, M068, M073 and M074 by lemmas), 2 waived (M013, M048). Ten rows (M064 to M074, M069 removed because it did not build) were drawn over the lines that early rejection added or changed, half in control logic, as the ten before them were for adaptive decoding. All 60 rows that run behaved as recorded in the CI runs | `make mutants` |
 | The whole check, `.ci/run` in a clean clone with an empty `HOME` | passes within 100 minutes on two cores | passed on two cores on commit 38060c8 in 74 min 33 s, and on eight cores on commit 7814993 in 17 min 41 s, alone on the machine (How CI uses the cores) | `.ci/run` (`make ci`) |
 
@@ -410,12 +410,14 @@ data corruption or hang. Each line gives the issue, then its reason.
   are now the largest over the smallest and test sizes at RMS 5 and 10, so
   at RMS 5 they escalate more failed codewords than needed.
 - **OSD accepts DCIs sent to other RNTIs in up to 6 of 5,000 per pair**
-  (`make osd-other-rnti`, not rerun for this release), about as often as
+  (`make osd-other-rnti`, rerun on commit 197c12e with the same counts),
+  about as often as
   list decoding passes them, and the requirement covers noise-only
   candidates only.
 - **OSD class settings are measured at 40 and 56 bits, and at 48 bits for
-  AL1 and AL2 only** (`make osd-targets-48`, not rerun for this release),
-  so other sizes of a class are taken to be no worse.
+  AL1 and AL2 only** (`make osd-targets-48`, rerun on commit 197c12e
+  with the same counts), so other sizes of a class are taken to be no
+  worse.
 - **Escalation and rejection thresholds are measured at each class's
   smallest and test sizes (12 or 41, and 40 or 60 bits) with one RNTI**,
   so other sizes, merged decodes and several RNTIs are taken to be no
