@@ -7,49 +7,42 @@ module rwb_list_lanes_joined_env
     input logic clk,
     input logic rst_n,
 
-    input logic                                  start_valid,
-    input logic        [   SlotW-1:0]            start_slot,
-    input logic        [ MaxRnti-1:0]            start_mask,
-    input logic        [ListLanes-1:0]           start_lane_valid,
+    input logic                                     start_valid,
+    input logic        [    SlotW-1:0]              start_slot,
+    input logic        [  MaxRnti-1:0]              start_mask,
+    input logic        [ListLanes-1:0]              start_lane_valid,
     input logic        [ListLanes-1:0][MaxRnti-1:0] start_lane_mask,
-    input logic        [ MaxRnti-1:0][RntiW-1:0] start_rnti,
-    input logic        [    CrcW-1:0]            start_offset,
-    input logic                                  start_reject,
-    input logic        [SoftSumW-1:0]            start_reject_limit,
-    input node_entry_t                           program_entry,
-    input pos_row_t    [PosLanes-1:0]            position_rows
+    input logic        [  MaxRnti-1:0][  RntiW-1:0] start_rnti,
+    input logic        [     CrcW-1:0]              start_offset,
+    input logic                                     start_reject,
+    input logic        [ SoftSumW-1:0]              start_reject_limit,
+    input node_entry_t                              program_entry,
+    input pos_row_t    [ PosLanes-1:0]              position_rows
 );
 
   localparam int unsigned CursorW = PosW + 1;
 
-  logic                                       dec_cc_node_req_valid;
-  logic        [     SlotW-1:0]               dec_cc_node_req_slot;
-  logic        [NodeIndexW-1:0]               dec_cc_node_req_index;
-  logic                                       cc_dec_node_valid;
-  logic                                       dec_cc_pos_req_valid;
-  logic        [     SlotW-1:0]               dec_cc_pos_req_slot;
-  logic        [    PosW-2-1:0]               dec_cc_pos_req_word;
-  logic        [           1:0]               pos_delay_q;
-  logic                                       ld_lm_node_valid;
-  leaf_event_t                                ld_lm_node;
-  logic                                       lm_ld_clone_valid;
-  clone_cmd_t                                 lm_ld_clone;
-  logic                                       lm_ld_stop_valid;
-  logic                                       lm_crc_final_valid;
-  logic        [ ListLanes-1:0]               lm_crc_final_early;
-  logic        [     Paths-1:0][ MetricW-1:0] lm_crc_metric;
-  logic        [     Paths-1:0][   PathW-1:0] lm_crc_rank;
-  logic        [     Paths-1:0]               lm_crc_active;
-  logic        [     Paths-1:0][ MaxRnti-1:0] lm_crc_alive;
-  logic        [     Paths-1:0][PayloadW-1:0] lm_crc_payload;
-  logic        [ ListLanes-1:0][ OffsetW-1:0] lm_crc_offset;
-  logic        [ ListLanes-1:0]               lm_ld_lane_hold;
+  logic                         dec_cc_node_req_valid;
+  logic        [     SlotW-1:0] dec_cc_node_req_slot;
+  logic        [NodeIndexW-1:0] dec_cc_node_req_index;
+  logic                         cc_dec_node_valid;
+  logic                         ld_lm_node_valid;
+  leaf_event_t                  ld_lm_node;
 
-  rwb_formal_start u_start (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
+  // TWO-PATH TIE-OFF
+  logic                         start_two_path;
 
+  assign start_two_path = 1'b1;
+
+  `include "rwb_list_manager_hookup.svh"
+
+  // EARLY REJECTION
+  // The CRC check never asks for the test at two paths.
+  always_comb begin
+    if (rst_n && start_valid) a_reject_eight_path : assume (!start_reject);
+  end
+
+  // LIST DECODER
   rwb_list_decoder u_list_decoder (
       .clk                  (clk),
       .rst_n                (rst_n),
@@ -66,7 +59,7 @@ module rwb_list_lanes_joined_env
       .crc_ld_start_n_log2  (NLog2W'(NLog2)),
       .crc_ld_start_slot    (start_slot),
       .crc_ld_start_half    (1'b0),
-      .crc_ld_start_two_path(1'b1),
+      .crc_ld_start_two_path(start_two_path),
       .crc_ld_start_lane    ('0),
       .lm_ld_stop_valid     (lm_ld_stop_valid),
       .lm_ld_lane_hold      (lm_ld_lane_hold),
@@ -74,55 +67,6 @@ module rwb_list_lanes_joined_env
       .ld_lm_node           (ld_lm_node),
       .lm_ld_clone_valid    (lm_ld_clone_valid),
       .lm_ld_clone          (lm_ld_clone)
-  );
-
-  // EARLY REJECTION
-  // The CRC check gives the limit a cycle after the start and holds it until the next one. It
-  // never asks for the test at two paths.
-  logic [SoftSumW-1:0] reject_limit_q;
-  logic                lm_crc_final_rejected;
-
-  always_ff @(posedge clk) begin
-    if (start_valid) reject_limit_q <= start_reject_limit;
-  end
-
-  always_comb begin
-    if (rst_n && start_valid) a_reject_eight_path : assume (!start_reject);
-  end
-
-  rwb_list_manager u_list_manager (
-      .clk                      (clk),
-      .rst_n                    (rst_n),
-      .crc_lm_start_valid       (start_valid),
-      .crc_lm_start_slot        (start_slot),
-      .crc_lm_start_mask        (start_mask),
-      .crc_lm_start_rnti        (start_rnti),
-      .crc_lm_start_offset      (start_offset),
-      .crc_lm_start_two_path    (1'b1),
-      .crc_lm_start_lane_valid  (start_lane_valid),
-      .crc_lm_start_lane_mask   (start_lane_mask),
-      .crc_lm_start_reject      (start_reject),
-      .crc_lm_start_reject_limit(reject_limit_q),
-      .ld_lm_node_valid         (ld_lm_node_valid),
-      .ld_lm_node               (ld_lm_node),
-      .lm_ld_clone_valid        (lm_ld_clone_valid),
-      .lm_ld_clone              (lm_ld_clone),
-      .lm_ld_stop_valid         (lm_ld_stop_valid),
-      .lm_ld_lane_hold          (lm_ld_lane_hold),
-      .dec_cc_pos_req_valid     (dec_cc_pos_req_valid),
-      .dec_cc_pos_req_slot      (dec_cc_pos_req_slot),
-      .dec_cc_pos_req_word      (dec_cc_pos_req_word),
-      .cc_dec_pos_valid         (pos_delay_q[1]),
-      .cc_dec_pos               (position_rows),
-      .lm_crc_final_valid       (lm_crc_final_valid),
-      .lm_crc_final_early       (lm_crc_final_early),
-      .lm_crc_final_rejected    (lm_crc_final_rejected),
-      .lm_crc_metric            (lm_crc_metric),
-      .lm_crc_rank              (lm_crc_rank),
-      .lm_crc_active            (lm_crc_active),
-      .lm_crc_alive             (lm_crc_alive),
-      .lm_crc_payload           (lm_crc_payload),
-      .lm_crc_offset            (lm_crc_offset)
   );
 
   // CLONE COMMANDS
@@ -143,10 +87,8 @@ module rwb_list_lanes_joined_env
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cc_dec_node_valid <= 1'b0;
-      pos_delay_q       <= '0;
     end else begin
       cc_dec_node_valid <= dec_cc_node_req_valid;
-      pos_delay_q       <= {pos_delay_q[0], dec_cc_pos_req_valid};
     end
   end
 
@@ -255,8 +197,7 @@ module rwb_list_lanes_joined_env
       f_lane_split_full : cover (lane_split[0]);
       f_two_lanes_split_full : cover (lane_split == 2'b11);
       f_lane_ends_alone :
-      cover (u_list_manager.lane_hold_q[1:0] == 2'b10 && u_list_manager.busy_q &&
-             lane_full[1]);
+      cover (u_list_manager.lane_hold_q[1:0] == 2'b10 && u_list_manager.busy_q && lane_full[1]);
       f_stop : cover (lm_ld_stop_valid && full_before_q);
       f_restart : cover (start_valid && decode_seen_q);
     end
