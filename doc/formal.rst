@@ -1060,13 +1060,19 @@ Early rejection
 
 The five proofs that contain the list manager (``list``, ``list_lanes``,
 ``list_lanes_joined``, ``list_manager`` and ``list_manager_lanes``) take the
-rejection verdict free. Each environment gives every start a free
-``crc_lm_start_reject``, and loads a free 16-bit limit into a register at
-the start, which drives ``crc_lm_start_reject_limit``. The limit therefore
-changes in the cycle after a start and holds until the next start, as the
-CRC check drives it. The CRC check never asks for the test at two paths,
-and the environments assume the same (``a_reject_eight_path``, an assertion
-of ``rwb_list_manager_chk`` in simulation). At two paths the flag is
+rejection verdict free. Their environments hook up the manager through one
+include, ``rwb_list_manager_hookup.svh``, which also holds the formal start,
+the two-cycle answer of the position port and the register of the free
+limit. An environment that runs only one list size ties
+``crc_lm_start_two_path`` (and at eight paths the lane inputs) to a
+constant before the include. Each environment gives every start a free
+``crc_lm_start_reject``, and the include loads a free 16-bit limit into a
+register at the start, which drives ``crc_lm_start_reject_limit``. The
+limit therefore changes in the cycle after a start and holds until the
+next start, as the CRC check drives it. The CRC check never asks for the
+test at two paths, and the three environments that run two paths assume
+the same (``a_reject_eight_path``, an assertion of ``rwb_list_manager_chk``
+in simulation). At two paths the flag is
 therefore low at every start of ``list_lanes`` and ``list_lanes_joined``,
 and ``list_manager_lanes`` mixes rejected eight-path decodes with two-path
 ones. A rejection is one more early end, and every other property of these
