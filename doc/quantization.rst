@@ -1659,7 +1659,10 @@ stimulus and both decodes 0.3 to 0.7 ms. At 200,000 frames a condition
 allows about 180 losses at the 10% point and 198 at the 1% point. The
 thresholds of the even and of the odd chunks alone differ by at most 1.4%
 in any condition and by at most 0.4% in the condition that sets a class.
-The run took 3,035 s on 4 processes on a shared machine.
+The run took 3,035 s on 4 processes on a shared machine. A rerun on
+commit 197c12e, whose decoder model is release 1.2's, gave every threshold,
+loss and noise-only figure of this section again, in 2,347 s on 4
+processes.
 ``make reject-thresholds QUICK=1`` runs 10,000 frames per condition, 1,000
 per search point and 2,000 noise-only candidates, in about three minutes.
 Its values were within 1% of those below. The seeds are those of the
@@ -2292,6 +2295,15 @@ alarm with or without rejection. Note that OSD recovers at most 8.7% of the
 lost frames at these sizes, because the reset OSD thresholds were set at 40
 and 56 bits.
 
+``make osd-targets-reject ADAPTIVE=1 OSD_REJECT_SIZES="12 41"`` on commit
+197c12e (360 s on 3 processes) decodes the same trials in adaptive mode at
+the reset ``ESC_THRESHOLD`` values. 99,999 or 100,000 of each pair's
+noise-only candidates escalate, the same candidates as above are rejected,
+and none gives a false alarm with or without rejection. Rejection adds 8
+to 19 lost frames per 20,000 (2,112 against 2,095 at AL1 with 12 bits, the
+most), and OSD recovers the same fraction of the lost frames as without
+rejection, at most 8.7% (AL2 with 41 bits) and 0.0% to 1.1% elsewhere.
+
 Not measured
 ------------
 
@@ -2300,15 +2312,13 @@ Not measured
   AL2, and 12 and 41 bits with early rejection), noise-only candidates at
   other gains, and false alarms on DCIs sent to other RNTIs beyond the
   5,000 per pair given above.
-- OSD with early rejection at 12 and 41 bits in adaptive mode, OSD with
-  early rejection in adaptive mode at the reset values of ESC_THRESHOLD, and
-  OSD in adaptive mode at 12 and 41 bits.
 - False alarms of the floating-point OSD. Its recovery is taken at the
   bit-exact threshold.
 - The accuracy at AL2 and AL8, at DCI sizes other than 40 and 60 bits (and
   12 and 41 bits with early rejection), at block error rates other than 1%,
   and at RMS 10, in any mode.
-- The cycles that early rejection saves. Node ends are counted in nodes of
+- The cycles that early rejection saves, beyond the one job of noise-only
+  candidates that ``make perf`` times. Node ends are counted in nodes of
   the program, not in cycles.
 - Escalation and rejection thresholds at DCI sizes other than 12, 40, 41
   and 60 bits, at scales other than RMS 5 and 10, for decodes with several

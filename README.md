@@ -328,10 +328,10 @@ mutant figures, from the CI runs in How CI uses the cores.
 | Early rejection at the reset thresholds against floating-point list-8 at 1% BLER, same conditions and 12 and 41 bits, alone and with `adaptive` | within 0.2 dB | 0.03 to 0.08 dB alone, 0.02 to 0.08 dB with `adaptive`, at most 0.01 dB more than without rejection, in `make accuracy-reject` on commit 197c12e (1,077 s on 4 processes), which gave the same crossings as the run before it | `make accuracy-reject` |
 | OSD false alarms on noise-only candidates with eight RNTIs, 100,000 per pair, reset values | at most 1 in 10,000 | 8 to 10 per pair, on commit 197c12e. AL1: 9 (40 bits), 10 (56 bits). AL2: 10, 9. AL4: 9, 8. AL8: 9, 9. AL16: 10, 8 | `make osd-targets` |
 | The same in adaptive mode at the reset thresholds, 100,000 per pair | at most 1 in 10,000 | 8 to 10 per pair at the reset values of this commit, on commit 197c12e. 99,999 to 100,000 of each pair's candidates escalated | `make osd-targets-adaptive OSD_ADAPTIVE_TRIALS=100000` |
-| The same with `early_reject` at the reset rejection thresholds, 100,000 per pair, with and without `adaptive` | at most 1 in 10,000 | 8 to 10 per pair, the counts without the bit, because no noise-only candidate of 40 or 56 bits is rejected, on commit 197c12e in both modes (with `adaptive` at this commit's `ESC_THRESHOLD`, where no lost frame of 40 or 56 bits is rejected either). At 12 and 41 bits, 0 with and without the bit | `make osd-targets-reject` |
-| Frames lost by list decoding that OSD recovers, at list decoding's 10% BLER, reset values | at least 20% | met at AL1 with 40 bits only, on commit 197c12e. AL1: 52.1% (40 bits), 12.8% (56 bits). AL2: 15.4%, 15.8%. AL4: 1.6%, 0.7%. AL8: 1.0%, 0.2%. AL16: 0.9%, 0.2%. In adaptive mode at this commit's `ESC_THRESHOLD`, on 2,500 frames per pair: 56.9%, 9.0%, 17.1%, 13.8%, 1.7%, 0.4%, 1.4%, 0.4%, 2.7%, 0.9%. With `early_reject` no lost frame of 40 or 56 bits is rejected, so recovery is as without it, and at 12 and 41 bits rejection adds 12 to 24 lost frames per 20,000 and leaves the recovered fraction unchanged | `make osd-targets`, `make osd-targets-adaptive`, `make osd-targets-reject` |
+| The same with `early_reject` at the reset rejection thresholds, 100,000 per pair, with and without `adaptive` | at most 1 in 10,000 | 8 to 10 per pair, the counts without the bit, because no noise-only candidate of 40 or 56 bits is rejected, on commit 197c12e in both modes (with `adaptive` at this commit's `ESC_THRESHOLD`, where no lost frame of 40 or 56 bits is rejected either). At 12 and 41 bits, 0 with and without the bit, in both modes | `make osd-targets-reject` |
+| Frames lost by list decoding that OSD recovers, at list decoding's 10% BLER, reset values | at least 20% | met at AL1 with 40 bits only, on commit 197c12e. AL1: 52.1% (40 bits), 12.8% (56 bits). AL2: 15.4%, 15.8%. AL4: 1.6%, 0.7%. AL8: 1.0%, 0.2%. AL16: 0.9%, 0.2%. In adaptive mode at this commit's `ESC_THRESHOLD`, on 2,500 frames per pair: 56.9%, 9.0%, 17.1%, 13.8%, 1.7%, 0.4%, 1.4%, 0.4%, 2.7%, 0.9%. With `early_reject` no lost frame of 40 or 56 bits is rejected, so recovery is as without it, and at 12 and 41 bits rejection adds 12 to 24 lost frames per 20,000 (8 to 19 in adaptive mode) and leaves the recovered fraction unchanged | `make osd-targets`, `make osd-targets-adaptive`, `make osd-targets-reject` |
 | Recommended `ESC_THRESHOLD`, 100,000 frames at each of eight-path decoding's 10% and 1% points, at the smallest (12 or 41 bits) and test sizes, at RMS 5 and 10, at most 1 lost in 1,000 | reset values | 155, 66, 448, 308, 1,128, 923, 1,826, 1,557, 2,654, 2,300 (classes 0 to 9), set by the smallest size at RMS 10, equal to the reset values, in the rerun on commit 197c12e (2,505 s on 3 processes), which gave the same figures as the run before it (release 1.1's values, measured at 40 and 60 bits at RMS 5, were 33 to 1,158). At least 49,899 of 50,000 noise-only candidates escalate per size and scale (known issues) | `make esc-thresholds` |
-| Recommended `REJECT_THRESHOLD`, 200,000 frames per condition at eight-path decoding's 10% and 1% points, smallest and test sizes, RMS 5 and 10, with and without `adaptive`, at most 1 lost in 1,000 | reset values | 10,135, 3,951, 15,891, 10,027, 20,520, 15,763, 17,001, 13,608, 12,519, 10,209 (classes 0 to 9, ratios 0.060 to 0.313), each set by the smallest size at its 10% point, equal to the reset values. Noise-only candidates rejected at them: none at 40 and 60 bits, 0.6% to 52% at 12 and 41 bits, and in no class half of them before the middle of the node program (known issues) | `make reject-thresholds` |
+| Recommended `REJECT_THRESHOLD`, 200,000 frames per condition at eight-path decoding's 10% and 1% points, smallest and test sizes, RMS 5 and 10, with and without `adaptive`, at most 1 lost in 1,000 | reset values | 10,135, 3,951, 15,891, 10,027, 20,520, 15,763, 17,001, 13,608, 12,519, 10,209 (classes 0 to 9, ratios 0.060 to 0.313), each set by the smallest size at its 10% point, equal to the reset values, in the rerun on commit 197c12e (2,347 s on 4 processes), which gave the same figures as the run before it. Noise-only candidates rejected at them: none at 40 and 60 bits, 0.6% to 52% at 12 and 41 bits, and in no class half of them before the middle of the node program (known issues) | `make reject-thresholds` |
 | Worst setup slack at 2,353 ps, slow corner, whole design, synthesis only | 0 ps or more | +121.6 ps with an ideal clock and +43 ps against the layout estimate (809,190 cells), on commit 197c12e, whose RTL is this commit's. Worst path `u_osd_queue.elapsed_q` to `u_osd_queue.fits_q` (the second OSD admission check), 37 levels, and against the estimate `u_list_decoder.node_size_q` to a list decoder bank | `make synth` |
 | Worst setup slack at 2,353 ps, slow corner, `rwb_decode_path` alone, synthesis only | 0 ps or more | +72.3 ps with an ideal clock and +32 ps against the layout estimate (505,362 cells), in the synthesis of `make pnr UNIT=rwb_decode_path` on commit 197c12e. Worst path `u_crc_check.crc_list_start` to `partial_low_q`, 38 levels, the first stage of the rejection limit's multiply | `make synth UNIT=rwb_decode_path` |
 | Layout at 2,353 ps, WC and BC, unit by unit (below) | routed, no DRC violation, setup and hold slack 0 ps or more | all 14 units meet it. The 7 units whose RTL or ports changed with early rejection were laid out again on commit 197c12e, at worst +308.0 ps setup (WC, `rwb_decode_path`) and +12.9 ps hold (BC, `rwb_osd_queue`). The other 7 are release 1.1's layouts (known issues) | `make pnr` |
@@ -578,7 +578,9 @@ data corruption or hang. Each line gives the issue, then its reason.
   list decode starts only after the last one's final list, which only
   `a_list_start_idle` checks in simulation.
 - **Some code repeats in the formal environments**, most of it port
-  hook-ups of the list decoder and list manager in the joined and
-  manager-only environments and the formal twins of checker properties,
-  which every property has by rule (`duplicates --change` lists 238 pairs
-  against commit 852dd9c, 139 of them boilerplate).
+  hook-ups of the list decoder in the joined and pointer environments and
+  the formal twins of checker properties, which every property has by rule
+  (`duplicates --change --base 852dd9c` lists 377 pairs on this
+  release's code, 190 of them marked boilerplate). The
+  five list environments that hold the list manager share its hook-up in
+  one include.
