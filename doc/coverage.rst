@@ -129,17 +129,14 @@ figure.
 Results
 -------
 
-``make coverage`` ran in ``.ci/run`` of commit 38060c8, restricted to two
-cores (``JOBS`` at its default, one less than the cores, so one), over the
-199 top-level tests and the ten unit benches, all passing, and took
-1,125 s (1,207 s of CPU time). Its RTL, tests and benches are this
-commit's. It took over the ten bench runs of ``make test`` by their stamps.
-The top-level testbench was built again there, because that commit wrote
-its build stamp before the build (README, How CI uses the cores), so no
-top-level run was taken over. Commit 7814993 writes the stamp after the
-build, and in its CI run on eight cores ``make coverage`` took over the 27
-Verilator runs and the ten bench runs and took 121 s. That run's figures
-are not given here.
+``make coverage`` ran in both CI runs of release 1.2's code, commit
+a673786 (README, How CI uses the cores), over the 199 top-level tests and
+the ten unit benches, all passing. Each run took over the 27 Verilator
+top-level runs and the ten bench runs of ``make test`` by their stamps.
+Restricted to two cores (``JOBS`` at its default, one less than the cores,
+so one) it took 540 s (518 s of CPU time), and on eight cores 114 s. Both
+runs gave the figures below, file by file, and so did the two-core run of
+commit 38060c8.
 
 ===========================  ========  =====  =====  ==========  =====  =====
 File                         Line hit  Total      %  Branch hit  Total      %
@@ -319,19 +316,19 @@ the rejected frame in its first and third jobs.
 Points not hit
 --------------
 
-The misses of the whole run before the CI runs, on commit 02f2cfe, fall
-into the groups below. The run on commit 38060c8 hit three branch points
-more: the dispatcher's class clamp (``rwb_sched_dispatch.sv``, now 118 of
-118), one of the OSD queue and one of the job engine. Its list of points
-never hit (``misses.txt``) was not compared with these groups point by
-point. The waits and the saturations are logic that no test reaches. The
-other groups either cannot be reached or run where Verilator does not
-count them.
+The 42 points of ``misses.txt`` in the eight-core CI run on commit
+a673786 fall into the groups below, point by point. The same run on
+commit 38060c8 gave the same totals. The whole run before the CI runs, on
+commit 02f2cfe, missed three branch points more: the dispatcher's class
+clamp (``rwb_sched_dispatch.sv``, now 118 of 118), one of the OSD queue and
+one of the job engine. The waits and the saturations are logic that no test
+reaches. The other groups either cannot be reached or run where Verilator
+does not count them.
 
 - The default arm of a state case that names every state, in the job
-  engine, dup filter, OSD queue, OSD, OSD score, rate recovery, result writer
-  and scheduler. No state is left unnamed, so these cannot be reached once
-  the block is out of reset.
+  engine, dup filter, OSD queue, OSD, OSD score, rate recovery and result
+  writer. No state is left unnamed, so these cannot be reached once the
+  block is out of reset.
 - Functions that only set parameters, so they run at elaboration:
   ``tail_rows`` in ``rwb_osd_score.sv`` and ``trailing_zeros`` in
   ``rwb_node_classify.sv``. We do not exclude them, because an exclusion by
@@ -341,13 +338,13 @@ count them.
   ``bank_base``, ``pe_f`` and ``saturate`` in ``rwb_list_decoder.sv``,
   ``saturating_add`` in ``rwb_rate_recovery.sv`` and ``word_count`` in
   ``rwb_node_end.sv``.
-- Waits that no run makes. The duplicate filter's and the OSD queue's
-  result buffer requests are never refused, because the unit benches write
-  every record before the job starts and the top level finishes the records
-  first. The job engine's ``FETCH_END``, ``FETCH_BIND``, ``JOB_FETCH``,
-  ``JOB_BIND`` and ``JOB_READY`` always find their partner ready, and
-  ``CHECK_DRAIN`` in the CRC check and ``BUILD_FINISH`` in construction never
-  wait. The logic of these waits is therefore not tested, and a change of
+- Waits that no run makes. The duplicate filter's result buffer requests
+  and the OSD queue's reads of it are never refused, because the unit
+  benches write every record before the job starts and the top level
+  finishes the records first. The job engine's ``FETCH_END`` and
+  ``FETCH_BIND`` always find their partner ready, a job in ``JOB_FETCH``
+  or ``JOB_READY`` always holds the parity whose turn it is, and
+  ``CHECK_DRAIN`` in the CRC check never waits. The logic of these waits is therefore not tested, and a change of
   timing in a neighbouring unit can make it run.
 - Saturations that the inputs never reach: the OSD queue's elapsed-cycle
   counter (2^32 cycles), the list manager's metric offset, the record metric

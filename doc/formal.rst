@@ -1633,148 +1633,169 @@ Not proved
 Results
 -------
 
-All 23 proofs and their reachability runs passed in the CI runs of
-``make formal``, beside the other checks of ``make ci`` in a clean clone
-(README, How CI uses the cores). On two cores, on commit 38060c8, the
-target took 2,782 s of wall time and 2,239 s of CPU time, and its longest
-runs were the bounded list proof (713 s) and that proof's reachability run
-(427 s). On eight cores, on commit 7814993, it took 695 s of wall time and
-2,136 s of CPU time. The RTL and proofs of those commits are this commit's.
-Their times per proof are not given here.
+All 23 proofs and their reachability runs passed in both CI runs of
+release 1.2's code, commit a673786, beside the other checks of ``make ci``
+in a clean clone with nothing else on the machine (README, How CI uses the
+cores). On eight cores the target took 686 s of wall time and 1,971 s of
+CPU time, and restricted to two cores 2,192 s of wall time and 1,789 s of
+CPU time. The table gives each proof's time in both runs: the reading and
+preparation of its model, then its proof run and its reachability run on
+that model. On two cores the bounded list proof
+(523 s) and its reachability run (364 s) were the longest runs. In an
+earlier CI run of commit 1a320e4, with model runs and other proof runs
+loading the machine to a load average of 30 to 50, the bounded list proof
+took 1,711 s and the two-path root proof 1,753 s.
 
-The table gives the times per proof of an earlier CI run, of commit
-1a320e4 on this machine's 8 cores, with model runs and other proof runs
-loading it as well (load average 30 to 50). That commit holds the RTL of
-release 1.1 and 22 proofs, without early rejection and without
-``osd_queue``. The whole target took 2,031 s of wall time. The times with
-early rejection, measured proof by proof on commit 197c12e or later, are
-given under Early rejection in List invariant and in One record per
-candidate. On a machine with no other load the bounded list proof took
-937 s in an earlier run of ``.ci/run``, and the two-path root proof about
-480 s with one other proof beside it.
-
-.. list-table::
+.. list-table:: Proof times in the CI runs of commit a673786, seconds on eight cores / on two cores
    :header-rows: 1
 
    * - Proof
      - Proof run
-     - Seconds
+     - Model
+     - Proof
      - Reachability run
-     - Seconds
+     - Reachability
    * - ``fifo_d2``
      - PASS
-     - 1.9
+     - 0.2 / 0.1
+     - 1.0 / 1.0
      - PASS, depth 8
-     - 1.6
+     - 1.0 / 0.9
    * - ``fifo_d4``
      - PASS
-     - 4.8
+     - 0.2 / 0.1
+     - 3.1 / 2.6
      - PASS, depth 10
-     - 2.0
+     - 0.9 / 0.9
    * - ``fifo_d5``
      - PASS
-     - 7.0
+     - 0.1 / 0.1
+     - 3.7 / 1.8
      - PASS, depth 12
-     - 2.8
+     - 1.0 / 0.5
    * - ``skid_buffer``
      - PASS
-     - 2.2
+     - 0.1 / 0.1
+     - 0.8 / 0.9
      - PASS, depth 8
-     - 3.1
+     - 0.5 / 0.7
    * - ``reset_sync``
      - PASS
-     - 1.6
+     - 0.1 / 0.1
+     - 0.7 / 0.6
      - PASS, depth 8
-     - 2.1
+     - 0.8 / 0.7
    * - ``regs``
      - PASS
-     - 35.3
+     - 0.7 / 0.5
+     - 23.9 / 19.3
      - PASS, depth 10
-     - 5.6
+     - 2.6 / 2.6
    * - ``result_writer``
      - PASS, k-induction depth 4
-     - 4.1
+     - 0.3 / 0.8
+     - 2.3 / 2.8
      - PASS, depth 24
-     - 4.9
+     - 2.1 / 5.2
    * - ``osd_basis``
      - PASS, k-induction depth 3
-     - 35.9
+     - 0.2 / 0.3
+     - 20.6 / 39.8
      - PASS, depth 12
-     - 1.7
+     - 0.9 / 1.4
    * - ``osd``
      - PASS, k-induction depth 3
-     - 39.2
+     - 7.1 / 21.9
+     - 12.3 / 34.5
      - PASS, depth 46
-     - 537.6
+     - 178.9 / 215.4
    * - ``list``
      - PASS, 22 cycles
-     - 1710.9
+     - 71.3 / 93.8
+     - 507.1 / 522.6
      - PASS, depth 27
-     - 319.8
+     - 107.8 / 363.5
    * - ``list_lanes``
      - PASS, k-induction depth 2
-     - 166.5
+     - 20.3 / 75.0
+     - 69.4 / 97.2
      - PASS, depth 36
-     - 1030.2
+     - 335.0 / 324.6
    * - ``list_lanes_joined``
      - PASS, 23 cycles
-     - 1315.4
+     - 65.8 / 86.3
+     - 426.7 / 272.1
      - PASS, depth 23
-     - 347.5
+     - 39.0 / 67.1
    * - ``list_pointer``
      - PASS, k-induction depth 3
-     - 201.9
+     - 23.2 / 53.7
+     - 67.4 / 55.8
      - PASS, depth 18
-     - 268.0
+     - 21.4 / 17.1
    * - ``list_pointer_lanes``
      - PASS, k-induction depth 3
-     - 661.0
+     - 54.1 / 90.8
+     - 149.7 / 118.6
      - PASS, depth 20
-     - 572.6
+     - 18.0 / 18.9
    * - ``list_root_lanes``
      - PASS, k-induction depth 1
-     - 1752.8
+     - 87.4 / 104.9
+     - 479.4 / 290.1
      - PASS, depth 16
-     - 136.6
+     - 2.9 / 9.7
    * - ``list_manager``
      - PASS, k-induction depth 2
-     - 314.7
+     - 51.8 / 45.8
+     - 135.9 / 60.7
      - PASS, depth 24
-     - 1002.7
+     - 271.4 / 153.8
    * - ``list_manager_lanes``
      - PASS, k-induction depth 2
-     - 829.3
+     - 72.8 / 52.4
+     - 196.2 / 94.4
      - PASS, depth 24
-     - 428.2
+     - 164.6 / 111.8
    * - ``budget_origin``
      - PASS, k-induction depth 2
-     - 14.8
+     - 0.2 / 0.2
+     - 5.9 / 5.3
      - PASS, depth 12
-     - 4.6
+     - 1.9 / 1.8
    * - ``record_once``
      - PASS, k-induction depth 3
-     - 551.0
+     - 7.0 / 5.8
+     - 124.9 / 39.5
      - PASS, depth 40
-     - 116.4
+     - 117.5 / 58.8
    * - ``record_path``
      - PASS, k-induction depth 3
-     - 140.3
+     - 29.4 / 15.8
+     - 154.3 / 63.7
      - PASS, depth 28
-     - 499.1
+     - 192.3 / 163.2
    * - ``record_once_adaptive``
      - PASS, k-induction depth 3
-     - 118.5
+     - 10.0 / 4.0
+     - 66.6 / 55.0
      - PASS, depth 40
-     - 242.5
+     - 72.1 / 103.9
    * - ``record_path_adaptive``
      - PASS, k-induction depth 3
-     - 229.0
+     - 16.4 / 12.2
+     - 77.8 / 56.9
      - PASS, depth 28
-     - 444.4
+     - 125.7 / 118.6
+   * - ``osd_queue``
+     - PASS, k-induction depth 2
+     - 1.0 / 0.7
+     - 24.5 / 13.8
+     - PASS, depth 12
+     - 2.2 / 1.9
 
-Reading and preparing the design took about 35 s for each of the list
-proof's two runs when each run did it alone, and over a minute of the proof run on its last cycle. A bound of 23 cycles gave
-no answer in eight minutes (see List invariant).
+A bound of 23 cycles for the list proof gave no answer in eight minutes
+(see List invariant).
 
 Running the proofs
 ------------------

@@ -208,31 +208,32 @@ pytest, at the versions that `.ci/run` installs.
 which may have only two cores, and we aim for 100 there. We measure it in a
 clean clone with an empty `HOME`, restricted to two cores with
 `taskset -c 0,1`, so that `nproc`, and with it `JOBS`, `FORMAL_JOBS` and
-`MUTANT_JOBS`, follows the cores that the run may use. The other six cores
-held the other work on the machine, pinned away from those two. The
-eight-core run had the machine to itself.
+`MUTANT_JOBS`, follows the cores that the run may use. Both runs below
+were made on release 1.2's code (commit a673786) on a machine of 8 cores
+and 23 GB, one after the other and with no other work on it: the
+eight-core run from a load average of 0.15, and the two-core run, with the
+other six cores idle, from 2.35 as the first run's load decayed. CPU is
+user plus system time.
 
-| Target | Two cores, commit 38060c8: wall (CPU) | Eight cores, commit 7814993: wall (CPU) |
+| Target | Two cores: wall (CPU) | Eight cores: wall (CPU) |
 | --- | --- | --- |
-| `make lint` | 59 s (56 s) | 29 s (41 s) |
-| `make test` | 2,500 s (3,042 s) | 603 s (2,705 s) |
-| `make elab` | 4 s (1 s) | 1 s (1 s) |
-| `make perf` | 97 s (97 s) | 44 s (122 s) |
-| `make coverage` | 1,125 s (1,207 s) | 121 s (579 s) |
-| `make mutants` | 681 s (1,358 s) | 255 s (1,881 s) |
-| `make formal`, beside the others | 2,782 s (2,239 s) | 695 s (2,136 s) |
-| `.ci/run`, installs included | 74 min 33 s (133 min) | 17 min 41 s (125 min) |
+| `make lint` | 32 s (33 s) | 27 s (36 s) |
+| `make test` | 1,890 s (2,307 s) | 627 s (2,918 s) |
+| `make elab` | 3 s (1 s) | 1 s (1 s) |
+| `make perf` | 79 s (85 s) | 17 s (93 s) |
+| `make coverage` | 540 s (518 s) | 114 s (540 s) |
+| `make mutants` | 643 s (1,278 s) | 210 s (1,585 s) |
+| `make formal`, beside the others | 2,192 s (1,789 s) | 686 s (1,971 s) |
+| `.ci/run`, installs included | 53 min 12 s (100 min) | 16 min 43 s (119 min) |
 
-On two cores `make test` sets the pace. Its Verilator build of the
-top-level testbench with coverage took 1,704 s of the run's wall time,
-shared with the simulator's batch and the proofs, and the 27 Verilator
-top-level runs wait for it. On commit 38060c8 the build's stamp was
-written before the build, so `make coverage` built the testbench again and
-ran all 199 top-level tests itself (`0 top-level runs ... taken over`);
-commit 7814993 writes the stamp after the build, which removes that second
-build and those 27 runs from `make coverage`. The two-core run of
-7814993 was not made. On eight cores, where that commit took over the 27
-Verilator runs and the ten bench runs, `make coverage` took 121 s.
+On two cores `make test` and `make formal` beside it set the pace, and the
+longest proof runs were the bounded list proof (523 s) and its
+reachability run (364 s). In both runs `make coverage` took over the 27
+Verilator top-level runs and the ten bench runs of `make test` by their
+stamps. An earlier two-core run, on commit 38060c8, took 74 min 33 s,
+because that commit wrote the testbench's build stamp before the build and
+`make coverage` built the testbench again and ran all 199 top-level tests
+itself.
 
 Before this work `make test` and `make coverage` each generated every vector folder, built the top-level testbench in
 Verilator and ran its 27 Verilator tests, `make perf` ran the decode bench
@@ -338,11 +339,11 @@ mutant figures, from the CI runs in How CI uses the cores.
 | Routed netlists against their RTL | all proved | 14 of 14 proved, the 7 units laid out again on commit 197c12e among them | `make equiv` |
 | Synthesized top, `smoke` from X, control outputs after the reset | passes, all known | passes, none unknown, on the netlist of commit 197c12e | `make gate` |
 | Top-level tests against the model | all pass | 199 of 199 in the simulator (44 of them adaptive and 46 with early rejection), and the 27 of them that also run in Verilator pass there, in the CI runs | `make test` |
-| Line and branch coverage of `rtl/`, top-level tests and ten unit benches | 90% each | 98.9% of lines, 98.4% of branches, in the two-core CI run on commit 38060c8 | `make coverage` |
+| Line and branch coverage of `rtl/`, top-level tests and ten unit benches | 90% each | 98.9% of lines, 98.4% of branches, in both CI runs on commit a673786 | `make coverage` |
 | Test plan cover points | each hit, or listed as a known miss | 59 of 59 hit (10 of them for two-path lanes and escalations and 5 for early rejection), in the same run | `make coverage` |
-| Formal proofs (23 proofs and their cover runs, 7 of them on two-path decoding or adaptive jobs, 9 with the rejection verdict free and 1 of the second OSD admission check) | all pass | all pass in the CI runs; on two cores the longest runs were the bounded list proof (713 s) and its cover run (427 s). Every fault copy of `dv/formal/faults.tsv` was found with a trace when its proof was run on it (F2 and F4 left the table, their lines gone, and F15 and F16 plant the same faults) | `make formal` |
+| Formal proofs (23 proofs and their cover runs, 7 of them on two-path decoding or adaptive jobs, 9 with the rejection verdict free and 1 of the second OSD admission check) | all pass | all pass in both CI runs on commit a673786; on two cores the longest runs were the bounded list proof (523 s) and its cover run (364 s). Every fault copy of `dv/formal/faults.tsv` was found with a trace when its proof was run on it (F2 and F4 left the table, their lines gone, and F15 and F16 plant the same faults) | `make formal` |
 | Mutants (deliberate test bugs) | each killed or proved equivalent, at most 2 waived | 62 rows: 51 killed, 9 proved equivalent (M004, M005, M046 and M058 by eqy, M015, M045, M068, M073 and M074 by lemmas), 2 waived (M013, M048). Ten rows (M064 to M074, M069 removed because it did not build) were drawn over the lines that early rejection added or changed, half in control logic, as the ten before them were for adaptive decoding. All 60 rows that run behaved as recorded in the CI runs | `make mutants` |
-| The whole check, `.ci/run` in a clean clone with an empty `HOME` | passes within 100 minutes on two cores | passed on two cores on commit 38060c8 in 74 min 33 s, and on eight cores on commit 7814993 in 17 min 41 s, alone on the machine (How CI uses the cores) | `.ci/run` (`make ci`) |
+| The whole check, `.ci/run` in a clean clone with an empty `HOME` | passes within 100 minutes on two cores | passed on release 1.2's code (commit a673786) in 53 min 12 s on two cores and in 16 min 43 s on eight, alone on the machine (How CI uses the cores) | `.ci/run` (`make ci`) |
 
 The accuracy figures, the node sizes, the OSD settings and the escalation
 thresholds are in `doc/quantization.rst`.
@@ -489,11 +490,11 @@ data corruption or hang. Each line gives the issue, then its reason.
   engine closed by induction. Later splits on a full list are checked in
   simulation.
 - **On two cores `make test` and the proofs beside it take most of the
-  run** (2,500 s and 2,782 s of a 74-minute run on commit 38060c8),
+  run** (1,890 s and 2,192 s of a 53-minute run on commit a673786),
   because the Verilator build of the top-level testbench with coverage
-  alone took 1,704 s there and the bounded list proof and the two-path root
-  proof are the longest proofs. The margin to the 100-minute aim is about
-  25 minutes.
+  shares the two cores with the simulator's batch and the proofs, and the
+  bounded list proof and the two-path root proof are the longest proofs.
+  The margin to the 100-minute aim is about 47 minutes.
 - **`make test` on eight cores peaks at about 20 GB of the machine's 24**
   (19.7 GB in the run on commit 7814993), because the simulator's run of
   the OSD bench alone takes 8 to 15 GB while the testbench builds in
@@ -544,9 +545,10 @@ data corruption or hang. Each line gives the issue, then its reason.
 - **No traffic abort seed lands in duplicate removal** (35 tried), so only
   the directed `abort_in_dup` test reaches it.
 - **Some waits never happen in any test** (refused result-buffer requests
-  of the duplicate filter and OSD queue, the job engine's `FETCH_END`,
-  `FETCH_BIND`, `JOB_FETCH`, `JOB_BIND` and `JOB_READY` waits,
-  `CHECK_DRAIN`, `BUILD_FINISH`), because their partners are always ready.
+  of the duplicate filter and refused reads of the OSD queue, the job
+  engine's `FETCH_END` and `FETCH_BIND` waits and its `JOB_FETCH` and
+  `JOB_READY` waits for the other parity's turn, `CHECK_DRAIN`), because their
+  partners are always ready (`make coverage`).
 - **A counter read with its AR handshake in the cycle of the status
   response is not tested**, because the testbench sees that response only
   during the cycle.
