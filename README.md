@@ -14,12 +14,8 @@ accumulated metric offset, against the sum of its soft-value magnitudes,
 shows noise. It writes one 32-byte record per candidate and one status
 record through a 128-bit AXI4 master.
 
-This is release 1.1 (release 1.0 with adaptive list escalation) with early
-rejection of noise-only candidates added. Early rejection has its
-specification, model, tests, threshold runs, proofs, fault copies, mutant
-rows, cover points, synthesis and layout, but not every figure of this
-README has been rerun on its code, so it is not yet a release of its own.
-It holds
+This is release 1.2, which adds early rejection of noise-only candidates
+to release 1.1 (release 1.0 with adaptive list escalation). It holds
 the RTL of the whole block (`rtl/`), its testbench, bus models, Python
 reference model and unit benches (`dv/`), the specifications and notes
 (`doc/`), the constraints and layout settings (`syn/`), the register header
@@ -310,7 +306,8 @@ any failure fails its target and the run.
 
 Each figure names the make target that gave it. Where a figure names
 commit 197c12e, its design RTL and decoder model are this release's, and
-only checker assertions and test scenarios were added since. Figures without a commit come from the runs on earlier
+only checker assertions, test scenarios, proof environments and notes
+changed since. Figures without a commit come from the runs on earlier
 commits that the table names or, for the performance, coverage, proof and
 mutant figures, from the CI runs in How CI uses the cores.
 
