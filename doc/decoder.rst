@@ -321,25 +321,59 @@ repetition combining, with ``|-32| = 32``. S is at most 1,728 x 32 = 55,296,
 so it fits 16 bits. An escalated decode uses the S of its own values, which
 are those of its two-path decode.
 
+**Counted frozen positions.** A frozen position is counted when it is
+frozen in the node program and not in ``Q_Ftmp``, the set pre-frozen because
+its coded bit is punctured or shortened. Padding positions of a DCI under 12
+bits are counted, because their leaves carry a penalty. ``F_node`` is the
+number of counted positions in a node, and ``F_j`` the sum of ``F_node``
+over the nodes of the program up to and including node j, so ``F_j`` counts
+the counted positions at or before the node's last position. Construction
+gives ``F_node`` with each node of the program. A code whose program has
+fewer than 32 counted positions in all is called exempt (AL1 at about 60
+bits and over, where K nears E). It is decoded by the same rule, but no
+setting of the thresholds can reject much of its noise.
+
+**Class.** The rejection class of a decode is
+``r = 4 * al_log2 + band(A')``, with ``band`` 0 for A' of 12 to 24, 1 for 25
+to 40, 2 for 41 to 72 and 3 for 73 to 140, so twenty classes in all.
+``REJECT_THRESHOLD[r]`` holds two unsigned fields, ``BASE`` (bits [15:0],
+16 fraction bits) and ``SLOPE`` (bits [31:16], 22 fraction bits).
+
 **Rule.** An eight-path decode of a job with ``early_reject``, an escalation
 included, is tested at the end of every node of its program, after the
 alive masks have been updated and before the all-dead test of Early end. It
-is rejected at the first node end where
+is rejected at the first node end j where
 
 .. code-block:: text
 
-   offset * 2**16 > REJECT_THRESHOLD[c] * S
+   offset_j * 2**22 > S * (BASE[r] * 2**6 + SLOPE[r] * F_j)
 
-with ``offset`` the accumulated offset after the node's last
-renormalization and ``c = 2 * al_log2 + (A > 40 ? 1 : 0)`` the class of the
-decode's code. Because offset is an integer, the test is the same as
-``offset > floor(REJECT_THRESHOLD[c] * S / 2**16)``. A threshold of 0xFFFF
-turns the test off. A rejected decode ends at that node end as an early end
-does, so a decode that is rejected and dead at the same node end is
-rejected, and a decode whose last node end passes the test for some RNTI
-but whose offset is over the limit there is rejected too. With S = 0 the
-limit is 0, and a decode of all-zero soft values keeps an offset of 0, so
-it is never rejected. Two-path decodes are never tested.
+with ``offset_j`` the accumulated offset after the node's last
+renormalization. The right side, the limit, is at most 2\ :sup:`16` x
+(2\ :sup:`22` + 2\ :sup:`25`), so a 42-bit value, and it never wraps.
+Because ``offset_j`` is an integer, the test is the same as
+``offset_j > floor(limit / 2**22)``. ``BASE`` = 0xFFFF turns the test off
+for the class, whatever ``SLOPE`` holds. With ``SLOPE`` = 0 the rule is
+release 1.2's ratio test ``offset * 2**16 > BASE * S``. A rejected decode
+ends at that node end as an early end does, so a decode that is rejected
+and dead at the same node end is rejected, and a decode whose last node end
+passes the test for some RNTI but whose offset is over the limit there is
+rejected too. With S = 0 the limit is 0, and a decode of all-zero soft
+values keeps an offset of 0, so it is never rejected. Two-path decodes are
+never tested, and the list manager enforces this on its own as well as the
+CRC check.
+
+**Recommended thresholds.** The reset values are found on the model's
+seeded trials (``make reject-thresholds``). For each ``SLOPE`` of a grid, the
+smallest ``BASE`` is taken at which early rejection loses at most one frame
+in 1,000 that eight-path decoding decodes, in every condition of the class:
+the SNRs of eight-path decoding's 1% and 10% block error rates, for the
+smallest and the largest size of the band that the level can carry, at the
+nominal soft-value scale and at twice it, with and without ``adaptive``.
+Of those pairs, the one whose noise-only candidates stop earliest on average
+is recommended. A decode with the test is the decode without it up to its
+rejection, so the search runs on the offset and ``F_j`` trajectories of
+decodes made once without the test.
 
 **Outcome.** Every member of a rejected decode gets FAIL with the
 ``rejected`` flag, payload 0, ``min(65535, offset)`` as its metric,
@@ -461,6 +495,86 @@ reserve alone exceeds the budget, which is always skipped.
 
 The table store keeps 40 entries, 20 for each job parity, so two held jobs
 with 20 eligible pairs each never share one.
+
+PBCH decoding
+-------------
+
+A job with the descriptor bit ``pbch`` decodes PBCH blocks (TS 38.212
+section 7.1) instead of DCI candidates. A job without the bit decodes
+exactly as the sections above give.
+
+**Code.** Every valid entry of a PBCH job is decoded as a candidate with
+``A = 32`` and ``al_log2 = 3`` (``K = 56``, ``E = 864``, ``N = 512``,
+repetition) whose ``first_cce`` is the block's first slot, by every rule
+above but one: the CRC is CRC-24C over 24 zeros followed by the payload, so
+``offset = 0``. A PBCH job has this one pair. Its decodes test a single
+RNTI of value 0 (index 0, ``mask_0 = 0``), so every member's mask is
+``{0}``, a path stays alive while ``s & seen == 0`` and passes when its
+syndrome is 0, and all 24 CRC bits prune.
+
+**Members.** Entries with the same first slot form one decode. The
+descriptor checks give an INVALID record to an entry whose slot repeats an
+earlier valid entry's with another cell ID or L_max flag, so the members of
+a decode always share cell ID and L_max, and identical entries get
+identical records.
+
+**Floor.** With the zero preset the all-zero word is a codeword, so a block
+of zero soft values would pass with metric 0. A PBCH decode therefore
+passes only when its ``S`` (Early rejection, Statistic) is at least
+``PBCH_FLOOR``. Under the floor the selection finds no path for any member,
+and every member gets FAIL with the metric and confidence of a FAIL record.
+Pruning, the early end, escalation and rejection are unchanged by the
+floor. An OSD winner of a PBCH decode passes only when the same ``S`` is at
+least the floor, in addition to the OSD acceptance rule. A decode reads the
+floor once when it starts, and an OSD attempt once when it takes its
+acceptance settings.
+
+**Classes.** The PBCH pair is in escalation and OSD class 6 (AL8, A up to
+40) and in rejection class 13 (AL8, band 1), and ``adaptive`` and
+``early_reject`` apply to it as to a DCI of 32 bits at AL8.
+
+**OSD.** With ``osd_enable`` set, every decode of a PBCH job that fails
+list decoding, rejected or not, is eligible, whatever ``osd_rnti_mask``
+holds. The attempt has the single RNTI 0 with ``offset = 0`` and
+``mask_0 = 0``, so ``q_i = 0`` for every position. The budget rule is that
+of any attempt with R = 1.
+
+**Payload.** The 32 decoded bits ``a'_0`` to ``a'_31`` of a PASS outcome,
+from list decoding or OSD, are the scrambled and interleaved PBCH payload.
+The record's payload holds the payload ``ā_0`` to ``ā_31`` as the base
+station formed it: the 24 BCCH-BCH bits, then the SFN's fourth, third,
+second and first least significant bits, the half-frame bit, and three bits
+that are the SSB index's bits 5, 4 and 3 for L_max 64 (bit 5 first) and the
+top bit of k_SSB followed by two reserved bits otherwise. It is formed in
+three steps:
+
+1. ``v = 2 * a'_6 + a'_24``, the SFN's third and second least significant
+   bits, which are never scrambled.
+2. Descrambling (TS 38.212 section 7.1.2). ``a_i = a'_i XOR s_i``, where
+   ``s_i = 0`` for i in {0, 6, 24}, and also for i in {2, 3, 5} when the
+   block's L_max flag is set. The other positions, in ascending i, take
+   ``s_i = c(v * M + j)`` for j = 0, 1 and so on, with ``M = 29`` for
+   L_max 4 or 8 and ``M = 26`` for L_max 64, and c the Gold sequence of
+   TS 38.211 section 5.2.1 with ``c_init`` the block's cell ID.
+3. Deinterleaving (TS 38.212 section 7.1.1). ``ā_i = a_(G(p_i))`` with the
+   interleaver pattern G of Table 7.1.1-1 and ``p_i`` the place of ``ā_i``
+   among the bits that the pattern takes in order: the SFN bits ``ā_1`` to
+   ``ā_6`` and ``ā_24`` to ``ā_27`` take ``p`` = 0 to 9, the half-frame bit
+   ``ā_28`` takes 10, ``ā_29`` to ``ā_31`` take 11 to 13, and ``ā_0``
+   followed by ``ā_7`` to ``ā_23`` take 14 to 31.
+
+.. code-block:: text
+
+   G = 16 23 18 17  8 30 10  6 24  7  0  5  3  2  1  4
+        9 11 12 13 14 15 19 20 21 22 25 26 27 28 29 31
+
+``c(n)`` is linear in the ten bits of the cell ID, so the hardware holds
+for each ``v`` and M a constant part and one part per cell ID bit and
+never runs the sequence generator. A FAIL, rejected or other record of a
+PBCH job has payload 0. No record of a PBCH job carries an RNTI: the RNTI
+index and value are 0, and ``multiple_match`` is set when another path also
+passes. Records carry ``dci_size`` 32 and ``al_log2`` 3. Duplicate removal
+does not run in a PBCH job.
 
 Duplicate removal
 -----------------

@@ -258,13 +258,17 @@ value.
      - see below
      - [15:0] largest best metric at which a failed two-path decode of
        class c escalates
-   * - 0x140 + 4c
-     - ``REJECT_THRESHOLD[c]``
+   * - 0x140 + 4r
+     - ``REJECT_THRESHOLD[r]``
      - RW
      - see below
-     - [15:0] largest ratio of accumulated offset to ``S`` that an
-       eight-path decode of class c may reach without being rejected,
-       unsigned 0.16
+     - [15:0] ``BASE``, unsigned 0.16, [31:16] ``SLOPE``, unsigned 0.22,
+       of rejection class r (0 to 19)
+   * - 0x190
+     - ``PBCH_FLOOR``
+     - RW
+     - see below
+     - [15:0] smallest ``S`` at which a PBCH block can pass
 
 Counters
 ~~~~~~~~
@@ -477,57 +481,75 @@ job.
 Rejection thresholds
 ~~~~~~~~~~~~~~~~~~~~
 
-``REJECT_THRESHOLD[c]`` decides, for a job with ``early_reject`` set, when
-an eight-path decode of class c is ended as noise (Decoder algorithm, Early
-rejection). The class is that of the OSD table. A threshold is an unsigned
-fraction with 16 fraction bits, so 65,536 would be a ratio of 1. The value
-0xFFFF turns the test off for its class. The reset values are the
-recommended settings, each the smallest threshold at which early rejection
-loses at most one frame in 1,000 that eight-path decoding decodes, on the
-model's trials at the SNRs of eight-path decoding's 1% and 10% block error
-rates for the smallest and the test size of the class, at the nominal
-soft-value scale and at twice it, with and without ``adaptive`` (``make
-reject-thresholds``).
+``REJECT_THRESHOLD[r]`` decides, for a job with ``early_reject`` set, when
+an eight-path decode of rejection class r is ended as noise (Decoder
+algorithm, Early rejection). The class depends on the aggregation level and
+the padded DCI size ``A' = max(A, 12)``:
+
+.. code-block:: text
+
+   r = 4 * al_log2 + band(A'),  band = 0 (12 to 24), 1 (25 to 40),
+                                       2 (41 to 72), 3 (73 to 140)
+
+A decode is rejected at a node end where its accumulated offset, times
+2\ :sup:`22`, exceeds ``S * (BASE * 2**6 + SLOPE * F_j)``. ``BASE`` is an
+unsigned fraction with 16 fraction bits and ``SLOPE`` one with 22, so
+``BASE`` = 65,536 would be a ratio of 1 and ``SLOPE`` = 4,194,304 a ratio of
+1 per counted frozen position. ``BASE`` = 0xFFFF turns the test off for its
+class, whatever ``SLOPE`` holds, and ``SLOPE`` = 0 gives release 1.2's
+constant ratio. The reset values are the recommended settings of ``make
+reject-thresholds``.
 
 .. list-table::
    :header-rows: 1
 
-   * - Class c
-     - Level
-     - A
-     - Offset
-     - Reset
-   * - 0, 1
-     - 1
-     - 1 to 40, 41 to 140
-     - 0x140, 0x144
-     - 10,135, 3,951
-   * - 2, 3
-     - 2
-     - 1 to 40, 41 to 140
-     - 0x148, 0x14C
-     - 15,891, 10,027
-   * - 4, 5
-     - 4
-     - 1 to 40, 41 to 140
-     - 0x150, 0x154
-     - 20,520, 15,763
-   * - 6, 7
-     - 8
-     - 1 to 40, 41 to 140
-     - 0x158, 0x15C
-     - 17,001, 13,608
-   * - 8, 9
-     - 16
-     - 1 to 40, 41 to 140
-     - 0x160, 0x164
-     - 12,519, 10,209
+   * - Level
+     - Classes (bands 0 to 3)
+     - Offsets
+     - Reset ``BASE``
+     - Reset ``SLOPE``
+   * - 1
+     - 0 to 3
+     - 0x140 to 0x14C
+     - 10,135, 10,135, 3,951, 3,951
+     - 0, 0, 0, 0
+   * - 2
+     - 4 to 7
+     - 0x150 to 0x15C
+     - 15,891, 15,891, 10,027, 10,027
+     - 0, 0, 0, 0
+   * - 4
+     - 8 to 11
+     - 0x160 to 0x16C
+     - 20,520, 20,520, 15,763, 15,763
+     - 0, 0, 0, 0
+   * - 8
+     - 12 to 15
+     - 0x170 to 0x17C
+     - 17,001, 17,001, 13,608, 13,608
+     - 0, 0, 0, 0
+   * - 16
+     - 16 to 19
+     - 0x180 to 0x18C
+     - 12,519, 12,519, 10,209, 10,209
+     - 0, 0, 0, 0
 
-An eight-path decode, an escalation included, takes the threshold of its
+An eight-path decode, an escalation included, takes the register of its
 class once, in the cycle the decode starts. A write whose B response came
 before software posted the job therefore applies to every decode of that
 job, and a write during the job's decoding applies from a decode that
 starts after the write, which depends on timing.
+
+PBCH floor
+~~~~~~~~~~
+
+``PBCH_FLOOR`` is the smallest sum of soft-value magnitudes ``S`` at which a
+PBCH block can pass, by list decoding or OSD (Decoder algorithm, PBCH
+decoding). Its reset value, 2,048, is the setting that ``make pbch-floor``
+recommends: at most one block in 10,000 at eight-path decoding's 10% block
+error rate falls under it at the nominal soft-value scale. A PBCH decode
+reads the floor when it starts and an OSD attempt when it takes its
+acceptance settings, so a write applies as a rejection threshold's does.
 
 Ring indices run modulo ``2**RING_SIZE``, so the ring is empty when
 ``RING_HEAD`` equals ``RING_TAIL`` and software may post at most
@@ -616,6 +638,10 @@ A descriptor is a 64-byte header followed by 48 four-byte candidate entries.
      - ``early_reject``, ends an eight-path decode as soon as its metric
        shows noise (Decoder algorithm, Early rejection)
    * - 1
+     - [12]
+     - ``pbch``, the entries are PBCH blocks (Decoder algorithm, PBCH
+       decoding)
+   * - 1
      - [23:16]
      - ``osd_rnti_mask``, bit r lets OSD test ``rnti[r]``
    * - 2
@@ -658,6 +684,26 @@ Bits 15:11 of an entry are ignored, and so are entries at and above
 A candidate covers CCEs ``first_cce`` to ``first_cce + 2**al_log2 - 1``, and
 the only check on its position is 0x12 below.
 
+In a PBCH job each entry is one PBCH block of 864 soft values in the eight
+CCE slots from its first:
+
+.. list-table:: PBCH entry ``i`` (byte ``64 + 4*i``)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - [7:0]
+     - ``first_slot``, first of the block's eight 108-value slots
+   * - [25:16]
+     - ``cell_id``, the physical cell ID, 0 to 1007
+   * - [31]
+     - ``lmax64``, 1 for L_max 64, 0 for L_max 4 or 8
+
+Bits 15:8 and 30:26 of a PBCH entry are ignored. A PBCH job does not use
+``num_rnti``, ``dup_enable``, ``osd_rnti_mask`` or the RNTI list, which are
+ignored and not checked. An occasion of up to 128 slots holds up to 16
+blocks, and blocks may overlap. A job never mixes blocks and candidates.
+
 Descriptor checks
 ~~~~~~~~~~~~~~~~~
 
@@ -674,7 +720,7 @@ this order, are:
    * - 0x01
      - ``num_cand`` is 0 or over 48
    * - 0x02
-     - ``num_rnti`` is 0 or over 8
+     - ``num_rnti`` is 0 or over 8, not checked in a PBCH job
    * - 0x03
      - ``num_cce`` is 0 or over 128
    * - 0x04
@@ -710,6 +756,25 @@ record with that code, and the other candidates decode. With
 
 Distinct sizes are counted in candidate order over the candidates that passed
 checks 0x10 to 0x14, so the first four sizes seen are accepted.
+
+The entries of a PBCH job are checked in entry order by these checks alone,
+and the first failing one gives the INVALID code:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Check
+   * - 0x12
+     - ``first_slot + 8`` over ``num_cce``
+   * - 0x16
+     - ``cell_id`` over 1007
+   * - 0x17
+     - an earlier valid entry has the same ``first_slot`` with another
+       ``cell_id`` or ``lmax64``
+
+Valid entries with the same ``first_slot`` therefore have the same cell ID
+and L_max flag, form one decode and get identical records.
 
 Stream binding
 --------------
@@ -868,6 +933,14 @@ fields are 0 for INVALID, UNDERRUN and ABORTED records. A FAIL record carries
 the metric of the best path and confidence 0, and its RNTI fields and
 ``multiple_match`` are 0. A FAIL record with ``rejected`` carries the
 accumulated offset at the rejection as its metric.
+
+A record of a PBCH job has ``dci_size`` 32 and ``al_log2`` 3 in word 7, RNTI
+index and value 0, and as its payload the 32 bits ``ā_0`` to ``ā_31`` of the
+descrambled PBCH payload (Decoder algorithm, PBCH decoding): the 24
+BCCH-BCH bits at bits 0 to 23 of word 0, the SFN's four least significant
+bits at bits 24 to 27 (fourth least significant first), the half-frame bit
+at bit 28 and the three last bits at bits 29 to 31. A block whose ``S`` is
+under ``PBCH_FLOOR`` gets FAIL.
 How the metric, confidence and multiple-match flag are formed is given in the
 decoder specification.
 

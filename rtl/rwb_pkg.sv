@@ -86,7 +86,8 @@ package rwb_pkg;
   localparam logic [11:0] RegCntRejections = 12'h060;
   localparam logic [11:0] RegOsdAccept = 12'h080;  // threshold and floor of class c at 8c, 8c + 4
   localparam logic [11:0] RegEscThreshold = 12'h100;  // class c at 4c
-  localparam logic [11:0] RegRejectThreshold = 12'h140;  // class c at 4c
+  localparam logic [11:0] RegRejectThreshold = 12'h140;  // class r at 4r
+  localparam logic [11:0] RegPbchFloor = 12'h190;
   localparam logic [31:0] BlockId = 32'h5257_4231;
 
   // IRQ BITS
@@ -130,6 +131,8 @@ package rwb_pkg;
   localparam logic [7:0] CheckRntiMask = 8'h13;
   localparam logic [7:0] CheckKOverE = 8'h14;
   localparam logic [7:0] CheckFifthSize = 8'h15;
+  localparam logic [7:0] CheckCellId = 8'h16;
+  localparam logic [7:0] CheckPbchRepeat = 8'h17;
   localparam logic [7:0] NoCandidate = 8'hFF;
 
   typedef enum logic [1:0] {
@@ -191,26 +194,65 @@ package rwb_pkg;
   };
 
   // EARLY REJECTION
-  // A decode is rejected when offset * 2^16 > threshold * S, with S the sum of its soft-value
-  // magnitudes. The threshold is unsigned 0.16, and all ones turns the test off.
-  localparam int unsigned RejectThresholdW = 16;
-  localparam int unsigned RejectFractionW = 16;
+  // A decode of class r is rejected at node end j when offset * 2^22 > limit, where
+  // limit = S * (BASE * 2^6 + SLOPE * F_j), BASE unsigned 0.16 and SLOPE unsigned 0.22. A BASE of
+  // all ones turns the test off.
+  localparam int unsigned RejectClasses = 20;
+  localparam int unsigned RejectClassW = 5;
+  localparam int unsigned RejectBaseW = 16;
+  localparam int unsigned RejectSlopeW = 16;
+  localparam int unsigned RejectBaseFractionW = 16;
+  localparam int unsigned RejectSlopeFractionW = 22;
+  localparam int unsigned RejectBaseShift = RejectSlopeFractionW - RejectBaseFractionW;
   localparam int unsigned SoftSumW = 16;
-  localparam logic [RejectThresholdW-1:0] RejectOff = '1;
+  localparam int unsigned FrozenCountW = 10;  // counted frozen positions, of a node or a program
+  localparam int unsigned RejectLimitW = 42;
+  localparam logic [RejectBaseW-1:0] RejectBaseOff = '1;
+
+  typedef struct packed {
+    logic [RejectSlopeW-1:0] slope;
+    logic [RejectBaseW-1:0]  base;
+  } reject_threshold_t;
 
   // Reset values, the recommended settings of the rejection threshold run, by class
-  localparam logic [OsdClasses-1:0][RejectThresholdW-1:0] RejectThresholdReset = '{
-      9: 16'd10209,  // AL16, A > 40
-      8: 16'd12519,  // AL16, A <= 40
-      7: 16'd13608,
-      6: 16'd17001,  // AL8
-      5: 16'd15763,
-      4: 16'd20520,  // AL4
-      3: 16'd10027,
-      2: 16'd15891,  // AL2
-      1: 16'd3951,
-      0: 16'd10135  // AL1
+  localparam reject_threshold_t [RejectClasses-1:0] RejectThresholdReset = '{
+      19: '{slope: 16'd0, base: 16'd10209},  // AL16, A' 73 to 140
+      18: '{slope: 16'd0, base: 16'd10209},  // AL16, A' 41 to 72
+      17: '{slope: 16'd0, base: 16'd12519},  // AL16, A' 25 to 40
+      16: '{slope: 16'd0, base: 16'd12519},  // AL16, A' 12 to 24
+      15: '{slope: 16'd0, base: 16'd13608},
+      14: '{slope: 16'd0, base: 16'd13608},
+      13: '{slope: 16'd0, base: 16'd17001},
+      12: '{slope: 16'd0, base: 16'd17001},  // AL8
+      11: '{slope: 16'd0, base: 16'd15763},
+      10: '{slope: 16'd0, base: 16'd15763},
+      9: '{slope: 16'd0, base: 16'd20520},
+      8: '{slope: 16'd0, base: 16'd20520},  // AL4
+      7: '{slope: 16'd0, base: 16'd10027},
+      6: '{slope: 16'd0, base: 16'd10027},
+      5: '{slope: 16'd0, base: 16'd15891},
+      4: '{slope: 16'd0, base: 16'd15891},  // AL2
+      3: '{slope: 16'd0, base: 16'd3951},
+      2: '{slope: 16'd0, base: 16'd3951},
+      1: '{slope: 16'd0, base: 16'd10135},
+      0: '{slope: 16'd0, base: 16'd10135}  // AL1
   };
+
+  function automatic logic [RejectClassW-1:0] reject_class(input logic [AlW-1:0] al_log2,
+                                                           input logic [SizeW-1:0] dci_size);
+    logic [1:0] band;
+    band = (dci_size > SizeW'(72)) ? 2'd3 : (dci_size > SizeW'(40)) ? 2'd2 :
+        (dci_size > SizeW'(24)) ? 2'd1 : 2'd0;
+    return (RejectClassW'(al_log2) << 2) | RejectClassW'(band);
+  endfunction
+
+  // PBCH
+  localparam int unsigned CellIdW = 10;
+  localparam int unsigned MaxCellId = 1007;
+  localparam int unsigned PbchSlots = 8;
+  localparam int unsigned PbchA = 32;
+  localparam logic [AlW-1:0] PbchAlLog2 = 3'd3;
+  localparam logic [SoftSumW-1:0] PbchFloorReset = 16'd2048;
 
   function automatic logic [OsdClassW-1:0] osd_class(input logic [AlW-1:0] al_log2,
                                                      input logic [SizeW-1:0] dci_size);
@@ -226,7 +268,8 @@ package rwb_pkg;
     logic [TimeoutW-1:0]          stream_timeout;
     osd_accept_t [OsdClasses-1:0] osd_accept;
     logic [OsdClasses-1:0][EscThresholdW-1:0] esc_threshold;
-    logic [OsdClasses-1:0][RejectThresholdW-1:0] reject_threshold;
+    reject_threshold_t [RejectClasses-1:0] reject_threshold;
+    logic [SoftSumW-1:0]                   pbch_floor;
   } cfg_t;
 
   // One completed job, for the counters and interrupt bits
@@ -249,6 +292,7 @@ package rwb_pkg;
     logic [OccasionW-1:0]          occasion;
     logic [31:0]                   cycle_budget;
     logic [7:0]                    osd_rnti_mask;
+    logic                          pbch;
     logic                          early_reject;
     logic                          adaptive;
     logic                          dup_enable;
@@ -259,8 +303,11 @@ package rwb_pkg;
     logic [15:0]                   job_tag;
   } desc_header_t;
 
-  // Candidate entry after the checks, check_code 0 when valid
+  // Candidate entry after the checks, check_code 0 when valid. A PBCH block reads as a 32-bit
+  // candidate at AL8 with RNTI mask 1, with its cell ID and L_max flag.
   typedef struct packed {
+    logic               lmax64;
+    logic [CellIdW-1:0] cell_id;
     logic [7:0]         check_code;
     logic [MaxRnti-1:0] rnti_mask;
     logic [SizeW-1:0]   dci_size;
@@ -297,6 +344,7 @@ package rwb_pkg;
     logic [CycleW-1:0]             start_cycle;
     logic [CycleW-1:0]             first_beat_cycle;  // cycle of the occasion's first beat
     logic [7:0]                    osd_rnti_mask;
+    logic                          pbch;
     logic                          early_reject;
     logic                          adaptive;
     logic                          dup_enable;
@@ -417,6 +465,7 @@ package rwb_pkg;
     logic                 osd_parity;  // OSD table destination
     logic [OsdEntryW-1:0] osd_entry;
     logic                 osd_write;   // eligible pair of an OSD job
+    logic                 zero_preset; // PBCH, CRC from 24 zeros
     logic [AlW-1:0]       al_log2;
     logic [SizeW-1:0]     dci_size;
     logic [SlotW-1:0]     slot;
@@ -461,8 +510,10 @@ package rwb_pkg;
   // with lane_mask[g] as its union mask. An eight-path decode reads its root at lane * N, and
   // with early_reject it is tested against reject_threshold and the S of its values.
   typedef struct packed {
+    logic                                    pbch;          // PASS needs soft_sum >= pbch_floor
+    logic [SoftSumW-1:0]                     pbch_floor;
     logic                                    early_reject;
-    logic [RejectThresholdW-1:0]             reject_threshold;
+    reject_threshold_t                       reject_threshold;
     logic [SoftSumW-1:0]                     soft_sum;
     logic [EscThresholdW-1:0]                esc_threshold;
     logic                                    two_path;
@@ -527,10 +578,11 @@ package rwb_pkg;
   } node_kind_e;
 
   typedef struct packed {
-    node_kind_e        kind;
-    logic [NLog2W-1:0] size_log2;
-    logic [PosW-1:0]   first;
-    logic              last;
+    logic [FrozenCountW-1:0] frozen_count;  // counted frozen positions of the node
+    node_kind_e              kind;
+    logic [NLog2W-1:0]       size_log2;
+    logic [PosW-1:0]         first;
+    logic                    last;
   } node_entry_t;
 
   // One fast node to decode, as the sequencer walks toward it
@@ -680,6 +732,8 @@ package rwb_pkg;
   } sched_collect_t;
 
   typedef struct packed {
+    logic [MaxCand-1:0]                lmax64;   // PBCH blocks only
+    logic [MaxCand-1:0][CellIdW-1:0]   cell_id;
     logic [MaxCand-1:0][MaxRnti-1:0]   mask;
     pair_key_t [MaxCand-1:0]           pair;
     logic [MaxCand-1:0][CceIndexW-1:0] cce;
