@@ -667,6 +667,7 @@ package rwb_pkg;
 
   // Pair and place of one decode, for the attempt's recovery and the members' records
   typedef struct packed {
+    logic [SoftSumW-1:0]  soft_sum;   // S, for the PBCH floor on an OSD pass
     logic                 rejected;   // record flags of the decode's list outcome
     logic                 escalated;
     logic                 two_path;
@@ -695,6 +696,7 @@ package rwb_pkg;
   } osd_queue_entry_t;
 
   typedef struct packed {
+    logic                          pbch;
     logic [MaxRnti-1:0][RntiW-1:0] rnti;
     logic [31:0]                   cycle_budget;
     logic [CycleW-1:0]             origin;        // cycle the budget counts from
@@ -759,6 +761,7 @@ package rwb_pkg;
     logic [SlotW-1:0]   slot;
     logic               last;     // last decode of its pair
     logic [CandW-1:0]   leader;
+    logic [ListLanes-1:0][SoftSumW-1:0] soft_sum;  // S of each lane's values
   } sched_decode_t;
 
   typedef struct packed {
