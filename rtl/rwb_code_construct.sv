@@ -283,6 +283,7 @@ module rwb_code_construct
 
   // WALK AND SCAN
   construct_scan_t                 scan;
+  logic            [          1:0] scan_counted;
   logic                            perm_even_re;
   logic            [PermAddrW-1:0] perm_even_raddr;
   logic            [       KW-1:0] perm_even_rdata;
@@ -300,6 +301,7 @@ module rwb_code_construct
       .walk_cc_done        (walk_done),
       .walk_cc_scan_done   (scan_done),
       .walk_cc_scan        (scan),
+      .walk_cc_scan_counted(scan_counted),
       .walk_perm_even_re   (perm_even_re),
       .walk_perm_even_raddr(perm_even_raddr),
       .perm_walk_even_rdata(perm_even_rdata),
@@ -335,6 +337,7 @@ module rwb_code_construct
       .rst_n                (rst_n),
       .cc_node_class_valid  (scan.valid),
       .cc_node_class        (class_bits_s1),
+      .cc_node_counted      (scan_counted),
       .cc_node_start_valid  (nodes_start),
       .cc_node_start_slot   (req_q.slot),
       .cc_node_start_n_log2 (n_log2_q),
@@ -348,7 +351,8 @@ module rwb_code_construct
 
   // CRC ROWS AND OFFSET
   // Row k is x^(24 + A' - 1 - k) mod g, so the rows are formed from k = A' - 1 down, one
-  // multiply by x apart. The offset starts from the preset CRC and takes one step per row.
+  // multiply by x apart. The offset starts from the preset CRC and takes one step per row, and
+  // a zero preset keeps it at 0 in the code parameters and the OSD table alike.
   logic                rows_active_q;
   logic [RowAddrW-1:0] rows_index_q;
   logic [    CrcW-1:0] rows_word_q;
@@ -369,7 +373,7 @@ module rwb_code_construct
     if (walk_start) begin
       rows_index_q  <= RowAddrW'(a_padded_q - SizeW'(1));
       rows_word_q   <= CrcPoly;
-      offset_word_q <= CrcPreset;
+      offset_word_q <= req_q.zero_preset ? '0 : CrcPreset;
     end else if (rows_active_q) begin
       rows_index_q  <= rows_index_q - RowAddrW'(1);
       rows_word_q   <= times_x(rows_word_q);

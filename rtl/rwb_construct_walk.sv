@@ -6,13 +6,14 @@ module rwb_construct_walk
     input logic rst_n,
 
     // CONTROL
-    input  logic            cc_walk_start,
-    input  logic            cc_walk_clear,
-    input  logic            cc_scan_start,
-    input  construct_code_t cc_walk_code,
-    output logic            walk_cc_done,
-    output logic            walk_cc_scan_done,
-    output construct_scan_t walk_cc_scan,
+    input  logic                  cc_walk_start,
+    input  logic                  cc_walk_clear,
+    input  logic                  cc_scan_start,
+    input  construct_code_t       cc_walk_code,
+    output logic                  walk_cc_done,
+    output logic                  walk_cc_scan_done,
+    output construct_scan_t       walk_cc_scan,
+    output logic            [1:0] walk_cc_scan_counted, // frozen and not pre-frozen
 
     // INTERLEAVER READS
     output logic                 walk_perm_even_re,
@@ -297,6 +298,52 @@ module rwb_construct_walk
   always_ff @(posedge clk) begin
     if (scan_issue_q) scan_count_s1 <= scan_count_q;
   end
+
+  // COUNTED FROZEN POSITIONS
+  // Each scanned position is inverted through the sub-block pattern as in the walk, so that a
+  // frozen position can be told from one frozen by rate matching.
+  logic [1:0][BlockW-1:0] scan_block;
+  logic [1:0][BlockW-1:0] scan_block_inverse;
+  logic [1:0]             scan_pre_frozen;
+  logic [1:0]             scan_pre_frozen_s1;
+
+  for (genvar lane = 0; lane < 2; lane++) begin : g_scan_pre_frozen
+    logic [EntryW-1:0] position;
+    logic [EntryW-1:0] rate_matched_index;
+
+    assign position = EntryW'({scan_pair_q, 1'(lane)});
+    assign scan_block[lane] = BlockW'(position >> cc_walk_code.subblock_shift);
+    assign rate_matched_index = (EntryW'(scan_block_inverse[lane]) << cc_walk_code.subblock_shift) |
+        (position & EntryW'(cc_walk_code.subblock_mask));
+
+    always_comb begin
+      unique case (cc_walk_code.rm_mode)
+        RM_PUNCTURE:
+        scan_pre_frozen[lane] = (rate_matched_index < EntryW'(cc_walk_code.puncture_count)) ||
+            (position < EntryW'(cc_walk_code.puncture_low));
+        RM_SHORTEN: scan_pre_frozen[lane] = (EW'(rate_matched_index) >= cc_walk_code.e);
+        default: scan_pre_frozen[lane] = 1'b0;
+      endcase
+    end
+  end
+
+  rwb_construct_rom #(
+      .TABLE(ROM_SUBBLOCK_INVERSE),
+      .PORTS(2),
+      .WIDTH(BlockW)
+  ) u_scan_subblock_rom (
+      .index(scan_block),
+      .value(scan_block_inverse)
+  );
+
+  always_ff @(posedge clk) begin
+    if (scan_issue_q) scan_pre_frozen_s1 <= scan_pre_frozen;
+  end
+
+  assign walk_cc_scan_counted = {
+    scan_entry_odd_s1.kind == POS_FROZEN && !scan_pre_frozen_s1[1],
+    scan_entry_even_s1.kind == POS_FROZEN && !scan_pre_frozen_s1[0]
+  };
 
   assign walk_cc_scan = '{
           valid: scan_valid_s1,

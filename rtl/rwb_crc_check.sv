@@ -19,10 +19,11 @@ module rwb_crc_check
     output member_result_t                 dec_sched_result,
 
     // LIST UNITS
-    output logic                       crc_list_start_valid,
-    output decode_req_t                crc_list_start,
-    output logic                       crc_lm_start_reject,
-    output logic        [SoftSumW-1:0] crc_lm_start_reject_limit, // below S, so S's width
+    output logic                                    crc_list_start_valid,
+    output decode_req_t                             crc_list_start,
+    output logic                                    crc_lm_start_reject,
+    output logic        [ SoftSumW+RejectBaseW-1:0] crc_lm_start_reject_base,  // S * BASE
+    output logic        [SoftSumW+RejectSlopeW-1:0] crc_lm_start_reject_slope, // S * SLOPE
 
     input logic                               lm_crc_final_valid,
     input logic [ListLanes-1:0]               lm_crc_final_early,
@@ -43,9 +44,9 @@ module rwb_crc_check
     CHECK_RESULTS = 3'd4
   } check_state_e;
 
-  localparam int unsigned ProductW = RejectThresholdW + SoftSumW;
+  localparam int unsigned ProductW = RejectBaseW + SoftSumW;
   localparam int unsigned HalfW = SoftSumW / 2;
-  localparam int unsigned PartialW = RejectThresholdW + HalfW;
+  localparam int unsigned PartialW = RejectBaseW + HalfW;
 
   check_state_e                               state_q;
   check_state_e                               state_d;
@@ -70,9 +71,16 @@ module rwb_crc_check
   logic         [ ListLanes-1:0][MetricW-1:0] second_metric_q;
 
   // EARLY REJECTION
-  logic         [  PartialW-1:0]              partial_low_q;
-  logic         [  PartialW-1:0]              partial_high_q;
-  logic         [  ProductW-1:0]              product;
+  logic         [  PartialW-1:0]              base_low_q;
+  logic         [  PartialW-1:0]              base_high_q;
+  logic         [  PartialW-1:0]              slope_low_q;
+  logic         [  PartialW-1:0]              slope_high_q;
+  logic         [  ProductW-1:0]              base_product;
+  logic         [  ProductW-1:0]              slope_product;
+
+  // PBCH FLOOR
+  logic         [ ListLanes-1:0]              floor_pass_q;
+  logic                                       floor_q1;
 
   // ESCALATION VERDICT
   logic         [ ListLanes-1:0]              lane_alive;
@@ -156,27 +164,48 @@ module rwb_crc_check
       crc_lm_start_reject <= 1'b0;
     end else if (state_q == CHECK_DRAIN) begin
       crc_lm_start_reject <= crc_list_start.early_reject && !crc_list_start.two_path &&
-          (crc_list_start.reject_threshold != RejectOff);
+          (crc_list_start.reject_threshold.base != RejectBaseOff);
     end
   end
 
-  // The limit floor(threshold * S / 2^16) takes two cycles, because the whole multiply misses the
+  // S * BASE and S * SLOPE take two cycles each, because a whole 16 x 16 multiply misses the
   // clock. Each half of S is multiplied in CHECK_DRAIN and the two products are added while
-  // crc_list_start_valid is high, so the limit follows the start by a cycle, long before the
-  // first node end.
+  // crc_list_start_valid is high, so both follow the start by a cycle, long before the first
+  // node end.
   always_ff @(posedge clk) begin
     if (state_q == CHECK_DRAIN) begin
-      partial_low_q  <= PartialW'(crc_list_start.reject_threshold) *
+      base_low_q <= PartialW'(crc_list_start.reject_threshold.base) *
           PartialW'(crc_list_start.soft_sum[HalfW-1:0]);
-      partial_high_q <= PartialW'(crc_list_start.reject_threshold) *
+      base_high_q <= PartialW'(crc_list_start.reject_threshold.base) *
+          PartialW'(crc_list_start.soft_sum[SoftSumW-1:HalfW]);
+      slope_low_q <= PartialW'(crc_list_start.reject_threshold.slope) *
+          PartialW'(crc_list_start.soft_sum[HalfW-1:0]);
+      slope_high_q <= PartialW'(crc_list_start.reject_threshold.slope) *
           PartialW'(crc_list_start.soft_sum[SoftSumW-1:HalfW]);
     end
   end
 
-  assign product = ProductW'(partial_low_q) + (ProductW'(partial_high_q) << HalfW);
+  assign base_product  = ProductW'(base_low_q) + (ProductW'(base_high_q) << HalfW);
+  assign slope_product = ProductW'(slope_low_q) + (ProductW'(slope_high_q) << HalfW);
 
   always_ff @(posedge clk) begin
-    if (crc_list_start_valid) crc_lm_start_reject_limit <= SoftSumW'(product >> RejectFractionW);
+    if (crc_list_start_valid) begin
+      crc_lm_start_reject_base  <= base_product;
+      crc_lm_start_reject_slope <= slope_product;
+    end
+  end
+
+  // PBCH FLOOR
+  // Each lane's verdict is taken from the start register in CHECK_DRAIN, a two-path lane with
+  // its own S. A lane under the floor gives its members no path to select.
+  always_ff @(posedge clk) begin
+    if (state_q == CHECK_DRAIN) begin
+      for (int unsigned list_lane = 0; list_lane < ListLanes; list_lane++) begin
+        floor_pass_q[list_lane] <= !crc_list_start.pbch || ((crc_list_start.two_path ?
+            crc_list_start.lane_soft_sum[list_lane] : crc_list_start.soft_sum) >=
+            crc_list_start.pbch_floor);
+      end
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -298,8 +327,9 @@ module rwb_crc_check
   // A query reads the lane it names at two paths and the whole list at eight.
   always_ff @(posedge clk) begin
     if (member_take) begin
-      mask_q1 <= sched_dec_member_mask;
-      lane_q1 <= two_path ? sched_dec_member_lane : '0;
+      mask_q1  <= sched_dec_member_mask;
+      lane_q1  <= two_path ? sched_dec_member_lane : '0;
+      floor_q1 <= floor_pass_q[two_path?sched_dec_member_lane : '0];
       for (int unsigned slot = 0; slot < Paths; slot++) begin
         lane_slots_q1[slot] <= !two_path || (slot / 2 == 32'(sched_dec_member_lane));
       end
@@ -310,7 +340,7 @@ module rwb_crc_check
   always_comb begin
     meet_count = '0;
     for (int unsigned slot = 0; slot < Paths; slot++) begin
-      meets[slot] = lane_slots_q1[slot] && lm_crc_active[slot] &&
+      meets[slot] = floor_q1 && lane_slots_q1[slot] && lm_crc_active[slot] &&
           ((lm_crc_alive[slot] & mask_q1) != '0);
       meet_count += (PathW + 1)'(meets[slot]);
     end

@@ -37,28 +37,29 @@ module rwb_decode_path
     output member_result_t                 dec_sched_result
 );
 
-  logic                                      crc_list_start_valid;
+  logic                                                  crc_list_start_valid;
   // The escalation and rejection fields of the start are read in the CRC check only.
   /* verilator lint_off UNUSEDSIGNAL */
-  decode_req_t                               crc_list_start;
+  decode_req_t                                           crc_list_start;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                      ld_lm_node_valid;
-  leaf_event_t                               ld_lm_node;
-  logic                                      lm_ld_clone_valid;
-  clone_cmd_t                                lm_ld_clone;
-  logic                                      lm_ld_stop_valid;
-  logic                                      lm_crc_final_valid;
-  logic        [ListLanes-1:0]               lm_crc_final_early;
-  logic                                      lm_crc_final_rejected;
-  logic                                      crc_lm_start_reject;
-  logic        [ SoftSumW-1:0]               crc_lm_start_reject_limit;
-  logic        [    Paths-1:0][ MetricW-1:0] lm_crc_metric;
-  logic        [    Paths-1:0][   PathW-1:0] lm_crc_rank;
-  logic        [    Paths-1:0]               lm_crc_active;
-  logic        [    Paths-1:0][ MaxRnti-1:0] lm_crc_alive;
-  logic        [    Paths-1:0][PayloadW-1:0] lm_crc_payload;
-  logic        [ListLanes-1:0][ OffsetW-1:0] lm_crc_offset;
-  logic        [ListLanes-1:0]               lm_ld_lane_hold;
+  logic                                                  ld_lm_node_valid;
+  leaf_event_t                                           ld_lm_node;
+  logic                                                  lm_ld_clone_valid;
+  clone_cmd_t                                            lm_ld_clone;
+  logic                                                  lm_ld_stop_valid;
+  logic                                                  lm_crc_final_valid;
+  logic        [            ListLanes-1:0]               lm_crc_final_early;
+  logic                                                  lm_crc_final_rejected;
+  logic                                                  crc_lm_start_reject;
+  logic        [ SoftSumW+RejectBaseW-1:0]               crc_lm_start_reject_base;
+  logic        [SoftSumW+RejectSlopeW-1:0]               crc_lm_start_reject_slope;
+  logic        [                Paths-1:0][ MetricW-1:0] lm_crc_metric;
+  logic        [                Paths-1:0][   PathW-1:0] lm_crc_rank;
+  logic        [                Paths-1:0]               lm_crc_active;
+  logic        [                Paths-1:0][ MaxRnti-1:0] lm_crc_alive;
+  logic        [                Paths-1:0][PayloadW-1:0] lm_crc_payload;
+  logic        [            ListLanes-1:0][ OffsetW-1:0] lm_crc_offset;
+  logic        [            ListLanes-1:0]               lm_ld_lane_hold;
 
   rwb_list_decoder u_list_decoder (
       .clk                  (clk),
@@ -98,7 +99,8 @@ module rwb_decode_path
       .crc_lm_start_lane_valid  (crc_list_start.lane_valid),
       .crc_lm_start_lane_mask   (crc_list_start.lane_mask),
       .crc_lm_start_reject      (crc_lm_start_reject),
-      .crc_lm_start_reject_limit(crc_lm_start_reject_limit),
+      .crc_lm_start_reject_base (crc_lm_start_reject_base),
+      .crc_lm_start_reject_slope(crc_lm_start_reject_slope),
       .ld_lm_node_valid         (ld_lm_node_valid),
       .ld_lm_node               (ld_lm_node),
       .lm_ld_clone_valid        (lm_ld_clone_valid),
@@ -138,7 +140,8 @@ module rwb_decode_path
       .crc_list_start_valid     (crc_list_start_valid),
       .crc_list_start           (crc_list_start),
       .crc_lm_start_reject      (crc_lm_start_reject),
-      .crc_lm_start_reject_limit(crc_lm_start_reject_limit),
+      .crc_lm_start_reject_base (crc_lm_start_reject_base),
+      .crc_lm_start_reject_slope(crc_lm_start_reject_slope),
       .lm_crc_final_valid       (lm_crc_final_valid),
       .lm_crc_final_early       (lm_crc_final_early),
       .lm_crc_final_rejected    (lm_crc_final_rejected),

@@ -711,11 +711,12 @@ module rwb_list_decoder
 
   always_ff @(posedge clk) begin
     if (exec_e && op_e.leaf) begin
-      ld_lm_node.kind       <= op_e.node.kind;
-      ld_lm_node.size_log2  <= op_e.node.size_log2;
-      ld_lm_node.first      <= op_e.node.first;
-      ld_lm_node.last       <= op_e.node.last;
-      ld_lm_node.last_chunk <= op_e.last_chunk;
+      ld_lm_node.kind         <= op_e.node.kind;
+      ld_lm_node.size_log2    <= op_e.node.size_log2;
+      ld_lm_node.first        <= op_e.node.first;
+      ld_lm_node.last         <= op_e.node.last;
+      ld_lm_node.frozen_count <= op_e.node.frozen_count;
+      ld_lm_node.last_chunk   <= op_e.last_chunk;
       for (int unsigned lane = 0; lane < Paths; lane++) ld_lm_node.llr[lane] <= lane_out[lane];
     end
   end

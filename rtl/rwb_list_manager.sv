@@ -6,16 +6,17 @@ module rwb_list_manager
     input logic rst_n,
 
     // CONTROL
-    input logic                              crc_lm_start_valid,
-    input logic [    SlotW-1:0]              crc_lm_start_slot,
-    input logic [  MaxRnti-1:0]              crc_lm_start_mask,
-    input logic [  MaxRnti-1:0][  RntiW-1:0] crc_lm_start_rnti,
-    input logic [     CrcW-1:0]              crc_lm_start_offset,
-    input logic                              crc_lm_start_two_path,
-    input logic [ListLanes-1:0]              crc_lm_start_lane_valid,
-    input logic [ListLanes-1:0][MaxRnti-1:0] crc_lm_start_lane_mask,
-    input logic                              crc_lm_start_reject,
-    input logic [ SoftSumW-1:0]              crc_lm_start_reject_limit,
+    input logic                                          crc_lm_start_valid,
+    input logic [                SlotW-1:0]              crc_lm_start_slot,
+    input logic [              MaxRnti-1:0]              crc_lm_start_mask,
+    input logic [              MaxRnti-1:0][  RntiW-1:0] crc_lm_start_rnti,
+    input logic [                 CrcW-1:0]              crc_lm_start_offset,
+    input logic                                          crc_lm_start_two_path,
+    input logic [            ListLanes-1:0]              crc_lm_start_lane_valid,
+    input logic [            ListLanes-1:0][MaxRnti-1:0] crc_lm_start_lane_mask,
+    input logic                                          crc_lm_start_reject,
+    input logic [ SoftSumW+RejectBaseW-1:0]              crc_lm_start_reject_base,  // S * BASE
+    input logic [SoftSumW+RejectSlopeW-1:0]              crc_lm_start_reject_slope, // S * SLOPE
 
     // LIST DECODER
     input  logic                        ld_lm_node_valid,
@@ -113,124 +114,132 @@ module rwb_list_manager
   endfunction
 
   // DECODE STATE
-  logic                                                  busy_q;
-  logic       [    Paths-1:0][    MetricW-1:0]           metric_q;
-  logic       [    Paths-1:0][      PathW-1:0]           rank_q;
-  logic       [    Paths-1:0]                            active_q;
-  logic       [ListLanes-1:0][    OffsetW-1:0]           offset_q;  // entry 0 at eight paths
+  logic busy_q;
+  logic [Paths-1:0][MetricW-1:0] metric_q;
+  logic [Paths-1:0][PathW-1:0] rank_q;
+  logic [Paths-1:0] active_q;
+  logic [ListLanes-1:0][OffsetW-1:0] offset_q;  // entry 0 at eight paths
 
   // LANES
-  logic                                                  two_path_q;
-  logic       [ListLanes-1:0]                            lane_hold_q;  // ended or unused
-  logic       [    Paths-1:0]                            slot_run;
-  logic       [    Paths-1:0][      Paths-1:0]           rival;
-  logic       [ListLanes-1:0]                            lane_end;
+  logic two_path_q;
+  logic [ListLanes-1:0] lane_hold_q;  // ended or unused
+  logic [Paths-1:0] slot_run;
+  logic [Paths-1:0][Paths-1:0] rival;
+  logic [ListLanes-1:0] lane_end;
 
   // NODE PREPARATION
-  logic                                                  prep_lm_valid;
-  node_kind_e                                            prep_lm_kind;
-  logic       [   NLog2W-1:0]                            prep_lm_size_log2;
-  logic                                                  prep_lm_last;
-  logic                                                  prep_lm_last_chunk;
-  logic       [    Paths-1:0][        Pes-1:0]           prep_lm_hard;
-  logic       [    Paths-1:0]                            prep_lm_parity;
-  logic       [    Paths-1:0][    MetricW-1:0]           prep_lm_negative_sum;
-  logic       [    Paths-1:0][    MetricW-1:0]           prep_lm_positive_sum;
-  logic       [    Paths-1:0][      Paths-1:0][MagW-1:0] prep_lm_sorted_magnitude;
-  logic       [    Paths-1:0][      Paths-1:0][ Pes-1:0] prep_lm_sorted_onehot;
-  logic                                                  prep_take;
-  logic                                                  rate0_take;
-  logic                                                  node_start;
+  logic prep_lm_valid;
+  node_kind_e prep_lm_kind;
+  logic [NLog2W-1:0] prep_lm_size_log2;
+  logic prep_lm_last;
+  logic prep_lm_last_chunk;
+  logic [Paths-1:0][Pes-1:0] prep_lm_hard;
+  logic [Paths-1:0] prep_lm_parity;
+  logic [Paths-1:0][MetricW-1:0] prep_lm_negative_sum;
+  logic [Paths-1:0][MetricW-1:0] prep_lm_positive_sum;
+  logic [Paths-1:0][Paths-1:0][MagW-1:0] prep_lm_sorted_magnitude;
+  logic [Paths-1:0][Paths-1:0][Pes-1:0] prep_lm_sorted_onehot;
+  logic prep_take;
+  logic rate0_take;
+  logic node_start;
 
   // NODE STATE
   // The preparation outputs hold from a node's start to its end, because the datapath sends
   // no node LLRs while survivors are pending, so the order tables are read from them in place.
-  node_kind_e                                            kind_q;
-  logic       [   NLog2W-1:0]                            size_log2_q;
-  logic                                                  last_q;
+  node_kind_e kind_q;
+  logic [NLog2W-1:0] size_log2_q;
+  logic last_q;
 
   // PATH STATE WITHIN A NODE
-  logic       [    Paths-1:0][      PathW-1:0]           origin_q;
-  logic       [    Paths-1:0][        Pes-1:0]           bits_q;
-  logic       [    Paths-1:0]                            parity_flip_q;
-  logic       [    PathW-1:0]                            split_q;
-  logic       [    PathW-1:0]                            split_last_q;
-  logic                                                  split_go_q;
-  logic                                                  end_pending_q;
+  logic [Paths-1:0][PathW-1:0] origin_q;
+  logic [Paths-1:0][Pes-1:0] bits_q;
+  logic [Paths-1:0] parity_flip_q;
+  logic [PathW-1:0] split_q;
+  logic [PathW-1:0] split_last_q;
+  logic split_go_q;
+  logic end_pending_q;
 
   // SPLIT STAGE 1
-  logic       [    Paths-1:0][    MetricW-1:0]           penalty_keep_q;
-  logic       [    Paths-1:0][    MetricW-1:0]           penalty_flip_q;
-  logic       [    Paths-1:0][        Pes-1:0]           flip_bits_q;
-  logic       [    Paths-1:0][    MetricW-1:0]           start_flip;
-  logic       [    Paths-1:0][        Pes-1:0]           start_bits;
-  logic       [    Paths-1:0][    MetricW-1:0]           next_flip;
-  logic       [    Paths-1:0][        Pes-1:0]           next_bits;
-  logic       [   ChildW-1:0][    MetricW-1:0]           child_metric;
-  logic       [   ChildW-1:0][     ChildW-1:0]           ahead;
-  logic       [   ChildW-1:0][     ChildW-1:0]           ahead_valid;
+  logic [Paths-1:0][MetricW-1:0] penalty_keep_q;
+  logic [Paths-1:0][MetricW-1:0] penalty_flip_q;
+  logic [Paths-1:0][Pes-1:0] flip_bits_q;
+  logic [Paths-1:0][MetricW-1:0] start_flip;
+  logic [Paths-1:0][Pes-1:0] start_bits;
+  logic [Paths-1:0][MetricW-1:0] next_flip;
+  logic [Paths-1:0][Pes-1:0] next_bits;
+  logic [ChildW-1:0][MetricW-1:0] child_metric;
+  logic [ChildW-1:0][ChildW-1:0] ahead;
+  logic [ChildW-1:0][ChildW-1:0] ahead_valid;
 
   // SPLIT STAGE 2
-  logic                                                  valid_m2;
-  logic       [   ChildW-1:0]                            child_valid_m2;
-  logic       [   ChildW-1:0][    MetricW-1:0]           child_metric_m2;
-  logic       [   ChildW-1:0][     ChildW-1:0]           ahead_m2;
-  logic       [    Paths-1:0]                            keep_bit_m2;
-  logic       [    Paths-1:0][        Pes-1:0]           flip_bits_m2;
-  logic       [   ChildW-1:0][     CountW-1:0]           child_rank;
-  logic       [   ChildW-1:0]                            survive;
-  logic       [ListLanes-1:0][    MetricW-1:0]           lane_best;
-  logic       [  MetricW-1:0]                            list_best;
-  logic       [ListLanes-1:0][    MetricW-1:0]           best_metric;
-  logic       [    Paths-1:0]                            keep;
-  logic       [    Paths-1:0]                            extra;
-  logic       [   ChildW-1:0]                            lane_survive;
-  logic       [    Paths-1:0]                            lane_keep;
-  logic       [    Paths-1:0]                            lane_extra;
-  place_t     [    Paths-1:0]                            list_place;
-  place_t     [    Paths-1:0]                            lane_place;
-  logic       [    Paths-1:0][      Paths-1:0]           free_index;
-  logic       [    Paths-1:0][      Paths-1:0]           extra_index;
-  logic       [    Paths-1:0][      Paths-1:0]           place_source;
-  logic       [    Paths-1:0]                            place_decision;
-  logic       [    Paths-1:0]                            place_active;
-  logic       [    Paths-1:0][ChildIndexW-1:0]           place_child;
+  logic valid_m2;
+  logic [ChildW-1:0] child_valid_m2;
+  logic [ChildW-1:0][MetricW-1:0] child_metric_m2;
+  logic [ChildW-1:0][ChildW-1:0] ahead_m2;
+  logic [Paths-1:0] keep_bit_m2;
+  logic [Paths-1:0][Pes-1:0] flip_bits_m2;
+  logic [ChildW-1:0][CountW-1:0] child_rank;
+  logic [ChildW-1:0] survive;
+  logic [ListLanes-1:0][MetricW-1:0] lane_best;
+  logic [MetricW-1:0] list_best;
+  logic [ListLanes-1:0][MetricW-1:0] best_metric;
+  logic [Paths-1:0] keep;
+  logic [Paths-1:0] extra;
+  logic [ChildW-1:0] lane_survive;
+  logic [Paths-1:0] lane_keep;
+  logic [Paths-1:0] lane_extra;
+  place_t [Paths-1:0] list_place;
+  place_t [Paths-1:0] lane_place;
+  logic [Paths-1:0][Paths-1:0] free_index;
+  logic [Paths-1:0][Paths-1:0] extra_index;
+  logic [Paths-1:0][Paths-1:0] place_source;
+  logic [Paths-1:0] place_decision;
+  logic [Paths-1:0] place_active;
+  logic [Paths-1:0][ChildIndexW-1:0] place_child;
 
   // SPLIT STAGE 3
-  logic                                                  valid_m3;
-  logic       [    Paths-1:0][      Paths-1:0]           source_m3;
-  logic       [    Paths-1:0]                            decision_m3;
-  logic       [    Paths-1:0]                            active_m3;
-  logic       [    Paths-1:0][ChildIndexW-1:0]           place_child_m3;
-  logic       [   ChildW-1:0][      PathW-1:0]           child_rank_m3;
-  logic       [    Paths-1:0][        Pes-1:0]           flip_bits_m3;
-  logic       [ListLanes-1:0][    MetricW-1:0]           best_metric_m3;
-  logic       [    Paths-1:0][    MetricW-1:0]           placed_metric;
-  logic       [    Paths-1:0][      PathW-1:0]           placed_rank;
-  logic       [    Paths-1:0][      PathW-1:0]           placed_origin;
-  logic       [    Paths-1:0][        Pes-1:0]           placed_bits;
-  logic       [    Paths-1:0]                            placed_parity_flip;
-  logic       [ListLanes-1:0][      OffsetW:0]           offset_sum;
+  logic valid_m3;
+  logic [Paths-1:0][Paths-1:0] source_m3;
+  logic [Paths-1:0] decision_m3;
+  logic [Paths-1:0] active_m3;
+  logic [Paths-1:0][ChildIndexW-1:0] place_child_m3;
+  logic [ChildW-1:0][PathW-1:0] child_rank_m3;
+  logic [Paths-1:0][Pes-1:0] flip_bits_m3;
+  logic [ListLanes-1:0][MetricW-1:0] best_metric_m3;
+  logic [Paths-1:0][MetricW-1:0] placed_metric;
+  logic [Paths-1:0][PathW-1:0] placed_rank;
+  logic [Paths-1:0][PathW-1:0] placed_origin;
+  logic [Paths-1:0][Pes-1:0] placed_bits;
+  logic [Paths-1:0] placed_parity_flip;
+  logic [ListLanes-1:0][OffsetW:0] offset_sum;
 
   // NODE END
-  logic                                                  node_end;
-  logic                                                  decode_end;
-  logic       [    Paths-1:0][        Pes-1:0]           u_q;
-  logic                                                  last_end_q;
-  logic                                                  update_done_q;
-  logic                                                  end_lm_rows_ready;
-  logic                                                  end_lm_dead;
-  logic       [ListLanes-1:0]                            end_lm_lane_dead;
-  logic       [    Paths-1:0][    MaxRnti-1:0]           start_alive;
-  logic       [    Paths-1:0][    MaxRnti-1:0]           end_lm_alive;
-  logic       [    Paths-1:0][   PayloadW-1:0]           end_lm_payload;
+  logic node_end;
+  logic decode_end;
+  logic [Paths-1:0][Pes-1:0] u_q;
+  logic last_end_q;
+  logic update_done_q;
+  logic end_lm_rows_ready;
+  logic end_lm_dead;
+  logic [ListLanes-1:0] end_lm_lane_dead;
+  logic [Paths-1:0][MaxRnti-1:0] start_alive;
+  logic [Paths-1:0][MaxRnti-1:0] end_lm_alive;
+  logic [Paths-1:0][PayloadW-1:0] end_lm_payload;
 
   // EARLY REJECTION
-  logic                                                  reject_on_q;
-  logic                                                  limit_take_q;
-  logic       [ SoftSumW-1:0]                            reject_limit_q;
-  logic                                                  reject_hit_q;
-  logic                                                  stop_end;
+  logic reject_on_q;
+  logic limit_take_q;
+  logic [SoftSumW+RejectSlopeW-1:0] slope_q;
+  logic frozen_take;
+  logic grow_valid_q;
+  logic [FrozenCountW-1:0] frozen_node_q;
+  logic grow_add_q;
+  logic [RejectLimitW-1:0] grow_product_q;
+  logic [RejectLimitW-1:0] limit_q;
+  logic [RejectLimitW:0] limit_sum;
+  logic [OffsetW-1:0] limit_offset;
+  logic reject_hit_q;
+  logic stop_end;
 
   // NODE PREPARATION
   rwb_node_prep u_node_prep (
@@ -773,13 +782,13 @@ module rwb_list_manager
   );
 
   // EARLY REJECTION
-  // The test flag is taken with the start. The limit is taken a cycle later, when the CRC check
-  // has finished its multiply, and is first compared at a node end many cycles on.
+  // The test is taken with the start and is never on for a two-path decode, whatever the CRC
+  // check asks. S * BASE and S * SLOPE follow a cycle later.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       reject_on_q <= 1'b0;
     end else if (crc_lm_start_valid) begin
-      reject_on_q <= crc_lm_start_reject;
+      reject_on_q <= crc_lm_start_reject && !crc_lm_start_two_path;
     end
   end
 
@@ -792,18 +801,61 @@ module rwb_list_manager
   end
 
   always_ff @(posedge clk) begin
-    if (limit_take_q) reject_limit_q <= crc_lm_start_reject_limit;
+    if (limit_take_q && reject_on_q) slope_q <= crc_lm_start_reject_slope;
+  end
+
+  // LIMIT GROWTH
+  // Each node adds (S * SLOPE) * F_node to the limit, taken with the node's last chunk and then
+  // multiplied and added in a cycle each. A node end comes at least five cycles after its LLRs,
+  // so the limit of a node end always holds every node up to it. A node's LLRs never come
+  // before the cycle after the start, which leaves the products a cycle to arrive.
+  assign frozen_take = ld_lm_node_valid && ld_lm_node.last_chunk && busy_q && reject_on_q &&
+      !crc_lm_start_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grow_valid_q <= 1'b0;
+      grow_add_q   <= 1'b0;
+    end else if (crc_lm_start_valid) begin
+      grow_valid_q <= 1'b0;
+      grow_add_q   <= 1'b0;
+    end else begin
+      grow_valid_q <= frozen_take;
+      grow_add_q   <= grow_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (frozen_take) frozen_node_q <= ld_lm_node.frozen_count;
+  end
+
+  always_ff @(posedge clk) begin
+    if (grow_valid_q) grow_product_q <= RejectLimitW'(slope_q) * RejectLimitW'(frozen_node_q);
+  end
+
+  assign limit_sum = {1'b0, limit_q} + {1'b0, grow_product_q};
+
+  always_ff @(posedge clk) begin
+    if (limit_take_q && reject_on_q) begin
+      limit_q <= RejectLimitW'(crc_lm_start_reject_base) << RejectBaseShift;
+    end else if (grow_add_q) begin
+      limit_q <= limit_sum[RejectLimitW-1:0];
+    end
   end
 
   // The offset is final once the node's last split has placed its survivors, so the compare is
   // registered at the node end and is ready with the alive masks a cycle after the clone.
+  // RATE0 nodes have no node end, which loses no rejection: their offset stands and the limit
+  // only grows.
+  assign limit_offset = limit_q[RejectLimitW-1-:OffsetW];
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       reject_hit_q <= 1'b0;
     end else if (crc_lm_start_valid) begin
       reject_hit_q <= 1'b0;
     end else if (node_end) begin
-      reject_hit_q <= reject_on_q && (offset_q[0] > OffsetW'(reject_limit_q));
+      reject_hit_q <= reject_on_q && (offset_q[0] > limit_offset);
     end
   end
 

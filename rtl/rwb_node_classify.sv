@@ -8,6 +8,7 @@ module rwb_node_classify
     // CLASS BITS FROM THE SCAN
     input logic       cc_node_class_valid,
     input logic [1:0] cc_node_class,
+    input logic [1:0] cc_node_counted,      // frozen and not pre-frozen
 
     // PROGRAM BUILD
     input  logic              cc_node_start_valid,
@@ -38,9 +39,13 @@ module rwb_node_classify
   // Bit MaxN - N + j holds position j once the scan is over, because the scan shifts two
   // positions in from the top for every pair.
   logic [MaxN-1:0] class_q;
+  logic [MaxN-1:0] counted_q;
 
   always_ff @(posedge clk) begin
-    if (cc_node_class_valid) class_q <= {cc_node_class, class_q[MaxN-1:2]};
+    if (cc_node_class_valid) begin
+      class_q   <= {cc_node_class, class_q[MaxN-1:2]};
+      counted_q <= {cc_node_counted, counted_q[MaxN-1:2]};
+    end
   end
 
   // WALK CONTROL
@@ -79,31 +84,38 @@ module rwb_node_classify
   // Every position keeps the largest aligned fast node that starts there, found from the finished
   // class mask when the walk starts. The walk is then a table read and an add, because the window
   // tests and the size search did not fit in one cycle together with the cursor update.
-  logic       [MaxN-1:0][NLog2W-1:0] table_size;
-  node_kind_e [MaxN-1:0]             table_kind;
+  logic       [MaxN-1:0][      NLog2W-1:0] table_size;
+  node_kind_e [MaxN-1:0]                   table_kind;
+  logic       [MaxN-1:0][FrozenCountW-1:0] table_frozen;
 
   for (genvar level = 0; level < Sizes; level++) begin : g_level
     localparam int unsigned Nodes = MaxN >> level;
     localparam bit Small = (level <= MaxFastLog2);
-    logic       [Nodes-1:0] rate0;
-    logic       [Nodes-1:0] rate1;
-    logic       [Nodes-1:0] rep;  // only the last position set
-    logic       [Nodes-1:0] spc;  // only the first position clear
-    node_kind_e [Nodes-1:0] kind;
+    logic       [Nodes-1:0][level:0] frozen;  // counted positions of each aligned block
+    logic       [Nodes-1:0]          rate0;
+    logic       [Nodes-1:0]          rate1;
+    logic       [Nodes-1:0]          rep;  // only the last position set
+    logic       [Nodes-1:0]          spc;  // only the first position clear
+    node_kind_e [Nodes-1:0]          kind;
 
     if (level == 0) begin : g_leaf
       assign rate0 = ~class_q;
       assign rate1 = class_q;
       assign rep   = class_q;
       assign spc   = ~class_q;
+      for (genvar node = 0; node < Nodes; node++) begin : g_frozen
+        assign frozen[node] = counted_q[node];
+      end
     end else begin : g_join
       logic [Nodes-1:0] fast;
 
       for (genvar node = 0; node < Nodes; node++) begin : g_node
+        assign frozen[node] = (level + 1)'(g_level[level-1].frozen[2*node]) +
+            (level + 1)'(g_level[level-1].frozen[2*node+1]);
         assign rate0[node] = g_level[level-1].rate0[2*node] && g_level[level-1].rate0[2*node+1];
         assign rate1[node] = g_level[level-1].rate1[2*node] && g_level[level-1].rate1[2*node+1];
-        assign rep[node]   = g_level[level-1].rate0[2*node] && g_level[level-1].rep[2*node+1];
-        assign spc[node]   = g_level[level-1].spc[2*node] && g_level[level-1].rate1[2*node+1];
+        assign rep[node] = g_level[level-1].rate0[2*node] && g_level[level-1].rep[2*node+1];
+        assign spc[node] = g_level[level-1].spc[2*node] && g_level[level-1].rate1[2*node+1];
       end
 
       if (!Small) begin : g_rate0_only
@@ -143,14 +155,22 @@ module rwb_node_classify
 
     // Odd positions only ever start a single-position node, read straight from the class mask.
     if (Levels == 1) begin : g_single
-      assign table_size[position] = '0;
-      assign table_kind[position] = level_kind[0];
+      assign table_size[position]   = '0;
+      assign table_kind[position]   = level_kind[0];
+      assign table_frozen[position] = FrozenCountW'(counted_q[position]);
     end else begin : g_stored
-      logic       [LevelW-1:0] size_d;
-      node_kind_e              kind_d;
-      logic       [LevelW-1:0] size_q;
-      node_kind_e              kind_q;
-      logic       [Levels-1:1] level_fit;
+      logic       [LevelW-1:0]             size_d;
+      node_kind_e                          kind_d;
+      logic       [Levels-1:0]             frozen_d;
+      logic       [LevelW-1:0]             size_q;
+      node_kind_e                          kind_q;
+      logic       [Levels-1:0]             frozen_q;
+      logic       [Levels-1:1]             level_fit;
+      logic       [Levels-1:0][Levels-1:0] level_frozen;
+
+      for (genvar level = 0; level < Levels; level++) begin : g_frozen
+        assign level_frozen[level] = Levels'(g_level[level].frozen[position>>level]);
+      end
 
       for (genvar level = 1; level < Levels; level++) begin : g_fit
         assign level_fit[level] = g_level[level].g_join.fast[position>>level] &&
@@ -158,34 +178,40 @@ module rwb_node_classify
       end
 
       always_comb begin
-        size_d = '0;
-        kind_d = level_kind[0];
+        size_d   = '0;
+        kind_d   = level_kind[0];
+        frozen_d = level_frozen[0];
         for (int unsigned level = 1; level < Levels; level++) begin
           if (level_fit[level]) begin
-            size_d = LevelW'(level);
-            kind_d = level_kind[level];
+            size_d   = LevelW'(level);
+            kind_d   = level_kind[level];
+            frozen_d = level_frozen[level];
           end
         end
       end
 
       always_ff @(posedge clk) begin
         if (cc_node_start_valid) begin
-          size_q <= size_d;
-          kind_q <= kind_d;
+          size_q   <= size_d;
+          kind_q   <= kind_d;
+          frozen_q <= frozen_d;
         end
       end
 
-      assign table_size[position] = NLog2W'(size_q);
-      assign table_kind[position] = kind_q;
+      assign table_size[position]   = NLog2W'(size_q);
+      assign table_kind[position]   = kind_q;
+      assign table_frozen[position] = FrozenCountW'(frozen_q);
     end
   end
 
   // NODE AT THE CURSOR
-  logic       [NLog2W-1:0] best_size;
-  node_kind_e              best_kind;
+  logic       [      NLog2W-1:0] best_size;
+  node_kind_e                    best_kind;
+  logic       [FrozenCountW-1:0] best_frozen;
 
   assign best_size   = table_size[cursor_q[PosW-1:0]];
   assign best_kind   = table_kind[cursor_q[PosW-1:0]];
+  assign best_frozen = table_frozen[cursor_q[PosW-1:0]];
   assign cursor_next = cursor_q + (CursorW'(1) << best_size);
   assign walk_last   = (cursor_next == CursorW'(MaxN));
 
@@ -211,6 +237,7 @@ module rwb_node_classify
   always_ff @(posedge clk) begin
     if (entry_en) begin
       entry_p1 <= '{
+          frozen_count: best_frozen,
           kind: best_kind,
           size_log2: best_size,
           first: PosW'(cursor_q) & ((PosW'(1) << n_log2_q) - PosW'(1)),

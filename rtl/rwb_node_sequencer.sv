@@ -149,12 +149,13 @@ module rwb_node_sequencer
   );
 
   always_comb begin
-    queue_push_desc             = '0;
-    queue_push_desc.kind        = cc_dec_node.kind;
-    queue_push_desc.size_log2   = cc_dec_node.size_log2;
-    queue_push_desc.first       = cc_dec_node.first;
-    queue_push_desc.entry_stage = answer_entry_stage;
-    queue_push_desc.last        = cc_dec_node.last;
+    queue_push_desc              = '0;
+    queue_push_desc.kind         = cc_dec_node.kind;
+    queue_push_desc.size_log2    = cc_dec_node.size_log2;
+    queue_push_desc.first        = cc_dec_node.first;
+    queue_push_desc.entry_stage  = answer_entry_stage;
+    queue_push_desc.last         = cc_dec_node.last;
+    queue_push_desc.frozen_count = cc_dec_node.frozen_count;
   end
 
   assign queue_head_desc = queue_q[queue_head_q];

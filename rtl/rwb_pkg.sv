@@ -515,6 +515,7 @@ package rwb_pkg;
     logic                                    early_reject;
     reject_threshold_t                       reject_threshold;
     logic [SoftSumW-1:0]                     soft_sum;
+    logic [ListLanes-1:0][SoftSumW-1:0]      lane_soft_sum;  // S of each two-path lane
     logic [EscThresholdW-1:0]                esc_threshold;
     logic                                    two_path;
     logic [ListLanes-1:0]                    lane_valid;
@@ -587,11 +588,12 @@ package rwb_pkg;
 
   // One fast node to decode, as the sequencer walks toward it
   typedef struct packed {
-    node_kind_e        kind;
-    logic [NLog2W-1:0] size_log2;
-    logic [PosW-1:0]   first;
-    logic [NLog2W-1:0] entry_stage;  // stage of the first f or g toward the node
-    logic              last;
+    logic [FrozenCountW-1:0] frozen_count;
+    node_kind_e              kind;
+    logic [NLog2W-1:0]       size_log2;
+    logic [PosW-1:0]         first;
+    logic [NLog2W-1:0]       entry_stage;  // stage of the first f or g toward the node
+    logic                    last;
   } node_desc_t;
 
   // One lockstep f or g step on every path lane
@@ -607,6 +609,7 @@ package rwb_pkg;
 
   // Node LLRs of every path, one chunk of 32 values
   typedef struct packed {
+    logic [FrozenCountW-1:0]             frozen_count;
     node_kind_e                          kind;
     logic [NLog2W-1:0]                   size_log2;
     logic [PosW-1:0]                     first;

@@ -2,25 +2,28 @@
 module rwb_crc_check_chk
   import rwb_pkg::*;
 (
-    input logic                           clk,
-    input logic                           rst_n,
-    input logic                           sched_dec_start_valid,
-    input logic                           sched_dec_start_ready,
-    input decode_req_t                    sched_dec_start,
-    input logic                           dec_sched_done_valid,
-    input logic           [ListLanes-1:0] dec_sched_done_escalate,
-    input logic                           sched_dec_member_valid,
-    input logic                           sched_dec_member_ready,
-    input logic           [  MaxRnti-1:0] sched_dec_member_mask,
-    input logic           [ListLaneW-1:0] sched_dec_member_lane,
-    input logic                           dec_sched_result_valid,
-    input member_result_t                 dec_sched_result,
-    input logic                           crc_list_start_valid,
-    input logic                           crc_lm_start_reject,
-    input logic           [ SoftSumW-1:0] crc_lm_start_reject_limit,
-    input logic                           lm_crc_final_valid,
-    input logic                           lm_crc_final_rejected,
-    input logic           [  OffsetW-1:0] lm_crc_offset
+    input logic                                       clk,
+    input logic                                       rst_n,
+    input logic                                       sched_dec_start_valid,
+    input logic                                       sched_dec_start_ready,
+    input decode_req_t                                sched_dec_start,
+    input logic                                       dec_sched_done_valid,
+    input logic           [            ListLanes-1:0] dec_sched_done_escalate,
+    input logic                                       sched_dec_member_valid,
+    input logic                                       sched_dec_member_ready,
+    input logic           [              MaxRnti-1:0] sched_dec_member_mask,
+    input logic           [            ListLaneW-1:0] sched_dec_member_lane,
+    input logic                                       dec_sched_result_valid,
+    input member_result_t                             dec_sched_result,
+    input logic                                       crc_list_start_valid,
+    input logic                                       crc_list_start_two_path,
+    input logic           [          RejectBaseW-1:0] crc_list_start_base,
+    input logic                                       crc_lm_start_reject,
+    input logic           [ SoftSumW+RejectBaseW-1:0] crc_lm_start_reject_base,
+    input logic           [SoftSumW+RejectSlopeW-1:0] crc_lm_start_reject_slope,
+    input logic                                       lm_crc_final_valid,
+    input logic                                       lm_crc_final_rejected,
+    input logic           [              OffsetW-1:0] lm_crc_offset
 );
 
   logic       start_take;
@@ -167,21 +170,25 @@ module rwb_crc_check_chk
       dec_sched_result.confidence == '0 && !dec_sched_result.multiple_match);
 
   // EARLY REJECTION
-  // Only an eight-path decode started with early_reject and a threshold other than all ones can
-  // be rejected, and each of its members then fails with the offset alone as its metric.
-  logic                     reject_test_q;
-  logic [     SoftSumW-1:0] reject_limit_q;
-  logic [RecordMetricW-1:0] offset_metric;
+  // Only an eight-path decode started with early_reject and a BASE other than all ones can be
+  // rejected, and each of its members then fails with the offset alone as its metric.
+  logic                             reject_test_q;
+  logic [ SoftSumW+RejectBaseW-1:0] reject_base_q;
+  logic [SoftSumW+RejectSlopeW-1:0] reject_slope_q;
+  logic [        RecordMetricW-1:0] offset_metric;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       reject_test_q  <= 1'b0;
-      reject_limit_q <= '0;
+      reject_base_q  <= '0;
+      reject_slope_q <= '0;
     end else if (start_take) begin
       reject_test_q <= sched_dec_start.early_reject && !sched_dec_start.two_path &&
-          (sched_dec_start.reject_threshold != RejectOff);
-      reject_limit_q <= SoftSumW'((32'(sched_dec_start.reject_threshold) *
-                                   32'(sched_dec_start.soft_sum)) >> RejectFractionW);
+          (sched_dec_start.reject_threshold.base != RejectBaseOff);
+      reject_base_q <= (SoftSumW + RejectBaseW)'(sched_dec_start.reject_threshold.base) *
+          (SoftSumW + RejectBaseW)'(sched_dec_start.soft_sum);
+      reject_slope_q <= (SoftSumW + RejectSlopeW)'(sched_dec_start.reject_threshold.slope) *
+          (SoftSumW + RejectSlopeW)'(sched_dec_start.soft_sum);
     end
   end
 
@@ -189,10 +196,20 @@ module rwb_crc_check_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       crc_list_start_valid |-> crc_lm_start_reject == reject_test_q);
 
-  // The limit follows the launch by a cycle.
-  a_reject_limit :
+  a_reject_base_off :
   assert property (@(posedge clk) disable iff (!rst_n)
-      crc_list_start_valid && reject_test_q |=> crc_lm_start_reject_limit == reject_limit_q);
+      crc_list_start_valid && crc_list_start_base == RejectBaseOff |->
+      !crc_lm_start_reject);
+
+  a_reject_two_path_off :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      crc_list_start_valid && crc_list_start_two_path |-> !crc_lm_start_reject);
+
+  // The products follow the launch by a cycle.
+  a_reject_products :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      crc_list_start_valid && reject_test_q |=> crc_lm_start_reject_base == reject_base_q &&
+      crc_lm_start_reject_slope == reject_slope_q);
 
   assign offset_metric = (lm_crc_offset > OffsetW'(16'hFFFF)) ? 16'hFFFF :
       lm_crc_offset[RecordMetricW-1:0];
@@ -212,6 +229,38 @@ module rwb_crc_check_chk
       dec_sched_result.rnti_index == '0 && dec_sched_result.rnti_value == '0 &&
       !dec_sched_result.multiple_match && dec_sched_result.metric == offset_metric);
 
+  // PBCH FLOOR
+  // A member passes only when the S of its lane, taken at the start, is at the floor or above.
+  logic                 member_floor;
+  logic [ListLanes-1:0] lane_floor_q;
+  logic [          2:0] query_floor_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_floor_q <= '0;
+    end else if (start_take) begin
+      for (int unsigned list_lane = 0; list_lane < ListLanes; list_lane++) begin
+        lane_floor_q[list_lane] <= !sched_dec_start.pbch || ((sched_dec_start.two_path ?
+            sched_dec_start.lane_soft_sum[list_lane] : sched_dec_start.soft_sum) >=
+            sched_dec_start.pbch_floor);
+      end
+    end
+  end
+
+  assign member_floor = lane_floor_q[two_path_q?sched_dec_member_lane : '0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      query_floor_q <= '0;
+    end else begin
+      query_floor_q <= {query_floor_q[1:0], !member_take || member_floor};
+    end
+  end
+
+  a_pbch_pass_floor :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dec_sched_result_valid && dec_sched_result.pass |-> query_floor_q[2]);
+
 endmodule
 
 bind rwb_crc_check rwb_crc_check_chk u_rwb_crc_check_chk (
@@ -229,8 +278,11 @@ bind rwb_crc_check rwb_crc_check_chk u_rwb_crc_check_chk (
     .dec_sched_result_valid   (dec_sched_result_valid),
     .dec_sched_result         (dec_sched_result),
     .crc_list_start_valid     (crc_list_start_valid),
+    .crc_list_start_two_path  (crc_list_start.two_path),
+    .crc_list_start_base      (crc_list_start.reject_threshold.base),
     .crc_lm_start_reject      (crc_lm_start_reject),
-    .crc_lm_start_reject_limit(crc_lm_start_reject_limit),
+    .crc_lm_start_reject_base (crc_lm_start_reject_base),
+    .crc_lm_start_reject_slope(crc_lm_start_reject_slope),
     .lm_crc_final_valid       (lm_crc_final_valid),
     .lm_crc_final_rejected    (lm_crc_final_rejected),
     .lm_crc_offset            (lm_crc_offset[0])

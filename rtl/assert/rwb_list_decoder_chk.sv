@@ -281,6 +281,16 @@ module rwb_list_decoder_chk
       (ld_lm_node.kind == NODE_SPC && ld_lm_node.size_log2 >= NLog2W'(2) &&
        ld_lm_node.size_log2 <= NLog2W'(MaxFastLog2)));
 
+  // A node counts at most its frozen positions, all of a RATE0 node and one less than its size
+  // at most for the others.
+  a_node_frozen_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ld_lm_node_valid |-> (ld_lm_node.kind == NODE_RATE1) ? (ld_lm_node.frozen_count == '0) :
+      (ld_lm_node.kind == NODE_SPC) ? (ld_lm_node.frozen_count <= FrozenCountW'(1)) :
+      (ld_lm_node.kind == NODE_REP) ?
+      (ld_lm_node.frozen_count < (FrozenCountW'(1) << ld_lm_node.size_log2)) :
+      (ld_lm_node.frozen_count <= (FrozenCountW'(1) << ld_lm_node.size_log2)));
+
   // STEPS
   a_op_held :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -2,50 +2,57 @@
 module rwb_list_manager_chk
   import rwb_pkg::*;
 (
-    input logic                                               clk,
-    input logic                                               rst_n,
-    input logic                                               crc_lm_start_valid,
-    input logic                                               ld_lm_node_valid,
-    input node_kind_e                                         ld_lm_node_kind,
-    input logic                                               ld_lm_node_last_chunk,
-    input logic                                               busy_q,
-    input logic                                               prep_lm_valid,
-    input logic                                               split_go_q,
-    input logic                                               valid_m2,
-    input logic                                               valid_m3,
-    input logic                                               end_pending_q,
-    input logic                                               node_end,
-    input logic                                               node_start,
-    input logic                                               rate0_take,
-    input logic                                               lm_ld_clone_valid,
-    input clone_cmd_t                                         lm_ld_clone,
-    input logic                                               lm_ld_stop_valid,
-    input logic       [    Paths-1:0][   Paths-1:0]           place_source,
-    input logic       [    Paths-1:0]                         place_active,
-    input logic       [    Paths-1:0]                         active_q,
-    input logic       [    Paths-1:0][   PathW-1:0]           rank_q,
-    input logic       [    Paths-1:0][ MetricW-1:0]           metric_q,
-    input logic       [    Paths-1:0][ MaxRnti-1:0]           alive_q,
-    input logic       [    Paths-1:0][   PathW-1:0]           origin_q,
-    input logic       [    Paths-1:0][     Pes-1:0]           bits_q,
-    input logic       [   NLog2W-1:0]                         size_log2_q,
-    input logic                                               end_lm_rows_ready,
-    input logic                                               update_done_q,
-    input logic       [    Paths-1:0][   Paths-1:0][MagW-1:0] prep_lm_sorted_magnitude,
-    input logic       [    Paths-1:0][   Paths-1:0][ Pes-1:0] prep_lm_sorted_onehot,
-    input logic                                               lm_crc_final_valid,
-    input logic       [ListLanes-1:0]                         lm_crc_final_early,
-    input logic                                               crc_lm_start_two_path,
-    input logic       [ListLanes-1:0]                         crc_lm_start_lane_valid,
-    input logic                                               two_path_q,
-    input logic       [ListLanes-1:0]                         lane_hold_q,
-    input logic       [ListLanes-1:0][ OffsetW-1:0]           offset_q,
-    input logic       [    Paths-1:0][PayloadW-1:0]           payload_q,
-    input logic                                               crc_lm_start_reject,
-    input logic                                               reject_on_q,
-    input logic                                               limit_take_q,
-    input logic       [  OffsetW-1:0]                         reject_limit,
-    input logic                                               lm_crc_final_rejected
+    input logic                                                           clk,
+    input logic                                                           rst_n,
+    input logic                                                           crc_lm_start_valid,
+    input logic                                                           ld_lm_node_valid,
+    input node_kind_e                                                     ld_lm_node_kind,
+    input logic                                                           ld_lm_node_last_chunk,
+    input logic                                                           busy_q,
+    input logic                                                           prep_lm_valid,
+    input logic                                                           split_go_q,
+    input logic                                                           valid_m2,
+    input logic                                                           valid_m3,
+    input logic                                                           end_pending_q,
+    input logic                                                           node_end,
+    input logic                                                           node_start,
+    input logic                                                           rate0_take,
+    input logic                                                           lm_ld_clone_valid,
+    input clone_cmd_t                                                     lm_ld_clone,
+    input logic                                                           lm_ld_stop_valid,
+    input logic       [                Paths-1:0][   Paths-1:0]           place_source,
+    input logic       [                Paths-1:0]                         place_active,
+    input logic       [                Paths-1:0]                         active_q,
+    input logic       [                Paths-1:0][   PathW-1:0]           rank_q,
+    input logic       [                Paths-1:0][ MetricW-1:0]           metric_q,
+    input logic       [                Paths-1:0][ MaxRnti-1:0]           alive_q,
+    input logic       [                Paths-1:0][   PathW-1:0]           origin_q,
+    input logic       [                Paths-1:0][     Pes-1:0]           bits_q,
+    input logic       [               NLog2W-1:0]                         size_log2_q,
+    input logic                                                           end_lm_rows_ready,
+    input logic                                                           update_done_q,
+    input logic       [                Paths-1:0][   Paths-1:0][MagW-1:0] prep_lm_sorted_magnitude,
+    input logic       [                Paths-1:0][   Paths-1:0][ Pes-1:0] prep_lm_sorted_onehot,
+    input logic                                                           lm_crc_final_valid,
+    input logic       [            ListLanes-1:0]                         lm_crc_final_early,
+    input logic                                                           crc_lm_start_two_path,
+    input logic       [            ListLanes-1:0]                         crc_lm_start_lane_valid,
+    input logic                                                           two_path_q,
+    input logic       [            ListLanes-1:0]                         lane_hold_q,
+    input logic       [            ListLanes-1:0][ OffsetW-1:0]           offset_q,
+    input logic       [                Paths-1:0][PayloadW-1:0]           payload_q,
+    input logic                                                           crc_lm_start_reject,
+    input logic                                                           reject_on_q,
+    input logic                                                           limit_take_q,
+    input logic       [ SoftSumW+RejectBaseW-1:0]                         crc_lm_start_reject_base,
+    input logic       [SoftSumW+RejectSlopeW-1:0]                         crc_lm_start_reject_slope,
+    input logic       [         FrozenCountW-1:0]                         ld_lm_node_frozen_count,
+    input logic                                                           grow_valid_q,
+    input logic                                                           grow_add_q,
+    input logic       [         RejectLimitW-1:0]                         limit_q,
+    input logic       [           RejectLimitW:0]                         limit_sum,
+    input logic       [              OffsetW-1:0]                         reject_limit,
+    input logic                                                           lm_crc_final_rejected
 );
 
   localparam int unsigned LaneSlots = Paths / ListLanes;
@@ -250,34 +257,81 @@ module rwb_list_manager_chk
       (alive_q == '0));
 
   // EARLY REJECTION
-  // The CRC check asks for the test only at eight paths, the test runs only when asked for, and
+  // The test runs only when asked for at eight paths, whatever the start asks at two paths, and
   // it never changes during a decode.
-  a_reject_eight_path :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      crc_lm_start_valid && crc_lm_start_two_path |-> !crc_lm_start_reject);
-
   a_reject_off :
   assert property (@(posedge clk) disable iff (!rst_n)
       crc_lm_start_valid && !crc_lm_start_reject |=> !reject_on_q);
+
+  a_reject_two_path_off :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      crc_lm_start_valid && crc_lm_start_two_path |=> !reject_on_q);
 
   a_reject_only_on :
   assert property (@(posedge clk) disable iff (!rst_n)
       lm_crc_final_rejected |-> reject_on_q && !two_path_q);
 
-  a_reject_limit_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      busy_q && !crc_lm_start_valid && !limit_take_q |=> $stable(
-      reject_limit
-  ) && $stable(
+  a_reject_on_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) !crc_lm_start_valid |=> $stable(
       reject_on_q
   ));
 
-  // The limit is taken a cycle after the start, so no node end may come before it.
+  // The products are taken a cycle after the start, so no node end may come before them.
   a_reject_limit_taken :
   assert property (@(posedge clk) disable iff (!rst_n) crc_lm_start_valid |=> !node_end);
 
-  // Offsets never fall, so a decode with the test on ends rejected exactly when its final offset
-  // is over the limit.
+  // LIMIT
+  // The limit starts from S * BASE * 2^6, only grows, never wraps, and has taken every node's
+  // count when a node end compares it.
+  logic [FrozenCountW-1:0] frozen_total_q;
+  logic [RejectLimitW-1:0] base_term_q;
+  logic [RejectLimitW-1:0] slope_term_q;
+  logic [RejectLimitW-1:0] limit_expect;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frozen_total_q <= '0;
+      base_term_q    <= '0;
+      slope_term_q   <= '0;
+    end else begin
+      if (crc_lm_start_valid) begin
+        frozen_total_q <= '0;
+      end else if (ld_lm_node_valid && ld_lm_node_last_chunk && busy_q) begin
+        frozen_total_q <= frozen_total_q + ld_lm_node_frozen_count;
+      end
+      if (limit_take_q) begin
+        base_term_q  <= RejectLimitW'(crc_lm_start_reject_base) << RejectBaseShift;
+        slope_term_q <= RejectLimitW'(crc_lm_start_reject_slope);
+      end
+    end
+  end
+
+  assign limit_expect = base_term_q + slope_term_q * RejectLimitW'(frozen_total_q);
+
+  a_reject_limit_grows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      busy_q && reject_on_q && !crc_lm_start_valid && !limit_take_q |=> limit_q >= $past(
+      limit_q
+  ));
+
+  a_reject_limit_no_wrap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      grow_add_q && reject_on_q |-> !limit_sum[RejectLimitW]);
+
+  a_reject_limit_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      node_end && reject_on_q |-> !grow_valid_q && !grow_add_q);
+
+  a_reject_limit_value :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      node_end && busy_q && reject_on_q |-> limit_q == limit_expect);
+
+  a_reject_limit_compare :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reject_limit == limit_q[RejectLimitW-1-:OffsetW]);
+
+  // Offsets never fall and the limit never falls after a node end passes, so a decode with the
+  // test on ends rejected exactly when its final offset is over the limit.
   a_reject_verdict :
   assert property (@(posedge clk) disable iff (!rst_n)
       lm_crc_final_valid && reject_on_q |-> lm_crc_final_rejected == (offset_q[0] > reject_limit));
@@ -482,48 +536,55 @@ module rwb_list_manager_chk
 endmodule
 
 bind rwb_list_manager rwb_list_manager_chk u_rwb_list_manager_chk (
-    .clk                     (clk),
-    .rst_n                   (rst_n),
-    .crc_lm_start_valid      (crc_lm_start_valid),
-    .ld_lm_node_valid        (ld_lm_node_valid),
-    .ld_lm_node_kind         (ld_lm_node.kind),
-    .ld_lm_node_last_chunk   (ld_lm_node.last_chunk),
-    .busy_q                  (busy_q),
-    .prep_lm_valid           (prep_lm_valid),
-    .split_go_q              (split_go_q),
-    .valid_m2                (valid_m2),
-    .valid_m3                (valid_m3),
-    .end_pending_q           (end_pending_q),
-    .node_end                (node_end),
-    .node_start              (node_start),
-    .rate0_take              (rate0_take),
-    .lm_ld_clone_valid       (lm_ld_clone_valid),
-    .lm_ld_clone             (lm_ld_clone),
-    .lm_ld_stop_valid        (lm_ld_stop_valid),
-    .place_source            (place_source),
-    .place_active            (place_active),
-    .active_q                (active_q),
-    .rank_q                  (rank_q),
-    .metric_q                (metric_q),
-    .alive_q                 (lm_crc_alive),
-    .origin_q                (origin_q),
-    .bits_q                  (bits_q),
-    .size_log2_q             (size_log2_q),
-    .end_lm_rows_ready       (end_lm_rows_ready),
-    .update_done_q           (update_done_q),
-    .prep_lm_sorted_magnitude(prep_lm_sorted_magnitude),
-    .prep_lm_sorted_onehot   (prep_lm_sorted_onehot),
-    .lm_crc_final_valid      (lm_crc_final_valid),
-    .lm_crc_final_early      (lm_crc_final_early),
-    .crc_lm_start_two_path   (crc_lm_start_two_path),
-    .crc_lm_start_lane_valid (crc_lm_start_lane_valid),
-    .two_path_q              (two_path_q),
-    .lane_hold_q             (lane_hold_q),
-    .offset_q                (offset_q),
-    .payload_q               (lm_crc_payload),
-    .crc_lm_start_reject     (crc_lm_start_reject),
-    .reject_on_q             (reject_on_q),
-    .limit_take_q            (limit_take_q),
-    .reject_limit            (OffsetW'(reject_limit_q)),
-    .lm_crc_final_rejected   (lm_crc_final_rejected)
+    .clk                      (clk),
+    .rst_n                    (rst_n),
+    .crc_lm_start_valid       (crc_lm_start_valid),
+    .ld_lm_node_valid         (ld_lm_node_valid),
+    .ld_lm_node_kind          (ld_lm_node.kind),
+    .ld_lm_node_last_chunk    (ld_lm_node.last_chunk),
+    .busy_q                   (busy_q),
+    .prep_lm_valid            (prep_lm_valid),
+    .split_go_q               (split_go_q),
+    .valid_m2                 (valid_m2),
+    .valid_m3                 (valid_m3),
+    .end_pending_q            (end_pending_q),
+    .node_end                 (node_end),
+    .node_start               (node_start),
+    .rate0_take               (rate0_take),
+    .lm_ld_clone_valid        (lm_ld_clone_valid),
+    .lm_ld_clone              (lm_ld_clone),
+    .lm_ld_stop_valid         (lm_ld_stop_valid),
+    .place_source             (place_source),
+    .place_active             (place_active),
+    .active_q                 (active_q),
+    .rank_q                   (rank_q),
+    .metric_q                 (metric_q),
+    .alive_q                  (lm_crc_alive),
+    .origin_q                 (origin_q),
+    .bits_q                   (bits_q),
+    .size_log2_q              (size_log2_q),
+    .end_lm_rows_ready        (end_lm_rows_ready),
+    .update_done_q            (update_done_q),
+    .prep_lm_sorted_magnitude (prep_lm_sorted_magnitude),
+    .prep_lm_sorted_onehot    (prep_lm_sorted_onehot),
+    .lm_crc_final_valid       (lm_crc_final_valid),
+    .lm_crc_final_early       (lm_crc_final_early),
+    .crc_lm_start_two_path    (crc_lm_start_two_path),
+    .crc_lm_start_lane_valid  (crc_lm_start_lane_valid),
+    .two_path_q               (two_path_q),
+    .lane_hold_q              (lane_hold_q),
+    .offset_q                 (offset_q),
+    .payload_q                (lm_crc_payload),
+    .crc_lm_start_reject      (crc_lm_start_reject),
+    .reject_on_q              (reject_on_q),
+    .limit_take_q             (limit_take_q),
+    .crc_lm_start_reject_base (crc_lm_start_reject_base),
+    .crc_lm_start_reject_slope(crc_lm_start_reject_slope),
+    .ld_lm_node_frozen_count  (ld_lm_node.frozen_count),
+    .grow_valid_q             (grow_valid_q),
+    .grow_add_q               (grow_add_q),
+    .limit_q                  (limit_q),
+    .limit_sum                (limit_sum),
+    .reject_limit             (limit_offset),
+    .lm_crc_final_rejected    (lm_crc_final_rejected)
 );
