@@ -212,8 +212,9 @@ module tb_construct;
         int first;
         status = $fscanf(fd, "%d %d %d", kind, size_log2, first);
         if (status != 3) $fatal(1, "tb_construct: bad node line");
-        vector.nodes.push_back('{kind: node_kind_e'(kind), size_log2: NLog2W'(size_log2),
-                               first: PosW'(first), last: (node == nodes - 1)});
+        vector.nodes.push_back('{frozen_count: '0, kind: node_kind_e'(kind),
+                               size_log2: NLog2W'(size_log2), first: PosW'(first),
+                               last: (node == nodes - 1)});
       end
       if (vector.osd_write) begin
         repeat (vector.k) begin
@@ -296,6 +297,11 @@ module tb_construct;
   int unsigned node_errors;
   int unsigned pos_errors;
 
+  function automatic bit node_matches(input node_entry_t actual, input node_entry_t expected);
+    return actual.kind === expected.kind && actual.size_log2 === expected.size_log2 &&
+        actual.first === expected.first && actual.last === expected.last;
+  endfunction
+
   always @(posedge clk) begin
     if (!rst_n) begin
       node_req_d1 <= 1'b0;
@@ -310,7 +316,7 @@ module tb_construct;
       if (cc_dec_node_valid) begin
         if (node_expected.size() == 0) begin
           node_errors++;
-        end else if (cc_dec_node !== node_expected.pop_front()) begin
+        end else if (!node_matches(cc_dec_node, node_expected.pop_front())) begin
           node_errors++;
         end
       end
@@ -382,6 +388,7 @@ module tb_construct;
         osd_parity: table_dest.parity,
         osd_entry: table_dest.entry,
         osd_write: vector.osd_write,
+        zero_preset: 1'b0,
         al_log2: AlW'(vector.al_log2),
         dci_size: SizeW'(vector.dci_size),
         slot: SlotW'(slot)

@@ -33,7 +33,7 @@ module tb_decode;
 
     // EARLY REJECTION
     bit early_reject;
-    logic [RejectThresholdW-1:0] reject_threshold;
+    reject_threshold_t reject_threshold;
     logic [SoftSumW-1:0] soft_sum;
     int reject_node;  // node at whose end the model rejects the decode, or -1
     string twin;  // earlier case whose decode takes as many cycles, or "-"
@@ -67,7 +67,7 @@ module tb_decode;
     logic [MaxRnti-1:0] idle_mask[ListLanes];
     logic [LlrW-1:0] idle_llr[ListLanes][$];
     bit early_reject;
-    logic [RejectThresholdW-1:0] reject_threshold;
+    reject_threshold_t reject_threshold;
     logic [SoftSumW-1:0] soft_sum;
   endclass
 
@@ -379,7 +379,7 @@ module tb_decode;
         $fatal(1, "vector file: expected reject in %s, found %s", item.name, word);
       end
       item.early_reject = bit_value[0];
-      item.reject_threshold = RejectThresholdW'(value);
+      item.reject_threshold = '{slope: '0, base: RejectBaseW'(value)};
       item.soft_sum = SoftSumW'(count);
     end
     values = $fscanf(fd, " %s", word);
@@ -405,6 +405,7 @@ module tb_decode;
       entry.size_log2 = NLog2W'(size_log2);
       entry.first     = PosW'(first);
       entry.last      = (node == count - 1);
+      entry.frozen_count = '0;
       item.nodes.push_back(entry);
     end
     values = $fscanf(fd, " %s %d", word, count);
@@ -462,7 +463,7 @@ module tb_decode;
       );
       if (values != 8) $fatal(1, "vector file: short group line in %s", group.name);
       group.early_reject = bit_value[0];
-      group.reject_threshold = RejectThresholdW'(threshold);
+      group.reject_threshold = '{slope: '0, base: RejectBaseW'(threshold)};
       group.soft_sum = SoftSumW'(soft_sum);
     end
     group.lane_valid = ListLanes'(value);
