@@ -1,0 +1,3 @@
+rtl/rwb_pkg.sv
+rtl/rwb_pbch_payload.sv
+dv/unit/pbch_payload/tb_pbch_payload.sv
