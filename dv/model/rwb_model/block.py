@@ -5,7 +5,7 @@ from .job import ScenarioError, decode_job, header_fault, malformed_status, soft
 from .escalation import ESC_CLASSES, ESC_THRESHOLD_BITS, ESC_THRESHOLD_RESET
 from .osd import ACCEPT_CLASSES, RESET_ACCEPT
 from .rejection import (REG_REJECT_THRESHOLD, REJECT_CLASSES, REJECT_THRESHOLD_BITS, REJECT_THRESHOLD_REGS,
-                        REJECT_THRESHOLD_RESET, reg_reject_threshold)
+                        REJECT_THRESHOLD_RESET_VALUES, reg_reject_threshold)
 from .layout import (ABORTED, COMPLETION_ABORTED, COMPLETION_MALFORMED, DESCRIPTOR_BYTES, FLAG_OVERRUN, FLAG_SYNC, FLAG_TIMEOUT,
                      FLAG_UNDERRUN, FLAG_WRITE_ERROR, RECORD_BYTES, STREAM_FLAGS, Descriptor)
 
@@ -181,7 +181,7 @@ class Block:
         self.error = 0
         self.osd_accept = [list(entry) for entry in RESET_ACCEPT]
         self.esc_threshold = list(ESC_THRESHOLD_RESET)
-        self.reject_threshold = list(REJECT_THRESHOLD_RESET)
+        self.reject_threshold = list(REJECT_THRESHOLD_RESET_VALUES)
         self.counters = {name: 0 for name in COUNTERS}
         self.drop_mode = "to_tuser"
         self.fetch_opened = False

@@ -251,6 +251,9 @@ def _store_partial_sums(beta, p, leaf, n_log2, bit, scratch):
         node >>= 1
 
 
+REJECT_OFF = 0xFFFF  # BASE that turns the test off
+
+
 @dataclass
 class DecodeResult:
     metrics: np.ndarray     # by final position
@@ -260,45 +263,47 @@ class DecodeResult:
     early_end: bool
     order: np.ndarray       # rank before the final re-ranking, by final position
     reject_node: int = -1   # node at whose end the decode was rejected, or -1
+    offsets: np.ndarray = None  # accumulated offset at each node end reached
+    frozen: np.ndarray = None   # F_j at the same node ends
 
     @property
     def rejected(self):
         return self.reject_node >= 0
 
-
-REJECT_FRACTION_BITS = 16
-REJECT_OFF = 0xFFFF
-
-
-def reject_limit(threshold, soft_sum):
-    """Largest accumulated offset that passes the rejection test, or -1 with the test off. The
-    test rejects when offset * 2**16 > threshold * S, that is when offset > floor(threshold * S
-    / 2**16). A threshold of all ones turns it off."""
-    if threshold is None or threshold == REJECT_OFF:
-        return -1
-    return (int(threshold) * int(soft_sum)) >> REJECT_FRACTION_BITS
+    @property
+    def trajectory(self):
+        """(offset_j, F_j) at every node end that the decode reached, the fixed-point mode only."""
+        return self.offsets, self.frozen
 
 
 def decode(code, channel, rnti_values, union_mask, exact=False, mode=None, list_size=LIST_SIZE,
            reject=None):
     """list_size 2 gives the two-path decode of adaptive jobs, which only the fixed-point mode
-    has. reject is (REJECT_THRESHOLD, S) for an eight-path decode of a job with early_reject,
-    and a two-path decode is never rejected."""
+    has. reject is (threshold, S) for an eight-path decode of a job with early_reject, the
+    threshold a REJECT_THRESHOLD value or a (BASE, SLOPE) pair, and a two-path decode is never
+    rejected."""
     from .fast_decoder import code_program_arrays, fast_list_decode
+    from .rejection import REJECT_BASE_OFF, REJECT_BASE_SHIFT, frozen_counts, threshold_pair
 
     if mode is None:
         mode = EXACT if exact else FIXED
     masks = np.array([_rnti_mask(r) for r in rnti_values], dtype=np.int64)
     if mode == FIXED:
         node_kind, node_size_log2, node_first = code_program_arrays(code)
-        limit = -1
+        counts = frozen_counts(code)
+        base_limit, slope_limit = -1, 0
         if reject is not None and list_size == LIST_SIZE:
-            limit = reject_limit(*reject)
+            (base, slope), total = threshold_pair(reject[0]), int(reject[1])
+            if base != REJECT_BASE_OFF:
+                base_limit, slope_limit = total * (base << REJECT_BASE_SHIFT), total * slope
+        trace = np.full(node_kind.size, -1, dtype=np.int64)
         metrics, alive, payloads, offset, early_end, order, reject_node = fast_list_decode(
             np.asarray(channel, dtype=np.int64), code.n_log2, code.kind, code.index,
             code.payload_rows, code.crc_offset, masks, union_mask, code.dci_size, node_kind,
-            node_size_log2, node_first, list_size, limit)
-        return DecodeResult(metrics, alive, payloads, offset, early_end, order, reject_node)
+            node_size_log2, node_first, list_size, base_limit, slope_limit, counts, trace)
+        reached = int(np.count_nonzero(trace >= 0))
+        return DecodeResult(metrics, alive, payloads, offset, early_end, order, reject_node,
+                            trace[:reached], np.cumsum(counts)[:reached])
     else:
         if list_size != LIST_SIZE or reject is not None:
             raise ValueError("the floating-point decoder has eight paths and no rejection")

@@ -113,9 +113,12 @@ def _split(paths, metric, word, origin, delta0, delta1, flip, child_metric, chil
 @njit(cache=True)
 def fast_list_decode(channel, n_log2, kind, index, payload_rows, crc_offset, rnti_masks,
                      union_mask, dci_size, node_kind, node_size_log2, node_first,
-                     list_size=LIST_SIZE, reject_limit=-1):
-    """reject_limit is floor(REJECT_THRESHOLD * S / 2**16), or -1 where no node end is tested.
-    The last value returned is the node at whose end the decode was rejected, or -1."""
+                     list_size=LIST_SIZE, reject_base=-1, reject_slope=0, frozen_count=None,
+                     trace=None):
+    """A node end j rejects when offset * 2**22 > reject_base + reject_slope * F_j, that is
+    S * BASE * 2**6 and S * SLOPE, and no node end is tested with reject_base -1. frozen_count
+    holds F_node by node. trace, when given, gets the offset at every node end reached. The
+    last value returned is the node at whose end the decode was rejected, or -1."""
     n_size = 1 << n_log2
     width = max(dci_size, 1)
 
@@ -157,6 +160,7 @@ def fast_list_decode(channel, n_log2, kind, index, payload_rows, crc_offset, rnt
     offset = 0
     early_end = False
     reject_node = -1
+    counted = 0
 
     for node in range(node_kind.size):
         node_type = node_kind[node]
@@ -290,7 +294,11 @@ def fast_list_decode(channel, n_log2, kind, index, payload_rows, crc_offset, rnt
         any_alive = True
         if has_information:
             any_alive = crc_test(alive, syndrome, paths, crc_offset, rnti_masks, seen)
-        if reject_limit >= 0 and offset > reject_limit:
+        if frozen_count is not None:
+            counted += frozen_count[node]
+        if trace is not None:
+            trace[node] = offset
+        if reject_base >= 0 and (offset << 22) > reject_base + reject_slope * counted:
             early_end = True
             reject_node = node
             break

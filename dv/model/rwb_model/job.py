@@ -110,6 +110,8 @@ class DecodeInfo:
     channel: np.ndarray = None
     code: object = None
     soft_sum: int = None    # S of an eight-path decode tested for early rejection, else None
+    reject_class: int = None
+    reject_threshold: tuple = None  # (BASE, SLOPE) of the test
 
     @property
     def result(self):
@@ -248,8 +250,9 @@ def list_decode(info, desc, soft, esc_thresholds=None, reject_thresholds=None):
     if info.escalated or not desc.adaptive:
         reject = None
         if desc.early_reject:
-            reject = reject_test(reject_thresholds[reject_class(al_log2, dci_size)], soft)
-            info.soft_sum = reject[1]
+            info.reject_class = reject_class(al_log2, dci_size)
+            reject = reject_test(reject_thresholds[info.reject_class], soft)
+            info.reject_threshold, info.soft_sum = reject
         info.eight_path = decode(info.code, info.channel, rnti_values, union, reject=reject)
 
     info.list_records = []
