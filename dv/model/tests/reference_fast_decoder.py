@@ -108,7 +108,8 @@ def reference_fast_decode(kind, index, payload_rows, crc_offset, rnti_masks, uni
                           dci_size, channel, list_size=L, reject_limit=None, trace=None):
     """Paths in final order, offset and early end of a decode by the node rules. With
     reject_limit, the decode is also tested for early rejection at every node end, and the node
-    of the rejection, or -1, is returned fifth. trace, a list, gets the offset at every node end."""
+    of the rejection, or -1, is returned fifth. reject_limit is one largest offset that passes, or
+    a function of the node number and the node that gives it. trace, a list, gets the offset at every node end."""
     n = len(channel)
     info = [int(k) != FROZEN for k in kind]
     state = Decode(union_mask, dci_size, list_size)
@@ -188,7 +189,8 @@ def reference_fast_decode(kind, index, payload_rows, crc_offset, rnti_masks, uni
                 for r, mask in enumerate(rnti_masks):
                     if (path.alive >> r) & 1 and (path.syndrome ^ crc_offset ^ mask) & seen:
                         path.alive &= ~(1 << r)
-        if reject_limit is not None and state.offset > reject_limit:
+        limit = reject_limit(number, nodes[number]) if callable(reject_limit) else reject_limit
+        if limit is not None and state.offset > limit:
             return state.paths, state.offset, True, nodes, number
         if any(info[first:first + m]) and all(path.alive == 0 for path in state.paths):
             return _result(state.paths, state.offset, True, nodes, reject_limit)

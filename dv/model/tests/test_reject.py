@@ -9,24 +9,27 @@ from rwb_model.block import COUNTERS, Block, ScenarioError, job_counts
 from rwb_model.channel import Occasion, named_rng
 from rwb_model.construct import CCE_VALUES, build_code
 from rwb_model.crc import rnti_mask_word
-from rwb_model.decoder import REJECT_OFF, decode, reject_limit
+from rwb_model.decoder import REJECT_OFF, decode
 from rwb_model.job import (SURE_OSD_BUDGET, abort_outcomes, attempt_cost, candidate_values,
                            decode_alone, decode_job, select_member)
 from rwb_model.layout import (COMPLETION_ABORTED, COMPLETION_MALFORMED, FAIL, PASS, CandidateEntry,
                               Descriptor, Record, Status)
 from rwb_model.osd import uniform_accept
 from rwb_model.rate_recovery import recover_fixed, soft_sum
-from rwb_model.rejection import (REG_CNT_REJECTIONS, REJECT_THRESHOLD_REGS, REJECT_THRESHOLD_RESET,
-                                 reg_reject_threshold, reject_class, rejected_record)
+from rwb_model.rejection import (REG_CNT_REJECTIONS, REJECT_CLASSES, REJECT_THRESHOLD_REGS,
+                                 REJECT_THRESHOLD_RESET, REJECT_THRESHOLD_RESET_VALUES, exempt,
+                                 first_rejection, frozen_counts, frozen_totals, reg_reject_threshold,
+                                 reject_class, rejected_record, rejects, threshold_pair,
+                                 threshold_value)
 from rwb_model.scenario import Scenario
 from rwb_model.vectors import read_folder, write_folder
 
-from reference_fast_decoder import reference_fast_decode
+from reference_fast_decoder import program, reference_fast_decode
 
 RNTIS = [0x4601, 0x1234, 0xBEEF]
 OPEN = 0xFFFF_FFFF
-OFF = [REJECT_OFF] * 10
-ZERO = [0] * 10
+OFF = [REJECT_OFF] * REJECT_CLASSES
+ZERO = [0] * REJECT_CLASSES
 ALWAYS = [65535] * 10
 ACCEPT = uniform_accept(1664, 128)
 FIRST_SPLITS = (31, 0)  # AL1 with 31 bits, whose program starts with a REP node
@@ -76,6 +79,12 @@ def reference(code, channel, union, limit=None):
     return answer, trace
 
 
+def reject_limit(threshold, total):
+    """Release 1.2's rule: the largest offset that passes offset * 2**16 > threshold * S, or -1
+    with the test off."""
+    return -1 if threshold == REJECT_OFF else threshold * total >> 16
+
+
 def threshold_for(limit, total):
     """The smallest REJECT_THRESHOLD that gives floor(threshold * S / 2**16) == limit, or None."""
     if total == 0:
@@ -103,6 +112,200 @@ def test_limit_is_the_floor_of_the_product():
             assert (offset * 65536 > threshold * total) == (offset > limit)
     assert reject_limit(REJECT_OFF, 55296) == -1
     assert reject_limit(0xFFFE, 55296) == 0xFFFE * 55296 >> 16
+
+
+def test_boundary_arithmetic():
+    rng = named_rng("reject", "boundary")
+    for _ in range(4000):
+        base = int(rng.integers(0, REJECT_OFF))
+        slope = int(rng.integers(0, 1 << 16))
+        total = int(rng.integers(0, 55297))
+        frozen = int(rng.integers(0, 1 << 10))
+        limit = total * (base * 64 + slope * frozen)
+        assert limit < 1 << 42
+        largest = limit >> 22
+        for offset in (largest, largest + 1, int(rng.integers(0, 1 << 20))):
+            assert rejects(offset, (base, slope), total, frozen) == (offset * 2**22 > limit)
+            assert rejects(offset, (base, slope), total, frozen) == (offset > largest)
+            assert rejects(offset, threshold_value(base, slope), total, frozen) == (offset > largest)
+
+        # SLOPE 0 is release 1.2's ratio test with BASE as the threshold
+        offset = int(rng.integers(0, 1 << 20))
+        assert rejects(offset, (base, 0), total, frozen) == (offset > reject_limit(base, total))
+
+    # BASE all ones is off whatever SLOPE holds, and S = 0 keeps an offset of 0
+    for slope in (0, 1, 0xFFFF):
+        assert not rejects((1 << 20) - 1, (REJECT_OFF, slope), 55296, 1023)
+    assert not rejects(0, (0, 0), 0, 0) and rejects(1, (0, 0), 0, 0)
+
+
+def test_register_value_holds_base_low_and_slope_high():
+    assert threshold_value(0x1234, 0xABCD) == 0xABCD_1234
+    assert threshold_pair(0xABCD_1234) == (0x1234, 0xABCD)
+    assert threshold_pair((7, 9)) == (7, 9)
+    assert threshold_pair(3951) == (3951, 0)
+    assert REJECT_THRESHOLD_RESET_VALUES == tuple(b | s << 16 for b, s in REJECT_THRESHOLD_RESET)
+    assert len(REJECT_THRESHOLD_RESET) == REJECT_CLASSES == 20
+
+
+# CLASSES
+def test_class_is_level_and_band():
+    bands = {8: 0, 12: 0, 24: 0, 25: 1, 40: 1, 41: 2, 72: 2, 73: 3, 140: 3}
+    for al_log2 in range(5):
+        for size, band in bands.items():
+            assert reject_class(al_log2, size) == 4 * al_log2 + band
+    assert sorted({reject_class(al, size) for al in range(5) for size in range(1, 141)}) == \
+        list(range(20))
+
+
+# COUNTED FROZEN POSITIONS
+def independent_counts(code):
+    """F_node from the reference's own node program, counting FROZEN positions outside Q_Ftmp."""
+    info = [int(k) != 0 for k in code.kind]
+    counts = []
+    for _, first, size in program(info, 0, code.n_size):
+        counts.append(sum(1 for j in range(first, first + size)
+                          if not info[j] and j not in code.prefrozen))
+    return counts
+
+
+@pytest.mark.parametrize("al_log2", range(5))
+def test_counted_frozen_positions(al_log2):
+    for size in (1, 8, 11, 12, 24, 25, 40, 41, 60, 72, 73, 84, 100, 140):
+        try:
+            code = build_code(size, al_log2)
+        except ValueError:
+            continue
+        counts = frozen_counts(code)
+        assert list(counts) == independent_counts(code)
+        assert list(frozen_totals(code)) == list(np.cumsum(independent_counts(code)))
+
+        # every position outside Q_Ftmp that carries no payload or CRC bit, padding included
+        total = code.n_size - len(code.prefrozen) - (size + 24)
+        assert int(counts.sum()) == total
+        assert exempt(code) == (total < 32)
+
+
+def test_exempt_codes():
+    # AL1 near K = E: at 84 bits shortening pre-freezes every frozen position
+    assert int(frozen_counts(build_code(84, 0)).sum()) == 0
+    assert int(frozen_counts(build_code(73, 0)).sum()) == 11
+    assert [size for size in range(12, 85) if exempt(build_code(size, 0))][0] > 40
+    assert exempt(build_code(72, 0)) and not exempt(build_code(41, 0))
+    assert not any(exempt(build_code(size, al)) for al in range(1, 5) for size in (12, 140))
+
+
+def test_padding_positions_count():
+    small, padded = build_code(8, 1), build_code(12, 1)
+    assert np.array_equal(small.info_positions, padded.info_positions)
+    assert int(frozen_counts(small).sum()) == int(frozen_counts(padded).sum()) + 4
+
+
+# THE BOUNDARY AGAINST THE REFERENCE
+def boundary_limit(code, threshold, total):
+    """Per node of the reference program, the largest offset that passes the boundary."""
+    base, slope = threshold
+    totals = np.cumsum(independent_counts(code))
+
+    def limit(number, node):
+        if base == REJECT_OFF:
+            return None
+        return total * (base * 64 + slope * int(totals[number])) >> 22
+    return limit
+
+
+def random_decode(rng, draw):
+    al_log2 = int(rng.integers(0, 4))
+    size = int(rng.choice([12, 24, 40, 41, 60]))
+    if size + 24 > 108 << al_log2:
+        size = 24
+    entry = CandidateEntry(0, al_log2, size, 0x3)
+    values = noise(draw, es_n0_db=float(rng.uniform(-4.0, 2.0)))
+    if rng.random() < 0.5:
+        values, _ = with_dci(values, 0, al_log2, size, RNTIS[0], draw, float(rng.uniform(-2.0, 6.0)))
+    code, channel, total = channel_of(entry, values)
+    return code, channel, total
+
+
+def test_boundary_matches_the_reference():
+    rng = named_rng("reject", "boundary_reference")
+    rejected = 0
+    for draw in range(40):
+        code, channel, total = random_decode(rng, draw)
+        plain = decode(code, channel, RNTIS, 0x3)
+        top = max(1, int(plain.offset) * 65536 // max(total, 1) + 1)
+        base = int(rng.integers(0, min(top, REJECT_OFF)))
+        slope = int(rng.integers(0, min(64 * top // max(1, int(frozen_totals(code)[-1])) + 2, 1 << 16)))
+        result = decode(code, channel, RNTIS, 0x3, reject=((base, slope), total))
+        answer, _ = reference(code, channel, 0x3, boundary_limit(code, (base, slope), total))
+        paths, offset, early, _, node = answer
+        assert result.reject_node == node
+        assert (result.offset, bool(result.early_end)) == (offset, early)
+        assert result.reject_node == first_rejection(plain.offsets, plain.frozen, total, base, slope)
+        rejected += int(node >= 0)
+    assert 5 <= rejected <= 35
+
+
+def test_slope_0_is_release_1_2_rule():
+    # Release 1.2's test, offset * 2**16 > T * S, in the reference against BASE = T, SLOPE = 0
+    rng = named_rng("reject", "slope_0")
+    rejected = 0
+    for draw in range(40):
+        code, channel, total = random_decode(rng, draw)
+        plain = decode(code, channel, RNTIS, 0x3)
+        top = int(plain.offset) * 65536 // max(total, 1) + 1
+        threshold = int(rng.integers(0, min(top + top // 4 + 1, REJECT_OFF)))
+        old, _ = reference(code, channel, 0x3, reject_limit(threshold, total))
+        for value in ((threshold, 0), threshold, threshold_value(threshold, 0)):
+            new = decode(code, channel, RNTIS, 0x3, reject=(value, total))
+            paths, offset, early, _, node = old
+            assert (new.reject_node, new.offset, bool(new.early_end)) == (node, offset, early)
+            if node < 0 and not early:
+                assert [p.metric for p in paths] == list(new.metrics)
+        rejected += int(old[4] >= 0)
+    assert 5 <= rejected <= 35
+
+
+def test_trajectory_is_the_plain_decode_up_to_the_rejection():
+    rng = named_rng("reject", "trajectory")
+    for draw in range(20):
+        code, channel, total = random_decode(rng, draw)
+        plain = decode(code, channel, RNTIS, 0x3)
+        _, trace = reference(code, channel, 0x3)
+        assert list(plain.offsets) == trace
+        assert list(plain.frozen) == list(frozen_totals(code)[:len(trace)])
+        assert plain.offsets[-1] == plain.offset
+        for base, slope in ((0, 0), (int(rng.integers(0, 20000)), int(rng.integers(0, 300)))):
+            tested = decode(code, channel, RNTIS, 0x3, reject=((base, slope), total))
+            reached = len(tested.offsets)
+            assert np.array_equal(tested.offsets, plain.offsets[:reached])
+            assert np.array_equal(tested.frozen, plain.frozen[:reached])
+            if tested.rejected:
+                assert tested.reject_node == reached - 1
+            else:
+                assert reached == len(plain.offsets)
+    two = decode(code, channel, RNTIS, 0x3, list_size=2, reject=((0, 0), total))
+    assert two.reject_node == -1
+
+
+def test_base_all_ones_ignores_the_slope():
+    values = noise(13)
+    entry = CandidateEntry(0, 1, 40, 0x3)
+    code, channel, total = channel_of(entry, values)
+    assert decode(code, channel, RNTIS, 0x3).offset > 0
+    for slope in (0, 1, 0xFFFF):
+        assert not decode(code, channel, RNTIS, 0x3, reject=((REJECT_OFF, slope), total)).rejected
+    assert decode(code, channel, RNTIS, 0x3, reject=((0, 0), total)).rejected
+
+
+def test_slope_rejects_later_at_a_larger_count():
+    # With BASE 0 the limit grows with F_j alone, so a larger SLOPE never rejects earlier.
+    values = noise(14)
+    code, channel, total = channel_of(CandidateEntry(0, 2, 60, 0x3), values)
+    nodes = [decode(code, channel, RNTIS, 0x3, reject=((0, slope), total)).reject_node
+             for slope in (0, 100, 400, 1600, 6400)]
+    kept = [n if n >= 0 else 1 << 10 for n in nodes]
+    assert kept == sorted(kept) and kept[0] < kept[-1]
 
 
 def test_soft_sum_takes_magnitudes_before_repetition():
@@ -195,7 +398,7 @@ def test_rejection_at_the_last_node_overrides_a_pass():
         threshold = threshold_for(trace[-1] - 1, total)
         if threshold is None:
             continue
-        result = run(desc, values, [threshold] * 10)
+        result = run(desc, values, [threshold] * REJECT_CLASSES)
         record = result.records[0]
         assert result.decode_info[0].reject_node == len(nodes) - 1
         assert (record.outcome, record.rejected, record.metric) == (FAIL, 1, trace[-1])
@@ -218,7 +421,7 @@ def test_rejected_and_dead_at_the_same_node_end_is_rejected():
         if threshold is None:
             continue
         assert plain.early_end and plain.reject_node == -1
-        result = run(desc, values, [threshold] * 10)
+        result = run(desc, values, [threshold] * REJECT_CLASSES)
         info = result.decode_info[0]
         assert info.reject_node == dead_at and info.eight_path.early_end
         assert result.records[0].rejected == 1 and result.records[0].metric == trace[dead_at]
@@ -227,7 +430,7 @@ def test_rejected_and_dead_at_the_same_node_end_is_rejected():
         # a limit at the offset there leaves the plain early end
         loose = threshold_for(trace[dead_at], total)
         if loose is not None:
-            kept = run(desc, values, [loose] * 10)
+            kept = run(desc, values, [loose] * REJECT_CLASSES)
             assert kept.decode_info[0].reject_node == -1
             assert kept.records[0].to_bytes() == run(job([(0, 1, 40, 0x7)], early_reject=0),
                                                      values, ZERO).records[0].to_bytes()
@@ -488,23 +691,30 @@ def test_rejections_count_once_per_job_end():
 
 def test_threshold_registers():
     block = Block({"register_setup": 0}, {}, [], []).run()
-    assert [block.read_reg(offset) for offset in REJECT_THRESHOLD_REGS] == list(REJECT_THRESHOLD_RESET)
-    assert REJECT_THRESHOLD_REGS == [0x140 + 4 * c for c in range(10)]
+    assert [block.read_reg(offset) for offset in REJECT_THRESHOLD_REGS] == \
+        list(REJECT_THRESHOLD_RESET_VALUES)
+    assert REJECT_THRESHOLD_REGS == [0x140 + 4 * r for r in range(20)]
     assert REJECT_THRESHOLD_REGS[0] not in block.register_offsets()
     block.write_reg(reg_reject_threshold(7), 0x1234_5678)
-    assert block.read_reg(0x15C) == 0x5678 and block.reject_threshold[7] == 0x5678
-    assert block.read_reg(0x168) == 0 and block.read_reg(0x13C) == 0 and block.read_reg(0x060) == 0
+    assert block.read_reg(0x15C) == 0x1234_5678 and block.reject_threshold[7] == 0x1234_5678
+    block.write_reg(reg_reject_threshold(19), 0xFFFF_FFFF)
+    assert block.read_reg(0x18C) == 0xFFFF_FFFF
+    assert block.read_reg(0x190 - 0x50 - 4) == 0 and block.read_reg(0x060) == 0
     assert set(REJECT_THRESHOLD_REGS) <= set(block.register_offsets())
 
 
 def test_reset_table_matches_the_package():
     root = os.path.join(os.path.dirname(__file__), "..", "..", "..")
     text = open(os.path.join(root, "rtl", "rwb_pkg.sv")).read()
-    table = text[text.index("RejectThresholdReset"):]
+    table = text[text.index("RejectThresholdReset ="):]
     table = table[: table.index("};")]
-    values = {int(c): int(v, 16 if base == "h" else 10)
-              for c, base, v in re.findall(r"(\d+)\s*:\s*16'([hd])([0-9A-Fa-f_]+)", table)}
-    assert [values[c] for c in range(10)] == list(REJECT_THRESHOLD_RESET)
+    number = r"16'([hd])([0-9A-Fa-f_]+)"
+    rows = re.findall(r"(\d+)\s*:\s*'\{\s*slope\s*:\s*" + number + r"\s*,\s*base\s*:\s*" + number, table)
+    values = {int(r): (int(b.replace("_", ""), 16 if bk == "h" else 10),
+                       int(s.replace("_", ""), 16 if sk == "h" else 10))
+              for r, sk, s, bk, b in rows}
+    assert sorted(values) == list(range(REJECT_CLASSES))
+    assert [values[r] for r in range(REJECT_CLASSES)] == list(REJECT_THRESHOLD_RESET)
 
 
 def test_block_takes_the_threshold_at_each_job_and_counts():
@@ -518,7 +728,7 @@ def test_block_takes_the_threshold_at_each_job_and_counts():
         s.add_occasion(occasion, f"job{number}")
     s.setup["tail"] = 0
     s.events += [("tail", 1), ("wait_head", 1)]
-    s.events += [("write_reg", reg_reject_threshold(c), 0) for c in range(10)]
+    s.events += [("write_reg", reg_reject_threshold(r), 0) for r in range(REJECT_CLASSES)]
     s.events += [("tail", 2), ("wait_head", 2)]
     block = s.run_model()
     before, after = (entry.status.rejections for entry in block.log)
