@@ -15,6 +15,7 @@ sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."
 from rwb_model.construct import FROZEN, build_code  # noqa: E402
 from rwb_model.nodes import node_program_for  # noqa: E402
 from rwb_model.rate_recovery import soft_sum  # noqa: E402
+from rwb_model.rejection import frozen_counts  # noqa: E402
 
 VALUES_PER_CCE = 108
 CRC_BITS = 24
@@ -45,6 +46,9 @@ RECOVER_CASES = [
 ]
 
 RANDOM_CASES = 8
+
+# PBCH's pair, built with the CRC preset of zeros
+ZERO_PRESET_CASES = [(32, 3)]
 
 rate_match_module = importlib.import_module("py3gpp.nrRateMatchPolar")
 
@@ -119,7 +123,7 @@ def polar_transform(u):
     return codeword
 
 
-def construct(dci_size, al_log2, rng):
+def construct(dci_size, al_log2, rng, zero_preset=False):
     a_padded, k_size, e_size, n_log2, mode = code_parameters(dci_size, al_log2)
     n_size = 1 << n_log2
     positions = information_set(k_size, n_size, pre_frozen(n_size, e_size, mode))
@@ -136,11 +140,12 @@ def construct(dci_size, al_log2, rng):
             entry_map[position] = (1, source)
     rows = [as_word(crc_bits([1 if bit == k else 0 for bit in range(a_padded)]))
             for k in range(a_padded)]
-    offset = as_word(crc_bits([1] * CRC_BITS + [0] * a_padded))
+    preset = [0 if zero_preset else 1] * CRC_BITS
+    offset = as_word(crc_bits(preset + [0] * a_padded))
 
     # The CRC must be affine in the payload with these rows and offset.
     payload = [int(bit) for bit in rng.integers(0, 2, dci_size)] + [0] * (a_padded - dci_size)
-    expected = as_word(crc_bits([1] * CRC_BITS + payload))
+    expected = as_word(crc_bits(preset + payload))
     combined = offset
     for k, bit in enumerate(payload):
         if bit:
@@ -150,7 +155,7 @@ def construct(dci_size, al_log2, rng):
 
     # py3gpp knows no pre-frozen positions, so only repetition can be encoded through it.
     if mode == "repetition":
-        message = np.array(payload + crc_bits([1] * CRC_BITS + payload))
+        message = np.array(payload + crc_bits(preset + payload))
         u = np.zeros(n_size, int)
         for position, (kind, index) in enumerate(entry_map):
             if kind == 1:
@@ -246,21 +251,30 @@ def every_pair():
             if max(dci_size, 12) + CRC_BITS <= VALUES_PER_CCE << al_log2]
 
 
-# Every allowed pair is built after the named cases, because a build is short.
+# Every allowed pair is built after the named cases, because a build is short. The zero preset
+# comes after the named cases and again at the end, each time between builds of the ones preset.
 def write_construct(path, rng):
-    cases = CONSTRUCT_CASES + every_pair()
+    cases = [pair + (0,) for pair in CONSTRUCT_CASES]
+    cases += [pair + (1,) for pair in ZERO_PRESET_CASES]
+    cases += [pair + (0,) for pair in every_pair()]
+    cases += [pair + (1,) for pair in ZERO_PRESET_CASES]
+    cases += [pair + (0,) for pair in ZERO_PRESET_CASES]
     lines = [str(len(cases))]
-    for dci_size, al_log2 in cases:
-        params, entry_map, rows = construct(dci_size, al_log2, rng)
+    for dci_size, al_log2, zero_preset in cases:
+        params, entry_map, rows = construct(dci_size, al_log2, rng, zero_preset)
         a_padded, k_size, e_size, n_log2, mode, offset = params
         osd_write = int(dci_size <= OSD_MAX_A)
         lines.append(f"{dci_size} {al_log2} {a_padded} {k_size} {e_size} {n_log2} {mode} "
-                     f"{offset:06x} {osd_write}")
+                     f"{offset:06x} {osd_write} {zero_preset}")
         lines += [f"{kind} {index}" for kind, index in entry_map]
         lines += [f"{row:06x}" for row in rows]
         program = node_program_for(dci_size, al_log2)
+        counts = frozen_counts(build_code(dci_size, al_log2))
+        if len(counts) != len(program):
+            raise SystemExit(f"A={dci_size} AL={1 << al_log2}: counts and program differ")
         lines.append(str(len(program)))
-        lines += [f"{node.kind} {node.size_log2} {node.first}" for node in program]
+        lines += [f"{node.kind} {node.size_log2} {node.first} {count}"
+                  for node, count in zip(program, counts)]
         if osd_write:
             entries, crc_rows = osd_table(dci_size, al_log2)
             lines += [f"{position} {kind} {index}" for position, kind, index in entries]

@@ -129,6 +129,7 @@ module tb_construct;
     int rm_mode;
     logic [CrcW-1:0] offset;
     bit osd_write;
+    bit zero_preset;
     logic [EntryW-1:0] map[$];
     logic [CrcW-1:0] rows[$];
     node_entry_t nodes[$];
@@ -184,7 +185,7 @@ module tb_construct;
       construct_vector vector = new();
       status = $fscanf(
           fd,
-          "%d %d %d %d %d %d %d %h %d",
+          "%d %d %d %d %d %d %d %h %d %d",
           vector.dci_size,
           vector.al_log2,
           vector.a_padded,
@@ -193,9 +194,10 @@ module tb_construct;
           vector.n_log2,
           vector.rm_mode,
           vector.offset,
-          vector.osd_write
+          vector.osd_write,
+          vector.zero_preset
       );
-      if (status != 9) $fatal(1, "tb_construct: bad case header in construct.txt");
+      if (status != 10) $fatal(1, "tb_construct: bad case header in construct.txt");
       repeat (1 << vector.n_log2) begin
         status = $fscanf(fd, "%d %d", kind, index);
         vector.map.push_back({2'(kind), 8'(index)});
@@ -210,11 +212,12 @@ module tb_construct;
       for (int node = 0; node < nodes; node++) begin
         int size_log2;
         int first;
-        status = $fscanf(fd, "%d %d %d", kind, size_log2, first);
-        if (status != 3) $fatal(1, "tb_construct: bad node line");
-        vector.nodes.push_back('{frozen_count: '0, kind: node_kind_e'(kind),
-                               size_log2: NLog2W'(size_log2), first: PosW'(first),
-                               last: (node == nodes - 1)});
+        int frozen_count;
+        status = $fscanf(fd, "%d %d %d %d", kind, size_log2, first, frozen_count);
+        if (status != 4) $fatal(1, "tb_construct: bad node line");
+        vector.nodes.push_back('{frozen_count: FrozenCountW'(frozen_count),
+                               kind: node_kind_e'(kind), size_log2: NLog2W'(size_log2),
+                               first: PosW'(first), last: (node == nodes - 1)});
       end
       if (vector.osd_write) begin
         repeat (vector.k) begin
@@ -295,12 +298,8 @@ module tb_construct;
   logic pos_req_d1;
   logic pos_req_d2;
   int unsigned node_errors;
+  int unsigned frozen_errors;
   int unsigned pos_errors;
-
-  function automatic bit node_matches(input node_entry_t actual, input node_entry_t expected);
-    return actual.kind === expected.kind && actual.size_log2 === expected.size_log2 &&
-        actual.first === expected.first && actual.last === expected.last;
-  endfunction
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -316,8 +315,18 @@ module tb_construct;
       if (cc_dec_node_valid) begin
         if (node_expected.size() == 0) begin
           node_errors++;
-        end else if (!node_matches(cc_dec_node, node_expected.pop_front())) begin
-          node_errors++;
+        end else begin
+          node_entry_t expected;
+          expected = node_expected.pop_front();
+          if (cc_dec_node.frozen_count !== expected.frozen_count) begin
+            frozen_errors++;
+            if (frozen_errors <= 20) begin
+              $display("node at %0d: frozen_count %0d, model %0d", expected.first,
+                       cc_dec_node.frozen_count, expected.frozen_count);
+            end
+          end
+          expected.frozen_count = cc_dec_node.frozen_count;
+          if (cc_dec_node !== expected) node_errors++;
         end
       end
       if (cc_dec_pos_valid) begin
@@ -388,7 +397,7 @@ module tb_construct;
         osd_parity: table_dest.parity,
         osd_entry: table_dest.entry,
         osd_write: vector.osd_write,
-        zero_preset: 1'b0,
+        zero_preset: vector.zero_preset,
         al_log2: AlW'(vector.al_log2),
         dci_size: SizeW'(vector.dci_size),
         slot: SlotW'(slot)
@@ -425,9 +434,11 @@ module tb_construct;
   task automatic read_slot(input construct_vector vector, input int slot, input bit stalls,
                            output bit ok);
     int unsigned node_errors_before;
+    int unsigned frozen_errors_before;
     int unsigned pos_errors_before;
 
     node_errors_before = node_errors;
+    frozen_errors_before = frozen_errors;
     pos_errors_before  = pos_errors;
     fork
       begin
@@ -466,6 +477,8 @@ module tb_construct;
     repeat (3) @(posedge clk);
     ok = (node_errors == node_errors_before) && (pos_errors == pos_errors_before) &&
         (node_expected.size() == 0) && (pos_expected.size() == 0);
+    judge($sformatf("frozen counts A=%0d AL%0d%s", vector.dci_size, 1 << vector.al_log2,
+                    vector.zero_preset ? " zero preset" : ""), frozen_errors == frozen_errors_before);
   endtask
 
   task automatic check_construction();
@@ -486,13 +499,14 @@ module tb_construct;
         if (number < construct_cases.size()) build(construct_cases[number], slot, build_ok);
         read_slot(previous, 1 - slot, (number % 3) != 0, read_ok);
       join
-      judge($sformatf("slot readback A=%0d AL%0d", previous.dci_size, 1 << previous.al_log2),
-            read_ok);
+      judge($sformatf("slot readback A=%0d AL%0d%s", previous.dci_size, 1 << previous.al_log2,
+                      previous.zero_preset ? " zero preset" : ""), read_ok);
       if (number < construct_cases.size()) begin
         judge($sformatf(
-              "build A=%0d AL%0d",
+              "build A=%0d AL%0d%s",
               construct_cases[number].dci_size,
-              1 << construct_cases[number].al_log2
+              1 << construct_cases[number].al_log2,
+              construct_cases[number].zero_preset ? " zero preset" : ""
               ), build_ok);
       end
     end
@@ -773,6 +787,7 @@ module tb_construct;
     passed = 0;
     failed = 0;
     node_errors = 0;
+    frozen_errors = 0;
     pos_errors = 0;
     table_errors = 0;
     hold_ready = 1'b0;
