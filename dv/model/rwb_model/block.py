@@ -4,6 +4,7 @@ from .construct import CCE_VALUES
 from .job import ScenarioError, decode_job, header_fault, malformed_status, soft_values_from_beats
 from .escalation import ESC_CLASSES, ESC_THRESHOLD_BITS, ESC_THRESHOLD_RESET
 from .osd import ACCEPT_CLASSES, RESET_ACCEPT
+from .pbch import PBCH_FLOOR_BITS, PBCH_FLOOR_RESET, REG_PBCH_FLOOR
 from .rejection import (REG_REJECT_THRESHOLD, REJECT_CLASSES, REJECT_THRESHOLD_BITS, REJECT_THRESHOLD_REGS,
                         REJECT_THRESHOLD_RESET, reg_reject_threshold)
 from .layout import (ABORTED, COMPLETION_ABORTED, COMPLETION_MALFORMED, DESCRIPTOR_BYTES, FLAG_OVERRUN, FLAG_SYNC, FLAG_TIMEOUT,
@@ -165,6 +166,7 @@ class Block:
         self.abort_after_final = None
         self.cut_before_writeback = False
         self.rejection_used = False  # a job with early_reject or a REJECT_THRESHOLD write
+        self.pbch_used = False  # a PBCH job or a PBCH_FLOOR write
         self._reset_state()
 
     # STATE
@@ -182,6 +184,7 @@ class Block:
         self.osd_accept = [list(entry) for entry in RESET_ACCEPT]
         self.esc_threshold = list(ESC_THRESHOLD_RESET)
         self.reject_threshold = list(REJECT_THRESHOLD_RESET)
+        self.pbch_floor = PBCH_FLOOR_RESET
         self.counters = {name: 0 for name in COUNTERS}
         self.drop_mode = "to_tuser"
         self.fetch_opened = False
@@ -214,6 +217,8 @@ class Block:
             if f"reject_threshold_{c}" in s or "reject_threshold" in s:
                 self.write_reg(reg_reject_threshold(c),
                                s.get(f"reject_threshold_{c}", s.get("reject_threshold")))
+        if "pbch_floor" in s:
+            self.write_reg(REG_PBCH_FLOOR, s["pbch_floor"])
         self.write_reg(REG_IRQ_ENABLE, s.get("irq_enable", 0))
         self.write_reg(REG_CTRL, 1)
         self.write_reg(REG_RING_TAIL, s.get("tail", 0))
@@ -267,6 +272,12 @@ class Block:
                 raise ScenarioError("a REJECT_THRESHOLD write while a job is posted depends on timing")
             self.reject_threshold[(offset - REG_REJECT_THRESHOLD) // 4] = value & REJECT_THRESHOLD_BITS
             self.rejection_used = True
+        elif offset == REG_PBCH_FLOOR:
+            # read by each decode as it starts, so the same hazard as a rejection threshold
+            if self.enable and self._has_posted_job():
+                raise ScenarioError("a PBCH_FLOOR write while a job is posted depends on timing")
+            self.pbch_floor = value & PBCH_FLOOR_BITS
+            self.pbch_used = True
         if self.enable and self._has_posted_job():
             self.fetch_opened = True
 
@@ -285,6 +296,7 @@ class Block:
             REG_IRQ_ENABLE: self.irq_enable,
             REG_STREAM_TIMEOUT: self.stream_timeout,
             REG_ERROR: self.error,
+            REG_PBCH_FLOOR: self.pbch_floor,
         }
         for c, (threshold, floor) in enumerate(self.osd_accept):
             values[reg_osd_threshold(c)] = threshold
@@ -302,8 +314,10 @@ class Block:
 
     def register_offsets(self):
         """Registers compared at the end of a run. REJECT_THRESHOLD is compared only in a run that
-        uses early rejection, and the register test reads its reset values."""
+        uses early rejection and PBCH_FLOOR only in a run with PBCH, and the register test reads their
+        reset values."""
         rejection = REJECT_THRESHOLD_REGS if self.rejection_used else []
+        rejection += [REG_PBCH_FLOOR] if self.pbch_used else []
         return ([REG_ID, REG_CTRL, REG_STATUS, REG_RING_BASE_LO, REG_RING_BASE_HI, REG_RING_SIZE,
                  REG_RING_HEAD, REG_RING_TAIL, REG_IRQ_STATUS, REG_IRQ_ENABLE, REG_STREAM_TIMEOUT,
                  REG_ERROR] + list(COUNTERS.values()) + OSD_ACCEPT_REGS + ESC_THRESHOLD_REGS
@@ -481,6 +495,7 @@ class Block:
         decodes = {}
         rejections = {}
         self.rejection_used |= bool(desc.early_reject)
+        self.pbch_used |= bool(desc.pbch)
         fault = header_fault(desc)
         if fault:
             self._receive_malformed(desc.occasion)
@@ -494,7 +509,8 @@ class Block:
                                 [tuple(entry) for entry in self.osd_accept],
                                 self.setup.get("osd_sure_budget"), self.abort_attempt,
                                 self.setup.get("osd_elapsed_floor", 0), list(self.esc_threshold),
-                                self.abort_after_final, list(self.reject_threshold))
+                                self.abort_after_final, list(self.reject_threshold),
+                                self.pbch_floor)
             result_records = result.records
             status = result.status
             decodes = result.decode_of

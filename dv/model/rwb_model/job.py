@@ -11,7 +11,8 @@ from .fast_decoder import code_program_arrays
 from .layout import (ABORTED, COMPLETION_ABORTED, COMPLETION_MALFORMED, COMPLETION_OK, FAIL, INVALID,
                      MAX_CANDIDATES, MAX_CCES, MAX_RNTIS, PASS, UNDERRUN, Record, Status)
 from .osd import osd_records, uniform_accept
-from .rate_recovery import recover_fixed
+from .pbch import PBCH_FLOOR_RESET, pbch_checks, pbch_code, pbch_member_record, pbch_osd_records
+from .rate_recovery import recover_fixed, soft_sum
 from .rejection import REJECT_THRESHOLD_RESET, reject_class, reject_test, rejected_record
 
 # header fault codes
@@ -39,7 +40,7 @@ class ScenarioError(Exception):
 def header_fault(desc):
     if desc.num_cand == 0 or desc.num_cand > MAX_CANDIDATES:
         return HEADER_NUM_CAND
-    if desc.num_rnti == 0 or desc.num_rnti > MAX_RNTIS:
+    if not desc.pbch and (desc.num_rnti == 0 or desc.num_rnti > MAX_RNTIS):
         return HEADER_NUM_RNTI
     if desc.num_cce == 0 or desc.num_cce > MAX_CCES:
         return HEADER_NUM_CCE
@@ -49,6 +50,8 @@ def header_fault(desc):
 
 
 def candidate_checks(desc):
+    if desc.pbch:
+        return pbch_checks(desc)
     codes = []
     sizes = []
     for entry in desc.candidates[: desc.num_cand]:
@@ -110,6 +113,8 @@ class DecodeInfo:
     channel: np.ndarray = None
     code: object = None
     soft_sum: int = None    # S of an eight-path decode tested for early rejection, else None
+    block_sum: int = None   # S of a PBCH block
+    floor_passed: bool = True  # a PBCH block's S is at least PBCH_FLOOR
 
     @property
     def result(self):
@@ -182,12 +187,17 @@ def decode_order(desc, groups):
     return sorted(groups, key=lambda key: (pairs.index((key[2], key[1])), groups[key][0]))
 
 
-def list_outcomes(desc, values, cces_arrived, esc_thresholds=None, reject_thresholds=None):
+def job_code(desc, key):
+    return pbch_code() if desc.pbch else build_code(key[2], key[1])
+
+
+def list_outcomes(desc, values, cces_arrived, esc_thresholds=None, reject_thresholds=None,
+                  pbch_floor=None):
     """List decoding of an accepted job. Returns the check codes, the records that list decoding
     never reaches (INVALID and UNDERRUN, None elsewhere), the DecodeInfo of every decode in decode
     order and the decode numbers in the order of final outcomes. esc_thresholds holds
     ESC_THRESHOLD and reject_thresholds REJECT_THRESHOLD by class, the reset values when not
-    given."""
+    given, and pbch_floor PBCH_FLOOR."""
     codes = candidate_checks(desc)
     records = [None] * desc.num_cand
     groups = {}
@@ -201,7 +211,7 @@ def list_outcomes(desc, values, cces_arrived, esc_thresholds=None, reject_thresh
             groups.setdefault(key, []).append(i)
 
     order = decode_order(desc, groups)
-    codes_of = {key: build_code(key[2], key[1]) for key in order}
+    codes_of = {key: job_code(desc, key) for key in order}
     if desc.adaptive:
         places = form_groups([(key[2], key[1]) for key in order],
                              [lanes_for(codes_of[key].n_size) for key in order])
@@ -214,7 +224,7 @@ def list_outcomes(desc, values, cces_arrived, esc_thresholds=None, reject_thresh
         soft = candidate_values(values, desc.candidates[groups[key][0]])
         info = DecodeInfo(number, groups[key], key, *places[number],
                           channel=recover_fixed(code, soft), code=code)
-        list_decode(info, desc, soft, esc_thresholds, reject_thresholds)
+        list_decode(info, desc, soft, esc_thresholds, reject_thresholds, pbch_floor)
         infos.append(info)
 
     # ORDER OF FINAL OUTCOMES
@@ -228,7 +238,7 @@ def list_outcomes(desc, values, cces_arrived, esc_thresholds=None, reject_thresh
     return codes, records, infos, final
 
 
-def list_decode(info, desc, soft, esc_thresholds=None, reject_thresholds=None):
+def list_decode(info, desc, soft, esc_thresholds=None, reject_thresholds=None, pbch_floor=None):
     """Decodes one decode of the job as the block does, two paths first in an adaptive job and
     eight paths with the rejection test in a job with early_reject, and fills in its results
     and its members' list records."""
@@ -237,7 +247,7 @@ def list_decode(info, desc, soft, esc_thresholds=None, reject_thresholds=None):
     if reject_thresholds is None:
         reject_thresholds = REJECT_THRESHOLD_RESET
     _, al_log2, dci_size = info.key
-    rnti_values = list(desc.rnti)
+    rnti_values = [0] if desc.pbch else list(desc.rnti)
     union = 0
     for i in info.members:
         union |= desc.candidates[i].rnti_mask
@@ -252,12 +262,20 @@ def list_decode(info, desc, soft, esc_thresholds=None, reject_thresholds=None):
             info.soft_sum = reject[1]
         info.eight_path = decode(info.code, info.channel, rnti_values, union, reject=reject)
 
+    # A PBCH block under the floor passes for no member.
+    if desc.pbch:
+        info.block_sum = soft_sum(soft)
+        info.floor_passed = info.block_sum >= (PBCH_FLOOR_RESET if pbch_floor is None else pbch_floor)
+
     info.list_records = []
     for i in info.members:
         if info.rejected:
             record = rejected_record(info.eight_path)
         else:
-            record = select_member(info.result, desc.candidates[i].rnti_mask, rnti_values, dci_size)
+            mask = desc.candidates[i].rnti_mask if info.floor_passed else 0
+            record = select_member(info.result, mask, rnti_values, dci_size)
+        if desc.pbch:
+            pbch_member_record(record, desc.candidates[i])
         if desc.adaptive:
             record.two_path = int(not info.escalated)
             record.escalated = int(info.escalated)
@@ -265,15 +283,15 @@ def list_decode(info, desc, soft, esc_thresholds=None, reject_thresholds=None):
     return info
 
 
-def decode_alone(desc, values, members, esc_thresholds=None, reject_thresholds=None):
+def decode_alone(desc, values, members, esc_thresholds=None, reject_thresholds=None, pbch_floor=None):
     """The DecodeInfo of one decode of desc, members being its candidate indices, as a job with
     those values decodes it. The place in the job is not set."""
     entry = desc.candidates[members[0]]
     key = (entry.first_cce, entry.al_log2, entry.dci_size)
-    code = build_code(entry.dci_size, entry.al_log2)
+    code = job_code(desc, key)
     soft = candidate_values(values, entry)
     info = DecodeInfo(0, list(members), key, 0, 0, channel=recover_fixed(code, soft), code=code)
-    return list_decode(info, desc, soft, esc_thresholds, reject_thresholds)
+    return list_decode(info, desc, soft, esc_thresholds, reject_thresholds, pbch_floor)
 
 
 def abort_points(infos):
@@ -292,7 +310,7 @@ def abort_points(infos):
 
 def decode_job(desc, values, cces_arrived, flags, ring_index, osd_accept=None, sure_budget=None,
                abort_attempt=None, elapsed_floor=0, esc_thresholds=None, abort_after_final=None,
-               reject_thresholds=None):
+               reject_thresholds=None, pbch_floor=None):
     """Records and status of an accepted job, given the values that arrived. osd_accept holds the
     OSD (threshold, floor) by class, all 0 when not given, and esc_thresholds ESC_THRESHOLD and
     reject_thresholds REJECT_THRESHOLD by class, the reset values when not given. elapsed_floor is a count of cycles that the budget has
@@ -305,17 +323,17 @@ def decode_job(desc, values, cces_arrived, flags, ring_index, osd_accept=None, s
     reported or skipped, unless abort_attempt n names an attempt of theirs that is then in flight;
     the later decodes get ABORTED records. k must be one of JobResult.abort_points."""
     codes, records, infos, final = list_outcomes(desc, values, cces_arrived, esc_thresholds,
-                                                 reject_thresholds)
+                                                 reject_thresholds, pbch_floor)
     return finish_job(desc, cces_arrived, flags, ring_index, codes, records, infos, final,
                       osd_accept, sure_budget, abort_attempt, elapsed_floor, abort_after_final)
 
 
 def abort_outcomes(desc, values, cces_arrived, flags, ring_index, osd_accept=None, sure_budget=None,
-                   elapsed_floor=0, esc_thresholds=None, reject_thresholds=None):
+                   elapsed_floor=0, esc_thresholds=None, reject_thresholds=None, pbch_floor=None):
     """JobResult of an abort at every point of the order of final outcomes, by the count of final
     decodes k, with no OSD attempt in flight. The job's list decoding runs once."""
     codes, records, infos, final = list_outcomes(desc, values, cces_arrived, esc_thresholds,
-                                                 reject_thresholds)
+                                                 reject_thresholds, pbch_floor)
     return {k: finish_job(desc, cces_arrived, flags, ring_index, codes, records, infos, final,
                           osd_accept, sure_budget, None, elapsed_floor, k)
             for k in abort_points(infos)}
@@ -343,8 +361,13 @@ def finish_job(desc, cces_arrived, flags, ring_index, codes, list_records, infos
         for i, record in zip(members, info.list_records):
             records[i] = replace(record)
         masks = [desc.candidates[i].rnti_mask for i in members]
-        attempted, skipped = osd_records(desc, dci_size, al_log2, info.channel, masks,
-                                         [records[i] for i in members], osd_accept)
+        if desc.pbch:
+            attempted, skipped = pbch_osd_records(desc, info.channel, members,
+                                                  [records[i] for i in members], osd_accept,
+                                                  info.floor_passed)
+        else:
+            attempted, skipped = osd_records(desc, dci_size, al_log2, info.channel, masks,
+                                             [records[i] for i in members], osd_accept)
         info.eligible = attempted is not None
         for k, i in enumerate(members):
             decode_of[i] = (info.final_place,
@@ -412,7 +435,7 @@ def finish_job(desc, cces_arrived, flags, ring_index, codes, list_records, infos
                     escalations=escalations if desc.adaptive else 0,
                     rejections=rejections if desc.early_reject else 0)
     loose_duplicates = False
-    if desc.dup_enable:
+    if desc.dup_enable and not desc.pbch:
         status.duplicates = remove_duplicates(records, desc.candidates[: desc.num_cand])
         loose_duplicates = duplicates_of_other_forms(desc, records, osd.alternatives, status.duplicates)
     for info in infos:
@@ -424,9 +447,10 @@ def finish_job(desc, cces_arrived, flags, ring_index, codes, list_records, infos
 def attempt_cost(desc, n_size, masks, records):
     """Left side of the admission test at elapsed 0, reserve included."""
     attempt_mask = 0
+    osd_mask = 1 if desc.pbch else desc.osd_rnti_mask
     for mask, record in zip(masks, records):
         if record.outcome != PASS:
-            attempt_mask |= mask & desc.osd_rnti_mask
+            attempt_mask |= mask & osd_mask
     rntis = bin(attempt_mask).count("1")
     return OSD_START_CYCLES + 2 * n_size + rntis * (n_size + OSD_RNTI_CYCLES) + OSD_RESERVE_CYCLES
 

@@ -47,6 +47,26 @@ class CandidateEntry:
 
 
 @dataclass
+class PbchEntry:
+    """A PBCH block, which decodes as a 32-bit candidate at AL8 on its slots tested for RNTI 0."""
+    first_slot: int = 0
+    cell_id: int = 0
+    lmax64: int = 0
+
+    first_cce = property(lambda self: self.first_slot)
+    al_log2 = property(lambda self: 3)
+    dci_size = property(lambda self: 32)
+    rnti_mask = property(lambda self: 1)
+
+    def word(self):
+        return (self.first_slot & 0xFF) | ((self.cell_id & 0x3FF) << 16) | ((self.lmax64 & 1) << 31)
+
+    @classmethod
+    def from_word(cls, word):
+        return cls(word & 0xFF, (word >> 16) & 0x3FF, word >> 31)
+
+
+@dataclass
 class Descriptor:
     job_tag: int = 0
     num_cce: int = 0
@@ -56,6 +76,7 @@ class Descriptor:
     dup_enable: int = 0
     adaptive: int = 0
     early_reject: int = 0
+    pbch: int = 0
     osd_rnti_mask: int = 0
     cycle_budget: int = 0
     occasion: int = 0
@@ -70,7 +91,7 @@ class Descriptor:
         words[0] = (self.job_tag & 0xFFFF) | ((self.num_cce & 0xFF) << 16) | ((self.num_cand & 0xFF) << 24)
         words[1] = ((self.num_rnti & 0xF) | ((self.osd_enable & 1) << 8) | ((self.dup_enable & 1) << 9)
                     | ((self.adaptive & 1) << 10) | ((self.early_reject & 1) << 11)
-                    | ((self.osd_rnti_mask & 0xFF) << 16))
+                    | ((self.pbch & 1) << 12) | ((self.osd_rnti_mask & 0xFF) << 16))
         words[2] = self.cycle_budget & 0xFFFFFFFF
         words[3] = self.occasion & 0xFF
         words[4] = self.result_addr & 0xFFFFFFFF
@@ -82,7 +103,7 @@ class Descriptor:
         for index, word in self.reserved_words.items():
             words[index] = word
         for i, entry in enumerate(self.candidates[:MAX_CANDIDATES]):
-            words[16 + i] = entry.word() if isinstance(entry, CandidateEntry) else entry
+            words[16 + i] = entry.word() if hasattr(entry, "word") else entry
         return b"".join(w.to_bytes(4, "little") for w in words)
 
     @classmethod
@@ -97,13 +118,15 @@ class Descriptor:
         desc.dup_enable = (words[1] >> 9) & 1
         desc.adaptive = (words[1] >> 10) & 1
         desc.early_reject = (words[1] >> 11) & 1
+        desc.pbch = (words[1] >> 12) & 1
         desc.osd_rnti_mask = (words[1] >> 16) & 0xFF
         desc.cycle_budget = words[2]
         desc.occasion = words[3] & 0xFF
         desc.result_addr = words[4] | (words[5] << 32)
         desc.status_addr = words[6] | (words[7] << 32)
         desc.rnti = [(words[8 + r // 2] >> (16 * (r % 2))) & 0xFFFF for r in range(MAX_RNTIS)]
-        desc.candidates = [CandidateEntry.from_word(words[16 + i]) for i in range(MAX_CANDIDATES)]
+        entry = PbchEntry if desc.pbch else CandidateEntry
+        desc.candidates = [entry.from_word(words[16 + i]) for i in range(MAX_CANDIDATES)]
         return desc
 
 

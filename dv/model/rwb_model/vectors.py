@@ -18,7 +18,8 @@ OPTIONAL_SETUP_KEYS = (["register_setup", "abortable_jobs", "aborted_jobs", "bud
                        + [f"osd_{name}_{c}" for c in range(ACCEPT_CLASSES)
                           for name in ("threshold", "floor")]
                        + ["esc_threshold"] + [f"esc_threshold_{c}" for c in range(ESC_CLASSES)]
-                       + ["reject_threshold"] + [f"reject_threshold_{c}" for c in range(REJECT_CLASSES)])
+                       + ["reject_threshold"] + [f"reject_threshold_{c}" for c in range(REJECT_CLASSES)]
+                       + ["pbch_floor"])
 HEX_SETUP_KEYS = {"ring_base", "irq_enable", "abortable_jobs", "aborted_jobs", "budget_check"}
 STATUS_CYCLES_MASK = bytes([0xFF] * 12 + [0] * 4)
 # passes, OSD attempts and OSD passes open as well
