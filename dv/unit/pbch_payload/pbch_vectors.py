@@ -2,6 +2,7 @@
 """Writes the PBCH payload stage bench's vectors, with expectations from the reference model."""
 
 import argparse
+import functools
 import os
 import sys
 
@@ -20,6 +21,7 @@ PATTERN = [16, 23, 18, 17, 8, 30, 10, 6, 24, 7, 0, 5, 3, 2, 1, 4,
            9, 11, 12, 13, 14, 15, 19, 20, 21, 22, 25, 26, 27, 28, 29, 31]
 
 
+@functools.lru_cache(maxsize=None)
 def gold(cell_id, length):
     """c(n) of TS 38.211 section 5.2.1 with c_init the cell ID."""
     offset = 1600

@@ -24,22 +24,22 @@ module tb_pbch_payload;
   end
 
   // DEVICE
-  logic               rec_pbch_valid;
-  logic [ PbchA-1:0]  rec_pbch_bits;
-  logic [CellIdW-1:0] rec_pbch_cell_id;
-  logic               rec_pbch_lmax64;
-  logic               pbch_rec_valid;
-  logic [ PbchA-1:0]  pbch_rec_payload;
+  logic               in_valid;
+  logic [  PbchA-1:0] in_payload;
+  logic [CellIdW-1:0] in_cell_id;
+  logic               in_lmax64;
+  logic               out_valid;
+  logic [  PbchA-1:0] out_payload;
 
   rwb_pbch_payload u_dut (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .rec_pbch_valid  (rec_pbch_valid),
-      .rec_pbch_bits   (rec_pbch_bits),
-      .rec_pbch_cell_id(rec_pbch_cell_id),
-      .rec_pbch_lmax64 (rec_pbch_lmax64),
-      .pbch_rec_valid  (pbch_rec_valid),
-      .pbch_rec_payload(pbch_rec_payload)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (in_valid),
+      .in_payload (in_payload),
+      .in_cell_id (in_cell_id),
+      .in_lmax64  (in_lmax64),
+      .out_valid  (out_valid),
+      .out_payload(out_payload)
   );
 
   // VECTORS
@@ -55,8 +55,8 @@ module tb_pbch_payload;
     pbch_vector_t vector;
   } pbch_pending_t;
 
-  pbch_vector_t  vectors[$];
-  pbch_pending_t pending[$];
+  pbch_vector_t  vectors [$];
+  pbch_pending_t pending [$];
   int unsigned   passed;
   int unsigned   failed;
   int            latency;
@@ -77,8 +77,11 @@ module tb_pbch_payload;
       path = {unit_dir, "/pbch_payload_vectors.txt"};
       if (!$value$plusargs("python=%s", python)) python = "python3";
       if (!$value$plusargs("vector_seed=%d", seed)) seed = 1;
-      status = $system($sformatf(
-          "%s dv/unit/pbch_payload/pbch_vectors.py --out %s --seed %0d", python, path, seed));
+      status = $system(
+          $sformatf(
+              "%s dv/unit/pbch_payload/pbch_vectors.py --out %s --seed %0d", python, path, seed
+          )
+      );
       if (status != 0) $fatal(1, "tb_pbch_payload: vector script failed with %0d", status);
     end
     fd = $fopen(path, "r");
@@ -102,12 +105,12 @@ module tb_pbch_payload;
   // Every output must come a fixed number of cycles after its input. The first output sets
   // the number, and every later one is held to it.
   always @(posedge clk) begin
-    if (rst_n && pbch_rec_valid) begin
+    if (rst_n && out_valid) begin
       pbch_pending_t head;
       outputs++;
       if (pending.size() == 0) begin
         failed++;
-        $error("output %h with no input outstanding", pbch_rec_payload);
+        $error("output %h with no input outstanding", out_payload);
       end else begin
         head = pending.pop_front();
         if (latency < 0) latency = int'(cycle - head.sent);
@@ -116,10 +119,10 @@ module tb_pbch_payload;
           $error("bits %h cell %0d lmax64 %0b: latency %0d, earlier outputs %0d", head.vector.bits,
                  head.vector.cell_id, head.vector.lmax64, cycle - head.sent, latency);
         end
-        if (pbch_rec_payload !== head.vector.payload) begin
+        if (out_payload !== head.vector.payload) begin
           failed++;
           $error("bits %h cell %0d lmax64 %0b: payload %h, model %h", head.vector.bits,
-                 head.vector.cell_id, head.vector.lmax64, pbch_rec_payload, head.vector.payload);
+                 head.vector.cell_id, head.vector.lmax64, out_payload, head.vector.payload);
         end else begin
           passed++;
         end
@@ -139,19 +142,19 @@ module tb_pbch_payload;
 
   // STIMULUS
   task automatic send(pbch_vector_t vector);
-    rec_pbch_valid   <= 1'b1;
-    rec_pbch_bits    <= vector.bits;
-    rec_pbch_cell_id <= vector.cell_id;
-    rec_pbch_lmax64  <= vector.lmax64;
+    in_valid   <= 1'b1;
+    in_payload <= vector.bits;
+    in_cell_id <= vector.cell_id;
+    in_lmax64  <= vector.lmax64;
     @(posedge clk);
     pending.push_back('{sent: cycle, vector: vector});
   endtask
 
   task automatic idle();
-    rec_pbch_valid   <= 1'b0;
-    rec_pbch_bits    <= 'x;
-    rec_pbch_cell_id <= 'x;
-    rec_pbch_lmax64  <= 1'bx;
+    in_valid   <= 1'b0;
+    in_payload <= 'x;
+    in_cell_id <= 'x;
+    in_lmax64  <= 1'bx;
     @(posedge clk);
   endtask
 
@@ -165,10 +168,10 @@ module tb_pbch_payload;
     int unsigned outputs_before;
     rst_n = 1'b1;
     #0.1 rst_n = 1'b0;
-    rec_pbch_valid = 1'b0;
-    rec_pbch_bits = 'x;
-    rec_pbch_cell_id = 'x;
-    rec_pbch_lmax64 = 1'bx;
+    in_valid = 1'b0;
+    in_payload = 'x;
+    in_cell_id = 'x;
+    in_lmax64 = 1'bx;
     passed = 0;
     failed = 0;
     latency = -1;
@@ -179,14 +182,14 @@ module tb_pbch_payload;
     // Valid must stay low in reset, with inputs offered.
     foreach (vectors[number]) begin
       if (number >= 8) break;
-      rec_pbch_valid   <= 1'b1;
-      rec_pbch_bits    <= vectors[number].bits;
-      rec_pbch_cell_id <= vectors[number].cell_id;
-      rec_pbch_lmax64  <= vectors[number].lmax64;
+      in_valid   <= 1'b1;
+      in_payload <= vectors[number].bits;
+      in_cell_id <= vectors[number].cell_id;
+      in_lmax64  <= vectors[number].lmax64;
       @(posedge clk);
-      if (pbch_rec_valid !== 1'b0) begin
+      if (out_valid !== 1'b0) begin
         failed++;
-        $error("valid %b in reset", pbch_rec_valid);
+        $error("valid %b in reset", out_valid);
       end
     end
     idle();
@@ -206,7 +209,7 @@ module tb_pbch_payload;
     // RESET WITH INPUTS IN FLIGHT
     // Inputs taken before a reset give no output, and the first input after it is answered.
     for (int number = 0; number < 4; number++) send(vectors[number]);
-    rec_pbch_valid <= 1'b0;
+    in_valid <= 1'b0;
     #0.4 rst_n = 1'b0;
     pending.delete();
     outputs_before = outputs;
