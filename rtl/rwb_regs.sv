@@ -119,7 +119,8 @@ module rwb_regs
   logic [OsdClasses-1:0] write_threshold;
   logic [OsdClasses-1:0] write_floor;
   logic [OsdClasses-1:0] write_escalation;
-  logic [OsdClasses-1:0] write_rejection;
+  logic [RejectClasses-1:0] write_rejection;
+  logic write_pbch_floor;
 
   assign write_ctrl       = write_commit && (write_word_q == RegCtrl[11:2]);
   assign write_base_low   = write_commit && (write_word_q == RegRingBaseLo[11:2]);
@@ -129,12 +130,16 @@ module rwb_regs
   assign write_irq_status = write_commit && (write_word_q == RegIrqStatus[11:2]);
   assign write_irq_enable = write_commit && (write_word_q == RegIrqEnable[11:2]);
   assign write_timeout    = write_commit && (write_word_q == RegStreamTimeout[11:2]);
+  assign write_pbch_floor = write_commit && (write_word_q == RegPbchFloor[11:2]);
 
   for (genvar c = 0; c < OsdClasses; c++) begin : g_accept_decode
     assign write_threshold[c]  = write_commit && (write_word_q == AcceptWord + WordW'(2 * c));
     assign write_floor[c]      = write_commit && (write_word_q == AcceptWord + WordW'(2 * c + 1));
     assign write_escalation[c] = write_commit && (write_word_q == EscalationWord + WordW'(c));
-    assign write_rejection[c]  = write_commit && (write_word_q == RejectionWord + WordW'(c));
+  end
+
+  for (genvar r = 0; r < RejectClasses; r++) begin : g_rejection_decode
+    assign write_rejection[r] = write_commit && (write_word_q == RejectionWord + WordW'(r));
   end
 
   // CONFIGURATION
@@ -230,16 +235,26 @@ module rwb_regs
   end
 
   // REJECTION THRESHOLDS
-  logic [OsdClasses-1:0][RejectThresholdW-1:0] reject_threshold_q;
+  reject_threshold_t [RejectClasses-1:0] reject_threshold_q;
 
-  for (genvar c = 0; c < OsdClasses; c++) begin : g_rejection
+  for (genvar r = 0; r < RejectClasses; r++) begin : g_rejection
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        reject_threshold_q[c] <= RejectThresholdReset[c];
-      end else if (write_rejection[c]) begin
-        reject_threshold_q[c] <= (reject_threshold_q[c] & ~write_mask[RejectThresholdW-1:0]) |
-            write_bits[RejectThresholdW-1:0];
+        reject_threshold_q[r] <= RejectThresholdReset[r];
+      end else if (write_rejection[r]) begin
+        reject_threshold_q[r] <= (reject_threshold_q[r] & ~write_mask) | write_bits;
       end
+    end
+  end
+
+  // PBCH FLOOR
+  logic [SoftSumW-1:0] pbch_floor_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pbch_floor_q <= PbchFloorReset;
+    end else if (write_pbch_floor) begin
+      pbch_floor_q <= (pbch_floor_q & ~write_mask[SoftSumW-1:0]) | write_bits[SoftSumW-1:0];
     end
   end
 
@@ -437,13 +452,16 @@ module rwb_regs
       RegCntOsdPasses[11:2]:    read_value = count_osd_passes_q;
       RegCntEscalations[11:2]:  read_value = count_escalations_q;
       RegCntRejections[11:2]:   read_value = count_rejections_q;
+      RegPbchFloor[11:2]:       read_value = 32'(pbch_floor_q);
       default:                  read_value = '0;
     endcase
     for (int unsigned c = 0; c < OsdClasses; c++) begin
       if (read_word_q == AcceptWord + WordW'(2 * c)) read_value = 32'(osd_accept_q[c].threshold);
       if (read_word_q == AcceptWord + WordW'(2 * c + 1)) read_value = 32'(osd_accept_q[c].floor);
       if (read_word_q == EscalationWord + WordW'(c)) read_value = 32'(esc_threshold_q[c]);
-      if (read_word_q == RejectionWord + WordW'(c)) read_value = 32'(reject_threshold_q[c]);
+    end
+    for (int unsigned r = 0; r < RejectClasses; r++) begin
+      if (read_word_q == RejectionWord + WordW'(r)) read_value = reject_threshold_q[r];
     end
   end
 
@@ -464,6 +482,7 @@ module rwb_regs
     regs_cfg.osd_accept       = osd_accept_q;
     regs_cfg.esc_threshold    = esc_threshold_q;
     regs_cfg.reject_threshold = reject_threshold_q;
+    regs_cfg.pbch_floor       = pbch_floor_q;
   end
 
 endmodule

@@ -2,71 +2,81 @@
 module rwb_regs_props
   import rwb_pkg::*;
 (
-    input logic                                              clk,
-    input logic                                              rst_n,
-    input logic                                              s_axil_awready,
-    input logic                                              s_axil_wready,
-    input logic [                 1:0]                       s_axil_bresp,
-    input logic                                              s_axil_bvalid,
-    input logic                                              s_axil_bready,
-    input logic                                              s_axil_arready,
-    input logic [                31:0]                       s_axil_rdata,
-    input logic [                 1:0]                       s_axil_rresp,
-    input logic                                              s_axil_rvalid,
-    input logic                                              s_axil_rready,
-    input logic                                              regs_eng_abort,
-    input logic                                              regs_eng_enable_set,
-    input logic                                              eng_regs_error_valid,
-    input logic                                              enable_q,
-    input logic                                              halted_q,
-    input logic [            IrqW-1:0]                       irq_status_q,
-    input logic [            IrqW-1:0]                       irq_enable_q,
-    input logic                                              irq,
-    input logic [      OsdClasses-1:0][   EscThresholdW-1:0] cfg_esc_threshold,
-    input logic [      OsdClasses-1:0]                       write_escalation,
-    input logic [   EscThresholdW-1:0]                       write_mask,
-    input logic [   EscThresholdW-1:0]                       write_bits,
-    input logic [      OsdClasses-1:0][   EscThresholdW-1:0] esc_threshold_q,
-    input logic [                31:0]                       count_escalations_q,
-    input logic [      OsdClasses-1:0][RejectThresholdW-1:0] cfg_reject_threshold,
-    input logic [      OsdClasses-1:0]                       write_rejection,
-    input logic [RejectThresholdW-1:0]                       rejection_write_mask,
-    input logic [RejectThresholdW-1:0]                       rejection_write_bits,
-    input logic [      OsdClasses-1:0][RejectThresholdW-1:0] reject_threshold_q,
-    input logic [                31:0]                       count_rejections_q,
-    input logic                                              read_pending_q,
-    input logic [                 9:0]                       read_word_q
+    input logic                                                     clk,
+    input logic                                                     rst_n,
+    input logic                                                     s_axil_awready,
+    input logic                                                     s_axil_wready,
+    input logic              [              1:0]                    s_axil_bresp,
+    input logic                                                     s_axil_bvalid,
+    input logic                                                     s_axil_bready,
+    input logic                                                     s_axil_arready,
+    input logic              [             31:0]                    s_axil_rdata,
+    input logic              [              1:0]                    s_axil_rresp,
+    input logic                                                     s_axil_rvalid,
+    input logic                                                     s_axil_rready,
+    input logic                                                     regs_eng_abort,
+    input logic                                                     regs_eng_enable_set,
+    input logic                                                     eng_regs_error_valid,
+    input logic                                                     enable_q,
+    input logic                                                     halted_q,
+    input logic              [         IrqW-1:0]                    irq_status_q,
+    input logic              [         IrqW-1:0]                    irq_enable_q,
+    input logic                                                     irq,
+    input logic              [   OsdClasses-1:0][EscThresholdW-1:0] cfg_esc_threshold,
+    input logic              [   OsdClasses-1:0]                    write_escalation,
+    input logic              [EscThresholdW-1:0]                    write_mask,
+    input logic              [EscThresholdW-1:0]                    write_bits,
+    input logic              [   OsdClasses-1:0][EscThresholdW-1:0] esc_threshold_q,
+    input logic              [             31:0]                    count_escalations_q,
+    input reject_threshold_t [RejectClasses-1:0]                    cfg_reject_threshold,
+    input logic              [RejectClasses-1:0]                    write_rejection,
+    input logic              [             31:0]                    rejection_write_mask,
+    input logic              [             31:0]                    rejection_write_bits,
+    input reject_threshold_t [RejectClasses-1:0]                    reject_threshold_q,
+    input logic              [     SoftSumW-1:0]                    cfg_pbch_floor,
+    input logic                                                     write_pbch_floor,
+    input logic              [     SoftSumW-1:0]                    floor_write_mask,
+    input logic              [     SoftSumW-1:0]                    floor_write_bits,
+    input logic              [     SoftSumW-1:0]                    pbch_floor_q,
+    input logic              [             31:0]                    count_rejections_q,
+    input logic                                                     read_pending_q,
+    input logic              [              9:0]                    read_word_q
 );
 
   localparam logic [9:0] EscalationWord = RegEscThreshold[11:2];
   localparam logic [9:0] CountWord = RegCntEscalations[11:2];
   localparam logic [9:0] RejectionWord = RegRejectThreshold[11:2];
   localparam logic [9:0] RejectionCountWord = RegCntRejections[11:2];
+  localparam logic [9:0] PbchFloorWord = RegPbchFloor[11:2];
 
   // HISTORY
   // A property that spans two cycles is checked only if rst_n was high in both, as disable iff
   // drops the attempt otherwise.
-  logic                                              past_rst_n_q;
-  logic                                              past_b_stalled_q;
-  logic                                              past_r_stalled_q;
-  logic [                31:0]                       past_rdata_q;
-  logic                                              past_error_valid_q;
-  logic                                              past_enable_set_q;
-  logic                                              past_abort_q;
-  logic                                              past_irq_pending_q;
-  logic [      OsdClasses-1:0]                       past_write_escalation_q;
-  logic [   EscThresholdW-1:0]                       past_write_mask_q;
-  logic [   EscThresholdW-1:0]                       past_write_bits_q;
-  logic [      OsdClasses-1:0][   EscThresholdW-1:0] past_esc_threshold_q;
-  logic [                31:0]                       past_count_escalations_q;
-  logic [      OsdClasses-1:0]                       past_write_rejection_q;
-  logic [RejectThresholdW-1:0]                       past_rejection_write_mask_q;
-  logic [RejectThresholdW-1:0]                       past_rejection_write_bits_q;
-  logic [      OsdClasses-1:0][RejectThresholdW-1:0] past_reject_threshold_q;
-  logic [                31:0]                       past_count_rejections_q;
-  logic                                              past_read_pending_q;
-  logic [                 9:0]                       past_read_word_q;
-  logic                                              running;
+  logic                                                     past_rst_n_q;
+  logic                                                     past_b_stalled_q;
+  logic                                                     past_r_stalled_q;
+  logic              [             31:0]                    past_rdata_q;
+  logic                                                     past_error_valid_q;
+  logic                                                     past_enable_set_q;
+  logic                                                     past_abort_q;
+  logic                                                     past_irq_pending_q;
+  logic              [   OsdClasses-1:0]                    past_write_escalation_q;
+  logic              [EscThresholdW-1:0]                    past_write_mask_q;
+  logic              [EscThresholdW-1:0]                    past_write_bits_q;
+  logic              [   OsdClasses-1:0][EscThresholdW-1:0] past_esc_threshold_q;
+  logic              [             31:0]                    past_count_escalations_q;
+  logic              [RejectClasses-1:0]                    past_write_rejection_q;
+  logic              [             31:0]                    past_rejection_write_mask_q;
+  logic              [             31:0]                    past_rejection_write_bits_q;
+  reject_threshold_t [RejectClasses-1:0]                    past_reject_threshold_q;
+  logic                                                     past_write_pbch_floor_q;
+  logic              [     SoftSumW-1:0]                    past_floor_write_mask_q;
+  logic              [     SoftSumW-1:0]                    past_floor_write_bits_q;
+  logic              [     SoftSumW-1:0]                    past_pbch_floor_q;
+  logic              [             31:0]                    past_count_rejections_q;
+  logic                                                     past_read_pending_q;
+  logic              [              9:0]                    past_read_word_q;
+  logic                                                     running;
 
   always_ff @(posedge clk) begin
     past_rst_n_q                <= rst_n;
@@ -87,6 +97,10 @@ module rwb_regs_props
     past_rejection_write_bits_q <= rejection_write_bits;
     past_reject_threshold_q     <= reject_threshold_q;
     past_count_rejections_q     <= count_rejections_q;
+    past_write_pbch_floor_q     <= write_pbch_floor;
+    past_floor_write_mask_q     <= floor_write_mask;
+    past_floor_write_bits_q     <= floor_write_bits;
+    past_pbch_floor_q           <= pbch_floor_q;
     past_read_pending_q         <= read_pending_q;
     past_read_word_q            <= read_word_q;
   end
@@ -103,6 +117,7 @@ module rwb_regs_props
       a_count_escalations_reset : assert (count_escalations_q == '0);
       a_rejection_reset : assert (reject_threshold_q == RejectThresholdReset);
       a_count_rejections_reset : assert (count_rejections_q == '0);
+      a_pbch_floor_reset : assert (pbch_floor_q == PbchFloorReset);
     end
   end
 
@@ -184,18 +199,18 @@ module rwb_regs_props
     end
   end
 
-  for (genvar c = 0; c < OsdClasses; c++) begin : g_rejection
+  for (genvar r = 0; r < RejectClasses; r++) begin : g_rejection
     always_comb begin
-      if (running && past_write_rejection_q[c]) begin
+      if (running && past_write_rejection_q[r]) begin
         a_rejection_write :
-        assert (reject_threshold_q[c] == ((past_reject_threshold_q[c] &
+        assert (reject_threshold_q[r] == ((past_reject_threshold_q[r] &
             ~past_rejection_write_mask_q) | past_rejection_write_bits_q));
       end
-      if (running && !past_write_rejection_q[c]) begin
-        a_rejection_held : assert (reject_threshold_q[c] == past_reject_threshold_q[c]);
+      if (running && !past_write_rejection_q[r]) begin
+        a_rejection_held : assert (reject_threshold_q[r] == past_reject_threshold_q[r]);
       end
-      if (running && past_read_pending_q && (past_read_word_q == RejectionWord + 10'(c))) begin
-        a_rejection_read : assert (s_axil_rdata == 32'(past_reject_threshold_q[c]));
+      if (running && past_read_pending_q && (past_read_word_q == RejectionWord + 10'(r))) begin
+        a_rejection_read : assert (s_axil_rdata == past_reject_threshold_q[r]);
       end
     end
   end
@@ -205,6 +220,24 @@ module rwb_regs_props
   always_comb begin
     if (running && past_read_pending_q && (past_read_word_q == RejectionCountWord)) begin
       a_count_rejections_read : assert (s_axil_rdata == past_count_rejections_q);
+    end
+  end
+
+  // PBCH FLOOR
+  always_comb begin
+    if (rst_n) begin
+      a_pbch_floor_cfg : assert (cfg_pbch_floor == pbch_floor_q);
+    end
+    if (running && past_write_pbch_floor_q) begin
+      a_pbch_floor_write :
+      assert (pbch_floor_q == ((past_pbch_floor_q & ~past_floor_write_mask_q) |
+          past_floor_write_bits_q));
+    end
+    if (running && !past_write_pbch_floor_q) begin
+      a_pbch_floor_held : assert (pbch_floor_q == past_pbch_floor_q);
+    end
+    if (running && past_read_pending_q && (past_read_word_q == PbchFloorWord)) begin
+      a_pbch_floor_read : assert (s_axil_rdata == 32'(past_pbch_floor_q));
     end
   end
 
@@ -228,9 +261,11 @@ module rwb_regs_props
       c_escalation_written : cover (write_escalation[OsdClasses-1]);
       c_escalation_read :
       cover (past_read_pending_q && (past_read_word_q == EscalationWord + 10'(OsdClasses - 1)));
-      c_rejection_written : cover (write_rejection[OsdClasses-1]);
+      c_rejection_written : cover (write_rejection[RejectClasses-1]);
       c_rejection_read :
-      cover (past_read_pending_q && (past_read_word_q == RejectionWord + 10'(OsdClasses - 1)));
+      cover (past_read_pending_q && (past_read_word_q == RejectionWord + 10'(RejectClasses - 1)));
+      c_pbch_floor_written : cover (write_pbch_floor);
+      c_pbch_floor_read : cover (past_read_pending_q && (past_read_word_q == PbchFloorWord));
       c_count_rejections_read :
       cover (past_read_pending_q && (past_read_word_q == RejectionCountWord));
     end
@@ -272,9 +307,14 @@ bind rwb_regs rwb_regs_props u_regs_props (
     .count_escalations_q (count_escalations_q),
     .cfg_reject_threshold(regs_cfg.reject_threshold),
     .write_rejection     (write_rejection),
-    .rejection_write_mask(write_mask[RejectThresholdW-1:0]),
-    .rejection_write_bits(write_bits[RejectThresholdW-1:0]),
+    .rejection_write_mask(write_mask),
+    .rejection_write_bits(write_bits),
     .reject_threshold_q  (reject_threshold_q),
+    .cfg_pbch_floor      (regs_cfg.pbch_floor),
+    .write_pbch_floor    (write_pbch_floor),
+    .floor_write_mask    (write_mask[SoftSumW-1:0]),
+    .floor_write_bits    (write_bits[SoftSumW-1:0]),
+    .pbch_floor_q        (pbch_floor_q),
     .count_rejections_q  (count_rejections_q),
     .read_pending_q      (read_pending_q),
     .read_word_q         (read_word_q)
