@@ -34,8 +34,11 @@
 /* Escalation thresholds, one per code class */
 #define RWB_REG_ESC_THRESHOLD(c)   (0x100u + 4u * (uint32_t)(c))
 
-/* Rejection thresholds, one per code class */
-#define RWB_REG_REJECT_THRESHOLD(c) (0x140u + 4u * (uint32_t)(c))
+/* Rejection thresholds, one per rejection class */
+#define RWB_REJECT_CLASSES         20u
+#define RWB_REG_REJECT_THRESHOLD(r) (0x140u + 4u * (uint32_t)(r))
+
+#define RWB_REG_PBCH_FLOOR         0x190u
 
 #define RWB_ID_VALUE               0x52574231u
 
@@ -64,11 +67,24 @@
 #define RWB_OSD_THRESHOLD_MASK     0x0000FFFFu
 #define RWB_OSD_FLOOR_MASK         0x000FFFFFu
 #define RWB_ESC_THRESHOLD_MASK     0x0000FFFFu
-#define RWB_REJECT_THRESHOLD_MASK  0x0000FFFFu
+#define RWB_PBCH_FLOOR_MASK        0x0000FFFFu
+#define RWB_PBCH_FLOOR_RESET       2048u
 
-/* A rejection threshold is unsigned 0.16, and all ones turns the test off for its class. */
-#define RWB_REJECT_FRACTION_BITS   16
-#define RWB_REJECT_OFF             0xFFFFu
+/* A decode is rejected when offset * 2^22 > S * (BASE * 2^6 + SLOPE * F_j). BASE is unsigned
+   0.16 and SLOPE unsigned 0.22, and a BASE of all ones turns the test off for its class. */
+#define RWB_REJECT_BASE_SHIFT      0
+#define RWB_REJECT_BASE_MASK       (0xFFFFu << RWB_REJECT_BASE_SHIFT)
+#define RWB_REJECT_SLOPE_SHIFT     16
+#define RWB_REJECT_SLOPE_MASK      (0xFFFFu << RWB_REJECT_SLOPE_SHIFT)
+#define RWB_REJECT_BASE_FRACTION_BITS  16
+#define RWB_REJECT_SLOPE_FRACTION_BITS 22
+#define RWB_REJECT_BASE_OFF        0xFFFFu
+
+static inline uint32_t rwb_reject_threshold(uint32_t base, uint32_t slope)
+{
+  return ((base << RWB_REJECT_BASE_SHIFT) & RWB_REJECT_BASE_MASK) |
+         ((slope << RWB_REJECT_SLOPE_SHIFT) & RWB_REJECT_SLOPE_MASK);
+}
 
 /* Class of a code of AL = 2^al_log2 and payload size a, for a <= 56 */
 #define RWB_OSD_CLASS(al_log2, a)  (2u * (uint32_t)(al_log2) + ((uint32_t)(a) > 40u ? 1u : 0u))
@@ -104,15 +120,26 @@ struct rwb_osd_accept {
   2654u, 2300u /* AL16 */ \
 }
 
+/* Rejection class of a code of AL = 2^al_log2 and payload size a, from the bands 12 to 24,
+   25 to 40, 41 to 72 and 73 to 140 of max(a, 12) */
+#define RWB_REJECT_BAND(a) \
+  ((uint32_t)(a) > 72u ? 3u : (uint32_t)(a) > 40u ? 2u : (uint32_t)(a) > 24u ? 1u : 0u)
+#define RWB_REJECT_CLASS(al_log2, a) (4u * (uint32_t)(al_log2) + RWB_REJECT_BAND(a))
+
 /* Reset values by class, the recommended settings of the last rejection threshold run, as an
-   initializer of uint16_t[RWB_OSD_CLASSES]. The RTL package (RejectThresholdReset) holds the same
-   table, and a new run changes both. */
+   initializer of struct rwb_reject_threshold[RWB_REJECT_CLASSES]. The RTL package
+   (RejectThresholdReset) and the model hold the same table, and a new run changes all three. */
+struct rwb_reject_threshold {
+  uint16_t base;
+  uint16_t slope;
+};
+
 #define RWB_REJECT_THRESHOLD_RESET { \
-  10135u, 3951u, /* AL1 */ \
-  15891u, 10027u, /* AL2 */ \
-  20520u, 15763u, /* AL4 */ \
-  17001u, 13608u, /* AL8 */ \
-  12519u, 10209u /* AL16 */ \
+  {10135u, 0u}, {10135u, 0u}, {3951u, 0u}, {3951u, 0u}, /* AL1 */ \
+  {15891u, 0u}, {15891u, 0u}, {10027u, 0u}, {10027u, 0u}, /* AL2 */ \
+  {20520u, 0u}, {20520u, 0u}, {15763u, 0u}, {15763u, 0u}, /* AL4 */ \
+  {17001u, 0u}, {17001u, 0u}, {13608u, 0u}, {13608u, 0u}, /* AL8 */ \
+  {12519u, 0u}, {12519u, 0u}, {10209u, 0u}, {10209u, 0u} /* AL16 */ \
 }
 
 #define RWB_ERROR_CODE_SHIFT       0
@@ -139,7 +166,7 @@ enum rwb_engine_error {
  * Memory is little-endian, so these layouts hold on a little-endian host. */
 struct rwb_desc_header {
   uint32_t word0;          /* job_tag, num_cce, num_cand */
-  uint32_t word1;          /* num_rnti, osd_enable, dup_enable, adaptive, early_reject,
+  uint32_t word1;          /* num_rnti, osd_enable, dup_enable, adaptive, early_reject, pbch,
                               osd_rnti_mask */
   uint32_t cycle_budget;
   uint32_t word3;          /* occasion */
@@ -167,6 +194,7 @@ struct rwb_desc {
 #define RWB_DESC_DUP_ENABLE            (1u << 9)
 #define RWB_DESC_ADAPTIVE              (1u << 10)
 #define RWB_DESC_EARLY_REJECT          (1u << 11)
+#define RWB_DESC_PBCH                  (1u << 12)
 #define RWB_DESC_OSD_RNTI_MASK_SHIFT   16
 #define RWB_DESC_OSD_RNTI_MASK_MASK    (0xFFu << RWB_DESC_OSD_RNTI_MASK_SHIFT)
 
@@ -181,6 +209,15 @@ struct rwb_desc {
 #define RWB_CAND_DCI_SIZE_MASK         (0xFFu << RWB_CAND_DCI_SIZE_SHIFT)
 #define RWB_CAND_RNTI_MASK_SHIFT       24
 #define RWB_CAND_RNTI_MASK_MASK        (0xFFu << RWB_CAND_RNTI_MASK_SHIFT)
+
+/* PBCH block entry of a job with RWB_DESC_PBCH */
+#define RWB_PBCH_FIRST_SLOT_SHIFT      0
+#define RWB_PBCH_FIRST_SLOT_MASK       (0xFFu << RWB_PBCH_FIRST_SLOT_SHIFT)
+#define RWB_PBCH_CELL_ID_SHIFT         16
+#define RWB_PBCH_CELL_ID_MASK          (0x3FFu << RWB_PBCH_CELL_ID_SHIFT)
+#define RWB_PBCH_LMAX64                (1u << 31)
+#define RWB_PBCH_MAX_CELL_ID           1007u
+#define RWB_PBCH_SLOTS                 8u
 
 static inline uint32_t rwb_desc_word0(uint32_t job_tag, uint32_t num_cce, uint32_t num_cand)
 {
@@ -198,6 +235,13 @@ static inline uint32_t rwb_cand_entry(uint32_t first_cce, uint32_t al_log2, uint
          ((rnti_mask << RWB_CAND_RNTI_MASK_SHIFT) & RWB_CAND_RNTI_MASK_MASK);
 }
 
+static inline uint32_t rwb_pbch_entry(uint32_t first_slot, uint32_t cell_id, uint32_t lmax64)
+{
+  return ((first_slot << RWB_PBCH_FIRST_SLOT_SHIFT) & RWB_PBCH_FIRST_SLOT_MASK) |
+         ((cell_id << RWB_PBCH_CELL_ID_SHIFT) & RWB_PBCH_CELL_ID_MASK) |
+         (lmax64 ? RWB_PBCH_LMAX64 : 0u);
+}
+
 /* CHECK CODES
  * Header faults make the job MALFORMED, candidate faults give that candidate an INVALID record. */
 enum rwb_check_code {
@@ -211,7 +255,9 @@ enum rwb_check_code {
   RWB_CHECK_CCE_RANGE = 0x12,
   RWB_CHECK_RNTI_MASK = 0x13,
   RWB_CHECK_K_OVER_E = 0x14,
-  RWB_CHECK_FIFTH_SIZE = 0x15
+  RWB_CHECK_FIFTH_SIZE = 0x15,
+  RWB_CHECK_CELL_ID = 0x16,
+  RWB_CHECK_PBCH_REPEAT = 0x17
 };
 
 #define RWB_NO_CANDIDATE               0xFFu
