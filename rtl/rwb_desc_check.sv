@@ -73,9 +73,11 @@ module rwb_desc_check
   logic [7:0] num_cce;
   logic [7:0] num_cand;
   logic [3:0] num_rnti;
+  logic       pbch;
   logic [7:0] num_cce_q;
   logic [7:0] num_cand_q;
   logic [7:0] rnti_allowed_q;
+  logic       pbch_q;
   logic       cand_count_bad_q;
   logic       rnti_count_bad_q;
   logic       cce_count_bad_q;
@@ -88,14 +90,16 @@ module rwb_desc_check
   assign num_cce      = check_eng_beat_data[23:16];
   assign num_cand     = check_eng_beat_data[31:24];
   assign num_rnti     = check_eng_beat_data[35:32];
+  assign pbch         = check_eng_beat_data[44];
 
   always_ff @(posedge clk) begin
     if (header_beat) begin
       num_cce_q        <= num_cce;
       num_cand_q       <= num_cand;
       rnti_allowed_q   <= ~(8'hFF << num_rnti);
+      pbch_q           <= pbch;
       cand_count_bad_q <= (num_cand == '0) || (num_cand > 8'(MaxCand));
-      rnti_count_bad_q <= (num_rnti == '0) || (num_rnti > 4'(MaxRnti));
+      rnti_count_bad_q <= !pbch && ((num_rnti == '0) || (num_rnti > 4'(MaxRnti)));
       cce_count_bad_q  <= (num_cce == '0) || (9'(num_cce) > 9'(MaxCce));
     end
   end
@@ -127,6 +131,8 @@ module rwb_desc_check
   logic        [CandPerBeat-1:0]                  s1_in_range_q;
   logic        [CandPerBeat-1:0]                  s1_eligible_q;
   logic        [CandPerBeat-1:0][CandPerBeat-1:0] s1_same_size_q;
+  logic        [CandPerBeat-1:0][CandPerBeat-1:0] s1_same_slot_q;
+  logic        [CandPerBeat-1:0][CandPerBeat-1:0] s1_same_block_q;
 
   assign row_beat  = check_eng_beat_valid && (check_eng_beat_index >= 4'(HeaderBeats));
   assign row_index = check_eng_beat_index - 4'(HeaderBeats);
@@ -137,10 +143,30 @@ module rwb_desc_check
       entry[lane].al_log2 = check_eng_beat_data[32*lane+8+:AlW];
       entry[lane].dci_size = check_eng_beat_data[32*lane+16+:SizeW];
       entry[lane].rnti_mask = check_eng_beat_data[32*lane+24+:MaxRnti];
+      entry[lane].cell_id = '0;
+      entry[lane].lmax64 = 1'b0;
+
+      // PBCH block as a 32-bit candidate at AL8
+      if (pbch_q) begin
+        entry[lane].al_log2 = PbchAlLog2;
+        entry[lane].dci_size = SizeW'(PbchA);
+        entry[lane].rnti_mask = MaxRnti'(1);
+        entry[lane].cell_id = check_eng_beat_data[32*lane+16+:CellIdW];
+        entry[lane].lmax64 = check_eng_beat_data[32*lane+31];
+      end
+
       cce_end[lane] = 9'(entry[lane].first_cce) + (9'd1 << entry[lane].al_log2);
       entry_in_range[lane] = 8'({row_index, 2'(lane)}) < num_cand_q;
 
-      if (entry[lane].al_log2 > AlW'(MaxAlLevel)) begin
+      if (pbch_q) begin
+        if (cce_end[lane] > 9'(num_cce_q)) begin
+          entry[lane].check_code = CheckCceRange;
+        end else if (entry[lane].cell_id > CellIdW'(MaxCellId)) begin
+          entry[lane].check_code = CheckCellId;
+        end else begin
+          entry[lane].check_code = CheckNone;
+        end
+      end else if (entry[lane].al_log2 > AlW'(MaxAlLevel)) begin
         entry[lane].check_code = CheckLevel;
       end else if (entry[lane].dci_size == '0 || entry[lane].dci_size > SizeW'(MaxDciSize)) begin
         entry[lane].check_code = CheckSize;
@@ -173,6 +199,9 @@ module rwb_desc_check
         s1_eligible_q[lane] <= entry_in_range[lane] && (entry[lane].check_code == CheckNone);
         for (int other = 0; other < CandPerBeat; other++) begin
           s1_same_size_q[lane][other] <= entry[lane].dci_size == entry[other].dci_size;
+          s1_same_slot_q[lane][other] <= entry[lane].first_cce == entry[other].first_cce;
+          s1_same_block_q[lane][other] <= (entry[lane].cell_id == entry[other].cell_id) &&
+              (entry[lane].lmax64 == entry[other].lmax64);
         end
       end
     end
@@ -228,11 +257,6 @@ module rwb_desc_check
         size_set_valid_d[new_rank[lane][1:0]] = 1'b1;
       end
     end
-
-    for (int lane = 0; lane < CandPerBeat; lane++) begin
-      final_entry[lane] = s1_entry_q[lane];
-      if (fifth_size[lane]) final_entry[lane].check_code = CheckFifthSize;
-    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -245,6 +269,72 @@ module rwb_desc_check
 
   always_ff @(posedge clk) begin
     if (s1_valid_q) size_set_q <= size_set_d;
+  end
+
+  // STAGE 2: REPEATED PBCH SLOTS
+  // Every valid block of the job is kept by its entry index, and each entry of a beat is compared
+  // with all of them at once and with the valid blocks of its own earlier lanes.
+  logic [    MaxCand-1:0]              block_valid_q;
+  logic [    MaxCand-1:0][        7:0] block_slot_q;
+  logic [    MaxCand-1:0][CellIdW-1:0] block_cell_id_q;
+  logic [    MaxCand-1:0]              block_lmax64_q;
+  logic [CandPerBeat-1:0]              block_clash;
+  logic [CandPerBeat-1:0]              block_repeat;
+  logic [CandPerBeat-1:0]              block_kept;
+
+  always_comb begin
+    logic [CandPerBeat-1:0] kept;
+    kept = '0;
+    for (int lane = 0; lane < CandPerBeat; lane++) begin
+      block_clash[lane] = 1'b0;
+      for (int index = 0; index < MaxCand; index++) begin
+        block_clash[lane] |= block_valid_q[index] &&
+            (block_slot_q[index] == s1_entry_q[lane].first_cce) &&
+            ((block_cell_id_q[index] != s1_entry_q[lane].cell_id) ||
+             (block_lmax64_q[index] != s1_entry_q[lane].lmax64));
+      end
+      for (int other = 0; other < lane; other++) begin
+        block_clash[lane] |= kept[other] && s1_same_slot_q[other][lane] &&
+            !s1_same_block_q[other][lane];
+      end
+      block_repeat[lane] = pbch_q && s1_eligible_q[lane] && block_clash[lane];
+      kept[lane] = pbch_q && s1_eligible_q[lane] && !block_clash[lane];
+    end
+    block_kept = kept;
+  end
+
+  for (genvar row = 0; row < MaxCand / CandPerBeat; row++) begin : g_block_row
+    for (genvar lane = 0; lane < CandPerBeat; lane++) begin : g_block_lane
+      localparam int unsigned Index = CandPerBeat * row + lane;
+      logic block_write;
+
+      assign block_write = s1_valid_q && (s1_row_q == 4'(row)) && block_kept[lane];
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          block_valid_q[Index] <= 1'b0;
+        end else if (eng_check_start || block_write) begin
+          block_valid_q[Index] <= !eng_check_start;
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        if (block_write) begin
+          block_slot_q[Index]    <= s1_entry_q[lane].first_cce;
+          block_cell_id_q[Index] <= s1_entry_q[lane].cell_id;
+          block_lmax64_q[Index]  <= s1_entry_q[lane].lmax64;
+        end
+      end
+    end
+  end
+
+  // ENTRY CODES
+  always_comb begin
+    for (int lane = 0; lane < CandPerBeat; lane++) begin
+      final_entry[lane] = s1_entry_q[lane];
+      if (fifth_size[lane]) final_entry[lane].check_code = CheckFifthSize;
+      if (block_repeat[lane]) final_entry[lane].check_code = CheckPbchRepeat;
+    end
   end
 
   // LOWEST INVALID CANDIDATE
