@@ -79,7 +79,7 @@ module rwb_job_engine
   localparam int unsigned CandRows = MaxCand / CandPerBeat;
   localparam int unsigned TableDepth = 2 * CandRows;
   localparam int unsigned TableAddrW = $clog2(TableDepth);
-  localparam int unsigned TableW = CandPerBeat * $bits(cand_entry_t);
+  localparam int unsigned KindFieldsW = MaxRnti + SizeW + AlW;
   localparam int unsigned DescBytesLog2 = 8;
 
   if (ADDR_W <= 32 || ADDR_W > HostAddrW) begin : g_bad_addr_w
@@ -223,10 +223,38 @@ module rwb_job_engine
 
   // CANDIDATE TABLE
   // Rows of four entries, with the parity in the low address bit so that no adder sits on the
-  // scheduler's read address.
-  logic        [     TableW-1:0] table_rdata;
-  cand_entry_t [CandPerBeat-1:0] table_row;
-  logic        [            1:0] cand_lane_q;
+  // scheduler's read address. A PBCH block keeps its cell ID and L_max flag in the place of the
+  // level, size and RNTI mask, which are constant for it, so the table keeps its width.
+  typedef struct packed {
+    logic [7:0]             check_code;
+    logic [KindFieldsW-1:0] kind_fields;  // rnti_mask, dci_size, al_log2, or the block's fields
+    logic [7:0]             first_cce;
+  } table_entry_t;
+
+  localparam int unsigned TableW = CandPerBeat * $bits(table_entry_t);
+
+  table_entry_t [CandPerBeat-1:0] table_wdata;
+  logic         [     TableW-1:0] table_rdata;
+  table_entry_t [CandPerBeat-1:0] table_row;
+  table_entry_t                   table_entry;
+  logic         [            1:0] cand_lane_q;
+  logic                           cand_pbch_q;
+
+  always_comb begin
+    for (int lane = 0; lane < CandPerBeat; lane++) begin
+      table_wdata[lane].check_code = check_row[lane].check_code;
+      table_wdata[lane].first_cce  = check_row[lane].first_cce;
+      if (job_header_q[fetch_parity_q].pbch) begin
+        table_wdata[lane].kind_fields = KindFieldsW'({
+          check_row[lane].lmax64, check_row[lane].cell_id
+        });
+      end else begin
+        table_wdata[lane].kind_fields = {
+          check_row[lane].rnti_mask, check_row[lane].dci_size, check_row[lane].al_log2
+        };
+      end
+    end
+  end
 
   rwb_ram_1r1w #(
       .DEPTH(TableDepth),
@@ -235,7 +263,7 @@ module rwb_job_engine
       .clk  (clk),
       .we   (check_row_valid),
       .waddr(TableAddrW'({check_row_index, fetch_parity_q})),
-      .wdata(check_row),
+      .wdata(table_wdata),
       .re   (sched_eng_cand_req_valid),
       .raddr(TableAddrW'({sched_eng_cand_req_index[CandW-1:2], sched_eng_cand_req_parity})),
       .rdata(table_rdata)
@@ -250,11 +278,29 @@ module rwb_job_engine
   end
 
   always_ff @(posedge clk) begin
-    if (sched_eng_cand_req_valid) cand_lane_q <= sched_eng_cand_req_index[1:0];
+    if (sched_eng_cand_req_valid) begin
+      cand_lane_q <= sched_eng_cand_req_index[1:0];
+      cand_pbch_q <= job_header_q[sched_eng_cand_req_parity].pbch;
+    end
   end
 
-  assign table_row = table_rdata;
-  assign eng_sched_cand = table_row[cand_lane_q];
+  assign table_row   = table_rdata;
+  assign table_entry = table_row[cand_lane_q];
+
+  always_comb begin
+    eng_sched_cand            = '0;
+    eng_sched_cand.check_code = table_entry.check_code;
+    eng_sched_cand.first_cce  = table_entry.first_cce;
+    if (cand_pbch_q) begin
+      eng_sched_cand.al_log2 = PbchAlLog2;
+      eng_sched_cand.dci_size = SizeW'(PbchA);
+      eng_sched_cand.rnti_mask = MaxRnti'(1);
+      {eng_sched_cand.lmax64, eng_sched_cand.cell_id} = table_entry.kind_fields[CellIdW:0];
+    end else begin
+      {eng_sched_cand.rnti_mask, eng_sched_cand.dci_size, eng_sched_cand.al_log2} =
+          table_entry.kind_fields;
+    end
+  end
 
   // FETCH SEQUENCE
   logic fetch_error_wait;
@@ -353,6 +399,7 @@ module rwb_job_engine
       eng_sched_job.start_cycle      <= job_start_cycle_q[sched_parity_q];
       eng_sched_job.first_beat_cycle <= job_first_cycle_q[sched_parity_q];
       eng_sched_job.osd_rnti_mask    <= job_header_q[sched_parity_q].osd_rnti_mask;
+      eng_sched_job.pbch             <= job_header_q[sched_parity_q].pbch;
       eng_sched_job.early_reject     <= job_header_q[sched_parity_q].early_reject;
       eng_sched_job.adaptive         <= job_header_q[sched_parity_q].adaptive;
       eng_sched_job.dup_enable       <= job_header_q[sched_parity_q].dup_enable;
@@ -520,18 +567,24 @@ module rwb_job_engine
       end
     end
 
-    // Address bits at and above ADDR_W are dropped here.
+    // Address bits at and above ADDR_W are dropped here. A PBCH job's RNTI fields are replaced
+    // as they arrive by the single RNTI 0, so the units downstream need no PBCH case for them.
+    logic header_pbch;
+
+    assign header_pbch = check_beat_data[44];
+
     always_ff @(posedge clk) begin
       if (header_beat) begin
         job_header_q[p].job_tag       <= check_beat_data[15:0];
         job_header_q[p].num_cce       <= check_beat_data[23:16];
         job_header_q[p].num_cand      <= check_beat_data[31:24];
-        job_header_q[p].num_rnti      <= check_beat_data[35:32];
+        job_header_q[p].num_rnti      <= header_pbch ? 4'd1 : check_beat_data[35:32];
         job_header_q[p].osd_enable    <= check_beat_data[40];
-        job_header_q[p].dup_enable    <= check_beat_data[41];
+        job_header_q[p].dup_enable    <= !header_pbch && check_beat_data[41];
         job_header_q[p].adaptive      <= check_beat_data[42];
         job_header_q[p].early_reject  <= check_beat_data[43];
-        job_header_q[p].osd_rnti_mask <= check_beat_data[55:48];
+        job_header_q[p].pbch          <= header_pbch;
+        job_header_q[p].osd_rnti_mask <= header_pbch ? 8'h01 : check_beat_data[55:48];
         job_header_q[p].cycle_budget  <= check_beat_data[95:64];
         job_header_q[p].occasion      <= check_beat_data[103:96];
       end
@@ -539,7 +592,7 @@ module rwb_job_engine
         job_header_q[p].result_addr <= HostAddrW'(check_beat_data[ADDR_W-1:0]);
         job_header_q[p].status_addr <= HostAddrW'(check_beat_data[64+:ADDR_W]);
       end
-      if (rnti_beat) job_header_q[p].rnti <= check_beat_data;
+      if (rnti_beat) job_header_q[p].rnti <= job_header_q[p].pbch ? '0 : check_beat_data;
     end
 
     always_ff @(posedge clk) begin

@@ -56,7 +56,8 @@ module rwb_job_engine_chk
     input logic                           halted_q,
     input logic          [           3:0] r_count_q,
     input logic          [RingIndexW-1:0] ring_mask,
-    input logic                           fetch_idle
+    input logic                           fetch_idle,
+    input logic          [           3:0] sched_job_num_rnti
 );
 
   logic [       1:0] owned_sched;
@@ -248,6 +249,16 @@ module rwb_job_engine_chk
       eng_wr_cycle
   ) + CycleW'(1));
 
+  // PBCH JOBS
+  a_pbch_rnti_forced :
+  assert property (@(posedge clk) disable iff (!rst_n) eng_sched_job_valid && eng_sched_job.pbch
+      |-> eng_sched_job.rnti == '0 && eng_sched_job.osd_rnti_mask == 8'h01 &&
+      !eng_sched_job.dup_enable);
+
+  a_pbch_num_rnti :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      eng_sched_job_valid && eng_sched_job.pbch |-> sched_job_num_rnti == 4'd1);
+
 endmodule
 
 bind rwb_job_engine rwb_job_engine_chk #(
@@ -305,5 +316,6 @@ bind rwb_job_engine rwb_job_engine_chk #(
     .halted_q                 (halted_q),
     .r_count_q                (r_count_q),
     .ring_mask                (ring_mask),
-    .fetch_idle               (fetch_state_q == FETCH_IDLE)
+    .fetch_idle               (fetch_state_q == FETCH_IDLE),
+    .sched_job_num_rnti       (job_header_q[eng_sched_job.parity].num_rnti)
 );
