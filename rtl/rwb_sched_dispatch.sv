@@ -9,6 +9,7 @@ module rwb_sched_dispatch
     input  sched_job_t     collect_dispatch_job,
     input  logic           collect_dispatch_adaptive,
     input  logic           collect_dispatch_early_reject,
+    input  logic           collect_dispatch_pbch,
     input  sched_collect_t collect_dispatch_state,
     output sched_load_t    dispatch_collect_load,
     output sched_table_t   dispatch_collect_table,
@@ -44,13 +45,14 @@ module rwb_sched_dispatch
     input  logic            [SoftSumW-1:0] rr_sched_done_sum,
 
     // DECODE START
-    output logic                                               sched_dec_start_valid,
-    input  logic                                               sched_dec_start_ready,
-    output decode_req_t                                        sched_dec_start,
-    input  logic                                               dec_sched_done_valid,
-    input  logic        [ ListLanes-1:0]                       dec_sched_done_escalate,
-    input  logic        [OsdClasses-1:0][   EscThresholdW-1:0] regs_sched_esc_threshold,
-    input  logic        [OsdClasses-1:0][RejectThresholdW-1:0] regs_sched_reject_threshold,
+    output logic                                                     sched_dec_start_valid,
+    input  logic                                                     sched_dec_start_ready,
+    output decode_req_t                                              sched_dec_start,
+    input  logic                                                     dec_sched_done_valid,
+    input  logic              [    ListLanes-1:0]                    dec_sched_done_escalate,
+    input  logic              [   OsdClasses-1:0][EscThresholdW-1:0] regs_sched_esc_threshold,
+    input  reject_threshold_t [RejectClasses-1:0]                    regs_sched_reject_threshold,
+    input  logic              [     SoftSumW-1:0]                    regs_sched_pbch_floor,
 
     // OSD RECOVERY
     input  logic        osdq_sched_recover_valid,
@@ -64,6 +66,16 @@ module rwb_sched_dispatch
 
   localparam int unsigned Slots = 2 ** SlotW;
   localparam int unsigned Halves = 2;
+
+  function automatic logic [CellIdW-1:0] pick_cell_id(
+      input logic [MaxCand-1:0] one_hot, input logic [MaxCand-1:0][CellIdW-1:0] cell_ids);
+    logic [CellIdW-1:0] cell_id;
+    cell_id = '0;
+    for (int unsigned i = 0; i < MaxCand; i++) begin
+      cell_id |= cell_ids[i] & {CellIdW{one_hot[i]}};
+    end
+    return cell_id;
+  endfunction
 
   typedef enum logic [1:0] {
     HALF_FREE,
@@ -91,6 +103,8 @@ module rwb_sched_dispatch
   logic [MaxCand-1:0][MaxRnti-1:0] cand_mask_q;
   pair_key_t [MaxCand-1:0] cand_pair_q;
   logic [MaxCand-1:0][CceIndexW-1:0] cand_cce_q;
+  logic [MaxCand-1:0][CellIdW-1:0] cand_cell_id_q;  // PBCH blocks only
+  logic [MaxCand-1:0] cand_lmax64_q;
   logic [MaxCand-1:0] pair_pending_q;  // decodable, pair not yet built
   logic [MaxCand-1:0] pair_pending_d;
 
@@ -121,6 +135,8 @@ module rwb_sched_dispatch
   logic [MaxCand-1:0] leader_first_q;
   logic leader_valid_q;
   logic [CceIndexW-1:0] leader_cce_q;
+  logic [CellIdW-1:0] leader_cell_id_q;
+  logic leader_lmax64_q;
   logic [MaxCand-1:0] decode_members;
   logic [MaxCand-1:0] decode_rest;
   logic [MaxRnti-1:0] decode_union;
@@ -170,12 +186,16 @@ module rwb_sched_dispatch
   logic [ListLanes-1:0][MaxRnti-1:0] start_lane_mask;
   logic [EscThresholdW-1:0] start_threshold;
   logic start_reject;
-  logic [RejectThresholdW-1:0] start_reject_threshold;
+  reject_threshold_t start_reject_threshold;
   logic [SoftSumW-1:0] start_soft_sum;
   code_params_t escalate_params;
-  logic [OsdClassW-1:0] escalate_class;
-  logic [RejectThresholdW-1:0] escalate_reject_threshold;
+  reject_threshold_t escalate_reject_threshold;
   logic [SoftSumW-1:0] escalate_soft_sum;
+  logic [AlW-1:0] launch_al_log2;
+  logic [SizeW-1:0] launch_dci_size;
+  logic [RejectClassW-1:0] launch_reject_class;
+  reject_threshold_t launch_reject_threshold;
+  logic [SoftSumW-1:0] launch_pbch_floor;
 
   // STARTED DECODE
   logic started_half;
@@ -224,8 +244,13 @@ module rwb_sched_dispatch
   always_ff @(posedge clk) begin
     if (load_take) begin
       cand_mask_q[load_count_q] <= load_cand_q.rnti_mask;
-      cand_pair_q[load_count_q] <= '{dci_size: load_cand_q.dci_size, al_log2: load_cand_q.al_log2};
-      cand_cce_q[load_count_q]  <= load_cand_q.first_cce[CceIndexW-1:0];
+      cand_pair_q[load_count_q] <= '{
+          dci_size: load_cand_q.dci_size,
+          al_log2: load_cand_q.al_log2
+      };
+      cand_cce_q[load_count_q] <= load_cand_q.first_cce[CceIndexW-1:0];
+      cand_cell_id_q[load_count_q] <= load_cand_q.cell_id;
+      cand_lmax64_q[load_count_q] <= load_cand_q.lmax64;
     end
   end
 
@@ -238,7 +263,13 @@ module rwb_sched_dispatch
           pair: '{dci_size: load_cand_q.dci_size, al_log2: load_cand_q.al_log2}
       };
 
-  assign dispatch_collect_table = '{mask: cand_mask_q, pair: cand_pair_q, cce: cand_cce_q};
+  assign dispatch_collect_table = '{
+          lmax64: cand_lmax64_q,
+          cell_id: cand_cell_id_q,
+          mask: cand_mask_q,
+          pair: cand_pair_q,
+          cce: cand_cce_q
+      };
 
   // CANDIDATE STATUS
   always_comb begin
@@ -311,6 +342,7 @@ module rwb_sched_dispatch
           osd_parity: job_parity,
           osd_entry: pair_count_q,
           osd_write: pair_osd_write,
+          zero_preset: collect_dispatch_pbch,
           al_log2: pair_key_q.al_log2,
           dci_size: pair_key_q.dci_size,
           slot: pair_slot_q
@@ -361,7 +393,8 @@ module rwb_sched_dispatch
 
   // DISPATCH
   // The leader is the lowest candidate of the pair not yet dispatched. Every candidate of the pair
-  // with the leader's first CCE joins its decode in the next cycle.
+  // with the leader's first CCE joins its decode in the next cycle, and in a PBCH job only those
+  // with the leader's cell ID and L_max flag as well.
   assign dispatch_pool = slot_members_q[dispatch_slot_q];
   assign dispatch_pick = job_run && !leader_first_valid_q && !leader_valid_q &&
       !sched_sbuf_gather_valid && !sched_rr_req_valid && !osd_recover_busy_q &&
@@ -383,10 +416,19 @@ module rwb_sched_dispatch
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (leader_first_valid_q) begin
+      leader_cell_id_q <= pick_cell_id(leader_first_q, cand_cell_id_q);
+      leader_lmax64_q  <= |(leader_first_q & cand_lmax64_q);
+    end
+  end
+
   always_comb begin
     decode_union = '0;
     for (int unsigned i = 0; i < MaxCand; i++) begin
-      decode_members[i] = dispatch_pool[i] && (cand_cce_q[i] == leader_cce_q);
+      decode_members[i] = dispatch_pool[i] && (cand_cce_q[i] == leader_cce_q) &&
+          (!collect_dispatch_pbch ||
+           ((cand_cell_id_q[i] == leader_cell_id_q) && (cand_lmax64_q[i] == leader_lmax64_q)));
       decode_union |= cand_mask_q[i] & {MaxRnti{decode_members[i]}};
     end
   end
@@ -616,21 +658,30 @@ module rwb_sched_dispatch
       slot_params_q[half_slot_q[start_half_q]].dci_size
   );
 
-  // EARLY REJECTION
-  // An eight-path decode of a job with early_reject, an escalation included, takes the threshold
-  // of its class when it is launched and the S of the lane it reads. The fields are 0 otherwise.
-  assign start_reject = collect_dispatch_early_reject && !start_two_path;
-  assign start_reject_threshold = !start_reject ? '0 :
-      (start_class >= OsdClassW'(OsdClasses)) ? regs_sched_reject_threshold[OsdClasses-1] :
-      regs_sched_reject_threshold[start_class];
-  assign start_soft_sum = start_reject ? half_lane_soft_sum_q[start_half_q][0] : '0;
-
+  // EARLY REJECTION AND PBCH FLOOR
+  // A start and an escalation never launch in the same cycle, so one class and one select serve
+  // both. A valid level is at most 4 and its class at most 19, and a larger index reads class 19.
+  // An eight-path decode of a job with early_reject takes the thresholds of its class, and every
+  // decode of a PBCH job the floor. Both take the S of the lane they read. The fields are 0
+  // otherwise.
   assign escalate_params = slot_params_q[half_slot_q[decode_half_q]];
-  assign escalate_class = osd_class(escalate_params.al_log2, escalate_params.dci_size);
-  assign escalate_reject_threshold = !collect_dispatch_early_reject ? '0 :
-      (escalate_class >= OsdClassW'(OsdClasses)) ? regs_sched_reject_threshold[OsdClasses-1] :
-      regs_sched_reject_threshold[escalate_class];
-  assign escalate_soft_sum = collect_dispatch_early_reject ?
+  assign launch_al_log2 = (escalate_pending_q != '0) ? escalate_params.al_log2 :
+      slot_params_q[half_slot_q[start_half_q]].al_log2;
+  assign launch_dci_size = (escalate_pending_q != '0) ? escalate_params.dci_size :
+      slot_params_q[half_slot_q[start_half_q]].dci_size;
+  assign launch_reject_class = reject_class(launch_al_log2, launch_dci_size);
+  assign launch_reject_threshold = (launch_reject_class >= RejectClassW'(RejectClasses)) ?
+      regs_sched_reject_threshold[RejectClasses-1] :
+      regs_sched_reject_threshold[launch_reject_class];
+  assign launch_pbch_floor = collect_dispatch_pbch ? regs_sched_pbch_floor : '0;
+
+  assign start_reject = collect_dispatch_early_reject && !start_two_path;
+  assign start_reject_threshold = start_reject ? launch_reject_threshold : '0;
+  assign start_soft_sum = (start_reject || collect_dispatch_pbch) ?
+      half_lane_soft_sum_q[start_half_q][0] : '0;
+
+  assign escalate_reject_threshold = collect_dispatch_early_reject ? launch_reject_threshold : '0;
+  assign escalate_soft_sum = (collect_dispatch_early_reject || collect_dispatch_pbch) ?
       half_lane_soft_sum_q[decode_half_q][escalate_lane] : '0;
 
   // ESCALATIONS
@@ -676,6 +727,8 @@ module rwb_sched_dispatch
   always_ff @(posedge clk) begin
     if (start_launch) begin
       sched_dec_start <= '{
+          pbch: collect_dispatch_pbch,
+          pbch_floor: launch_pbch_floor,
           early_reject: start_reject,
           reject_threshold: start_reject_threshold,
           soft_sum: start_soft_sum,
@@ -692,6 +745,8 @@ module rwb_sched_dispatch
       };
     end else if (escalate_launch) begin
       sched_dec_start <= '{
+          pbch: collect_dispatch_pbch,
+          pbch_floor: launch_pbch_floor,
           early_reject: collect_dispatch_early_reject,
           reject_threshold: escalate_reject_threshold,
           soft_sum: escalate_soft_sum,
@@ -750,7 +805,8 @@ module rwb_sched_dispatch
           members: started_members,
           slot: half_slot_q[started_half],
           last: half_last_q[started_half],
-          leader: started_leader
+          leader: started_leader,
+          soft_sum: half_lane_soft_sum_q[started_half]
       };
 
   assign dispatch_collect_two_path = sched_dec_start.two_path;
