@@ -200,8 +200,8 @@ Registers
 
 The register file (``rwb_regs``) holds the configuration, ``ENABLE`` and
 ``HALTED``, the interrupt status and enable bits, the error latch, the nine
-job counters, the ten threshold and floor pairs of the OSD acceptance table
-and the escalation and rejection thresholds, all in flops. The map and the
+job counters, the ten threshold and floor pairs of the OSD acceptance table,
+the escalation and rejection thresholds and ``PBCH_FLOOR``, all in flops. The map and the
 timing seen at the port are given in Interface, section Registers.
 
 The AXI4-Lite slave keeps AW and W in separate holding registers, so they
@@ -267,18 +267,22 @@ about eight minutes, against 18 seconds for the rest.
 Rejection registers
 ~~~~~~~~~~~~~~~~~~~
 
-The ten ``REJECT_THRESHOLD`` registers (word c at 0x140 + 4c) are built like
-the escalation thresholds. They reset to ``RejectThresholdReset`` of the
-package, honour the byte strobes of bits 15:0 and read back with the upper
-bits 0. They reach the scheduler unregistered as
-``regs_cfg.reject_threshold``, and the scheduler takes the value of a
-decode's class when the decode starts.
+The twenty ``REJECT_THRESHOLD`` registers (word r at 0x140 + 4r) hold a
+``reject_threshold_t`` each, ``BASE`` in bits 15:0 and ``SLOPE`` in bits
+31:16. They reset to ``RejectThresholdReset`` of the package, honour all four
+byte strobes and read back whole. They reach the scheduler unregistered as
+``regs_cfg.reject_threshold``, and the scheduler takes the pair of a decode's
+rejection class when the decode starts.
+
+``PBCH_FLOOR`` (0x190) is a 16-bit RW field in flops, reset to
+``PbchFloorReset``, with the strobes of bits 15:0. It reaches the scheduler
+as ``regs_cfg.pbch_floor``.
 
 ``CNT_REJECTIONS`` (0x060) is the ninth counter and adds
 ``eng_regs_job.rejections`` in the same flop enable as the others. The
 checker and the register proof cover the rejection thresholds and the
 counter as they cover the escalation ones, with the counter step again
-asserted in simulation only.
+asserted in simulation only, and ``PBCH_FLOOR`` in the same way.
 
 Job engine
 ----------
@@ -329,7 +333,8 @@ candidate beats then pass two stages. The first checks the four entries of
 a beat (codes 0x10 to 0x14). The second keeps the set of up to four distinct
 sizes and compares the beat's four sizes with the set and with the earlier
 lanes of the beat in one cycle, which gives code 0x15, and the row is written
-into the table. The result (``desc_check_t``) comes three cycles after the
+into the table. In a PBCH job the first stage gives codes 0x12 and 0x16 and
+the second gives 0x17 (see PBCH jobs below). The result (``desc_check_t``) comes three cycles after the
 last beat, and the bind is offered two cycles later.
 
 - An abort is held until the fetch sequence is idle, so a descriptor read in
@@ -367,6 +372,33 @@ scheduler's ``job_result_t.rejections`` goes to status word 4 bits 31:24 and
 to ``job_event_t.rejections``, and is masked to 0 for a MALFORMED job like
 the escalation count. An aborted job keeps its count. As with escalations,
 the scheduler reports 0 for a job without the bit.
+
+PBCH jobs
+~~~~~~~~~
+
+Header word 1 bit 12 is kept as ``desc_header_t.pbch`` and reaches the
+scheduler in ``job_ctx_t.pbch``. As the header and RNTI beats of a PBCH job
+are captured, the engine replaces ``num_rnti`` by 1, ``osd_rnti_mask`` by
+0x01, ``dup_enable`` by 0 and the RNTI list by zeros. The scheduler, the
+duplicate filter and the OSD queue therefore see a job with the single RNTI
+0, and every failed block of a job with ``osd_enable`` is eligible.
+
+``rwb_desc_check`` skips check 0x02 in a PBCH job. Its first stage reads
+each entry as ``cand_entry_t`` with ``first_cce`` the block's first slot,
+``al_log2`` 3, ``dci_size`` 32, ``rnti_mask`` 0x01 and the block's
+``cell_id`` and ``lmax64``, and gives 0x12 or 0x16. The PDCCH codes 0x10,
+0x11, 0x13 and 0x14 are not formed, and 0x15 cannot occur with one size.
+For 0x17 the second stage keeps every valid block of the job, its slot,
+cell ID and L_max flag, in flops by entry index (48 x 20 bits, valid bits
+cleared at the fetch start). Each entry of a beat is compared with all of
+them in parallel and with the blocks of the earlier lanes of its beat that
+were kept, in the same cycle as the size set, so the stage needs no search
+loop. An entry of a PDCCH job has ``cell_id`` and ``lmax64`` 0.
+
+The candidate table keeps its 35-bit entry. A block has a constant level,
+size and RNTI mask, so the table holds its cell ID and L_max flag in the
+place of those 19 bits, and the engine restores the entry from the job's
+``pbch`` bit on the scheduler's read.
 
 Soft buffer
 -----------
@@ -567,7 +599,10 @@ dispatched into again, which happens only after the last escalation from the
 half has ended.
 
 Each decode start takes its rejection fields in its launch cycle, the cycle
-in which ``esc_threshold`` is sampled:
+in which ``esc_threshold`` is sampled. A start and an escalation never
+launch in the same cycle, so dispatch forms one rejection class
+(``reject_class()`` of the launching pair) and one select of
+``regs_sched_reject_threshold`` for both:
 
 .. list-table::
    :header-rows: 1
@@ -578,20 +613,20 @@ in which ``esc_threshold`` is sampled:
      - ``soft_sum``
    * - eight-path, job with ``early_reject``
      - 1
-     - ``regs_sched_reject_threshold`` of the class of the half's pair
+     - ``BASE`` and ``SLOPE`` of the rejection class of the half's pair
      - S of lane 0 of the half
    * - escalation of lane g, job with ``early_reject``
      - 1
-     - ``regs_sched_reject_threshold`` of the class of the decoding half's
-       pair
+     - ``BASE`` and ``SLOPE`` of the rejection class of the decoding
+       half's pair
      - S of lane g of the decoding half
    * - two-path, or any job without ``early_reject``
      - 0
      - 0
-     - 0
+     - 0, or in a PBCH job the S of the lane
 
-A class index past 9 reads class 9, as for the escalation threshold. A job
-without the bit therefore starts its decodes, and times them, as before.
+A class index past 19 reads class 19. A job without the bit therefore starts
+its decodes, and times them, as before.
 
 The collect side takes ``member_result_t.rejected`` only for an eight-path
 decode of a job with the bit and writes it into the record's ``rejected``
@@ -602,6 +637,23 @@ abort the members of a decode that ended are still queried, so an aborted
 job counts every rejected decode that ended. A rejected decode ends with
 ``dec_sched_done`` like any early end, so dispatch, the order of outcomes and
 the OSD queue need nothing else.
+
+PBCH starts
+~~~~~~~~~~~
+
+In a PBCH job every start, two-path, eight-path or escalation, carries
+``pbch`` = 1 and the value of ``regs_sched_pbch_floor`` in its launch cycle
+as ``pbch_floor``, and both are 0 in other jobs. A PBCH pair has N = 512, so
+a two-path group holds one lane and lane 0's S is the block's. Every
+construction request of the job has ``zero_preset`` set, from
+``collect_dispatch_pbch``. Dispatch keeps each candidate's ``cell_id`` and
+``lmax64`` at load and exports them in ``sched_table_t``. A candidate joins
+the leader's decode when its first CCE matches and, in a PBCH job, its cell
+ID and L_max flag match too. The descriptor checks already make valid blocks
+of one slot agree, so this compare only guards the rule.
+``sched_decode_t.soft_sum`` gives the collect side the S of every lane of the
+started decode's half, so that an OSD pass of a PBCH block can be held
+against the floor.
 
 OSD queue
 ---------
