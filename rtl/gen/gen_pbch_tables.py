@@ -1,0 +1,198 @@
+#!/usr/bin/env python3
+
+import argparse
+import pathlib
+import random
+import sys
+
+SCRIPT = "rtl/gen/gen_pbch_tables.py"
+DEFAULT_OUTPUT = pathlib.Path(__file__).resolve().parents[1] / "rwb_pbch_rom.sv"
+
+PAYLOAD_BITS = 32
+CELL_ID_BITS = 10
+MAX_CELL_ID = 1007
+GOLD_OFFSET = 1600  # N_C
+GOLD_REGISTER = 31
+
+# Interleaver pattern G of TS 38.212 table 7.1.1-1
+PATTERN = [
+    16, 23, 18, 17, 8, 30, 10, 6, 24, 7, 0, 5, 3, 2, 1, 4,
+    9, 11, 12, 13, 14, 15, 19, 20, 21, 22, 25, 26, 27, 28, 29, 31,
+]
+
+# Bits of the payload by their role (TS 38.212 section 7.1.1)
+SFN_BITS = list(range(1, 7)) + list(range(24, 28))
+HALF_FRAME_BIT = 28
+LAST_BITS = [29, 30, 31]
+
+
+# GOLD SEQUENCE
+# TS 38.211 section 5.2.1. x1 starts from a single one, and x2 from c_init.
+def gold(c_init, length):
+    total = GOLD_OFFSET + length
+    x1 = [1] + [0] * (GOLD_REGISTER - 1)
+    x2 = [(c_init >> bit) & 1 for bit in range(GOLD_REGISTER)]
+    for n in range(total - GOLD_REGISTER + 1):
+        x1.append(x1[n + 3] ^ x1[n])
+        x2.append(x2[n + 3] ^ x2[n + 2] ^ x2[n + 1] ^ x2[n])
+    return [x1[n + GOLD_OFFSET] ^ x2[n + GOLD_OFFSET] for n in range(length)]
+
+
+# SCRAMBLING
+def scrambled_positions(lmax64):
+    """Positions of a that take c(v * M + j), in ascending order."""
+    fixed = {PATTERN[7], PATTERN[8], PATTERN[10]}  # SFN's third and second LSB, half frame
+    if lmax64:
+        fixed |= {PATTERN[11], PATTERN[12], PATTERN[13]}
+    return [position for position in range(PAYLOAD_BITS) if position not in fixed]
+
+
+def scramble_words(lmax64, v, constant, parts):
+    """Word of each position k, with s_k = parity(word & {cell_id, 1})."""
+    stride = len(scrambled_positions(lmax64))
+    words = [0] * PAYLOAD_BITS
+    for j, position in enumerate(scrambled_positions(lmax64)):
+        n = v * stride + j
+        word = constant[n]
+        for bit in range(CELL_ID_BITS):
+            word |= parts[bit][n] << (bit + 1)
+        words[position] = word
+    return words
+
+
+# DEINTERLEAVING
+def payload_sources():
+    """Entry i is G(p_i), the position of a that holds payload bit i."""
+    sources = [0] * PAYLOAD_BITS
+    place = {}
+    for p, i in enumerate(SFN_BITS):
+        place[i] = p
+    place[HALF_FRAME_BIT] = 10
+    for p, i in enumerate(LAST_BITS, start=11):
+        place[i] = p
+    others = [i for i in range(PAYLOAD_BITS) if i not in place]
+    for p, i in enumerate(others, start=14):
+        place[i] = p
+    for i in range(PAYLOAD_BITS):
+        sources[i] = PATTERN[place[i]]
+    return sources
+
+
+# CHECKS
+def fail(message):
+    sys.exit(f"gen_pbch_tables: {message}")
+
+
+def parity(value):
+    return bin(value).count("1") & 1
+
+
+def interleave(payload):
+    """Forward interleaving of TS 38.212 section 7.1.1, by the counters j_SFN, j_HRF, j_SSB and
+    j_other."""
+    out = [0] * PAYLOAD_BITS
+    j_sfn, j_half_frame, j_last, j_other = 0, 10, 11, 14
+    for i, bit in enumerate(payload):
+        if i in SFN_BITS:
+            out[PATTERN[j_sfn]] = bit
+            j_sfn += 1
+        elif i == HALF_FRAME_BIT:
+            out[PATTERN[j_half_frame]] = bit
+        elif i in LAST_BITS:
+            out[PATTERN[j_last]] = bit
+            j_last += 1
+        else:
+            out[PATTERN[j_other]] = bit
+            j_other += 1
+    return out
+
+
+def scramble(interleaved, cell_id, lmax64):
+    """Forward scrambling of TS 38.212 section 7.1.2 by a direct run of the sequence."""
+    stride = PAYLOAD_BITS - (6 if lmax64 else 3)
+    sequence = gold(cell_id, 4 * stride)
+    v = 2 * interleaved[PATTERN[7]] + interleaved[PATTERN[8]]
+    out = list(interleaved)
+    for j, position in enumerate(scrambled_positions(lmax64)):
+        out[position] ^= sequence[v * stride + j]
+    return out
+
+
+def check_tables(tables, sources):
+    if sorted(PATTERN) != list(range(PAYLOAD_BITS)):
+        fail("interleaver pattern is not a permutation")
+    if sorted(sources) != list(range(PAYLOAD_BITS)):
+        fail("payload sources are not a permutation")
+    for lmax64 in (0, 1):
+        if len(scrambled_positions(lmax64)) != (26 if lmax64 else 29):
+            fail(f"L_max flag {lmax64} scrambles the wrong number of positions")
+    rng = random.Random(38211)
+    cell_ids = list(range(MAX_CELL_ID + 1))
+    for cell_id in cell_ids:
+        for lmax64 in (0, 1):
+            for _ in range(2):
+                payload = [rng.randint(0, 1) for _ in range(PAYLOAD_BITS)]
+                received = scramble(interleave(payload), cell_id, lmax64)
+                v = 2 * received[6] + received[24]
+                words = tables[lmax64][v]
+                descrambled = [received[k] ^ parity(words[k] & ((cell_id << 1) | 1))
+                               for k in range(PAYLOAD_BITS)]
+                recovered = [descrambled[sources[i]] for i in range(PAYLOAD_BITS)]
+                if recovered != payload:
+                    fail(f"cell ID {cell_id}, L_max flag {lmax64}: payload not recovered")
+
+
+# OUTPUT
+def render(tables, sources):
+    word_width = CELL_ID_BITS + 1
+    lines = [
+        f"// Generated by {SCRIPT} from TS 38.211 section 5.2.1 and TS 38.212 section 7.1.",
+        "package rwb_pbch_rom;",
+        "",
+        "  // SCRAMBLING WORDS",
+        "  // Entry [lmax64][v][k] gives s_k = ^(word & {cell_id, 1'b1}) for position k of the",
+        "  // interleaved payload. Bit 0 is the constant part and bit b + 1 the part of cell ID bit b.",
+        f"  localparam logic [1:0][3:0][{PAYLOAD_BITS - 1}:0][{word_width - 1}:0] "
+        "PbchScrambleWord = '{",
+    ]
+    digits = (word_width + 3) // 4
+    for lmax64 in (1, 0):
+        lines.append(f"      {lmax64}: '{{")
+        for v in (3, 2, 1, 0):
+            lines.append(f"          {v}: '{{")
+            words = tables[lmax64][v]
+            for k in range(PAYLOAD_BITS - 1, -1, -1):
+                end = "," if k else ""
+                lines.append(f"              {k}: {word_width}'h{words[k]:0{digits}x}{end}")
+            lines.append("          }" + ("," if v else ""))
+        lines.append("      }" + ("," if lmax64 else ""))
+    lines += [
+        "  };",
+        "",
+        "  // DEINTERLEAVING",
+        "  // Entry i is G(p_i), the position of the interleaved payload that holds payload bit i.",
+        f"  localparam logic [{PAYLOAD_BITS - 1}:0][4:0] PbchPayloadSource = '{{",
+    ]
+    for i in range(PAYLOAD_BITS - 1, -1, -1):
+        end = "," if i else ""
+        lines.append(f"      {i}: 5'd{sources[i]}{end}")
+    lines += ["  };", "", "endpackage", ""]
+    return "\n".join(lines)
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Write the PBCH payload tables.")
+    parser.add_argument("--output", type=pathlib.Path, default=DEFAULT_OUTPUT)
+    arguments = parser.parse_args()
+
+    constant = gold(0, 4 * 29)
+    parts = [[a ^ b for a, b in zip(gold(1 << bit, 4 * 29), constant)]
+             for bit in range(CELL_ID_BITS)]
+    tables = [[scramble_words(lmax64, v, constant, parts) for v in range(4)] for lmax64 in (0, 1)]
+    sources = payload_sources()
+    check_tables(tables, sources)
+    arguments.output.write_text(render(tables, sources))
+
+
+if __name__ == "__main__":
+    main()
