@@ -5,22 +5,25 @@ module rwb_osd_queue
     input logic clk,
     input logic rst_n,
 
-    // CYCLE COUNT
-    input logic [CycleW-1:0] eng_osdq_cycle,
+    // CYCLE COUNT AND SETTINGS
+    input logic [  CycleW-1:0] eng_osdq_cycle,
+    input logic [SoftSumW-1:0] regs_osdq_pbch_floor,
 
     // SCHEDULER
-    input  logic              sched_osdq_job_valid,
-    input  osd_job_t          sched_osdq_job,
-    input  logic              sched_osdq_abort,
-    input  logic              sched_osdq_member_valid,
-    input  osd_member_t       sched_osdq_member,
-    output logic              osdq_sched_idle,
-    output logic        [7:0] osdq_sched_attempts,
-    output logic        [7:0] osdq_sched_passes,
-    output logic              osdq_sched_recover_valid,
-    input  logic              osdq_sched_recover_ready,
-    output osd_decode_t       osdq_sched_recover,
-    input  logic              sched_osdq_recover_done,
+    input  logic                      sched_osdq_job_valid,
+    input  osd_job_t                  sched_osdq_job,
+    input  logic                      sched_osdq_abort,
+    input  logic                      sched_osdq_member_valid,
+    input  osd_member_t               sched_osdq_member,
+    input  logic        [CellIdW-1:0] sched_osdq_member_cell_id,
+    input  logic                      sched_osdq_member_lmax64,
+    output logic                      osdq_sched_idle,
+    output logic        [        7:0] osdq_sched_attempts,
+    output logic        [        7:0] osdq_sched_passes,
+    output logic                      osdq_sched_recover_valid,
+    input  logic                      osdq_sched_recover_ready,
+    output osd_decode_t               osdq_sched_recover,
+    input  logic                      sched_osdq_recover_done,
 
     // OSD
     output logic             sched_osd_start_valid,
@@ -45,7 +48,15 @@ module rwb_osd_queue
     output result_record_t               osdq_dup_wr_record
 );
 
-  localparam int unsigned EntryW = $bits(osd_queue_entry_t);
+  // A decode's members share the cell ID and L_max flag of a PBCH block, so they are queued with
+  // the decode.
+  typedef struct packed {
+    logic [CellIdW-1:0] cell_id;
+    logic               lmax64;
+    osd_queue_entry_t   entry;
+  } queue_item_t;
+
+  localparam int unsigned EntryW = $bits(queue_item_t);
   localparam int unsigned QueueCountW = $clog2(MaxCand + 1);
 
   typedef enum logic [3:0] {
@@ -114,7 +125,7 @@ module rwb_osd_queue
   logic             [    MaxRnti-1:0]              open_mask_q;
   logic             [    MaxRnti-1:0]              open_mask_d;
   logic                                            push_valid;
-  osd_queue_entry_t                                push_entry;
+  queue_item_t                                     push_item;
 
   // QUEUE
   // The queue holds one entry per decode, so it never fills and its levels go unread.
@@ -126,8 +137,12 @@ module rwb_osd_queue
   logic                                            queue_out_valid;
   logic                                            queue_pop;
   logic             [     EntryW-1:0]              queue_out_data;
+  queue_item_t                                     queue_out_item;
   logic                                            queue_empty;
   osd_queue_entry_t                                head_q;
+  logic             [    CellIdW-1:0]              head_cell_id_q;
+  logic                                            head_lmax64_q;
+  logic                                            floor_met_q;
   logic             [   OsdCostW-1:0]              cost_d;
   logic             [   OsdCostW-1:0]              cost_q;
   logic                                            fits_q;
@@ -152,6 +167,16 @@ module rwb_osd_queue
   result_record_t                                  decide_record;
   result_record_t                                  read_record;
   logic                                            request_accept;
+  result_record_t                                  request_record_q;
+
+  // PBCH PAYLOAD
+  logic                                            payload_in_valid;
+  // The payload waits in the stage's output register while the request waits for the buffer.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                            payload_out_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic             [      PbchA-1:0]              payload_out;
+  logic                                            request_pbch_q;
 
   // JOB STATE
   // The job's RNTIs, budget and parity are read from the scheduler's registers, which hold from
@@ -189,8 +214,12 @@ module rwb_osd_queue
   // MEMBER TABLE
   // A decode is queued after its last member, with the union of its members' OSD masks.
   assign open_mask_d = open_mask_q | sched_osdq_member.osd_mask;
-  assign push_valid  = sched_osdq_member_valid && sched_osdq_member.last && (open_mask_d != '0);
-  assign push_entry  = '{decode: sched_osdq_member.decode, rnti_mask: open_mask_d};
+  assign push_valid = sched_osdq_member_valid && sched_osdq_member.last && (open_mask_d != '0);
+  assign push_item = '{
+          cell_id: sched_osdq_member_cell_id,
+          lmax64: sched_osdq_member_lmax64,
+          entry: '{decode: sched_osdq_member.decode, rnti_mask: open_mask_d}
+      };
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -234,7 +263,7 @@ module rwb_osd_queue
       .rst_n    (rst_n),
       .in_valid (push_valid),
       .in_ready (queue_in_ready),
-      .in_data  (push_entry),
+      .in_data  (push_item),
       .out_valid(queue_out_valid),
       .out_ready(queue_pop),
       .out_data (queue_out_data),
@@ -244,6 +273,7 @@ module rwb_osd_queue
   );
 
   assign queue_pop = (state_q == QUEUE_IDLE) && queue_out_valid;
+  assign queue_out_item = queue_item_t'(queue_out_data);
 
   // ADMISSION
   // The cost is 256 + 2N + R * (N + 64) + 512, with N a power of two and R at most 8, so it
@@ -252,7 +282,7 @@ module rwb_osd_queue
   always_comb begin
     osd_queue_entry_t next_entry;
     logic [3:0] rnti_count;
-    next_entry = osd_queue_entry_t'(queue_out_data);
+    next_entry = queue_out_item.entry;
     rnti_count = count_ones(next_entry.rnti_mask);
     cost_d = (OsdCostW'(rnti_count + 4'd2) << next_entry.decode.n_log2) +
         (OsdCostW'(rnti_count) << 6) + OsdCostW'(OsdFixedCost);
@@ -272,8 +302,10 @@ module rwb_osd_queue
 
   always_ff @(posedge clk) begin
     if (queue_pop) begin
-      head_q <= osd_queue_entry_t'(queue_out_data);
-      cost_q <= cost_d;
+      head_q         <= queue_out_item.entry;
+      head_cell_id_q <= queue_out_item.cell_id;
+      head_lmax64_q  <= queue_out_item.lmax64;
+      cost_q         <= cost_d;
     end
     if (state_q == QUEUE_COST) charge_q <= (CycleW + 1)'(cost_q) + (CycleW + 1)'(lag_q) + 1'b1;
   end
@@ -343,6 +375,14 @@ module rwb_osd_queue
       };
   assign sched_osd_start_parity = sched_osdq_job.parity;
 
+  // PBCH FLOOR
+  // The floor is read with the attempt's start, where the OSD takes its acceptance settings.
+  always_ff @(posedge clk) begin
+    if (state_q == QUEUE_START) begin
+      floor_met_q <= !sched_osdq_job.pbch || (head_q.decode.soft_sum >= regs_osdq_pbch_floor);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sched_osd_flush_valid <= 1'b0;
@@ -409,7 +449,7 @@ module rwb_osd_queue
   always_comb begin
     for (int unsigned r = 0; r < MaxRnti; r++) begin
       candidates[r]      = result_q[r];
-      candidates[r].pass = result_q[r].pass && member_mask_sel_q[r];
+      candidates[r].pass = result_q[r].pass && member_mask_sel_q[r] && floor_met_q;
     end
     for (int unsigned i = 0; i < 4; i++) level_one[i] = better(candidates[2*i], candidates[2*i+1]);
     for (int unsigned i = 0; i < 2; i++) level_two[i] = better(level_one[2*i], level_one[2*i+1]);
@@ -470,15 +510,38 @@ module rwb_osd_queue
 
   always_ff @(posedge clk) begin
     if (state_q == QUEUE_DECIDE) begin
-      osdq_rbuf_req_write  <= !decide_read;
-      osdq_rbuf_req_half   <= sched_osdq_job.parity;
-      osdq_rbuf_req_index  <= member_index_q;
-      osdq_rbuf_req_record <= decide_record;
+      osdq_rbuf_req_write <= !decide_read;
+      osdq_rbuf_req_half  <= sched_osdq_job.parity;
+      osdq_rbuf_req_index <= member_index_q;
+      request_record_q    <= decide_record;
+      request_pbch_q      <= payload_in_valid;
     end else if (state_q == QUEUE_READ_DATA) begin
-      osdq_rbuf_req_write              <= 1'b1;
-      osdq_rbuf_req_record             <= read_record;
-      osdq_rbuf_req_record.osd_skipped <= 1'b1;
+      osdq_rbuf_req_write          <= 1'b1;
+      request_record_q             <= read_record;
+      request_record_q.osd_skipped <= 1'b1;
+      request_pbch_q               <= 1'b0;
     end
+  end
+
+  // PBCH PAYLOAD
+  // A PBCH pass goes into the stage as it is decided, and its payload is ready with the request.
+  assign payload_in_valid = (state_q == QUEUE_DECIDE) && (action_q == ACTION_RESULT) &&
+      best_q.pass && sched_osdq_job.pbch;
+
+  rwb_pbch_payload u_payload (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (payload_in_valid),
+      .in_payload (result_payload_q[best_q.index][PbchA-1:0]),
+      .in_cell_id (head_cell_id_q),
+      .in_lmax64  (head_lmax64_q),
+      .out_valid  (payload_out_valid),
+      .out_payload(payload_out)
+  );
+
+  always_comb begin
+    osdq_rbuf_req_record = request_record_q;
+    if (request_pbch_q) osdq_rbuf_req_record.payload = PayloadW'(payload_out);
   end
 
   assign osdq_dup_wr_valid  = request_accept && osdq_rbuf_req_write;

@@ -27,6 +27,7 @@ rtl/assert/rwb_soft_gather_chk.sv
 rtl/assert/rwb_result_buffer_chk.sv
 rtl/assert/rwb_dup_filter_chk.sv
 rtl/assert/rwb_osd_queue_chk.sv
+rtl/assert/rwb_pbch_payload_chk.sv
 rtl/assert/rwb_reliability_sort_chk.sv
 rtl/assert/rwb_osd_basis_chk.sv
 rtl/assert/rwb_osd_chk.sv

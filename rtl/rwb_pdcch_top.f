@@ -1,4 +1,5 @@
 rtl/rwb_pkg.sv
+rtl/rwb_pbch_rom.sv
 rtl/rwb_ram_1p.sv
 rtl/rwb_ram_1r1w.sv
 rtl/rwb_reset_sync.sv
@@ -9,6 +10,7 @@ rtl/rwb_job_engine.sv
 rtl/rwb_soft_buffer.sv
 rtl/rwb_sched_dispatch.sv
 rtl/rwb_budget_origin.sv
+rtl/rwb_pbch_payload.sv
 rtl/rwb_sched_collect.sv
 rtl/rwb_scheduler.sv
 rtl/rwb_construct_rom.sv

@@ -204,6 +204,8 @@ module rwb_pdcch_top
   logic                                           sched_osdq_abort;
   logic                                           sched_osdq_member_valid;
   osd_member_t                                    sched_osdq_member;
+  logic             [      CellIdW-1:0]           sched_osdq_member_cell_id;
+  logic                                           sched_osdq_member_lmax64;
   logic                                           osdq_sched_recover_ready;
   logic                                           sched_osdq_recover_done;
   logic                                           sched_osd_start_valid;
@@ -394,6 +396,7 @@ module rwb_pdcch_top
       .sched_dec_member_lane      (sched_dec_member_lane),
       .regs_sched_esc_threshold   (regs_cfg.esc_threshold),
       .regs_sched_reject_threshold(regs_cfg.reject_threshold),
+      .regs_sched_pbch_floor      (regs_cfg.pbch_floor),
       .dec_sched_result_valid     (dec_sched_result_valid),
       .dec_sched_result           (dec_sched_result),
       .sched_rbuf_wr_valid        (sched_rbuf_wr_valid),
@@ -410,6 +413,8 @@ module rwb_pdcch_top
       .sched_osdq_abort           (sched_osdq_abort),
       .sched_osdq_member_valid    (sched_osdq_member_valid),
       .sched_osdq_member          (sched_osdq_member),
+      .sched_osdq_member_cell_id  (sched_osdq_member_cell_id),
+      .sched_osdq_member_lmax64   (sched_osdq_member_lmax64),
       .osdq_sched_idle            (osdq_sched_idle),
       .osdq_sched_attempts        (osdq_sched_attempts),
       .osdq_sched_passes          (osdq_sched_passes),
@@ -546,39 +551,42 @@ module rwb_pdcch_top
   );
 
   rwb_osd_queue u_osd_queue (
-      .clk                     (clk),
-      .rst_n                   (rst_sync_n),
-      .eng_osdq_cycle          (eng_wr_cycle),
-      .sched_osdq_job_valid    (sched_osdq_job_valid),
-      .sched_osdq_job          (sched_osdq_job),
-      .sched_osdq_abort        (sched_osdq_abort),
-      .sched_osdq_member_valid (sched_osdq_member_valid),
-      .sched_osdq_member       (sched_osdq_member),
-      .osdq_sched_idle         (osdq_sched_idle),
-      .osdq_sched_attempts     (osdq_sched_attempts),
-      .osdq_sched_passes       (osdq_sched_passes),
-      .osdq_sched_recover_valid(osdq_sched_recover_valid),
-      .osdq_sched_recover_ready(osdq_sched_recover_ready),
-      .osdq_sched_recover      (osdq_sched_recover),
-      .sched_osdq_recover_done (sched_osdq_recover_done),
-      .sched_osd_start_valid   (sched_osd_start_valid),
-      .sched_osd_start_ready   (sched_osd_start_ready),
-      .sched_osd_start         (sched_osd_start),
-      .sched_osd_start_parity  (sched_osd_start_parity),
-      .sched_osd_flush_valid   (sched_osd_flush_valid),
-      .osd_sched_rnti_valid    (osd_sched_rnti_valid),
-      .osd_sched_rnti          (osd_sched_rnti),
-      .osd_sched_done_valid    (osd_sched_done_valid),
-      .osdq_rbuf_req_valid     (osdq_rbuf_req_valid),
-      .osdq_rbuf_req_ready     (osdq_rbuf_req_ready),
-      .osdq_rbuf_req_write     (osdq_rbuf_req_write),
-      .osdq_rbuf_req_half      (osdq_rbuf_req_half),
-      .osdq_rbuf_req_index     (osdq_rbuf_req_index),
-      .osdq_rbuf_req_record    (osdq_rbuf_req_record),
-      .rbuf_osdq_rd_data       (rbuf_osdq_rd_data),
-      .osdq_dup_wr_valid       (osdq_dup_wr_valid),
-      .osdq_dup_wr_index       (osdq_dup_wr_index),
-      .osdq_dup_wr_record      (osdq_dup_wr_record)
+      .clk                      (clk),
+      .rst_n                    (rst_sync_n),
+      .eng_osdq_cycle           (eng_wr_cycle),
+      .regs_osdq_pbch_floor     (regs_cfg.pbch_floor),
+      .sched_osdq_job_valid     (sched_osdq_job_valid),
+      .sched_osdq_job           (sched_osdq_job),
+      .sched_osdq_abort         (sched_osdq_abort),
+      .sched_osdq_member_valid  (sched_osdq_member_valid),
+      .sched_osdq_member        (sched_osdq_member),
+      .sched_osdq_member_cell_id(sched_osdq_member_cell_id),
+      .sched_osdq_member_lmax64 (sched_osdq_member_lmax64),
+      .osdq_sched_idle          (osdq_sched_idle),
+      .osdq_sched_attempts      (osdq_sched_attempts),
+      .osdq_sched_passes        (osdq_sched_passes),
+      .osdq_sched_recover_valid (osdq_sched_recover_valid),
+      .osdq_sched_recover_ready (osdq_sched_recover_ready),
+      .osdq_sched_recover       (osdq_sched_recover),
+      .sched_osdq_recover_done  (sched_osdq_recover_done),
+      .sched_osd_start_valid    (sched_osd_start_valid),
+      .sched_osd_start_ready    (sched_osd_start_ready),
+      .sched_osd_start          (sched_osd_start),
+      .sched_osd_start_parity   (sched_osd_start_parity),
+      .sched_osd_flush_valid    (sched_osd_flush_valid),
+      .osd_sched_rnti_valid     (osd_sched_rnti_valid),
+      .osd_sched_rnti           (osd_sched_rnti),
+      .osd_sched_done_valid     (osd_sched_done_valid),
+      .osdq_rbuf_req_valid      (osdq_rbuf_req_valid),
+      .osdq_rbuf_req_ready      (osdq_rbuf_req_ready),
+      .osdq_rbuf_req_write      (osdq_rbuf_req_write),
+      .osdq_rbuf_req_half       (osdq_rbuf_req_half),
+      .osdq_rbuf_req_index      (osdq_rbuf_req_index),
+      .osdq_rbuf_req_record     (osdq_rbuf_req_record),
+      .rbuf_osdq_rd_data        (rbuf_osdq_rd_data),
+      .osdq_dup_wr_valid        (osdq_dup_wr_valid),
+      .osdq_dup_wr_index        (osdq_dup_wr_index),
+      .osdq_dup_wr_record       (osdq_dup_wr_record)
   );
 
   rwb_osd u_osd (

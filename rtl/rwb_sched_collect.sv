@@ -20,6 +20,7 @@ module rwb_sched_collect
     output sched_job_t     collect_dispatch_job,
     output logic           collect_dispatch_adaptive,
     output logic           collect_dispatch_early_reject,
+    output logic           collect_dispatch_pbch,
     output sched_collect_t collect_dispatch_state,
     input  sched_load_t    dispatch_collect_load,
     input  sched_table_t   dispatch_collect_table,
@@ -64,14 +65,16 @@ module rwb_sched_collect
     input  logic       [     7:0] dup_sched_done_count,
 
     // OSD QUEUE
-    output logic              sched_osdq_job_valid,
-    output osd_job_t          sched_osdq_job,
-    output logic              sched_osdq_abort,
-    output logic              sched_osdq_member_valid,
-    output osd_member_t       sched_osdq_member,
-    input  logic              osdq_sched_idle,
-    input  logic        [7:0] osdq_sched_attempts,
-    input  logic        [7:0] osdq_sched_passes
+    output logic                      sched_osdq_job_valid,
+    output osd_job_t                  sched_osdq_job,
+    output logic                      sched_osdq_abort,
+    output logic                      sched_osdq_member_valid,
+    output osd_member_t               sched_osdq_member,
+    output logic        [CellIdW-1:0] sched_osdq_member_cell_id,
+    output logic                      sched_osdq_member_lmax64,
+    input  logic                      osdq_sched_idle,
+    input  logic        [        7:0] osdq_sched_attempts,
+    input  logic        [        7:0] osdq_sched_passes
 );
 
   typedef enum logic [2:0] {
@@ -90,6 +93,14 @@ module rwb_sched_collect
     MEMBER_WAIT
   } member_state_e;
 
+  function automatic logic [CellIdW-1:0] pick_cell_id(
+      input logic [MaxCand-1:0] one_hot, input logic [MaxCand-1:0][CellIdW-1:0] cell_ids);
+    logic [CellIdW-1:0] cell_id;
+    cell_id = '0;
+    for (int unsigned i = 0; i < MaxCand; i++) cell_id |= cell_ids[i] & {CellIdW{one_hot[i]}};
+    return cell_id;
+  endfunction
+
   // JOB
   sched_state_e sched_state_q;
   sched_state_e sched_state_d;
@@ -100,6 +111,7 @@ module rwb_sched_collect
   logic job_osd_enable_q;
   logic job_adaptive_q;
   logic job_early_reject_q;
+  logic job_pbch_q;
   logic [7:0] job_osd_rnti_mask_q;
   logic [CycleW-1:0] job_origin_q;
   logic [31:0] job_budget_q;
@@ -118,6 +130,8 @@ module rwb_sched_collect
   logic [CandW-1:0] active_leader_q;
   logic active_two_path_q;
   logic active_escalated_q;
+  logic [ListLaneW-1:0] active_lane_q;
+  logic [ListLanes-1:0][SoftSumW-1:0] active_soft_sum_q;
   member_state_e member_state_q;
   logic member_select;
   logic [MaxCand-1:0] member_first;
@@ -127,10 +141,12 @@ module rwb_sched_collect
   logic [CandW-1:0] member_index_q;
   pair_key_t member_pair_q;
   logic [CceIndexW-1:0] member_cce_q;
+  logic [CellIdW-1:0] member_cell_id_q;
+  logic member_lmax64_q;
+  logic [SoftSumW-1:0] member_soft_sum;
   logic member_osd_size;
   logic [MaxRnti-1:0] member_osd_mask;
   logic member_last;
-  logic member_rejected;
   logic [7:0] rejection_count_q;
   logic collect_idle;
   logic collect_last;
@@ -158,8 +174,14 @@ module rwb_sched_collect
   logic [CandW-1:0] write_index_d;
   logic [CceIndexW-1:0] write_cce_d;
   result_record_t write_record_d;
+  result_record_t write_record_q;
   logic write_pass;
   logic [7:0] pass_count_q;
+
+  // PBCH PAYLOAD
+  logic payload_in_valid;
+  logic payload_out_valid;
+  logic [PbchA-1:0] payload_out;
 
   // JOB STATE
   assign job_accept = eng_sched_job_valid && eng_sched_job_ready;
@@ -204,6 +226,7 @@ module rwb_sched_collect
       job_osd_enable_q    <= 1'b0;
       job_adaptive_q      <= 1'b0;
       job_early_reject_q  <= 1'b0;
+      job_pbch_q          <= 1'b0;
       job_osd_rnti_mask_q <= '0;
       job_num_cand_q      <= '0;
       job_cce_arrived_q   <= '0;
@@ -214,6 +237,7 @@ module rwb_sched_collect
       job_osd_enable_q    <= eng_sched_job.osd_enable;
       job_adaptive_q      <= eng_sched_job.adaptive;
       job_early_reject_q  <= eng_sched_job.early_reject;
+      job_pbch_q          <= eng_sched_job.pbch;
       job_osd_rnti_mask_q <= eng_sched_job.osd_rnti_mask;
       job_num_cand_q      <= eng_sched_job.num_cand;
       job_cce_arrived_q   <= eng_sched_job.cce_arrived;
@@ -257,6 +281,7 @@ module rwb_sched_collect
 
   assign collect_dispatch_adaptive = job_adaptive_q;
   assign collect_dispatch_early_reject = job_early_reject_q;
+  assign collect_dispatch_pbch = job_pbch_q;
 
   // CANDIDATE REQUESTS
   always_ff @(posedge clk or negedge rst_n) begin
@@ -294,6 +319,7 @@ module rwb_sched_collect
       active_leader_q       <= '0;
       active_two_path_q     <= 1'b0;
       active_escalated_q    <= 1'b0;
+      active_lane_q         <= '0;
       sched_dec_member_lane <= '0;
     end else if (dispatch_collect_decode.start) begin
       active_members_q      <= dispatch_collect_two_path ? '0 : dispatch_collect_decode.members;
@@ -302,6 +328,7 @@ module rwb_sched_collect
       active_leader_q       <= dispatch_collect_decode.leader;
       active_two_path_q     <= dispatch_collect_two_path;
       active_escalated_q    <= dispatch_collect_escalation;
+      active_lane_q         <= dispatch_collect_lane;
       sched_dec_member_lane <= '0;
     end else if (lane_advance) begin
       active_members_q      <= lane_members_q[lane_first_index];
@@ -317,7 +344,13 @@ module rwb_sched_collect
       lane_members_q <= dispatch_collect_lane_members;
       lane_leaders_q <= dispatch_collect_lane_leaders;
     end
+    if (dispatch_collect_decode.start) active_soft_sum_q <= dispatch_collect_decode.soft_sum;
   end
+
+  // An eight-path decode reads the S of the lane it decodes, which is the escalated lane for an
+  // escalation and lane 0 otherwise.
+  assign member_soft_sum = active_two_path_q ? active_soft_sum_q[sched_dec_member_lane] :
+      active_soft_sum_q[active_lane_q];
 
   assign lane_first = lane_left_q & (~lane_left_q + ListLanes'(1));
   assign lane_advance = (member_state_q == MEMBER_IDLE) && (active_members_q == '0) &&
@@ -370,16 +403,15 @@ module rwb_sched_collect
       };
 
   // EARLY REJECTION
-  // Only eight-path decodes of a job with early_reject can be rejected, so the flag is taken
-  // there alone. Every member of a rejected decode carries it, and the decode is counted at its
-  // last member.
+  // The flag is taken from the decode path as it comes, so that a rejection where none may happen
+  // shows in the records. Every member of a rejected decode carries it, and the decode is counted
+  // at its last member.
   assign member_last = (active_members_q == '0);
-  assign member_rejected = dec_sched_result.rejected && job_early_reject_q && !active_two_path_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rejection_count_q <= '0;
-    end else if (job_accept || (member_take && member_last && member_rejected)) begin
+    end else if (job_accept || (member_take && member_last && dec_sched_result.rejected)) begin
       rejection_count_q <= job_accept ? '0 : rejection_count_q + 1'b1;
     end
   end
@@ -430,6 +462,8 @@ module rwb_sched_collect
       member_index_q        <= one_hot_index(member_first_q);
       member_pair_q         <= pick_pair(member_first_q, dispatch_collect_table.pair);
       member_cce_q          <= pick_cce(member_first_q, dispatch_collect_table.cce);
+      member_cell_id_q      <= pick_cell_id(member_first_q, dispatch_collect_table.cell_id);
+      member_lmax64_q       <= |(member_first_q & dispatch_collect_table.lmax64);
     end
   end
 
@@ -481,7 +515,7 @@ module rwb_sched_collect
       write_record_d.metric    = dec_sched_result.metric;
       write_record_d.two_path  = active_two_path_q;
       write_record_d.escalated = active_escalated_q;
-      write_record_d.rejected  = member_rejected;
+      write_record_d.rejected  = dec_sched_result.rejected;
       if (dec_sched_result.pass) begin
         write_pass                    = 1'b1;
         write_record_d.outcome        = OUTCOME_PASS;
@@ -513,11 +547,32 @@ module rwb_sched_collect
 
   always_ff @(posedge clk) begin
     if (write_valid_d) begin
-      sched_rbuf_wr_half   <= job_parity_q;
-      sched_rbuf_wr_index  <= write_index_d;
-      sched_rbuf_wr_record <= write_record_d;
-      sched_dup_wr_cce     <= CceW'(write_cce_d);
+      sched_rbuf_wr_half  <= job_parity_q;
+      sched_rbuf_wr_index <= write_index_d;
+      write_record_q      <= write_record_d;
+      sched_dup_wr_cce    <= CceW'(write_cce_d);
     end
+  end
+
+  // PBCH PAYLOAD
+  // The stage takes a PBCH pass in its take cycle and gives the payload with the record write a
+  // cycle later, so no record waits for it.
+  assign payload_in_valid = member_take && job_pbch_q && dec_sched_result.pass;
+
+  rwb_pbch_payload u_payload (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (payload_in_valid),
+      .in_payload (dec_sched_result.payload[PbchA-1:0]),
+      .in_cell_id (member_cell_id_q),
+      .in_lmax64  (member_lmax64_q),
+      .out_valid  (payload_out_valid),
+      .out_payload(payload_out)
+  );
+
+  always_comb begin
+    sched_rbuf_wr_record = write_record_q;
+    if (payload_out_valid) sched_rbuf_wr_record.payload = PayloadW'(payload_out);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -570,6 +625,7 @@ module rwb_sched_collect
 
   // The OSD queue reads the job's RNTIs, budget and parity from these registers.
   assign sched_osdq_job = '{
+          pbch: job_pbch_q,
           rnti: job_rnti_q,
           cycle_budget: job_budget_q,
           origin: job_origin_q,
@@ -580,6 +636,7 @@ module rwb_sched_collect
     if (member_take) begin
       sched_osdq_member <= '{
           decode: '{
+              soft_sum: member_soft_sum,
               entry: dispatch_collect_slots.entry[active_slot_q],
               rm_mode: dispatch_collect_slots.params[active_slot_q].rm_mode,
               n_log2: dispatch_collect_slots.params[active_slot_q].n_log2,
@@ -588,7 +645,7 @@ module rwb_sched_collect
               al_log2: member_pair_q.al_log2,
               first_cce: member_cce_q,
               leader: active_leader_q,
-              rejected: member_rejected,
+              rejected: dec_sched_result.rejected,
               two_path: active_two_path_q,
               escalated: active_escalated_q
           },
@@ -596,6 +653,8 @@ module rwb_sched_collect
           index: member_index_q,
           last: member_last
       };
+      sched_osdq_member_cell_id <= member_cell_id_q;
+      sched_osdq_member_lmax64 <= member_lmax64_q;
     end
   end
 

@@ -38,19 +38,20 @@ module rwb_scheduler
     input  logic            [SoftSumW-1:0] rr_sched_done_sum,
 
     // DECODE PATH
-    output logic                                                  sched_dec_start_valid,
-    input  logic                                                  sched_dec_start_ready,
-    output decode_req_t                                           sched_dec_start,
-    input  logic                                                  dec_sched_done_valid,
-    input  logic           [ ListLanes-1:0]                       dec_sched_done_escalate,
-    output logic                                                  sched_dec_member_valid,
-    input  logic                                                  sched_dec_member_ready,
-    output logic           [   MaxRnti-1:0]                       sched_dec_member_mask,
-    output logic           [ ListLaneW-1:0]                       sched_dec_member_lane,
-    input  logic           [OsdClasses-1:0][   EscThresholdW-1:0] regs_sched_esc_threshold,
-    input  logic           [OsdClasses-1:0][RejectThresholdW-1:0] regs_sched_reject_threshold,
-    input  logic                                                  dec_sched_result_valid,
-    input  member_result_t                                        dec_sched_result,
+    output logic                                                     sched_dec_start_valid,
+    input  logic                                                     sched_dec_start_ready,
+    output decode_req_t                                              sched_dec_start,
+    input  logic                                                     dec_sched_done_valid,
+    input  logic              [    ListLanes-1:0]                    dec_sched_done_escalate,
+    output logic                                                     sched_dec_member_valid,
+    input  logic                                                     sched_dec_member_ready,
+    output logic              [      MaxRnti-1:0]                    sched_dec_member_mask,
+    output logic              [    ListLaneW-1:0]                    sched_dec_member_lane,
+    input  logic              [   OsdClasses-1:0][EscThresholdW-1:0] regs_sched_esc_threshold,
+    input  reject_threshold_t [RejectClasses-1:0]                    regs_sched_reject_threshold,
+    input  logic              [     SoftSumW-1:0]                    regs_sched_pbch_floor,
+    input  logic                                                     dec_sched_result_valid,
+    input  member_result_t                                           dec_sched_result,
 
     // RESULT BUFFER
     output logic                       sched_rbuf_wr_valid,
@@ -66,18 +67,20 @@ module rwb_scheduler
     input  logic       [     7:0] dup_sched_done_count,
 
     // OSD QUEUE
-    output logic              sched_osdq_job_valid,
-    output osd_job_t          sched_osdq_job,
-    output logic              sched_osdq_abort,
-    output logic              sched_osdq_member_valid,
-    output osd_member_t       sched_osdq_member,
-    input  logic              osdq_sched_idle,
-    input  logic        [7:0] osdq_sched_attempts,
-    input  logic        [7:0] osdq_sched_passes,
-    input  logic              osdq_sched_recover_valid,
-    output logic              osdq_sched_recover_ready,
-    input  osd_decode_t       osdq_sched_recover,
-    output logic              sched_osdq_recover_done
+    output logic                      sched_osdq_job_valid,
+    output osd_job_t                  sched_osdq_job,
+    output logic                      sched_osdq_abort,
+    output logic                      sched_osdq_member_valid,
+    output osd_member_t               sched_osdq_member,
+    output logic        [CellIdW-1:0] sched_osdq_member_cell_id,
+    output logic                      sched_osdq_member_lmax64,
+    input  logic                      osdq_sched_idle,
+    input  logic        [        7:0] osdq_sched_attempts,
+    input  logic        [        7:0] osdq_sched_passes,
+    input  logic                      osdq_sched_recover_valid,
+    output logic                      osdq_sched_recover_ready,
+    input  osd_decode_t               osdq_sched_recover,
+    output logic                      sched_osdq_recover_done
 );
 
   sched_job_t                                  collect_dispatch_job;
@@ -88,6 +91,7 @@ module rwb_scheduler
   sched_slots_t                                dispatch_collect_slots;
   logic                                        collect_dispatch_adaptive;
   logic                                        collect_dispatch_early_reject;
+  logic                                        collect_dispatch_pbch;
   logic                                        dispatch_collect_two_path;
   logic                                        dispatch_collect_escalation;
   logic           [ListLaneW-1:0]              dispatch_collect_lane;
@@ -102,6 +106,7 @@ module rwb_scheduler
       .collect_dispatch_job         (collect_dispatch_job),
       .collect_dispatch_adaptive    (collect_dispatch_adaptive),
       .collect_dispatch_early_reject(collect_dispatch_early_reject),
+      .collect_dispatch_pbch        (collect_dispatch_pbch),
       .collect_dispatch_state       (collect_dispatch_state),
       .dispatch_collect_load        (dispatch_collect_load),
       .dispatch_collect_table       (dispatch_collect_table),
@@ -136,6 +141,7 @@ module rwb_scheduler
       .dec_sched_done_escalate      (dec_sched_done_escalate),
       .regs_sched_esc_threshold     (regs_sched_esc_threshold),
       .regs_sched_reject_threshold  (regs_sched_reject_threshold),
+      .regs_sched_pbch_floor        (regs_sched_pbch_floor),
       .osdq_sched_recover_valid     (osdq_sched_recover_valid),
       .osdq_sched_recover_ready     (osdq_sched_recover_ready),
       .osdq_sched_recover           (osdq_sched_recover),
@@ -154,6 +160,7 @@ module rwb_scheduler
       .collect_dispatch_job         (collect_dispatch_job),
       .collect_dispatch_adaptive    (collect_dispatch_adaptive),
       .collect_dispatch_early_reject(collect_dispatch_early_reject),
+      .collect_dispatch_pbch        (collect_dispatch_pbch),
       .collect_dispatch_state       (collect_dispatch_state),
       .dispatch_collect_load        (dispatch_collect_load),
       .dispatch_collect_table       (dispatch_collect_table),
@@ -191,6 +198,8 @@ module rwb_scheduler
       .sched_osdq_abort             (sched_osdq_abort),
       .sched_osdq_member_valid      (sched_osdq_member_valid),
       .sched_osdq_member            (sched_osdq_member),
+      .sched_osdq_member_cell_id    (sched_osdq_member_cell_id),
+      .sched_osdq_member_lmax64     (sched_osdq_member_lmax64),
       .osdq_sched_idle              (osdq_sched_idle),
       .osdq_sched_attempts          (osdq_sched_attempts),
       .osdq_sched_passes            (osdq_sched_passes)

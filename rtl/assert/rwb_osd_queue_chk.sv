@@ -10,6 +10,10 @@ module rwb_osd_queue_chk
     input logic           [          31:0] sched_osdq_job_budget,
     input logic           [    CycleW-1:0] eng_osdq_cycle,
     input logic           [   MaxRnti-1:0] head_rnti_mask,
+    input logic                            sched_osdq_job_pbch,
+    input logic           [  SoftSumW-1:0] head_soft_sum,
+    input logic           [  SoftSumW-1:0] regs_osdq_pbch_floor,
+    input logic                            payload_in_valid,
     input logic                            osdq_sched_idle,
     input logic                            osdq_sched_recover_valid,
     input logic                            osdq_sched_recover_ready,
@@ -43,8 +47,48 @@ module rwb_osd_queue_chk
   logic [       63:0] code_length;
   logic [       63:0] attempt_end;
   logic               over_budget;
+  logic               pbch_q;
+  logic               floor_met_q;  // of the running or last attempt
 
   assign request_accept = osdq_rbuf_req_valid && osdq_rbuf_req_ready;
+
+  // PBCH FLOOR
+  // The decode's S is compared with the floor as the attempt starts.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pbch_q      <= 1'b0;
+      floor_met_q <= 1'b0;
+    end else begin
+      if (sched_osdq_job_valid) pbch_q <= sched_osdq_job_pbch;
+      if (sched_osd_start_valid && sched_osd_start_ready) begin
+        floor_met_q <= head_soft_sum >= regs_osdq_pbch_floor;
+      end
+    end
+  end
+
+  a_pbch_pass_floor :
+  assert property (@(posedge clk) disable iff (!rst_n) request_accept && osdq_rbuf_req_write &&
+      osdq_rbuf_req_record.osd && osdq_rbuf_req_record.outcome == OUTCOME_PASS && pbch_q |->
+      floor_met_q);
+
+  a_pbch_pass_record :
+  assert property (@(posedge clk) disable iff (!rst_n) request_accept && osdq_rbuf_req_write &&
+      osdq_rbuf_req_record.outcome == OUTCOME_PASS && pbch_q |->
+      osdq_rbuf_req_record.rnti_index == '0 && osdq_rbuf_req_record.rnti_value == '0 &&
+      osdq_rbuf_req_record.payload[PayloadW-1:PbchA] == '0);
+
+  // A PDCCH record never goes through the payload stage.
+  a_pdcch_no_stage :
+  assert property (@(posedge clk) disable iff (!rst_n) payload_in_valid |-> pbch_q);
+
+  c_pbch_pass :
+  cover property (@(posedge clk) disable iff (!rst_n) request_accept && osdq_rbuf_req_write &&
+      osdq_rbuf_req_record.osd && pbch_q);
+
+  c_pbch_under_floor :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      sched_osd_start_valid && sched_osd_start_ready && sched_osdq_job_pbch &&
+      head_soft_sum < regs_osdq_pbch_floor);
 
   // BUDGET
   // Elapsed cycles from the origin plus the attempt's cost, 256 + 2N + R * (N + 64) + 512
@@ -205,6 +249,10 @@ bind rwb_osd_queue rwb_osd_queue_chk u_rwb_osd_queue_chk (
     .sched_osdq_job_budget   (sched_osdq_job.cycle_budget),
     .eng_osdq_cycle          (eng_osdq_cycle),
     .head_rnti_mask          (head_q.rnti_mask),
+    .sched_osdq_job_pbch     (sched_osdq_job.pbch),
+    .head_soft_sum           (head_q.decode.soft_sum),
+    .regs_osdq_pbch_floor    (regs_osdq_pbch_floor),
+    .payload_in_valid        (payload_in_valid),
     .osdq_sched_idle         (osdq_sched_idle),
     .osdq_sched_recover_valid(osdq_sched_recover_valid),
     .osdq_sched_recover_ready(osdq_sched_recover_ready),

@@ -2,53 +2,57 @@
 module rwb_scheduler_chk
   import rwb_pkg::*;
 (
-    input logic                           clk,
-    input logic                           rst_n,
-    input logic                           eng_sched_job_valid,
-    input logic                           eng_sched_job_ready,
-    input logic           [    CandW-1:0] eng_sched_job_num_cand,
-    input logic                           eng_sched_job_parity,
-    input logic                           eng_sched_job_osd_enable,
-    input logic                           eng_sched_job_adaptive,
-    input logic                           eng_sched_job_early_reject,
-    input logic                           eng_sched_abort,
-    input logic                           sched_eng_cand_req_valid,
-    input logic                           sched_eng_cand_req_parity,
-    input logic           [    CandW-1:0] sched_eng_cand_req_index,
-    input logic                           eng_sched_cand_valid,
-    input logic                           sched_eng_done_valid,
-    input job_result_t                    sched_eng_done,
-    input logic                           sched_sbuf_gather_valid,
-    input logic                           sched_sbuf_gather_ready,
-    input gather_req_t                    sched_sbuf_gather,
-    input logic                           sched_cc_req_valid,
-    input logic                           sched_cc_req_ready,
-    input construct_req_t                 sched_cc_req,
-    input logic                           cc_sched_done_valid,
-    input logic                           sched_rr_req_valid,
-    input logic                           sched_rr_req_ready,
-    input recover_req_t                   sched_rr_req,
-    input logic                           rr_sched_done_valid,
-    input logic                           sched_dec_start_valid,
-    input logic                           sched_dec_start_ready,
-    input decode_req_t                    sched_dec_start,
-    input logic                           dec_sched_done_valid,
-    input logic           [ListLanes-1:0] dec_sched_done_escalate,
-    input logic                           sched_dec_member_valid,
-    input logic                           sched_dec_member_ready,
-    input logic           [  MaxRnti-1:0] sched_dec_member_mask,
-    input logic           [ListLaneW-1:0] sched_dec_member_lane,
-    input logic                           dec_sched_result_valid,
-    input logic                           dec_sched_result_pass,
-    input logic                           dec_sched_result_rejected,
-    input logic                           sched_osdq_job_valid,
-    input logic                           sched_osdq_member_valid,
-    input logic           [    CandW-1:0] sched_osdq_member_index,
-    input logic           [          2:0] sched_osdq_member_flags,
-    input logic                           sched_rbuf_wr_valid,
-    input logic                           sched_rbuf_wr_half,
-    input logic           [    CandW-1:0] sched_rbuf_wr_index,
-    input result_record_t                 sched_rbuf_wr_record
+    input logic                            clk,
+    input logic                            rst_n,
+    input logic                            eng_sched_job_valid,
+    input logic                            eng_sched_job_ready,
+    input logic           [     CandW-1:0] eng_sched_job_num_cand,
+    input logic                            eng_sched_job_parity,
+    input logic                            eng_sched_job_osd_enable,
+    input logic                            eng_sched_job_adaptive,
+    input logic                            eng_sched_job_early_reject,
+    input logic                            eng_sched_job_pbch,
+    input logic                            eng_sched_abort,
+    input logic                            sched_eng_cand_req_valid,
+    input logic                            sched_eng_cand_req_parity,
+    input logic           [     CandW-1:0] sched_eng_cand_req_index,
+    input logic                            eng_sched_cand_valid,
+    input logic                            sched_eng_done_valid,
+    input job_result_t                     sched_eng_done,
+    input logic                            sched_sbuf_gather_valid,
+    input logic                            sched_sbuf_gather_ready,
+    input gather_req_t                     sched_sbuf_gather,
+    input logic                            sched_cc_req_valid,
+    input logic                            sched_cc_req_ready,
+    input construct_req_t                  sched_cc_req,
+    input logic                            cc_sched_done_valid,
+    input logic                            sched_rr_req_valid,
+    input logic                            sched_rr_req_ready,
+    input recover_req_t                    sched_rr_req,
+    input logic                            rr_sched_done_valid,
+    input logic                            sched_dec_start_valid,
+    input logic                            sched_dec_start_ready,
+    input decode_req_t                     sched_dec_start,
+    input logic                            dec_sched_done_valid,
+    input logic           [ ListLanes-1:0] dec_sched_done_escalate,
+    input logic                            sched_dec_member_valid,
+    input logic                            sched_dec_member_ready,
+    input logic           [   MaxRnti-1:0] sched_dec_member_mask,
+    input logic           [ ListLaneW-1:0] sched_dec_member_lane,
+    input logic                            dec_sched_result_valid,
+    input logic                            dec_sched_result_pass,
+    input logic                            dec_sched_result_rejected,
+    input logic           [  PayloadW-1:0] dec_sched_result_payload,
+    input logic           [     RntiW-1:0] dec_sched_result_rnti_value,
+    input logic           [RntiIndexW-1:0] dec_sched_result_rnti_index,
+    input logic                            sched_osdq_job_valid,
+    input logic                            sched_osdq_member_valid,
+    input logic           [     CandW-1:0] sched_osdq_member_index,
+    input logic           [           2:0] sched_osdq_member_flags,
+    input logic                            sched_rbuf_wr_valid,
+    input logic                            sched_rbuf_wr_half,
+    input logic           [     CandW-1:0] sched_rbuf_wr_index,
+    input result_record_t                  sched_rbuf_wr_record
 );
 
   logic                 job_accept;
@@ -83,6 +87,8 @@ module rwb_scheduler_chk
   logic                 decode_rejected_q;
   logic                 decode_results_q;
   logic [          7:0] rejection_count_q;
+  logic                 job_pbch_q;
+  logic                 result_pass;
 
   assign job_accept    = eng_sched_job_valid && eng_sched_job_ready;
   assign cc_accept     = sched_cc_req_valid && sched_cc_req_ready;
@@ -100,6 +106,7 @@ module rwb_scheduler_chk
       job_osd_q          <= 1'b0;
       job_adaptive_q     <= 1'b0;
       job_early_reject_q <= 1'b0;
+      job_pbch_q         <= 1'b0;
       job_cands_q        <= '0;
     end else if (job_accept) begin
       job_held_q         <= 1'b1;
@@ -109,6 +116,7 @@ module rwb_scheduler_chk
       job_osd_q          <= eng_sched_job_osd_enable;
       job_adaptive_q     <= eng_sched_job_adaptive;
       job_early_reject_q <= eng_sched_job_early_reject;
+      job_pbch_q         <= eng_sched_job_pbch;
       for (int unsigned i = 0; i < MaxCand; i++) begin
         job_cands_q[i] <= (CandW'(i) < eng_sched_job_num_cand);
       end
@@ -420,6 +428,37 @@ module rwb_scheduler_chk
       sched_osdq_member_flags == {sched_rbuf_wr_record.rejected, sched_rbuf_wr_record.escalated,
                                   sched_rbuf_wr_record.two_path});
 
+  // PBCH RECORDS
+  // A PDCCH pass keeps the decoder's payload, and a PBCH pass leaves the stage with the write.
+  assign result_pass = dec_sched_result_valid && dec_sched_result_pass;
+
+  a_record_payload_pdcch :
+  assert property (@(posedge clk) disable iff (!rst_n) sched_rbuf_wr_valid && !job_pbch_q && $past(
+      result_pass
+  ) |-> sched_rbuf_wr_record.payload == $past(
+      dec_sched_result_payload
+  ));
+
+  a_record_payload_pbch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sched_rbuf_wr_valid && job_pbch_q && sched_rbuf_wr_record.outcome == OUTCOME_PASS |->
+      sched_rbuf_wr_record.payload[PayloadW-1:PbchA] == '0 &&
+      sched_rbuf_wr_record.rnti_index == '0 && sched_rbuf_wr_record.rnti_value == '0);
+
+  a_record_pbch_code :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sched_rbuf_wr_valid && job_pbch_q && sched_rbuf_wr_record.outcome != OUTCOME_INVALID |->
+      sched_rbuf_wr_record.dci_size == SizeW'(PbchA) &&
+      sched_rbuf_wr_record.al_log2 == PbchAlLog2);
+
+  a_result_pbch_rnti :
+  assert property (@(posedge clk) disable iff (!rst_n) result_pass && job_pbch_q |->
+      dec_sched_result_rnti_index == '0 && dec_sched_result_rnti_value == '0);
+
+  c_pbch_pass :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      sched_rbuf_wr_valid && job_pbch_q && sched_rbuf_wr_record.outcome == OUTCOME_PASS);
+
   c_rejected_record :
   cover property (@(posedge clk) disable iff (!rst_n)
       sched_rbuf_wr_valid && sched_rbuf_wr_record.rejected);
@@ -577,6 +616,7 @@ bind rwb_scheduler rwb_scheduler_chk u_rwb_scheduler_chk (
     .eng_sched_job_osd_enable(eng_sched_job.osd_enable),
     .eng_sched_job_adaptive(eng_sched_job.adaptive),
     .eng_sched_job_early_reject(eng_sched_job.early_reject),
+    .eng_sched_job_pbch(eng_sched_job.pbch),
     .eng_sched_abort(eng_sched_abort),
     .sched_eng_cand_req_valid(sched_eng_cand_req_valid),
     .sched_eng_cand_req_parity(sched_eng_cand_req_parity),
@@ -607,6 +647,9 @@ bind rwb_scheduler rwb_scheduler_chk u_rwb_scheduler_chk (
     .dec_sched_result_valid(dec_sched_result_valid),
     .dec_sched_result_pass(dec_sched_result.pass),
     .dec_sched_result_rejected(dec_sched_result.rejected),
+    .dec_sched_result_payload(dec_sched_result.payload),
+    .dec_sched_result_rnti_value(dec_sched_result.rnti_value),
+    .dec_sched_result_rnti_index(dec_sched_result.rnti_index),
     .sched_osdq_job_valid(sched_osdq_job_valid),
     .sched_osdq_member_valid(sched_osdq_member_valid),
     .sched_osdq_member_index(sched_osdq_member.index),
