@@ -593,15 +593,83 @@ in which ``esc_threshold`` is sampled:
 A class index past 9 reads class 9, as for the escalation threshold. A job
 without the bit therefore starts its decodes, and times them, as before.
 
-The collect side takes ``member_result_t.rejected`` only for an eight-path
-decode of a job with the bit and writes it into the record's ``rejected``
-flag and into ``osd_decode_t.rejected`` of the OSD queue entry, beside
-``two_path`` and ``escalated``. It counts a rejected decode once, at its last
+The collect side takes ``member_result_t.rejected`` as the decode path
+gives it and writes it into the record's ``rejected`` flag and into
+``osd_decode_t.rejected`` of the OSD queue entry, beside ``two_path`` and
+``escalated``. It does not repeat the decode path's condition (an eight-path
+decode of a job with the bit), so a rejection where none may happen shows in
+the records, and the scheduler's checker flags it
+(``a_result_rejected``). It counts a rejected decode once, at its last
 member result, and reports the count in ``job_result_t.rejections``. After an
 abort the members of a decode that ended are still queried, so an aborted
 job counts every rejected decode that ended. A rejected decode ends with
 ``dec_sched_done`` like any early end, so dispatch, the order of outcomes and
 the OSD queue need nothing else.
+
+PBCH payload stage
+~~~~~~~~~~~~~~~~~~
+
+A passing PBCH outcome carries the scrambled, interleaved bits ``a'``, and
+its record must carry the payload as the base station formed it (Decoder
+algorithm, PBCH decoding). The stage ``rwb_pbch_payload`` does this in one
+registered step. It reads ``v`` from ``a'_6`` and ``a'_24``, forms each
+scrambling bit as the parity of ``{cell_id, 1}`` and a constant word for the
+position, ``v`` and L_max flag, XORs the bits and reorders them by the
+inverse of the interleaver pattern. The words are the constant part and the
+ten per-bit parts of ``c(v * M + j)``, which is linear in the cell ID. They
+are generated into the package ``rwb_pbch_rom`` by
+``rtl/gen/gen_pbch_tables.py``, so no sequence generator runs in the block.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Width
+     - Meaning
+   * - ``in_valid``
+     - 1
+     - one outcome, taken in any cycle
+   * - ``in_payload``
+     - 32
+     - ``a'_i`` at bit i
+   * - ``in_cell_id``
+     - 10
+     - the block's cell ID
+   * - ``in_lmax64``
+     - 1
+     - the block's L_max flag
+   * - ``out_valid``
+     - 1
+     - ``in_valid`` one cycle later
+   * - ``out_payload``
+     - 32
+     - payload bit i at bit i, held until the next input
+
+There is one stage in the collect side and one in the OSD queue, and each is
+placed so that it adds no cycle to any record:
+
+- The collect side feeds its stage in the cycle it takes a PASS member
+  result of a PBCH job. The stage's output register stands beside the
+  record register, and ``out_valid`` selects its payload into
+  ``sched_rbuf_wr_record`` in the write cycle.
+- The OSD queue feeds its stage in the decide cycle of a PBCH OSD pass. The
+  output is held while the request waits for the result buffer, and a flag
+  registered with the request selects it into ``osdq_rbuf_req_record``.
+
+A record of a job without ``pbch`` never enters a stage, and its record
+registers and timing are those of release 1.2. The record ports are then a
+multiplexer behind registers, so no path from a unit input reaches them.
+
+The cell ID and L_max flag of every candidate come from dispatch in
+``sched_table_t`` (``cell_id``, ``lmax64``). The collect side registers the
+member's with its pair in its pick cycle, ahead of the result, and hands them to the OSD queue with the member result
+(``sched_osdq_member_cell_id``, ``sched_osdq_member_lmax64``). The members of
+a decode share both, so the queue keeps them with the decode in its FIFO,
+beside the decode's S (``osd_decode_t.soft_sum``). The collect side takes S
+from ``sched_decode_t.soft_sum`` in the decode's start cycle, for every lane,
+and gives each member the S of its lane: the queried lane of a two-path
+decode, the escalated lane of an escalation (``dispatch_collect_lane``) and
+lane 0 otherwise.
 
 OSD queue
 ---------
@@ -655,6 +723,14 @@ attempt counted, and each waiting member read and written back with
 scheduler's registered ready may be high in the cycle of the withdrawal.
 Nothing is taken then, and the scheduler offers the slot again only to a new
 request.
+
+In a PBCH job the queue compares the decode's S with ``PBCH_FLOOR`` in the
+start cycle, where the OSD takes its acceptance settings, and registers the
+result. A winner under the floor is dropped as one that failed the
+acceptance rule, so its member keeps the FAIL record of the list decode and
+no OSD pass is counted. A PBCH pass goes through the payload stage above,
+and its RNTI index and value are 0 because the job's only RNTI is 0 at
+index 0.
 
 A skipped member is read and written back with ``osd_skipped``, so that its
 FAIL metric is kept. At an abort the running attempt is flushed and every

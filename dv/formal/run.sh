@@ -92,23 +92,23 @@ u_list_manager.u_node_prep.magnitude_p2 u_list_manager.u_node_prep.sorted_magnit
 u_list_manager.u_node_prep.sorted_onehot u_list_manager.child_metric
 budget_origin|rwb_budget_origin_env||rwb_pkg.sv rwb_budget_origin.sv|\
 ${start} rwb_budget_origin_props.sv rwb_budget_origin_env.sv|smtbmc yices 2|12
-record_once|rwb_scheduler||rwb_pkg.sv rwb_sched_dispatch.sv rwb_budget_origin.sv \
-rwb_sched_collect.sv rwb_scheduler.sv|${start} rwb_record_once_props.sv rwb_record_once_bind.sv|smtbmc yices 3|40
-record_path|rwb_record_env||rwb_pkg.sv rwb_ram_1p.sv rwb_fifo.sv rwb_sched_dispatch.sv \
-rwb_budget_origin.sv rwb_sched_collect.sv rwb_scheduler.sv rwb_result_buffer.sv rwb_dup_filter.sv rwb_osd_queue.sv|\
+record_once|rwb_scheduler||rwb_pkg.sv rwb_pbch_rom.sv rwb_sched_dispatch.sv rwb_budget_origin.sv \
+rwb_pbch_payload.sv rwb_sched_collect.sv rwb_scheduler.sv|${start} rwb_record_once_props.sv rwb_record_once_bind.sv|smtbmc yices 3|40
+record_path|rwb_record_env||rwb_pkg.sv rwb_pbch_rom.sv rwb_ram_1p.sv rwb_fifo.sv rwb_sched_dispatch.sv \
+rwb_budget_origin.sv rwb_pbch_payload.sv rwb_sched_collect.sv rwb_scheduler.sv rwb_result_buffer.sv rwb_dup_filter.sv rwb_osd_queue.sv|\
 ${start} rwb_record_macro_stub.sv rwb_fifo_inv.sv rwb_record_once_props.sv \
 rwb_record_update_props.sv rwb_record_env.sv rwb_record_env_bind.sv rwb_record_update_bind.sv|smtbmc yices 3|28|\
 u_result_buffer.half_read_data u_dup_filter.g_key*.record u_osd_queue.head_q u_osd_queue.fits_q
-record_once_adaptive|rwb_scheduler||rwb_pkg.sv rwb_sched_dispatch.sv rwb_budget_origin.sv \
-rwb_sched_collect.sv rwb_scheduler.sv|${start} rwb_record_once_props.sv rwb_record_adaptive_bind.sv|\
+record_once_adaptive|rwb_scheduler||rwb_pkg.sv rwb_pbch_rom.sv rwb_sched_dispatch.sv rwb_budget_origin.sv \
+rwb_pbch_payload.sv rwb_sched_collect.sv rwb_scheduler.sv|${start} rwb_record_once_props.sv rwb_record_adaptive_bind.sv|\
 smtbmc bitwuzla 3|40
-record_path_adaptive|rwb_record_env||rwb_pkg.sv rwb_ram_1p.sv rwb_fifo.sv rwb_sched_dispatch.sv \
-rwb_budget_origin.sv rwb_sched_collect.sv rwb_scheduler.sv rwb_result_buffer.sv rwb_dup_filter.sv \
+record_path_adaptive|rwb_record_env||rwb_pkg.sv rwb_pbch_rom.sv rwb_ram_1p.sv rwb_fifo.sv rwb_sched_dispatch.sv \
+rwb_budget_origin.sv rwb_pbch_payload.sv rwb_sched_collect.sv rwb_scheduler.sv rwb_result_buffer.sv rwb_dup_filter.sv \
 rwb_osd_queue.sv|${start} rwb_record_macro_stub.sv rwb_fifo_inv.sv rwb_record_once_props.sv \
 rwb_record_update_props.sv rwb_record_env.sv rwb_record_adaptive_env_bind.sv \
 rwb_record_update_bind.sv|smtbmc bitwuzla 3|28|\
 u_result_buffer.half_read_data u_dup_filter.g_key*.record u_osd_queue.head_q u_osd_queue.fits_q
-osd_queue|rwb_osd_queue||rwb_pkg.sv rwb_fifo.sv rwb_osd_queue.sv|\
+osd_queue|rwb_osd_queue||rwb_pkg.sv rwb_pbch_rom.sv rwb_fifo.sv rwb_pbch_payload.sv rwb_osd_queue.sv|\
 ${start} rwb_fifo_inv.sv rwb_osd_queue_props.sv rwb_osd_queue_bind.sv|smtbmc yices 2|12|\
 queue_out_data pending_q member_wait_q member_mask_q member_leader_q result_q result_payload_q"
 

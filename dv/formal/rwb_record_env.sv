@@ -43,8 +43,9 @@ module rwb_record_env
     input logic [CandW-1:0] wr_rbuf_rd_index,
 
     // REGISTERS
-    input logic [OsdClasses-1:0][EscThresholdW-1:0] regs_sched_esc_threshold,
-    input logic [OsdClasses-1:0][RejectThresholdW-1:0] regs_sched_reject_threshold
+    input logic              [   OsdClasses-1:0][EscThresholdW-1:0] regs_sched_esc_threshold,
+    input reject_threshold_t [RejectClasses-1:0]                    regs_sched_reject_threshold,
+    input logic              [     SoftSumW-1:0]                    regs_pbch_floor
 );
 
   // SCHEDULER PORTS
@@ -91,6 +92,8 @@ module rwb_record_env
   logic                           sched_osdq_abort;
   logic                           sched_osdq_member_valid;
   osd_member_t                    sched_osdq_member;
+  logic           [  CellIdW-1:0] sched_osdq_member_cell_id;
+  logic                           sched_osdq_member_lmax64;
   logic                           osdq_sched_idle;
   logic           [          7:0] osdq_sched_attempts;
   logic           [          7:0] osdq_sched_passes;
@@ -158,6 +161,7 @@ module rwb_record_env
       .sched_dec_member_lane      (sched_dec_member_lane),
       .regs_sched_esc_threshold   (regs_sched_esc_threshold),
       .regs_sched_reject_threshold(regs_sched_reject_threshold),
+      .regs_sched_pbch_floor      (regs_pbch_floor),
       .dec_sched_result_valid     (dec_sched_result_valid),
       .dec_sched_result           (dec_sched_result),
       .sched_rbuf_wr_valid        (sched_rbuf_wr_valid),
@@ -174,6 +178,8 @@ module rwb_record_env
       .sched_osdq_abort           (sched_osdq_abort),
       .sched_osdq_member_valid    (sched_osdq_member_valid),
       .sched_osdq_member          (sched_osdq_member),
+      .sched_osdq_member_cell_id  (sched_osdq_member_cell_id),
+      .sched_osdq_member_lmax64   (sched_osdq_member_lmax64),
       .osdq_sched_idle            (osdq_sched_idle),
       .osdq_sched_attempts        (osdq_sched_attempts),
       .osdq_sched_passes          (osdq_sched_passes),
@@ -234,39 +240,42 @@ module rwb_record_env
   );
 
   rwb_osd_queue u_osd_queue (
-      .clk                     (clk),
-      .rst_n                   (rst_n),
-      .eng_osdq_cycle          (eng_cycle),
-      .sched_osdq_job_valid    (sched_osdq_job_valid),
-      .sched_osdq_job          (sched_osdq_job),
-      .sched_osdq_abort        (sched_osdq_abort),
-      .sched_osdq_member_valid (sched_osdq_member_valid),
-      .sched_osdq_member       (sched_osdq_member),
-      .osdq_sched_idle         (osdq_sched_idle),
-      .osdq_sched_attempts     (osdq_sched_attempts),
-      .osdq_sched_passes       (osdq_sched_passes),
-      .osdq_sched_recover_valid(osdq_sched_recover_valid),
-      .osdq_sched_recover_ready(osdq_sched_recover_ready),
-      .osdq_sched_recover      (osdq_sched_recover),
-      .sched_osdq_recover_done (sched_osdq_recover_done),
-      .sched_osd_start_valid   (sched_osd_start_valid),
-      .sched_osd_start_ready   (sched_osd_start_ready),
-      .sched_osd_start         (sched_osd_start),
-      .sched_osd_start_parity  (sched_osd_start_parity),
-      .sched_osd_flush_valid   (sched_osd_flush_valid),
-      .osd_sched_rnti_valid    (osd_sched_rnti_valid),
-      .osd_sched_rnti          (osd_sched_rnti),
-      .osd_sched_done_valid    (osd_sched_done_valid),
-      .osdq_rbuf_req_valid     (osdq_rbuf_req_valid),
-      .osdq_rbuf_req_ready     (osdq_rbuf_req_ready),
-      .osdq_rbuf_req_write     (osdq_rbuf_req_write),
-      .osdq_rbuf_req_half      (osdq_rbuf_req_half),
-      .osdq_rbuf_req_index     (osdq_rbuf_req_index),
-      .osdq_rbuf_req_record    (osdq_rbuf_req_record),
-      .rbuf_osdq_rd_data       (rbuf_osdq_rd_data),
-      .osdq_dup_wr_valid       (osdq_dup_wr_valid),
-      .osdq_dup_wr_index       (osdq_dup_wr_index),
-      .osdq_dup_wr_record      (osdq_dup_wr_record)
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .eng_osdq_cycle           (eng_cycle),
+      .regs_osdq_pbch_floor     (regs_pbch_floor),
+      .sched_osdq_job_valid     (sched_osdq_job_valid),
+      .sched_osdq_job           (sched_osdq_job),
+      .sched_osdq_abort         (sched_osdq_abort),
+      .sched_osdq_member_valid  (sched_osdq_member_valid),
+      .sched_osdq_member        (sched_osdq_member),
+      .sched_osdq_member_cell_id(sched_osdq_member_cell_id),
+      .sched_osdq_member_lmax64 (sched_osdq_member_lmax64),
+      .osdq_sched_idle          (osdq_sched_idle),
+      .osdq_sched_attempts      (osdq_sched_attempts),
+      .osdq_sched_passes        (osdq_sched_passes),
+      .osdq_sched_recover_valid (osdq_sched_recover_valid),
+      .osdq_sched_recover_ready (osdq_sched_recover_ready),
+      .osdq_sched_recover       (osdq_sched_recover),
+      .sched_osdq_recover_done  (sched_osdq_recover_done),
+      .sched_osd_start_valid    (sched_osd_start_valid),
+      .sched_osd_start_ready    (sched_osd_start_ready),
+      .sched_osd_start          (sched_osd_start),
+      .sched_osd_start_parity   (sched_osd_start_parity),
+      .sched_osd_flush_valid    (sched_osd_flush_valid),
+      .osd_sched_rnti_valid     (osd_sched_rnti_valid),
+      .osd_sched_rnti           (osd_sched_rnti),
+      .osd_sched_done_valid     (osd_sched_done_valid),
+      .osdq_rbuf_req_valid      (osdq_rbuf_req_valid),
+      .osdq_rbuf_req_ready      (osdq_rbuf_req_ready),
+      .osdq_rbuf_req_write      (osdq_rbuf_req_write),
+      .osdq_rbuf_req_half       (osdq_rbuf_req_half),
+      .osdq_rbuf_req_index      (osdq_rbuf_req_index),
+      .osdq_rbuf_req_record     (osdq_rbuf_req_record),
+      .rbuf_osdq_rd_data        (rbuf_osdq_rd_data),
+      .osdq_dup_wr_valid        (osdq_dup_wr_valid),
+      .osdq_dup_wr_index        (osdq_dup_wr_index),
+      .osdq_dup_wr_record       (osdq_dup_wr_record)
   );
 
 endmodule
