@@ -14,15 +14,17 @@ from rwb_model.channel import named_rng, noise_only, quantize, transmit  # noqa:
 from rwb_model.construct import (CRC, FROZEN, PAYLOAD, build_code, info_size,  # noqa: E402
                                  rate_matched_size)
 from rwb_model.crc import rnti_mask_word  # noqa: E402
-from rwb_model.decoder import REJECT_FRACTION_BITS, REJECT_OFF, DecodeResult  # noqa: E402
-from rwb_model.decoder import reject_limit as model_reject_limit  # noqa: E402
+from rwb_model.decoder import DecodeResult  # noqa: E402
 from rwb_model.encode import encode_dci, polar_transform  # noqa: E402
 from rwb_model.fast_decoder import fast_list_decode, program_arrays  # noqa: E402
 from rwb_model.nodes import (MAX_NODES, RATE0, RATE1, REP, SPC,  # noqa: E402
                              node_program_of_mask)
 from rwb_model.job import select_member  # noqa: E402
 from rwb_model.layout import PASS  # noqa: E402
+from rwb_model.pbch import PBCH_FLOOR_RESET, encode_pbch, pbch_code, random_payload  # noqa: E402
 from rwb_model.rate_recovery import recover_fixed, soft_sum  # noqa: E402
+from rwb_model.rejection import (REJECT_BASE_OFF, REJECT_BASE_SHIFT,  # noqa: E402
+                                 REJECT_SLOPE_FRACTION, frozen_counts)
 from rwb_model.tables import reliability_sequence  # noqa: E402
 
 MAX_RNTI = 8
@@ -30,6 +32,9 @@ SOFT_SUM_LIMIT = (1 << 16) - 1
 PAYLOAD_BITS = 160
 MAX_DCI = 140
 LLR_LIMIT = 127
+REJECT_OFF = REJECT_BASE_OFF
+FIELD_ONES = 0xFFFF
+RATIO_BITS = 16  # fraction bits of release 1.2's ratio, BASE with SLOPE 0
 
 # Coverage the bench must see in a case, as counted in the RTL
 NEED_CLONE = 1
@@ -57,16 +62,36 @@ class Case:
         # Early rejection at the eight-path start, and the S of the case's soft values where it
         # has any. A twin names an earlier case whose decode must take exactly as many cycles.
         self.early_reject = 0
-        self.reject_threshold = REJECT_OFF
+        self.reject_base = REJECT_OFF
+        self.reject_slope = 0
         self.soft_sum = 0
         self.values_sum = None
         self.twin = None
+        # Positions pre-frozen by puncturing or shortening, which F_node leaves out
+        self.prefrozen = frozenset()
+        # A PBCH decode passes only with S at or over the floor.
+        self.pbch = 0
+        self.pbch_floor = 0
 
-    def reject(self, early_reject, threshold, soft_sum_value):
+    def reject(self, early_reject, base, soft_sum_value, slope=0):
         self.early_reject = int(early_reject)
-        self.reject_threshold = int(threshold)
+        self.reject_base = int(base)
+        self.reject_slope = int(slope)
         self.soft_sum = int(soft_sum_value)
         return self
+
+
+def node_counts(case):
+    """F_node by node: positions frozen in the program and not pre-frozen."""
+    counted = np.asarray(case.kind) == FROZEN
+    for position in case.prefrozen:
+        counted[position] = False
+    return np.array([int(np.count_nonzero(counted[node.first:node.first + (1 << node.size_log2)]))
+                     for node in program_of(case)], dtype=np.int64)
+
+
+def floor_passed(case):
+    return not case.pbch or case.soft_sum >= case.pbch_floor
 
 
 def model_result(case, list_size=8, node_count=None):
@@ -76,13 +101,36 @@ def model_result(case, list_size=8, node_count=None):
         node_kind = node_kind[:node_count]
         node_size_log2 = node_size_log2[:node_count]
         node_first = node_first[:node_count]
-    limit = -1
-    if case.early_reject and list_size == 8:
-        limit = model_reject_limit(case.reject_threshold, case.soft_sum)
+    counts = node_counts(case)[:node_kind.size]
+    base_limit, slope_limit = -1, 0
+    if case.early_reject and list_size == 8 and case.reject_base != REJECT_OFF:
+        base_limit = case.soft_sum * (case.reject_base << REJECT_BASE_SHIFT)
+        slope_limit = case.soft_sum * case.reject_slope
+    trace = np.full(node_kind.size, -1, dtype=np.int64)
     metrics, alive, payloads, offset, early_end, order, reject_node = fast_list_decode(
         case.llr, case.n_log2, case.kind, case.index, case.rows, case.crc_offset, masks,
-        case.union_mask, case.dci_size, node_kind, node_size_log2, node_first, list_size, limit)
-    return DecodeResult(metrics, alive, payloads, offset, early_end, order, reject_node)
+        case.union_mask, case.dci_size, node_kind, node_size_log2, node_first, list_size,
+        base_limit, slope_limit, counts, trace)
+    reached = int(np.count_nonzero(trace >= 0))
+    return DecodeResult(metrics, alive, payloads, offset, early_end, order, reject_node,
+                        trace[:reached], np.cumsum(counts)[:reached])
+
+
+def rule_reject_node(case, result):
+    """The rejecting node end from the decode's own trajectory and the rule written out, and
+    with SLOPE 0 also by release 1.2's ratio, offset * 2^16 > BASE * S."""
+    if not case.early_reject or case.reject_base == REJECT_OFF:
+        return -1
+    for node, (offset, frozen) in enumerate(zip(result.offsets, result.frozen)):
+        over = (int(offset) << REJECT_SLOPE_FRACTION) > case.soft_sum * (
+            (case.reject_base << REJECT_BASE_SHIFT) + case.reject_slope * int(frozen))
+        if case.reject_slope == 0:
+            ratio = (int(offset) << RATIO_BITS) > case.reject_base * case.soft_sum
+            if ratio != over:
+                raise RuntimeError(f"{case.name}: the boundary at SLOPE 0 is not the ratio rule")
+        if over:
+            return node
+    return -1
 
 
 def program_of(case):
@@ -239,6 +287,7 @@ def pdcch_case(rng, name, dci_size, al_log2, es_n0_db, send=True, rnti=None, uni
     case = Case(name, code.n_log2, dci_size, code.kind, code.index, code.payload_rows,
                 code.crc_offset, rnti, union_mask, llr, members, needs, perf)
     case.values_sum = values_sum
+    case.prefrozen = code.prefrozen
     return case
 
 
@@ -348,8 +397,11 @@ class Group:
         self.gap = 1  # eight-path cases run before this decode
         # Rejection fields of the two-path start, which a two-path decode must ignore
         self.early_reject = 0
-        self.reject_threshold = REJECT_OFF
+        self.reject_base = REJECT_OFF
+        self.reject_slope = 0
         self.soft_sum = 0
+        self.pbch = 0
+        self.pbch_floor = 0
 
     def lane_valid(self):
         return sum(1 << g for g, case in enumerate(self.lane_cases) if case is not None)
@@ -414,6 +466,7 @@ def pdcch_lane(rng, name, dci_size, al_log2, rnti, mask, want, es_n0_db, members
         case = Case(name, code.n_log2, dci_size, code.kind, code.index, code.payload_rows,
                     code.crc_offset, rnti, mask, llr, members)
         case.values_sum = values_sum
+        case.prefrozen = code.prefrozen
         if lane_fits(case, want):
             return case
     raise RuntimeError(f"{name}: no channel gave a {want} lane")
@@ -612,12 +665,16 @@ def node_offsets(case):
     return offsets
 
 
+def ratio_limit(base, soft_sum_value):
+    return (int(base) * int(soft_sum_value)) >> RATIO_BITS
+
+
 def threshold_for(limit, soft_sum_value):
-    """The threshold below all ones whose limit floor(T * S / 2^16) is exactly limit."""
+    """The BASE below all ones whose limit floor(BASE * S / 2^16) at SLOPE 0 is exactly limit."""
     if not 0 <= limit < soft_sum_value <= SOFT_SUM_LIMIT:
         raise RuntimeError(f"no threshold gives limit {limit} with S = {soft_sum_value}")
-    threshold = -(-(limit << REJECT_FRACTION_BITS) // soft_sum_value)
-    if threshold >= REJECT_OFF or model_reject_limit(threshold, soft_sum_value) != limit:
+    threshold = -(-(limit << RATIO_BITS) // soft_sum_value)
+    if threshold >= REJECT_OFF or ratio_limit(threshold, soft_sum_value) != limit:
         raise RuntimeError(f"no threshold gives limit {limit} with S = {soft_sum_value}")
     return threshold
 
@@ -663,14 +720,16 @@ def passive_reject(rng, case):
     with the threshold all ones, or the bit set with a limit at or above the final offset."""
     offset = int(model_result(case).offset)
     draw = rng.random()
+    slope = int(rng.choice([0, FIELD_ONES, int(rng.integers(0, 1 << 16))]))
     if draw < 0.4 or offset >= SOFT_SUM_LIMIT - 2:
-        case.reject(0, int(rng.integers(0, 1 << 16)), int(rng.integers(0, 1 << 16)))
+        case.reject(0, int(rng.integers(0, 1 << 16)), int(rng.integers(0, 1 << 16)), slope)
     elif draw < 0.5:
-        case.reject(1, REJECT_OFF, int(rng.integers(0, 1 << 16)))
+        case.reject(1, REJECT_OFF, int(rng.integers(0, 1 << 16)), slope)
     else:
         limit = min(offset + int(rng.choice([0, 1, int(rng.integers(0, 256))])),
                     SOFT_SUM_LIMIT - 2)
         set_limit(case, limit, spare_soft_sum(rng, limit))
+        case.reject_slope = slope
     return expect_reject(case, -1)
 
 
@@ -779,7 +838,8 @@ def reject_groups(rng):
                         [("noise", 0x03, 0.0, [0x01, 0x02, 0x03]), ("pass", 0x04, 4.0),
                          ("noise", 0x30, 0.0), ("fail_pass8", 0x80, 2.0)])
     group.early_reject = 1
-    group.reject_threshold = 0
+    group.reject_base = 0
+    group.reject_slope = 0
     group.soft_sum = int(rng.integers(1, SOFT_SUM_LIMIT + 1))
     lanes = group.lane_cases
     if not any(model_result(case, 2).offset > 0 for case in lanes):
@@ -871,25 +931,30 @@ def build_cases(seed, count):
 def write_case(out, case):
     """One case of the vector file. After the map line comes the node program, a line
     "nodes COUNT" and COUNT lines "KIND SIZE_LOG2 FIRST" (kind 0 RATE0, 1 RATE1, 2 REP, 3 SPC) in
-    ascending first. The case line ends with needs and perf. A case with perf 1 is timed from the
+    ascending first, each node line ending with F_node. The case line ends with needs and perf. A case with perf 1 is timed from the
     decoder's start to its verdict and the bench prints "PERF case=NAME cycles=...", with NAME the
     case name (perf_n512_k164, and perf_nN_kK_alL for the test plan's job). The ranks line gives
     RANK PAYLOAD of each final position, the rank before the final re-rank. The line "reject BIT
-    THRESHOLD S NODE TWIN" after the case line gives the start's rejection fields, the node at
-    whose end the model rejects the decode (-1 for none) and the twin case, or "-"."""
+    BASE SLOPE S NODE TWIN" after the case line gives the start's rejection fields, the node at
+    whose end the model rejects the decode (-1 for none) and the twin case, or "-". The line
+    "pbch BIT FLOOR" follows it."""
     result = model_result(case)
+    if rule_reject_node(case, result) != result.reject_node:
+        raise RuntimeError(f"{case.name}: the model rejects at node {result.reject_node}, the rule "
+                           f"at {rule_reject_node(case, result)}")
     n_size = 1 << case.n_log2
     out.write(f"case {case.name} {case.n_log2} {case.dci_size} {case.crc_offset:x} "
               f"{case.union_mask:x} {case.needs} {case.perf}\n")
-    out.write(f"reject {case.early_reject} {case.reject_threshold:x} {case.soft_sum} "
-              f"{result.reject_node} {case.twin or '-'}\n")
+    out.write(f"reject {case.early_reject} {case.reject_base:x} {case.reject_slope:x} "
+              f"{case.soft_sum} {result.reject_node} {case.twin or '-'}\n")
+    out.write(f"pbch {case.pbch} {case.pbch_floor}\n")
     out.write("rnti " + " ".join(f"{r:x}" for r in case.rnti) + "\n")
     out.write("map " + " ".join(f"{int(case.kind[p])} {int(case.index[p])}"
                                 for p in range(n_size)) + "\n")
     program = program_of(case)
     out.write(f"nodes {len(program)}\n")
-    for node in program:
-        out.write(f"{node.kind} {node.size_log2} {node.first}\n")
+    for node, count in zip(program, node_counts(case)):
+        out.write(f"{node.kind} {node.size_log2} {node.first} {count}\n")
     out.write(f"rows {len(case.rows)} " + " ".join(f"{int(r):x}" for r in case.rows) + "\n")
     out.write("llr " + " ".join(f"{int(v) & 0xFF:x}" for v in case.llr) + "\n")
     paths = len(result.metrics)
@@ -914,7 +979,8 @@ def write_members(out, case, result):
     out.write(f"members {len(case.members)}\n")
     rejected = bool(getattr(result, "rejected", False))
     for mask in case.members:
-        record = select_member(result, mask, case.rnti, case.dci_size)
+        record = select_member(result, mask if floor_passed(case) else 0, case.rnti,
+                               case.dci_size)
         payload = 0
         if record.outcome == PASS:
             for j, bit in enumerate(record.payload):
@@ -939,7 +1005,8 @@ def write_group(out, group):
     PATHS" with METRIC ALIVE RANK PAYLOAD by final position, and its members at two paths. An
     unused lane has a line "idle G MASK COUNT" and the values written to its part of the half."""
     out.write(f"group {group.name} {group.threshold} {group.lanes} {group.lane_valid():x} "
-              f"{group.perf} {group.early_reject} {group.reject_threshold:x} {group.soft_sum}\n")
+              f"{group.perf} {group.early_reject} {group.reject_base:x} {group.reject_slope:x} "
+              f"{group.soft_sum} {group.pbch} {group.pbch_floor}\n")
     escalated = 0
     for g, case in enumerate(group.lane_cases):
         if case is None:
@@ -976,7 +1043,8 @@ def main():
         passive_reject(passive, case)
     for group in groups:
         group.early_reject = int(passive.integers(0, 2))
-        group.reject_threshold = int(passive.integers(0, 1 << 16))
+        group.reject_base = int(passive.integers(0, 1 << 16))
+        group.reject_slope = int(passive.integers(0, 1 << 16))
         group.soft_sum = int(passive.integers(0, 1 << 16))
         for case in group.lane_cases:
             if case is not None:

@@ -38,6 +38,10 @@ module tb_decode;
     int reject_node;  // node at whose end the model rejects the decode, or -1
     string twin;  // earlier case whose decode takes as many cycles, or "-"
 
+    // PBCH
+    bit pbch;
+    logic [SoftSumW-1:0] pbch_floor;
+
     // TWO-PATH DECODE OF A LANE
     int escalate;
     int two_early;
@@ -69,6 +73,8 @@ module tb_decode;
     bit early_reject;
     reject_threshold_t reject_threshold;
     logic [SoftSumW-1:0] soft_sum;
+    bit pbch;
+    logic [SoftSumW-1:0] pbch_floor;
   endclass
 
   logic                                        clk;
@@ -373,14 +379,21 @@ module tb_decode;
     );
     begin
       int bit_value;
-      values = $fscanf(fd, " %s %d %h %d %d %s", word, bit_value, value, count, item.reject_node,
-                       item.twin);
-      if (word != "reject" || values != 6) begin
+      logic [31:0] slope;
+      values = $fscanf(fd, " %s %d %h %h %d %d %s", word, bit_value, value, slope, count,
+                       item.reject_node, item.twin);
+      if (word != "reject" || values != 7) begin
         $fatal(1, "vector file: expected reject in %s, found %s", item.name, word);
       end
       item.early_reject = bit_value[0];
-      item.reject_threshold = '{slope: '0, base: RejectBaseW'(value)};
+      item.reject_threshold = '{slope: RejectSlopeW'(slope), base: RejectBaseW'(value)};
       item.soft_sum = SoftSumW'(count);
+      values = $fscanf(fd, " %s %d %d", word, bit_value, count);
+      if (word != "pbch" || values != 3) begin
+        $fatal(1, "vector file: expected pbch in %s, found %s", item.name, word);
+      end
+      item.pbch = bit_value[0];
+      item.pbch_floor = SoftSumW'(count);
     end
     values = $fscanf(fd, " %s", word);
     for (int r = 0; r < MaxRnti; r++) values = $fscanf(fd, " %h", item.rnti[r]);
@@ -399,13 +412,14 @@ module tb_decode;
       node_entry_t entry;
       int size_log2;
       int first;
-      values = $fscanf(fd, " %d %d %d", kind, size_log2, first);
-      if (values != 3) $fatal(1, "vector file: short nodes line in %s", item.name);
-      entry.kind      = node_kind_e'(kind);
-      entry.size_log2 = NLog2W'(size_log2);
-      entry.first     = PosW'(first);
-      entry.last      = (node == count - 1);
-      entry.frozen_count = '0;
+      int frozen_count;
+      values = $fscanf(fd, " %d %d %d %d", kind, size_log2, first, frozen_count);
+      if (values != 4) $fatal(1, "vector file: short nodes line in %s", item.name);
+      entry.kind         = node_kind_e'(kind);
+      entry.size_log2    = NLog2W'(size_log2);
+      entry.first        = PosW'(first);
+      entry.last         = (node == count - 1);
+      entry.frozen_count = FrozenCountW'(frozen_count);
       item.nodes.push_back(entry);
     end
     values = $fscanf(fd, " %s %d", word, count);
@@ -448,23 +462,31 @@ module tb_decode;
     begin
       int bit_value;
       int soft_sum;
-      logic [31:0] threshold;
+      int pbch;
+      int pbch_floor;
+      logic [31:0] base;
+      logic [31:0] slope;
       values = $fscanf(
           fd,
-          " %s %d %d %h %d %d %h %d",
+          " %s %d %d %h %d %d %h %h %d %d %d",
           group.name,
           group.threshold,
           group.lanes,
           value,
           group.perf,
           bit_value,
-          threshold,
-          soft_sum
+          base,
+          slope,
+          soft_sum,
+          pbch,
+          pbch_floor
       );
-      if (values != 8) $fatal(1, "vector file: short group line in %s", group.name);
+      if (values != 11) $fatal(1, "vector file: short group line in %s", group.name);
       group.early_reject = bit_value[0];
-      group.reject_threshold = '{slope: '0, base: RejectBaseW'(threshold)};
+      group.reject_threshold = '{slope: RejectSlopeW'(slope), base: RejectBaseW'(base)};
       group.soft_sum = SoftSumW'(soft_sum);
+      group.pbch = pbch[0];
+      group.pbch_floor = SoftSumW'(pbch_floor);
     end
     group.lane_valid = ListLanes'(value);
     for (int g = 0; g < group.lanes; g++) begin
@@ -629,6 +651,8 @@ module tb_decode;
     request.early_reject      = item.early_reject;
     request.reject_threshold  = item.reject_threshold;
     request.soft_sum          = item.soft_sum;
+    request.pbch              = item.pbch;
+    request.pbch_floor        = item.pbch_floor;
 
     // An escalation leaves the group's lane fields in place, which an eight-path decode ignores.
     if (group != null) begin
@@ -659,6 +683,8 @@ module tb_decode;
     request.early_reject      = group.early_reject;
     request.reject_threshold  = group.reject_threshold;
     request.soft_sum          = group.soft_sum;
+    request.pbch              = group.pbch;
+    request.pbch_floor        = group.pbch_floor;
     request.lane_valid        = group.lane_valid;
     for (int g = 0; g < group.lanes; g++) begin
       request.lane_mask[g] = (group.lane_case[g] != null) ? group.lane_case[g].union_mask :
