@@ -848,13 +848,263 @@ def reject_groups(rng):
         if not escalates(model_result(lanes[g], 2), group.threshold):
             raise RuntimeError(f"reject_escalation: lane {g} does not escalate")
     rising, offsets = rising_nodes(lanes[0])
-    node = rising[len(rising) // 2]
-    expect_reject(set_limit(lanes[0], offsets[node] - 1, lanes[0].values_sum), node)
+    lanes[0].soft_sum = lanes[0].values_sum
+    boundary_at(lanes[0], rising[len(rising) // 2:], True)
     offset = int(model_result(lanes[2]).offset)
     expect_reject(set_limit(lanes[2], offset, lanes[2].values_sum), -1)
     passive_reject(rng, lanes[1])
     passive_reject(rng, lanes[3])
     return [group]
+
+
+# BOUNDARY WITH SLOPE
+SLOPES = sorted({int(round(64 * 1.25 ** step)) for step in range(50)} | {FIELD_ONES}, reverse=True)
+
+
+def trajectory(case):
+    """Offset and F_j at every node end of the decode without the test."""
+    saved = case.early_reject
+    case.early_reject = 0
+    result = model_result(case)
+    case.early_reject = saved
+    return [int(v) for v in result.offsets], [int(v) for v in result.frozen]
+
+
+def tight_pair(offsets, frozen, soft_sum_value, node, reject):
+    """(BASE, SLOPE) with SLOPE above 0 that passes every node end before node and, at node,
+    rejects with F_j but not with F_j + 1, or passes with F_j but not with F_j - 1."""
+    scaled = offsets[node] << REJECT_SLOPE_FRACTION
+    count = frozen[node]
+    unit = soft_sum_value << REJECT_BASE_SHIFT
+    for slope in SLOPES:
+        if reject:
+            base = (scaled - soft_sum_value * slope * count - 1) // unit
+            tight = soft_sum_value * ((base << REJECT_BASE_SHIFT) + slope * (count + 1)) >= scaled
+        else:
+            if count == 0:
+                return None
+            base = -(-(scaled - soft_sum_value * slope * count) // unit)
+            tight = soft_sum_value * ((base << REJECT_BASE_SHIFT) + slope * (count - 1)) < scaled
+        if not tight or not 0 <= base < REJECT_OFF:
+            continue
+        earlier = [(o << REJECT_SLOPE_FRACTION) > soft_sum_value * ((base << REJECT_BASE_SHIFT)
+                                                                   + slope * f)
+                   for o, f in zip(offsets[:node], frozen[:node])]
+        if not any(earlier):
+            return base, slope
+    return None
+
+
+def boundary_at(case, nodes, reject):
+    """Sets the first tight pair found at one of the node ends, and checks the model's verdict."""
+    offsets, frozen = trajectory(case)
+    for node in nodes:
+        pair = tight_pair(offsets, frozen, case.soft_sum, node, reject)
+        if pair is None:
+            continue
+        case.reject(1, pair[0], case.soft_sum, pair[1])
+        found = model_result(case).reject_node
+        if reject and found != node:
+            raise RuntimeError(f"{case.name}: the model rejects at node {found}, not {node}")
+        if not reject and 0 <= found <= node:
+            raise RuntimeError(f"{case.name}: the model rejects at node {found}, by {node}")
+        return node
+    raise RuntimeError(f"{case.name}: no tight (BASE, SLOPE) at nodes {list(nodes)}")
+
+
+def clear_twin(case, name):
+    """The case with the bit clear, run first, and the named copy that must take as long."""
+    clear = twin_of(case, f"{name}_clear")
+    clear.reject(0, case.reject_base, case.soft_sum, case.reject_slope)
+    twin = twin_of(case, name)
+    twin.twin = clear.name
+    return clear, twin
+
+
+def boundary_cases(rng):
+    cases = []
+
+    # AFTER THE LARGEST RATE0 NODE
+    # A noise decode whose first information node after a long RATE0 run raises the offset. One
+    # pair rejects there within one SLOPE * S step, the other passes within one step, so an F_j
+    # that misses or adds a single count of the RATE0 node gives the other verdict.
+    for _ in range(200):
+        case = pdcch_case(rng, "reject_after_rate0", int(rng.integers(12, 60)),
+                          int(rng.integers(2, 5)), 0.0, send=False)
+        case.soft_sum = case.values_sum
+        program = program_of(case)
+        counts = node_counts(case)
+        offsets, frozen = trajectory(case)
+        runs = [j for j in range(len(program) - 1) if program[j].kind == RATE0 and
+                counts[j] >= 16 and program[j + 1].kind != RATE0 and
+                offsets[j + 1] > offsets[j]]
+        if not runs:
+            continue
+        node = max(runs, key=lambda j: counts[j]) + 1
+        if tight_pair(offsets, frozen, case.soft_sum, node, True) and \
+                tight_pair(offsets, frozen, case.soft_sum, node, False):
+            break
+    else:
+        raise RuntimeError("reject_after_rate0: no decode with a tight pair after a RATE0 node")
+    boundary_at(case, [node], True)
+    cases.append(case)
+    kept = twin_of(case, "reject_after_rate0_kept")
+    boundary_at(kept, [node], False)
+    if model_result(kept).reject_node < 0:
+        clear, kept = clear_twin(kept, kept.name)
+        cases.append(clear)
+    cases.append(kept)
+
+    # LAST NODE END WITH A PASSING PATH, BY SLOPE
+    for _ in range(400):
+        case = pdcch_case(rng, "reject_last_node_slope", 12, 0, float(rng.uniform(-2.0, 3.0)))
+        case.soft_sum = case.values_sum
+        plain = model_result(case)
+        rising, _ = rising_nodes(case)
+        last = info_nodes(case)[-1]
+        if not plain.early_end and any(int(a) for a in plain.alive) and rising[-1:] == [last]:
+            offsets, frozen = trajectory(case)
+            if tight_pair(offsets, frozen, case.soft_sum, last, True):
+                break
+    else:
+        raise RuntimeError("reject_last_node_slope: no passing decode with a tight pair last")
+    boundary_at(case, [last], True)
+    cases.append(case)
+
+    # SLOPE 0, RANDOM BASE
+    # The writer checks each verdict against release 1.2's ratio on the trajectory.
+    for number in range(4):
+        case = pdcch_case(rng, f"reject_slope_zero_{number}", int(rng.integers(12, 141)), 4,
+                          float(rng.uniform(-6.0, 0.0)), send=rng.random() < 0.5)
+        cases.append(case.reject(1, int(rng.integers(0, REJECT_OFF)), case.values_sum))
+
+    # BASE ALL ONES WITH SLOPE ALL ONES, AND S = 0
+    case = pdcch_case(rng, "reject_base_off_slope_ones", 60, 2, 0.0, send=False)
+    clear, case = clear_twin(case.reject(1, REJECT_OFF, case.values_sum, FIELD_ONES),
+                             "reject_base_off_slope_ones")
+    cases += [clear, expect_reject(case, -1)]
+    case = pdcch_case(rng, "reject_zero_values_slope", 40, 3, 0.0, union_mask=0x01,
+                      members=[0x01], zero_llr=True)
+    cases.append(expect_reject(case.reject(1, 0, 0, FIELD_ONES), -1))
+    case = pdcch_case(rng, "reject_s_zero_noise", 40, 3, 0.0, send=False)
+    case.reject(1, int(rng.integers(0, REJECT_OFF)), 0, int(rng.integers(0, 1 << 16)))
+    rising, _ = rising_nodes(case)
+    cases.append(expect_reject(case, rising[0]))
+
+    # EXEMPT CODE, AL1 AT A = 84
+    case = pdcch_case(rng, "reject_exempt_al1_a84", 84, 0, 0.0, send=False)
+    if int(np.sum(node_counts(case))) >= 32:
+        raise RuntimeError("reject_exempt_al1_a84: the code is not exempt")
+    clear, case = clear_twin(case.reject(1, 0, case.values_sum, 0), "reject_exempt_al1_a84")
+    cases += [clear, expect_reject(case, -1)]
+
+    # WIDEST LIMIT
+    # Largest S, BASE one below off and SLOPE all ones on the code with the most counted
+    # positions, so the last limit needs more than 41 bits. A limit that wrapped would reject.
+    case = pdcch_case(rng, "reject_widest_limit", 12, 4, -4.0, send=False)
+    case.reject(1, REJECT_OFF - 1, SOFT_SUM_LIMIT, FIELD_ONES)
+    widest = SOFT_SUM_LIMIT * (((REJECT_OFF - 1) << REJECT_BASE_SHIFT) +
+                               FIELD_ONES * int(np.sum(node_counts(case))))
+    if widest < 1 << 41 or widest >= 1 << 42:
+        raise RuntimeError(f"reject_widest_limit: limit {widest:x} is not 42 bits wide")
+    clear, case = clear_twin(case, "reject_widest_limit")
+    cases += [clear, expect_reject(case, -1)]
+    case = saturation_case(rng, "reject_widest_saturation")
+    clear, case = clear_twin(case.reject(1, REJECT_OFF - 1, SOFT_SUM_LIMIT, FIELD_ONES),
+                             "reject_widest_saturation")
+    cases += [clear, expect_reject(case, -1)]
+    return cases
+
+
+# PBCH
+def pbch_case(rng, name, es_n0_db, send=True, zero=False, members=(0x01,), floor=None):
+    """A PBCH block through the model's encoder, channel and rate recovery, decoded with the
+    zero preset and the single RNTI 0."""
+    code = pbch_code()
+    lmax64 = int(rng.integers(0, 2))
+    cell_id = int(rng.integers(0, 1008))
+    payload = random_payload(rng, lmax64)
+    values = np.zeros(864, dtype=np.int64)
+    if not zero:
+        bits = encode_pbch(payload, cell_id, lmax64)
+        received = transmit(bits, es_n0_db, rng) if send else noise_only(bits.size, es_n0_db,
+                                                                           rng)
+        values = quantize(received, es_n0_db)
+    case = Case(name, code.n_log2, 32, code.kind, code.index, code.payload_rows, code.crc_offset,
+                [0] * MAX_RNTI, 0x01, recover_fixed(code, values), list(members))
+    if code.crc_offset != 0:
+        raise RuntimeError(f"{name}: the PBCH code has offset {code.crc_offset:x}")
+    case.prefrozen = code.prefrozen
+    case.values_sum = soft_sum(values)
+    case.soft_sum = case.values_sum
+    case.pbch = 1
+    case.pbch_floor = PBCH_FLOOR_RESET if floor is None else floor
+    return case
+
+
+def pbch_cases(rng):
+    cases = []
+    case = pbch_case(rng, "pbch_pass", 2.0, members=(0x01, 0x01))
+    result = model_result(case)
+    if result.early_end or not int(result.alive[0]) or case.soft_sum < PBCH_FLOOR_RESET:
+        raise RuntimeError("pbch_pass: the block does not pass")
+    cases.append(case)
+
+    # FLOOR AT S AND ONE OVER S, THE SAME DECODE
+    equal = twin_of(case, "pbch_floor_equal")
+    equal.pbch_floor = equal.soft_sum
+    under = twin_of(case, "pbch_floor_under")
+    under.pbch_floor = under.soft_sum + 1
+    under.twin = equal.name
+    cases += [equal, under]
+
+    # ALL-ZERO BLOCK, UNDER THE FLOOR AND WITH FLOOR 0
+    case = pbch_case(rng, "pbch_all_zero", 0.0, zero=True)
+    cases.append(case)
+    case = twin_of(case, "pbch_all_zero_floor0")
+    case.pbch_floor = 0
+    cases.append(case)
+
+    # NOISE, LOW SNR AND REJECTION
+    for number in range(3):
+        cases.append(pbch_case(rng, f"pbch_noise_{number}", -2.0, send=False))
+    for number in range(6):
+        cases.append(pbch_case(rng, f"pbch_snr_{number}", float(rng.uniform(-11.0, -7.0))))
+    case = pbch_case(rng, "pbch_reject", -2.0, send=False)
+    rising, offsets = rising_nodes(case)
+    if rising:
+        node = rising[len(rising) // 2]
+        cases.append(expect_reject(set_limit(case, offsets[node] - 1, case.values_sum), node))
+    case = pbch_case(rng, "pbch_passive_reject", 1.0)
+    clear, case = clear_twin(case, "pbch_passive_reject")
+    case.reject(1, REJECT_OFF - 1, case.soft_sum, FIELD_ONES)
+    cases += [clear, expect_reject(case, -1)]
+    return cases
+
+
+def pbch_lane(rng, name, want, es_n0_db):
+    for _ in range(400):
+        case = pbch_case(rng, name, es_n0_db, send=want != "noise", zero=want == "zero", floor=0)
+        # With the zero preset the all-zero word is a codeword, so a zero lane passes.
+        if lane_fits(case, {"noise": "fail", "zero": "pass"}.get(want, want)):
+            return case
+    raise RuntimeError(f"{name}: no channel gave a {want} lane")
+
+
+def pbch_groups(rng):
+    """One-lane two-path decodes of PBCH blocks. Their floor is 0, so that the S of the lane
+    plays no part."""
+    groups = []
+    for name, want, es_n0_db in (("pbch_two_path_pass", "pass", 1.0),
+                                 ("pbch_two_path_escalate", "fail_pass8", -9.5),
+                                 ("pbch_two_path_noise", "noise", -2.0),
+                                 ("pbch_two_path_zero", "zero", 0.0)):
+        group = Group(name, PATH_METRIC_LIMIT, 1, [pbch_lane(rng, f"{name}_lane0", want,
+                                                             es_n0_db)])
+        group.pbch = 1
+        group.pbch_floor = 0
+        groups.append(group)
+    return groups
 
 
 def allowed_pairs():
@@ -1052,6 +1302,9 @@ def main():
     rejecting = named_rng("decode-reject", args.seed)
     timed = next(case for case in cases if case.name == "perf_n512_k164")
     extra = reject_cases(rejecting, timed) + reject_groups(rejecting)
+    extra += boundary_cases(named_rng("decode-boundary", args.seed))
+    pbch = named_rng("decode-pbch", args.seed)
+    extra += pbch_cases(pbch) + pbch_groups(pbch)
 
     # Two-path decodes and their escalations run between eight-path cases, so that each kind of
     # decode follows the other.
