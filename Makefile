@@ -207,6 +207,7 @@ formal:
 # Bit-exact against floating-point list decoding at 1% BLER, about half an hour on 8 cores.
 accuracy:
 	@$(PYTHON) dv/model/accuracy.py
+	@$(MAKE) --no-print-directory accuracy-pbch
 
 # OSD TARGETS
 # False alarms on noise-only candidates and recovery of the frames that list decoding loses at
@@ -215,6 +216,7 @@ accuracy:
 # and the floating-point OSD on the same frames. It keeps the trials for a later --load.
 osd-targets:
 	@$(PYTHON) dv/model/osd_targets.py --processes 3 --save $(BUILD)/osd_targets.pkl
+	@$(MAKE) --no-print-directory osd-targets-pbch
 
 # False alarms of a 48-bit code at the reset values of the classes for 41 to 56 bits, at AL1 and
 # AL2, where those values are set by the 56-bit code
@@ -226,6 +228,27 @@ osd-targets-48:
 osd-other-rnti:
 	@$(PYTHON) dv/model/osd_targets.py --processes 3 --load $(BUILD)/osd_targets.pkl --other 5000 \
 		--reset-values
+
+# PBCH
+# PBCH_FLOOR: eight-path decoding's 10% point and the largest floor under which at most one
+# block in 10,000 there falls, about five minutes on 3 processes. accuracy-pbch compares the
+# bit-exact decoder with and without adaptive and early_reject against float list-8 at 1% BLER,
+# and osd-targets-pbch gives the false alarms of noise-only blocks and the recovery at the 10%
+# point at the reset OSD values.
+PBCH_PROCESSES ?= 3
+PBCH_NOISE_TRIALS ?= 100000
+PBCH_FRAMES ?= 20000
+.PHONY: pbch-floor accuracy-pbch osd-targets-pbch
+pbch-floor:
+	@$(PYTHON) dv/model/pbch_floor.py --processes $(PBCH_PROCESSES) --out $(BUILD)/model/pbch_floor.rst
+
+accuracy-pbch:
+	@$(PYTHON) dv/model/accuracy.py --pbch --processes $(PBCH_PROCESSES) \
+		--out $(BUILD)/model/accuracy_pbch.rst
+
+osd-targets-pbch:
+	@$(PYTHON) dv/model/osd_targets.py --pbch --processes $(PBCH_PROCESSES) \
+		--trials $(PBCH_NOISE_TRIALS) --frames $(PBCH_FRAMES)
 
 # ESCALATION THRESHOLDS
 # The smallest ESC_THRESHOLD of each class at which adaptive decoding loses at most one frame in

@@ -19,6 +19,7 @@ from rwb_model.layout import PASS  # noqa: E402
 from rwb_model.osd import osd_class  # noqa: E402
 from rwb_model.rate_recovery import recover_fixed, recover_float, soft_sum  # noqa: E402
 from reject_thresholds import chosen_thresholds  # noqa: E402
+from pbch_trials import accuracy_report  # noqa: E402
 
 MODES = {"fixed": FIXED, "bitlevel": BIT_FIXED, "float": EXACT, "minsum": MIN_SUM}
 QUANTIZED = (FIXED, BIT_FIXED)
@@ -200,6 +201,21 @@ def crossing(snrs, blers):
     return None
 
 
+def pbch_accuracy(args):
+    start = time.time()
+    with multiprocessing.Pool(args.processes) as pool:
+        lines, failed = accuracy_report(pool, args)
+    lines.append(f"{time.time() - start:.0f} s on {args.processes} processes.")
+    text = "\n".join(lines) + "\n"
+    out = "build/model/accuracy_pbch.rst" if args.out == "build/model/accuracy.rst" else args.out
+    os.makedirs(os.path.dirname(os.path.abspath(out)), exist_ok=True)
+    with open(out, "w") as handle:
+        handle.write(text)
+    print(text)
+    if failed:
+        sys.exit(f"PBCH decoders over 0.2 dB from float list-8: {', '.join(failed)}")
+
+
 def main():
     parser = argparse.ArgumentParser(description="BLER of the bit-exact and float decoders over AWGN.")
     parser.add_argument("--out", default="build/model/accuracy.rst")
@@ -222,7 +238,12 @@ def main():
                              "REJECT_THRESHOLD of classes 0 to 9 (the model's reset values when "
                              "none are given). With --adaptive, also in adaptive mode with and "
                              "without rejection")
+    parser.add_argument("--pbch", action="store_true",
+                        help="PBCH blocks only, bit-exact with and without adaptive and "
+                             "early_reject against float list-8 with the zero preset")
     args = parser.parse_args()
+    if args.pbch:
+        return pbch_accuracy(args)
     if args.adaptive is not None:
         args.adaptive = list(args.adaptive or ESC_THRESHOLD_RESET)
         if len(args.adaptive) != len(ESC_THRESHOLD_RESET):

@@ -37,6 +37,11 @@ GOLD_START = 1600
 # GOLD SEQUENCE
 def gold_sequence(c_init, length):
     """c(0) .. c(length-1) of TS 38.211 section 5.2.1."""
+    return _gold_sequence(int(c_init), int(length)).copy()
+
+
+@lru_cache(maxsize=4096)
+def _gold_sequence(c_init, length):
     total = GOLD_START + length + 31
     x1 = np.zeros(total, dtype=np.uint8)
     x2 = np.zeros(total, dtype=np.uint8)
