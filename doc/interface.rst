@@ -545,9 +545,11 @@ PBCH floor
 
 ``PBCH_FLOOR`` is the smallest sum of soft-value magnitudes ``S`` at which a
 PBCH block can pass, by list decoding or OSD (Decoder algorithm, PBCH
-decoding). Its reset value, 2,048, is the setting that ``make pbch-floor``
+decoding). Its reset value, 3,123, is the setting that ``make pbch-floor``
 recommends: at most one block in 10,000 at eight-path decoding's 10% block
-error rate falls under it at the nominal soft-value scale. A PBCH decode
+error rate falls under it at the nominal soft-value scale. S grows with the
+demapper's gain, so software that runs the demapper at another scale scales
+the floor with it. A PBCH decode
 reads the floor when it starts and an OSD attempt when it takes its
 acceptance settings, so a write applies as a rejection threshold's does.
 

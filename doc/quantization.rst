@@ -2304,6 +2304,51 @@ to 19 lost frames per 20,000 (2,112 against 2,095 at AL1 with 12 bits, the
 most), and OSD recovers the same fraction of the lost frames as without
 rejection, at most 8.7% (AL2 with 41 bits) and 0.0% to 1.1% elsewhere.
 
+PBCH
+----
+
+A PBCH block is a 32-bit code at AL8 (K = 56, E = 864, N = 512) whose CRC
+starts from zeros, decoded against the single RNTI 0. The trials draw a
+random payload, cell ID and L_max flag for every block, encode it with the
+model's PBCH encoder (TS 38.212 section 7.1) and count a block as decoded
+when its record is PASS with the sent payload after the payload stage. The
+floating-point reference is the model's own double-precision CRC-aided
+list-8 decoder with the zero preset, compared on the scrambled payload.
+
+Floor
+~~~~~
+
+With the zero preset the all-zero word is a codeword, so a PBCH decode
+passes only when the block's S is at least ``PBCH_FLOOR``. We recommend the
+largest floor under which at most one block in 10,000 at eight-path
+decoding's 10% point falls, at the nominal soft-value scale (RMS 5).
+``make pbch-floor`` finds the 10% point of the bit-exact eight-path decoder
+with no floor on a grid of 0.25 dB (at least 100 errors or 4,000 blocks a
+point), then takes S of 200,000 further blocks there.
+
+.. list-table:: PBCH floor at eight-path decoding's 10% point, AWGN, QPSK
+   :header-rows: 1
+
+   * - 10% point (dB)
+     - blocks
+     - S mean
+     - S std
+     - S smallest
+     - recommended ``PBCH_FLOOR``
+   * - -8.82
+     - 200,000
+     - 3,446
+     - 89
+     - 3,032
+     - 3,123
+
+The quantizer normalizes the RMS of the soft values, so S hardly depends on
+the SNR and its spread is narrow. The floor therefore sits only 3.7
+standard deviations under the mean, and a demapper that runs below the
+nominal scale loses blocks to it: at 0.95 of the scale 3.7% of the blocks
+at the 10% point fall under 3,123, and at 0.9 of it 61%. Software whose
+demapper gain differs from the nominal one scales the floor with it.
+
 Not measured
 ------------
 

@@ -252,7 +252,7 @@ package rwb_pkg;
   localparam int unsigned PbchSlots = 8;
   localparam int unsigned PbchA = 32;
   localparam logic [AlW-1:0] PbchAlLog2 = 3'd3;
-  localparam logic [SoftSumW-1:0] PbchFloorReset = 16'd2048;
+  localparam logic [SoftSumW-1:0] PbchFloorReset = 16'd3123;
 
   function automatic logic [OsdClassW-1:0] osd_class(input logic [AlW-1:0] al_log2,
                                                      input logic [SizeW-1:0] dci_size);

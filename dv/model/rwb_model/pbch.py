@@ -18,7 +18,7 @@ BCCH_BCH_BITS = 24
 MAX_CELL_ID = 1007
 
 # Reset value of PBCH_FLOOR, the same as the package's PbchFloorReset
-PBCH_FLOOR_RESET = 2048
+PBCH_FLOOR_RESET = 3123
 PBCH_FLOOR_BITS = 0xFFFF
 REG_PBCH_FLOOR = 0x190
 

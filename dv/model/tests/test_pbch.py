@@ -1,3 +1,6 @@
+import os
+import re
+
 import numpy as np
 import pytest
 from py3gpp.nrBCH import nrBCH
@@ -339,3 +342,10 @@ def test_register():
     assert block.read_reg(pbch.REG_PBCH_FLOOR) == pbch.PBCH_FLOOR_RESET
     block.write_reg(pbch.REG_PBCH_FLOOR, 0x12345)
     assert block.read_reg(pbch.REG_PBCH_FLOOR) == 0x2345
+
+
+def test_floor_reset_matches_the_package():
+    root = os.path.join(os.path.dirname(__file__), "..", "..", "..")
+    text = open(os.path.join(root, "rtl", "rwb_pkg.sv")).read()
+    value = re.search(r"PbchFloorReset\s*=\s*16'd(\d+)", text).group(1)
+    assert int(value) == pbch.PBCH_FLOOR_RESET
