@@ -681,6 +681,17 @@ def report(points, noise, frames, floors, settings):
               "required size and level pairs")
 
 
+def pbch_targets(args):
+    from pbch_trials import osd_report
+    start = time.time()
+    with multiprocessing.Pool(args.processes) as pool:
+        lines, missed = osd_report(pool, args)
+    lines.append(f"run time {time.time() - start:.0f} s on {args.processes} processes")
+    print("\n".join(lines))
+    if missed:
+        sys.exit("PBCH false alarms over the OSD limit")
+
+
 def main():
     parser = argparse.ArgumentParser(description="OSD false-alarm and recovery targets.")
     parser.add_argument("--trials", type=int, default=100000, help="noise-only trials per pair")
@@ -696,6 +707,9 @@ def main():
                         help="floor of every pair, by default its class's reset floor")
     parser.add_argument("--other", type=int, default=0,
                         help="only check this many DCIs sent to other RNTIs per pair")
+    parser.add_argument("--pbch", action="store_true",
+                        help="PBCH blocks only: false alarms of --trials noise-only blocks and "
+                             "the recovery of --frames blocks at the 10%% point")
     parser.add_argument("--save", help="keep the trial data in this file")
     parser.add_argument("--load", help="report from trial data saved by an earlier run")
     parser.add_argument("--adaptive", type=int, nargs="*", metavar="T",
@@ -706,6 +720,8 @@ def main():
                              "REJECT_THRESHOLD of classes 0 to 9 (the model's reset values when "
                              "none are given)")
     args = parser.parse_args()
+    if args.pbch:
+        return pbch_targets(args)
     if args.adaptive is not None:
         args.adaptive = list(args.adaptive or ESC_THRESHOLD_RESET)
         if len(args.adaptive) != len(ESC_THRESHOLD_RESET):

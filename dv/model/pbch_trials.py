@@ -5,8 +5,8 @@ from rwb_model.decoder import EXACT, decode
 from rwb_model.job import decode_job, select_member
 from rwb_model.layout import PASS, Descriptor, PbchEntry
 from rwb_model.osd import RESET_ACCEPT
-from rwb_model.pbch import (MAX_CELL_ID, PBCH_DCI_SIZE, PBCH_SLOTS, PBCH_VALUES, encode_scrambled,
-                            interleave, pbch_code, random_payload, scramble)
+from rwb_model.pbch import (MAX_CELL_ID, PBCH_DCI_SIZE, PBCH_FLOOR_RESET, PBCH_SLOTS, PBCH_VALUES,
+                            encode_scrambled, interleave, pbch_code, random_payload, scramble)
 from rwb_model.rate_recovery import recover_float, soft_sum
 
 FLOAT = "float"
@@ -20,7 +20,7 @@ ALL_NAMES = (FLOAT, FIXED, ADAPTIVE, REJECT, ADAPTIVE_REJECT)
 
 # rough Es/N0 (dB) of list-8's 10% and 1% BLER, only to place the first grids
 GUESS_TEN_DB = -8.75
-GUESS_ONE_DB = -7.5
+GUESS_ONE_DB = -7.75
 
 
 def block_job(cell_id, lmax64, **flags):
@@ -188,7 +188,7 @@ def accuracy_report(pool, args):
     """Es/N0 at 1% BLER of float list-8 and the bit-exact decoder in each mode, and its loss."""
     names = ALL_NAMES
     found, totals = find_point(pool, names, 0.01, GUESS_ONE_DB, args.step, args.min_errors,
-                               args.max_trials, 500)
+                               args.max_trials, 500, args.rms, PBCH_FLOOR_RESET)
     lines = [".. list-table:: PBCH Es/N0 (dB) at 1% BLER, AWGN, QPSK",
              "   :header-rows: 1", "",
              "   * - decoder", "     - Es/N0 (dB)", "     - loss (dB)", "     - within 0.2 dB"]
@@ -205,7 +205,7 @@ def accuracy_report(pool, args):
                   f"     - {'' if name == FLOAT else ('n/a' if loss is None else f'{loss:.2f}')}",
                   f"     - {verdict}"]
     lines.append("")
-    lines.append(f"Quantizer RMS {args.rms}, PBCH_FLOOR 0, reset ESC_THRESHOLD and REJECT_THRESHOLD, "
+    lines.append(f"Quantizer RMS {args.rms}, PBCH_FLOOR {PBCH_FLOOR_RESET}, reset ESC_THRESHOLD and REJECT_THRESHOLD, "
                  f"at least {args.min_errors} errors or {args.max_trials} trials per point, "
                  f"{sum(entry[0] for entry in totals.values())} blocks in all.")
     lines.append("Seeds: named_rng('pbch', 'bler', Es/N0 to two decimals, chunk), chunks from 0.")
@@ -214,3 +214,46 @@ def accuracy_report(pool, args):
                           for snr, entry in sorted(totals.items()))
         lines.append(f"PBCH {name}: {curve}")
     return lines, failed
+
+
+FALSE_ALARM_LIMIT = 1.0e-4
+OSD_CHUNK = 2500
+
+
+def osd_report(pool, args):
+    """False alarms of noise-only blocks and recovery of lost blocks at eight-path decoding's 10%
+    point, at the reset OSD values and PBCH_FLOOR."""
+    found, totals = find_point(pool, (FIXED,), 0.10, GUESS_TEN_DB, 0.25, 100, 4000, 500,
+                               SOFT_RMS, PBCH_FLOOR_RESET)
+    point = found[FIXED]
+    if point is None:
+        raise RuntimeError("the 10% BLER point was not bracketed")
+    point = round(point, 2)
+    noise_tasks = [(point, c, OSD_CHUNK, PBCH_FLOOR_RESET, {})
+                   for c in range(-(-args.trials // OSD_CHUNK))]
+    noise = dict(pool.imap_unordered(noise_chunk, noise_tasks))
+    noise = np.concatenate([noise[c] for c in sorted(noise)])
+    frame_tasks = [(point, c, OSD_CHUNK, PBCH_FLOOR_RESET, {})
+                   for c in range(-(-args.frames // OSD_CHUNK))]
+    frames = dict(pool.imap_unordered(frame_chunk, frame_tasks))
+    frames = np.concatenate([frames[c] for c in sorted(frames)])
+
+    list_alarms, osd_alarms = int(noise[:, 0].sum()), int(noise[:, 1].sum())
+    alarms = list_alarms + osd_alarms
+    lost, recovered, wrong = (int(frames[:, k].sum()) for k in range(3))
+    limit = int(len(noise) * FALSE_ALARM_LIMIT)
+    lines = [".. list-table:: PBCH OSD at eight-path decoding's 10% point, reset OSD values",
+             "   :header-rows: 1", "",
+             "   * - 10% point (dB)", "     - noise-only blocks", "     - list passes",
+             "     - OSD passes", "     - within the limit", "     - blocks", "     - lost by list",
+             "     - recovered by OSD", "     - wrong passes",
+             f"   * - {point:.2f}", f"     - {len(noise)}", f"     - {list_alarms}",
+             f"     - {osd_alarms}", f"     - {'yes' if alarms <= limit else 'NO'}",
+             f"     - {len(frames)}", f"     - {lost}",
+             f"     - {recovered} ({recovered / max(lost, 1):.1%})", f"     - {wrong}", ""]
+    threshold, floor = RESET_ACCEPT[6]
+    lines.append(f"OSD class 6 at ({threshold}, {floor}), PBCH_FLOOR {PBCH_FLOOR_RESET}, noise "
+                 f"quantized with the gain of the 10% point, at most {limit} false alarms allowed.")
+    lines.append("Seeds: named_rng('pbch', 'bler', Es/N0, chunk) for the search, "
+                 "named_rng('pbch', 'noise', chunk) and named_rng('pbch', 'frames', Es/N0, chunk).")
+    return lines, alarms > limit
