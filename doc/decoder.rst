@@ -535,7 +535,8 @@ acceptance settings.
 
 **OSD.** With ``osd_enable`` set, every decode of a PBCH job that fails
 list decoding, rejected or not, is eligible, whatever ``osd_rnti_mask``
-holds. The attempt has the single RNTI 0 with ``offset = 0`` and
+holds. A decode under the floor has failed too, so its attempt runs and
+counts, although its winner cannot pass. The attempt has the single RNTI 0 with ``offset = 0`` and
 ``mask_0 = 0``, so ``q_i = 0`` for every position. The budget rule is that
 of any attempt with R = 1.
 

@@ -237,7 +237,9 @@ sweep above. At AL1 the loss comes from the 6-bit input,
 because min-sum alone costs nothing there.
 
 The floating-point decoder agrees with py3gpp's polar decoder at high SNR on
-the repetition levels, where py3gpp builds the same frozen set. The
+the repetition levels, where py3gpp builds the same frozen set. py3gpp's
+decoder is plain successive cancellation whatever list size it is given,
+so it serves as a high-SNR check only and never as the reference of a loss. The
 bit-exact decoder agrees path by path with a slow implementation of the node
 rules, and the bit-level decoder with a plain transcription of the leaf
 rules. These checks run in ``make test``.

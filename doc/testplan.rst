@@ -25,9 +25,12 @@ Model self-tests
   polar transform against py3gpp's encoder, and a noise-free codeword
   through our rate matching and recovery decoded by py3gpp's SC decoder with
   our frozen set;
-- the floating-point and bit-exact decoders against py3gpp's list-8
-  decoder at an Es/N0 of 6 dB for four size and level pairs at AL8 and
-  AL16, three trials each;
+- the floating-point and bit-exact decoders against py3gpp's polar decoder
+  at an Es/N0 of 6 dB for four size and level pairs at AL8 and AL16, three
+  trials each. py3gpp's decoder is plain successive cancellation and
+  ignores the list size it is given, so this shows only that all three
+  return the sent word at high SNR. Accuracy is measured against the
+  model's own double-precision CRC-aided list-8 decoder;
 - the frozen set at every level against our own reliability-sequence rule,
   and the puncturing and shortening switch at AL1 and AL2, without py3gpp;
 - the occasion-number comparison: an ahead number ending the waiting job and
@@ -110,6 +113,25 @@ Model self-tests
   once per decode (aborts included), the register table and its reset
   values, the layout of the new fields, the refusal of a threshold write
   while a job is posted, and ``rejections.txt``;
+- PBCH (``test_pbch.py``). Against py3gpp: the Gold sequence against its
+  PBCH sequence for seven cell IDs, the interleaver pattern against the one
+  in its BCH encoder, CRC-24C with the zero preset against its CRC encoder,
+  and the model's PBCH encoder against its BCH encoding, bit for bit over
+  the 864 coded bits, for L_max 4, 8 and 64 with the three last bits at
+  zero, the only case py3gpp encodes. The payload stage against py3gpp's
+  BCH decoding on noise-free blocks at L_max 8, the only L_max it
+  descrambles: the BCCH-BCH bits, the SFN's four LSBs and the half-frame
+  bit. Without py3gpp: the payload stage as the inverse of the encoder for
+  both L_max flags and random last bits, the unscrambled positions, the
+  scrambling offsets ``v * M``, and the zero-preset code. The job rules:
+  checks 0x12, 0x16 and 0x17 (against earlier valid entries only), a
+  header with any ``num_rnti``, merging by slot with identical records,
+  payload, RNTI, size and level fields of the records, no duplicate
+  removal, a block of zero soft values that passes with metric 0 at floor 0
+  and fails at the reset floor, the floor at S and S + 1, OSD of every
+  failed block whatever ``osd_rnti_mask`` holds and with the floor, the
+  adaptive and rejection modes, the ``PBCH_FLOOR`` register and its reset
+  value against the package;
 - the floating-point OSD (``test_osd_float.py``) against galois and a
   brute-force order-1 search, and the accuracy script's SNR grid
   (``test_accuracy.py``).
