@@ -258,6 +258,22 @@ def random_payload(rng, lmax64):
     return payload
 
 
+def pbch_descriptor(s, num_cce, blocks, **fields):
+    """A scenario's descriptor of a PBCH job, blocks given as (first slot, cell ID, L_max flag)."""
+    entries = [block if isinstance(block, PbchEntry) else pbch_entry(*block) for block in blocks]
+    return s.descriptor(num_cce, entries, [], pbch=1, **fields)
+
+
+def send_pbch(s, occasion, tag, first_slot, cell_id, lmax64, es_n0_db=None, payload=None):
+    """Puts a block with a random payload, or the one given, on the scenario's occasion and
+    remembers it for the summary. Returns the payload ā."""
+    if payload is None:
+        payload = random_payload(s.rng("pbch", tag, first_slot), lmax64)
+    place_pbch(occasion, first_slot, payload, cell_id, lmax64, es_n0_db)
+    s.sent.setdefault(tag, []).append((first_slot, PBCH_AL_LOG2, PBCH_DCI_SIZE, 0, payload))
+    return payload
+
+
 def write_pbch_floor(s, floor):
     """A PBCH_FLOOR write appended to the events, which applies to the jobs posted after it."""
     s.events.append(("write_reg", REG_PBCH_FLOOR, floor))

@@ -4,7 +4,7 @@ from .block import COUNTERS, Beat, Block
 from .channel import Occasion, named_rng
 from .construct import CCE_VALUES, build_code, info_size, rate_matched_size
 from .layout import (DESCRIPTOR_BYTES, OUTCOME_NAMES, RECORD_BYTES, CandidateEntry, Descriptor, Record,
-                     Status)
+                     PbchEntry, Status)
 from .vectors import CUT, STATUS_CYCLES_MASK, STATUS_OSD_DUPLICATES_MASK, STATUS_OSD_MASK
 
 RING_BASE = 0x0010_0000
@@ -56,7 +56,8 @@ class Scenario:
         self.descriptor_count += 1
         desc.job_tag = (0x1100 * self.descriptor_count) & 0xFFFF if tag is None else tag
         desc.num_cce = num_cce
-        desc.candidates = [e if isinstance(e, CandidateEntry) else CandidateEntry(*e) for e in entries]
+        desc.candidates = [e if isinstance(e, (CandidateEntry, PbchEntry)) else CandidateEntry(*e)
+                           for e in entries]
         desc.num_cand = len(desc.candidates)
         desc.num_rnti = len(rntis)
         desc.rnti = list(rntis) + [0] * (8 - len(rntis))

@@ -349,3 +349,30 @@ def test_floor_reset_matches_the_package():
     text = open(os.path.join(root, "rtl", "rwb_pkg.sv")).read()
     value = re.search(r"PbchFloorReset\s*=\s*16'd(\d+)", text).group(1)
     assert int(value) == pbch.PBCH_FLOOR_RESET
+
+
+def test_scenario():
+    from rwb_model.scenario import Scenario
+    from rwb_model.vectors import read_folder, write_folder
+    import tempfile
+
+    s = Scenario("pbch_model_check", 1)
+    s.setup["pbch_floor"] = 3000
+    occasion = s.occasion(24, -20.0, "occasion")
+    payloads = [pbch.send_pbch(s, occasion, 0x77, slot, cell, lmax64, 4.0)
+                for slot, cell, lmax64 in ((0, 17, 0), (8, 900, 1))]
+    desc = pbch.pbch_descriptor(s, 24, [(0, 17, 0), (8, 900, 1), (16, 5, 0), (0, 17, 1)],
+                                tag=0x77, osd_enable=1, cycle_budget=0)
+    s.place(desc)
+    s.add_occasion(occasion, "occasion")
+    s.setup["tail"] = 1
+    setup, memory, beats, events, lines, regs = s.build()
+    records = s.model.log[-1].records
+    assert [r.outcome for r in records] == [PASS, PASS, FAIL, INVALID]
+    assert np.array_equal(records[0].payload, payloads[0])
+    assert records[2].osd_skipped
+    assert (pbch.REG_PBCH_FLOOR, 3000, 0xFFFF_FFFF) in regs
+    assert s.summary().count("decoded") == 2
+    with tempfile.TemporaryDirectory() as folder:
+        write_folder(folder, setup, memory, beats, events, lines, regs)
+        assert read_folder(folder)[0]["pbch_floor"] == 3000
