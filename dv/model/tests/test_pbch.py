@@ -376,3 +376,16 @@ def test_scenario():
     with tempfile.TemporaryDirectory() as folder:
         write_folder(folder, setup, memory, beats, events, lines, regs)
         assert read_folder(folder)[0]["pbch_floor"] == 3000
+
+
+def test_gold_sequence_linear_in_cell_id():
+    # the payload stage holds a constant part and one part per cell ID bit
+    length = 4 * 29
+    constant = pbch.gold_sequence(0, length)
+    parts = [pbch.gold_sequence(1 << k, length) ^ constant for k in range(10)]
+    for cell in range(0, 1008, 37):
+        expected = constant.copy()
+        for k in range(10):
+            if (cell >> k) & 1:
+                expected ^= parts[k]
+        assert np.array_equal(pbch.gold_sequence(cell, length), expected)
