@@ -231,10 +231,11 @@ osd-other-rnti:
 
 # PBCH
 # PBCH_FLOOR: eight-path decoding's 10% point and the largest floor under which at most one
-# block in 10,000 there falls, about five minutes on 3 processes. accuracy-pbch compares the
+# block in 10,000 there falls, about a minute on 3 processes. accuracy-pbch compares the
 # bit-exact decoder with and without adaptive and early_reject against float list-8 at 1% BLER,
-# and osd-targets-pbch gives the false alarms of noise-only blocks and the recovery at the 10%
-# point at the reset OSD values.
+# about ten minutes, and osd-targets-pbch gives the false alarms of noise-only blocks and the
+# recovery at the 10% point at the reset OSD values, with eight paths and with adaptive and
+# early_reject together, about five minutes.
 PBCH_PROCESSES ?= 3
 PBCH_NOISE_TRIALS ?= 100000
 PBCH_FRAMES ?= 20000

@@ -2351,6 +2351,83 @@ nominal scale loses blocks to it: at 0.95 of the scale 3.7% of the blocks
 at the 10% point fall under 3,123, and at 0.9 of it 61%. Software whose
 demapper gain differs from the nominal one scales the floor with it.
 
+Accuracy
+~~~~~~~~
+
+``make accuracy-pbch`` (also run by ``make accuracy``) measures the 1%
+point of the floating-point decoder and of the bit-exact decoder in four
+modes on the same blocks: eight paths, ``adaptive``, ``early_reject`` and
+both, at the reset ``ESC_THRESHOLD``, ``REJECT_THRESHOLD`` and
+``PBCH_FLOOR``. Each point of a 0.25 dB grid runs until every decoder has
+100 errors or 20,000 blocks have been decoded. The run took 83,500 blocks
+and 593 s on 3 processes.
+
+.. list-table:: PBCH Es/N0 (dB) at 1% BLER, AWGN, QPSK
+   :header-rows: 1
+
+   * - Decoder
+     - Es/N0 (dB)
+     - Loss (dB)
+   * - float, list 8
+     - -7.92
+     -
+   * - bit-exact, list 8
+     - -7.90
+     - 0.02
+   * - bit-exact, ``adaptive``
+     - -7.90
+     - 0.02
+   * - bit-exact, ``early_reject``
+     - -7.90
+     - 0.02
+   * - bit-exact, both
+     - -7.90
+     - 0.02
+
+Every mode is within the 0.2 dB target. Adaptive decoding makes one or two
+fewer errors than eight paths at -9.00, -8.75 and -8.00 dB, and early
+rejection at release 1.2's threshold of class 6 rejects no block that
+eight paths decode, so the four modes cross at the same point. The
+rejection figure holds for release 1.2's rule only and is measured again
+with the rejection boundary's thresholds.
+
+OSD
+~~~
+
+``make osd-targets-pbch`` (also run by ``make osd-targets``) decodes
+100,000 noise-only blocks, quantized with the gain of eight-path decoding's
+10% point, and 20,000 blocks at that point, each with a random cell ID and
+L_max flag, in PBCH jobs with ``osd_enable`` at the reset values of OSD
+class 6 (19,328 and 128) and the reset ``PBCH_FLOOR``. A block counts as
+recovered when list decoding lost it and its OSD record is PASS with the
+sent payload. The run took 220 s on 3 processes.
+
+.. list-table:: PBCH OSD at eight-path decoding's 10% point (-8.82 dB)
+   :header-rows: 1
+
+   * - Mode
+     - Noise-only passes (list, OSD)
+     - Noise-only rejected
+     - Lost by list
+     - Recovered by OSD
+     - Wrong passes
+   * - list 8
+     - 0, 0
+     - 0
+     - 1,889
+     - 32 (1.7%)
+     - 0
+   * - ``adaptive`` and ``early_reject``
+     - 0, 0
+     - 0
+     - 1,881
+     - 32 (1.7%)
+     - 0
+
+No noise-only block passes, against the limit of 10 in 100,000. Release
+1.2's rejection rule at class 6's threshold rejects none of the noise-only
+blocks either, as it rejects none of the 40-bit noise-only candidates.
+
 Not measured
 ------------
 
@@ -2374,6 +2451,8 @@ Not measured
   pair, and OSD recovery in adaptive mode beyond 2,500 frames per pair.
 - The 12-bit metric saturation and the punctured and shortened values on
   their own.
+- PBCH at soft-value scales other than the nominal one, the PBCH floor at
+  SNRs other than the 10% point, and PBCH OSD at other OSD settings.
 - Channels other than AWGN with QPSK, and a real demapper's scaling.
 - The false-alarm rate against the floating-point decoder. The self-tests
   count noise-only passes of the bit-exact decoder only, with none in 3,000

@@ -222,38 +222,42 @@ OSD_CHUNK = 2500
 
 def osd_report(pool, args):
     """False alarms of noise-only blocks and recovery of lost blocks at eight-path decoding's 10%
-    point, at the reset OSD values and PBCH_FLOOR."""
-    found, totals = find_point(pool, (FIXED,), 0.10, GUESS_TEN_DB, 0.25, 100, 4000, 500,
-                               SOFT_RMS, PBCH_FLOOR_RESET)
+    point, at the reset OSD values and PBCH_FLOOR, in eight-path decoding and with adaptive and
+    early_reject both set."""
+    found, _ = find_point(pool, (FIXED,), 0.10, GUESS_TEN_DB, 0.25, 100, 4000, 500,
+                          SOFT_RMS, PBCH_FLOOR_RESET)
     point = found[FIXED]
     if point is None:
         raise RuntimeError("the 10% BLER point was not bracketed")
     point = round(point, 2)
-    noise_tasks = [(point, c, OSD_CHUNK, PBCH_FLOOR_RESET, {})
-                   for c in range(-(-args.trials // OSD_CHUNK))]
-    noise = dict(pool.imap_unordered(noise_chunk, noise_tasks))
-    noise = np.concatenate([noise[c] for c in sorted(noise)])
-    frame_tasks = [(point, c, OSD_CHUNK, PBCH_FLOOR_RESET, {})
-                   for c in range(-(-args.frames // OSD_CHUNK))]
-    frames = dict(pool.imap_unordered(frame_chunk, frame_tasks))
-    frames = np.concatenate([frames[c] for c in sorted(frames)])
-
-    list_alarms, osd_alarms = int(noise[:, 0].sum()), int(noise[:, 1].sum())
-    alarms = list_alarms + osd_alarms
-    lost, recovered, wrong = (int(frames[:, k].sum()) for k in range(3))
-    limit = int(len(noise) * FALSE_ALARM_LIMIT)
+    limit = int(args.trials * FALSE_ALARM_LIMIT)
     lines = [".. list-table:: PBCH OSD at eight-path decoding's 10% point, reset OSD values",
              "   :header-rows: 1", "",
-             "   * - 10% point (dB)", "     - noise-only blocks", "     - list passes",
-             "     - OSD passes", "     - within the limit", "     - blocks", "     - lost by list",
-             "     - recovered by OSD", "     - wrong passes",
-             f"   * - {point:.2f}", f"     - {len(noise)}", f"     - {list_alarms}",
-             f"     - {osd_alarms}", f"     - {'yes' if alarms <= limit else 'NO'}",
-             f"     - {len(frames)}", f"     - {lost}",
-             f"     - {recovered} ({recovered / max(lost, 1):.1%})", f"     - {wrong}", ""]
+             "   * - mode", "     - noise-only blocks", "     - list passes", "     - OSD passes",
+             "     - rejected", "     - within the limit", "     - blocks", "     - lost by list",
+             "     - recovered by OSD", "     - wrong passes"]
+    missed = False
+    for mode, flags in (("list 8", {}), ("adaptive, early_reject", FLAGS[ADAPTIVE_REJECT])):
+        noise_tasks = [(point, c, OSD_CHUNK, PBCH_FLOOR_RESET, flags)
+                       for c in range(-(-args.trials // OSD_CHUNK))]
+        noise = dict(pool.imap_unordered(noise_chunk, noise_tasks))
+        noise = np.concatenate([noise[c] for c in sorted(noise)])
+        frame_tasks = [(point, c, OSD_CHUNK, PBCH_FLOOR_RESET, flags)
+                       for c in range(-(-args.frames // OSD_CHUNK))]
+        frames = dict(pool.imap_unordered(frame_chunk, frame_tasks))
+        frames = np.concatenate([frames[c] for c in sorted(frames)])
+        list_alarms, osd_alarms, rejected = (int(noise[:, k].sum()) for k in range(3))
+        lost, recovered, wrong = (int(frames[:, k].sum()) for k in range(3))
+        missed |= list_alarms + osd_alarms > limit
+        lines += [f"   * - {mode}", f"     - {len(noise)}", f"     - {list_alarms}",
+                  f"     - {osd_alarms}", f"     - {rejected}",
+                  f"     - {'yes' if list_alarms + osd_alarms <= limit else 'NO'}",
+                  f"     - {len(frames)}", f"     - {lost}",
+                  f"     - {recovered} ({recovered / max(lost, 1):.1%})", f"     - {wrong}"]
     threshold, floor = RESET_ACCEPT[6]
-    lines.append(f"OSD class 6 at ({threshold}, {floor}), PBCH_FLOOR {PBCH_FLOOR_RESET}, noise "
-                 f"quantized with the gain of the 10% point, at most {limit} false alarms allowed.")
+    lines += ["", f"10% point {point:.2f} dB. OSD class 6 at ({threshold}, {floor}), PBCH_FLOOR "
+              f"{PBCH_FLOOR_RESET}, reset ESC_THRESHOLD and REJECT_THRESHOLD, noise quantized "
+              f"with the gain of the 10% point, at most {limit} false alarms allowed."]
     lines.append("Seeds: named_rng('pbch', 'bler', Es/N0, chunk) for the search, "
                  "named_rng('pbch', 'noise', chunk) and named_rng('pbch', 'frames', Es/N0, chunk).")
-    return lines, alarms > limit
+    return lines, missed
