@@ -186,6 +186,11 @@ which runs `make lint test elab perf coverage mutants` in that order, with
   adaptive decoding at given thresholds (`ESC_THRESHOLDS`, the reset values
   by default).
 
+- `make pbch-floor` measures the recommended `PBCH_FLOOR` on the model, and
+  `make accuracy-pbch` and `make osd-targets-pbch` measure PBCH accuracy and
+  the OSD targets on PBCH blocks. `make accuracy` and `make osd-targets` run
+  them too, and all three run outside CI.
+
 - `make pnr` synthesizes and lays out each unit below the top alone, from
   `syn/config.mk` and `syn/rwb_pdcch_top.sdc`, at the slow (WC) and fast
   (BC) corners, and `syn/check_layout.py` checks the results.
