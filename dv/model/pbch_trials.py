@@ -205,8 +205,8 @@ def accuracy_report(pool, args):
                   f"     - {'' if name == FLOAT else ('n/a' if loss is None else f'{loss:.2f}')}",
                   f"     - {verdict}"]
     lines.append("")
-    lines.append(f"Quantizer RMS {args.rms}, PBCH_FLOOR {PBCH_FLOOR_RESET}, reset ESC_THRESHOLD and REJECT_THRESHOLD, "
-                 f"at least {args.min_errors} errors or {args.max_trials} trials per point, "
+    lines.append(f"Quantizer RMS {args.rms}, PBCH_FLOOR {PBCH_FLOOR_RESET}, reset ESC_THRESHOLD and "
+                 f"REJECT_THRESHOLD, at least {args.min_errors} errors or {args.max_trials} trials per point, "
                  f"{sum(entry[0] for entry in totals.values())} blocks in all.")
     lines.append("Seeds: named_rng('pbch', 'bler', Es/N0 to two decimals, chunk), chunks from 0.")
     for name in names:

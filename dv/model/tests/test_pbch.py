@@ -12,10 +12,10 @@ from rwb_model import pbch
 from rwb_model.block import Block
 from rwb_model.channel import Occasion, named_rng
 from rwb_model.construct import build_code
-from rwb_model.decoder import EXACT, decode
+from rwb_model.decoder import decode
 from rwb_model.escalation import escalation_class
 from rwb_model.job import decode_alone, decode_job, header_fault
-from rwb_model.layout import (FAIL, INVALID, PASS, UNDERRUN, Descriptor, PbchEntry, Record)
+from rwb_model.layout import FAIL, INVALID, PASS, UNDERRUN, Descriptor, PbchEntry, Record
 from rwb_model.osd import osd_class, uniform_accept
 from rwb_model.rate_recovery import recover_float, soft_sum
 from rwb_model.rejection import reject_class
