@@ -18,7 +18,7 @@ BCCH_BCH_BITS = 24
 MAX_CELL_ID = 1007
 
 # Reset value of PBCH_FLOOR, the same as the package's PbchFloorReset
-PBCH_FLOOR_RESET = 2048
+PBCH_FLOOR_RESET = 3123
 PBCH_FLOOR_BITS = 0xFFFF
 REG_PBCH_FLOOR = 0x190
 
@@ -37,6 +37,11 @@ GOLD_START = 1600
 # GOLD SEQUENCE
 def gold_sequence(c_init, length):
     """c(0) .. c(length-1) of TS 38.211 section 5.2.1."""
+    return _gold_sequence(int(c_init), int(length)).copy()
+
+
+@lru_cache(maxsize=4096)
+def _gold_sequence(c_init, length):
     total = GOLD_START + length + 31
     x1 = np.zeros(total, dtype=np.uint8)
     x2 = np.zeros(total, dtype=np.uint8)
@@ -250,6 +255,22 @@ def random_payload(rng, lmax64):
     payload = rng.integers(0, 2, PBCH_DCI_SIZE).astype(np.uint8)
     if not lmax64:
         payload[30:] = 0
+    return payload
+
+
+def pbch_descriptor(s, num_cce, blocks, **fields):
+    """A scenario's descriptor of a PBCH job, blocks given as (first slot, cell ID, L_max flag)."""
+    entries = [block if isinstance(block, PbchEntry) else pbch_entry(*block) for block in blocks]
+    return s.descriptor(num_cce, entries, [], pbch=1, **fields)
+
+
+def send_pbch(s, occasion, tag, first_slot, cell_id, lmax64, es_n0_db=None, payload=None):
+    """Puts a block with a random payload, or the one given, on the scenario's occasion and
+    remembers it for the summary. Returns the payload ā."""
+    if payload is None:
+        payload = random_payload(s.rng("pbch", tag, first_slot), lmax64)
+    place_pbch(occasion, first_slot, payload, cell_id, lmax64, es_n0_db)
+    s.sent.setdefault(tag, []).append((first_slot, PBCH_AL_LOG2, PBCH_DCI_SIZE, 0, payload))
     return payload
 
 

@@ -1,3 +1,6 @@
+import os
+import re
+
 import numpy as np
 import pytest
 from py3gpp.nrBCH import nrBCH
@@ -9,10 +12,10 @@ from rwb_model import pbch
 from rwb_model.block import Block
 from rwb_model.channel import Occasion, named_rng
 from rwb_model.construct import build_code
-from rwb_model.decoder import EXACT, decode
+from rwb_model.decoder import decode
 from rwb_model.escalation import escalation_class
 from rwb_model.job import decode_alone, decode_job, header_fault
-from rwb_model.layout import (FAIL, INVALID, PASS, UNDERRUN, Descriptor, PbchEntry, Record)
+from rwb_model.layout import FAIL, INVALID, PASS, UNDERRUN, Descriptor, PbchEntry, Record
 from rwb_model.osd import osd_class, uniform_accept
 from rwb_model.rate_recovery import recover_float, soft_sum
 from rwb_model.rejection import reject_class
@@ -339,3 +342,50 @@ def test_register():
     assert block.read_reg(pbch.REG_PBCH_FLOOR) == pbch.PBCH_FLOOR_RESET
     block.write_reg(pbch.REG_PBCH_FLOOR, 0x12345)
     assert block.read_reg(pbch.REG_PBCH_FLOOR) == 0x2345
+
+
+def test_floor_reset_matches_the_package():
+    root = os.path.join(os.path.dirname(__file__), "..", "..", "..")
+    text = open(os.path.join(root, "rtl", "rwb_pkg.sv")).read()
+    value = re.search(r"PbchFloorReset\s*=\s*16'd(\d+)", text).group(1)
+    assert int(value) == pbch.PBCH_FLOOR_RESET
+
+
+def test_scenario():
+    from rwb_model.scenario import Scenario
+    from rwb_model.vectors import read_folder, write_folder
+    import tempfile
+
+    s = Scenario("pbch_model_check", 1)
+    s.setup["pbch_floor"] = 3000
+    occasion = s.occasion(24, -20.0, "occasion")
+    payloads = [pbch.send_pbch(s, occasion, 0x77, slot, cell, lmax64, 4.0)
+                for slot, cell, lmax64 in ((0, 17, 0), (8, 900, 1))]
+    desc = pbch.pbch_descriptor(s, 24, [(0, 17, 0), (8, 900, 1), (16, 5, 0), (0, 17, 1)],
+                                tag=0x77, osd_enable=1, cycle_budget=0)
+    s.place(desc)
+    s.add_occasion(occasion, "occasion")
+    s.setup["tail"] = 1
+    setup, memory, beats, events, lines, regs = s.build()
+    records = s.model.log[-1].records
+    assert [r.outcome for r in records] == [PASS, PASS, FAIL, INVALID]
+    assert np.array_equal(records[0].payload, payloads[0])
+    assert records[2].osd_skipped
+    assert (pbch.REG_PBCH_FLOOR, 3000, 0xFFFF_FFFF) in regs
+    assert s.summary().count("decoded") == 2
+    with tempfile.TemporaryDirectory() as folder:
+        write_folder(folder, setup, memory, beats, events, lines, regs)
+        assert read_folder(folder)[0]["pbch_floor"] == 3000
+
+
+def test_gold_sequence_linear_in_cell_id():
+    # the payload stage holds a constant part and one part per cell ID bit
+    length = 4 * 29
+    constant = pbch.gold_sequence(0, length)
+    parts = [pbch.gold_sequence(1 << k, length) ^ constant for k in range(10)]
+    for cell in range(0, 1008, 37):
+        expected = constant.copy()
+        for k in range(10):
+            if (cell >> k) & 1:
+                expected ^= parts[k]
+        assert np.array_equal(pbch.gold_sequence(cell, length), expected)
