@@ -237,18 +237,21 @@ esc-thresholds:
 		--save $(BUILD)/esc_thresholds.pkl
 
 # REJECTION THRESHOLDS
-# The smallest REJECT_THRESHOLD of each class at which early rejection loses at most one frame in
-# 1,000 that eight-path decoding decodes, over the class's smallest and test sizes, the 10% and
-# 1% points, two soft-value scales and both modes, with the noise-only candidates rejected at it.
-# QUICK=1 gives a first look in minutes.
+# The (BASE, SLOPE) of each rejection class: per SLOPE of a grid the smallest BASE at which early
+# rejection loses at most one frame in 1,000 that eight-path decoding decodes, over the band's
+# smallest and largest size, the 10% and 1% points, two soft-value scales and both modes, and of
+# those the pair whose noise-only candidates stop earliest. 20,000 frames per condition and 4,000
+# noise-only candidates per size and scale, under an hour on 4 processes. QUICK=1 gives a first
+# look in minutes.
 REJECT_PROCESSES ?= 4
 .PHONY: reject-thresholds
 reject-thresholds:
 	@$(PYTHON) dv/model/reject_thresholds.py --processes $(REJECT_PROCESSES) $(if $(QUICK),,--full) \
 		--save $(BUILD)/reject_thresholds$(if $(QUICK),_quick).pkl
 
-# The 1% BLER with early rejection at REJECT_THRESHOLDS (classes 0 to 9, the model's reset values
-# when empty) against float list-8, at the accuracy sizes and the classes' smallest sizes, with and
+# The 1% BLER with early rejection at REJECT_THRESHOLDS (register values BASE | SLOPE << 16 of
+# classes 0 to 19, the model's reset values when empty) against float list-8, at the accuracy
+# sizes and at 12, 24, 41 and 72 bits, with and
 # without adaptive decoding, and the OSD targets at the reset OSD values with every eight-path
 # decode tested for rejection. ADAPTIVE=1 runs the OSD targets in adaptive mode, and
 # OSD_REJECT_SIZES sets their DCI sizes.

@@ -18,6 +18,7 @@ from rwb_model.job import select_member  # noqa: E402
 from rwb_model.layout import PASS  # noqa: E402
 from rwb_model.osd import osd_class  # noqa: E402
 from rwb_model.rate_recovery import recover_fixed, recover_float, soft_sum  # noqa: E402
+from rwb_model.rejection import reject_class  # noqa: E402
 from reject_thresholds import chosen_thresholds  # noqa: E402
 
 MODES = {"fixed": FIXED, "bitlevel": BIT_FIXED, "float": EXACT, "minsum": MIN_SUM}
@@ -28,12 +29,13 @@ ADAPTIVE_REJECT = "adaptive reject"
 ADAPTIVE_NAMES = ("fixed", "float", ADAPTIVE)
 PROCESSES = min(4, os.cpu_count())
 CASES = [(0, 40), (0, 60), (2, 40), (2, 60), (4, 40), (4, 60)]
-# the smallest size of each class, measured with early rejection only
-SMALL_CASES = [(0, 12), (0, 41), (2, 12), (2, 41), (4, 12), (4, 41)]
+# band edges of the rejection classes, measured with early rejection only
+SMALL_CASES = [(al_log2, size) for al_log2 in (0, 2, 4) for size in (12, 24, 41, 72)]
 # rough Es/N0 (dB) at 1% BLER, only to place the first grid
 GUESS_DB = {0: 4.0, 2: -3.0, 4: -9.0}
-SMALL_GUESS_DB = {(0, 12): -0.5, (0, 41): 3.3, (2, 12): -7.0, (2, 41): -4.25, (4, 12): -12.7,
-                  (4, 41): -10.4}
+SMALL_GUESS_DB = {(0, 12): -0.5, (0, 24): 1.2, (0, 41): 3.3, (0, 72): 7.0,
+                  (2, 12): -7.0, (2, 24): -5.9, (2, 41): -4.25, (2, 72): -2.3,
+                  (4, 12): -12.7, (4, 24): -11.7, (4, 41): -10.4, (4, 72): -8.4}
 RNTI = 0x4A5B
 TARGET_BLER = 0.01
 MAX_WIDENINGS = 4
@@ -59,7 +61,8 @@ def run_chunk(task):
             if name == REJECT:
                 soft = quantize(received, snr_db, rms)
                 result = decode(code, recover_fixed(code, soft), [RNTI], 1,
-                                reject=(thresholds["reject"][c], soft_sum(soft)))
+                                reject=(thresholds["reject"][reject_class(al_log2, size)],
+                                        soft_sum(soft)))
                 rejected = result.rejected
                 counts["rejected"] += int(rejected)
                 records[name] = select_member(result, 1, [RNTI], size)
@@ -216,12 +219,12 @@ def main():
                         help="decode in adaptive mode beside the float and bit-exact decoders only, "
                              "without the RMS sweep, at ESC_THRESHOLD of classes 0 to 9 (the reset "
                              "values when none are given)")
-    parser.add_argument("--early-reject", type=int, nargs="*", metavar="T",
+    parser.add_argument("--early-reject", type=lambda text: int(text, 0), nargs="*", metavar="T",
                         help="decode with early rejection beside the float and bit-exact decoders "
-                             "only, also at 12 and 41 bits and without the RMS sweep, at "
-                             "REJECT_THRESHOLD of classes 0 to 9 (the model's reset values when "
-                             "none are given). With --adaptive, also in adaptive mode with and "
-                             "without rejection")
+                             "only, also at 12, 24, 41 and 72 bits and without the RMS sweep, at "
+                             "REJECT_THRESHOLD of classes 0 to 19 as register values, BASE | SLOPE "
+                             "<< 16 (the model's reset values when none are given). With "
+                             "--adaptive, also in adaptive mode with and without rejection")
     args = parser.parse_args()
     if args.adaptive is not None:
         args.adaptive = list(args.adaptive or ESC_THRESHOLD_RESET)
@@ -295,7 +298,7 @@ def main():
     if args.early_reject:
         lines = [".. list-table:: Es/N0 (dB) at 1% BLER with early rejection, AWGN, QPSK",
                  "   :header-rows: 1", "",
-                 "   * - AL", "     - A", "     - REJECT_THRESHOLD", "     - float, list 8",
+                 "   * - AL", "     - A", "     - (BASE, SLOPE)", "     - float, list 8",
                  "     - bit-exact, list 8", "     - rejection", "     - loss, list 8 (dB)",
                  "     - loss, rejection (dB)"]
         if args.adaptive:
@@ -303,7 +306,9 @@ def main():
                       "     - loss, adaptive (dB)", "     - loss, adaptive, rejection (dB)"]
         for al_log2, size, found in rows:
             c = osd_class(al_log2, size)
-            lines += [f"   * - {1 << al_log2}", f"     - {size}", f"     - {args.early_reject[c]}",
+            value = args.early_reject[reject_class(al_log2, size)]
+            lines += [f"   * - {1 << al_log2}", f"     - {size}",
+                      f"     - ({value & 0xFFFF}, {value >> 16})",
                       f"     - {fmt(found['float'])}", f"     - {fmt(found['fixed'])}",
                       f"     - {fmt(found[REJECT])}", f"     - {fmt(gap(found, 'fixed'))}",
                       f"     - {fmt(gap(found, REJECT))}"]

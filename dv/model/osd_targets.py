@@ -25,6 +25,7 @@ from rwb_model.osd import (ACCEPT_CLASSES, DEFAULT_FLOOR, RESET_ACCEPT, THRESHOL
 from rwb_model.osd_float import build_float_code, order1, recover_llr  # noqa: E402
 from rwb_model.crc import rnti_mask_word  # noqa: E402
 from rwb_model.rate_recovery import recover_fixed, soft_sum  # noqa: E402
+from rwb_model.rejection import reject_class  # noqa: E402
 
 LEVELS = [0, 1, 2, 3, 4]
 REQUIRED_LEVELS = [0, 2, 4]
@@ -73,7 +74,7 @@ def list_result(code, llr, rnti, mask, al_log2, thresholds, rejection=None, soft
     rejection on the S of its soft values."""
     test = None
     if rejection is not None:
-        test = (rejection[osd_class(al_log2, code.dci_size)], soft_sum(soft))
+        test = (rejection[reject_class(al_log2, code.dci_size)], soft_sum(soft))
     if thresholds is None:
         return decode(code, llr, rnti, mask, reject=test), False
     result = decode(code, llr, rnti, mask, list_size=2)
@@ -701,10 +702,10 @@ def main():
     parser.add_argument("--adaptive", type=int, nargs="*", metavar="T",
                         help="list decoding in adaptive mode, with OSD on its final outcome, at "
                              "ESC_THRESHOLD of classes 0 to 9 (the reset values when none are given)")
-    parser.add_argument("--early-reject", type=int, nargs="*", metavar="T",
+    parser.add_argument("--early-reject", type=lambda text: int(text, 0), nargs="*", metavar="T",
                         help="test every eight-path decode for early rejection, at "
-                             "REJECT_THRESHOLD of classes 0 to 9 (the model's reset values when "
-                             "none are given)")
+                             "REJECT_THRESHOLD of classes 0 to 19 as register values, BASE | "
+                             "SLOPE << 16 (the model's reset values when none are given)")
     args = parser.parse_args()
     if args.adaptive is not None:
         args.adaptive = list(args.adaptive or ESC_THRESHOLD_RESET)
