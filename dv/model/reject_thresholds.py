@@ -35,6 +35,7 @@ SLOPES = tuple(sorted({0} | {int(round(16 * 1.125 ** i)) for i in range(71)} | {
 SCAN_DB = tuple(float(x) for x in np.arange(-16.0, 16.01, 1.0))
 FINE_STEP_DB = 0.25
 FINE_SPAN = 4
+MAX_WIDENINGS = 3
 CHECKED = 200
 FULL = {"trials": 20000, "search_trials": 1000, "scan_trials": 300, "noise": 4000}
 QUICK = {"trials": 2000, "search_trials": 400, "scan_trials": 150, "noise": 500}
@@ -107,13 +108,33 @@ def search(pool, keys, scan_trials, search_trials):
         sys.exit(1)
     fine = {key: {} for key in keys}
     run_curve(pool, "search", grids, search_trials, fine)
-    points = {}
-    for key in keys:
-        found = []
-        for target in TARGETS:
-            snr = crossing(fine[key], target)
-            found.append(snr if snr is not None else crossing(coarse[key], target))
-        points[key] = tuple(found)
+
+    # A coarse crossing taken at a point with no errors can sit a decibel off, so the fine grid
+    # grows on the side that it failed to bracket.
+    for _ in range(MAX_WIDENINGS):
+        grids = {}
+        for key in keys:
+            for target in TARGETS:
+                if crossing(fine[key], target) is not None:
+                    continue
+                ordered = sorted(fine[key])
+                trials, errors = fine[key][ordered[0]]
+                if errors / trials < target:
+                    extra = [ordered[0] - FINE_STEP_DB * (i + 1) for i in range(FINE_SPAN)]
+                else:
+                    extra = [ordered[-1] + FINE_STEP_DB * (i + 1) for i in range(FINE_SPAN)]
+                grids.setdefault(key, set()).update(round(snr, 2) for snr in extra)
+        if not grids:
+            break
+        run_curve(pool, "search", {key: sorted(grid) for key, grid in grids.items()}, search_trials,
+                  fine)
+    points = {key: tuple(crossing(fine[key], target) for target in TARGETS) for key in keys}
+    unplaced = [key for key in keys if None in points[key]]
+    for key in unplaced:
+        print(f"AL{1 << key[0]} A={key[1]}: the search did not bracket {TARGETS} BLER: "
+              f"{sorted(fine[key].items())}")
+    if unplaced:
+        sys.exit(1)
     return points, fine
 
 
