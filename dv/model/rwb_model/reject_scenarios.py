@@ -16,6 +16,7 @@ from .layout import FAIL, PASS
 from .osd import osd_records
 from .osd_scenarios import OPEN_BUDGET, RECOVERY_DB, UNIFORM_ACCEPT, osd_defaults
 from .rate_recovery import recover_fixed, soft_sum
+from .rejection import reject_class as rejection_class
 from .rejection import (REG_CNT_REJECTIONS, REJECT_CLASSES, REJECT_THRESHOLD_RESET, read_reject_thresholds,
                         reg_reject_threshold, reject_descriptors, write_reject_thresholds)
 from .scenarios import SCENARIOS, require, rnti_list, scenario, test_plan_job
@@ -1011,7 +1012,7 @@ def noise_job(s, early_reject):
     s.setup["mem_latency_min"] = s.setup["mem_latency_max"] = 16
 
     # rejected node and the node where the decode stops without the test
-    threshold = REJECT_THRESHOLD_RESET[reject_class(desc, 0)]
+    threshold = REJECT_THRESHOLD_RESET[rejection_class(NOISE_JOB_LEVEL, NOISE_JOB_SIZE)]
     ends = []
     for cand in range(NOISE_JOB_CANDIDATES):
         trial = eight_path_trial(occasion.values, desc, [cand])
