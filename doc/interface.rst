@@ -511,28 +511,28 @@ reject-thresholds``.
    * - 1
      - 0 to 3
      - 0x140 to 0x14C
-     - 10,135, 10,135, 3,951, 3,951
-     - 0, 0, 0, 0
+     - 3,988, 933, 1,356, 269
+     - 8,226, 6,500, 4,058, 4,058
    * - 2
      - 4 to 7
      - 0x150 to 0x15C
-     - 15,891, 15,891, 10,027, 10,027
-     - 0, 0, 0, 0
+     - 242, 2,638, 3,449, 1,378
+     - 11,713, 6,500, 4,058, 2,533
    * - 4
      - 8 to 11
      - 0x160 to 0x16C
-     - 20,520, 20,520, 15,763, 15,763
-     - 0, 0, 0, 0
+     - 3,496, 5,002, 3,544, 3,525
+     - 3,607, 2,850, 2,850, 2,252
    * - 8
      - 12 to 15
      - 0x170 to 0x17C
-     - 17,001, 17,001, 13,608, 13,608
-     - 0, 0, 0, 0
+     - 253, 737, 1,319, 5,929
+     - 2,252, 2,002, 1,779, 780
    * - 16
      - 16 to 19
      - 0x180 to 0x18C
-     - 12,519, 12,519, 10,209, 10,209
-     - 0, 0, 0, 0
+     - 741, 1,203, 8,034, 3,924
+     - 1,581, 1,406, 304, 693
 
 An eight-path decode, an escalation included, takes the register of its
 class once, in the cycle the decode starts. A write whose B response came

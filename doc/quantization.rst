@@ -1602,399 +1602,552 @@ Rejection thresholds
 --------------------
 
 A job with ``early_reject`` ends an eight-path decode at the first node end
-where ``offset * 2**16 > REJECT_THRESHOLD[c] * S``, with S the sum of the
-magnitudes of the decode's E soft values. The threshold is an unsigned
-fraction with 16 fraction bits, and 0xFFFF turns the test off. A frame is
-lost to rejection when eight-path decoding gives the sent payload and the
-test rejects the decode. The offset never decreases, so a decode that
-passes its last node end passes every one, and a frame that eight-path
-decoding decodes is kept exactly when the threshold is at least
-``ceil(offset * 2**16 / S)`` with its final offset. One eight-path decode per
-frame therefore gives the threshold that the frame needs.
+j where ``offset_j * 2**22 > S * (BASE * 2**6 + SLOPE * F_j)`` (Decoder
+algorithm, Early rejection), with ``BASE`` and ``SLOPE`` those of the
+decode's rejection class. A frame is lost to rejection when eight-path
+decoding gives the sent payload and the test rejects the decode.
 
-We recommend for each class the smallest threshold at which rejection loses
-at most one frame in 1,000 of those that eight-path decoding decodes. The
-rule must hold in every one of 16 conditions of the class, and the largest
-of their thresholds is the recommended value:
+A decode with the test is the decode without it up to the node end where it
+is rejected, so we decode every frame once without the test and keep its
+offset at every node end. At a given ``SLOPE`` the frame is kept exactly
+when ``BASE`` is at least the largest, over its node ends, of
+``ceil((offset_j * 2**22 - S * SLOPE * F_j) / (S * 2**6))``. One decode
+therefore gives the ``BASE`` that the frame needs at every ``SLOPE``.
 
-- the class's smallest size (12 bits, or 41 above the 40-bit split) and its
-  test size (40 or 60 bits);
+For each ``SLOPE`` of a grid we take the smallest ``BASE`` at which
+rejection loses at most one frame in 1,000 of those that eight-path
+decoding decodes, in every one of the class's 16 conditions:
+
+- the smallest size of the band and the largest that the level carries
+  (``A' + 24 <= 108 * AL``, so 84 bits at AL1 and 140 above it);
 - the SNRs of eight-path decoding's 10% and 1% block error rates, each size
   at its own;
 - the nominal soft-value scale (RMS 5) and twice it (RMS 10);
 - without and with ``adaptive``. With ``adaptive`` only the frames that
-  escalate at release 1.1's ``ESC_THRESHOLD`` (33 to 1,158) reach an
-  eight-path decode. Larger escalation thresholds escalate more frames, but
-  never more than the plain conditions hold, so the plain value bounds them.
+  escalate at the reset ``ESC_THRESHOLD`` reach an eight-path decode.
+
+Of these pairs we recommend the one whose noise-only candidates stop
+earliest on average. A decode stops at the end of the node where it is
+rejected, dies or ends, and we measure that position (the node's first
+position plus its size) as a fraction of N, averaged over the class's sizes
+and scales. A candidate is rejected before N/2 when the node where it is
+rejected ends at or before position N/2.
+
+The aim of the feature is that at least half of the noise-only candidates
+of every measured size are rejected before N/2. A size with fewer than 32
+counted frozen positions is exempt, because no boundary can reject much of
+its noise.
 
 Method
 ~~~~~~
 
 ``make reject-thresholds`` runs ``python3 dv/model/reject_thresholds.py
 --full`` on 4 processes (``REJECT_PROCESSES``) on the bit-exact model and
-keeps its trials in ``build/reject_thresholds.pkl``, from which ``--load``
-reprints the tables. It shares its search and its frames with the
-escalation threshold run, so both runs see the same SNR points and the same
-received values. For each class it contains:
+keeps its trials in ``reject_thresholds.pkl`` in the build folder, from
+which ``--load`` reprints the report. It measures 40 codes, the two sizes of
+each of the 20 classes, and contains:
 
-- The search for eight-path decoding's 10% and 1% points at each of the two
-  sizes, with one RNTI, at RMS 5. Eleven points 0.25 dB apart run 4,000
-  frames each. The RMS 10 conditions use the same points.
-- 200,000 frames at each point and scale, each decoded at two and at eight
+- A scan of eight-path decoding's block error rate at RMS 5 with one RNTI,
+  300 frames at every 1 dB from -16 to 16 dB. Around each of its 10% and 1%
+  crossings a finer grid of nine points 0.25 dB apart runs 1,000 frames
+  each, on new seeds, and the points are interpolated in log BLER on it.
+  The RMS 10 conditions use the same points.
+- 20,000 frames at each point and scale, each decoded at two and at eight
   paths from the same soft values. The run keeps the two-path outcome, its
-  metric and whether every path died, and the eight-path outcome, final
-  offset and S. Both scales quantize the same received values.
-- 400 frames of each condition decoded again with the test at the frame's
-  needed threshold and at one below it. The run fails unless the first
-  keeps the frame and the second rejects it.
-- 10,000 noise-only candidates per size and scale, with eight random RNTIs,
-  quantized with the gain of the size's 10% point. Each is decoded at eight
-  paths with the class's threshold and with the largest threshold of its
-  size alone. The node end at which it stops without rejection is found by
-  decoding prefixes of the node program.
+  metric and whether every path died, and the eight-path outcome, S and the
+  offset at every node end. Both scales quantize the same received values.
+  A condition thus allows about 18 losses at the 10% point and 19 at the 1%
+  point.
+- 4,000 noise-only candidates per size and scale, with eight random RNTIs,
+  quantized with the gain of the size's 10% point, each decoded at eight
+  paths without the test with its offsets kept.
+- A check of the trajectories: 200 frames per code and scale are decoded
+  again with the test at their class's recommended pair, and the run fails
+  unless each is rejected at the node end, or kept, as its trajectory says.
 
-The model's speed was measured first. An eight-path decode takes 0.1 ms
-(AL1) to 0.35 ms (AL16 with 60 bits) on one process, and a frame with its
-stimulus and both decodes 0.3 to 0.7 ms. At 200,000 frames a condition
-allows about 180 losses at the 10% point and 198 at the 1% point. The
-thresholds of the even and of the odd chunks alone differ by at most 1.4%
-in any condition and by at most 0.4% in the condition that sets a class.
-The run took 3,035 s on 4 processes on a shared machine. A rerun on
-commit 197c12e, whose decoder model is release 1.2's, gave every threshold,
-loss and noise-only figure of this section again, in 2,347 s on 4
-processes.
-``make reject-thresholds QUICK=1`` runs 10,000 frames per condition, 1,000
-per search point and 2,000 noise-only candidates, in about three minutes.
-Its values were within 1% of those below. The seeds are those of the
-escalation run for the search and the frames, and
-``reject_thresholds/noise/AL/A/CHUNK`` for the noise-only candidates, in
-chunks of 2,500 trials.
+The ``SLOPE`` grid holds 0 and 72 values about 12% apart from 16 to 65,535.
+``make reject-thresholds QUICK=1`` runs 2,000 frames per condition, 150 per
+scan point, 400 per search point and 500 noise-only candidates, for a first
+look. The seeds are ``reject_thresholds/scan`` and
+``reject_thresholds/search/AL/A/ES_N0/CHUNK`` for the SNR points, the
+escalation run's ``esc_thresholds/frames/AL/A/ES_N0/CHUNK`` for the frames,
+and ``reject_thresholds/noise/AL/A/CHUNK`` for the noise-only candidates,
+in chunks of 2,500 trials.
 
 Results
 ~~~~~~~
 
-.. list-table:: Recommended REJECT_THRESHOLD, ``make reject-thresholds``, 200,000 frames per condition
+The run took 1,814 s on 4 processes on a shared machine. Its scan placed
+the 10% point of AL1 with 73 bits at a coarse crossing taken at a point
+with no errors, 7.00 dB, where the block error rate is below 1%. We fixed
+the search to grow the fine grid on the side that it fails to bracket, and
+ran AL1 again (``--levels 0``, 292 s). That run gave the same points and
+pairs for classes 0 to 2, and for class 3 the 10% point 5.96 dB and the pair
+(269, 4,058) in place of (386, 2,533). The reset values are the pairs below.
+
+The 10% point of the band's smallest size sets every class. There the
+recommended pair loses up to the allowed 17 or 18 of about 18,000 decoded
+frames, and at the 1% points at most 12 of about 19,800. At the largest
+size of a band at most 16 frames of a condition are lost (AL2 with 40
+bits), and none at 72 and 140 bits.
+
+.. list-table:: Recommended (BASE, SLOPE) and noise-only candidates with eight RNTIs, ``make reject-thresholds``, 4,000 candidates per size and scale
    :header-rows: 1
 
    * - Class
      - AL
      - A
-     - REJECT_THRESHOLD
-     - Hex
-     - Ratio
-     - Set by (A, scale, point)
-     - Largest at the test size
+     - Counted
+     - BASE
+     - SLOPE
+     - Rejected, RMS 5 / 10
+     - Before N/2, RMS 5 / 10
+     - Mean stop (N), RMS 5
+     - Rejected at release 1.2's value, RMS 5
    * - 0
      - 1
-     - 12, 40
-     - 10,135
-     - 0x2797
-     - 0.155
-     - 12, RMS 10, 10%
-     - 4,118
+     - 12
+     - 50
+     - 3,988
+     - 8,226
+     - 0.033 / 0.040
+     - 0.009 / 0.009
+     - 0.831
+     - 0.033
+   * - 0
+     - 1
+     - 24
+     - 60
+     - 3,988
+     - 8,226
+     - 0 / 0
+     - 0 / 0
+     - 0.683
+     - 0
    * - 1
      - 1
-     - 41, 60
-     - 3,951
-     - 0x0F6F
-     - 0.060
-     - 41, RMS 10, 10%
-     - 1,808
-   * - 2
-     - 2
-     - 12, 40
-     - 15,891
-     - 0x3E13
-     - 0.242
-     - 12, RMS 10, 10%
-     - 10,181
-   * - 3
-     - 2
-     - 41, 60
-     - 10,027
-     - 0x272B
-     - 0.153
-     - 41, RMS 10, 10%
-     - 7,393
-   * - 4
-     - 4
-     - 12, 40
-     - 20,520
-     - 0x5028
-     - 0.313
-     - 12, RMS 10, 10%
-     - 15,896
-   * - 5
-     - 4
-     - 41, 60
-     - 15,763
-     - 0x3D93
-     - 0.241
-     - 41, RMS 10, 10%
-     - 13,483
-   * - 6
-     - 8
-     - 12, 40
-     - 17,001
-     - 0x4269
-     - 0.259
-     - 12, RMS 5, 10%
-     - 13,760
-   * - 7
-     - 8
-     - 41, 60
-     - 13,608
-     - 0x3528
-     - 0.208
-     - 41, RMS 5, 10%
-     - 12,029
-   * - 8
-     - 16
-     - 12, 40
-     - 12,519
-     - 0x30E7
-     - 0.191
-     - 12, RMS 5, 10%
-     - 10,266
-   * - 9
-     - 16
-     - 41, 60
-     - 10,209
-     - 0x27E1
-     - 0.156
-     - 41, RMS 5, 10%
-     - 9,081
-
-The ratio is the threshold over 2\ :sup:`16`. The last column is the
-largest threshold over the eight conditions of the class's test size alone.
-We note the following:
-
-- The 10% point of the smallest size sets every class. A short DCI at its
-  own SNR keeps a higher offset against S than a long one, because it is
-  decoded at an SNR 1.2 to 3.6 dB lower.
-- The scale changes a condition's threshold by at most 0.6%, because the
-  quantizer clips at 6.4 times the RMS and at 3.2 times it after doubling,
-  so few values clip at either scale. RMS 10 sets classes 0 to 5, each by
-  less than 0.5%.
-- On the same frames the adaptive conditions cannot need more than the
-  plain ones, because the frames that escalate are a subset. The largest
-  adaptive value of a class is 1.5% to 20% below its plain value. At RMS 10
-  the two-path metrics double, so few frames escalate at the reset
-  ``ESC_THRESHOLD`` (at most 9 frames per condition at AL4 and above).
-
-.. list-table:: Noise-only candidates with eight RNTIs, 10,000 per size and scale
-   :header-rows: 1
-
-   * - Class
-     - A
-     - Nodes
-     - Node end without rejection
-     - Rejected, RMS 5
-     - Rejected, RMS 10
-     - Node end of the rejected, RMS 5
-     - Rejected at the size's own threshold, RMS 5
-     - The same, RMS 10
-   * - 0
-     - 12
-     - 12
-     - 10.3
-     - 0.032
-     - 0.038
-     - 10.4
-     - 0.032
-     - 0.038
-   * - 0
-     - 40
-     - 17
-     - 12.7
-     - 0
-     - 0
-     - none
-     - 0.004
-     - 0.007
-   * - 1
-     - 41
-     - 17
-     - 12.2
-     - 0.006
-     - 0.010
-     - 12.1
-     - 0.006
-     - 0.010
-   * - 1
-     - 60
-     - 18
-     - 13.1
-     - 0
-     - 0
-     - none
-     - 0.0003
-     - 0.0005
-   * - 2
-     - 12
-     - 20
-     - 16.8
-     - 0.092
-     - 0.105
-     - 17.2
-     - 0.092
-     - 0.105
-   * - 2
-     - 40
-     - 22
-     - 19.2
-     - 0
-     - 0
-     - none
-     - 0.233
-     - 0.284
-   * - 3
-     - 41
      - 25
-     - 22.8
-     - 0.265
-     - 0.314
-     - 21.6
-     - 0.265
-     - 0.314
+     - 59
+     - 933
+     - 6,500
+     - 0.045 / 0.063
+     - 0.007 / 0.007
+     - 0.679
+     - 0
+   * - 1
+     - 1
+     - 40
+     - 44
+     - 933
+     - 6,500
+     - 0 / 0
+     - 0 / 0
+     - 0.722
+     - 0
+   * - 2
+     - 1
+     - 41
+     - 43
+     - 1,356
+     - 4,058
+     - 0.007 / 0.009
+     - 0.001 / 0.003
+     - 0.687
+     - 0.007
+   * - 2
+     - 1
+     - 72
+     - 12 (exempt)
+     - 1,356
+     - 4,058
+     - 0 / 0
+     - 0 / 0
+     - 0.664
+     - 0
    * - 3
-     - 60
+     - 1
+     - 73
+     - 11 (exempt)
+     - 269
+     - 4,058
+     - 0 / 0.000
+     - 0 / 0.000
+     - 0.659
+     - 0
+   * - 3
+     - 1
+     - 84
+     - 0 (exempt)
+     - 269
+     - 4,058
+     - 0 / 0
+     - 0 / 0
+     - 0.689
+     - 0
+   * - 4
+     - 2
+     - 12
+     - 136
+     - 242
+     - 11,713
+     - 0.013 / 0.013
+     - 0.013 / 0.013
+     - 0.899
+     - 0.089
+   * - 4
+     - 2
+     - 24
+     - 124
+     - 242
+     - 11,713
+     - 0.004 / 0.004
+     - 0.004 / 0.004
+     - 0.907
+     - 0
+   * - 5
+     - 2
      - 25
-     - 24.0
+     - 123
+     - 2,638
+     - 6,500
+     - 0.021 / 0.021
+     - 0.021 / 0.021
+     - 0.898
      - 0
-     - 0
-     - none
-     - 0.340
-     - 0.423
-   * - 4
-     - 12
-     - 24
-     - 20.8
-     - 0.134
-     - 0.150
-     - 21.1
-     - 0.134
-     - 0.150
-   * - 4
-     - 40
-     - 29
-     - 26.8
-     - 0
-     - 0
-     - none
-     - 0.452
-     - 0.491
    * - 5
-     - 41
-     - 29
-     - 27.0
-     - 0.477
-     - 0.523
-     - 25.5
-     - 0.477
-     - 0.523
-   * - 5
-     - 60
-     - 37
-     - 34.4
-     - 0
-     - 0
-     - none
-     - 0.616
-     - 0.668
-   * - 6
-     - 12
-     - 24
-     - 20.8
-     - 0.024
-     - 0.022
-     - 21.1
-     - 0.024
-     - 0.022
-   * - 6
+     - 2
      - 40
-     - 29
-     - 26.8
+     - 108
+     - 2,638
+     - 6,500
+     - 0.006 / 0.007
+     - 0.006 / 0.007
+     - 0.897
      - 0
-     - 0
-     - none
-     - 0.052
-     - 0.053
-   * - 7
+   * - 6
+     - 2
      - 41
-     - 29
-     - 27.0
-     - 0.075
-     - 0.070
-     - 26.3
-     - 0.075
-     - 0.070
+     - 107
+     - 3,449
+     - 4,058
+     - 0.215 / 0.270
+     - 0.018 / 0.028
+     - 0.889
+     - 0.268
+   * - 6
+     - 2
+     - 72
+     - 120
+     - 3,449
+     - 4,058
+     - 0 / 0
+     - 0 / 0
+     - 0.705
+     - 0
    * - 7
-     - 60
-     - 37
-     - 34.4
+     - 2
+     - 73
+     - 119
+     - 1,378
+     - 2,533
+     - 0.106 / 0.162
+     - 0.002 / 0.002
+     - 0.696
      - 0
+   * - 7
+     - 2
+     - 140
+     - 52
+     - 1,378
+     - 2,533
+     - 0 / 0
+     - 0 / 0
+     - 0.672
      - 0
-     - none
-     - 0.070
-     - 0.072
    * - 8
+     - 4
      - 12
-     - 24
-     - 20.8
-     - 0.007
-     - 0.006
-     - 21.1
-     - 0.007
-     - 0.006
+     - 308
+     - 3,496
+     - 3,607
+     - 0.065 / 0.074
+     - 0.006 / 0.007
+     - 0.949
+     - 0.133
    * - 8
+     - 4
+     - 24
+     - 296
+     - 3,496
+     - 3,607
+     - 0.003 / 0.002
+     - 0.003 / 0.002
+     - 0.955
+     - 0
+   * - 9
+     - 4
+     - 25
+     - 295
+     - 5,002
+     - 2,850
+     - 0.428 / 0.474
+     - 0 / 0.000
+     - 0.942
+     - 0
+   * - 9
+     - 4
      - 40
-     - 29
-     - 26.8
+     - 280
+     - 5,002
+     - 2,850
+     - 0 / 0.000
+     - 0 / 0
+     - 0.956
      - 0
-     - 0
-     - none
-     - 0.010
-     - 0.008
-   * - 9
+   * - 10
+     - 4
      - 41
-     - 29
-     - 27.0
-     - 0.009
-     - 0.010
-     - 26.7
-     - 0.009
-     - 0.010
-   * - 9
-     - 60
-     - 37
-     - 34.4
+     - 279
+     - 3,544
+     - 2,850
+     - 0.385 / 0.436
+     - 0.008 / 0.010
+     - 0.940
+     - 0.464
+   * - 10
+     - 4
+     - 72
+     - 248
+     - 3,544
+     - 2,850
+     - 0 / 0
+     - 0 / 0
+     - 0.977
      - 0
+   * - 11
+     - 4
+     - 73
+     - 247
+     - 3,525
+     - 2,252
+     - 0.706 / 0.773
+     - 0.015 / 0.017
+     - 0.895
      - 0
-     - none
+   * - 11
+     - 4
+     - 140
+     - 180
+     - 3,525
+     - 2,252
+     - 0 / 0
+     - 0 / 0
+     - 0.902
+     - 0
+   * - 12
+     - 8
+     - 12
+     - 476
+     - 253
+     - 2,252
+     - 0.029 / 0.032
+     - 0 / 0
+     - 0.952
+     - 0.022
+   * - 12
+     - 8
+     - 24
+     - 464
+     - 253
+     - 2,252
+     - 0 / 0
+     - 0 / 0
+     - 0.956
+     - 0
+   * - 13
+     - 8
+     - 25
+     - 463
+     - 737
+     - 2,002
+     - 0.093 / 0.093
+     - 0 / 0
+     - 0.955
+     - 0
+   * - 13
+     - 8
+     - 40
+     - 448
+     - 737
+     - 2,002
+     - 0 / 0.000
+     - 0 / 0
+     - 0.956
+     - 0
+   * - 14
+     - 8
+     - 41
+     - 447
+     - 1,319
+     - 1,779
+     - 0.049 / 0.047
+     - 0 / 0
+     - 0.958
+     - 0.082
+   * - 14
+     - 8
+     - 72
+     - 416
+     - 1,319
+     - 1,779
+     - 0 / 0
+     - 0 / 0
+     - 0.978
+     - 0
+   * - 15
+     - 8
+     - 73
+     - 415
+     - 5,929
+     - 780
+     - 0.130 / 0.134
+     - 0 / 0
+     - 0.968
+     - 0
+   * - 15
+     - 8
+     - 140
+     - 348
+     - 5,929
+     - 780
+     - 0 / 0
+     - 0 / 0
+     - 0.901
+     - 0
+   * - 16
+     - 16
+     - 12
+     - 476
+     - 741
+     - 1,581
+     - 0.010 / 0.009
+     - 0 / 0
+     - 0.953
      - 0.006
-     - 0.005
+   * - 16
+     - 16
+     - 24
+     - 464
+     - 741
+     - 1,581
+     - 0 / 0
+     - 0 / 0
+     - 0.956
+     - 0
+   * - 17
+     - 16
+     - 25
+     - 463
+     - 1,203
+     - 1,406
+     - 0.010 / 0.007
+     - 0 / 0
+     - 0.958
+     - 0
+   * - 17
+     - 16
+     - 40
+     - 448
+     - 1,203
+     - 1,406
+     - 0 / 0
+     - 0 / 0
+     - 0.956
+     - 0
+   * - 18
+     - 16
+     - 41
+     - 447
+     - 8,034
+     - 304
+     - 0.014 / 0.015
+     - 0 / 0
+     - 0.959
+     - 0.009
+   * - 18
+     - 16
+     - 72
+     - 416
+     - 8,034
+     - 304
+     - 0 / 0
+     - 0 / 0
+     - 0.977
+     - 0
+   * - 19
+     - 16
+     - 73
+     - 415
+     - 3,924
+     - 693
+     - 0.006 / 0.005
+     - 0 / 0
+     - 0.977
+     - 0
+   * - 19
+     - 16
+     - 140
+     - 348
+     - 3,924
+     - 693
+     - 0 / 0
+     - 0 / 0
+     - 0.899
+     - 0
 
-The node ends count from 1. Nearly every noise-only candidate already runs
-to the last few nodes without rejection, where its paths die at the CRC
-bits. In every class fewer than half of the noise-only candidates are
-rejected before the middle of the node program, and none is rejected in its
-first half, so every class is a known issue of the feature. At the test sizes no candidate is rejected at the recommended
-values. At the size's own threshold at most 67% would be (AL4 with 60 bits,
-RMS 10), at node 30 of 37. One candidate of class 7 passed list decoding.
+"Counted" is the number of counted frozen positions of the code. No class
+meets the aim, and every class outside the exempt sizes misses it:
+
+- At most 2.8% of any size's noise-only candidates are rejected before
+  N/2 (AL2 with 41 bits, RMS 10), and none at AL8 and AL16.
+- Rejection happens late in the program. It ends 71% and 77% of the
+  candidates of AL4 with 73 bits (RMS 5 and 10) and 38% to 47% at AL4 with
+  25 and 41 bits, but at most 0.7% at the largest size of any band.
+- Without rejection a noise-only candidate already stops at 0.66 N to
+  0.98 N on average, when its paths die at the CRC bits, so the mean stop
+  position moves by at most 0.1 N (AL4 with 73 bits).
+- In the first half of the program the offsets of frames decoded at the
+  smallest size's 10% point overlap those of noise, so any boundary that
+  keeps 999 of 1,000 of those frames lets nearly all noise through there.
+  The grid shows this as well: at every ``SLOPE`` the mean stop of a class
+  is within 0.05 N of the best.
+
+Exempt sizes are AL1 with 72 bits (12 counted positions), 73 bits (11) and
+84 bits (0), so class 3 is exempt at both measured sizes. Against release
+1.2's values (the last column), classes that start a band at 25 and 73
+bits now reject noise that the shared ratio never reached, because each
+band has its own pair. Some 12- and 41-bit sizes reject less (AL2 with 12
+bits 1.3% against 8.9%, AL4 with 12 bits 6.5% against 13.3%), because the
+pair with the earliest mean stop is recommended rather than the one that
+rejects most.
 
 Accuracy with early rejection
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``make accuracy-reject`` runs ``python3 dv/model/accuracy.py
---early-reject T0 ... T9 --adaptive`` at the thresholds of
-``REJECT_THRESHOLDS`` (the model's reset values when empty) and
-``ESC_THRESHOLDS``. Each frame is decoded in floating point, at eight paths
-bit-exact without and with rejection, and in adaptive mode without and with
-rejection, from the same received values. The run covers the accuracy
-sizes and the smallest size of each class (12 and 41 bits) at AL1, AL4 and
-AL16, with the grid, seeds and stopping rules of the accuracy run. We ran
-it twice at the recommended rejection thresholds, once at release 1.1's
+--early-reject V0 ... V19 --adaptive`` at the register values of
+``REJECT_THRESHOLDS`` (``BASE | SLOPE << 16`` of classes 0 to 19, the
+model's reset values when empty) and ``ESC_THRESHOLDS``. Each frame is
+decoded in floating point, at eight paths bit-exact without and with
+rejection, and in adaptive mode without and with rejection, from the same
+received values. The run covers the accuracy sizes and 12, 24, 41 and 72
+bits at AL1, AL4 and AL16, with the grid, seeds and stopping rules of the
+accuracy run.
+
+The figures below were measured at release 1.2's ratio thresholds, which
+are the pairs with ``SLOPE`` 0 and ``BASE`` the ratio of the class's old
+ten-class value, at the accuracy sizes and at 12 and 41 bits. We ran it
+twice at those thresholds, once at release 1.1's
 ``ESC_THRESHOLD`` (791 s on 4 processes, 1,081,500 trials on the grid) and
 once at the escalation thresholds measured at RMS 5 (77, 33, 224, 154,
 562, 460, 916, 775, 1,334 and 1,156 for classes 0 to 9, 673 s, 939,500
@@ -2169,8 +2322,9 @@ OSD with early rejection
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``make osd-targets-reject`` runs ``python3 dv/model/osd_targets.py
---reset-values --early-reject T0 ... T9`` at the reset OSD values, with
-every eight-path decode tested at ``REJECT_THRESHOLDS``. A rejected decode
+--reset-values --early-reject V0 ... V19`` at the reset OSD values, with
+every eight-path decode tested at ``REJECT_THRESHOLDS``. The figures of
+this section were measured at release 1.2's ratio thresholds. A rejected decode
 goes to OSD as any failed one. The candidates and frames are those of the
 OSD target run, with its seeds, 100,000 noise-only candidates and 20,000
 frames per pair. Each rejected noise-only candidate and each rejected lost

@@ -216,26 +216,26 @@ package rwb_pkg;
 
   // Reset values, the recommended settings of the rejection threshold run, by class
   localparam reject_threshold_t [RejectClasses-1:0] RejectThresholdReset = '{
-      19: '{slope: 16'd0, base: 16'd10209},  // AL16, A' 73 to 140
-      18: '{slope: 16'd0, base: 16'd10209},  // AL16, A' 41 to 72
-      17: '{slope: 16'd0, base: 16'd12519},  // AL16, A' 25 to 40
-      16: '{slope: 16'd0, base: 16'd12519},  // AL16, A' 12 to 24
-      15: '{slope: 16'd0, base: 16'd13608},
-      14: '{slope: 16'd0, base: 16'd13608},
-      13: '{slope: 16'd0, base: 16'd17001},
-      12: '{slope: 16'd0, base: 16'd17001},  // AL8
-      11: '{slope: 16'd0, base: 16'd15763},
-      10: '{slope: 16'd0, base: 16'd15763},
-      9: '{slope: 16'd0, base: 16'd20520},
-      8: '{slope: 16'd0, base: 16'd20520},  // AL4
-      7: '{slope: 16'd0, base: 16'd10027},
-      6: '{slope: 16'd0, base: 16'd10027},
-      5: '{slope: 16'd0, base: 16'd15891},
-      4: '{slope: 16'd0, base: 16'd15891},  // AL2
-      3: '{slope: 16'd0, base: 16'd3951},
-      2: '{slope: 16'd0, base: 16'd3951},
-      1: '{slope: 16'd0, base: 16'd10135},
-      0: '{slope: 16'd0, base: 16'd10135}  // AL1
+      19: '{slope: 16'd693, base: 16'd3924},  // AL16, A' 73 to 140
+      18: '{slope: 16'd304, base: 16'd8034},  // AL16, A' 41 to 72
+      17: '{slope: 16'd1406, base: 16'd1203},  // AL16, A' 25 to 40
+      16: '{slope: 16'd1581, base: 16'd741},  // AL16, A' 12 to 24
+      15: '{slope: 16'd780, base: 16'd5929},
+      14: '{slope: 16'd1779, base: 16'd1319},
+      13: '{slope: 16'd2002, base: 16'd737},
+      12: '{slope: 16'd2252, base: 16'd253},  // AL8
+      11: '{slope: 16'd2252, base: 16'd3525},
+      10: '{slope: 16'd2850, base: 16'd3544},
+      9: '{slope: 16'd2850, base: 16'd5002},
+      8: '{slope: 16'd3607, base: 16'd3496},  // AL4
+      7: '{slope: 16'd2533, base: 16'd1378},
+      6: '{slope: 16'd4058, base: 16'd3449},
+      5: '{slope: 16'd6500, base: 16'd2638},
+      4: '{slope: 16'd11713, base: 16'd242},  // AL2
+      3: '{slope: 16'd4058, base: 16'd269},
+      2: '{slope: 16'd4058, base: 16'd1356},
+      1: '{slope: 16'd6500, base: 16'd933},
+      0: '{slope: 16'd8226, base: 16'd3988}  // AL1
   };
 
   function automatic logic [RejectClassW-1:0] reject_class(input logic [AlW-1:0] al_log2,
