@@ -263,7 +263,7 @@ space := $(empty) $(empty)
 .PHONY: accuracy-reject osd-targets-reject
 accuracy-reject:
 	@$(PYTHON) dv/model/accuracy.py --processes $(REJECT_PROCESSES) --early-reject $(REJECT_THRESHOLDS) \
-		--adaptive $(ESC_THRESHOLDS)
+		--adaptive $(ESC_THRESHOLDS) --out $(BUILD)/model/accuracy_reject.rst
 
 osd-targets-reject:
 	@$(PYTHON) dv/model/osd_targets.py --processes $(REJECT_PROCESSES) --reset-values \
