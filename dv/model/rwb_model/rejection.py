@@ -90,7 +90,7 @@ def counted_positions(code):
 
 
 @lru_cache(maxsize=None)
-def _node_counts(kind_bytes, prefrozen, n_size):
+def _node_counts(kind_bytes, prefrozen):
     from .fast_decoder import program_arrays
     kind = np.frombuffer(kind_bytes, dtype=np.int8)
     counted = kind == FROZEN
@@ -104,8 +104,7 @@ def _node_counts(kind_bytes, prefrozen, n_size):
 
 def frozen_counts(code):
     """F_node for every node of the code's program, in program order."""
-    return _node_counts(np.asarray(code.kind, dtype=np.int8).tobytes(), code.prefrozen,
-                        code.n_size)
+    return _node_counts(np.asarray(code.kind, dtype=np.int8).tobytes(), code.prefrozen)
 
 
 def frozen_totals(code):
