@@ -9,26 +9,26 @@ from .rate_recovery import soft_sum
 # Reset values of REJECT_THRESHOLD as (BASE, SLOPE) by class, the same table as the package's
 # RejectThresholdReset
 REJECT_THRESHOLD_RESET = (
-    (10135, 0),  # AL1, A' 12 to 24
-    (10135, 0),
-    (3951, 0),
-    (3951, 0),
-    (15891, 0),  # AL2
-    (15891, 0),
-    (10027, 0),
-    (10027, 0),
-    (20520, 0),  # AL4
-    (20520, 0),
-    (15763, 0),
-    (15763, 0),
-    (17001, 0),  # AL8
-    (17001, 0),
-    (13608, 0),
-    (13608, 0),
-    (12519, 0),  # AL16
-    (12519, 0),
-    (10209, 0),
-    (10209, 0),
+    (3988, 8226),  # AL1, A' 12 to 24
+    (933, 6500),
+    (1356, 4058),
+    (269, 4058),
+    (242, 11713),  # AL2
+    (2638, 6500),
+    (3449, 4058),
+    (1378, 2533),
+    (3496, 3607),  # AL4
+    (5002, 2850),
+    (3544, 2850),
+    (3525, 2252),
+    (253, 2252),  # AL8
+    (737, 2002),
+    (1319, 1779),
+    (5929, 780),
+    (741, 1581),  # AL16
+    (1203, 1406),
+    (8034, 304),
+    (3924, 693),
 )
 REJECT_CLASSES = 20
 REJECT_BANDS = ((12, 24), (25, 40), (41, 72), (73, 140))
@@ -90,7 +90,7 @@ def counted_positions(code):
 
 
 @lru_cache(maxsize=None)
-def _node_counts(kind_bytes, prefrozen, n_size):
+def _node_counts(kind_bytes, prefrozen):
     from .fast_decoder import program_arrays
     kind = np.frombuffer(kind_bytes, dtype=np.int8)
     counted = kind == FROZEN
@@ -104,8 +104,7 @@ def _node_counts(kind_bytes, prefrozen, n_size):
 
 def frozen_counts(code):
     """F_node for every node of the code's program, in program order."""
-    return _node_counts(np.asarray(code.kind, dtype=np.int8).tobytes(), code.prefrozen,
-                        code.n_size)
+    return _node_counts(np.asarray(code.kind, dtype=np.int8).tobytes(), code.prefrozen)
 
 
 def frozen_totals(code):
