@@ -202,6 +202,80 @@ Unit benches
        random traffic with gaps, a reset in a write and in a read, and a
        write and a read of one entry in the first cycle after the release
 
+Rejection boundary and PBCH
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The decode bench gives every node of its program the model's ``F_node``
+and every start a (``BASE``, ``SLOPE``) pair, S, the ``pbch`` bit and the
+floor. The vector writer checks each decode's verdict against the rule
+applied to the model's offset and ``F_j`` trajectory, and at ``SLOPE`` = 0
+also against release 1.2's ratio. Each case compares outcome, payload,
+metric, confidence and the ``rejected`` flag of every member. A case
+marked as the twin of another runs the same values with a test that
+rejects nothing, or with another floor, and must take as many cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Stimulus and check
+   * - ``reject_first_node``
+     - rejected at the first node end by ``BASE`` alone
+   * - ``reject_after_rate0``, ``reject_after_rate0_kept``
+     - noise whose first information node after its largest RATE0 node
+       (16 or more counted positions) raises the offset. One pair rejects
+       there but would not with ``F_j + 1``, the other passes there but
+       would not with ``F_j - 1``
+   * - ``reject_last_node_pass``, ``reject_last_node_slope``
+     - rejected at the last node end over a path that passes the CRC, at
+       ``SLOPE`` = 0 and with a tight pair
+   * - ``reject_slope_zero_0`` to ``_3``
+     - AL16 decodes at a random ``BASE`` with ``SLOPE`` = 0
+   * - ``reject_base_off_slope_ones``
+     - ``BASE`` = 0xFFFF and ``SLOPE`` = 0xFFFF never reject, twin of the
+       bit clear
+   * - ``reject_zero_values_slope``, ``reject_s_zero_noise``
+     - S = 0: all-zero values are never rejected, noise with S = 0 is
+       rejected at its first rising node end
+   * - ``reject_exempt_al1_a84``
+     - AL1 at A = 84 (fewer than 32 counted positions) at ``BASE`` = 0 and
+       ``SLOPE`` = 0 is never rejected, twin of the bit clear
+   * - ``reject_widest_limit``, ``reject_widest_saturation``
+     - S = 65,535, ``BASE`` = 0xFFFE, ``SLOPE`` = 0xFFFF on A = 12 at AL16,
+       whose last limit needs 42 bits, and on the saturating code. Nothing
+       is rejected, twins of the bit clear
+   * - ``reject_escalation``
+     - a four-lane group whose lane 0 escalation is rejected by a tight
+       pair and whose lane 2 escalation has its limit at its offset
+   * - ``pbch_pass``, ``pbch_floor_equal``, ``pbch_floor_under``
+     - a PBCH block from the model's encoder with the zero preset and the
+       single RNTI 0, two identical members, floor at the reset value, at S
+       (PASS) and at S + 1 (FAIL, same cycles)
+   * - ``pbch_all_zero``, ``pbch_all_zero_floor0``
+     - an all-zero block fails under the floor and passes with metric 0 at
+       floor 0
+   * - ``pbch_noise_*``, ``pbch_snr_*``, ``pbch_reject``
+     - noise, which all 24 CRC bits prune, blocks between -11 and -7 dB,
+       and a rejected block
+   * - ``pbch_two_path_*``
+     - one-lane two-path decodes of a passing, an escalated, a noise and
+       an all-zero block, at floor 0
+
+The construction bench compares ``frozen_count`` of every node of every
+allowed pair with the model, and builds A = 32 at AL8 with
+``zero_preset``, after the named pairs and again at the end between builds
+of the same pair with the ones preset. Its parameters and its OSD table
+must carry an offset of 0.
+
+The ``dv/unit/pbch_payload`` bench drives the payload stage with every
+cell ID from 0 to 1,007 under every ``v`` and both L_max flags, corner
+words, and 4,000 random inputs, first one per cycle and then with random
+gaps. Every output must match the model's payload stage and come a fixed
+number of cycles after its input, which the bench prints. Inputs in
+flight at a reset give no output. The vector writer also checks the model
+against the decoder notes' own reading of the descrambling and the
+interleaver.
+
 Top-level scenarios
 -------------------
 
