@@ -439,7 +439,7 @@ module tb_construct;
 
     node_errors_before = node_errors;
     frozen_errors_before = frozen_errors;
-    pos_errors_before  = pos_errors;
+    pos_errors_before = pos_errors;
     fork
       begin
         for (int word = 0; word < vector.map.size() / PosLanes; word++) begin
@@ -477,8 +477,12 @@ module tb_construct;
     repeat (3) @(posedge clk);
     ok = (node_errors == node_errors_before) && (pos_errors == pos_errors_before) &&
         (node_expected.size() == 0) && (pos_expected.size() == 0);
-    judge($sformatf("frozen counts A=%0d AL%0d%s", vector.dci_size, 1 << vector.al_log2,
-                    vector.zero_preset ? " zero preset" : ""), frozen_errors == frozen_errors_before);
+    judge($sformatf(
+          "frozen counts A=%0d AL%0d%s",
+          vector.dci_size,
+          1 << vector.al_log2,
+          vector.zero_preset ? " zero preset" : ""
+          ), frozen_errors == frozen_errors_before);
   endtask
 
   task automatic check_construction();
@@ -499,8 +503,12 @@ module tb_construct;
         if (number < construct_cases.size()) build(construct_cases[number], slot, build_ok);
         read_slot(previous, 1 - slot, (number % 3) != 0, read_ok);
       join
-      judge($sformatf("slot readback A=%0d AL%0d%s", previous.dci_size, 1 << previous.al_log2,
-                      previous.zero_preset ? " zero preset" : ""), read_ok);
+      judge($sformatf(
+            "slot readback A=%0d AL%0d%s",
+            previous.dci_size,
+            1 << previous.al_log2,
+            previous.zero_preset ? " zero preset" : ""
+            ), read_ok);
       if (number < construct_cases.size()) begin
         judge($sformatf(
               "build A=%0d AL%0d%s",

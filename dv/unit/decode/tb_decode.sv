@@ -380,8 +380,17 @@ module tb_decode;
     begin
       int bit_value;
       logic [31:0] slope;
-      values = $fscanf(fd, " %s %d %h %h %d %d %s", word, bit_value, value, slope, count,
-                       item.reject_node, item.twin);
+      values = $fscanf(
+          fd,
+          " %s %d %h %h %d %d %s",
+          word,
+          bit_value,
+          value,
+          slope,
+          count,
+          item.reject_node,
+          item.twin
+      );
       if (word != "reject" || values != 7) begin
         $fatal(1, "vector file: expected reject in %s, found %s", item.name, word);
       end
