@@ -1180,9 +1180,9 @@ def build_cases(seed, count):
 
 def write_case(out, case):
     """One case of the vector file. After the map line comes the node program, a line
-    "nodes COUNT" and COUNT lines "KIND SIZE_LOG2 FIRST" (kind 0 RATE0, 1 RATE1, 2 REP, 3 SPC) in
-    ascending first, each node line ending with F_node. The case line ends with needs and perf. A case with perf 1 is timed from the
-    decoder's start to its verdict and the bench prints "PERF case=NAME cycles=...", with NAME the
+    "nodes COUNT" and COUNT lines "KIND SIZE_LOG2 FIRST F_NODE" (kind 0 RATE0, 1 RATE1, 2 REP,
+    3 SPC) in ascending first. The case line ends with needs and perf. A case with perf 1 is
+    timed from the decoder's start to its verdict and the bench prints "PERF case=NAME cycles=...", with NAME the
     case name (perf_n512_k164, and perf_nN_kK_alL for the test plan's job). The ranks line gives
     RANK PAYLOAD of each final position, the rank before the final re-rank. The line "reject BIT
     BASE SLOPE S NODE TWIN" after the case line gives the start's rejection fields, the node at
