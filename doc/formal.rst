@@ -106,28 +106,28 @@ Proofs
        eight paths, N = 32, rejection verdict free
      - bounded, 22 cycles
      - 10 of ``rwb_list_manager_chk`` and 5 of ``rwb_list_decoder_chk``,
-       and the 11 rejection properties of ``rwb_list_manager_chk``
+       and the 12 rejection properties of ``rwb_list_manager_chk``
      - rejection aids (4)
    * - ``list_lanes``
      - ``rwb_list_manager`` with its node preparation and node end in
        ``rwb_list_lanes_env``, two paths in one to four lanes, the datapath
-       free, rejection limit free
+       free, rejection products free
      - k-induction, depth 2
      - ``a_paths_distinct``, ``a_lane_full_ranks``, ``a_lane_one_rank``,
        ``a_lane_stays_full``, ``a_lane_grows``, ``a_lane_sources`` and
        ``a_lane_clone_sources`` of ``rwb_list_manager_chk``, and the port
-       forms of 4 of ``rwb_list_decoder_chk``, and the 11 rejection
+       forms of 4 of ``rwb_list_decoder_chk``, and the 12 rejection
        properties of ``rwb_list_manager_chk``
-     - node, split, path, rejection and lane invariants (36), rejection
+     - node, split, path, rejection and lane invariants (39), rejection
        aids (4)
    * - ``list_lanes_joined``
      - ``rwb_list_decoder`` and ``rwb_list_manager`` in
        ``rwb_list_lanes_joined_env``, two paths in one to four lanes, N = 32,
-       rejection limit free
+       rejection products free
      - bounded, 23 cycles
      - the same 7 of ``rwb_list_manager_chk``, its 3 clone rules, and the
        port forms of ``a_node_after_clone`` and ``a_node_kind_size`` of
-       ``rwb_list_decoder_chk``, and the 11 rejection properties of
+       ``rwb_list_decoder_chk``, and the 12 rejection properties of
        ``rwb_list_manager_chk``
      - rejection aids (4)
    * - ``list_pointer``
@@ -157,9 +157,9 @@ Proofs
      - k-induction, depth 2
      - ``a_one_split``, ``a_place_from_live`` and ``a_stop_is_early_end``
        of ``rwb_list_manager_chk``, and the port forms of 4 of
-       ``rwb_list_decoder_chk``, and the 11 rejection properties of
+       ``rwb_list_decoder_chk``, and the 12 rejection properties of
        ``rwb_list_manager_chk``
-     - node, split, path and rejection invariants (26), the eight-path
+     - node, split, path and rejection invariants (29), the eight-path
        aid of the environment (1), rejection aids (4)
    * - ``list_manager_lanes``
      - ``rwb_list_manager`` with its node preparation and node end in
@@ -169,8 +169,8 @@ Proofs
      - k-induction, depth 2
      - 15 lane properties of ``rwb_list_manager_chk`` besides the three of
        ``list_manager``, the port forms of 4 of ``rwb_list_decoder_chk``,
-       and the 11 rejection properties of ``rwb_list_manager_chk``
-     - node, split, path and rejection invariants (26), lane invariants
+       and the 12 rejection properties of ``rwb_list_manager_chk``
+     - node, split, path and rejection invariants (29), lane invariants
        (13), rejection aids (4)
    * - ``budget_origin``
      - ``rwb_budget_origin`` in ``rwb_budget_origin_env``
@@ -734,8 +734,8 @@ above it without a gap) and with free lane masks.
   end alone (``rwb_list_lanes_env.sv``), with the datapath free under the
   contract of the ``list_manager`` proof (Split by assume-guarantee,
   below). The manager sees no code length, and its node events are free
-  under that contract. The rejection flag is low at every start, as the
-  CRC check gives it at two paths, and the limit is free.
+  under that contract. The rejection flag and the products are free at
+  every start, and the manager keeps the test off at two paths.
 - ``list_lanes_joined`` joins the list decoder as the ``list`` proof does
   (``rwb_list_lanes_joined_env.sv``), at N = 32. This is the shortest code,
   and it gives ``lanes = min(4, 512 / N) = 4``, all the lanes the decoder
@@ -1062,21 +1062,20 @@ The five proofs that contain the list manager (``list``, ``list_lanes``,
 ``list_lanes_joined``, ``list_manager`` and ``list_manager_lanes``) take the
 rejection verdict free. Their environments hook up the manager through one
 include, ``rwb_list_manager_hookup.svh``, which also holds the formal start,
-the two-cycle answer of the position port and the register of the free
-limit. An environment that runs only one list size ties
+the two-cycle answer of the position port and the registers of the free
+products. An environment that runs only one list size ties
 ``crc_lm_start_two_path`` (and at eight paths the lane inputs) to a
 constant before the include. Each environment gives every start a free
-``crc_lm_start_reject``, and the include loads a free 16-bit limit into a
-register at the start, which drives ``crc_lm_start_reject_limit``. The
-limit therefore changes in the cycle after a start and holds until the
-next start, as the CRC check drives it. The CRC check never asks for the
-test at two paths, and the three environments that run two paths assume
-the same (``a_reject_eight_path``, an assertion of ``rwb_list_manager_chk``
-in simulation). At two paths the flag is
-therefore low at every start of ``list_lanes`` and ``list_lanes_joined``,
-and ``list_manager_lanes`` mixes rejected eight-path decodes with two-path
-ones. A rejection is one more early end, and every other property of these
-proofs holds with it.
+``crc_lm_start_reject``, also at two paths, and the include loads free
+32-bit values of ``S * BASE`` and ``S * SLOPE`` into registers at the
+start, which drive ``crc_lm_start_reject_base`` and
+``crc_lm_start_reject_slope``. They therefore change in the cycle after a
+start and hold until the next start, as the CRC check drives them. Each
+node's ``frozen_count`` is free in its leaf events, so the limit grows by
+any amount at any node. The list manager keeps the test off at two paths by
+itself, so two-path starts with the flag set are in every proof that runs
+two paths, and ``a_reject_two_path_never`` holds for them. A rejection is
+one more early end, and every other property of these proofs holds with it.
 
 The formal forms are in ``rwb_list_reject_props.sv``, under the labels of
 ``rwb_list_manager_chk``, and every one of the five proofs has all of them.
@@ -1093,8 +1092,11 @@ The formal forms are in ``rwb_list_reject_props.sv``, under the labels of
    * - ``a_reject_two_path_never``
      - a two-path decode is never rejected
    * - ``a_reject_limit_taken``
-     - no node end comes in the cycle after a start, before the limit is
-       taken
+     - no node end comes in the cycle after a start, before the products
+       are taken
+   * - ``a_reject_limit_ready``
+     - at a node end of a tested decode no growth of the limit is in
+       flight
    * - ``a_reject_verdict``
      - at the final list of a decode started with the flag,
        ``lm_crc_final_rejected`` is set exactly when ``lm_crc_offset[0]``
@@ -1132,10 +1134,14 @@ is taken by these aids:
   flag,
 - a verdict while busy only in the two cycles after a node end, and
   ``lm_crc_final_rejected`` only with the verdict, once the manager is idle,
-- the taken limit equal to the port limit in an open decode from the second
-  cycle after its start,
+- the taken ``S * SLOPE`` equal to the port value in an open decode from
+  the second cycle after its start,
+- no growth of the limit in flight inside a node, while a rejected decode
+  stops, or in the cycle of its final list,
+- an open decode that is no longer busy only in the cycle of its final
+  list,
 - outside a node, the registered verdict equal to the compare of the offset
-  with the taken limit.
+  with bits 41:22 of the limit, which holds because the limit only grows.
 
 ``rwb_list_reject_props.sv`` adds four more: its copies of the start flags
 equal to the manager's, a clone only while busy, the update in the cycle

@@ -154,9 +154,12 @@ Unit interfaces
      - valid/ready
      - one decode from a channel half and a construction slot. Ready only
        when the decode path is idle, and a start ends the previous decode's
-       results. ``early_reject``, ``reject_threshold`` and ``soft_sum`` are
-       set only for an eight-path decode of a job with ``early_reject`` and
-       are 0 otherwise
+       results. ``early_reject`` and ``reject_threshold`` are set only for
+       an eight-path decode of a job with ``early_reject`` and are 0
+       otherwise. ``soft_sum`` is set for such a decode and for an
+       eight-path decode of a PBCH job, and ``lane_soft_sum[g]`` for lane g
+       of a two-path decode of a PBCH job. ``pbch`` and ``pbch_floor`` are
+       set for every decode of a PBCH job
    * - ``dec_sched_done``
      - pulse
      - the decode is complete (or ended early) and its paths are final
@@ -767,12 +770,18 @@ A build runs in the following steps, one after the other except where noted:
 - The scan takes 2 positions per cycle in ascending order, so N/2 cycles. It
   writes the position words of the slot, the information positions of the
   OSD table, and the class bits of the node program.
+  Each scanned position also gets a counted bit, set when it is frozen and
+  not pre-frozen by rate matching. Pre-freezing is found again from the
+  position through its own two ports of the sub-block table, as the walk
+  finds it, and a padding position is counted.
 - The node program takes one cycle per node and one more to write the last
   entry. At each step the largest aligned node that starts at the cursor and
   matches a rule is taken, which gives the same program as the top-down split
   of the decoder algorithm. That node is found for every position at once
   when the program starts, from the finished class bits, so each step only
-  reads it and moves the cursor.
+  reads it and moves the cursor. A tree of counts over the counted bits,
+  one per aligned block, is read in the same cycle at the chosen size, so
+  every node entry takes its ``frozen_count`` with no added step.
 - A request with ``osd_write`` then offers its table and waits for it to be
   taken.
 
@@ -784,6 +793,10 @@ From these step counts we estimate that a pair with N = 512 and K = 164
 (48 nodes) builds in about 400 cycles, that is 4 + 82 + 256 + 49 and a cycle
 or two between steps. The construction unit bench (``make unit-construct``)
 prints the measured build time of each such pair.
+
+A request with ``zero_preset`` (the PBCH pair) starts the offset from 0
+instead of the CRC of 24 ones, so the offset stays 0. The code parameters and
+the OSD table entry both take it from the same register.
 
 The position port reads the slot's word in the first cycle and looks up
 ``r_k`` in a table of ``x^(24+d) mod g`` with ``d = A' - 1 - k`` in the
@@ -1083,19 +1096,30 @@ Early rejection in the list manager
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 An eight-path decode whose start has ``early_reject`` set is tested at each of
-its node ends. The CRC check forms the test flag and the limit from its start
-register. The flag is set only for an eight-path decode with the bit and a
-threshold other than 0xFFFF. It is registered while the start waits in
-``CHECK_DRAIN``, so it is ready with the launch, and the list manager takes it
-with the other start fields. The limit is the upper 16 bits of the 16 x 16
-product of threshold and S. In one cycle the multiply missed the clock in
-synthesis of the decode path, so it is split in two stages. The threshold is
-multiplied by each byte of S in ``CHECK_DRAIN``, and the two partial products
-are added in the cycle of the launch. The limit is therefore ready a cycle
-after the launch, and the list manager takes it a cycle after the start. The
-first node end comes many cycles later, and ``a_reject_limit_taken`` of the
-list manager's checker asserts that none comes in the cycle after a start. The
-limit is below S, so it has S's width.
+its node ends against a limit that grows with the node program. The CRC check
+forms the test flag and two products from its start register. The flag is set
+only for an eight-path decode with the bit and a ``BASE`` other than 0xFFFF,
+and it is registered while the start waits in ``CHECK_DRAIN`` so that it is
+ready with the launch. The products are ``S * BASE`` and ``S * SLOPE``, 32
+bits each. A 16 x 16 multiply in one cycle missed the clock in synthesis of
+the decode path, so each is split in two stages. The field is multiplied by
+each byte of S in ``CHECK_DRAIN``, and the two partial products are added in
+the cycle of the launch. Both products are ready a cycle after the launch.
+
+The list manager keeps its own guard: it ignores the flag of a two-path
+start, so no two-path decode is rejected whatever the CRC check sends. It
+takes the products a cycle after the start and sets the 42-bit limit to
+``S * BASE * 2**6``. Each node's ``frozen_count`` comes with the last chunk of
+its leaf event. It is registered, multiplied by ``S * SLOPE`` in the next
+cycle and added to the limit in the cycle after, so the limit of node j is
+ready three cycles after the node's LLRs. A node end comes at least five
+cycles after them, and the next node's LLRs only after its clone, so the
+compare always sees ``S * (BASE * 2**6 + SLOPE * F_j)``. The first leaf event
+may come in the cycle after the start, which still finds both products in
+place. The limit needs 42 bits because ``F_j`` is at most 512, so it never
+wraps. The add saturates all the same, so the limit only grows whatever
+counts arrive, which the proofs use, and ``a_reject_limit_no_wrap`` checks in
+simulation that the saturation is never reached.
 
 .. list-table::
    :header-rows: 1
@@ -1105,29 +1129,38 @@ limit is below S, so it has S's width.
      - Meaning
    * - ``crc_lm_start_reject``
      - 1
-     - the decode is tested
-   * - ``crc_lm_start_reject_limit``
-     - 16
-     - ``floor(REJECT_THRESHOLD[c] * S / 2**16)``, valid in the cycle after
-       ``crc_list_start_valid``
+     - the decode is tested, ignored at two paths
+   * - ``crc_lm_start_reject_base``
+     - 32
+     - ``S * BASE``, valid in the cycle after ``crc_list_start_valid``
+   * - ``crc_lm_start_reject_slope``
+     - 32
+     - ``S * SLOPE``, valid in the cycle after ``crc_list_start_valid``
+   * - ``ld_lm_node.frozen_count``
+     - 10
+     - counted frozen positions of the node, with every chunk
    * - ``lm_crc_final_rejected``
      - 1
      - the decode was rejected, valid with ``lm_crc_final`` and held until
        the next start
 
-Each node end registers whether the offset is over the limit. The offset is
-final once the node's last split has placed its survivors, so this flag is
-ready a cycle before the alive masks. In the cycle after the clone command
-the decode ends when the flag is set, exactly as it ends when every path is
-dead: ``lm_ld_stop`` rises, ``lm_crc_final_early`` is set and the sequencer
-and datapath flush. ``lm_crc_final_rejected`` is set as well, also when every
+Each node end registers whether the offset is over bits 41:22 of the limit,
+which is the exact test because the offset is an integer. The offset is final
+once the node's last split has placed its survivors, so this flag is ready a
+cycle before the alive masks. In the cycle after the clone command the decode
+ends when the flag is set, exactly as it ends when every path is dead:
+``lm_ld_stop`` rises, ``lm_crc_final_early`` is set and the sequencer and
+datapath flush. ``lm_crc_final_rejected`` is set as well, also when every
 path is dead at the same node end. The last node end is tested like the
-others. A RATE0 node has no node end, but it never changes the offset, so no
-rejection is missed.
+others. A RATE0 node has no node end, but it never changes the offset and the
+limit only grows, so no rejection is missed. Its count still enters the
+limit of the next node end.
 
-The flag and limit change nothing else, so a decode that is not rejected
-takes the same cycles as without the test, and a rejected decode ends in the
-cycle in which an all-dead end at the same node would.
+The flag, products and limit change nothing else, so a decode that is not
+rejected takes the same cycles as without the test, and a rejected decode
+ends in the cycle in which an all-dead end at the same node would. With
+``SLOPE`` = 0 the limit stays at ``S * BASE * 2**6`` and the test is release
+1.2's ratio test.
 
 CRC check
 ---------
@@ -1164,6 +1197,19 @@ no match and a zero metric at place 0, so every member gets FAIL with
 payload, confidence, RNTI fields and ``multiple_match`` at 0, and the second
 stage's sum gives ``min(65535, offset)`` as the metric. The result carries
 ``rejected``, with the same three-cycle latency.
+
+PBCH floor
+~~~~~~~~~~
+
+For a start with ``pbch`` the CRC check compares S with ``pbch_floor`` in
+``CHECK_DRAIN`` and keeps one verdict per lane. An eight-path decode uses
+``soft_sum``, and lane g of a two-path decode uses ``lane_soft_sum[g]``. A
+query takes its lane's verdict in the first stage, and a verdict under the
+floor masks every path out of the match. The member then gets the FAIL
+record of an unmatched member, with ``min(65535, offset + metric(0))`` and
+confidence 0. The escalation verdict reads the alive masks, not the floor,
+so it is unchanged. Without ``pbch`` every verdict passes and no query
+changes.
 
 Two-path lanes in the datapath and CRC check
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -833,13 +833,15 @@ module rwb_list_manager
     if (grow_valid_q) grow_product_q <= RejectLimitW'(slope_q) * RejectLimitW'(frozen_node_q);
   end
 
+  // The add saturates. A real program has at most 512 counted positions and never reaches it,
+  // but the limit then only grows whatever counts arrive.
   assign limit_sum = {1'b0, limit_q} + {1'b0, grow_product_q};
 
   always_ff @(posedge clk) begin
     if (limit_take_q && reject_on_q) begin
       limit_q <= RejectLimitW'(crc_lm_start_reject_base) << RejectBaseShift;
     end else if (grow_add_q) begin
-      limit_q <= limit_sum[RejectLimitW-1:0];
+      limit_q <= limit_sum[RejectLimitW] ? '1 : limit_sum[RejectLimitW-1:0];
     end
   end
 

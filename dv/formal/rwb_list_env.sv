@@ -7,15 +7,16 @@ module rwb_list_env
     input logic clk,
     input logic rst_n,
 
-    input logic                                  start_valid,
-    input logic        [   SlotW-1:0]            start_slot,
-    input logic        [ MaxRnti-1:0]            start_mask,
-    input logic        [ MaxRnti-1:0][RntiW-1:0] start_rnti,
-    input logic        [    CrcW-1:0]            start_offset,
-    input logic                                  start_reject,
-    input logic        [SoftSumW-1:0]            start_reject_limit,
-    input node_entry_t                           program_entry,
-    input pos_row_t    [PosLanes-1:0]            position_rows
+    input logic                                               start_valid,
+    input logic        [                SlotW-1:0]            start_slot,
+    input logic        [              MaxRnti-1:0]            start_mask,
+    input logic        [              MaxRnti-1:0][RntiW-1:0] start_rnti,
+    input logic        [                 CrcW-1:0]            start_offset,
+    input logic                                               start_reject,
+    input logic        [ SoftSumW+RejectBaseW-1:0]            start_reject_base,
+    input logic        [SoftSumW+RejectSlopeW-1:0]            start_reject_slope,
+    input node_entry_t                                        program_entry,
+    input pos_row_t    [             PosLanes-1:0]            position_rows
 );
 
   localparam int unsigned CursorW = PosW + 1;

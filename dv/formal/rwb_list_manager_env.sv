@@ -5,16 +5,17 @@ module rwb_list_manager_env
     input logic clk,
     input logic rst_n,
 
-    input logic                                  start_valid,
-    input logic        [   SlotW-1:0]            start_slot,
-    input logic        [ MaxRnti-1:0]            start_mask,
-    input logic        [ MaxRnti-1:0][RntiW-1:0] start_rnti,
-    input logic        [    CrcW-1:0]            start_offset,
-    input logic                                  start_reject,
-    input logic        [SoftSumW-1:0]            start_reject_limit,
-    input logic                                  ld_lm_node_valid,
-    input leaf_event_t                           ld_lm_node,
-    input pos_row_t    [PosLanes-1:0]            position_rows
+    input logic                                               start_valid,
+    input logic        [                SlotW-1:0]            start_slot,
+    input logic        [              MaxRnti-1:0]            start_mask,
+    input logic        [              MaxRnti-1:0][RntiW-1:0] start_rnti,
+    input logic        [                 CrcW-1:0]            start_offset,
+    input logic                                               start_reject,
+    input logic        [ SoftSumW+RejectBaseW-1:0]            start_reject_base,
+    input logic        [SoftSumW+RejectSlopeW-1:0]            start_reject_slope,
+    input logic                                               ld_lm_node_valid,
+    input leaf_event_t                                        ld_lm_node,
+    input pos_row_t    [             PosLanes-1:0]            position_rows
 );
 
   // EIGHT-PATH TIE-OFFS

@@ -21,12 +21,17 @@
   logic       [    Paths-1:0][PayloadW-1:0] lm_crc_payload;
   logic       [ListLanes-1:0][ OffsetW-1:0] lm_crc_offset;
 
-  // REJECTION LIMIT
-  // The CRC check gives the limit a cycle after the start and holds it until the next one.
-  logic [SoftSumW-1:0] reject_limit_q;
+  // REJECTION PRODUCTS
+  // The CRC check gives S * BASE and S * SLOPE a cycle after the start and holds them until the
+  // next one.
+  logic [ SoftSumW+RejectBaseW-1:0] reject_base_q;
+  logic [SoftSumW+RejectSlopeW-1:0] reject_slope_q;
 
   always_ff @(posedge clk) begin
-    if (start_valid) reject_limit_q <= start_reject_limit;
+    if (start_valid) begin
+      reject_base_q  <= start_reject_base;
+      reject_slope_q <= start_reject_slope;
+    end
   end
 
   // LIST MANAGER
@@ -42,7 +47,8 @@
       .crc_lm_start_lane_valid  (start_lane_valid),
       .crc_lm_start_lane_mask   (start_lane_mask),
       .crc_lm_start_reject      (start_reject),
-      .crc_lm_start_reject_limit(reject_limit_q),
+      .crc_lm_start_reject_base (reject_base_q),
+      .crc_lm_start_reject_slope(reject_slope_q),
       .ld_lm_node_valid         (ld_lm_node_valid),
       .ld_lm_node               (ld_lm_node),
       .lm_ld_clone_valid        (lm_ld_clone_valid),

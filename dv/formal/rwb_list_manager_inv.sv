@@ -53,8 +53,11 @@ module rwb_list_manager_inv
     input logic                                     reject_hit_q,
     input logic                                     lm_crc_final_rejected,
     input logic                                     limit_take_q,
-    input logic       [SoftSumW-1:0]                reject_limit_q,
-    input logic       [SoftSumW-1:0]                crc_lm_start_reject_limit,
+    input logic       [SoftSumW+RejectSlopeW-1:0]   slope_q,
+    input logic       [SoftSumW+RejectSlopeW-1:0]   crc_lm_start_reject_slope,
+    input logic       [ OffsetW-1:0]                limit_offset,
+    input logic                                     grow_valid_q,
+    input logic                                     grow_add_q,
     input logic       [ OffsetW-1:0]                offset
 );
 
@@ -314,15 +317,21 @@ module rwb_list_manager_inv
 
 
       // Rejection state. Outside a node the registered verdict matches the offset against the
-      // limit, and a verdict over the limit lasts only until the decode has stopped.
+      // limit, which only grows after a node end passes, and a verdict over the limit lasts only
+      // until the decode has stopped.
       f_reject_eight : assert (!reject_on_q || !two_path_q);
       f_reject_hit_on : assert (!reject_hit_q || reject_on_q);
       if (busy_q && reject_hit_q) f_reject_hit_end : assert (lm_ld_clone_valid || update_done_q);
       if (lm_crc_final_rejected) f_rejected_hit : assert (reject_hit_q && !busy_q);
       if (decode_open_q && !limit_take_q) begin
-        f_reject_limit : assert (reject_limit_q == crc_lm_start_reject_limit);
+        if (reject_on_q) f_reject_slope : assert (slope_q == crc_lm_start_reject_slope);
+        if (in_node || (busy_q && reject_hit_q)) begin
+          f_reject_grown : assert (!grow_valid_q && !grow_add_q);
+        end
+        if (lm_crc_final_valid && reject_hit_q) f_reject_final_grown : assert (!grow_add_q);
+        if (!busy_q) f_reject_open_final : assert (lm_crc_final_valid);
         if (reject_on_q && !in_node) begin
-          f_reject_offset : assert (reject_hit_q == (offset > OffsetW'(reject_limit_q)));
+          f_reject_offset : assert (reject_hit_q == (offset > limit_offset));
         end
       end
     end
@@ -382,7 +391,10 @@ bind rwb_list_manager rwb_list_manager_inv u_list_manager_inv (
     .reject_hit_q         (reject_hit_q),
     .lm_crc_final_rejected(lm_crc_final_rejected),
     .limit_take_q         (limit_take_q),
-    .reject_limit_q       (reject_limit_q),
-    .crc_lm_start_reject_limit(crc_lm_start_reject_limit),
+    .slope_q              (slope_q),
+    .crc_lm_start_reject_slope(crc_lm_start_reject_slope),
+    .limit_offset         (limit_offset),
+    .grow_valid_q         (grow_valid_q),
+    .grow_add_q           (grow_add_q),
     .offset               (offset_q[0])
 );

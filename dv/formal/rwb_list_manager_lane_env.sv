@@ -5,19 +5,20 @@ module rwb_list_manager_lane_env
     input logic clk,
     input logic rst_n,
 
-    input logic                                     start_valid,
-    input logic        [    SlotW-1:0]              start_slot,
-    input logic        [  MaxRnti-1:0]              start_mask,
-    input logic        [  MaxRnti-1:0][  RntiW-1:0] start_rnti,
-    input logic        [     CrcW-1:0]              start_offset,
-    input logic                                     start_reject,
-    input logic        [ SoftSumW-1:0]              start_reject_limit,
-    input logic                                     start_two_path,
-    input logic        [ListLanes-1:0]              start_lane_valid,
-    input logic        [ListLanes-1:0][MaxRnti-1:0] start_lane_mask,
-    input logic                                     ld_lm_node_valid,
-    input leaf_event_t                              ld_lm_node,
-    input pos_row_t    [ PosLanes-1:0]              position_rows
+    input logic                                                 start_valid,
+    input logic        [                SlotW-1:0]              start_slot,
+    input logic        [              MaxRnti-1:0]              start_mask,
+    input logic        [              MaxRnti-1:0][  RntiW-1:0] start_rnti,
+    input logic        [                 CrcW-1:0]              start_offset,
+    input logic                                                 start_reject,
+    input logic        [ SoftSumW+RejectBaseW-1:0]              start_reject_base,
+    input logic        [SoftSumW+RejectSlopeW-1:0]              start_reject_slope,
+    input logic                                                 start_two_path,
+    input logic        [            ListLanes-1:0]              start_lane_valid,
+    input logic        [            ListLanes-1:0][MaxRnti-1:0] start_lane_mask,
+    input logic                                                 ld_lm_node_valid,
+    input leaf_event_t                                          ld_lm_node,
+    input pos_row_t    [             PosLanes-1:0]              position_rows
 );
 
   `include "rwb_list_manager_hookup.svh"
@@ -25,7 +26,6 @@ module rwb_list_manager_lane_env
   // EARLY REJECTION
   // The CRC check never asks for the test at two paths.
   always_comb begin
-    if (rst_n && start_valid) a_reject_eight_path : assume (!(start_two_path && start_reject));
   end
 
   always_comb begin
