@@ -14,15 +14,17 @@ from rwb_model.channel import named_rng, noise_only, quantize, transmit  # noqa:
 from rwb_model.construct import (CRC, FROZEN, PAYLOAD, build_code, info_size,  # noqa: E402
                                  rate_matched_size)
 from rwb_model.crc import rnti_mask_word  # noqa: E402
-from rwb_model.decoder import REJECT_FRACTION_BITS, REJECT_OFF, DecodeResult  # noqa: E402
-from rwb_model.decoder import reject_limit as model_reject_limit  # noqa: E402
+from rwb_model.decoder import DecodeResult  # noqa: E402
 from rwb_model.encode import encode_dci, polar_transform  # noqa: E402
 from rwb_model.fast_decoder import fast_list_decode, program_arrays  # noqa: E402
 from rwb_model.nodes import (MAX_NODES, RATE0, RATE1, REP, SPC,  # noqa: E402
                              node_program_of_mask)
 from rwb_model.job import select_member  # noqa: E402
 from rwb_model.layout import PASS  # noqa: E402
+from rwb_model.pbch import PBCH_FLOOR_RESET, encode_pbch, pbch_code, random_payload  # noqa: E402
 from rwb_model.rate_recovery import recover_fixed, soft_sum  # noqa: E402
+from rwb_model.rejection import (REJECT_BASE_OFF, REJECT_BASE_SHIFT,  # noqa: E402
+                                 REJECT_SLOPE_FRACTION, frozen_counts)
 from rwb_model.tables import reliability_sequence  # noqa: E402
 
 MAX_RNTI = 8
@@ -30,6 +32,9 @@ SOFT_SUM_LIMIT = (1 << 16) - 1
 PAYLOAD_BITS = 160
 MAX_DCI = 140
 LLR_LIMIT = 127
+REJECT_OFF = REJECT_BASE_OFF
+FIELD_ONES = 0xFFFF
+RATIO_BITS = 16  # fraction bits of release 1.2's ratio, BASE with SLOPE 0
 
 # Coverage the bench must see in a case, as counted in the RTL
 NEED_CLONE = 1
@@ -57,16 +62,36 @@ class Case:
         # Early rejection at the eight-path start, and the S of the case's soft values where it
         # has any. A twin names an earlier case whose decode must take exactly as many cycles.
         self.early_reject = 0
-        self.reject_threshold = REJECT_OFF
+        self.reject_base = REJECT_OFF
+        self.reject_slope = 0
         self.soft_sum = 0
         self.values_sum = None
         self.twin = None
+        # Positions pre-frozen by puncturing or shortening, which F_node leaves out
+        self.prefrozen = frozenset()
+        # A PBCH decode passes only with S at or over the floor.
+        self.pbch = 0
+        self.pbch_floor = 0
 
-    def reject(self, early_reject, threshold, soft_sum_value):
+    def reject(self, early_reject, base, soft_sum_value, slope=0):
         self.early_reject = int(early_reject)
-        self.reject_threshold = int(threshold)
+        self.reject_base = int(base)
+        self.reject_slope = int(slope)
         self.soft_sum = int(soft_sum_value)
         return self
+
+
+def node_counts(case):
+    """F_node by node: positions frozen in the program and not pre-frozen."""
+    counted = np.asarray(case.kind) == FROZEN
+    for position in case.prefrozen:
+        counted[position] = False
+    return np.array([int(np.count_nonzero(counted[node.first:node.first + (1 << node.size_log2)]))
+                     for node in program_of(case)], dtype=np.int64)
+
+
+def floor_passed(case):
+    return not case.pbch or case.soft_sum >= case.pbch_floor
 
 
 def model_result(case, list_size=8, node_count=None):
@@ -76,13 +101,36 @@ def model_result(case, list_size=8, node_count=None):
         node_kind = node_kind[:node_count]
         node_size_log2 = node_size_log2[:node_count]
         node_first = node_first[:node_count]
-    limit = -1
-    if case.early_reject and list_size == 8:
-        limit = model_reject_limit(case.reject_threshold, case.soft_sum)
+    counts = node_counts(case)[:node_kind.size]
+    base_limit, slope_limit = -1, 0
+    if case.early_reject and list_size == 8 and case.reject_base != REJECT_OFF:
+        base_limit = case.soft_sum * (case.reject_base << REJECT_BASE_SHIFT)
+        slope_limit = case.soft_sum * case.reject_slope
+    trace = np.full(node_kind.size, -1, dtype=np.int64)
     metrics, alive, payloads, offset, early_end, order, reject_node = fast_list_decode(
         case.llr, case.n_log2, case.kind, case.index, case.rows, case.crc_offset, masks,
-        case.union_mask, case.dci_size, node_kind, node_size_log2, node_first, list_size, limit)
-    return DecodeResult(metrics, alive, payloads, offset, early_end, order, reject_node)
+        case.union_mask, case.dci_size, node_kind, node_size_log2, node_first, list_size,
+        base_limit, slope_limit, counts, trace)
+    reached = int(np.count_nonzero(trace >= 0))
+    return DecodeResult(metrics, alive, payloads, offset, early_end, order, reject_node,
+                        trace[:reached], np.cumsum(counts)[:reached])
+
+
+def rule_reject_node(case, result):
+    """The rejecting node end from the decode's own trajectory and the rule written out, and
+    with SLOPE 0 also by release 1.2's ratio, offset * 2^16 > BASE * S."""
+    if not case.early_reject or case.reject_base == REJECT_OFF:
+        return -1
+    for node, (offset, frozen) in enumerate(zip(result.offsets, result.frozen)):
+        over = (int(offset) << REJECT_SLOPE_FRACTION) > case.soft_sum * (
+            (case.reject_base << REJECT_BASE_SHIFT) + case.reject_slope * int(frozen))
+        if case.reject_slope == 0:
+            ratio = (int(offset) << RATIO_BITS) > case.reject_base * case.soft_sum
+            if ratio != over:
+                raise RuntimeError(f"{case.name}: the boundary at SLOPE 0 is not the ratio rule")
+        if over:
+            return node
+    return -1
 
 
 def program_of(case):
@@ -239,6 +287,7 @@ def pdcch_case(rng, name, dci_size, al_log2, es_n0_db, send=True, rnti=None, uni
     case = Case(name, code.n_log2, dci_size, code.kind, code.index, code.payload_rows,
                 code.crc_offset, rnti, union_mask, llr, members, needs, perf)
     case.values_sum = values_sum
+    case.prefrozen = code.prefrozen
     return case
 
 
@@ -348,8 +397,11 @@ class Group:
         self.gap = 1  # eight-path cases run before this decode
         # Rejection fields of the two-path start, which a two-path decode must ignore
         self.early_reject = 0
-        self.reject_threshold = REJECT_OFF
+        self.reject_base = REJECT_OFF
+        self.reject_slope = 0
         self.soft_sum = 0
+        self.pbch = 0
+        self.pbch_floor = 0
 
     def lane_valid(self):
         return sum(1 << g for g, case in enumerate(self.lane_cases) if case is not None)
@@ -414,6 +466,7 @@ def pdcch_lane(rng, name, dci_size, al_log2, rnti, mask, want, es_n0_db, members
         case = Case(name, code.n_log2, dci_size, code.kind, code.index, code.payload_rows,
                     code.crc_offset, rnti, mask, llr, members)
         case.values_sum = values_sum
+        case.prefrozen = code.prefrozen
         if lane_fits(case, want):
             return case
     raise RuntimeError(f"{name}: no channel gave a {want} lane")
@@ -612,12 +665,16 @@ def node_offsets(case):
     return offsets
 
 
+def ratio_limit(base, soft_sum_value):
+    return (int(base) * int(soft_sum_value)) >> RATIO_BITS
+
+
 def threshold_for(limit, soft_sum_value):
-    """The threshold below all ones whose limit floor(T * S / 2^16) is exactly limit."""
+    """The BASE below all ones whose limit floor(BASE * S / 2^16) at SLOPE 0 is exactly limit."""
     if not 0 <= limit < soft_sum_value <= SOFT_SUM_LIMIT:
         raise RuntimeError(f"no threshold gives limit {limit} with S = {soft_sum_value}")
-    threshold = -(-(limit << REJECT_FRACTION_BITS) // soft_sum_value)
-    if threshold >= REJECT_OFF or model_reject_limit(threshold, soft_sum_value) != limit:
+    threshold = -(-(limit << RATIO_BITS) // soft_sum_value)
+    if threshold >= REJECT_OFF or ratio_limit(threshold, soft_sum_value) != limit:
         raise RuntimeError(f"no threshold gives limit {limit} with S = {soft_sum_value}")
     return threshold
 
@@ -663,14 +720,16 @@ def passive_reject(rng, case):
     with the threshold all ones, or the bit set with a limit at or above the final offset."""
     offset = int(model_result(case).offset)
     draw = rng.random()
+    slope = int(rng.choice([0, FIELD_ONES, int(rng.integers(0, 1 << 16))]))
     if draw < 0.4 or offset >= SOFT_SUM_LIMIT - 2:
-        case.reject(0, int(rng.integers(0, 1 << 16)), int(rng.integers(0, 1 << 16)))
+        case.reject(0, int(rng.integers(0, 1 << 16)), int(rng.integers(0, 1 << 16)), slope)
     elif draw < 0.5:
-        case.reject(1, REJECT_OFF, int(rng.integers(0, 1 << 16)))
+        case.reject(1, REJECT_OFF, int(rng.integers(0, 1 << 16)), slope)
     else:
         limit = min(offset + int(rng.choice([0, 1, int(rng.integers(0, 256))])),
                     SOFT_SUM_LIMIT - 2)
         set_limit(case, limit, spare_soft_sum(rng, limit))
+        case.reject_slope = slope
     return expect_reject(case, -1)
 
 
@@ -779,7 +838,8 @@ def reject_groups(rng):
                         [("noise", 0x03, 0.0, [0x01, 0x02, 0x03]), ("pass", 0x04, 4.0),
                          ("noise", 0x30, 0.0), ("fail_pass8", 0x80, 2.0)])
     group.early_reject = 1
-    group.reject_threshold = 0
+    group.reject_base = 0
+    group.reject_slope = 0
     group.soft_sum = int(rng.integers(1, SOFT_SUM_LIMIT + 1))
     lanes = group.lane_cases
     if not any(model_result(case, 2).offset > 0 for case in lanes):
@@ -788,13 +848,263 @@ def reject_groups(rng):
         if not escalates(model_result(lanes[g], 2), group.threshold):
             raise RuntimeError(f"reject_escalation: lane {g} does not escalate")
     rising, offsets = rising_nodes(lanes[0])
-    node = rising[len(rising) // 2]
-    expect_reject(set_limit(lanes[0], offsets[node] - 1, lanes[0].values_sum), node)
+    lanes[0].soft_sum = lanes[0].values_sum
+    boundary_at(lanes[0], rising[len(rising) // 2:], True)
     offset = int(model_result(lanes[2]).offset)
     expect_reject(set_limit(lanes[2], offset, lanes[2].values_sum), -1)
     passive_reject(rng, lanes[1])
     passive_reject(rng, lanes[3])
     return [group]
+
+
+# BOUNDARY WITH SLOPE
+SLOPES = sorted({int(round(64 * 1.25 ** step)) for step in range(50)} | {FIELD_ONES}, reverse=True)
+
+
+def trajectory(case):
+    """Offset and F_j at every node end of the decode without the test."""
+    saved = case.early_reject
+    case.early_reject = 0
+    result = model_result(case)
+    case.early_reject = saved
+    return [int(v) for v in result.offsets], [int(v) for v in result.frozen]
+
+
+def tight_pair(offsets, frozen, soft_sum_value, node, reject):
+    """(BASE, SLOPE) with SLOPE above 0 that passes every node end before node and, at node,
+    rejects with F_j but not with F_j + 1, or passes with F_j but not with F_j - 1."""
+    scaled = offsets[node] << REJECT_SLOPE_FRACTION
+    count = frozen[node]
+    unit = soft_sum_value << REJECT_BASE_SHIFT
+    for slope in SLOPES:
+        if reject:
+            base = (scaled - soft_sum_value * slope * count - 1) // unit
+            tight = soft_sum_value * ((base << REJECT_BASE_SHIFT) + slope * (count + 1)) >= scaled
+        else:
+            if count == 0:
+                return None
+            base = -(-(scaled - soft_sum_value * slope * count) // unit)
+            tight = soft_sum_value * ((base << REJECT_BASE_SHIFT) + slope * (count - 1)) < scaled
+        if not tight or not 0 <= base < REJECT_OFF:
+            continue
+        earlier = [(o << REJECT_SLOPE_FRACTION) > soft_sum_value * ((base << REJECT_BASE_SHIFT)
+                                                                   + slope * f)
+                   for o, f in zip(offsets[:node], frozen[:node])]
+        if not any(earlier):
+            return base, slope
+    return None
+
+
+def boundary_at(case, nodes, reject):
+    """Sets the first tight pair found at one of the node ends, and checks the model's verdict."""
+    offsets, frozen = trajectory(case)
+    for node in nodes:
+        pair = tight_pair(offsets, frozen, case.soft_sum, node, reject)
+        if pair is None:
+            continue
+        case.reject(1, pair[0], case.soft_sum, pair[1])
+        found = model_result(case).reject_node
+        if reject and found != node:
+            raise RuntimeError(f"{case.name}: the model rejects at node {found}, not {node}")
+        if not reject and 0 <= found <= node:
+            raise RuntimeError(f"{case.name}: the model rejects at node {found}, by {node}")
+        return node
+    raise RuntimeError(f"{case.name}: no tight (BASE, SLOPE) at nodes {list(nodes)}")
+
+
+def clear_twin(case, name):
+    """The case with the bit clear, run first, and the named copy that must take as long."""
+    clear = twin_of(case, f"{name}_clear")
+    clear.reject(0, case.reject_base, case.soft_sum, case.reject_slope)
+    twin = twin_of(case, name)
+    twin.twin = clear.name
+    return clear, twin
+
+
+def boundary_cases(rng):
+    cases = []
+
+    # AFTER THE LARGEST RATE0 NODE
+    # A noise decode whose first information node after a long RATE0 run raises the offset. One
+    # pair rejects there within one SLOPE * S step, the other passes within one step, so an F_j
+    # that misses or adds a single count of the RATE0 node gives the other verdict.
+    for _ in range(200):
+        case = pdcch_case(rng, "reject_after_rate0", int(rng.integers(12, 60)),
+                          int(rng.integers(2, 5)), 0.0, send=False)
+        case.soft_sum = case.values_sum
+        program = program_of(case)
+        counts = node_counts(case)
+        offsets, frozen = trajectory(case)
+        runs = [j for j in range(len(program) - 1) if program[j].kind == RATE0 and
+                counts[j] >= 16 and program[j + 1].kind != RATE0 and
+                offsets[j + 1] > offsets[j]]
+        if not runs:
+            continue
+        node = max(runs, key=lambda j: counts[j]) + 1
+        if tight_pair(offsets, frozen, case.soft_sum, node, True) and \
+                tight_pair(offsets, frozen, case.soft_sum, node, False):
+            break
+    else:
+        raise RuntimeError("reject_after_rate0: no decode with a tight pair after a RATE0 node")
+    boundary_at(case, [node], True)
+    cases.append(case)
+    kept = twin_of(case, "reject_after_rate0_kept")
+    boundary_at(kept, [node], False)
+    if model_result(kept).reject_node < 0:
+        clear, kept = clear_twin(kept, kept.name)
+        cases.append(clear)
+    cases.append(kept)
+
+    # LAST NODE END WITH A PASSING PATH, BY SLOPE
+    for _ in range(400):
+        case = pdcch_case(rng, "reject_last_node_slope", 12, 0, float(rng.uniform(-2.0, 3.0)))
+        case.soft_sum = case.values_sum
+        plain = model_result(case)
+        rising, _ = rising_nodes(case)
+        last = info_nodes(case)[-1]
+        if not plain.early_end and any(int(a) for a in plain.alive) and rising[-1:] == [last]:
+            offsets, frozen = trajectory(case)
+            if tight_pair(offsets, frozen, case.soft_sum, last, True):
+                break
+    else:
+        raise RuntimeError("reject_last_node_slope: no passing decode with a tight pair last")
+    boundary_at(case, [last], True)
+    cases.append(case)
+
+    # SLOPE 0, RANDOM BASE
+    # The writer checks each verdict against release 1.2's ratio on the trajectory.
+    for number in range(4):
+        case = pdcch_case(rng, f"reject_slope_zero_{number}", int(rng.integers(12, 141)), 4,
+                          float(rng.uniform(-6.0, 0.0)), send=rng.random() < 0.5)
+        cases.append(case.reject(1, int(rng.integers(0, REJECT_OFF)), case.values_sum))
+
+    # BASE ALL ONES WITH SLOPE ALL ONES, AND S = 0
+    case = pdcch_case(rng, "reject_base_off_slope_ones", 60, 2, 0.0, send=False)
+    clear, case = clear_twin(case.reject(1, REJECT_OFF, case.values_sum, FIELD_ONES),
+                             "reject_base_off_slope_ones")
+    cases += [clear, expect_reject(case, -1)]
+    case = pdcch_case(rng, "reject_zero_values_slope", 40, 3, 0.0, union_mask=0x01,
+                      members=[0x01], zero_llr=True)
+    cases.append(expect_reject(case.reject(1, 0, 0, FIELD_ONES), -1))
+    case = pdcch_case(rng, "reject_s_zero_noise", 40, 3, 0.0, send=False)
+    case.reject(1, int(rng.integers(0, REJECT_OFF)), 0, int(rng.integers(0, 1 << 16)))
+    rising, _ = rising_nodes(case)
+    cases.append(expect_reject(case, rising[0]))
+
+    # EXEMPT CODE, AL1 AT A = 84
+    case = pdcch_case(rng, "reject_exempt_al1_a84", 84, 0, 0.0, send=False)
+    if int(np.sum(node_counts(case))) >= 32:
+        raise RuntimeError("reject_exempt_al1_a84: the code is not exempt")
+    clear, case = clear_twin(case.reject(1, 0, case.values_sum, 0), "reject_exempt_al1_a84")
+    cases += [clear, expect_reject(case, -1)]
+
+    # WIDEST LIMIT
+    # Largest S, BASE one below off and SLOPE all ones on the code with the most counted
+    # positions, so the last limit needs more than 41 bits. A limit that wrapped would reject.
+    case = pdcch_case(rng, "reject_widest_limit", 12, 4, -4.0, send=False)
+    case.reject(1, REJECT_OFF - 1, SOFT_SUM_LIMIT, FIELD_ONES)
+    widest = SOFT_SUM_LIMIT * (((REJECT_OFF - 1) << REJECT_BASE_SHIFT) +
+                               FIELD_ONES * int(np.sum(node_counts(case))))
+    if widest < 1 << 41 or widest >= 1 << 42:
+        raise RuntimeError(f"reject_widest_limit: limit {widest:x} is not 42 bits wide")
+    clear, case = clear_twin(case, "reject_widest_limit")
+    cases += [clear, expect_reject(case, -1)]
+    case = saturation_case(rng, "reject_widest_saturation")
+    clear, case = clear_twin(case.reject(1, REJECT_OFF - 1, SOFT_SUM_LIMIT, FIELD_ONES),
+                             "reject_widest_saturation")
+    cases += [clear, expect_reject(case, -1)]
+    return cases
+
+
+# PBCH
+def pbch_case(rng, name, es_n0_db, send=True, zero=False, members=(0x01,), floor=None):
+    """A PBCH block through the model's encoder, channel and rate recovery, decoded with the
+    zero preset and the single RNTI 0."""
+    code = pbch_code()
+    lmax64 = int(rng.integers(0, 2))
+    cell_id = int(rng.integers(0, 1008))
+    payload = random_payload(rng, lmax64)
+    values = np.zeros(864, dtype=np.int64)
+    if not zero:
+        bits = encode_pbch(payload, cell_id, lmax64)
+        received = transmit(bits, es_n0_db, rng) if send else noise_only(bits.size, es_n0_db,
+                                                                           rng)
+        values = quantize(received, es_n0_db)
+    case = Case(name, code.n_log2, 32, code.kind, code.index, code.payload_rows, code.crc_offset,
+                [0] * MAX_RNTI, 0x01, recover_fixed(code, values), list(members))
+    if code.crc_offset != 0:
+        raise RuntimeError(f"{name}: the PBCH code has offset {code.crc_offset:x}")
+    case.prefrozen = code.prefrozen
+    case.values_sum = soft_sum(values)
+    case.soft_sum = case.values_sum
+    case.pbch = 1
+    case.pbch_floor = PBCH_FLOOR_RESET if floor is None else floor
+    return case
+
+
+def pbch_cases(rng):
+    cases = []
+    case = pbch_case(rng, "pbch_pass", 2.0, members=(0x01, 0x01))
+    result = model_result(case)
+    if result.early_end or not int(result.alive[0]) or case.soft_sum < PBCH_FLOOR_RESET:
+        raise RuntimeError("pbch_pass: the block does not pass")
+    cases.append(case)
+
+    # FLOOR AT S AND ONE OVER S, THE SAME DECODE
+    equal = twin_of(case, "pbch_floor_equal")
+    equal.pbch_floor = equal.soft_sum
+    under = twin_of(case, "pbch_floor_under")
+    under.pbch_floor = under.soft_sum + 1
+    under.twin = equal.name
+    cases += [equal, under]
+
+    # ALL-ZERO BLOCK, UNDER THE FLOOR AND WITH FLOOR 0
+    case = pbch_case(rng, "pbch_all_zero", 0.0, zero=True)
+    cases.append(case)
+    case = twin_of(case, "pbch_all_zero_floor0")
+    case.pbch_floor = 0
+    cases.append(case)
+
+    # NOISE, LOW SNR AND REJECTION
+    for number in range(3):
+        cases.append(pbch_case(rng, f"pbch_noise_{number}", -2.0, send=False))
+    for number in range(6):
+        cases.append(pbch_case(rng, f"pbch_snr_{number}", float(rng.uniform(-11.0, -7.0))))
+    case = pbch_case(rng, "pbch_reject", -2.0, send=False)
+    rising, offsets = rising_nodes(case)
+    if rising:
+        node = rising[len(rising) // 2]
+        cases.append(expect_reject(set_limit(case, offsets[node] - 1, case.values_sum), node))
+    case = pbch_case(rng, "pbch_passive_reject", 1.0)
+    clear, case = clear_twin(case, "pbch_passive_reject")
+    case.reject(1, REJECT_OFF - 1, case.soft_sum, FIELD_ONES)
+    cases += [clear, expect_reject(case, -1)]
+    return cases
+
+
+def pbch_lane(rng, name, want, es_n0_db):
+    for _ in range(400):
+        case = pbch_case(rng, name, es_n0_db, send=want != "noise", zero=want == "zero", floor=0)
+        # With the zero preset the all-zero word is a codeword, so a zero lane passes.
+        if lane_fits(case, {"noise": "fail", "zero": "pass"}.get(want, want)):
+            return case
+    raise RuntimeError(f"{name}: no channel gave a {want} lane")
+
+
+def pbch_groups(rng):
+    """One-lane two-path decodes of PBCH blocks. Their floor is 0, so that the S of the lane
+    plays no part."""
+    groups = []
+    for name, want, es_n0_db in (("pbch_two_path_pass", "pass", 1.0),
+                                 ("pbch_two_path_escalate", "fail_pass8", -9.5),
+                                 ("pbch_two_path_noise", "noise", -2.0),
+                                 ("pbch_two_path_zero", "zero", 0.0)):
+        group = Group(name, PATH_METRIC_LIMIT, 1, [pbch_lane(rng, f"{name}_lane0", want,
+                                                             es_n0_db)])
+        group.pbch = 1
+        group.pbch_floor = 0
+        groups.append(group)
+    return groups
 
 
 def allowed_pairs():
@@ -871,25 +1181,30 @@ def build_cases(seed, count):
 def write_case(out, case):
     """One case of the vector file. After the map line comes the node program, a line
     "nodes COUNT" and COUNT lines "KIND SIZE_LOG2 FIRST" (kind 0 RATE0, 1 RATE1, 2 REP, 3 SPC) in
-    ascending first. The case line ends with needs and perf. A case with perf 1 is timed from the
+    ascending first, each node line ending with F_node. The case line ends with needs and perf. A case with perf 1 is timed from the
     decoder's start to its verdict and the bench prints "PERF case=NAME cycles=...", with NAME the
     case name (perf_n512_k164, and perf_nN_kK_alL for the test plan's job). The ranks line gives
     RANK PAYLOAD of each final position, the rank before the final re-rank. The line "reject BIT
-    THRESHOLD S NODE TWIN" after the case line gives the start's rejection fields, the node at
-    whose end the model rejects the decode (-1 for none) and the twin case, or "-"."""
+    BASE SLOPE S NODE TWIN" after the case line gives the start's rejection fields, the node at
+    whose end the model rejects the decode (-1 for none) and the twin case, or "-". The line
+    "pbch BIT FLOOR" follows it."""
     result = model_result(case)
+    if rule_reject_node(case, result) != result.reject_node:
+        raise RuntimeError(f"{case.name}: the model rejects at node {result.reject_node}, the rule "
+                           f"at {rule_reject_node(case, result)}")
     n_size = 1 << case.n_log2
     out.write(f"case {case.name} {case.n_log2} {case.dci_size} {case.crc_offset:x} "
               f"{case.union_mask:x} {case.needs} {case.perf}\n")
-    out.write(f"reject {case.early_reject} {case.reject_threshold:x} {case.soft_sum} "
-              f"{result.reject_node} {case.twin or '-'}\n")
+    out.write(f"reject {case.early_reject} {case.reject_base:x} {case.reject_slope:x} "
+              f"{case.soft_sum} {result.reject_node} {case.twin or '-'}\n")
+    out.write(f"pbch {case.pbch} {case.pbch_floor}\n")
     out.write("rnti " + " ".join(f"{r:x}" for r in case.rnti) + "\n")
     out.write("map " + " ".join(f"{int(case.kind[p])} {int(case.index[p])}"
                                 for p in range(n_size)) + "\n")
     program = program_of(case)
     out.write(f"nodes {len(program)}\n")
-    for node in program:
-        out.write(f"{node.kind} {node.size_log2} {node.first}\n")
+    for node, count in zip(program, node_counts(case)):
+        out.write(f"{node.kind} {node.size_log2} {node.first} {count}\n")
     out.write(f"rows {len(case.rows)} " + " ".join(f"{int(r):x}" for r in case.rows) + "\n")
     out.write("llr " + " ".join(f"{int(v) & 0xFF:x}" for v in case.llr) + "\n")
     paths = len(result.metrics)
@@ -914,7 +1229,8 @@ def write_members(out, case, result):
     out.write(f"members {len(case.members)}\n")
     rejected = bool(getattr(result, "rejected", False))
     for mask in case.members:
-        record = select_member(result, mask, case.rnti, case.dci_size)
+        record = select_member(result, mask if floor_passed(case) else 0, case.rnti,
+                               case.dci_size)
         payload = 0
         if record.outcome == PASS:
             for j, bit in enumerate(record.payload):
@@ -939,7 +1255,8 @@ def write_group(out, group):
     PATHS" with METRIC ALIVE RANK PAYLOAD by final position, and its members at two paths. An
     unused lane has a line "idle G MASK COUNT" and the values written to its part of the half."""
     out.write(f"group {group.name} {group.threshold} {group.lanes} {group.lane_valid():x} "
-              f"{group.perf} {group.early_reject} {group.reject_threshold:x} {group.soft_sum}\n")
+              f"{group.perf} {group.early_reject} {group.reject_base:x} {group.reject_slope:x} "
+              f"{group.soft_sum} {group.pbch} {group.pbch_floor}\n")
     escalated = 0
     for g, case in enumerate(group.lane_cases):
         if case is None:
@@ -976,7 +1293,8 @@ def main():
         passive_reject(passive, case)
     for group in groups:
         group.early_reject = int(passive.integers(0, 2))
-        group.reject_threshold = int(passive.integers(0, 1 << 16))
+        group.reject_base = int(passive.integers(0, 1 << 16))
+        group.reject_slope = int(passive.integers(0, 1 << 16))
         group.soft_sum = int(passive.integers(0, 1 << 16))
         for case in group.lane_cases:
             if case is not None:
@@ -984,6 +1302,9 @@ def main():
     rejecting = named_rng("decode-reject", args.seed)
     timed = next(case for case in cases if case.name == "perf_n512_k164")
     extra = reject_cases(rejecting, timed) + reject_groups(rejecting)
+    extra += boundary_cases(named_rng("decode-boundary", args.seed))
+    pbch = named_rng("decode-pbch", args.seed)
+    extra += pbch_cases(pbch) + pbch_groups(pbch)
 
     # Two-path decodes and their escalations run between eight-path cases, so that each kind of
     # decode follows the other.
