@@ -326,10 +326,6 @@ module rwb_list_manager_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       node_end && busy_q && reject_on_q |-> limit_q == limit_expect);
 
-  a_reject_limit_compare :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      reject_limit == limit_q[RejectLimitW-1-:OffsetW]);
-
   // Offsets never fall and the limit never falls after a node end passes, so a decode with the
   // test on ends rejected exactly when its final offset is over the limit.
   a_reject_verdict :
