@@ -68,7 +68,7 @@
 #define RWB_OSD_FLOOR_MASK         0x000FFFFFu
 #define RWB_ESC_THRESHOLD_MASK     0x0000FFFFu
 #define RWB_PBCH_FLOOR_MASK        0x0000FFFFu
-#define RWB_PBCH_FLOOR_RESET       2048u
+#define RWB_PBCH_FLOOR_RESET       3123u
 
 /* A decode is rejected when offset * 2^22 > S * (BASE * 2^6 + SLOPE * F_j). BASE is unsigned
    0.16 and SLOPE unsigned 0.22, and a BASE of all ones turns the test off for its class. */
@@ -135,11 +135,11 @@ struct rwb_reject_threshold {
 };
 
 #define RWB_REJECT_THRESHOLD_RESET { \
-  {10135u, 0u}, {10135u, 0u}, {3951u, 0u}, {3951u, 0u}, /* AL1 */ \
-  {15891u, 0u}, {15891u, 0u}, {10027u, 0u}, {10027u, 0u}, /* AL2 */ \
-  {20520u, 0u}, {20520u, 0u}, {15763u, 0u}, {15763u, 0u}, /* AL4 */ \
-  {17001u, 0u}, {17001u, 0u}, {13608u, 0u}, {13608u, 0u}, /* AL8 */ \
-  {12519u, 0u}, {12519u, 0u}, {10209u, 0u}, {10209u, 0u} /* AL16 */ \
+  {3988u, 8226u}, {933u, 6500u}, {1356u, 4058u}, {269u, 4058u}, /* AL1 */ \
+  {242u, 11713u}, {2638u, 6500u}, {3449u, 4058u}, {1378u, 2533u}, /* AL2 */ \
+  {3496u, 3607u}, {5002u, 2850u}, {3544u, 2850u}, {3525u, 2252u}, /* AL4 */ \
+  {253u, 2252u}, {737u, 2002u}, {1319u, 1779u}, {5929u, 780u}, /* AL8 */ \
+  {741u, 1581u}, {1203u, 1406u}, {8034u, 304u}, {3924u, 693u} /* AL16 */ \
 }
 
 #define RWB_ERROR_CODE_SHIFT       0
