@@ -196,6 +196,52 @@ module tb_cover
   assign job_taken   = rst_n && eng_sched_job_valid && eng_sched_job_ready;
   assign aw_taken    = rst_n && m_axi_awvalid && m_axi_awready;
 
+  // PBCH AND REJECTION TRACKING
+  // The job flags follow the scheduler's job, and the thresholds and floor the last decode
+  // start, which is the decode whose records follow.
+  logic                    dec_taken;
+  logic                    job_pbch;
+  logic                    job_lmax8;
+  logic                    job_lmax64;
+  logic                    osd_pbch;
+  logic                    under_floor;
+  logic [RejectBaseW-1:0]  reject_base;
+  logic [RejectSlopeW-1:0] reject_slope;
+  logic                    pbch_list_pass;
+  logic [1:0]              pbch_v;
+
+  assign dec_taken = rst_n && sched_dec_start_valid && sched_dec_start_ready;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      job_pbch    <= 1'b0;
+      job_lmax8   <= 1'b0;
+      job_lmax64  <= 1'b0;
+      osd_pbch    <= 1'b0;
+      under_floor <= 1'b0;
+    end else begin
+      if (job_taken) begin
+        job_pbch   <= eng_sched_job.pbch;
+        job_lmax8  <= 1'b0;
+        job_lmax64 <= 1'b0;
+      end else if (cand_taken && job_pbch && eng_sched_cand.check_code == CheckNone) begin
+        if (eng_sched_cand.lmax64) job_lmax64 <= 1'b1;
+        else job_lmax8 <= 1'b1;
+      end
+      if (sched_osd_start_valid && sched_osd_start_ready) osd_pbch <= job_pbch;
+      if (dec_taken) begin
+        under_floor  <= sched_dec_start.pbch && sched_dec_start.soft_sum < sched_dec_start.pbch_floor;
+        reject_base  <= sched_dec_start.reject_threshold.base;
+        reject_slope <= sched_dec_start.reject_threshold.slope;
+      end
+    end
+  end
+
+  // v from the record's SFN bits, the third (bit 25) and second (bit 26) least significant
+  assign pbch_list_pass = rst_n && sched_rbuf_wr_valid && job_pbch &&
+      sched_rbuf_wr_record.outcome == OUTCOME_PASS && !sched_rbuf_wr_record.osd;
+  assign pbch_v = {sched_rbuf_wr_record.payload[25], sched_rbuf_wr_record.payload[26]};
+
   // JOBS AND RING
   cp_two_jobs_held :
   cover property (@(posedge clk) rst_n && eng_regs_jobs_held == 2'd2);
@@ -372,6 +418,58 @@ module tb_cover
   cp_osd_refetch_withdrawn :
   cover property (@(posedge clk) rst_n && osdq_sched_recover_valid && !osdq_sched_recover_ready
                   ##1 rst_n && !osdq_sched_recover_valid);
+
+  // Rejection at a BASE alone (SLOPE 0) and at a SLOPE alone (BASE 0), so that the limit at the
+  // rejecting node end is the product of S with one field
+  cp_reject_by_base :
+  cover property (@(posedge clk) rst_n && sched_rbuf_wr_valid && sched_rbuf_wr_record.rejected &&
+                  reject_slope == '0 && reject_base != '0 && reject_base != RejectBaseOff);
+
+  cp_reject_by_slope :
+  cover property (@(posedge clk) rst_n && sched_rbuf_wr_valid && sched_rbuf_wr_record.rejected &&
+                  reject_slope != '0 && reject_base == '0);
+
+  // AL1 with E - K under 32, where shortening leaves fewer than 32 counted frozen positions
+  cp_reject_exempt_decode :
+  cover property (@(posedge clk) dec_taken && sched_dec_start.early_reject &&
+                  !sched_dec_start.two_path && sched_dec_start.params.al_log2 == '0 &&
+                  sched_dec_start.params.e < EW'(sched_dec_start.params.k) + EW'(32));
+
+  // PBCH
+  for (genvar v = 0; v < 4; v++) begin : g_pbch_v
+    cp_pbch_pass_lmax8 :
+    cover property (@(posedge clk) pbch_list_pass && pbch_v == 2'(v) && job_lmax8 && !job_lmax64);
+
+    cp_pbch_pass_lmax64 :
+    cover property (@(posedge clk) pbch_list_pass && pbch_v == 2'(v) && job_lmax64 && !job_lmax8);
+  end
+
+  cp_pbch_floor_fail :
+  cover property (@(posedge clk) rst_n && dec_sched_result_valid && under_floor &&
+                  !dec_sched_result.pass && !dec_sched_result.rejected);
+
+  cp_pbch_invalid_cell_id :
+  cover property (@(posedge clk) cand_taken && eng_sched_cand.check_code == CheckCellId);
+
+  cp_pbch_invalid_repeat :
+  cover property (@(posedge clk) cand_taken && eng_sched_cand.check_code == CheckPbchRepeat);
+
+  cp_pbch_osd_pass :
+  cover property (@(posedge clk) osdq_write && osd_pbch && osdq_rbuf_req_record.osd &&
+                  osdq_rbuf_req_record.outcome == OUTCOME_PASS);
+
+  cp_pbch_escalation :
+  cover property (@(posedge clk) escalation_start && sched_dec_start.pbch);
+
+  cp_pbch_rejected :
+  cover property (@(posedge clk) rst_n && sched_rbuf_wr_valid && job_pbch &&
+                  sched_rbuf_wr_record.rejected);
+
+  cp_abort_pbch_decode :
+  cover property (@(posedge clk) rst_n && regs_eng_abort && decoding && job_pbch);
+
+  cp_abort_pbch_osd :
+  cover property (@(posedge clk) rst_n && regs_eng_abort && osd_busy && osd_pbch);
 
   // DUPLICATES
   cp_dup_removed :

@@ -32,6 +32,7 @@ package tb_pkg;
     logic [31:0] word_1 = words_0_3[63:32];
     int unsigned cces = int'(word_0[23:16]);
     int unsigned rntis = int'(word_1[3:0]);
+    bit pbch = word_1[12];  // a PBCH job has no RNTI count to check
 
     job.index = index;
     job.tag = word_0[15:0];
@@ -41,8 +42,9 @@ package tb_pkg;
     job.result_address = longint'(words_4_7[63:0]) & ADDRESS_MASK;
     job.status_address = longint'(words_4_7[127:64]) & ADDRESS_MASK;
     job.status_ok = job.status_address[4:0] == '0;
-    job.header_ok = job.candidates >= 1 && job.candidates <= MAX_CANDIDATES && rntis >= 1 &&
-        rntis <= MAX_RNTIS && cces >= 1 && cces <= MAX_CCES && job.result_address[4:0] == '0;
+    job.header_ok = job.candidates >= 1 && job.candidates <= MAX_CANDIDATES &&
+        (pbch || (rntis >= 1 && rntis <= MAX_RNTIS)) && cces >= 1 && cces <= MAX_CCES &&
+        job.result_address[4:0] == '0;
     return job;
   endfunction
 

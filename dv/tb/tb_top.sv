@@ -26,6 +26,7 @@ module tb_top;
   localparam logic [11:0] REG_STREAM_TIMEOUT = 12'h02C;
   localparam logic [11:0] REG_OSD_ACCEPT = 12'h080;  // threshold of class c at 8c, floor at 8c + 4
   localparam int unsigned OSD_CLASSES = 10;
+  localparam int unsigned REJECT_CLASSES = 20;
   localparam logic [11:0] REG_CNT_JOBS = 12'h040;
   localparam logic [11:0] REG_CNT_RECORDS = 12'h044;
   localparam logic [11:0] REG_CNT_PASSES = 12'h048;
@@ -36,7 +37,8 @@ module tb_top;
   localparam logic [11:0] REG_CNT_ESCALATIONS = 12'h05C;
   localparam logic [11:0] REG_CNT_REJECTIONS = 12'h060;
   localparam logic [11:0] REG_ESC_THRESHOLD = 12'h100;  // class c at 4c
-  localparam logic [11:0] REG_REJECT_THRESHOLD = 12'h140;  // class c at 4c
+  localparam logic [11:0] REG_REJECT_THRESHOLD = 12'h140;  // class r at 4r
+  localparam logic [11:0] REG_PBCH_FLOOR = 12'h190;
   localparam logic [31:0] BLOCK_ID = 32'h5257_4231;
   localparam logic [31:0] CTRL_ENABLE = 32'h1;
   localparam logic [31:0] STATUS_IDLE = 32'h1;
@@ -344,7 +346,8 @@ module tb_top;
       "osd_threshold",
       "osd_floor",
       "esc_threshold",
-      "reject_threshold"
+      "reject_threshold",
+      "pbch_floor"
   };
   longint unsigned setup[string];
   step_t steps[$];
@@ -387,8 +390,9 @@ module tb_top;
       if (key == $sformatf("osd_threshold_%0d", c)) return 1'b1;
       if (key == $sformatf("osd_floor_%0d", c)) return 1'b1;
       if (key == $sformatf("esc_threshold_%0d", c)) return 1'b1;
-      if (key == $sformatf("reject_threshold_%0d", c)) return 1'b1;
     end
+    for (int r = 0; r < REJECT_CLASSES; r++)
+    if (key == $sformatf("reject_threshold_%0d", r)) return 1'b1;
     return 1'b0;
   endfunction
 
@@ -830,9 +834,9 @@ module tb_top;
     end
   endtask
 
-  task automatic setup_class_registers(string name, logic [11:0] base);
+  task automatic setup_class_registers(string name, logic [11:0] base, int unsigned classes);
     string key;
-    for (int c = 0; c < OSD_CLASSES; c++) begin
+    for (int c = 0; c < classes; c++) begin
       key = $sformatf("%s_%0d", name, c);
       if (setup.exists(key)) reg_write(base + 12'(4 * c), 32'(setup[key]));
       else if (setup.exists(name)) reg_write(base + 12'(4 * c), 32'(setup[name]));
@@ -846,8 +850,9 @@ module tb_top;
     reg_write(REG_RING_SIZE, 32'(setup["ring_size"]));
     reg_write(REG_STREAM_TIMEOUT, 32'(setup["stream_timeout"]));
     setup_osd_registers();
-    setup_class_registers("esc_threshold", REG_ESC_THRESHOLD);
-    setup_class_registers("reject_threshold", REG_REJECT_THRESHOLD);
+    setup_class_registers("esc_threshold", REG_ESC_THRESHOLD, OSD_CLASSES);
+    setup_class_registers("reject_threshold", REG_REJECT_THRESHOLD, REJECT_CLASSES);
+    if (setup.exists("pbch_floor")) reg_write(REG_PBCH_FLOOR, 32'(setup["pbch_floor"]));
     reg_write(REG_IRQ_ENABLE, 32'(setup["irq_enable"]));
     reg_write(REG_CTRL, CTRL_ENABLE);
     reg_write(REG_RING_TAIL, 32'(setup["tail"]));
