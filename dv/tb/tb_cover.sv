@@ -471,6 +471,26 @@ module tb_cover
   cp_abort_pbch_osd :
   cover property (@(posedge clk) rst_n && regs_eng_abort && osd_busy && osd_pbch);
 
+  // PBCH DECODE TIME
+  // Cycles from an eight-path PBCH decode's start to its verdict, for the performance report
+  longint unsigned cover_cycle;
+  longint unsigned pbch_start_cycle;
+  logic            pbch_timing;
+
+  initial cover_cycle = 0;
+  always @(posedge clk) cover_cycle <= cover_cycle + 1;
+
+  always @(posedge clk) begin
+    if (!rst_n) pbch_timing <= 1'b0;
+    else if (dec_taken && sched_dec_start.pbch && !sched_dec_start.two_path) begin
+      pbch_timing      <= 1'b1;
+      pbch_start_cycle <= cover_cycle;
+    end else if (pbch_timing && dec_sched_done_valid) begin
+      pbch_timing <= 1'b0;
+      $display("PERF pbch_decode_cycles=%0d", cover_cycle - pbch_start_cycle);
+    end
+  end
+
   // DUPLICATES
   cp_dup_removed :
   cover property (@(posedge clk) rst_n && dup_rbuf_req_valid && dup_rbuf_req_ready &&

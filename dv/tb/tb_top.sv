@@ -1997,13 +1997,24 @@ module tb_top;
     job_checker.final_check(int'(value[15:0]));
   endtask
 
-  // Word 3 of each status record holds the job's cycle count.
+  // Word 3 of each status record holds the job's cycle count. The OSD attempts, records with
+  // osd_skipped and rejections follow for the performance report.
   task automatic report_job_cycles();
     foreach (job_checker.completed_jobs[i]) begin
       job_t job = job_checker.completed_jobs[i];
-      logic [31:0] cycles = u_mem.peek(job.status_address) [127:96];
+      logic [127:0] first = u_mem.peek(job.status_address);
+      logic [127:0] second = u_mem.peek(job.status_address + 16);
+      logic [31:0] cycles = first[127:96];
+      int unsigned skipped = 0;
       if (!job.status_ok || cycles == 32'hA5A5_A5A5) continue;
-      $display("job %0d tag %h took %0d cycles", job.index, job.tag, cycles);
+      if (job.header_ok)
+        for (int unsigned r = 0; r < job.candidates; r++) begin
+          logic [127:0] line = u_mem.peek(job.result_address + 64'(RECORD_BYTES * r) + 16);
+          skipped += int'(line[OSD_SKIPPED_BIT]);
+        end
+      $display("job %0d tag %h took %0d cycles, osd_attempts=%0d osd_skipped=%0d rejections=%0d",
+               job.index, job.tag, cycles, first[79:72], skipped,
+               second[STATUS_REJECTIONS_LOW+:8]);
       if (longint'(cycles) > longest_job) longest_job = longint'(cycles);
     end
   endtask
