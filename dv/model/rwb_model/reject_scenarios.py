@@ -16,8 +16,10 @@ from .layout import FAIL, PASS
 from .osd import osd_records
 from .osd_scenarios import OPEN_BUDGET, RECOVERY_DB, UNIFORM_ACCEPT, osd_defaults
 from .rate_recovery import recover_fixed, soft_sum
-from .rejection import (REG_CNT_REJECTIONS, REJECT_CLASSES, REJECT_THRESHOLD_RESET, read_reject_thresholds,
-                        reg_reject_threshold, reject_descriptors, write_reject_thresholds)
+from .rejection import (REG_CNT_REJECTIONS, REJECT_THRESHOLD_RESET, read_reject_thresholds,
+                        reg_reject_threshold, reject_descriptors, threshold_pair, threshold_value,
+                        write_reject_thresholds)
+from .rejection import reject_class as boundary_class
 from .scenarios import SCENARIOS, require, rnti_list, scenario, test_plan_job
 
 REG_CNT_ESCALATIONS = COUNTERS["escalations"]
@@ -25,12 +27,33 @@ THRESHOLD_ONE = 1 << 16
 CTRL_ABORT_ENABLE = 3
 
 
+# Release 1.2's ten ratio classes, by level and A up to 40 or over. The scenarios of that
+# release keep their thresholds by ratio class, and each is written as BASE with SLOPE 0 to the
+# two rejection classes that cover it, which gives the same decodes.
+RATIO_CLASSES = 10
+
+
+def spread(thresholds):
+    """REJECT_THRESHOLD by rejection class from thresholds by ratio class."""
+    out = {}
+    for ratio_class, value in thresholds.items():
+        level, wide = divmod(ratio_class, 2)
+        for band in ((2, 3) if wide else (0, 1)):
+            out[4 * level + band] = value
+    return out
+
+
 def write_reject(s, thresholds, events=None):
-    """REJECT_THRESHOLD writes, placed where the next job takes them."""
+    """REJECT_THRESHOLD writes by ratio class, placed where the next job takes them."""
     if events is None:
-        write_reject_thresholds(s, thresholds)
+        write_reject_thresholds(s, spread(thresholds))
     else:
-        events += [("write_reg", reg_reject_threshold(c), value) for c, value in sorted(thresholds.items())]
+        events += [("write_reg", reg_reject_threshold(r), threshold_value(*threshold_pair(value)))
+                   for r, value in sorted(spread(thresholds).items())]
+
+
+def read_reject(s, thresholds):
+    read_reject_thresholds(s, spread(thresholds))
 
 
 # EIGHT-PATH DECODES WITH THE TEST
@@ -250,7 +273,7 @@ def reject_node_ends(s):
     s.add_occasion(occasion, "job0")
     s.setup["tail"] = 0
     write_reject(s, thresholds)
-    read_reject_thresholds(s, thresholds)
+    read_reject(s, thresholds)
     s.events.append(("tail", 1))
     s.notes.append(f"thresholds {thresholds}; rejected at node 0 of {first.nodes}, {middle_node} of "
                    f"{middle.nodes}, the last of {last.nodes} with a pass, {merged_node} of {merged.nodes} "
@@ -295,28 +318,29 @@ def reject_thresholds(s):
     # job without the bit. The reset values are read first, the thresholds are written between the
     # jobs and read back, and
     # CNT_REJECTIONS is read after each job against counts formed here from the decoder alone.
-    zero = dict.fromkeys(range(REJECT_CLASSES), 0)
-    off = dict.fromkeys(range(REJECT_CLASSES), 0xFFFFFFFF)
+    zero = dict.fromkeys(range(RATIO_CLASSES), 0)
+    off = dict.fromkeys(range(RATIO_CLASSES), 0xFFFFFFFF)
     first, first_occasion = class_job(s, "job0", early_reject=1)
     second, second_occasion = class_job(s, "job1", early_reject=1)
     third, _ = class_job(s, "job2", early_reject=0)
     low = rejections(first, first_occasion.values, zero)
-    high = rejections(second, second_occasion.values, dict.fromkeys(range(REJECT_CLASSES), REJECT_OFF))
+    high = rejections(second, second_occasion.values, dict.fromkeys(range(RATIO_CLASSES), REJECT_OFF))
     require(low >= 8 and high == 0, f"reject_thresholds: {low} and {high} rejections")
     s.setup["tail"] = 0
     read_reject_thresholds(s, dict(enumerate(REJECT_THRESHOLD_RESET)))
     s.events.append(("read_reg", REG_CNT_REJECTIONS, 0))
     write_reject(s, zero)
-    read_reject_thresholds(s, zero)
+    read_reject(s, zero)
     s.events += [("tail", 1), ("wait_head", 1), ("wait_cycles", 20), ("read_reg", REG_CNT_REJECTIONS, low)]
     write_reject(s, off)
-    read_reject_thresholds(s, off)
+    read_reject(s, off)
     s.events += [("tail", 2), ("wait_head", 2), ("wait_cycles", 20), ("read_reg", REG_CNT_REJECTIONS, low)]
 
     # byte lanes, then threshold 0 for the job without the bit
     s.events += [("write_strb", reg_reject_threshold(3), 0x0000_1200, 0x2),
                  ("write_strb", reg_reject_threshold(7), 0x5A5A_5A34, 0x5),
-                 ("read_reg", reg_reject_threshold(3), 0x12FF), ("read_reg", reg_reject_threshold(7), 0xFF34)]
+                 ("read_reg", reg_reject_threshold(3), 0xFFFF_12FF),
+                 ("read_reg", reg_reject_threshold(7), 0xFF5A_FF34)]
     write_reject(s, zero)
     s.events += [("tail", 3), ("wait_head", 3), ("wait_cycles", 20), ("read_reg", REG_CNT_REJECTIONS, low)]
     s.notes.append(f"job 0 rejects {low} decodes at threshold 0, job 1 none at 0xFFFF, job 2 has no "
@@ -423,7 +447,7 @@ def reject_invalid_underrun(s):
     beats[-1].tlast = 1
     s.add_beats(beats)
     s.setup["tail"] = 0
-    write_reject(s, dict.fromkeys(range(REJECT_CLASSES), 0))
+    write_reject(s, dict.fromkeys(range(RATIO_CLASSES), 0))
     s.events.append(("tail", 1))
     s.notes.append("6 of 16 CCEs arrive; candidates 0, 2, 3, 4, 5 and 8 are rejected at threshold 0, 1 (K "
                    "over E) and 9 (a fifth size) are INVALID and 6 and 7 UNDERRUN")
@@ -478,7 +502,7 @@ def reject_adaptive_two_path(s):
     s.add_occasion(occasion, "job0")
     s.setup["tail"] = 0
     write_thresholds(s, {0: esc_threshold, 2: 0})
-    write_reject(s, dict.fromkeys(range(REJECT_CLASSES), 0))
+    write_reject(s, dict.fromkeys(range(RATIO_CLASSES), 0))
     s.events += [("tail", 1), ("wait_head", 1), ("wait_cycles", 20), ("read_reg", REG_CNT_REJECTIONS, 2),
                  ("read_reg", REG_CNT_ESCALATIONS, 2)]
     s.notes.append(f"ESC_THRESHOLD[0] = {esc_threshold}, every REJECT_THRESHOLD 0; AL1 group: lane 0 passes "
@@ -593,7 +617,7 @@ def reject_escalations(s):
     thresholds[4] = middle_threshold(lane_trial(occasion, desc, 7))
 
     require(first.escalated and rejected_at(weak, thresholds[0]) < 0, "reject_escalations: the weak DCI")
-    count = rejections(desc, occasion.values, [thresholds.get(c, REJECT_OFF) for c in range(REJECT_CLASSES)],
+    count = rejections(desc, occasion.values, [thresholds.get(c, REJECT_OFF) for c in range(RATIO_CLASSES)],
                        adaptive=True)
     escalated = escalations(desc, occasion.values, lambda c: ESC_RESET[c])
     require(count == 5 and escalated == 7, f"reject_escalations: {count} rejections, {escalated} escalations")
@@ -712,8 +736,8 @@ def reject_between(s):
         middle = middle_threshold(trial)
         first_set[klass] = middle if middle is not None else 0
         second_set[klass] = REJECT_OFF if klass % 2 else (middle or 0) // 2
-    before = rejections(descs[1], occasion.values, [first_set.get(c, REJECT_OFF) for c in range(REJECT_CLASSES)])
-    after = rejections(descs[3], occasion.values, [second_set.get(c, REJECT_OFF) for c in range(REJECT_CLASSES)])
+    before = rejections(descs[1], occasion.values, [first_set.get(c, REJECT_OFF) for c in range(RATIO_CLASSES)])
+    after = rejections(descs[3], occasion.values, [second_set.get(c, REJECT_OFF) for c in range(RATIO_CLASSES)])
     plain = [decode_job(desc, occasion.values, 24, 0, 0, UNIFORM_ACCEPT) for desc in (descs[0], descs[2])]
     require([r.to_bytes() for r in plain[0].records] == [r.to_bytes() for r in plain[1].records],
             "reject_between: the jobs without the bit differ")
@@ -726,7 +750,7 @@ def reject_between(s):
     write_reject(s, first_set)
     s.events += [("tail", 2), ("wait_head", 2)]
     write_reject(s, second_set)
-    read_reject_thresholds(s, second_set)
+    read_reject(s, second_set)
     s.events += [("tail", 4), ("wait_head", 4), ("wait_cycles", 20),
                  ("read_reg", REG_CNT_REJECTIONS, before + after)]
     s.notes.append(f"jobs 1 and 3 have the bit and reject {before} and {after} decodes, at {first_set} and "
@@ -944,12 +968,12 @@ def reject_traffic(base):
     def run(s):
         reject_descriptors(s, 0.5, s.rng("early_reject"))
         draw = s.rng("reject_thresholds")
-        values = {c: int(draw.choice(TRAFFIC_THRESHOLDS)) for c in range(REJECT_CLASSES)}
+        values = {c: int(draw.choice(TRAFFIC_THRESHOLDS)) for c in range(RATIO_CLASSES)}
         SCENARIOS[f"adaptive_{base}"](s)
 
         # the testbench writes them before the first post and again after every reset
-        for c, value in values.items():
-            s.setup[f"reject_threshold_{c}"] = value
+        for r, value in spread(values).items():
+            s.setup[f"reject_threshold_{r}"] = value
         if s.setup.get("abortable_jobs"):
             s.register_masks[REG_CNT_REJECTIONS] = 0
         s.notes.append(f"early_reject share 0.5, REJECT_THRESHOLD {values}")
@@ -1011,7 +1035,7 @@ def noise_job(s, early_reject):
     s.setup["mem_latency_min"] = s.setup["mem_latency_max"] = 16
 
     # rejected node and the node where the decode stops without the test
-    threshold = REJECT_THRESHOLD_RESET[reject_class(desc, 0)]
+    threshold = REJECT_THRESHOLD_RESET[boundary_class(NOISE_JOB_LEVEL, NOISE_JOB_SIZE)]
     ends = []
     for cand in range(NOISE_JOB_CANDIDATES):
         trial = eight_path_trial(occasion.values, desc, [cand])
