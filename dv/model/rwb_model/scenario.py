@@ -56,7 +56,7 @@ class Scenario:
         self.descriptor_count += 1
         desc.job_tag = (0x1100 * self.descriptor_count) & 0xFFFF if tag is None else tag
         desc.num_cce = num_cce
-        desc.candidates = [e if isinstance(e, CandidateEntry) else CandidateEntry(*e) for e in entries]
+        desc.candidates = [e if hasattr(e, "word") else CandidateEntry(*e) for e in entries]
         desc.num_cand = len(desc.candidates)
         desc.num_rnti = len(rntis)
         desc.rnti = list(rntis) + [0] * (8 - len(rntis))

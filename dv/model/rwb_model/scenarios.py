@@ -1284,3 +1284,5 @@ from . import counter_scenarios  # noqa: E402,F401  registers the counter timing
 from . import adaptive_scenarios  # noqa: E402,F401  registers the adaptive decoding scenarios
 from . import reject_scenarios  # noqa: E402,F401  registers the early rejection scenarios
 from . import cover_scenarios  # noqa: E402,F401  registers the scenarios added for cover points
+from . import pbch_scenarios  # noqa: E402,F401  registers the PBCH scenarios
+from . import boundary_scenarios  # noqa: E402,F401  registers the rejection boundary scenarios
