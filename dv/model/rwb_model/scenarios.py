@@ -13,6 +13,7 @@ from .layout import DESCRIPTOR_BYTES, FAIL, PASS, RECORD_BYTES, Descriptor
 from .scenario import Scenario
 from .nodes import node_program, node_program_of_mask
 from .rate_recovery import recover_fixed
+from .pbch import REG_PBCH_FLOOR
 from .rejection import REJECT_THRESHOLD_REGS
 
 SCENARIOS = {}
@@ -991,13 +992,14 @@ def registers(s):
     listed = ([REG_ID, REG_CTRL, REG_STATUS, REG_RING_BASE_LO, REG_RING_BASE_HI, REG_RING_SIZE,
                REG_RING_HEAD, REG_RING_TAIL, REG_IRQ_STATUS, REG_IRQ_ENABLE, REG_STREAM_TIMEOUT,
                REG_ERROR] + list(COUNTERS.values()) + OSD_ACCEPT_REGS + ESC_THRESHOLD_REGS
-              + REJECT_THRESHOLD_REGS)
+              + REJECT_THRESHOLD_REGS + [REG_PBCH_FLOOR])
     # 0x034 and 0x038 held the single OSD threshold and floor, the OSD class table ends at 0x0CC,
-    # the escalation table at 0x124 and the rejection table at 0x164
-    unlisted = [0x00C, 0x034, 0x038, 0x03C, 0x064, 0x07C, 0x0D0, 0x0FC, 0x128, 0x13C, 0x168, 0x7FC,
+    # the escalation table at 0x124, the rejection table at 0x18C and PBCH_FLOOR is at 0x190
+    unlisted = [0x00C, 0x034, 0x038, 0x03C, 0x064, 0x07C, 0x0D0, 0x0FC, 0x128, 0x13C, 0x194, 0x7FC,
                 0xFFC]
     read_write = [REG_RING_BASE_LO, REG_RING_BASE_HI, REG_RING_SIZE, REG_RING_TAIL, REG_IRQ_ENABLE,
                   REG_STREAM_TIMEOUT] + OSD_ACCEPT_REGS + ESC_THRESHOLD_REGS + REJECT_THRESHOLD_REGS
+    read_write += [REG_PBCH_FLOOR]
     read_only = [REG_ID, REG_STATUS, REG_RING_HEAD, REG_ERROR] + list(COUNTERS.values())
 
     # reset values
