@@ -477,7 +477,7 @@ def pbch_traffic_job(s, name, number, budget, count, duplicate=False, heavy=Fals
     return desc, occasion
 
 
-def pbch_traffic(base, share=0.5):
+def pbch_traffic(base, share=0.7):
     def run(s):
         plain = traffic_scenarios.traffic_job
         draw = s.rng("pbch_share")
