@@ -158,10 +158,11 @@ def perf_pbch_job(s):
 
 # FLOOR
 def exact_block(payload, cell_id, lmax64, total):
-    """Noiseless soft values of a block, magnitude 2 or 3, whose S is total."""
+    """Noiseless soft values of a block, of two neighbouring magnitudes, whose S is total."""
     bits = encode_pbch(payload, cell_id, lmax64)
-    magnitude = np.full(PBCH_VALUES, 2, dtype=np.int64)
-    magnitude[: total - 2 * PBCH_VALUES] = 3
+    low, extra = divmod(total, PBCH_VALUES)
+    magnitude = np.full(PBCH_VALUES, low, dtype=np.int64)
+    magnitude[:extra] = low + 1
     return np.where(bits == 0, magnitude, -magnitude)
 
 
@@ -240,7 +241,8 @@ def pbch_checks(s):
 # OSD
 def lost_block(s, desc, cand, name, draws=2000):
     """Soft values of a block that list decoding loses and OSD recovers at the reset settings:
-    about 50 strong values of the codeword among values of magnitude 1 and 2 and random sign."""
+    about 50 strong values of the codeword among values of magnitude 1 to 4 and random sign, so
+    that S is over the floor."""
     entry = desc.candidates[cand]
     single = pbch_descriptor(s, PBCH_SLOTS, [(0, entry.cell_id, entry.lmax64)], osd_enable=1,
                              cycle_budget=OPEN_BUDGET)
@@ -249,9 +251,9 @@ def lost_block(s, desc, cand, name, draws=2000):
         rng = s.rng("lost", name, number)
         payload = block_payload(rng, entry.lmax64, number % 4, top_bits=True)
         bits = encode_pbch(payload, entry.cell_id, entry.lmax64)
-        values = rng.choice([-2, -1, 1, 2], PBCH_VALUES)
+        values = rng.choice([-4, -3, -2, -1, 1, 2, 3, 4], PBCH_VALUES)
         strong = rng.choice(PBCH_VALUES, int(rng.integers(44, 60)), replace=False)
-        values[strong] = np.where(bits[strong] == 0, 20, -20)
+        values[strong] = np.where(bits[strong] == 0, 31, -31)
         record = job_records(single, values)[0]
         if record.osd and passes_with(record, payload):
             return payload, values
