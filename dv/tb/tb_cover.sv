@@ -436,13 +436,30 @@ module tb_cover
                   sched_dec_start.params.e < EW'(sched_dec_start.params.k) + EW'(32));
 
   // PBCH
-  for (genvar v = 0; v < 4; v++) begin : g_pbch_v
-    cp_pbch_pass_lmax8 :
-    cover property (@(posedge clk) pbch_list_pass && pbch_v == 2'(v) && job_lmax8 && !job_lmax64);
+  // One label per v and L_max, since the coverage summary adds up a label's instances
+  cp_pbch_v0_lmax8 :
+  cover property (@(posedge clk) pbch_list_pass && pbch_v == 2'd0 && job_lmax8 && !job_lmax64);
 
-    cp_pbch_pass_lmax64 :
-    cover property (@(posedge clk) pbch_list_pass && pbch_v == 2'(v) && job_lmax64 && !job_lmax8);
-  end
+  cp_pbch_v1_lmax8 :
+  cover property (@(posedge clk) pbch_list_pass && pbch_v == 2'd1 && job_lmax8 && !job_lmax64);
+
+  cp_pbch_v2_lmax8 :
+  cover property (@(posedge clk) pbch_list_pass && pbch_v == 2'd2 && job_lmax8 && !job_lmax64);
+
+  cp_pbch_v3_lmax8 :
+  cover property (@(posedge clk) pbch_list_pass && pbch_v == 2'd3 && job_lmax8 && !job_lmax64);
+
+  cp_pbch_v0_lmax64 :
+  cover property (@(posedge clk) pbch_list_pass && pbch_v == 2'd0 && job_lmax64 && !job_lmax8);
+
+  cp_pbch_v1_lmax64 :
+  cover property (@(posedge clk) pbch_list_pass && pbch_v == 2'd1 && job_lmax64 && !job_lmax8);
+
+  cp_pbch_v2_lmax64 :
+  cover property (@(posedge clk) pbch_list_pass && pbch_v == 2'd2 && job_lmax64 && !job_lmax8);
+
+  cp_pbch_v3_lmax64 :
+  cover property (@(posedge clk) pbch_list_pass && pbch_v == 2'd3 && job_lmax64 && !job_lmax8);
 
   cp_pbch_floor_fail :
   cover property (@(posedge clk) rst_n && dec_sched_result_valid && under_floor &&

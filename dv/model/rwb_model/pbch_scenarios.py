@@ -134,6 +134,26 @@ def pbch_blocks(s):
 
 
 @scenario
+def pbch_lmax(s):
+    # Two jobs of eight blocks, all L_max 8 in job 0 and all L_max 64 in job 1, each v on two
+    # blocks with the three last bits clear on one and set on the other.
+    for job, lmax64 in enumerate((0, 1)):
+        name = f"job{job}"
+        rng = s.rng("cells", name)
+        entries = [(8 * k, int(rng.integers(0, 1008)), lmax64) for k in range(8)]
+        desc = pbch_descriptor(s, 64, entries)
+        occasion = s.occasion(64, CLEAN_DB, name)
+        payloads = [block_payload(s.rng("payload", name, k), lmax64, k % 4, top_bits=k >= 4) for k in range(8)]
+        for k, payload in enumerate(payloads):
+            send_block(s, occasion, desc, k, payload)
+        records = job_records(desc, occasion.values)
+        require(all(passes_with(r, p) for r, p in zip(records, payloads)), f"pbch_lmax: a block of job {job} is lost")
+        s.place(desc)
+        s.add_occasion(occasion, name)
+    s.setup["tail"] = 2
+
+
+@scenario
 def perf_pbch_block(s):
     # One clean block alone, for its decode time at eight paths.
     desc = pbch_descriptor(s, 8, [(0, 1007, 1)])
