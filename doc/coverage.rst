@@ -109,6 +109,16 @@ plan. Verilator counts a cover property as a user point whatever
 ``coverage.vlt`` says, and a label's count is the sum over all runs. The
 unlabelled cover properties of the bound checkers are not reported.
 
+The nineteen points of PBCH jobs and the rejection boundary (``cp_pbch_*``,
+``cp_abort_pbch_*``, ``cp_reject_by_base``, ``cp_reject_by_slope`` and
+``cp_reject_exempt_decode``, listed in the test plan) are counted the same
+way. The tests that aim at them are ``pbch_lmax`` and ``pbch_blocks`` for
+the v points, ``pbch_floor``, ``pbch_checks``, ``pbch_osd``,
+``pbch_adaptive``, ``pbch_early_reject``, ``pbch_abort``,
+``boundary_node_ends``, ``boundary_escalations`` and ``boundary_limits``.
+They are not yet in the counts below, which were taken before the two
+features.
+
 Exclusions
 ----------
 

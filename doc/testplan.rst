@@ -1032,6 +1032,188 @@ of the testbench's random stalls can move them. We do not test a
 ``REJECT_THRESHOLD`` write while a job is posted, whose effect depends on
 which decodes have started.
 
+PBCH jobs
+---------
+
+These scenarios set the descriptor bit ``pbch``. A block's soft values come
+from the model's own PBCH encoder, which scrambles and interleaves a payload
+``ā`` for the block's cell ID and L_max flag (Decoder algorithm, PBCH
+decoding). The generator checks with the model that every block it calls
+clean passes with its payload and every noise block fails, and the run is
+compared with the model record for record, payload included, so each PASS
+also checks descrambling and deinterleaving. The testbench accepts a PBCH
+header whatever its RNTI count.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Scenario
+     - Seeds
+     - Covers
+   * - ``pbch_blocks``
+     - 1 (also in Verilator) and 2
+     - one job of 16 blocks over 128 slots with no stall, so the stream
+       runs at one beat per cycle. Eight blocks pass at Es/N0 -7 dB, one
+       for each v and L_max, among four noise blocks and four weak ones at
+       -10.5 dB. Cell IDs 0 and 1007 are among the passes, and blocks with
+       v of 1 and 2 carry the three last bits set (SSB index bits for L_max
+       64, the top bit of k_SSB for L_max 8)
+   * - ``pbch_lmax``
+     - 1
+     - a job of eight L_max 8 blocks and a job of eight L_max 64 blocks,
+       each v on two blocks, one with the three last bits set
+   * - ``pbch_floor``
+     - 1
+     - four jobs on one occasion: an all-zero block, noiseless blocks whose
+       S is one under the reset floor and exactly at it, and a block at
+       -7 dB. The floor is read at reset and written before the later jobs
+       (1,000, 0 and 0xFFFF) and read back. The all-zero block passes, with
+       metric 0, only at floor 0, and no block passes at 0xFFFF
+   * - ``pbch_checks``
+     - 1 (also in Verilator)
+     - identical repeated entries (merged, identical records), a repeated
+       slot with another cell ID and with another L_max (INVALID 0x17),
+       cell IDs 1008 and 1023 (0x16), blocks past ``num_cce`` (0x12, also
+       one that is past it and over 1007), an entry on the slot of an
+       earlier INVALID entry, which decodes, and a block in slots 120 to
+       127. The header's RNTI count is 9
+   * - ``pbch_osd``
+     - 1
+     - a block that list decoding loses and OSD recovers at the reset
+       settings, with L_max 64 and cell ID 1007 so that its payload must be
+       descrambled, and a noise block whose attempt fails, in a job with
+       ``osd_rnti_mask`` 0 and an open budget. The same job with a budget of
+       1,000 cycles skips both attempts (cost 2,368 with the reserve)
+   * - ``pbch_adaptive``, ``pbch_early_reject``,
+       ``pbch_adaptive_reject``
+     - 1 each (``pbch_adaptive_reject`` also in Verilator)
+     - the job of ``pbch_blocks`` with ``adaptive``, ``early_reject`` or
+       both. With ``early_reject``, ``REJECT_THRESHOLD[13]`` takes the lowest
+       BASE (SLOPE 0) that keeps every clean block, which must reject at
+       least one noise block
+   * - ``pbch_between``
+     - 1 (also in Verilator)
+     - PDCCH, PBCH, PDCCH and PBCH jobs with OSD on an open budget. Both
+       PDCCH jobs hold a 32-bit DCI at AL8 and a failed AL8 32-bit candidate
+       that OSD takes, on the same values, so the second comes right after a
+       PBCH job and the first right before one. Each pair of jobs must give
+       the same records, so no zero preset or OSD table is carried over
+   * - ``pbch_abort``
+     - 1, 3, 5, 101 and 103
+     - a job of four blocks, two clean and two noise, aborted after its last
+       beat with no stall, then a PDCCH job with an AL8 32-bit DCI and a PBCH
+       job. Seeds n up to 100 abort 100 + 250(n - 1) cycles after the last
+       beat, across the decodes of the job without OSD, and seeds from 101
+       abort 1,500 + 400(n - 101) cycles after it, in the OSD attempts of the
+       noise blocks of the same job with OSD. Checked by the abort rules
+   * - ``pbch_reset``
+     - 1 to 4 (2 from a random state, 3 also in Verilator)
+     - the job of ``pbch_abort`` with the floor written to 1,000, cut by a
+       reset 300 and 800 cycles after its last beat (seeds 1 and 3, in its
+       decodes) or 1,800 and 3,500 cycles after it with OSD (seeds 2 and 4),
+       with the testbench's access in the first cycle after the reset. A
+       PDCCH and a PBCH job follow from slot 0 at the reset floor
+   * - ``pbch_traffic_jobs``, ``pbch_traffic_abort``,
+       ``pbch_traffic_reset``
+     - ``pbch_traffic_jobs`` 1 and 2 (2 also in Verilator),
+       ``pbch_traffic_abort`` 2 and 3, ``pbch_traffic_reset`` 1 (from a
+       random state) and 2
+     - the random traffic scenarios with each job a PBCH job with
+       probability 0.7, except the job that an abort or reset cuts: up to
+       16 blocks on random slots, some overlapping, repeated with the same or
+       another cell ID, now and then a cell ID over 1007 or a block past
+       ``num_cce``, with OSD, random budgets and stalls
+
+Rejection boundary
+------------------
+
+These scenarios test the rule ``offset_j * 2**22 > S * (BASE * 2**6 +
+SLOPE * F_j)`` in the twenty classes. The generator takes each decode's
+offset and ``F_j`` at every node end from the model's decode without the
+test, and forms from them the range of BASE for a given SLOPE, or of SLOPE
+for a given BASE, that rejects the decode at a chosen node end and at none
+before. It then checks the chosen pairs against the model's rule.
+Release 1.2's scenarios (``reject_*``) keep their thresholds by ratio class
+and write each as BASE with SLOPE 0 into the two rejection classes that
+cover it. Their vectors were generated before and after the change and are
+the same, memory and records included.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Scenario
+     - Seeds
+     - Covers
+   * - ``boundary_node_ends``
+     - 1 (also in Verilator) and 2
+     - AL1 noise rejected at the first node end by BASE alone (SLOPE 0, the
+       highest BASE that rejects there), AL4 noise rejected at the node end
+       after a RATE0 node of 8 or more positions by a pair whose SLOPE term
+       decides (the highest SLOPE that rejects there, so one more keeps it),
+       an AL2 56-bit DCI rejected at the last node end although a path
+       passes the CRC, a merged AL8 decode of two members rejected partway,
+       and an AL16 DCI kept at the lowest BASE that keeps it. The offset does
+       not move at the end of a RATE0 node itself, so a rejection after one
+       comes at the next node end
+   * - ``boundary_slope_zero``
+     - 1
+     - one noise decode per level at 40 and 60 bits in two jobs with SLOPE 0:
+       the lowest BASE that keeps each decode by release 1.2's ratio rule,
+       then one less. The generator forms each rejecting node by the ratio
+       rule and requires the model's node to be the same
+   * - ``boundary_classes``
+     - 1
+     - a candidate in every one of the twenty classes, DCIs on some, in
+       three jobs: every register 0 with the bit, all ones with it and 0
+       without it. The registers are read at reset, written between jobs and
+       read back, and ``CNT_REJECTIONS`` is read after each job
+   * - ``boundary_limits``
+     - 1 (from a random state)
+     - all-zero candidates (S = 0, a merged decode among them) at (0, 0)
+       and (0, 0xFFFF), AL1 candidates of 84 bits (K = E, no counted
+       position) at threshold 0, and AL16 candidates of 60 and 100 bits
+       holding only -32 and +31 at BASE 0xFFFE and SLOPE 0xFFFF, whose limit
+       passes 2\ :sup:`32`. No decode is rejected
+   * - ``boundary_escalations``
+     - 1
+     - an adaptive job of eight AL1 40-bit noise lanes that all escalate,
+       with BASE 0 and the SLOPE that rejects the first escalation in the
+       middle of its program
+   * - ``boundary_abort``
+     - 4, 6, 101, 104, 107, 110, 113 and 116
+     - the job of ``reject_abort`` with (BASE, SLOPE) pairs that reject the
+       five noise decodes partway, aborted at the same delays as
+       ``reject_abort`` (coarse from 100, fine from 620)
+   * - ``boundary_reset``
+     - 1 to 4 (2 from a random state, 3 also in Verilator)
+     - the same job cut by a reset 550, 800, 1,000 and 1,200 cycles after its
+       last beat, with the pairs written again after the reset
+   * - ``boundary_traffic_jobs``, ``boundary_traffic_abort``,
+       ``boundary_traffic_reset``
+     - 1 and 2 each (``boundary_traffic_jobs`` 2 also in Verilator,
+       ``boundary_traffic_reset`` 1 from a random state)
+     - the adaptive traffic scenarios with ``early_reject`` in half the jobs
+       and a pair per class drawn from (0, 0), (2,000, 0), (0, 300),
+       (2,000, 600), (6,000, 1,500), (0, 3,000), (12,000, 0) and BASE off
+   * - ``boundary_noise_40``, ``boundary_noise_60``
+     - 1 each
+     - 24 noise-only candidates of one size (40 or 60 bits) in the test
+       plan's layout over 128 CCEs, with each class at the highest BASE
+       (SLOPE 0) that rejects half its decodes before position N/2. The
+       generator requires that every class that is not exempt rejects at
+       least half its decodes at a node end before N/2
+   * - ``boundary_noise_reset_40``, ``boundary_noise_reset_60``
+     - 1 each
+     - the same jobs at the reset values. They are known failing while the
+       reset values are release 1.2's ratios with SLOPE 0, which reject no
+       such decode before N/2, so the generator stops on the aim
+
+The abort and reset delays of ``pbch_abort``, ``pbch_reset``,
+``boundary_abort`` and ``boundary_reset`` are placed by the model's decode
+lengths, not yet by a probe of the integrated RTL, so the fine seeds of
+``boundary_abort`` still have to be measured against the cycle of the first
+rejection before they can be said to fall in it.
+
 Cover points
 ------------
 
@@ -1152,6 +1334,73 @@ the design saw it.
      - a duplicate is marked in the result buffer
    * - ``cp_dup_disabled_job``
      - duplicate removal starts for a job that does not enable it
+
+Cover points of PBCH and the rejection boundary
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Nineteen points in ``dv/tb/tb_cover.sv`` watch the two features. The job
+flags follow the scheduler's job, and L_max is known only per job, so the
+v points count a pass in a job whose valid blocks all share one L_max.
+Rejection by BASE or by SLOPE is told from the pair that the decode took at
+its start.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Hit when
+   * - ``cp_pbch_v0_lmax8`` to ``cp_pbch_v3_lmax8``,
+       ``cp_pbch_v0_lmax64`` to ``cp_pbch_v3_lmax64``
+     - a PBCH pass from list decoding is written with that v (record bits
+       25 and 26) in a job of L_max 8 or L_max 64 blocks only
+   * - ``cp_pbch_floor_fail``
+     - a PBCH decode that started with S under its floor gives a FAIL
+       result without ``rejected``
+   * - ``cp_pbch_invalid_cell_id``, ``cp_pbch_invalid_repeat``
+     - an entry fails check 0x16 or 0x17
+   * - ``cp_pbch_osd_pass``
+     - an OSD pass of a PBCH job is written
+   * - ``cp_pbch_escalation``, ``cp_pbch_rejected``
+     - an escalation of a PBCH decode starts, a PBCH record is written
+       with ``rejected``
+   * - ``cp_abort_pbch_decode``, ``cp_abort_pbch_osd``
+     - an abort arrives while a PBCH decode runs, or while an OSD attempt
+       of a PBCH job runs
+   * - ``cp_reject_by_base``
+     - a record is written with ``rejected`` from a decode whose SLOPE is 0
+       and BASE neither 0 nor off
+   * - ``cp_reject_by_slope``
+     - a record is written with ``rejected`` from a decode whose BASE is 0
+       and SLOPE is not, so its limit is the SLOPE term alone
+   * - ``cp_reject_exempt_decode``
+     - an eight-path AL1 decode with ``early_reject`` starts whose E - K is
+       under 32, which leaves fewer than 32 counted positions
+
+Performance runs of PBCH and the rejection boundary
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make perf`` adds these runs, each alone and with no stall:
+
+- ``perf_pbch_block``, one block at eight paths. The cover module prints the
+  cycles from the decode's start to its verdict, held to the candidate
+  target of 1,100 cycles.
+- ``perf_pbch_job``, the 16 blocks of ``pbch_blocks``, printed with no
+  target.
+- The test plan's job in the four combinations of ``adaptive`` and
+  ``early_reject`` with OSD on (``perf_job``, ``perf_job_adaptive``,
+  ``perf_job_reject``, ``perf_job_adaptive_reject``), each held to 24,000
+  cycles, with its OSD attempts and ``osd_skipped`` records printed from the
+  testbench's job line.
+- The same job with OSD disabled, in the same four combinations
+  (``perf_job_no_osd``, ``perf_job_adaptive_no_osd``,
+  ``perf_job_reject_no_osd``, ``perf_job_adaptive_reject_no_osd``). Each job
+  with ``early_reject`` must be shorter than the same job without it, and a
+  job that is not counts as a missed target. At the interim reset values no
+  decode of this job is rejected, so this fails until the measured values
+  land.
+- ``boundary_noise_40`` and ``boundary_noise_60``, printed with their
+  rejected records.
+
 
 Sign-off runs
 -------------
