@@ -18,6 +18,7 @@ package tb_pkg;
     longint unsigned result_address;
     longint unsigned status_address;
     int unsigned     candidates;
+    bit              pbch;            // the entries are PBCH blocks
     logic [15:0]     tag;
     longint unsigned cycle_budget;
     logic [7:0]      occasion;
@@ -36,6 +37,7 @@ package tb_pkg;
 
     job.index = index;
     job.tag = word_0[15:0];
+    job.pbch = pbch;
     job.candidates = int'(word_0[31:24]);
     job.cycle_budget = longint'(words_0_3[95:64]);
     job.occasion = words_0_3[103:96];

@@ -1531,8 +1531,11 @@ module tb_top;
       longint unsigned address = job.result_address + 64'(RECORD_BYTES) * candidate;
       int unsigned key = 64 * index + candidate;
       logic [31:0] entry = memory_word(descriptor_address(index) + 64 + 4 * candidate);
+      // A PBCH record carries the level and size of a 32-bit DCI at AL8, not the entry's bits.
+      logic [2:0] aborted_level = job.pbch ? 3'd3 : entry[10:8];
+      logic [7:0] aborted_size = job.pbch ? 8'd32 : entry[23:16];
       logic [127:0] aborted_second = {
-        5'b0, entry[10:8], entry[23:16], 16'b0, 32'b0, 28'b0, OUTCOME_ABORTED, 32'b0
+        5'b0, aborted_level, aborted_size, 16'b0, 32'b0, 28'b0, OUTCOME_ABORTED, 32'b0
       };
       logic [127:0] seen_first = u_mem.peek(address);
       logic [127:0] seen_second = u_mem.peek(address + 16);
