@@ -26,6 +26,7 @@ module tb_top;
   localparam logic [11:0] REG_STREAM_TIMEOUT = 12'h02C;
   localparam logic [11:0] REG_OSD_ACCEPT = 12'h080;  // threshold of class c at 8c, floor at 8c + 4
   localparam int unsigned OSD_CLASSES = 10;
+  localparam int unsigned REJECT_CLASSES = 20;
   localparam logic [11:0] REG_CNT_JOBS = 12'h040;
   localparam logic [11:0] REG_CNT_RECORDS = 12'h044;
   localparam logic [11:0] REG_CNT_PASSES = 12'h048;
@@ -36,7 +37,8 @@ module tb_top;
   localparam logic [11:0] REG_CNT_ESCALATIONS = 12'h05C;
   localparam logic [11:0] REG_CNT_REJECTIONS = 12'h060;
   localparam logic [11:0] REG_ESC_THRESHOLD = 12'h100;  // class c at 4c
-  localparam logic [11:0] REG_REJECT_THRESHOLD = 12'h140;  // class c at 4c
+  localparam logic [11:0] REG_REJECT_THRESHOLD = 12'h140;  // class r at 4r
+  localparam logic [11:0] REG_PBCH_FLOOR = 12'h190;
   localparam logic [31:0] BLOCK_ID = 32'h5257_4231;
   localparam logic [31:0] CTRL_ENABLE = 32'h1;
   localparam logic [31:0] STATUS_IDLE = 32'h1;
@@ -344,7 +346,8 @@ module tb_top;
       "osd_threshold",
       "osd_floor",
       "esc_threshold",
-      "reject_threshold"
+      "reject_threshold",
+      "pbch_floor"
   };
   longint unsigned setup[string];
   step_t steps[$];
@@ -387,8 +390,9 @@ module tb_top;
       if (key == $sformatf("osd_threshold_%0d", c)) return 1'b1;
       if (key == $sformatf("osd_floor_%0d", c)) return 1'b1;
       if (key == $sformatf("esc_threshold_%0d", c)) return 1'b1;
-      if (key == $sformatf("reject_threshold_%0d", c)) return 1'b1;
     end
+    for (int r = 0; r < REJECT_CLASSES; r++)
+    if (key == $sformatf("reject_threshold_%0d", r)) return 1'b1;
     return 1'b0;
   endfunction
 
@@ -830,9 +834,9 @@ module tb_top;
     end
   endtask
 
-  task automatic setup_class_registers(string name, logic [11:0] base);
+  task automatic setup_class_registers(string name, logic [11:0] base, int unsigned classes);
     string key;
-    for (int c = 0; c < OSD_CLASSES; c++) begin
+    for (int c = 0; c < classes; c++) begin
       key = $sformatf("%s_%0d", name, c);
       if (setup.exists(key)) reg_write(base + 12'(4 * c), 32'(setup[key]));
       else if (setup.exists(name)) reg_write(base + 12'(4 * c), 32'(setup[name]));
@@ -846,8 +850,9 @@ module tb_top;
     reg_write(REG_RING_SIZE, 32'(setup["ring_size"]));
     reg_write(REG_STREAM_TIMEOUT, 32'(setup["stream_timeout"]));
     setup_osd_registers();
-    setup_class_registers("esc_threshold", REG_ESC_THRESHOLD);
-    setup_class_registers("reject_threshold", REG_REJECT_THRESHOLD);
+    setup_class_registers("esc_threshold", REG_ESC_THRESHOLD, OSD_CLASSES);
+    setup_class_registers("reject_threshold", REG_REJECT_THRESHOLD, REJECT_CLASSES);
+    if (setup.exists("pbch_floor")) reg_write(REG_PBCH_FLOOR, 32'(setup["pbch_floor"]));
     reg_write(REG_IRQ_ENABLE, 32'(setup["irq_enable"]));
     reg_write(REG_CTRL, CTRL_ENABLE);
     reg_write(REG_RING_TAIL, 32'(setup["tail"]));
@@ -1526,8 +1531,11 @@ module tb_top;
       longint unsigned address = job.result_address + 64'(RECORD_BYTES) * candidate;
       int unsigned key = 64 * index + candidate;
       logic [31:0] entry = memory_word(descriptor_address(index) + 64 + 4 * candidate);
+      // A PBCH record carries the level and size of a 32-bit DCI at AL8, not the entry's bits.
+      logic [2:0] aborted_level = job.pbch ? 3'd3 : entry[10:8];
+      logic [7:0] aborted_size = job.pbch ? 8'd32 : entry[23:16];
       logic [127:0] aborted_second = {
-        5'b0, entry[10:8], entry[23:16], 16'b0, 32'b0, 28'b0, OUTCOME_ABORTED, 32'b0
+        5'b0, aborted_level, aborted_size, 16'b0, 32'b0, 28'b0, OUTCOME_ABORTED, 32'b0
       };
       logic [127:0] seen_first = u_mem.peek(address);
       logic [127:0] seen_second = u_mem.peek(address + 16);
@@ -1992,13 +2000,24 @@ module tb_top;
     job_checker.final_check(int'(value[15:0]));
   endtask
 
-  // Word 3 of each status record holds the job's cycle count.
+  // Word 3 of each status record holds the job's cycle count. The OSD attempts, records with
+  // osd_skipped and rejections follow for the performance report.
   task automatic report_job_cycles();
     foreach (job_checker.completed_jobs[i]) begin
       job_t job = job_checker.completed_jobs[i];
-      logic [31:0] cycles = u_mem.peek(job.status_address) [127:96];
+      logic [127:0] first = u_mem.peek(job.status_address);
+      logic [127:0] second = u_mem.peek(job.status_address + 16);
+      logic [31:0] cycles = first[127:96];
+      int unsigned skipped = 0;
       if (!job.status_ok || cycles == 32'hA5A5_A5A5) continue;
-      $display("job %0d tag %h took %0d cycles", job.index, job.tag, cycles);
+      if (job.header_ok)
+        for (int unsigned r = 0; r < job.candidates; r++) begin
+          logic [127:0] line = u_mem.peek(job.result_address + 64'(RECORD_BYTES * r) + 16);
+          skipped += int'(line[OSD_SKIPPED_BIT]);
+        end
+      $display("job %0d tag %h took %0d cycles, osd_attempts=%0d osd_skipped=%0d rejections=%0d",
+               job.index, job.tag, cycles, first[79:72], skipped,
+               second[STATUS_REJECTIONS_LOW+:8]);
       if (longint'(cycles) > longest_job) longest_job = longint'(cycles);
     end
   endtask
