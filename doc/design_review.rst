@@ -488,3 +488,70 @@ were shown and the plan was fixed for each.
        nominal soft-value scale and at twice it, and the largest value
        holds.
      - ``make reject-thresholds`` at both scales
+   * - R28
+     - A PBCH job with one block of 864 zero soft values (a blanked SSB).
+       Every metric stays 0, ties keep the all-zero path at rank 0, and with
+       the zero preset and no RNTI its syndrome is 0, so it passed with
+       metric 0 and the cell's scrambling sequence as its MIB. Early
+       rejection cannot catch it (limit 0, offset 0), and the OSD floor
+       applies only to OSD.
+     - wrong result
+     - A PBCH outcome, from list decoding or OSD, passes only when the
+       block's S is at least ``PBCH_FLOOR``, whose reset value is set so
+       that at most one block in 10,000 at list-8's 10% point falls under
+       it.
+     - ``pbch_floor`` (an all-zero block, blocks at the floor and one
+       under it, the floor written between jobs), the decode bench's PBCH
+       floor cases, ``a_pbch_pass_floor`` of the CRC check's checker and
+       the OSD queue's floor assertion in every run, and ``make
+       pbch-floor``
+   * - R29
+     - Two PBCH entries at slot 0 with cell IDs 17 and 18. They merged and
+       shared one decode, the CRC covers the scrambled payload and passes
+       either way, and both records read PASS with different MIBs, of
+       which at most one matches the demapper's descrambling.
+     - wrong result
+     - Entries merge only when slot, cell ID and L_max all match. An entry
+       that repeats an earlier valid entry's slot with another cell ID or
+       L_max gets INVALID 0x17, and dispatch also compares cell ID and
+       L_max when it merges.
+     - ``pbch_checks`` (identical repeated entries merged with identical
+       records, another cell ID or L_max INVALID, cell IDs 1008 and 1023,
+       a block past ``num_cce``), ``pbch_traffic_*``, and the descriptor
+       check's and dispatch's checkers
+   * - R30
+     - The plan took PBCH's floating-point comparison from py3gpp, whose
+       polar decoder is plain successive cancellation and ignores the list
+       size, about a decibel behind CRC-aided list-8 at K = 56. A
+       fixed-point decoder well outside the 0.2 dB target would have
+       passed, and the test plan called it a list-8 decoder.
+     - target miss undetected
+     - The comparison is the model's own double-precision CRC-aided list-8
+       mode with the zero preset. py3gpp's decoder serves only as a
+       high-SNR check, and the test plan says what each check against
+       py3gpp compares.
+     - ``make accuracy-pbch`` against the model's floating-point list-8,
+       and the test plan's wording
+   * - R31
+     - The test plan's job with and without ``early_reject``. Its 24
+       eligible 40-bit candidates ask for about 40,000 cycles of OSD
+       against a budget of 24,000, so both runs end within one attempt of
+       the budget, and a shorter job cannot show.
+     - weak feature, unshowable aim
+     - The saving is shown as more OSD attempts completed and fewer
+       ``osd_skipped`` records in the same budget, and with OSD disabled
+       the job with the bit must be shorter.
+     - ``make perf`` in the four combinations of ``adaptive`` and
+       ``early_reject``, with OSD enabled and disabled, with attempt and
+       skip counts
+   * - R32
+     - AL1 at A = 84: K = E = 108, N = 128, and shortening pre-freezes
+       exactly the 20 frozen positions, so no node end has a counted frozen
+       position and the offset stays 0. No boundary rejects anything there,
+       and at A = 73 only 11 positions count.
+     - weak feature, unreachable aim
+     - A size with fewer than 32 counted frozen positions is exempt from
+       the aim and named in the documents.
+     - ``make reject-thresholds``, which prints each measured size's count
+       and whether it is exempt, and the decode bench's exempt case (AL1
+       at A = 84 with the bit, never rejected)
