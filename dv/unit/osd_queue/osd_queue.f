@@ -2,6 +2,8 @@ rtl/rwb_pkg.sv
 rtl/rwb_ram_1p.sv
 rtl/rwb_result_buffer.sv
 rtl/rwb_fifo.sv
+rtl/rwb_pbch_rom.sv
+rtl/rwb_pbch_payload.sv
 rtl/rwb_osd_queue.sv
 rtl/macros/rwb_fakeram_model.sv
 rtl/macros/fakeram7_2048x39.sv

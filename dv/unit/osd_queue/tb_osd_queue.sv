@@ -114,6 +114,9 @@ module tb_osd_queue;
       .sched_osdq_abort        (sched_osdq_abort),
       .sched_osdq_member_valid (sched_osdq_member_valid),
       .sched_osdq_member       (sched_osdq_member),
+      .sched_osdq_member_cell_id('0),
+      .sched_osdq_member_lmax64('0),
+      .regs_osdq_pbch_floor    ('0),
       .osdq_sched_idle         (osdq_sched_idle),
       .osdq_sched_attempts     (osdq_sched_attempts),
       .osdq_sched_passes       (osdq_sched_passes),
@@ -371,6 +374,7 @@ module tb_osd_queue;
       flags = 2'($urandom_range(2));
       rejected = !flags[0] && ($urandom_range(2) == 0);
       decode[num_decodes] = '{
+          soft_sum: '0,
           rejected: rejected,
           escalated: flags[1],
           two_path: flags[0],
@@ -424,6 +428,7 @@ module tb_osd_queue;
       cand_decode[i]           = 0;
     end
     decode[0] = '{
+        soft_sum: '0,
         rejected: 1'b1,
         escalated: 1'b0,
         two_path: 1'b0,
@@ -704,6 +709,7 @@ metric %0d, expected outcome %0d osd %0b skipped %0b rnti %0d metric %0d",
     origin = directed ? cycle : cycle - $urandom_range(1000);
     stall_until = (directed && stall_job) ? cycle + StallCycles : 0;
     sched_osdq_job <= '{
+        pbch: 1'b0,
         rnti: rnti,
         cycle_budget: budget,
         origin: CycleW'(origin),
