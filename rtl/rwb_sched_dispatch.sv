@@ -188,6 +188,7 @@ module rwb_sched_dispatch
   logic start_reject;
   reject_threshold_t start_reject_threshold;
   logic [SoftSumW-1:0] start_soft_sum;
+  logic [ListLanes-1:0][SoftSumW-1:0] start_lane_soft_sum;
   code_params_t escalate_params;
   reject_threshold_t escalate_reject_threshold;
   logic [SoftSumW-1:0] escalate_soft_sum;
@@ -677,6 +678,14 @@ module rwb_sched_dispatch
 
   assign start_reject = collect_dispatch_early_reject && !start_two_path;
   assign start_reject_threshold = start_reject ? launch_reject_threshold : '0;
+  // Lanes that the group does not use hold no sum, so they read 0.
+  always_comb begin
+    for (int unsigned g = 0; g < ListLanes; g++) begin
+      start_lane_soft_sum[g] = (collect_dispatch_pbch && start_lane_valid[g]) ?
+          half_lane_soft_sum_q[start_half_q][g] : '0;
+    end
+  end
+
   assign start_soft_sum = (start_reject || collect_dispatch_pbch) ?
       half_lane_soft_sum_q[start_half_q][0] : '0;
 
@@ -732,7 +741,7 @@ module rwb_sched_dispatch
           early_reject: start_reject,
           reject_threshold: start_reject_threshold,
           soft_sum: start_soft_sum,
-          lane_soft_sum: collect_dispatch_pbch ? half_lane_soft_sum_q[start_half_q] : '0,
+          lane_soft_sum: start_lane_soft_sum,
           esc_threshold: start_threshold,
           two_path: start_two_path,
           lane_valid: start_lane_valid,

@@ -270,11 +270,14 @@ module rwb_osd_chk
     dci_size = int'(params.dci_size);
 
     // payload CRC for the RNTI
+    // A PBCH table holds the zero preset's offset of 0, which the ones preset gives for no size
+    // from 12 to 140 bits, so the preset is told from the table's offset.
     remainder = '0;
     for (int step = 0; step < CrcW + int'(params.a_padded); step++) begin
       logic data_bit;
       logic feedback;
-      data_bit  = (step < CrcW) ? 1'b1 : ((step - CrcW < dci_size) ? message[step-CrcW] : 1'b0);
+      data_bit  = (step < CrcW) ? (params.crc_offset != '0) :
+          ((step - CrcW < dci_size) ? message[step-CrcW] : 1'b0);
       feedback  = remainder[CrcW-1] ^ data_bit;
       remainder = remainder << 1;
       if (feedback) remainder = remainder ^ CrcPoly;
