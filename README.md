@@ -15,7 +15,12 @@ shows noise. It writes one 32-byte record per candidate and one status
 record through a 128-bit AXI4 master.
 
 This is release 1.2, which adds early rejection of noise-only candidates
-to release 1.1 (release 1.0 with adaptive list escalation). It holds
+to release 1.1 (release 1.0 with adaptive list escalation), with two
+features built since and not yet released: PBCH decoding, and early
+rejection by a sequential boundary in twenty classes, which replaces
+release 1.2's ratio test. Their closure as a release (new proof
+properties and fault copies, mutant rows over their lines, synthesis and
+layout, and every model figure rerun) is not done, as Known issues says. It holds
 the RTL of the whole block (`rtl/`), its testbench, bus models, Python
 reference model and unit benches (`dv/`), the specifications and notes
 (`doc/`), the constraints and layout settings (`syn/`), the register header
@@ -84,14 +89,23 @@ under Known issues below.
 - Early rejection, by the descriptor bit `early_reject`: rate recovery
   sums the magnitudes of each decode's soft values (`S`), and an eight-path
   decode, an escalation included, ends as a FAIL record with `rejected` at
-  the first node end where its offset exceeds `REJECT_THRESHOLD[c] * S`
-  (unsigned 0.16, per class, reset to the values that the threshold run
-  recommends). Two-path lanes are never rejected, a rejected candidate
-  stays eligible for OSD, and the status record and `CNT_REJECTIONS` count
-  rejections. Jobs without the bit decode as in release 1.1, except for
-  the budget check below and, in adaptive jobs, the new reset values of
-  `ESC_THRESHOLD`, measured again at the smallest sizes and twice the
-  soft-value scale.
+  the first node end j where `offset_j * 2^22 > S * (BASE * 2^6 + SLOPE *
+  F_j)`, with `F_j` the frozen positions up to that node that can carry a
+  penalty and (`BASE`, `SLOPE`) the `REJECT_THRESHOLD[r]` of one of twenty
+  classes by level and size band, reset to the pairs that the threshold
+  run recommends. `SLOPE = 0` is release 1.2's ratio test. Two-path lanes
+  are never rejected, which the list manager and the CRC check each
+  enforce, a rejected candidate stays eligible for OSD, and the status
+  record and `CNT_REJECTIONS` count rejections. Jobs without the bit
+  decode as in release 1.2, record for record and cycle for cycle.
+- PBCH decoding, by the descriptor bit `pbch`: entries give a first slot,
+  a cell ID and an L_max flag, and each block is decoded as the 32-bit
+  code at AL8 with a zero CRC preset and the single RNTI 0, with
+  adaptive decoding, early rejection and OSD as for that pair. A block
+  passes only when its `S` is at least `PBCH_FLOOR`, entries that repeat a
+  slot with another cell ID or L_max are INVALID (0x17), and a pass's
+  payload is descrambled and deinterleaved by `rwb_pbch_payload` from a
+  generated table of the Gold sequence's parts.
 - An OSD attempt is checked against the budget again in every cycle until
   its re-fetch through rate recovery is granted, so a wait for later list
   recoveries can no longer take a job past its budget.
@@ -322,10 +336,13 @@ mutant figures, from the CI runs in How CI uses the cores.
 | Escalated candidate, N = 512, K = 164, two-path start to eight-path verdict | 1,100 cycles | 1,063 cycles | `make perf` |
 | Test plan job of 48 candidates, OSD enabled, budget 24,000, descriptor request to status response | 24,000 cycles | 22,336 cycles (16,773 with OSD disabled) | `make perf` |
 | The same job with `adaptive` set, reset thresholds | 24,000 cycles | 23,256 cycles (23,253 with OSD disabled) | `make perf` |
-| The same job with `early_reject` set, reset thresholds | 24,000 cycles | 22,299 cycles, no decode rejected (known issues) | `make perf` |
-| The same job with `adaptive` and `early_reject` set | 24,000 cycles | 23,103 cycles, no decode rejected | `make perf` |
+| The same job with `early_reject` set, reset thresholds | 24,000 cycles | 22,299 cycles, 11 OSD attempts and 12 `osd_skipped` records as without the bit (known issues), and 16,203 cycles with OSD disabled against 16,773 without the bit | `make perf` |
+| The same job with `adaptive` and `early_reject` set | 24,000 cycles | 22,914 cycles, 11 OSD attempts and 12 `osd_skipped` records, and 22,761 cycles with OSD disabled against 23,253 without the bit | `make perf` |
+| One PBCH block, N = 512, K = 56, decoder start to verdict, eight paths | 1,100 cycles | 339 cycles | `make perf` |
+| PBCH job of 16 blocks, descriptor request to status response | none | 6,736 cycles | `make perf` |
+| Noise-only jobs of 24 candidates at 40 and 60 bits with thresholds written to reject noise | none | 4,053 and 4,326 cycles, 22 of 24 records rejected in each | `make perf` |
 | Four-lane two-path decode at N = 128, start to done | none | 156 cycles | `make perf` |
-| Job of 48 noise-only AL4 candidates of 41 bits at twice the nominal soft-value scale, OSD disabled, with and without `early_reject` at the reset thresholds | none | 16,960 cycles with the bit (19 of 48 decodes rejected, each at one of its last seven node ends) and 17,785 without it, 825 cycles saved | `make perf` |
+| Job of 48 noise-only AL4 candidates of 41 bits at twice the nominal soft-value scale, OSD disabled, with and without `early_reject` at the reset thresholds | none | 16,830 cycles with the bit (17 of 48 decodes rejected) and 17,785 cycles without it, 955 cycles saved | `make perf` |
 | Bit-exact against floating-point list-8 at 1% BLER (AL 1, 4, 16; 40 and 60 bits), eight paths | within 0.2 dB | 0.03 to 0.08 dB in `make accuracy` on commit 197c12e, whose model is this commit's, and the same in `make accuracy-reject` on the same grid and seeds (also 0.03 to 0.05 dB at 12 and 41 bits) | `make accuracy`, `make accuracy-reject` |
 | Adaptive decoding at the reset thresholds against floating-point list-8 at 1% BLER, same conditions and also 12 and 41 bits | within 0.2 dB | 0.03 to 0.08 dB at 40 and 60 bits in `make accuracy-adaptive` on commit 197c12e, and 0.02 to 0.08 dB at 12, 40, 41 and 60 bits in `make accuracy-reject`. At release 1.1's `ESC_THRESHOLD` the loss was 0.14 to 0.92 dB at 12 and 41 bits (known issues) | `make accuracy-adaptive`, `make accuracy-reject` |
 | Early rejection at the reset thresholds against floating-point list-8 at 1% BLER, same conditions and 12 and 41 bits, alone and with `adaptive` | within 0.2 dB | 0.03 to 0.08 dB alone, 0.02 to 0.08 dB with `adaptive`, at most 0.01 dB more than without rejection, in `make accuracy-reject` on commit 197c12e (1,077 s on 4 processes), which gave the same crossings as the run before it | `make accuracy-reject` |
@@ -334,7 +351,10 @@ mutant figures, from the CI runs in How CI uses the cores.
 | The same with `early_reject` at the reset rejection thresholds, 100,000 per pair, with and without `adaptive` | at most 1 in 10,000 | 8 to 10 per pair, the counts without the bit, because no noise-only candidate of 40 or 56 bits is rejected, on commit 197c12e in both modes (with `adaptive` at this commit's `ESC_THRESHOLD`, where no lost frame of 40 or 56 bits is rejected either). At 12 and 41 bits, 0 with and without the bit, in both modes | `make osd-targets-reject` |
 | Frames lost by list decoding that OSD recovers, at list decoding's 10% BLER, reset values | at least 20% | met at AL1 with 40 bits only, on commit 197c12e. AL1: 52.1% (40 bits), 12.8% (56 bits). AL2: 15.4%, 15.8%. AL4: 1.6%, 0.7%. AL8: 1.0%, 0.2%. AL16: 0.9%, 0.2%. In adaptive mode at this commit's `ESC_THRESHOLD`, on 2,500 frames per pair: 56.9%, 9.0%, 17.1%, 13.8%, 1.7%, 0.4%, 1.4%, 0.4%, 2.7%, 0.9%. With `early_reject` no lost frame of 40 or 56 bits is rejected, so recovery is as without it, and at 12 and 41 bits rejection adds 12 to 24 lost frames per 20,000 (8 to 19 in adaptive mode) and leaves the recovered fraction unchanged | `make osd-targets`, `make osd-targets-adaptive`, `make osd-targets-reject` |
 | Recommended `ESC_THRESHOLD`, 100,000 frames at each of eight-path decoding's 10% and 1% points, at the smallest (12 or 41 bits) and test sizes, at RMS 5 and 10, at most 1 lost in 1,000 | reset values | 155, 66, 448, 308, 1,128, 923, 1,826, 1,557, 2,654, 2,300 (classes 0 to 9), set by the smallest size at RMS 10, equal to the reset values, in the rerun on commit 197c12e (2,505 s on 3 processes), which gave the same figures as the run before it (release 1.1's values, measured at 40 and 60 bits at RMS 5, were 33 to 1,158). At least 49,899 of 50,000 noise-only candidates escalate per size and scale (known issues) | `make esc-thresholds` |
-| Recommended `REJECT_THRESHOLD`, 200,000 frames per condition at eight-path decoding's 10% and 1% points, smallest and test sizes, RMS 5 and 10, with and without `adaptive`, at most 1 lost in 1,000 | reset values | 10,135, 3,951, 15,891, 10,027, 20,520, 15,763, 17,001, 13,608, 12,519, 10,209 (classes 0 to 9, ratios 0.060 to 0.313), each set by the smallest size at its 10% point, equal to the reset values, in the rerun on commit 197c12e (2,347 s on 4 processes), which gave the same figures as the run before it. Noise-only candidates rejected at them: none at 40 and 60 bits, 0.6% to 52% at 12 and 41 bits, and in no class half of them before the middle of the node program (known issues) | `make reject-thresholds` |
+| Recommended `REJECT_THRESHOLD` (`BASE`, `SLOPE`) of the twenty classes, 20,000 frames per condition at eight-path decoding's 10% and 1% points, smallest and largest size of each band, nominal and twice the scale, with and without `adaptive`, at most 1 lost in 1,000 | reset values | the pairs in `doc/interface.rst`, equal to the reset values (1,814 s on 4 processes, AL1 rerun in 292 s). Noise-only candidates rejected before position N/2: at most 2.8% of any size, so no class meets the aim of half (known issues). Exempt sizes: AL1 at 72, 73 and 84 bits | `make reject-thresholds` |
+| Recommended `PBCH_FLOOR`, 200,000 blocks at eight-path decoding's 10% point (-8.82 dB), nominal scale, at most 1 in 10,000 under it | reset value | 3,123 (S mean 3,446, standard deviation 89), equal to the reset value | `make pbch-floor` |
+| PBCH bit-exact against the model's floating-point CRC-aided list-8 with the zero preset at 1% BLER, plain, `adaptive`, `early_reject` and both | within 0.2 dB | 0.02 dB in every mode (83,500 blocks), with release 1.2's rejection rule (known issues) | `make accuracy-pbch` |
+| PBCH OSD false alarms on 100,000 noise-only blocks, and lost blocks recovered at list-8's 10% point | at most 1 in 10,000; recovery reported | 0 false alarms; 32 of 1,889 lost blocks recovered (1.7%), the same with `adaptive` and `early_reject` | `make osd-targets-pbch` |
 | Worst setup slack at 2,353 ps, slow corner, whole design, synthesis only | 0 ps or more | +121.6 ps with an ideal clock and +43 ps against the layout estimate (809,190 cells), on commit 197c12e, whose RTL is this commit's. Worst path `u_osd_queue.elapsed_q` to `u_osd_queue.fits_q` (the second OSD admission check), 37 levels, and against the estimate `u_list_decoder.node_size_q` to a list decoder bank | `make synth` |
 | Worst setup slack at 2,353 ps, slow corner, `rwb_decode_path` alone, synthesis only | 0 ps or more | +72.3 ps with an ideal clock and +32 ps against the layout estimate (505,362 cells), in the synthesis of `make pnr UNIT=rwb_decode_path` on commit 197c12e. Worst path `u_crc_check.crc_list_start` to `partial_low_q`, 38 levels, the first stage of the rejection limit's multiply | `make synth UNIT=rwb_decode_path` |
 | Layout at 2,353 ps, WC and BC, unit by unit (below) | routed, no DRC violation, setup and hold slack 0 ps or more | all 14 units meet it. The 7 units whose RTL or ports changed with early rejection were laid out again on commit 197c12e, at worst +308.0 ps setup (WC, `rwb_decode_path`) and +12.9 ps hold (BC, `rwb_osd_queue`). The other 7 are release 1.1's layouts (known issues) | `make pnr` |
@@ -393,9 +413,9 @@ buffers.
 
 ## Known issues
 
-No test fails and no test plan cover point is missed (`dv/tests/known_failing.txt`
-and `dv/coverage/known_misses.txt` are empty). This release has no known
-data corruption or hang. Each line gives the issue, then its reason.
+Two top-level tests fail and are listed in `dv/tests/known_failing.txt`
+(`boundary_noise_reset_40` and `_60`, below). No known data corruption or
+hang is open. Each line gives the issue, then its reason.
 
 - **OSD recovery is met at 1 of 10 pairs** (only AL1 with 40 bits recovers a fifth of the lost frames, 52.1%,
   and 56.9% in adaptive mode; the other pairs 0.2% to 15.8%, and at most
@@ -425,20 +445,37 @@ data corruption or hang. Each line gives the issue, then its reason.
   smallest and test sizes (12 or 41, and 40 or 60 bits) with one RNTI**,
   so other sizes, merged decodes and several RNTIs are taken to be no
   worse.
-- **Early rejection rejects no noise-only candidate of the test sizes at
-  the recommended thresholds** (`make reject-thresholds`: none of 10,000
-  per size and scale at 40 and 60 bits, 0.6% to 52% at 12 and 41 bits, and
-  those only in the second half of the node program, so every class has
-  fewer than half rejected before the middle). A correct decode of the
-  smallest size at its 10% point reaches an offset ratio that noise reaches
-  only near its end, and the threshold must keep those decodes (lost
-  grants, otherwise). The test plan's job with the bit therefore rejects no
-  decode and takes as long as without it (`make perf`).
-- **The list manager has no two-path guard of its own on the rejection
-  test**, because the CRC check starts every two-path decode with the
-  flag cleared. The list proofs assume that rule, only the checker
-  (`a_reject_eight_path`) checks it in simulation, and how the CRC check
-  forms the flag and the limit is not proved.
+- **The rejection boundary misses its aim in every class** (`make
+  reject-thresholds`: at most 2.8% of the noise-only candidates of any
+  measured size are rejected before position N/2, none at AL8 and AL16).
+  In the first half of the program the offsets of correct decodes of a
+  band's smallest size at its 10% point overlap those of noise, so a line
+  that keeps 999 of 1,000 of them passes nearly all noise, and noise
+  decodes without the test already stop at 0.66 N to 0.98 N.
+  `boundary_noise_reset_40` and `_60` fail for this reason. This is the
+  first search of the boundary.
+- **With OSD enabled the test plan's job shows no saving from rejection**
+  (11 attempts and 12 `osd_skipped` records in all four combinations of
+  `adaptive` and `early_reject`, `make perf`), because almost none of its
+  noise decodes is rejected at the reset pairs. With OSD disabled the job
+  with the bit is 570 cycles shorter (492 with `adaptive`).
+- **Rejection accuracy at the new reset pairs is not measured**: `make
+  accuracy-reject` and `make osd-targets-reject` were not rerun on them,
+  and the PBCH accuracy and OSD figures with `early_reject` were measured
+  with release 1.2's ratio rule. The figures for `early_reject` in the
+  table above are release 1.2's.
+- **`PBCH_FLOOR` is close to the bulk of good blocks**: at the 10% point
+  the floor is 3.7 standard deviations under the mean S, so a demapper
+  gain of 0.95 of the nominal scale puts 3.7% of good blocks under it and
+  0.9 puts 61%. Software must scale the floor with its demapper's gain
+  (`doc/interface.rst`).
+- **PBCH decoding and the rejection boundary are not closed as a
+  release**: the proofs only keep their hook-ups (the list proofs now
+  prove the list manager's own two-path guard instead of assuming the CRC
+  check's, and the record proofs take the new ports), no fault copies or
+  mutant rows were drawn over their lines, and neither synthesis, layout
+  nor equivalence was run on this RTL. The synthesis and layout figures in
+  the table above are release 1.2's.
 - **An OSD or duplicate rewrite keeping a record's `rejected` flag is not
   proved**, because the record proofs cut the OSD queue's head entry. They
   prove the flag only on a record whose decode ended by rejection and on
