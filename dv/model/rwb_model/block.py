@@ -316,7 +316,7 @@ class Block:
         """Registers compared at the end of a run. REJECT_THRESHOLD is compared only in a run that
         uses early rejection and PBCH_FLOOR only in a run with PBCH, and the register test reads their
         reset values."""
-        rejection = REJECT_THRESHOLD_REGS if self.rejection_used else []
+        rejection = list(REJECT_THRESHOLD_REGS) if self.rejection_used else []
         rejection += [REG_PBCH_FLOOR] if self.pbch_used else []
         return ([REG_ID, REG_CTRL, REG_STATUS, REG_RING_BASE_LO, REG_RING_BASE_HI, REG_RING_SIZE,
                  REG_RING_HEAD, REG_RING_TAIL, REG_IRQ_STATUS, REG_IRQ_ENABLE, REG_STREAM_TIMEOUT,

@@ -1,3 +1,5 @@
+import os
+
 import numpy as np
 import pytest
 
@@ -427,7 +429,24 @@ def test_optional_setup_keys_round_trip(tmp_path):
         assert "abortable_jobs 7\n" in handle.read()
 
 
-@pytest.mark.parametrize("name", sorted(set(SCENARIOS) - {"random_jobs", "perf_job"}))
+def known_failing():
+    """Seed-1 scenarios of the top-level known failing list, with their reasons."""
+    path = os.path.join(os.path.dirname(__file__), "..", "..", "tests", "known_failing.txt")
+    known = {}
+    for line in open(path):
+        fields = line.split(None, 2)
+        if len(fields) == 3 and not line.startswith("#") and fields[1] == "1":
+            known[fields[0]] = fields[2].strip()
+    return known
+
+
+KNOWN_FAILING = known_failing()
+
+
+@pytest.mark.parametrize("name", [
+    pytest.param(name, marks=pytest.mark.xfail(strict=True, reason=KNOWN_FAILING[name]))
+    if name in KNOWN_FAILING else name
+    for name in sorted(set(SCENARIOS) - {"random_jobs", "perf_job"})])
 def test_scenario_builds(name):
     s = Scenario(name, 1)
     SCENARIOS[name](s)
