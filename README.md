@@ -360,7 +360,7 @@ mutant figures, from the CI runs in How CI uses the cores.
 | Layout at 2,353 ps, WC and BC, unit by unit (below) | routed, no DRC violation, setup and hold slack 0 ps or more | all 14 units meet it. The 7 units whose RTL or ports changed with early rejection were laid out again on commit 197c12e, at worst +308.0 ps setup (WC, `rwb_decode_path`) and +12.9 ps hold (BC, `rwb_osd_queue`). The other 7 are release 1.1's layouts (known issues) | `make pnr` |
 | Routed netlists against their RTL | all proved | 14 of 14 proved, the 7 units laid out again on commit 197c12e among them | `make equiv` |
 | Synthesized top, `smoke` from X, control outputs after the reset | passes, all known | passes, none unknown, on the netlist of commit 197c12e | `make gate` |
-| Top-level tests against the model | all pass | 199 of 199 in the simulator (44 of them adaptive and 46 with early rejection), and the 27 of them that also run in Verilator pass there, in the CI runs | `make test` |
+| Top-level tests against the model | all pass | 286 runs passed and the 2 known failing ones failed, in the simulator and in Verilator, in a `.ci/run` on commit 19f6fdd that was stopped after `make test` (its model tests then failed on a shared register list, fixed since). Coverage was not run on this RTL | `make test` |
 | Line and branch coverage of `rtl/`, top-level tests and ten unit benches | 90% each | 98.9% of lines, 98.4% of branches, in both CI runs on commit a673786 | `make coverage` |
 | Test plan cover points | each hit, or listed as a known miss | 59 of 59 hit (10 of them for two-path lanes and escalations and 5 for early rejection), in the same run | `make coverage` |
 | Formal proofs (23 proofs and their cover runs, 7 of them on two-path decoding or adaptive jobs, 9 with the rejection verdict free and 1 of the second OSD admission check) | all pass | all pass in both CI runs on commit a673786; on two cores the longest runs were the bounded list proof (523 s) and its cover run (364 s). Every fault copy of `dv/formal/faults.tsv` was found with a trace when its proof was run on it (F2 and F4 left the table, their lines gone, and F15 and F16 plant the same faults) | `make formal` |
