@@ -587,8 +587,8 @@ payload, different ``al_log2``, and overlapping CCE ranges
 pass before an OSD pass, then the higher confidence, then the lower index.
 The other record gets the ``duplicate`` flag and ``kept_index``, keeps its
 payload and outcome, and counts once in the status record's duplicates.
-Every record is compared with every other, so a record can be removed by
-any kept one, and its ``kept_index`` names the lowest index among the
-records that beat it. Records are written after the job's last outcome is
+Each pair is judged alone, so a record beaten by a record that is itself
+removed is removed too, and its ``kept_index`` names the lowest index among
+the records that beat it. Records are written after the job's last outcome is
 final. The rule also applies to the records of an aborted job, where ABORTED
 records take no part.

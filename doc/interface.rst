@@ -88,7 +88,8 @@ Ports
    * - ``irq``
      - out
      - 1
-     - level, OR of the enabled bits of ``IRQ_STATUS``
+     - level, the OR of the enabled bits of ``IRQ_STATUS``, registered, so
+       it follows them one cycle later
 
 The parameters are ``ADDR_W`` (default 40) and ``ID_W`` (default 4). Every
 AXI4 transfer uses ID 0, ``AxSIZE`` = 4 (16 bytes) and INCR bursts of at most
@@ -319,8 +320,8 @@ response is taken (``m_axi_bvalid`` and ``m_axi_bready`` both high), as
 cycle 0:
 
 - ``RING_HEAD`` holds the advanced index from cycle 2.
-- The counters hold their new values from cycle 3, the cycle in which
-  ``IRQ_STATUS.JOB_DONE``, ``STREAM`` and ``MALFORMED`` are set.
+- The counters and ``IRQ_STATUS.JOB_DONE``, ``STREAM`` and ``MALFORMED``
+  hold their new values from cycle 3.
 - A register read returns the values held in the cycle after its AR
   handshake. A read whose AR handshake is in cycle 2 or later therefore
   returns the new counts, and one in cycle 1 returns the new head with the
@@ -574,8 +575,9 @@ An error that halts the engine (codes below) clears ``ENABLE``, sets
 ``IRQ_STATUS.ERROR``. The clear does not zero ``ERROR``, it lets the next
 error be latched, and an error in the same cycle as the clear is latched. An
 error in the same cycle as a write of ``ENABLE`` = 1 wins, so the engine
-stays halted. Writing ``ENABLE`` = 1 clears ``HALTED`` and fetching
-resumes at ``RING_HEAD``.
+stays halted. Writing ``ENABLE`` = 1 clears ``HALTED``, and fetching resumes
+at the first descriptor that no held job holds (``RING_HEAD`` when none is
+held).
 
 .. list-table:: Engine error codes
    :header-rows: 1
@@ -596,9 +598,11 @@ resumes at ``RING_HEAD``.
 Interrupt bits are set as follows. ``JOB_DONE`` is set for every job whose
 status record write has been answered, ``STREAM`` when that job's status has
 any stream flag, and ``MALFORMED`` when its completion code is MALFORMED.
-``ERROR`` is set with each halting error. When a bit is set in the same cycle
-as a W1C write of that bit takes effect, the set wins and the bit stays 1, so
-no event is lost.
+``ERROR`` is set with each halting error. A set and a W1C write of the same
+bit that take effect in the same cycle leave the bit 1, so no event is lost.
+The set of a job's bits takes effect in cycle 2, counted as in Counters
+from the status write response, so a W1C whose later handshake is in cycle 1
+or earlier leaves them 1, and one in cycle 2 or later clears them.
 
 Descriptor
 ----------
@@ -1010,12 +1014,12 @@ has received its write response.
      - index of that candidate, 0xFF for a header fault or none
    * - 1
      - [23:16]
-     - ``num_cand`` as decoded, 0 when the header failed its checks, also
-       for a job that ends ABORTED
+     - ``num_cand`` as decoded, 0 when the header failed its checks,
+       whether or not the job ends ABORTED
    * - 1
      - [31:24]
-     - CCEs arrived, 0 when the header failed its checks, also for a job
-       that ends ABORTED
+     - CCEs arrived when the occasion ended, an abort included, 0 when the
+       header failed its checks
    * - 2
      - [7:0]
      - PASS records
@@ -1091,9 +1095,11 @@ Abort during OSD and duplicate removal
 An abort takes effect in the cycle after its ``CTRL`` write takes effect.
 What it leaves of a job depends only on which outcomes were final at that
 point. INVALID outcomes are final from the header check, and UNDERRUN
-outcomes when the occasion ends. A member's FAIL or PASS is final when its
-decode's list decoding ends, except for a member that failed with a mask
-that meets ``osd_rnti_mask`` in an eligible decode. That member's outcome is
+outcomes when the occasion ends. An occasion ended by an abort makes no
+outcome final, so candidates whose CCEs had not all arrived get ABORTED
+records. A member's FAIL or PASS is final when its decode's list decoding
+ends, except for a member that failed with a mask that meets
+``osd_rnti_mask`` in an eligible decode. That member's outcome is
 final when the decode's OSD attempt has reported or the budget has skipped
 it.
 

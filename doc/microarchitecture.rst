@@ -38,7 +38,10 @@ one port and ``rwb_ram_1r1w`` with a read and a write port. An array of
 4,096 bits or fewer is built from flops and a larger one from SRAM macros,
 and read data holds until the next read. All units take their reset from
 ``rwb_reset_sync``, which passes the assertion of ``rst_n`` at once and its
-release on ``clk``.
+release on ``clk``. ``rwb_skid_buffer`` is a two-entry buffer with registered
+ready, valid and data. It keeps order, holds its output while stalled,
+passes a word a cycle while ``out_ready`` is high, and is empty after reset.
+The block does not instantiate it.
 
 Job life
 --------
