@@ -1067,8 +1067,9 @@ Ordering
   writes its status record and advances the head, and the engine halts with
   code ``WRITE`` so no further descriptor is fetched. A status write error
   halts the engine the same way after the head has advanced.
-- A descriptor read error halts the engine with the head on that descriptor,
-  and no record or status is written for it.
+- A descriptor read error halts the engine, and no record or status is
+  written for that descriptor. The head reaches it once the jobs held before
+  it have completed.
 - ``ABORT`` ends every held job that has not yet been handed to write-back.
   Candidates whose outcome is not yet final get ABORTED records, and each
   such job writes its status record with completion ABORTED (an aborted
