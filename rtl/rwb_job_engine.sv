@@ -48,6 +48,7 @@ module rwb_job_engine
     output logic         eng_sbuf_bind_valid,
     input  logic         eng_sbuf_bind_ready,
     output bind_t        eng_sbuf_bind,
+    output logic         eng_sbuf_bind_aborted,
     output logic         eng_sbuf_abort,
     input  logic         sbuf_eng_done_valid,
     input  stream_done_t sbuf_eng_done,
@@ -112,6 +113,8 @@ module rwb_job_engine
   job_state_e                     job_state_d      [2];
   logic          [           1:0] job_aborted_q;
   logic          [           1:0] job_aborted_d;
+  logic          [           1:0] job_stream_cut_q;
+  logic          [           1:0] job_stream_cut_d;
   desc_header_t                   job_header_q     [2];
   logic          [           1:0] job_malformed_q;
   logic          [           7:0] job_check_code_q [2];
@@ -131,20 +134,15 @@ module rwb_job_engine
   logic                           sched_parity_q;
   logic                           write_parity_q;
   logic                           halted_q;
-  logic                           abort_pending_q;
   logic          [RingIndexW-1:0] ring_mask;
   logic                           ring_pending;
   logic                           fetch_start;
-  logic                           abort_forward;
 
   assign ring_mask = ~({RingIndexW{1'b1}} << regs_cfg.ring_size_log2);
   assign ring_pending = |((fetch_index_q ^ regs_cfg.ring_tail) & ring_mask);
 
   assign fetch_start = (fetch_state_q == FETCH_IDLE) && regs_cfg.enable && !halted_q &&
-      !abort_pending_q && ring_pending && (job_state_q[fetch_parity_q] == JOB_FREE);
-
-  // The abort waits for a fetch in flight to bind, so every held job sees it the same way.
-  assign abort_forward = abort_pending_q && (fetch_state_q == FETCH_IDLE);
+      ring_pending && (job_state_q[fetch_parity_q] == JOB_FREE);
 
   // DESCRIPTOR READ
   logic       ar_take;
@@ -363,6 +361,16 @@ module rwb_job_engine
     end
   end
 
+  // A bind offered before the abort and taken after it is marked here from the cycle after the
+  // pulse. The soft buffer marks one taken in the pulse cycle itself.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eng_sbuf_bind_aborted <= 1'b0;
+    end else if (fetch_accept || regs_eng_abort) begin
+      eng_sbuf_bind_aborted <= fetch_accept ? job_aborted_d[fetch_parity_q] : 1'b1;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (fetch_accept) begin
       eng_sbuf_bind.occasion  <= job_header_q[fetch_parity_q].occasion;
@@ -373,15 +381,21 @@ module rwb_job_engine
   end
 
   // SCHEDULER HAND-OFF
-  logic sched_job_ready;
-  logic sched_load;
-  logic sched_skip;
-  logic sched_take;
+  logic            sched_job_ready;
+  logic            sched_load;
+  logic            sched_skip;
+  logic            sched_take;
+  logic [CceW-1:0] sched_cce_arrived;
 
   assign sched_job_ready = job_state_q[sched_parity_q] == JOB_READY;
   assign sched_skip = sched_job_ready && job_malformed_q[sched_parity_q];
   assign sched_load = sched_job_ready && !job_malformed_q[sched_parity_q] && !eng_sched_job_valid;
   assign sched_take = eng_sched_job_valid && eng_sched_job_ready;
+
+  // An occasion ended by the abort makes no UNDERRUN final, so the scheduler is given every CCE
+  // and its sweep writes those candidates ABORTED.
+  assign sched_cce_arrived = job_stream_cut_q[sched_parity_q] ? '1 :
+      job_cce_arrived_q[sched_parity_q];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -404,7 +418,7 @@ module rwb_job_engine
       eng_sched_job.adaptive         <= job_header_q[sched_parity_q].adaptive;
       eng_sched_job.dup_enable       <= job_header_q[sched_parity_q].dup_enable;
       eng_sched_job.osd_enable       <= job_header_q[sched_parity_q].osd_enable;
-      eng_sched_job.cce_arrived      <= job_cce_arrived_q[sched_parity_q];
+      eng_sched_job.cce_arrived      <= sched_cce_arrived;
       eng_sched_job.num_cand         <= CandW'(job_header_q[sched_parity_q].num_cand);
       eng_sched_job.parity           <= sched_parity_q;
     end
@@ -486,8 +500,9 @@ module rwb_job_engine
   // CONTEXT STATE
   always_comb begin
     for (int p = 0; p < 2; p++) begin
-      job_state_d[p]   = job_state_q[p];
-      job_aborted_d[p] = job_aborted_q[p];
+      job_state_d[p]      = job_state_q[p];
+      job_aborted_d[p]    = job_aborted_q[p];
+      job_stream_cut_d[p] = job_stream_cut_q[p];
 
       case (job_state_q[p])
         JOB_FREE: if (fetch_start && (fetch_parity_q == 1'(p))) job_state_d[p] = JOB_FETCH;
@@ -518,25 +533,30 @@ module rwb_job_engine
       endcase
 
       // Jobs handed to the writer, in this cycle included, keep their status, and every other
-      // held job ends as ABORTED.
+      // held job ends as ABORTED. A fetch that starts in the pulse cycle is held by then. The
+      // occasion of a job not yet past its stream ends with the pulse.
       if (fetch_start && (fetch_parity_q == 1'(p))) begin
-        job_aborted_d[p] = 1'b0;
-      end else if (abort_forward && (job_state_q[p] != JOB_FREE) &&
+        job_aborted_d[p]    = regs_eng_abort;
+        job_stream_cut_d[p] = regs_eng_abort;
+      end else if (regs_eng_abort && (job_state_q[p] != JOB_FREE) &&
                    (job_state_q[p] != JOB_WRITE) && (job_state_d[p] != JOB_WRITE)) begin
         job_aborted_d[p] = 1'b1;
+        if (job_state_d[p] inside {JOB_FETCH, JOB_BIND, JOB_STREAM}) job_stream_cut_d[p] = 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      job_state_q[0] <= JOB_FREE;
-      job_state_q[1] <= JOB_FREE;
-      job_aborted_q  <= '0;
+      job_state_q[0]   <= JOB_FREE;
+      job_state_q[1]   <= JOB_FREE;
+      job_aborted_q    <= '0;
+      job_stream_cut_q <= '0;
     end else begin
-      job_state_q[0] <= job_state_d[0];
-      job_state_q[1] <= job_state_d[1];
-      job_aborted_q  <= job_aborted_d;
+      job_state_q[0]   <= job_state_d[0];
+      job_state_q[1]   <= job_state_d[1];
+      job_aborted_q    <= job_aborted_d;
+      job_stream_cut_q <= job_stream_cut_d;
     end
   end
 
@@ -632,29 +652,25 @@ module rwb_job_engine
   end
 
   // ABORT
+  // The register pulse reaches the soft buffer and the scheduler in its own cycle, so that no
+  // beat is taken and no decode starts for a held job from that cycle on.
   logic sched_abort_repeat;
+  logic sched_abort_repeat_q;
 
-  // A job taken by the scheduler after the abort was forwarded gets the pulse again, so the
-  // scheduler ends it with ABORTED records.
+  // A job loaded for the scheduler before the pulse and taken after it gets the pulse again in
+  // the cycle after its hand-off, long before its first decode can start.
   assign sched_abort_repeat = sched_take && job_aborted_q[eng_sched_job.parity];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      abort_pending_q <= 1'b0;
-    end else if (regs_eng_abort || abort_forward) begin
-      abort_pending_q <= regs_eng_abort;
+      sched_abort_repeat_q <= 1'b0;
+    end else begin
+      sched_abort_repeat_q <= sched_abort_repeat;
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      eng_sbuf_abort  <= 1'b0;
-      eng_sched_abort <= 1'b0;
-    end else begin
-      eng_sbuf_abort  <= abort_forward;
-      eng_sched_abort <= abort_forward || sched_abort_repeat;
-    end
-  end
+  assign eng_sbuf_abort  = regs_eng_abort;
+  assign eng_sched_abort = regs_eng_abort || sched_abort_repeat_q;
 
   // COMPLETION AND REGISTER REPORTS
   logic       done_parity;

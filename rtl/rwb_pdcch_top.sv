@@ -87,6 +87,7 @@ module rwb_pdcch_top
   logic                                           eng_sbuf_bind_valid;
   logic                                           eng_sbuf_bind_ready;
   bind_t                                          eng_sbuf_bind;
+  logic                                           eng_sbuf_bind_aborted;
   logic                                           eng_sbuf_abort;
   logic                                           sbuf_eng_done_valid;
   stream_done_t                                   sbuf_eng_done;
@@ -306,6 +307,7 @@ module rwb_pdcch_top
       .eng_sbuf_bind_valid      (eng_sbuf_bind_valid),
       .eng_sbuf_bind_ready      (eng_sbuf_bind_ready),
       .eng_sbuf_bind            (eng_sbuf_bind),
+      .eng_sbuf_bind_aborted    (eng_sbuf_bind_aborted),
       .eng_sbuf_abort           (eng_sbuf_abort),
       .sbuf_eng_done_valid      (sbuf_eng_done_valid),
       .sbuf_eng_done            (sbuf_eng_done),
@@ -342,6 +344,7 @@ module rwb_pdcch_top
       .eng_sbuf_bind_valid    (eng_sbuf_bind_valid),
       .eng_sbuf_bind_ready    (eng_sbuf_bind_ready),
       .eng_sbuf_bind          (eng_sbuf_bind),
+      .eng_sbuf_bind_aborted  (eng_sbuf_bind_aborted),
       .eng_sbuf_abort         (eng_sbuf_abort),
       .sbuf_eng_done_valid    (sbuf_eng_done_valid),
       .sbuf_eng_done          (sbuf_eng_done),

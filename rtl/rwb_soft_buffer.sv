@@ -20,6 +20,7 @@ module rwb_soft_buffer
     input  logic         eng_sbuf_bind_valid,
     output logic         eng_sbuf_bind_ready,
     input  bind_t        eng_sbuf_bind,
+    input  logic         eng_sbuf_bind_aborted,
     input  logic         eng_sbuf_abort,
     output logic         sbuf_eng_done_valid,
     output stream_done_t sbuf_eng_done,
@@ -47,6 +48,7 @@ module rwb_soft_buffer
 
   // BIND QUEUE
   logic                                         bind_push;
+  logic                                         bind_push_live;
   logic          [  CceX27W-1:0]                bind_cce_x27;
   bind_entry_t                                  bind_entry;
   logic                                         head_valid_q;
@@ -132,12 +134,14 @@ module rwb_soft_buffer
   // BIND ENTRY
   // The expected beat count is ceil(27*num_cce/4), so the last beat index is (27*num_cce-1)/4.
   assign bind_push = eng_sbuf_bind_valid && eng_sbuf_bind_ready;
+  assign bind_push_live = bind_push && !eng_sbuf_bind_aborted;
   assign bind_cce_x27 = (CceX27W'(eng_sbuf_bind.num_cce) << 4) +
       (CceX27W'(eng_sbuf_bind.num_cce) << 3) + (CceX27W'(eng_sbuf_bind.num_cce) << 1) +
       CceX27W'(eng_sbuf_bind.num_cce);
 
   always_comb begin
     bind_entry = '0;
+    bind_entry.aborted = eng_sbuf_bind_aborted;
     bind_entry.job = eng_sbuf_bind;
     bind_entry.last_beat = SoftAddrW'((bind_cce_x27 - 1'b1) >> 2);
   end
@@ -174,10 +178,9 @@ module rwb_soft_buffer
   assign beat_take = beat_start || (beat_valid && running_q && !beat_first);
   assign beat_expected_last = !head_malformed && (beat_count_q == head_q.last_beat);
 
-  // A first beat in the abort cycle is kept only when no held bind owns it, so the next
-  // occasion still finds it.
-  assign abort_keep = eng_sbuf_abort && port_beat && running_q && s_axis_tuser[0] &&
-      !next_valid_q && !bind_push;
+  // A beat taken in the abort cycle belongs to no held job, and a first beat is kept for the
+  // next bind that is not aborted.
+  assign abort_keep = eng_sbuf_abort && port_beat && s_axis_tuser[0];
   assign pending_load = eng_sbuf_abort ? abort_keep : beat_split || (beat_ahead && !pending_use);
 
   // CCE COUNT
@@ -214,8 +217,9 @@ module rwb_soft_buffer
   end
 
   // BIND QUEUE UPDATE
-  // An abort marks every held bind, one taken in the same cycle included, and each marked bind
-  // then reports done from the head in turn.
+  // An abort marks every held bind, one taken in the same cycle included, and the engine marks a
+  // bind whose descriptor read was in flight at the abort. A marked bind takes no beat and
+  // reports done from the head in turn.
   always_comb begin
     head_valid_d = head_valid_q;
     head_d       = head_q;
@@ -266,8 +270,8 @@ module rwb_soft_buffer
   // value because an abort marks every bind that the next cycle could hold.
   assign pending_hold = (pending_valid_q && !(pending_use && !beat_ahead)) || beat_split ||
       (beat_ahead && !pending_use);
-  assign head_ready_next = stream_end ? (next_valid_q ? !next_q.aborted : bind_push) :
-      (head_valid_q ? !head_q.aborted : bind_push);
+  assign head_ready_next = stream_end ? (next_valid_q ? !next_q.aborted : bind_push_live) :
+      (head_valid_q ? !head_q.aborted : bind_push_live);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

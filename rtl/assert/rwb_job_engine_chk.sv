@@ -26,6 +26,8 @@ module rwb_job_engine_chk
     input logic                           eng_sbuf_bind_valid,
     input logic                           eng_sbuf_bind_ready,
     input bind_t                          eng_sbuf_bind,
+    input logic                           eng_sbuf_bind_aborted,
+    input logic                           regs_eng_abort,
     input logic                           eng_sbuf_abort,
     input logic                           sbuf_eng_done_valid,
     input logic                           sbuf_eng_done_bank,
@@ -49,6 +51,7 @@ module rwb_job_engine_chk
     input logic                           wr_eng_done_parity,
     input job_state_e                     job_state_0,
     input job_state_e                     job_state_1,
+    input logic          [           1:0] job_aborted,
     input logic          [RingIndexW-1:0] job_ring_index_0,
     input logic          [RingIndexW-1:0] job_ring_index_1,
     input logic                           fetch_start,
@@ -56,7 +59,6 @@ module rwb_job_engine_chk
     input logic                           halted_q,
     input logic          [           3:0] r_count_q,
     input logic          [RingIndexW-1:0] ring_mask,
-    input logic                           fetch_idle,
     input logic          [           3:0] sched_job_num_rnti
 );
 
@@ -151,7 +153,9 @@ module rwb_job_engine_chk
   assert property (@(posedge clk) disable iff (!rst_n) eng_sbuf_bind_valid &&
       !eng_sbuf_bind_ready |=> eng_sbuf_bind_valid && $stable(
       eng_sbuf_bind
-  ));
+  ) && (eng_sbuf_bind_aborted || !$past(
+      eng_sbuf_bind_aborted
+  )));
 
   a_sched_job_held :
   assert property (@(posedge clk) disable iff (!rst_n) eng_sched_job_valid &&
@@ -221,14 +225,29 @@ module rwb_job_engine_chk
       owned_sched[eng_sched_job.parity]);
 
   // ABORT
-  // A descriptor in flight binds before the abort goes out, so the soft buffer ends its occasion.
-  a_abort_outside_fetch :
-  assert property (@(posedge clk) disable iff (!rst_n) eng_sbuf_abort |-> $past(
-      fetch_idle
-  ) && !m_axi_arvalid && !m_axi_rready && !eng_sbuf_bind_valid);
+  a_abort_same_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) regs_eng_abort |-> eng_sbuf_abort &&
+      eng_sched_abort);
 
   a_abort_pulses_together :
   assert property (@(posedge clk) disable iff (!rst_n) eng_sbuf_abort |-> eng_sched_abort);
+
+  // Every held job outside write-back is marked from the cycle after the pulse, a descriptor
+  // read in flight included.
+  a_abort_marks_held :
+  assert property (@(posedge clk) disable iff (!rst_n) regs_eng_abort |=> (!$past(
+      held[0]
+  ) || job_aborted[0] || owned_write[0] || $past(
+      owned_write[0]
+  )) && (!$past(
+      held[1]
+  ) || job_aborted[1] || owned_write[1] || $past(
+      owned_write[1]
+  )));
+
+  a_bind_marked :
+  assert property (@(posedge clk) disable iff (!rst_n) eng_sbuf_bind_valid |->
+      eng_sbuf_bind_aborted == job_aborted[eng_sbuf_bind.bank]);
 
   // STATUS AND REPORTS
   a_held_limit :
@@ -286,6 +305,8 @@ bind rwb_job_engine rwb_job_engine_chk #(
     .eng_sbuf_bind_valid      (eng_sbuf_bind_valid),
     .eng_sbuf_bind_ready      (eng_sbuf_bind_ready),
     .eng_sbuf_bind            (eng_sbuf_bind),
+    .eng_sbuf_bind_aborted    (eng_sbuf_bind_aborted),
+    .regs_eng_abort           (regs_eng_abort),
     .eng_sbuf_abort           (eng_sbuf_abort),
     .sbuf_eng_done_valid      (sbuf_eng_done_valid),
     .sbuf_eng_done_bank       (sbuf_eng_done.bank),
@@ -309,6 +330,7 @@ bind rwb_job_engine rwb_job_engine_chk #(
     .wr_eng_done_parity       (wr_eng_done.parity),
     .job_state_0              (job_state_q[0]),
     .job_state_1              (job_state_q[1]),
+    .job_aborted              (job_aborted_q),
     .job_ring_index_0         (job_ring_index_q[0]),
     .job_ring_index_1         (job_ring_index_q[1]),
     .fetch_start              (fetch_start),
@@ -316,6 +338,5 @@ bind rwb_job_engine rwb_job_engine_chk #(
     .halted_q                 (halted_q),
     .r_count_q                (r_count_q),
     .ring_mask                (ring_mask),
-    .fetch_idle               (fetch_state_q == FETCH_IDLE),
     .sched_job_num_rnti       (job_header_q[eng_sched_job.parity].num_rnti)
 );

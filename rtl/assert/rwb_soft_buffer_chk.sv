@@ -9,11 +9,13 @@ module rwb_soft_buffer_chk
     input logic                        eng_sbuf_bind_valid,
     input logic                        eng_sbuf_bind_ready,
     input bind_t                       eng_sbuf_bind,
+    input logic                        eng_sbuf_bind_aborted,
     input logic                        sbuf_eng_done_valid,
     input logic                        sched_sbuf_gather_valid,
     input logic                        sched_sbuf_gather_ready,
     input gather_req_t                 sched_sbuf_gather,
     input logic                        head_valid_q,
+    input logic                        head_aborted_q,
     input logic                        head_bank,
     input logic                        next_valid_q,
     input logic                        next_bank,
@@ -74,6 +76,28 @@ module rwb_soft_buffer_chk
   assert property (@(posedge clk) disable iff (!rst_n) s_axis_tready |-> !$isunknown(
       s_axis_tvalid
   ));
+
+  // ABORT
+  // Nothing taken from the pulse cycle on belongs to an aborted bind, and a marked bind ends at
+  // the head without a beat.
+  a_abort_drops_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) eng_sbuf_abort |=> !s_axis_tready);
+
+  a_abort_beat_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n) eng_sbuf_abort |=> !write_valid_q);
+
+  a_ready_unmarked :
+  assert property (@(posedge clk) disable iff (!rst_n) s_axis_tready |-> !head_aborted_q);
+
+  a_no_beat_for_marked :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_take |-> !head_aborted_q);
+
+  a_marked_head_ends :
+  assert property (@(posedge clk) disable iff (!rst_n) head_valid_q && head_aborted_q |-> head_end);
+
+  a_marked_bind_not_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) bind_push && eng_sbuf_bind_aborted &&
+      !head_valid_q |=> !s_axis_tready);
 
   // OCCASION NUMBERS
   a_start_matches :
@@ -144,11 +168,13 @@ bind rwb_soft_buffer rwb_soft_buffer_chk u_rwb_soft_buffer_chk (
     .eng_sbuf_bind_valid    (eng_sbuf_bind_valid),
     .eng_sbuf_bind_ready    (eng_sbuf_bind_ready),
     .eng_sbuf_bind          (eng_sbuf_bind),
+    .eng_sbuf_bind_aborted  (eng_sbuf_bind_aborted),
     .sbuf_eng_done_valid    (sbuf_eng_done_valid),
     .sched_sbuf_gather_valid(sched_sbuf_gather_valid),
     .sched_sbuf_gather_ready(sched_sbuf_gather_ready),
     .sched_sbuf_gather      (sched_sbuf_gather),
     .head_valid_q           (head_valid_q),
+    .head_aborted_q         (head_q.aborted),
     .head_bank              (head_q.job.bank),
     .next_valid_q           (next_valid_q),
     .next_bank              (next_q.job.bank),

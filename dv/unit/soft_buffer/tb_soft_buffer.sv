@@ -20,6 +20,7 @@ module tb_soft_buffer;
     int unsigned num_cce;
     bit          malformed;
     int unsigned occasion;
+    bit          aborted;    // bound as an aborted job, as after a read in flight at an abort
   } job_t;
 
   typedef struct {
@@ -27,6 +28,7 @@ module tb_soft_buffer;
     bit          malformed;
     bit          bank;
     int unsigned occasion;
+    bit          aborted;
   } held_t;
 
   typedef struct {
@@ -68,6 +70,7 @@ module tb_soft_buffer;
   logic                         eng_sbuf_bind_valid;
   logic                         eng_sbuf_bind_ready;
   bind_t                        eng_sbuf_bind;
+  logic                         eng_sbuf_bind_aborted;
   logic                         eng_sbuf_abort;
   logic                         sbuf_eng_done_valid;
   stream_done_t                 sbuf_eng_done;
@@ -94,6 +97,7 @@ module tb_soft_buffer;
       .eng_sbuf_bind_valid    (eng_sbuf_bind_valid),
       .eng_sbuf_bind_ready    (eng_sbuf_bind_ready),
       .eng_sbuf_bind          (eng_sbuf_bind),
+      .eng_sbuf_bind_aborted  (eng_sbuf_bind_aborted),
       .eng_sbuf_abort         (eng_sbuf_abort),
       .sbuf_eng_done_valid    (sbuf_eng_done_valid),
       .sbuf_eng_done          (sbuf_eng_done),
@@ -233,7 +237,7 @@ module tb_soft_buffer;
 
   // ENGINE
   // Jobs are bound in order with alternating banks, and a bank is bound again only after its
-  // gathers are finished.
+  // gathers are finished. As in the job engine, a bind still offered after an abort is marked.
   job_t        jobs            [$];
   bit          bank_busy       [2];
   bit          parity;
@@ -242,12 +246,13 @@ module tb_soft_buffer;
   bit          abort_with_bind;
 
   initial begin
-    eng_sbuf_bind_valid = 1'b0;
-    eng_sbuf_bind       = '0;
-    engine_abort        = 1'b0;
-    abort_request       = 1'b0;
-    abort_with_bind     = 1'b0;
-    binds_made          = 0;
+    eng_sbuf_bind_valid   = 1'b0;
+    eng_sbuf_bind         = '0;
+    eng_sbuf_bind_aborted = 1'b0;
+    engine_abort          = 1'b0;
+    abort_request         = 1'b0;
+    abort_with_bind       = 1'b0;
+    binds_made            = 0;
   end
 
   always @(posedge clk) begin
@@ -266,6 +271,8 @@ module tb_soft_buffer;
         bank_busy[parity] = 1'b1;
         parity = !parity;
         free = 1'b1;
+      end else if (eng_sbuf_bind_valid && eng_sbuf_abort) begin
+        eng_sbuf_bind_aborted <= 1'b1;
       end
       engine_abort <= 1'b0;
       if (abort_with_bind) begin
@@ -276,6 +283,7 @@ module tb_soft_buffer;
           eng_sbuf_bind.num_cce <= CceW'(jobs[0].num_cce);
           eng_sbuf_bind.bank <= parity;
           eng_sbuf_bind.occasion <= OccasionW'(jobs[0].occasion);
+          eng_sbuf_bind_aborted <= jobs[0].aborted;
           void'(jobs.pop_front());
           engine_abort <= 1'b1;
           abort_with_bind = 1'b0;
@@ -290,6 +298,7 @@ module tb_soft_buffer;
           eng_sbuf_bind.num_cce <= CceW'(jobs[0].num_cce);
           eng_sbuf_bind.bank <= parity;
           eng_sbuf_bind.occasion <= OccasionW'(jobs[0].occasion);
+          eng_sbuf_bind_aborted <= jobs[0].aborted;
           void'(jobs.pop_front());
         end
       end
@@ -358,6 +367,19 @@ module tb_soft_buffer;
     model_beats = 0;
     model_sync = 1'b0;
     model_idle = 0;
+  endfunction
+
+  // A marked bind takes no beat and reports done as soon as it is at the head.
+  function automatic void model_drain_marked();
+    done_t done;
+    while (model_binds.size() > 0 && model_binds[0].aborted) begin
+      expect_first(model_binds[0].bank, 1'b0);
+      done.bank  = model_binds[0].bank;
+      done.flags = '0;
+      done.cce   = 0;
+      model_expected.push_back(done);
+      void'(model_binds.pop_front());
+    end
   endfunction
 
   function automatic void model_keep(input bit tlast, input logic [127:0] data,
@@ -437,6 +459,7 @@ module tb_soft_buffer;
       pushed.malformed = eng_sbuf_bind.malformed;
       pushed.bank = eng_sbuf_bind.bank;
       pushed.occasion = int'(eng_sbuf_bind.occasion);
+      pushed.aborted = eng_sbuf_bind_aborted;
 
       if (s_axis_tready && !model_avail) fail("tready high with no bind waiting");
       if (!s_axis_tready && model_avail && model_avail_previous) begin
@@ -444,8 +467,7 @@ module tb_soft_buffer;
       end
 
       if (eng_sbuf_abort) begin
-        keep = port_beat && model_started && s_axis_tuser[0] && model_binds.size() == 1 &&
-            !bind_push;
+        keep = port_beat && s_axis_tuser[0];
         for (int index = 0; index < model_binds.size(); index++) begin
           if (index != 0 || !model_started) expect_first(model_binds[index].bank, 1'b0);
           done.bank = model_binds[index].bank;
@@ -485,6 +507,7 @@ module tb_soft_buffer;
           end
         end
         if (bind_push) model_binds.push_back(pushed);
+        model_drain_marked();
       end
 
       model_avail_previous = model_avail;
@@ -710,11 +733,12 @@ module tb_soft_buffer;
   endtask
 
   task automatic add_job(input int unsigned num_cce, input bit malformed = 1'b0,
-                         input int unsigned occasion = 0);
+                         input int unsigned occasion = 0, input bit aborted = 1'b0);
     job_t job;
     job.num_cce   = num_cce;
     job.malformed = malformed;
     job.occasion  = occasion;
+    job.aborted   = aborted;
     jobs.push_back(job);
   endtask
 
@@ -1244,7 +1268,8 @@ module tb_soft_buffer;
     judge("abort keeps the next occasion's first beat", errors == start_errors && log_matches(
           expected));
 
-    // An abort meeting the next occasion's first beat drops it when a held bind owns it.
+    // A first beat taken in the abort cycle belongs to no held bind, even one waiting behind
+    // the running one, and is kept for the next bind.
     start_errors = errors;
     clear_log();
     expected.delete();
@@ -1253,14 +1278,62 @@ module tb_soft_buffer;
     add_beats(20, 1'b1, 1'b0);
     add_occasion(5);
     plan[20].abort = 1'b1;
-    add_job(2);
-    add_occasion(2);
+    add_job(5);
     expected.push_back(done_of(FlagsNone, cces_in(20)));
     expected.push_back(done_of(FlagsNone, 0));
-    expected.push_back(done_of(FlagsNone, 2));
+    expected.push_back(done_of(FlagsNone, 5));
     wait_settled();
     judge("abort meets a tuser beat of a held bind", errors == start_errors && log_matches(expected
           ));
+
+    // A waiting bind takes no beat in the abort cycle, and the first beat it would have taken
+    // is kept for the next bind.
+    start_errors = errors;
+    clear_log();
+    expected.delete();
+    add_job(4);
+    repeat (20) @(posedge clk);
+    add_occasion(4);
+    plan[0].abort = 1'b1;
+    wait_dones(dones_seen + 1);
+    repeat (5) @(posedge clk);
+    add_job(4);
+    expected.push_back(done_of(FlagsNone, 0));
+    expected.push_back(done_of(FlagsNone, 4));
+    wait_settled();
+    judge("abort meets the first beat of a waiting bind", errors == start_errors && log_matches(
+          expected));
+
+    // A bind marked as aborted takes no beat, and the occasion goes to the bind behind it.
+    start_errors = errors;
+    clear_log();
+    expected.delete();
+    add_job(3, 1'b0, 0, 1'b1);
+    add_job(3);
+    add_occasion(3);
+    expected.push_back(done_of(FlagsNone, 0));
+    expected.push_back(done_of(FlagsNone, 3));
+    wait_settled();
+    judge("marked bind takes no beat", errors == start_errors && log_matches(expected));
+
+    // A marked bind alone leaves a kept first beat for the bind after it.
+    start_errors = errors;
+    clear_log();
+    expected.delete();
+    add_job(8);
+    add_beats(12, 1'b1, 1'b0);
+    add_occasion(2);
+    wait_dones(dones_seen + 1);
+    repeat (5) @(posedge clk);
+    add_job(2, 1'b0, 0, 1'b1);
+    wait_dones(dones_seen + 1);
+    repeat (5) @(posedge clk);
+    add_job(2);
+    expected.push_back(done_of(make_flags(1'b1, 1'b0, 1'b0, 1'b1), cces_in(12)));
+    expected.push_back(done_of(FlagsNone, 0));
+    expected.push_back(done_of(FlagsNone, 2));
+    wait_settled();
+    judge("marked bind leaves a kept beat", errors == start_errors && log_matches(expected));
 
     // With no other bind held, that first beat is kept for the next one.
     start_errors = errors;
