@@ -119,6 +119,7 @@ module rwb_sched_collect
   logic [CceW-1:0] job_cce_arrived_q;
   logic [MaxCand-1:0] job_cands_q;  // indices below num_cand
   logic job_abort_q;
+  logic job_aborted;  // the abort pulse included
   logic job_all_written;
   logic work_quiet;
   logic [MaxCand-1:0] record_done_q;
@@ -255,7 +256,8 @@ module rwb_sched_collect
   end
 
   // An abort in the accept cycle counts for the job being accepted, and so does one that came
-  // before the hand-off.
+  // before the hand-off. Dispatch and the OSD queue take the pulse itself as well, so that
+  // nothing starts in its cycle.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       job_abort_q <= 1'b0;
@@ -266,11 +268,13 @@ module rwb_sched_collect
     end
   end
 
+  assign job_aborted = job_abort_q || (eng_sched_abort && (sched_state_q != SCHED_IDLE));
+
   assign collect_dispatch_job = '{
           accept: job_accept,
           load: (sched_state_q == SCHED_LOAD),
           run: (sched_state_q == SCHED_RUN),
-          aborted: job_abort_q,
+          aborted: job_aborted,
           parity: job_parity_q,
           osd_enable: job_osd_enable_q,
           osd_rnti_mask: job_osd_rnti_mask_q,
@@ -498,9 +502,9 @@ module rwb_sched_collect
       write_valid_d   = 1'b1;
       write_one_hot_d = MaxCand'(1) << dispatch_collect_load.index;
       write_index_d   = dispatch_collect_load.index;
-      // Missing CCEs of an aborted job are the abort's doing, not the stream's.
+      // The engine reports every CCE for an occasion that the abort ended, so an UNDERRUN here
+      // was final before the abort.
       if (dispatch_collect_load.invalid) write_record_d.outcome = OUTCOME_INVALID;
-      else if (job_abort_q) write_record_d.outcome = OUTCOME_ABORTED;
       else write_record_d.outcome = OUTCOME_UNDERRUN;
       write_record_d.check_code = dispatch_collect_load.check_code;
       write_record_d.dci_size   = dispatch_collect_load.pair.dci_size;
@@ -658,7 +662,7 @@ module rwb_sched_collect
     end
   end
 
-  assign sched_osdq_abort = job_abort_q;
+  assign sched_osdq_abort = job_aborted;
 
   // JOB DONE
   always_ff @(posedge clk or negedge rst_n) begin

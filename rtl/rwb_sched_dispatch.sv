@@ -177,6 +177,9 @@ module rwb_sched_dispatch
   logic [ListLaneW-1:0] escalate_lane;
   logic escalate_launch;
   logic escalate_cancel;
+  logic escalate_withdraw;
+  logic start_valid_q;  // start offered, before the abort gate
+  logic start_withdraw;
   logic start_escalation_q;
   logic [ListLaneW-1:0] start_lane_q;
   logic start_half_accept;
@@ -631,10 +634,15 @@ module rwb_sched_dispatch
   // A start ends the decode path's previous results, so it waits until every member of the
   // previous decode has been queried. The collect side's idle is also low while a decode runs,
   // and the member queries begin in the decode's done cycle.
-  assign start_launch = job_run && !sched_dec_start_valid && !decode_busy_q &&
+  assign start_launch = job_run && !start_valid_q && !decode_busy_q &&
       (escalate_pending_q == '0) && (collect_dispatch_state.idle || collect_dispatch_state.last) &&
       (half_state_q[start_half_q] == HALF_READY);
   assign start_accept = sched_dec_start_valid && sched_dec_start_ready;
+
+  // A start offered in the cycle of the abort pulse is withdrawn before the decode path takes it.
+  // The decode path is idle whenever a start is offered, so it never sees a start fall unaccepted.
+  assign start_withdraw = start_valid_q && collect_dispatch_job.aborted;
+  assign sched_dec_start_valid = start_valid_q && !collect_dispatch_job.aborted;
   assign start_half_accept = start_accept && !start_escalation_q;
   assign decode_done = dec_sched_done_valid && decode_busy_q;
   assign decode_escalate = dec_sched_done_escalate & half_lane_used_q[decode_half_q];
@@ -696,12 +704,14 @@ module rwb_sched_dispatch
   // ESCALATIONS
   // The escalated lanes of a two-path decode run one by one from the same half, lowest lane
   // first, before the half is released and before any other start. An abort cancels the ones
-  // not yet started and frees the half and, for the pair's last group, its slot.
+  // not yet started and frees the half and, for the pair's last group, its slot. A withdrawn
+  // escalation returns to the pending lanes and is cancelled with them in the next cycle.
   assign escalate_first = escalate_pending_q & (~escalate_pending_q + ListLanes'(1));
-  assign escalate_launch = job_run && !sched_dec_start_valid && !decode_busy_q &&
+  assign escalate_launch = job_run && !start_valid_q && !decode_busy_q &&
       (escalate_pending_q != '0) && (collect_dispatch_state.idle || collect_dispatch_state.last);
-  assign escalate_cancel = collect_dispatch_job.aborted && !sched_dec_start_valid &&
-      !decode_busy_q && (escalate_pending_q != '0);
+  assign escalate_cancel = collect_dispatch_job.aborted && !start_valid_q && !decode_busy_q &&
+      (escalate_pending_q != '0);
+  assign escalate_withdraw = start_withdraw && start_escalation_q;
 
   always_comb begin
     escalate_lane = '0;
@@ -714,22 +724,24 @@ module rwb_sched_dispatch
     if (!rst_n) begin
       escalate_pending_q <= '0;
     end else if (job_accept || (decode_done && decode_two_path_q) || escalate_launch ||
-                 escalate_cancel) begin
+                 escalate_cancel || escalate_withdraw) begin
       if (job_accept || escalate_cancel) escalate_pending_q <= '0;
       else if (escalate_launch) escalate_pending_q <= escalate_pending_q & ~escalate_first;
+      else if (escalate_withdraw)
+        escalate_pending_q <= escalate_pending_q | (ListLanes'(1) << start_lane_q);
       else escalate_pending_q <= decode_escalate;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sched_dec_start_valid <= 1'b0;
-      start_escalation_q    <= 1'b0;
-      start_lane_q          <= '0;
-    end else if (start_launch || escalate_launch || start_accept) begin
-      sched_dec_start_valid <= start_launch || escalate_launch;
-      start_escalation_q    <= escalate_launch;
-      start_lane_q          <= escalate_launch ? escalate_lane : '0;
+      start_valid_q      <= 1'b0;
+      start_escalation_q <= 1'b0;
+      start_lane_q       <= '0;
+    end else if (start_launch || escalate_launch || start_accept || start_withdraw) begin
+      start_valid_q      <= start_launch || escalate_launch;
+      start_escalation_q <= escalate_launch;
+      start_lane_q       <= escalate_launch ? escalate_lane : '0;
     end
   end
 
@@ -800,7 +812,7 @@ module rwb_sched_dispatch
   assign dispatch_quiet = !pair_first_valid_q && !pair_key_valid_q && !sched_cc_req_valid &&
       ((slot_busy_q & ~slot_built_q) == '0) && !leader_first_valid_q && !leader_valid_q &&
       !sched_sbuf_gather_valid && !sched_rr_req_valid && (half_state_q[0] != HALF_RECOVER) &&
-      (half_state_q[1] != HALF_RECOVER) && !sched_dec_start_valid;
+      (half_state_q[1] != HALF_RECOVER) && !start_valid_q;
 
   assign started_half = start_escalation_q ? decode_half_q : start_half_q;
   assign started_members = start_escalation_q ? half_lane_members_q[decode_half_q][start_lane_q] :

@@ -525,6 +525,16 @@ module rwb_scheduler_chk
       sched_dec_start
   ));
 
+  // A start is withdrawn in the cycle of an abort pulse, which is safe only because the decode
+  // path takes every start in its first cycle.
+  a_start_taken_at_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sched_dec_start_valid |-> sched_dec_start_ready);
+
+  a_no_start_after_abort :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start_accept |-> !job_abort_q && !(eng_sched_abort && job_held_q));
+
   a_member_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       sched_dec_member_valid && !sched_dec_member_ready |=> sched_dec_member_valid &&
