@@ -11,8 +11,10 @@
     .sched_rr_req_valid      (sched_rr_req_valid),
     .sched_rr_req_ready      (sched_rr_req_ready),
     .rr_sched_done_valid     (rr_sched_done_valid),
-    .sched_dec_start_valid   (sched_dec_start_valid),
-    .sched_dec_start_ready   (sched_dec_start_ready),
+    // The properties read the start register and a ready cleared by the abort gate, so a start
+    // withdrawn in the cycle of an abort pulse is one that was offered and not taken.
+    .sched_dec_start_valid   (u_dispatch.start_valid_q),
+    .sched_dec_start_ready   (sched_dec_start_ready && !u_dispatch.start_withdraw),
     .dec_sched_done_valid    (dec_sched_done_valid),
     .sched_dec_member_valid  (sched_dec_member_valid),
     .sched_dec_member_ready  (sched_dec_member_ready),
