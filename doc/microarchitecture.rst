@@ -78,7 +78,13 @@ Unit interfaces
    * - ``eng_sbuf_bind``
      - valid/ready
      - binds the next occasion to a bank, in ring order. The soft buffer
-       takes a bind only for a bank it does not hold
+       takes a bind only for a bank it does not hold.
+       ``eng_sbuf_bind_aborted`` comes with it and marks a job already
+       aborted
+   * - ``eng_sbuf_abort``, ``eng_sched_abort``
+     - pulse
+     - the abort, in the cycle of ``regs_eng_abort``. ``eng_sched_abort``
+       is repeated for a job taken after it
    * - ``sbuf_eng_first``
      - pulse
      - once per bind, in the cycle after the occasion's first beat started
@@ -340,12 +346,24 @@ into the table. In a PBCH job the first stage gives codes 0x12 and 0x16 and
 the second gives 0x17 (see PBCH jobs below). The result (``desc_check_t``) comes three cycles after the
 last beat, and the bind is offered two cycles later.
 
-- An abort is held until the fetch sequence is idle, so a descriptor read in
-  flight completes and binds first and both held jobs see the abort alike.
-  The engine then pulses ``eng_sbuf_abort`` and ``eng_sched_abort`` and
-  marks each held job that is not in write-back or entering it. A marked
-  job that the scheduler takes later gets ``eng_sched_abort`` again in the
-  cycle after its hand-off, so the scheduler ends it with ABORTED records.
+- The abort pulse from the registers passes straight through as
+  ``eng_sbuf_abort`` and ``eng_sched_abort``, so the soft buffer and the
+  scheduler act on it in its own cycle. In the same cycle the engine marks
+  each held job that is not in write-back or entering it, a job whose
+  descriptor read is in flight included. Such a read still completes on the
+  bus, and the job binds with ``eng_sbuf_bind_aborted`` set. A bind offered
+  before the pulse carries the mark from the next cycle, and the soft buffer
+  marks one taken in the pulse cycle itself. A fetch may start in the pulse
+  cycle, and that job is marked too.
+- A marked job that was not yet past its stream, and whose stream did not
+  report done in the pulse cycle, had its occasion ended by the abort. Such
+  an occasion makes no UNDERRUN final, so the engine hands the job to the
+  scheduler with ``cce_arrived`` at its maximum and the sweep writes ABORTED
+  for those candidates. The status record keeps the CCEs that arrived.
+- A marked job that the scheduler takes after the pulse, having been loaded
+  for it before, gets ``eng_sched_abort`` again in the cycle after its
+  hand-off. The scheduler is then still loading candidates, so no decode of
+  the job can have started.
 - A write error reported in the same cycle as a fetch error holds the fetch
   result back for one cycle, because the error port carries one report at a
   time.
@@ -426,13 +444,18 @@ A beat that is taken is registered with its bank and address and written
 into the bank in the next cycle. A first beat that ends the head's occasion
 or arrives ahead of it is kept in a pending register, with its ``tlast``
 and occasion number, until a bind that is not aborted is at the head. It is
-then used before the port, and ``s_axis_tready`` is low meanwhile.
+then used before the port, and ``s_axis_tready`` is low meanwhile. A first
+beat taken in the cycle of the abort pulse belongs to no held job and is kept
+in the same register.
 
 - Both readies are flops, so neither depends on the port's inputs in the
   same cycle. They are formed as if there were no abort and then cleared by
   it, which keeps the abort off the long paths.
 - An abort marks every held bind, one taken in the same cycle included, and
-  each marked bind then reports done from the head, one a cycle.
+  a bind that arrives with ``eng_sbuf_bind_aborted`` set is marked as well.
+  A marked bind takes no beat, and the marked binds report done from the
+  head, one a cycle. A beat taken in the pulse cycle is not written and does
+  not count towards the CCEs arrived.
 - ``sbuf_eng_done`` carries the bank, the stream flags and the CCEs arrived,
   a cycle after the occasion ends.
 
@@ -573,7 +596,14 @@ pair's last group only when no escalation of that group is left, because an
 escalation reads the slot's node program and position rows to its last node.
 With two slots, a third pair waits for the slot until then.
 
-At an abort no further decode starts. A group that is still filling is
+At an abort no further decode starts. The collect side passes the abort
+pulse on to dispatch and to the OSD queue in its own cycle, together with its
+registered abort. A start offered in the pulse cycle is withdrawn, so
+``sched_dec_start_valid`` is the start register gated by the abort. This is
+safe because the decode path takes every start in the first cycle it is
+offered, which the scheduler's checker asserts. A withdrawn escalation goes
+back to the pending lanes and is cancelled with them in the next cycle.
+A group that is still filling is
 closed once no decode is on its way into it, so its half can become ready
 and leave the way clear for the sweep. A decode in flight finishes and its
 members are queried as for a job without ``adaptive``. This covers the lanes
