@@ -101,7 +101,7 @@ module rwb_soft_buffer
   logic                                         pending_last_q;
   logic          [OccasionW-1:0]                pending_number_q;
   logic                                         pending_load;
-  logic                                         abort_keep;
+  logic                                         stream_ready_q;
 
   // OCCASION END
   logic                                         end_complete;
@@ -178,10 +178,8 @@ module rwb_soft_buffer
   assign beat_take = beat_start || (beat_valid && running_q && !beat_first);
   assign beat_expected_last = !head_malformed && (beat_count_q == head_q.last_beat);
 
-  // A beat taken in the abort cycle belongs to no held job, and a first beat is kept for the
-  // next bind that is not aborted.
-  assign abort_keep = eng_sbuf_abort && port_beat && s_axis_tuser[0];
-  assign pending_load = eng_sbuf_abort ? abort_keep : beat_split || (beat_ahead && !pending_use);
+  // No port beat is taken in the abort cycle, so the pending load needs no abort term.
+  assign pending_load = beat_split || (beat_ahead && !pending_use);
 
   // CCE COUNT
   assign phase_sum = phase_q + PhaseW'(Lanes);
@@ -262,7 +260,9 @@ module rwb_soft_buffer
   end
 
   // HANDSHAKE READIES
-  // Both readies are flops, so neither depends on this cycle's inputs at the port.
+  // Both readies come from flops, so neither depends on this cycle's inputs at the port. The
+  // stream ready is also cleared in the cycle of the abort pulse, itself a register flop, so
+  // that no beat is taken for a bind the abort ends.
   assign pending_valid_d = (pending_valid_q && !(pending_use && !beat_ahead && !eng_sbuf_abort)) ||
       pending_load;
 
@@ -275,13 +275,15 @@ module rwb_soft_buffer
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s_axis_tready       <= 1'b0;
+      stream_ready_q      <= 1'b0;
       eng_sbuf_bind_ready <= 1'b0;
     end else begin
-      s_axis_tready       <= !eng_sbuf_abort && head_ready_next && !pending_hold;
+      stream_ready_q      <= !eng_sbuf_abort && head_ready_next && !pending_hold;
       eng_sbuf_bind_ready <= !next_valid_d;
     end
   end
+
+  assign s_axis_tready = stream_ready_q && !eng_sbuf_abort;
 
   // OCCASION STATE
   always_ff @(posedge clk or negedge rst_n) begin

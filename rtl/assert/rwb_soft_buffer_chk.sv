@@ -58,15 +58,16 @@ module rwb_soft_buffer_chk
 
   // STREAM
   a_ready_from_next_state :
-  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 ##1 1'b1 |-> s_axis_tready == $past(
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 ##1 1'b1 |-> s_axis_tready == ($past(
       head_valid_d && !head_aborted_d && !pending_valid_d
-  ));
+  ) && !eng_sbuf_abort));
 
   a_ready_needs_bind :
   assert property (@(posedge clk) disable iff (!rst_n) s_axis_tready |-> head_valid_q);
 
   a_ready_while_running :
-  assert property (@(posedge clk) disable iff (!rst_n) running_q |-> s_axis_tready);
+  assert property (@(posedge clk) disable iff (!rst_n) running_q && !eng_sbuf_abort |->
+      s_axis_tready);
 
   a_pending_waits :
   assert property (@(posedge clk) disable iff (!rst_n) pending_valid_q |->
@@ -81,7 +82,8 @@ module rwb_soft_buffer_chk
   // Nothing taken from the pulse cycle on belongs to an aborted bind, and a marked bind ends at
   // the head without a beat.
   a_abort_drops_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) eng_sbuf_abort |=> !s_axis_tready);
+  assert property (@(posedge clk) disable iff (!rst_n) eng_sbuf_abort |-> !s_axis_tready ##1
+      !s_axis_tready);
 
   a_abort_beat_dropped :
   assert property (@(posedge clk) disable iff (!rst_n) eng_sbuf_abort |=> !write_valid_q);

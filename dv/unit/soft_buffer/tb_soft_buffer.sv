@@ -447,7 +447,6 @@ module tb_soft_buffer;
   always @(posedge clk) begin
     bit    port_beat;
     bit    bind_push;
-    bit    keep;
     held_t pushed;
     done_t done;
     if (!rst_n) begin
@@ -462,12 +461,12 @@ module tb_soft_buffer;
       pushed.aborted = eng_sbuf_bind_aborted;
 
       if (s_axis_tready && !model_avail) fail("tready high with no bind waiting");
-      if (!s_axis_tready && model_avail && model_avail_previous) begin
+      if (s_axis_tready && eng_sbuf_abort) fail("tready high in the abort cycle");
+      if (!s_axis_tready && model_avail && model_avail_previous && !eng_sbuf_abort) begin
         fail("tready low with a bind waiting");
       end
 
       if (eng_sbuf_abort) begin
-        keep = port_beat && s_axis_tuser[0];
         for (int index = 0; index < model_binds.size(); index++) begin
           if (index != 0 || !model_started) expect_first(model_binds[index].bank, 1'b0);
           done.bank = model_binds[index].bank;
@@ -489,7 +488,6 @@ module tb_soft_buffer;
         model_sync = 1'b0;
         model_idle = 0;
         model_drop = DROP_TO_TUSER;
-        if (keep) model_keep(s_axis_tlast, s_axis_tdata, int'(s_axis_tuser[OccasionW:1]));
       end else begin
         if (model_kept && model_binds.size() > 0) begin
           model_kept = 1'b0;
@@ -1268,8 +1266,8 @@ module tb_soft_buffer;
     judge("abort keeps the next occasion's first beat", errors == start_errors && log_matches(
           expected));
 
-    // A first beat taken in the abort cycle belongs to no held bind, even one waiting behind
-    // the running one, and is kept for the next bind.
+    // A first beat offered in the abort cycle is not taken there. It belongs to no held bind,
+    // even one waiting behind the running one, and goes to the next bind.
     start_errors = errors;
     clear_log();
     expected.delete();
@@ -1287,7 +1285,7 @@ module tb_soft_buffer;
           ));
 
     // A waiting bind takes no beat in the abort cycle, and the first beat it would have taken
-    // is kept for the next bind.
+    // goes to the next bind.
     start_errors = errors;
     clear_log();
     expected.delete();
