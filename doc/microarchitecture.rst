@@ -444,18 +444,19 @@ A beat that is taken is registered with its bank and address and written
 into the bank in the next cycle. A first beat that ends the head's occasion
 or arrives ahead of it is kept in a pending register, with its ``tlast``
 and occasion number, until a bind that is not aborted is at the head. It is
-then used before the port, and ``s_axis_tready`` is low meanwhile. A first
-beat taken in the cycle of the abort pulse belongs to no held job and is kept
-in the same register.
+then used before the port, and ``s_axis_tready`` is low meanwhile.
 
-- Both readies are flops, so neither depends on the port's inputs in the
-  same cycle. They are formed as if there were no abort and then cleared by
-  it, which keeps the abort off the long paths.
+- Both readies come from flops, so neither depends on the port's inputs in
+  the same cycle. They are formed as if there were no abort and then cleared
+  by it, which keeps the abort off the long paths. ``s_axis_tready`` is also
+  cleared in the cycle of the abort pulse itself, so the port takes no beat
+  then, and a first beat offered in that cycle stays on the bus for the next
+  bind that is not aborted.
 - An abort marks every held bind, one taken in the same cycle included, and
   a bind that arrives with ``eng_sbuf_bind_aborted`` set is marked as well.
   A marked bind takes no beat, and the marked binds report done from the
-  head, one a cycle. A beat taken in the pulse cycle is not written and does
-  not count towards the CCEs arrived.
+  head, one a cycle. A kept first beat that the head uses in the pulse cycle
+  stays in the pending register.
 - ``sbuf_eng_done`` carries the bank, the stream flags and the CCEs arrived,
   a cycle after the occasion ends.
 
