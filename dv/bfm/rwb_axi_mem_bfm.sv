@@ -77,6 +77,7 @@ module rwb_axi_mem_bfm
   logic [127:0] lines[longint unsigned];
   longint unsigned stored_cycle[longint unsigned];  // last cycle a W beat was stored in the line
   bit read_error_lines[longint unsigned];
+  int unsigned read_delays[longint unsigned];  // cycles to the first R beat of a read at the line
   bit write_error_lines[longint unsigned];
 
   burst_t read_queue[$];
@@ -122,6 +123,10 @@ module rwb_axi_mem_bfm
 
   function automatic void set_read_error(longint unsigned address);
     read_error_lines[line_of(address)] = 1'b1;
+  endfunction
+
+  function automatic void set_read_delay(longint unsigned address, int unsigned cycles);
+    read_delays[line_of(address)] = cycles;
   endfunction
 
   function automatic void set_write_error(longint unsigned address);
@@ -308,6 +313,8 @@ module rwb_axi_mem_bfm
       burst.issue_cycle = ar_valid_cycle;
       burst.accept_cycle = cycle;
       burst.ready_cycle = cycle + latency();
+      if (read_delays.exists(burst.address))
+        burst.ready_cycle = cycle + 64'(read_delays[burst.address]);
       burst.response = RESP_OKAY;
       log_event(BUS_READ_ISSUE, burst);
       read_queue.push_back(burst);

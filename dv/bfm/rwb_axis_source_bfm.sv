@@ -18,6 +18,7 @@ module rwb_axis_source_bfm
 
   typedef struct {
     int unsigned  gap;   // idle cycles before the beat
+    bit           hold;  // offered only once a release cycle is set
     logic [8:0]   user;  // first-beat flag in bit 0, occasion number above it
     logic         last;
     logic [127:0] data;
@@ -32,12 +33,25 @@ module rwb_axis_source_bfm
   longint unsigned release_offers;  // beats offered in the first cycle after a reset release
   int unsigned parse_errors;
 
+  // HELD BEATS
+  // A beat marked hold is offered from release_cycle on, and never while it is 0. The cycle each
+  // held beat was first offered is kept for the testbench.
+  bit hold_pending;
+  bit hold_offered;
+  longint unsigned release_cycle;
+  longint unsigned held_offers[$];
+
   // LOADING
   // Returns 0 for a line it cannot read.
   function automatic bit add_line(string text);
     string words[$];
     split_words(text, words);
     if (words.size() == 0) return 1'b1;
+    if (words[0] == "hold") begin
+      if (words.size() != 1) return 1'b0;
+      hold_pending = 1'b1;
+      return 1'b1;
+    end
     if (words[0] == "gap") begin
       if (words.size() != 2 || !is_decimal(words[1])) return 1'b0;
       gap_pending += int'(decimal_value(words[1]));
@@ -58,11 +72,13 @@ module rwb_axis_source_bfm
   function automatic void push_beat(logic [8:0] user, logic last, logic [127:0] data);
     beat_t item;
     item.gap  = gap_pending;
+    item.hold = hold_pending;
     item.user = user;
     item.last = last;
     item.data = data;
     beats.push_back(item);
-    gap_pending = 0;
+    gap_pending  = 0;
+    hold_pending = 1'b0;
   endfunction
 
   // Returns the number of beats loaded, or -1 when the file is missing or bad.
@@ -93,9 +109,13 @@ module rwb_axis_source_bfm
     return beats.size() == 0;
   endfunction
 
+  function automatic bit held(longint unsigned next_cycle);
+    return beats[0].hold && (release_cycle == 0 || next_cycle < release_cycle);
+  endfunction
+
   // A beat will be offered in the first cycle after a release
   function automatic bit offer_due();
-    if (!running || beats.size() == 0) return 1'b0;
+    if (!running || beats.size() == 0 || held(cycle + 1)) return 1'b0;
     return wait_loaded ? wait_left == 0 : beats[0].gap == 0;
   endfunction
 
@@ -115,6 +135,10 @@ module rwb_axis_source_bfm
       first_cycle = 1'b1;
     end else begin
       if (tvalid && tready) begin
+        if (beats[0].hold) begin
+          release_cycle = 0;
+          hold_offered  = 1'b0;
+        end
         void'(beats.pop_front());
         wait_loaded = 1'b0;
         taken++;
@@ -128,6 +152,7 @@ module rwb_axis_source_bfm
             wait_loaded = 1'b1;
           end
           if (wait_left > 0) wait_left--;
+          else if (beats[0].hold) offer = !held(cycle + 1);
           else offer = first_cycle || $urandom_range(99) >= stall;
         end
         tvalid <= offer;
@@ -136,6 +161,10 @@ module rwb_axis_source_bfm
           tuser <= beats[0].user;
           tlast <= beats[0].last;
           if (first_cycle) release_offers++;
+          if (beats[0].hold && !hold_offered) begin
+            hold_offered = 1'b1;
+            held_offers.push_back(cycle + 1);
+          end
         end
       end
       first_cycle = 1'b0;
