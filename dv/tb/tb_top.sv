@@ -342,6 +342,7 @@ module tb_top;
       "register_setup",
       "abortable_jobs",
       "aborted_jobs",
+      "cce_check",
       "budget_check",
       "osd_threshold",
       "osd_floor",
@@ -397,7 +398,8 @@ module tb_top;
   endfunction
 
   function automatic bit hex_setting(string key);
-    return key inside {"ring_base", "irq_enable", "abortable_jobs", "aborted_jobs", "budget_check"};
+    return key inside {"ring_base", "irq_enable", "abortable_jobs", "aborted_jobs", "cce_check",
+                       "budget_check"};
   endfunction
 
   function automatic void read_setup();
@@ -409,6 +411,7 @@ module tb_top;
     setup["register_setup"] = 1;
     setup["abortable_jobs"] = 0;
     setup["aborted_jobs"]   = 0;
+    setup["cce_check"]      = 0;
     setup["budget_check"]   = 0;
     if (handle == 0) return;
     while ($fgets(
@@ -566,6 +569,25 @@ module tb_top;
           if (ok) step.first = decimal_value(words[1]);
         end
         "reset", "forbid_fetch", "allow_fetch": ok = words.size() == 1;
+        "release_after_abort": begin
+          ok = words.size() == 2 && is_decimal(words[1]);
+          if (ok) step.first = decimal_value(words[1]);
+        end
+        "abort_before_beat": begin
+          ok = words.size() == 3 && is_decimal(words[1]) && is_decimal(words[2]);
+          if (ok) begin
+            step.first = decimal_value(words[1]);
+            step.second = decimal_value(words[2]);
+            ok = step.first > step.second + 2;
+          end
+        end
+        "slow_read": begin
+          ok = words.size() == 3 && is_hex(words[1], 16) && is_decimal(words[2]);
+          if (ok) begin
+            step.first  = longint'(hex_value(words[1]));
+            step.second = decimal_value(words[2]);
+          end
+        end
         "write_reg", "read_reg": begin
           ok = words.size() == 3 && is_hex(words[1], 3) && is_hex(words[2], 8);
           if (ok) begin
@@ -734,7 +756,8 @@ module tb_top;
   endfunction
 
   // Address bits 1:0 are ignored by the block, so the shadows ignore them too.
-  task automatic reg_write(logic [11:0] offset, logic [31:0] value, logic [3:0] strobe = 4'hF);
+  task automatic reg_write(logic [11:0] offset, logic [31:0] value, logic [3:0] strobe = 4'hF,
+                           bit immediate = 1'b0);
     bit done;
     longint unsigned issue_cycle;
     longint unsigned answer_cycle;
@@ -751,7 +774,7 @@ module tb_top;
     endcase
 
     issue_cycle = cycle;
-    u_axil.write(offset, value, strobe, done, answer_cycle);
+    u_axil.write(offset, value, strobe, done, answer_cycle, immediate);
     if (!done) begin
       fail($sformatf("register write %h = %h cut short by a reset", offset, value));
       return;
@@ -1009,6 +1032,94 @@ module tb_top;
     if (budget_checks != 0) $display("budget end checked for %0d jobs", budget_checks);
   endfunction
 
+  // ABORT TIMING
+  // An abort takes effect two cycles after the later of its CTRL write's AW and W handshakes.
+  // The handshakes are seen mid-cycle, so a held stream beat can be released from the next cycle
+  // on, and a read that wait_reads asked for is checked to be open in the cycle the abort takes
+  // effect.
+  typedef struct {
+    longint unsigned cycle;
+    bit              first;
+    logic [7:0]      occasion;
+    bit              last;
+  } taken_beat_t;
+
+  typedef struct {
+    int unsigned beat;   // counted from 1 over the run, as wait_stream counts
+    int unsigned delay;  // cycles from the abort's handshake to the offer of that beat
+    int unsigned abort;  // index into abort_cycles
+    int          line;
+  } beat_placement_t;
+
+  taken_beat_t taken_beats[$];
+  longint unsigned abort_cycles[$];  // later CTRL handshake of each abort
+  longint unsigned read_issues[$];  // first AR valid cycle of each descriptor read
+  longint unsigned release_wanted[$];  // cycle in which each held beat must first be offered
+  beat_placement_t beat_placements[$];
+  int unsigned release_delay;
+  bit release_armed;
+  int unsigned abort_reads_wanted;
+  longint unsigned abort_read_cycle;
+  bit ctrl_address_taken;
+  bit ctrl_data_taken;
+  logic [11:0] ctrl_address;
+  logic [31:0] ctrl_data;
+  logic [3:0] ctrl_strobe;
+
+  always @(posedge clk)
+    if (rst_n && s_axis_tvalid && s_axis_tready)
+      taken_beats.push_back('{cycle, s_axis_tuser[0], s_axis_tuser[8:1], s_axis_tlast});
+
+  function automatic void note_abort(longint unsigned handshake);
+    abort_cycles.push_back(handshake);
+    $display(
+        "[%0d] abort: later CTRL handshake in cycle %0d, in effect from cycle %0d, %0d reads open",
+        cycle, handshake, handshake + 2, u_mem.reads_open());
+    if (reads_wanted != 0) begin
+      abort_reads_wanted = reads_wanted;
+      abort_read_cycle = handshake + 2;
+      reads_wanted = 0;
+    end
+    if (release_armed) begin
+      u_stream.release_cycle = handshake + 64'(release_delay);
+      release_wanted.push_back(handshake + 64'(release_delay));
+      release_armed = 1'b0;
+    end
+  endfunction
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      ctrl_address_taken = 1'b0;
+      ctrl_data_taken = 1'b0;
+    end else begin
+      if (abort_reads_wanted != 0 && cycle == abort_read_cycle) begin
+        if (u_mem.reads_open() < abort_reads_wanted)
+          fail($sformatf(
+               "abort missed its window: %0d reads open in cycle %0d, where it takes effect, wanted %0d",
+               u_mem.reads_open(),
+               cycle,
+               abort_reads_wanted
+               ));
+        abort_reads_wanted = 0;
+      end
+      if (s_axil_awvalid && s_axil_awready) begin
+        ctrl_address_taken = 1'b1;
+        ctrl_address = s_axil_awaddr;
+      end
+      if (s_axil_wvalid && s_axil_wready) begin
+        ctrl_data_taken = 1'b1;
+        ctrl_data = s_axil_wdata;
+        ctrl_strobe = s_axil_wstrb;
+      end
+      if (ctrl_address_taken && ctrl_data_taken) begin
+        ctrl_address_taken = 1'b0;
+        ctrl_data_taken = 1'b0;
+        if ((ctrl_address & 12'hFFC) == REG_CTRL && ctrl_strobe[0] && ctrl_data[1])
+          note_abort(cycle);
+      end
+    end
+  end
+
   // BUS LOG
   task automatic drain_bus_log();
     bus_event_t item;
@@ -1017,6 +1128,7 @@ module tb_top;
     )) begin
       case (item.kind)
         BUS_READ_ISSUE: begin
+          read_issues.push_back(longint'(item.issue_cycle));
           if (fetch_forbidden && item.issue_cycle > fetch_forbidden_cycle) begin
             forbidden_fetches++;
             fail($sformatf(
@@ -1267,6 +1379,21 @@ module tb_top;
     compare_read(step, value, $sformatf("%0d cycles after the status response", step.cycles));
   endtask
 
+  // The write's valids are driven from the cycle after the one in which beat BEAT - DELAY - 2 is
+  // taken. With AW and W taken in their first valid cycle and one beat taken every cycle, the
+  // handshake falls two cycles after that beat, beat BEAT - DELAY + 1 is taken in the cycle after
+  // the handshake and beat BEAT is offered DELAY cycles after it. What the block takes from the
+  // cycle in which the abort takes effect is up to the block, so the end of the run checks the
+  // beat taken in the cycle after the handshake.
+  task automatic abort_before_beat(step_t step);
+    int unsigned aborts = abort_cycles.size();
+    while (u_stream.taken < step.first - step.second - 2) @(negedge clk);
+    reg_write(REG_CTRL, 32'h3, 4'hF, 1'b1);
+    if (abort_cycles.size() != aborts + 1)
+      fail($sformatf("events.txt:%0d: the CTRL write showed no abort handshake", step.line));
+    else beat_placements.push_back('{int'(step.first), int'(step.second), aborts, step.line});
+  endtask
+
   task automatic run_step(step_t step);
     logic [31:0] value;
     case (step.name)
@@ -1334,6 +1461,12 @@ module tb_top;
         end
       end
       "read_error": u_mem.set_read_error(step.first);
+      "slow_read": u_mem.set_read_delay(step.first, int'(step.second));
+      "release_after_abort": begin
+        release_delay = int'(step.first);
+        release_armed = 1'b1;
+      end
+      "abort_before_beat": abort_before_beat(step);
       "write_error": u_mem.set_write_error(step.first);
       "tail": reg_write(REG_RING_TAIL, 32'(step.first));
       "write_mem": u_mem.poke(step.first, step.data);
@@ -1932,6 +2065,153 @@ module tb_top;
       );
   endtask
 
+  // CCES ARRIVED AT AN ABORT
+  // A job in cce_check owns the beats of the run that starts with the first beat of its occasion
+  // taken after its descriptor read request, up to its tlast or the next first beat. Only beats
+  // taken before the first abort after that request takes effect count, and the status record
+  // must report exactly the CCEs that they complete.
+  function automatic void check_abort_cces(int unsigned index);
+    logic [31:0] word_0 = memory_word(descriptor_address(index));
+    int unsigned cces = int'(word_0[23:16]);
+    int unsigned beats = 0;
+    int unsigned expected;
+    int unsigned seen;
+    int start = -1;
+    longint unsigned effect = 0;
+    bit found = 1'b0;
+    job_t job;
+    if (!job_checker.fetched.exists(index)) begin
+      fail($sformatf("CCE check of job %0d, which was never fetched", index));
+      return;
+    end
+    job = job_checker.fetched[index];
+    foreach (abort_cycles[i])
+    if (abort_cycles[i] + 2 > job.fetch_cycle) begin
+      effect = abort_cycles[i] + 2;
+      found  = 1'b1;
+      break;
+    end
+    if (!found) begin
+      fail($sformatf("CCE check of job %0d, which no abort met", index));
+      return;
+    end
+    foreach (taken_beats[i])
+    if (taken_beats[i].cycle >= job.fetch_cycle && taken_beats[i].cycle < effect &&
+        taken_beats[i].first && taken_beats[i].occasion == job.occasion) begin
+      start = i;
+      break;
+    end
+    if (start >= 0)
+      for (int i = start; i < taken_beats.size() && taken_beats[i].cycle < effect; i++) begin
+        if (i > start && taken_beats[i].first) break;
+        beats++;
+        if (taken_beats[i].last) break;
+      end
+    expected = 16 * beats / 108;
+    if (expected > cces) expected = cces;
+    seen = status_field(job, 56);
+    if (seen != expected) begin
+      memory_mismatches++;
+      fail($sformatf(
+           "job %0d reports %0d CCEs arrived, but %0d beats of occasion %0d came before the abort took effect in cycle %0d, %0d CCEs",
+           index,
+           seen,
+           beats,
+           job.occasion,
+           effect,
+           expected
+           ));
+    end else begin
+      $display(
+          "job %0d: %0d beats of occasion %0d before the abort took effect in cycle %0d, %0d CCEs",
+          index, beats, job.occasion, effect, expected);
+    end
+  endfunction
+
+  // FIRST BEAT AFTER AN ABORT
+  // Every job held when an abort takes effect is ended, a read in flight included, so the first
+  // first beat taken from that cycle on is compared with a job whose descriptor read was issued
+  // in that cycle or later, and is taken after the read's request.
+
+  function automatic void check_first_beats_after_aborts();
+    foreach (abort_cycles[a]) begin
+      longint unsigned effect = abort_cycles[a] + 2;
+      longint unsigned read_cycle = 0;
+      bit read_found = 1'b0;
+      foreach (taken_beats[i]) begin
+        if (taken_beats[i].cycle < effect || !taken_beats[i].first) continue;
+        foreach (read_issues[r])
+        if (read_issues[r] >= effect && read_issues[r] < taken_beats[i].cycle) begin
+          read_cycle = read_issues[r];
+          read_found = 1'b1;
+          break;
+        end
+        if (!read_found)
+          fail($sformatf(
+               "first beat of occasion %0d taken in cycle %0d, after the abort took effect in cycle %0d and before any descriptor read issued from then on",
+               taken_beats[i].occasion,
+               taken_beats[i].cycle,
+               effect
+               ));
+        else
+          $display(
+              "abort: first beat of occasion %0d taken in cycle %0d, after a descriptor read issued in cycle %0d",
+              taken_beats[i].occasion,
+              taken_beats[i].cycle,
+              read_cycle
+          );
+        break;
+      end
+    end
+  endfunction
+
+  function automatic void check_abort_timing();
+    foreach (beat_placements[i]) begin
+      beat_placement_t item = beat_placements[i];
+      longint unsigned handshake = abort_cycles[item.abort];
+      int unsigned anchor = item.beat - item.delay + 1;
+      if (anchor > taken_beats.size())
+        fail($sformatf("events.txt:%0d: beat %0d was never taken", item.line, anchor));
+      else if (taken_beats[anchor-1].cycle != handshake + 1)
+        fail($sformatf(
+             "events.txt:%0d: abort placement missed, beat %0d taken in cycle %0d with the abort's handshake in cycle %0d, wanted in the cycle after it",
+             item.line,
+             anchor,
+             taken_beats[anchor-1].cycle,
+             handshake
+             ));
+      else
+        $display(
+            "abort: beat %0d taken in cycle %0d, so beat %0d is offered %0d cycles after the abort's handshake",
+            anchor,
+            handshake + 1,
+            item.beat,
+            item.delay
+        );
+    end
+    check_first_beats_after_aborts();
+    if (release_armed) fail("release_after_abort met no abort");
+    if (u_stream.held_offers.size() != release_wanted.size())
+      fail($sformatf(
+           "%0d held beats were offered, %0d releases were set",
+           u_stream.held_offers.size(),
+           release_wanted.size()
+           ));
+    foreach (release_wanted[i])
+    if (i < u_stream.held_offers.size()) begin
+      if (u_stream.held_offers[i] != release_wanted[i])
+        fail($sformatf(
+             "held beat %0d first offered in cycle %0d, wanted %0d",
+             i,
+             u_stream.held_offers[i],
+             release_wanted[i]
+             ));
+      else $display("abort: held beat %0d first offered in cycle %0d", i, release_wanted[i]);
+    end
+    for (int unsigned index = 0; index < 32; index++)
+    if (setup["cce_check"][index]) check_abort_cces(index);
+  endfunction
+
   // REJECTED FLAGS
   // Each tested candidate's record carries rejected exactly when the model rejected its decode,
   // unless the record is ABORTED or a reset may have cut it. expect.hex compares the records in
@@ -2146,6 +2426,7 @@ module tb_top;
     foreach (steps[i]) run_step(steps[i]);
     wait_for_end();
     compare_memory();
+    check_abort_timing();
     check_rejections();
     final_budget_checks();
     compare_registers();
