@@ -4,7 +4,7 @@ from .block import COUNTERS, REG_CTRL
 from .channel import quantize, transmit
 from .construct import CCE_VALUES
 from .encode import encode_dci
-from .layout import FAIL, PASS
+from .layout import DESCRIPTOR_BYTES, FAIL, PASS
 from .osd_scenarios import OPEN_BUDGET, RECOVERY_DB, after_osd, osd_defaults
 from .scenarios import decode_members, dup_members, rnti_list, scenario
 
@@ -396,3 +396,177 @@ def abort_at_osd_report(s):
     s.register_masks[COUNTERS["osd_passes"]] = 0
     s.notes.append(f"abort {delay} cycles after job 0's last beat, near the report of its only "
                    "attempt, which recovers a frame; job 1 repeats the frame")
+
+
+# ABORT TIMING
+# With the later of the CTRL handshakes in cycle w an abort takes effect in w + 2, so a beat taken
+# in w + 2 or later belongs to no aborted job. The model describes each run without the abort,
+# with the occasions that the jobs after it decode, and the testbench checks the aborted jobs by
+# the abort rules and their CCEs arrived by the beats it saw taken before w + 2.
+SHORT_ENTRIES = [(0, 2, 40, 1), (4, 1, 60, 2), (6, 0, 24, 4)]
+# The 108th beat of the occasion completes its 16th CCE, which only candidate 4 needs
+STREAMING_ENTRIES = [(0, 3, 60, 1), (8, 2, 40, 2), (12, 1, 56, 1), (14, 0, 24, 4), (15, 0, 40, 2),
+                     (16, 3, 60, 1)]
+STREAMING_CCES = 24
+STREAMING_BEAT = 108
+# Job 0's 24 decodes at AL1 and AL2, over the four sizes a job may have, keep the scheduler busy
+# for thousands of cycles after its occasion
+DECODING_ENTRIES = ([(i, 0, (41, 60)[i % 2], 1) for i in range(12)]
+                    + [(2 * i, 1, (100, 140)[i % 2], 1) for i in range(12)])
+DECODING_DELAY = 1138
+# Seed 1 answers every read and write 60 cycles late, seed 2 only job 0's descriptor read, 200
+# cycles late
+READ_LATENCY = 60
+READ_HELD_CYCLES = 200
+NEXT_READ_HELD_CYCLES = 9000
+WAITING_NUMBER = 5
+
+
+def timing_job(s, rntis, name, number, num_cce, entries):
+    """A job for occasion number with a DCI on every other candidate, and the beats of its
+    occasion."""
+    desc = s.descriptor(num_cce, entries, rntis, occasion=number)
+    occasion = s.occasion(num_cce, 3.0, name)
+    for first, level, size, mask in entries[::2]:
+        s.send_dci(occasion, desc.job_tag, first, level, size, rntis[(mask & -mask).bit_length() - 1])
+    return desc, s.beats_for(occasion.values, name, number=number)
+
+
+def timing_setup(s, aborted, model_beats, model_tail):
+    s.setup.update(stream_stall=0, mem_latency_min=8, mem_latency_max=8, r_stall=0)
+    s.setup["abortable_jobs"] = aborted
+    s.setup["aborted_jobs"] = aborted
+    s.setup["cce_check"] = aborted
+    s.model_setup = {"tail": model_tail}
+    s.model_beats = model_beats
+    s.model_events = []
+    s.register_masks[COUNTERS["passes"]] = 0
+
+
+def read_in_flight(s, other):
+    rntis = rnti_list(s, 3)
+    first, first_beats = timing_job(s, rntis, "job0", 0, 8, SHORT_ENTRIES)
+    second, second_beats = timing_job(s, rntis, "job1", int(other), 8, SHORT_ENTRIES)
+    s.place(first)
+    s.place(second)
+    s.add_beats(first_beats + second_beats if other else second_beats)
+    timing_setup(s, 0x1, first_beats + second_beats, 2)
+    s.setup["tail"] = 0
+    if s.seed % 2 == 1:
+        s.setup.update(mem_latency_min=READ_LATENCY, mem_latency_max=READ_LATENCY)
+    else:
+        s.events.append(("slow_read", s.setup["ring_base"], READ_HELD_CYCLES))
+    s.events += [("tail", 1), ("wait_reads", 1), ("write_reg", REG_CTRL, CTRL_ABORT_ENABLE), ("tail", 2)]
+    return READ_LATENCY if s.seed % 2 == 1 else READ_HELD_CYCLES
+
+
+@scenario
+def abort_in_read(s):
+    latency = read_in_flight(s, other=False)
+    s.notes.append(f"job 0's descriptor read is answered {latency} cycles late and the "
+                   "abort comes while it is open, with the first beat of occasion 0 offered and not "
+                   "taken; job 1, posted after the abort's response, must decode occasion 0")
+
+
+@scenario
+def abort_in_read_other(s):
+    latency = read_in_flight(s, other=True)
+    s.notes.append(f"job 0's descriptor read is answered {latency} cycles late and the "
+                   "abort comes while it is open; occasion 0 is behind job 1, posted after the "
+                   "abort's response, which must drop it with no SYNC and decode occasion 1")
+
+
+def waiting_job(s, other):
+    delay = s.seed
+    if not 1 <= delay <= 6:
+        raise RuntimeError(f"{s.name}: seeds 1 to 6 give the first beat's delay after the abort")
+    rntis = rnti_list(s, 3)
+    number = WAITING_NUMBER
+    first, first_beats = timing_job(s, rntis, "job0", number, 8, SHORT_ENTRIES)
+    second, second_beats = timing_job(s, rntis, "job1", number + int(other), 8, SHORT_ENTRIES)
+    s.place(first)
+    s.place(second)
+    if other:
+        first_beats[0].hold = True
+        s.add_beats(first_beats + second_beats)
+        timing_setup(s, 0x1, first_beats + second_beats, 2)
+        posted = 2
+    else:
+        third, third_beats = timing_job(s, rntis, "job2", number + 1, 8, SHORT_ENTRIES)
+        s.place(third)
+        second_beats[0].hold = True
+        s.add_beats(second_beats + third_beats)
+        # Taken in w + 1, the first beat starts job 0's occasion, and the abort then drops the
+        # rest of it, so job 1 meets the next occasion and ends UNDERRUN.
+        taken = first_beats + (second_beats if delay >= 2 else []) + third_beats
+        timing_setup(s, 0x1, taken, 3)
+        posted = 3
+    s.setup["tail"] = 1
+    s.events += [("wait_cycles", 400), ("release_after_abort", delay),
+                 ("write_reg", REG_CTRL, CTRL_ABORT_ENABLE), ("tail", posted)]
+    return delay
+
+
+@scenario
+def abort_waiting(s):
+    delay = waiting_job(s, other=False)
+    s.notes.append(f"job 0 waits for occasion {WAITING_NUMBER}, whose first beat is offered from "
+                   f"w + {delay}; job 1 for the same occasion and job 2 for the next are posted "
+                   "after the abort's response, and job 1 takes the occasion unless job 0 took its "
+                   "first beat in w + 1")
+
+
+@scenario
+def abort_waiting_other(s):
+    delay = waiting_job(s, other=True)
+    s.notes.append(f"job 0 waits for occasion {WAITING_NUMBER}, whose first beat is offered from "
+                   f"w + {delay}; job 1, posted after the abort's response, waits for the next "
+                   "occasion and must see no SYNC")
+
+
+@scenario
+def abort_streaming(s):
+    delay = s.seed
+    if not 1 <= delay <= 6:
+        raise RuntimeError("abort_streaming: seeds 1 to 6 give the cycle of beat 108 after the abort")
+    rntis = rnti_list(s, 3)
+    first, first_beats = timing_job(s, rntis, "job0", 0, STREAMING_CCES, STREAMING_ENTRIES)
+    second, second_beats = timing_job(s, rntis, "job1", 1, 8, SHORT_ENTRIES)
+    s.place(first)
+    s.place(second)
+    s.add_beats(first_beats + second_beats)
+    timing_setup(s, 0x1, None, 2)
+    s.setup["tail"] = 1
+    s.events += [("abort_before_beat", STREAMING_BEAT, delay), ("tail", 2)]
+    s.notes.append(f"occasion 0 streams at full rate and beat {STREAMING_BEAT}, which completes CCE "
+                   f"16, is taken in w + {delay}; job 1 is posted after the abort's response")
+
+
+@scenario
+def abort_decoding_read_held(s):
+    # Odd seeds post the next descriptor as job 0's occasion ends and hold its read in the memory
+    # across the abort, even seeds abort job 0 alone at the same point.
+    rntis = rnti_list(s, 3)
+    held = s.seed % 2 == 1
+    first, first_beats = timing_job(s, rntis, "job0", 0, 24, DECODING_ENTRIES)
+    s.place(first)
+    s.add_beats(first_beats)
+    # Occasion 1 waits before the abort and must be dropped as behind the last job's occasion 2
+    second, second_beats = timing_job(s, rntis, "job1", 1, 8, SHORT_ENTRIES)
+    last, last_beats = timing_job(s, rntis, "last", 2, 8, SHORT_ENTRIES)
+    s.add_beats(second_beats + last_beats)
+    events = [("wait_stream", len(first_beats))]
+    if held:
+        address = s.setup["ring_base"] + DESCRIPTOR_BYTES * s.place(second)
+        events += [("slow_read", address, NEXT_READ_HELD_CYCLES), ("tail", 2), ("wait_reads", 1)]
+    s.place(last)
+    posted = 3 if held else 2
+    timing_setup(s, 0x3 if held else 0x1, None, posted)
+    s.setup["tail"] = 1
+    s.events += events + [("wait_cycles", DECODING_DELAY), ("write_reg", REG_CTRL, CTRL_ABORT_ENABLE),
+                          ("tail", posted)]
+    s.notes.append(f"abort {DECODING_DELAY} cycles after job 0's last beat, among its 24 decodes"
+                   + (f", with job 1's descriptor read held {NEXT_READ_HELD_CYCLES} cycles by the "
+                      "memory" if held else ", with no job after it")
+                   + "; the last job, posted after the abort's response, drops occasion 1 and "
+                   "decodes occasion 2")

@@ -88,6 +88,7 @@ class Beat:
     data: bytes
     gap_before: int = 0
     number: int = 0  # occasion number, read only on a first beat
+    hold: bool = False  # the testbench offers the beat only once a release step lets it go
 
 
 @dataclass

@@ -13,14 +13,14 @@ SETUP_KEYS = [
 # osd_threshold and osd_floor write every class, osd_threshold_C and osd_floor_C then class C
 # esc_threshold writes every class of ESC_THRESHOLD, esc_threshold_C then class C, and
 # reject_threshold and reject_threshold_C do the same for REJECT_THRESHOLD
-OPTIONAL_SETUP_KEYS = (["register_setup", "abortable_jobs", "aborted_jobs", "budget_check",
+OPTIONAL_SETUP_KEYS = (["register_setup", "abortable_jobs", "aborted_jobs", "cce_check", "budget_check",
                         "osd_threshold", "osd_floor"]
                        + [f"osd_{name}_{c}" for c in range(ACCEPT_CLASSES)
                           for name in ("threshold", "floor")]
                        + ["esc_threshold"] + [f"esc_threshold_{c}" for c in range(ESC_CLASSES)]
                        + ["reject_threshold"] + [f"reject_threshold_{c}" for c in range(REJECT_CLASSES)]
                        + ["pbch_floor"])
-HEX_SETUP_KEYS = {"ring_base", "irq_enable", "abortable_jobs", "aborted_jobs", "budget_check"}
+HEX_SETUP_KEYS = {"ring_base", "irq_enable", "abortable_jobs", "aborted_jobs", "cce_check", "budget_check"}
 STATUS_CYCLES_MASK = bytes([0xFF] * 12 + [0] * 4)
 # passes, OSD attempts and OSD passes open as well
 STATUS_OSD_MASK = bytes([0xFF] * 8 + [0] * 3 + [0xFF] + [0] * 4)
@@ -29,7 +29,7 @@ STATUS_OSD_DUPLICATES_MASK = bytes([0xFF] * 8 + [0] * 8)
 # marks an expected line that a reset in write-back may leave at its earlier contents
 CUT = "cut"
 COUNT_EVENTS = ("wait_beats", "wait_head", "wait_cycles", "wait_stream", "wait_writes", "wait_answers",
-                "wait_reads", "wait_responses", "tail")
+                "wait_reads", "wait_responses", "tail", "release_after_abort")
 
 
 def beat_tuser(beat):
@@ -63,6 +63,10 @@ def format_event(event):
         return f"read_held {args[0]} {args[1]:x} {args[2]:x}"
     if name in ("read_error", "write_error"):
         return f"{name} {args[0]:x}"
+    if name == "slow_read":
+        return f"slow_read {args[0]:x} {args[1]}"
+    if name == "abort_before_beat":
+        return f"abort_before_beat {args[0]} {args[1]}"
     if name == "write_mem":
         return f"write_mem {args[0]:x} {line_hex(args[1])}"
     if name in ("reset", "forbid_fetch", "allow_fetch"):
@@ -84,6 +88,10 @@ def parse_event(fields):
         return (name, int(fields[1]), int(fields[2], 16), int(fields[3], 16))
     if name in ("read_error", "write_error"):
         return (name, int(fields[1], 16))
+    if name == "slow_read":
+        return (name, int(fields[1], 16), int(fields[2]))
+    if name == "abort_before_beat":
+        return (name, int(fields[1]), int(fields[2]))
     if name == "write_mem":
         return (name, int(fields[1], 16), hex_line(fields[2]))
     if name in ("reset", "forbid_fetch", "allow_fetch"):
@@ -113,6 +121,8 @@ def write_folder(out_dir, setup, memory, beats, events, expect_lines, expect_reg
         for beat in beats:
             if beat.gap_before:
                 handle.write(f"gap {beat.gap_before}\n")
+            if beat.hold:
+                handle.write("hold\n")
             handle.write(f"{beat_tuser(beat):x} {beat.tlast:x} {line_hex(beat.data)}\n")
     with open(os.path.join(out_dir, "events.txt"), "w") as handle:
         for event in events:
@@ -150,13 +160,18 @@ def read_folder(in_dir):
     memory = {int(a, 16): hex_line(d) for a, d in _lines(os.path.join(in_dir, "memory.hex"))}
     beats = []
     gap = 0
+    hold = False
     for fields in _lines(os.path.join(in_dir, "stream.hex")):
         if fields[0] == "gap":
             gap += int(fields[1])
             continue
+        if fields[0] == "hold":
+            hold = True
+            continue
         tuser = int(fields[0], 16)
-        beats.append(Beat(tuser & 1, int(fields[1], 16), hex_line(fields[2]), gap, tuser >> 1))
+        beats.append(Beat(tuser & 1, int(fields[1], 16), hex_line(fields[2]), gap, tuser >> 1, hold))
         gap = 0
+        hold = False
     events = []
     events_path = os.path.join(in_dir, "events.txt")
     if os.path.exists(events_path):

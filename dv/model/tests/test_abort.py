@@ -9,6 +9,7 @@ from rwb_model.layout import (ABORTED, COMPLETION_ABORTED, COMPLETION_OK, FAIL, 
                               Descriptor, Record)
 from rwb_model.scenario import Scenario
 from rwb_model.scenarios import SCENARIOS
+from rwb_model.vectors import read_folder, write_folder
 
 OPEN = 0xFFFF_FFFF
 
@@ -172,3 +173,35 @@ def test_reset_probe_shares_the_run_up_to_the_event():
     assert reset[0] == probe[0] and reset[1] == probe[1]
     point = reset[2].index(("reset",))
     assert reset[2][:point] == probe[2][:point] and probe[2][point][0] == "write_reg"
+
+
+# ABORT TIMING
+def test_timing_folders_keep_the_held_beat_and_the_new_steps(tmp_path):
+    for name, seed in (("abort_waiting", 3), ("abort_streaming", 2), ("abort_in_read", 2),
+                       ("abort_decoding_read_held", 1)):
+        s = Scenario(name, seed)
+        SCENARIOS[name](s)
+        setup, memory, beats, events, lines, regs = s.build()
+        folder = tmp_path / f"{name}_{seed}"
+        write_folder(str(folder), setup, memory, beats, events, lines, regs, decodes=s.decodes())
+        read_setup, _, read_beats, read_events, _, _ = read_folder(str(folder))
+        assert [beat.hold for beat in read_beats] == [beat.hold for beat in beats]
+        assert read_events == events
+        assert read_setup["cce_check"] == setup["aborted_jobs"] == setup["abortable_jobs"]
+
+
+def test_waiting_job_takes_the_first_beat_only_in_the_cycle_after_the_handshake():
+    outcomes = {}
+    for delay in (1, 2):
+        s = Scenario("abort_waiting", delay)
+        SCENARIOS["abort_waiting"](s)
+        s.build()
+        outcomes[delay] = [entry.status.cces_arrived for entry in s.model.log]
+        assert s.beats[0].hold and sum(beat.hold for beat in s.beats) == 1
+    assert outcomes[1] == [8, 0, 8] and outcomes[2] == [8, 8, 8]
+
+
+def test_timing_seeds_outside_the_sweep_are_refused():
+    for name in ("abort_waiting", "abort_waiting_other", "abort_streaming"):
+        with pytest.raises(RuntimeError):
+            SCENARIOS[name](Scenario(name, 7))
