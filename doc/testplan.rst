@@ -85,6 +85,9 @@ Model self-tests
 - the decodes of an abortable job numbered in the order they run, with the
   members that OSD decides, and the reset probe's vectors equal to those of
   its reset run up to the event;
+- the abort timing scenarios: held beats and the new steps kept through the
+  vector folder, a waiting job that takes the first beat only when it is
+  offered in w + 1, and seeds outside the sweep refused;
 - duplicate removal applied to both forms of a budget-dependent record, an
   OSD form in a pair taking its own flag, and a scenario refused where one
   decode's form would change another decode's flag;
@@ -654,6 +657,44 @@ Top-level scenarios
      - abort with no job held, while enabled and while disabled with a
        descriptor posted, each followed by stray beats (one with ``tlast``)
        that must be dropped up to the next ``tuser`` beat without ``SYNC``
+   * - ``abort_in_read``, ``abort_in_read_other``
+     - 1 and 2 each
+     - an abort while job 0's descriptor read is open, with the first beat of
+       occasion 0 offered from the start and not taken. Seed 1 answers every
+       memory request 60 cycles late, seed 2 only that read, 200 cycles
+       late, and the testbench checks that the read is still open when the
+       abort takes effect. Job 0 binds as an aborted job, with 0 CCEs and
+       every record ABORTED. Job 1, posted after the abort's write response,
+       must decode occasion 0, or in ``abort_in_read_other`` drop it as
+       behind without ``SYNC`` and decode occasion 1
+   * - ``abort_waiting``, ``abort_waiting_other``
+     - 1 to 6 each (``abort_waiting`` 3 also in Verilator)
+     - job 0 bound and waiting for occasion 5, whose first beat the stream
+       source holds back and offers from cycle w + k, where k is the seed
+       and w the cycle of the later ``CTRL`` handshake. In ``abort_waiting``
+       job 1 (occasion 5) and job 2 (occasion 6) are posted after the
+       abort's response. For k = 1 job 0 takes the first beat, the abort
+       drops the rest of the occasion, and job 1 ends UNDERRUN at occasion 6.
+       From k = 2 on job 1 decodes occasion 5. In ``abort_waiting_other``
+       job 1 waits for occasion 6 and must drop occasion 5 without ``SYNC``
+       for every k
+   * - ``abort_streaming``
+     - 1 to 6 (2 also in Verilator)
+     - a 24-CCE occasion at full rate, with the abort placed so that beat
+       108, which completes the 16th CCE, is offered in w + k, where k is the
+       seed. Job 0 ends ABORTED and its status must report the CCEs of the
+       beats taken before w + 2, 16 for k = 1 and 15 from k = 2 on. Job 1,
+       posted after the abort's response, decodes the next occasion
+   * - ``abort_decoding_read_held``
+     - 1 and 2
+     - job 0, with 24 decodes of 41 to 140 bits at AL1 and AL2, aborted 1,138
+       cycles after its last beat. In seed 1 the next descriptor is posted as
+       that occasion ends and the memory holds its read for 9,000 cycles, so
+       the read is in flight at the abort. Both jobs must end ABORTED, job 0
+       with its kept decodes a prefix in decode order and the late job with
+       0 CCEs. Seed 2 aborts job 0 alone at the same point. The last job,
+       posted after the abort's response, drops occasion 1 as behind and
+       decodes occasion 2
    * - ``tail_high_bits``
      - 1
      - ``RING_TAIL`` written with bits above ``RING_SIZE``, including a

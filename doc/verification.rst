@@ -43,6 +43,8 @@ a key says otherwise, and ``#`` starts a comment.
    ``abortable_jobs`` and ``aborted_jobs`` (hex, bit i for ring index i)
    turn on the abort rules described below. A job in ``aborted_jobs`` must
    end ABORTED, and ``aborted_jobs`` is a subset of ``abortable_jobs``.
+   ``cce_check`` (hex, bit i for ring index i) turns on the check of CCEs
+   arrived at an abort, described under Abort timing.
    ``osd_threshold`` and ``osd_floor`` write ``OSD_THRESHOLD[c]`` and
    ``OSD_FLOOR[c]`` of every class c, and then ``osd_threshold_C`` and
    ``osd_floor_C`` (C = 0 to 9) write class C alone. An OSD register
@@ -67,7 +69,8 @@ a key says otherwise, and ``#`` starts a comment.
    ``tuser`` (bit 0 marks a first beat, bits 8:1 carry its occasion
    number and are random on other beats). A line ``gap N`` (N decimal)
    holds the stream idle for N cycles before the next beat, on top of the
-   random stalls. Bits 7:6 of each lane and the lanes past the end of an
+   random stalls. A line ``hold`` holds the next beat back until a
+   ``release_after_abort`` step lets it go. Bits 7:6 of each lane and the lanes past the end of an
    occasion carry random values, which the block must ignore. The source
    keeps its place in the file across a reset.
 
@@ -86,9 +89,20 @@ a key says otherwise, and ``#`` starts a comment.
    ``forbid_fetch`` and ``allow_fetch`` (a descriptor read issued between
    the two fails the test), ``read_error ADDR`` and
    ``write_error ADDR`` (the memory answers SLVERR for the beat at that
-   address from then on), ``tail N``, and ``write_mem ADDR DATA`` (the
+   address from then on), ``slow_read ADDR CYCLES`` (the memory answers a
+   read burst that starts at ADDR CYCLES cycles after its AR handshake,
+   CYCLES decimal), ``tail N``, and ``write_mem ADDR DATA`` (the
    testbench writes one 16-byte line into the memory model, in the format of
    ``memory.hex``, as software rewrites a ring entry).
+
+   Two steps place the stream against an abort, with w the cycle of the
+   later of the AW and W handshakes of a ``CTRL`` write with ``ABORT``
+   set. ``release_after_abort K`` offers the held beat from cycle w + K of
+   the next such write. ``abort_before_beat BEAT K`` writes ``CTRL`` = 0x3
+   with its valids driven from the cycle after beat BEAT - K - 2 of the run
+   is taken. With the stream at full rate, beat BEAT - K + 1 is then taken
+   in w + 1 and beat BEAT is offered in w + K. A ``wait_reads`` step before
+   an abort asks that many reads to be open in w + 2.
 
    Three steps place register reads against a job's end, with INDEX the
    job's ring index, CYCLE decimal and OFFSET and VALUE in hex.
@@ -269,6 +283,32 @@ same step, and the testbench prints the cycle of each event. Both runs
 take the same steps and stalls up to the event, so the abort's status
 record tells what the reset met, within the few cycles that the ``CTRL``
 write takes.
+
+Abort timing
+~~~~~~~~~~~~
+
+The testbench records w for every ``CTRL`` write with ``ABORT`` set, so the
+abort takes effect in w + 2. It prints w and the reads open, and checks at
+the end of the run:
+
+- that every held beat was first offered in the cycle its
+  ``release_after_abort`` step asked for, and that for each
+  ``abort_before_beat`` step beat BEAT - K + 1 was taken in w + 1;
+- that a read asked for by ``wait_reads`` was still open in w + 2;
+- for every abort, that the first beat with ``tuser[0]`` set taken in w + 2
+  or later is taken after a descriptor read issued in w + 2 or later. Every
+  job held at the abort is ended, a read in flight included, so no job held
+  then may take or compare that beat;
+- for every job in ``cce_check``, the CCEs arrived in its status record.
+  The job's beats are the run that starts with the first beat of its
+  occasion number taken after its descriptor read request, up to its
+  ``tlast`` or the next first beat. Only the beats taken before the first
+  abort after that request takes effect count, and the status must report
+  exactly the CCEs they complete, at most ``num_cce``.
+
+The checks read only the ports and the memory. The CCE check needs a
+scenario that sends no other occasion with the job's number between the
+job's descriptor read request and the abort.
 
 Budget end
 ----------
