@@ -643,6 +643,7 @@ module rwb_sched_dispatch
   // The decode path is idle whenever a start is offered, so it never sees a start fall unaccepted.
   assign start_withdraw = start_valid_q && collect_dispatch_job.aborted;
   assign sched_dec_start_valid = start_valid_q && !collect_dispatch_job.aborted;
+
   assign start_half_accept = start_accept && !start_escalation_q;
   assign decode_done = dec_sched_done_valid && decode_busy_q;
   assign decode_escalate = dec_sched_done_escalate & half_lane_used_q[decode_half_q];
