@@ -570,3 +570,35 @@ def abort_decoding_read_held(s):
                       "memory" if held else ", with no job after it")
                    + "; the last job, posted after the abort's response, drops occasion 1 and "
                    "decodes occasion 2")
+
+
+# UNDERRUN KEPT OVER AN ABORT
+# Job 0 decodes 15 candidates up to AL16 for about 4,000 cycles after its occasion, and job 1's
+# occasion ends early at tlast meanwhile, so job 1 waits for the scheduler when the abort comes
+# 20 (odd seeds) or 200 (even seeds) cycles after its last beat. Its occasion ended before the
+# abort, so its UNDERRUN records are final and kept, and its other records are ABORTED.
+UNDERRUN_DELAYS = (200, 20)
+UNDERRUN_BEATS = 30
+
+
+@scenario
+def abort_underrun_waiting(s):
+    rntis = rnti_list(s, 3)
+    heavy = ([(0, 4, 140, 7)] + [(8 * i, 3, 100, 3) for i in range(2)]
+             + [(4 * i, 2, 60, 5) for i in range(4)] + [(2 * i, 1, 40, 6) for i in range(8)])
+    first, first_beats = timing_job(s, rntis, "job0", 0, 16, heavy)
+    second, second_beats = timing_job(s, rntis, "job1", 1, 8, SHORT_ENTRIES)
+    last, last_beats = timing_job(s, rntis, "job2", 2, 8, SHORT_ENTRIES)
+    second_beats = second_beats[:UNDERRUN_BEATS]
+    second_beats[-1].tlast = 1
+    for desc in (first, second, last):
+        s.place(desc)
+    s.add_beats(first_beats + second_beats + last_beats)
+    timing_setup(s, 0x3, None, 3)
+    delay = UNDERRUN_DELAYS[s.seed % 2]
+    s.setup["tail"] = 2
+    s.events += [("wait_stream", len(first_beats) + len(second_beats)), ("wait_cycles", delay),
+                 ("write_reg", REG_CTRL, CTRL_ABORT_ENABLE), ("tail", 3)]
+    s.notes.append(f"abort {delay} cycles after job 1's occasion ended early at tlast, with job 0 "
+                   "still decoding; job 1 keeps its UNDERRUN records and job 2 is posted after the "
+                   "abort's response")
