@@ -695,6 +695,14 @@ Top-level scenarios
        0 CCEs. Seed 2 aborts job 0 alone at the same point. The last job,
        posted after the abort's response, drops occasion 1 as behind and
        decodes occasion 2
+   * - ``abort_underrun_waiting``
+     - 1 and 2
+     - job 1's occasion ends early at ``tlast`` while job 0 decodes 15
+       candidates up to AL16, and the abort comes 20 (seed 1) or 200 (seed 2)
+       cycles after that ``tlast``, with job 1 waiting for the scheduler. Its
+       occasion ended before the abort, so job 1 must keep its UNDERRUN
+       records and status flag and report its 4 CCEs, with its other record
+       ABORTED. Job 2, posted after the abort's response, decodes occasion 2
    * - ``tail_high_bits``
      - 1
      - ``RING_TAIL`` written with bits above ``RING_SIZE``, including a
