@@ -210,10 +210,12 @@ accuracy:
 	@$(MAKE) --no-print-directory accuracy-pbch
 
 # OSD TARGETS
-# False alarms on noise-only candidates and recovery of the frames that list decoding loses at
-# 10% BLER at every level, with each pair's threshold chosen from the same run at its class's
-# floor, the recovery and false alarms at the reset values by class, where the lost frames go,
-# and the floating-point OSD on the same frames. It keeps the trials for a later --load.
+# Recovery of the frames that list decoding loses at 10% BLER at every level, with each pair's
+# threshold chosen on a tuning set of noise-only candidates at its class's floor, the recovery at
+# the reset values by class, where the lost frames go, and the floating-point OSD on the same
+# frames. False alarms are counted on a fresh set of noise-only candidates, and a pair over the
+# limit there fails the target. It keeps the trials for a later --load, which also adds the
+# chunks that a saved run lacks.
 osd-targets:
 	@$(PYTHON) dv/model/osd_targets.py --processes 3 --save $(BUILD)/osd_targets.pkl
 	@$(MAKE) --no-print-directory osd-targets-pbch
@@ -222,7 +224,7 @@ osd-targets:
 # AL2, where those values are set by the 56-bit code
 osd-targets-48:
 	@$(PYTHON) dv/model/osd_targets.py --processes 3 --levels 0 1 --sizes 48 --frames 5000 \
-		--reset-values --save $(BUILD)/osd_targets_48.pkl
+		--trials 100000 --fresh 100000 --reset-values --save $(BUILD)/osd_targets_48.pkl
 
 # DCIs sent to other RNTIs at the reset values, on the trials of the last osd-targets run
 osd-other-rnti:
@@ -292,7 +294,7 @@ accuracy-reject:
 osd-targets-reject:
 	@$(PYTHON) dv/model/osd_targets.py --processes $(REJECT_PROCESSES) --reset-values \
 		--early-reject $(REJECT_THRESHOLDS) $(if $(ADAPTIVE),--adaptive $(ESC_THRESHOLDS)) \
-		--sizes $(OSD_REJECT_SIZES) --trials $(OSD_REJECT_TRIALS) \
+		--sizes $(OSD_REJECT_SIZES) --trials $(OSD_REJECT_TRIALS) --fresh $(OSD_REJECT_TRIALS) \
 		--save $(BUILD)/osd_targets_reject_$(subst $(space),_,$(strip $(OSD_REJECT_SIZES)))$(if $(ADAPTIVE),_adaptive).pkl
 
 # The 1% BLER of adaptive decoding at ESC_THRESHOLDS (classes 0 to 9, the reset values when
@@ -307,8 +309,8 @@ accuracy-adaptive:
 
 osd-targets-adaptive:
 	@$(PYTHON) dv/model/osd_targets.py --processes $(ADAPTIVE_PROCESSES) --reset-values \
-		--adaptive $(ESC_THRESHOLDS) --trials $(OSD_ADAPTIVE_TRIALS) --frames 2500 \
-		--save $(BUILD)/osd_targets_adaptive.pkl
+		--adaptive $(ESC_THRESHOLDS) --trials $(OSD_ADAPTIVE_TRIALS) --fresh $(OSD_ADAPTIVE_TRIALS) \
+		--frames 2500 --save $(BUILD)/osd_targets_adaptive.pkl
 
 # LAYOUT
 # make pnr lays out every unit of PNR_UNITS, and make pnr UNIT=NAME one of them, each from its own

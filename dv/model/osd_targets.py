@@ -33,6 +33,14 @@ SIZES = [40, 56]
 RNTIS = 8
 TARGET_BLER = 0.10
 FALSE_ALARM_LIMIT = 1.0e-4
+TUNING_TRIALS = 200000
+FRESH_TRIALS = 200000
+FRESH_MINIMUM = 100000
+# A threshold may give the tuning set at most half the limit, so that the count of a fresh set,
+# whose spread is about the square root of ten at the limit, stays under it.
+TUNING_SHARE = 0.5
+TUNING_SET = "noise"
+FRESH_SET = "fresh"
 RECOVERY_TARGET = 0.2
 CHUNK = 2500
 # rough Es/N0 (dB) at 10% list-8 BLER, only to place the search grid
@@ -127,12 +135,12 @@ def sent_index(wrong_basis):
 
 # NOISE-ONLY CANDIDATES
 def noise_chunk(task):
-    """Per trial: list decoding passed, total, and per RNTI the winning score, its free-bit match
-    and the lowest score with matching free bits (NONE when no test word matches). In adaptive
-    mode also whether the decode escalated and whether eight-path decoding alone passed, and
-    whether list decoding ended by early rejection."""
-    al_log2, size, chunk, trials, es_n0_db, thresholds, rejection = task
-    rng = named_rng("osd_targets", "noise", al_log2, size, chunk)
+    """Per trial of the named seed set: list decoding passed, total, and per RNTI the winning
+    score, its free-bit match and the lowest score with matching free bits (NONE when no test
+    word matches). In adaptive mode also whether the decode escalated and whether eight-path
+    decoding alone passed, and whether list decoding ended by early rejection."""
+    name, al_log2, size, chunk, trials, es_n0_db, thresholds, rejection = task
+    rng = named_rng("osd_targets", name, al_log2, size, chunk)
     code = build_code(size, al_log2)
     osd_code = build_osd_code(size, al_log2)
     list_pass = np.zeros(trials, dtype=bool)
@@ -167,8 +175,8 @@ def noise_chunk(task):
             scores[trial, r] = word_scores[best]
             if best_consistent != NONE:
                 consistent[trial, r] = word_scores[best_consistent]
-    return (al_log2, size), chunk, list_pass, totals, scores, crc_ok, consistent, escalated, \
-        eight_pass, rejected, plain_pass
+    return name, (al_log2, size), chunk, (list_pass, totals, scores, crc_ok, consistent,
+                                          escalated, eight_pass, rejected, plain_pass)
 
 
 # FRAMES AT 10% BLER
@@ -376,18 +384,19 @@ def wrong_accepts(lost, threshold, floor, consistent=False):
 
 
 def largest_threshold(noise, floor, rntis, consistent=False):
-    """Largest multiple of THRESHOLD_STEP whose false alarms stay within the limit."""
+    """Largest multiple of THRESHOLD_STEP whose false alarms on the tuning set stay within
+    TUNING_SHARE of the limit."""
     needs = np.sort(alarm_needs(noise, floor, rntis, consistent))
-    allowed = int(FALSE_ALARM_LIMIT * needs.size)
+    allowed = int(TUNING_SHARE * FALSE_ALARM_LIMIT * needs.size)
     limit = needs[allowed] if allowed < needs.size else np.inf
     largest = min(limit - 1, THRESHOLD_ONE - 1)
     return int(largest // THRESHOLD_STEP * THRESHOLD_STEP)
 
 
 def best_setting(noise, lost, consistent=False, floors=None):
-    """Threshold and floor with the most recovered frames within the false-alarm limit, with
-    eight RNTIs. The lowest floor wins a tie, and the floor is at least DEFAULT_FLOOR. The
-    floors run past the largest noise-only total unless given."""
+    """Threshold and floor with the most recovered frames within the tuning set's share of the
+    false-alarm limit, with eight RNTIs. The lowest floor wins a tie, and the floor is at least
+    DEFAULT_FLOOR. The floors run past the largest noise-only total unless given."""
     totals = noise[1]
     if floors is None:
         step = max(16, int(np.median(totals)) // FLOOR_STEPS // 16 * 16)
@@ -432,8 +441,8 @@ def guess_db(al_log2, size):
     return round((low + (high - low) * (size - SIZES[0]) / (SIZES[-1] - SIZES[0])) * 4) / 4
 
 
-def simulate(args):
-    pool = multiprocessing.Pool(args.processes)
+def simulate(pool, args):
+    """10% points and lost frames of every pair, and empty noise-only sets."""
     pairs = [(al, size) for al in args.levels for size in args.sizes]
 
     # 10% points
@@ -444,35 +453,69 @@ def simulate(args):
         curves.setdefault((al_log2, size), {})[es_n0_db] = bler
     points = {key: ten_percent_point(curve) for key, curve in curves.items()}
 
-    # noise and frames, each pair quantized with the gain of its own 10% point
-    noise_tasks = [(al, size, chunk, CHUNK, points[(al, size)], args.adaptive, args.early_reject)
-                   for al, size in pairs for chunk in range(-(-args.trials // CHUNK))]
+    # frames, each pair at its own 10% point
     frame_tasks = [(al, size, points[(al, size)], chunk, CHUNK, args.adaptive, args.early_reject)
                    for al, size in pairs for chunk in range(-(-args.frames // CHUNK))]
-    noise_parts = {}
-    for key, chunk, *arrays in pool.imap_unordered(noise_chunk, noise_tasks):
-        noise_parts.setdefault(key, []).append((chunk, arrays))
     frames = {}
     for al_log2, size, chunk, trials, lost in pool.imap_unordered(frame_chunk, frame_tasks):
         frames.setdefault((al_log2, size), []).append((chunk, trials, lost))
-    pool.close()
-
-    noise = {}
-    for key, parts in noise_parts.items():
-        parts.sort(key=lambda part: part[0])
-        noise[key] = tuple(np.concatenate([arrays[i] for _, arrays in parts]) for i in range(5))
-    adaptive = {}
-    if args.adaptive:
-        adaptive = {key: tuple(np.concatenate([arrays[i] for _, arrays in parts]) for i in (5, 6))
-                    for key, parts in noise_parts.items()}
-    rejected = {}
-    if args.early_reject:
-        rejected = {key: tuple(np.concatenate([arrays[i] for _, arrays in parts]) for i in (7, 8))
-                    for key, parts in noise_parts.items()}
     for key, parts in frames.items():
         parts.sort(key=lambda part: part[0])
         frames[key] = (sum(part[1] for part in parts), [f for part in parts for f in part[2]])
-    return points, noise, frames, adaptive, rejected
+    return {"points": points, "frames": frames, "thresholds": args.adaptive,
+            "rejection": args.early_reject, "sets": {TUNING_SET: {}, FRESH_SET: {}}}
+
+
+def fill_sets(pool, data, counts):
+    """Add the noise-only chunks that each seed set lacks for its count, quantized with the gain
+    of the pair's own 10% point. Returns whether any were added."""
+    tasks = []
+    for name, count in counts.items():
+        for key in sorted(data["points"]):
+            have = data["sets"][name].setdefault(key, {})
+            tasks += [(name, key[0], key[1], chunk, CHUNK, data["points"][key], data["thresholds"],
+                       data["rejection"]) for chunk in range(-(-count // CHUNK))
+                      if chunk not in have]
+    if not tasks:
+        return False
+    for name, key, chunk, arrays in pool.imap_unordered(noise_chunk, tasks):
+        data["sets"][name][key][chunk] = arrays
+    return True
+
+
+def joined(data, name):
+    """A seed set as noise, adaptive and rejected arrays by pair, over every chunk it holds."""
+    noise, adaptive, rejected = {}, {}, {}
+    for key, chunks in data["sets"][name].items():
+        arrays = [np.concatenate([chunks[c][i] for c in sorted(chunks)]) for i in range(9)]
+        noise[key] = tuple(arrays[:5])
+        if data["thresholds"]:
+            adaptive[key] = tuple(arrays[5:7])
+        if data["rejection"]:
+            rejected[key] = tuple(arrays[7:9])
+    return noise, adaptive, rejected
+
+
+def load(path):
+    """Trial data saved by --save. Data of the tuple form, from before the fresh set, holds the
+    tuning set only, in chunks of CHUNK trials."""
+    with open(path, "rb") as handle:
+        saved = pickle.load(handle)
+    if isinstance(saved, dict):
+        return saved
+    points, noise, frames = saved[:3]
+    adaptive, thresholds = saved[3:5] if len(saved) > 3 else ({}, None)
+    rejected, rejection = saved[5:7] if len(saved) > 5 else ({}, None)
+    sets = {TUNING_SET: {}, FRESH_SET: {}}
+    for key, arrays in noise.items():
+        size = arrays[1].size
+        empty = np.zeros(size, dtype=bool)
+        extra = (adaptive.get(key, (empty, empty)) + rejected.get(key, (empty, arrays[0])))
+        whole = tuple(arrays) + tuple(extra)
+        sets[TUNING_SET][key] = {chunk: tuple(a[chunk * CHUNK:(chunk + 1) * CHUNK] for a in whole)
+                                 for chunk in range(-(-size // CHUNK))}
+    return {"points": points, "frames": frames, "thresholds": thresholds, "rejection": rejection,
+            "sets": sets}
 
 
 # REPORT
@@ -480,25 +523,53 @@ def label(key):
     return f"{1 << key[0]:<3d} {key[1]:<3d}"
 
 
-def report_noise(points, noise, settings):
+def report_noise(points, noise, fresh, settings):
     print(f"noise-only candidates at each pair's own 10% point, list decoding with {RNTIS} RNTIs "
-          "first, false alarms at the pair's setting")
-    print(f"AL  A   Es/N0   trials  list passes  alarms (1 RNTI)  ({RNTIS} RNTIs)  "
-          f"CRC-consistent ({RNTIS} RNTIs)  lowest total")
+          "first, false alarms at the pair's setting on the tuning set and on the fresh set")
+    print(f"AL  A   Es/N0  tuning trials  list passes  alarms (1 RNTI)  ({RNTIS} RNTIs)  "
+          f"CRC-consistent ({RNTIS} RNTIs)  | fresh trials  list passes  alarms ({RNTIS} RNTIs)  "
+          "per 100,000  limit  | lowest total")
     for key in sorted(noise):
         part = noise[key]
         threshold, floor, _ = settings[key]["design"]
         alt_threshold, alt_floor, _ = settings[key]["consistent"]
-        print(f"{label(key)} {points[key]:6.2f}  {len(part[1]):6d}  {int(part[0].sum()):11d}  "
-              f"{false_alarms(part, threshold, floor, 1):15d}  "
-              f"{false_alarms(part, threshold, floor, RNTIS):10d}  "
-              f"{false_alarms(part, alt_threshold, alt_floor, RNTIS, True):28d}  "
-              f"{int(part[1].min()):12d}")
+        other = fresh.get(key)
+        line = (f"{label(key)} {points[key]:6.2f}  {len(part[1]):13d}  {int(part[0].sum()):11d}  "
+                f"{false_alarms(part, threshold, floor, 1):15d}  "
+                f"{false_alarms(part, threshold, floor, RNTIS):10d}  "
+                f"{false_alarms(part, alt_threshold, alt_floor, RNTIS, True):28d}  | ")
+        if other is None:
+            line += f"{0:12d}  {'-':>11}  {'-':>16}  {'-':>11}  {'-':>5}  | "
+        else:
+            count = other[1].size
+            alarms = false_alarms(other, threshold, floor, RNTIS)
+            line += (f"{count:12d}  {int(other[0].sum()):11d}  {alarms:16d}  "
+                     f"{alarms * 100000 / count:11.1f}  {allowed(count):5d}  | ")
+        print(line + f"{int(part[1].min()):12d}")
+
+
+def allowed(count, share=1.0):
+    """False alarms allowed in count candidates."""
+    return int(share * FALSE_ALARM_LIMIT * count + 1e-9)
+
+
+def alarm_target(fresh, settings):
+    """Per pair the fresh candidates, their false alarms with eight RNTIs at the pair's setting
+    (None under FRESH_MINIMUM candidates, where the target cannot be counted) and the limit."""
+    rows = {}
+    for key in sorted(settings):
+        count = fresh[key][1].size if key in fresh else 0
+        threshold, floor, _ = settings[key]["design"]
+        alarms = (false_alarms(fresh[key], threshold, floor, RNTIS) if count >= FRESH_MINIMUM
+                  else None)
+        rows[key] = (count, alarms, allowed(count))
+    return rows
 
 
 def report_settings(frames, settings):
-    print(f"settings per pair: the largest threshold within {FALSE_ALARM_LIMIT:g} false alarms "
-          f"per candidate with {RNTIS} RNTIs, at the given floor")
+    print(f"settings per pair: the largest threshold within {TUNING_SHARE:g} of "
+          f"{FALSE_ALARM_LIMIT:g} false alarms per candidate on the tuning set with {RNTIS} RNTIs, "
+          "at the given floor")
     print("AL  A   frames  lost  threshold  floor  recovered  fraction  wrong accepts  "
           "| CRC-consistent: threshold  floor  recovered  fraction  wrong accepts")
     for key in sorted(frames):
@@ -515,13 +586,13 @@ def report_settings(frames, settings):
 def report_floor_search(noise, frames, settings):
     print("with the floor searched as well: the floor only separates noise-only candidates, "
           "whose energy is lower, and does nothing against a DCI sent to another RNTI")
-    print("AL  A   threshold  floor  recovered  fraction  wrong accepts  alarms (8 RNTIs)")
+    print("AL  A   threshold  floor  recovered  fraction  wrong accepts  tuning alarms (8 RNTIs)")
     for key in sorted(frames):
         lost = frames[key][1]
         threshold, floor, saved = settings[key]["floor search"]
         print(f"{label(key)} {threshold:9d}  {floor:5d}  {saved:9d}  "
               f"{saved / max(len(lost), 1):8.3f}  {wrong_accepts(lost, threshold, floor):13d}  "
-              f"{false_alarms(noise[key], threshold, floor, RNTIS):16d}")
+              f"{false_alarms(noise[key], threshold, floor, RNTIS):23d}")
 
 
 def report_classes(frames, settings):
@@ -597,12 +668,13 @@ def choose_settings(noise, frames, args):
     return floors, settings
 
 
-def report_reset(noise, frames, floors, settings):
-    print(f"by class: the largest threshold within the false-alarm limit with 1 and with {RNTIS} "
-          "RNTIs at the pair's floor, the setting reported below, and the reset values with "
-          f"their recovered fraction and false alarms ({RNTIS} RNTIs)")
+def report_reset(noise, fresh, frames, floors, settings):
+    print(f"by class: the largest threshold within {TUNING_SHARE:g} of the false-alarm limit on "
+          f"the tuning set with 1 and with {RNTIS} RNTIs at the pair's floor, the setting reported "
+          "below, and the reset values with their recovered fraction and false alarms "
+          f"({RNTIS} RNTIs) on the tuning and the fresh set")
     print(f"class  AL  A    1 RNTI  {RNTIS} RNTIs  reported  floor  reset threshold  reset floor  "
-          "recovered  alarms")
+          "recovered  tuning alarms  fresh alarms")
     for key in sorted(frames, key=lambda pair: osd_class(*pair)):
         c = osd_class(*key)
         lost = frames[key][1]
@@ -612,14 +684,17 @@ def report_reset(noise, frames, floors, settings):
               f"{settings[key]['design'][0]:8d}  {settings[key]['design'][1]:5d}  "
               f"{threshold:15d}  {floor:11d}  "
               f"{recovered(lost, threshold, floor) / max(len(lost), 1):9.3f}  "
-              f"{false_alarms(noise[key], threshold, floor, RNTIS):6d}")
+              f"{false_alarms(noise[key], threshold, floor, RNTIS):13d}  "
+              + (f"{false_alarms(fresh[key], threshold, floor, RNTIS):12d}" if key in fresh
+                 else f"{'-':>12}"))
     measured = {osd_class(*key) for key in frames}
     print("classes not measured: " + (", ".join(str(c) for c in range(ACCEPT_CLASSES)
                                                 if c not in measured) or "none"))
 
 
-def report_adaptive(noise, adaptive, settings, thresholds):
-    print("adaptive decoding of the noise-only candidates, OSD on the final outcome: "
+def report_adaptive(name, noise, adaptive, settings, thresholds):
+    print(f"adaptive decoding of the noise-only candidates of the {name} set, OSD on the final "
+          "outcome: "
           f"ESC_THRESHOLD of the class, escalated decodes, list passes in adaptive mode and of "
           f"eight-path decoding alone on the same candidates, and OSD false alarms at the pair's "
           f"setting ({RNTIS} RNTIs)")
@@ -632,8 +707,9 @@ def report_adaptive(noise, adaptive, settings, thresholds):
               f"{int(eight_pass.sum()):17d}  {false_alarms(noise[key], threshold, floor, RNTIS):6d}")
 
 
-def report_rejection(noise, rejected, frames, settings, rejection):
-    print("early rejection at REJECT_THRESHOLD of the class: noise-only candidates rejected and "
+def report_rejection(name, noise, rejected, frames, settings, rejection):
+    print(f"early rejection at REJECT_THRESHOLD of the class: noise-only candidates of the {name} "
+          "set rejected and "
           f"OSD false alarms ({RNTIS} RNTIs) at the pair's setting with and without rejection. "
           "Lost frames with rejection, those rejected, those lost without rejection too, and the "
           "fraction recovered by OSD of all lost frames and of those lost without rejection")
@@ -653,33 +729,42 @@ def report_rejection(noise, rejected, frames, settings, rejection):
               f"{recovered(before, threshold, floor) / max(len(before), 1):25.3f}")
 
 
-def report(points, noise, frames, floors, settings):
-    print("osd targets: seeds named osd_targets/noise/AL/A/CHUNK and "
-          f"osd_targets/frames/AL/A/CHUNK, {CHUNK} trials per chunk")
-    report_reset(noise, frames, floors, settings)
-    report_noise(points, noise, settings)
+def report(points, noise, fresh, frames, floors, settings):
+    """All tables, then the targets. Returns whether the false-alarm target was missed or could
+    not be counted."""
+    print(f"osd targets: seeds named osd_targets/{TUNING_SET}/AL/A/CHUNK (tuning set), "
+          f"osd_targets/{FRESH_SET}/AL/A/CHUNK (fresh set) and osd_targets/frames/AL/A/CHUNK, "
+          f"{CHUNK} trials per chunk")
+    report_reset(noise, fresh, frames, floors, settings)
+    report_noise(points, noise, fresh, settings)
     report_settings(frames, settings)
     report_floor_search(noise, frames, settings)
     report_classes(frames, settings)
     report_float(frames, settings)
     report_sweep(noise, frames, floors)
 
-    # recovery is required of the 40- and 56-bit codes only, false alarms of every pair
+    # false alarms are counted on the fresh set, recovery of the 40- and 56-bit codes only
+    rows = alarm_target(fresh, settings)
+    unchecked = [key for key, (_, alarms, _) in rows.items() if alarms is None]
+    over = [key for key, (_, alarms, limit) in rows.items()
+            if alarms is not None and alarms > limit]
     misses = 0
-    alarm_misses = 0
     required = 0
     for key in sorted(frames):
-        threshold, floor, saved = settings[key]["design"]
-        alarm_misses += int(false_alarms(noise[key], threshold, floor, RNTIS)
-                            > FALSE_ALARM_LIMIT * len(noise[key][1]))
         if key[0] in REQUIRED_LEVELS and key[1] in SIZES:
             required += 1
-            misses += int(saved < RECOVERY_TARGET * len(frames[key][1]))
-    if alarm_misses:
-        print(f"target missed: false alarms with {RNTIS} RNTIs at {alarm_misses} pairs")
+            misses += int(settings[key]["design"][2] < RECOVERY_TARGET * len(frames[key][1]))
+    for key in unchecked:
+        print(f"target not counted: {label(key)} has {rows[key][0]} fresh candidates, under "
+              f"{FRESH_MINIMUM}")
+    for key in over:
+        count, alarms, limit = rows[key]
+        print(f"target missed: {label(key)} {alarms} false alarms with {RNTIS} RNTIs in {count} "
+              f"fresh candidates, limit {limit}")
     if misses:
         print(f"target missed: recovery below {RECOVERY_TARGET} for {misses} of {required} "
               "required size and level pairs")
+    return bool(unchecked or over)
 
 
 def pbch_targets(args):
@@ -695,7 +780,11 @@ def pbch_targets(args):
 
 def main():
     parser = argparse.ArgumentParser(description="OSD false-alarm and recovery targets.")
-    parser.add_argument("--trials", type=int, default=100000, help="noise-only trials per pair")
+    parser.add_argument("--trials", type=int, default=TUNING_TRIALS,
+                        help="noise-only trials per pair of the tuning set, which sets thresholds")
+    parser.add_argument("--fresh", type=int, default=FRESH_TRIALS,
+                        help="noise-only trials per pair of the fresh set, which counts the "
+                             "false-alarm target")
     parser.add_argument("--frames", type=int, default=20000, help="frames per pair")
     parser.add_argument("--levels", type=int, nargs="+", default=LEVELS, help="al_log2 values")
     parser.add_argument("--sizes", type=int, nargs="+", default=SIZES, help="DCI sizes")
@@ -731,31 +820,36 @@ def main():
         from reject_thresholds import chosen_thresholds
         args.early_reject = chosen_thresholds(args.early_reject, parser)
     start = time.time()
-    if args.load:
-        with open(args.load, "rb") as handle:
-            saved = pickle.load(handle)
-        points, noise, frames = saved[:3]
-        adaptive, thresholds = saved[3:5] if len(saved) > 3 else ({}, None)
-        rejected, rejection = saved[5:7] if len(saved) > 5 else ({}, None)
-    else:
-        points, noise, frames, adaptive, rejected = simulate(args)
-        thresholds, rejection = args.adaptive, args.early_reject
-        if args.save:
-            os.makedirs(os.path.dirname(os.path.abspath(args.save)), exist_ok=True)
-            with open(args.save, "wb") as handle:
-                pickle.dump((points, noise, frames, adaptive, thresholds, rejected, rejection),
-                            handle)
+    pool = multiprocessing.Pool(args.processes)
+    data = load(args.load) if args.load else simulate(pool, args)
+    counts = {TUNING_SET: args.trials} if args.other else {TUNING_SET: args.trials,
+                                                             FRESH_SET: args.fresh}
+    added = fill_sets(pool, data, counts)
+    pool.close()
+    if args.save and (added or not args.load):
+        os.makedirs(os.path.dirname(os.path.abspath(args.save)), exist_ok=True)
+        with open(args.save, "wb") as handle:
+            pickle.dump(data, handle)
+    points, frames = data["points"], data["frames"]
+    noise, adaptive, rejected = joined(data, TUNING_SET)
+    fresh, fresh_adaptive, fresh_rejected = joined(data, FRESH_SET)
     floors, settings = choose_settings(noise, frames, args)
+    missed = False
     if args.other:
         report_other(points, noise, frames, settings, args)
     else:
-        if adaptive:
-            report_adaptive(noise, adaptive, settings, thresholds)
-        if rejected:
-            report_rejection(noise, rejected, frames, settings, rejection)
-        report(points, noise, frames, floors, settings)
+        for name, trials, escalation, rejection in ((TUNING_SET, noise, adaptive, rejected),
+                                                    (FRESH_SET, fresh, fresh_adaptive,
+                                                     fresh_rejected)):
+            title = "tuning" if name == TUNING_SET else "fresh"
+            if escalation:
+                report_adaptive(title, trials, escalation, settings, data["thresholds"])
+            if rejection:
+                report_rejection(title, trials, rejection, frames, settings, data["rejection"])
+        missed = report(points, noise, fresh, frames, floors, settings)
     print(f"run time {time.time() - start:.0f} s on {args.processes} processes")
-
+    if missed:
+        sys.exit("OSD false-alarm target missed or not counted")
 
 if __name__ == "__main__":
     main()
