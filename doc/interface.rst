@@ -360,49 +360,51 @@ candidate's code class (acceptance rule in ``doc/decoder.rst``). The class,
      - 1 to 40
      - 0x080
      - 0x084
-     - 4,096
+     - 3,776
      - 128
    * - 1
      - 1
      - 41 to 56
      - 0x088
      - 0x08C
-     - 1,536
+     - 1,344
      - 128
    * - 2, 3
      - 2
      - 1 to 40, 41 to 56
      - 0x090, 0x098
      - 0x094, 0x09C
-     - 11,648, 8,832
+     - 11,264, 8,576
      - 128
    * - 4, 5
      - 4
      - 1 to 40, 41 to 56
      - 0x0A0, 0x0A8
      - 0x0A4, 0x0AC
-     - 18,368, 16,384
+     - 18,048, 16,128
      - 128
    * - 6, 7
      - 8
      - 1 to 40, 41 to 56
      - 0x0B0, 0x0B8
      - 0x0B4, 0x0BC
-     - 19,328, 17,536
+     - 19,136, 17,344
      - 128
    * - 8, 9
      - 16
      - 1 to 40, 41 to 56
      - 0x0C0, 0x0C8
      - 0x0C4, 0x0CC
-     - 19,648, 17,920
+     - 19,456, 17,792
      - 128
 
 The reset values are the settings that the OSD target run recommends, so a
 block whose software never writes the table accepts OSD winners at the
-false-alarm target. Each is the largest threshold that keeps the longest
-DCI of its class (40 or 56 bits) within one false alarm in 10,000
-noise-only candidates with eight RNTIs. A shorter DCI of the same class
+false-alarm target. Each is chosen on the longest DCI of its class (40 or
+56 bits) with eight RNTIs, as the largest threshold that keeps a tuning set
+of noise-only candidates within half the limit of one false alarm in
+10,000, and the limit itself is checked on fresh candidates (Quantization,
+OSD). A shorter DCI of the same class
 raises fewer false alarms at the same threshold.
 
 An attempt takes its class's threshold and floor once, a few cycles after it

@@ -97,16 +97,16 @@ struct rwb_osd_accept {
 };
 
 #define RWB_OSD_ACCEPT_RESET { \
-  {4096u, 128u}, /* AL1, A <= 40 */ \
-  {1536u, 128u}, /* AL1, A > 40 */ \
-  {11648u, 128u}, /* AL2 */ \
-  {8832u, 128u}, \
-  {18368u, 128u}, /* AL4 */ \
-  {16384u, 128u}, \
-  {19328u, 128u}, /* AL8 */ \
-  {17536u, 128u}, \
-  {19648u, 128u}, /* AL16 */ \
-  {17920u, 128u} \
+  {3776u, 128u}, /* AL1, A <= 40 */ \
+  {1344u, 128u}, /* AL1, A > 40 */ \
+  {11264u, 128u}, /* AL2 */ \
+  {8576u, 128u}, \
+  {18048u, 128u}, /* AL4 */ \
+  {16128u, 128u}, \
+  {19136u, 128u}, /* AL8 */ \
+  {17344u, 128u}, \
+  {19456u, 128u}, /* AL16 */ \
+  {17792u, 128u} \
 }
 
 /* Reset values by class, the recommended settings of the last escalation threshold run, as an

@@ -162,16 +162,16 @@ package rwb_pkg;
 
   // Reset values, the recommended settings of the last OSD target run, by class
   localparam osd_accept_t [OsdClasses-1:0] OsdAcceptReset = '{
-      0: '{floor: 20'd128, threshold: 16'd4096},  // AL1, A <= 40
-      1: '{floor: 20'd128, threshold: 16'd1536},  // AL1, A > 40
-      2: '{floor: 20'd128, threshold: 16'd11648},  // AL2
-      3: '{floor: 20'd128, threshold: 16'd8832},
-      4: '{floor: 20'd128, threshold: 16'd18368},  // AL4
-      5: '{floor: 20'd128, threshold: 16'd16384},
-      6: '{floor: 20'd128, threshold: 16'd19328},  // AL8
-      7: '{floor: 20'd128, threshold: 16'd17536},
-      8: '{floor: 20'd128, threshold: 16'd19648},  // AL16
-      9: '{floor: 20'd128, threshold: 16'd17920}
+      0: '{floor: 20'd128, threshold: 16'd3776},  // AL1, A <= 40
+      1: '{floor: 20'd128, threshold: 16'd1344},  // AL1, A > 40
+      2: '{floor: 20'd128, threshold: 16'd11264},  // AL2
+      3: '{floor: 20'd128, threshold: 16'd8576},
+      4: '{floor: 20'd128, threshold: 16'd18048},  // AL4
+      5: '{floor: 20'd128, threshold: 16'd16128},
+      6: '{floor: 20'd128, threshold: 16'd19136},  // AL8
+      7: '{floor: 20'd128, threshold: 16'd17344},
+      8: '{floor: 20'd128, threshold: 16'd19456},  // AL16
+      9: '{floor: 20'd128, threshold: 16'd17792}
   };
 
   // ADAPTIVE LIST ESCALATION

@@ -383,14 +383,14 @@ def test_invalid_records_and_status():
 
 def test_osd_accept_registers():
     block = Block({"register_setup": 0}, {}, [], []).run()
-    thresholds = [4096, 1536, 11648, 8832, 18368, 16384, 19328, 17536, 19648, 17920]
+    thresholds = [3776, 1344, 11264, 8576, 18048, 16128, 19136, 17344, 19456, 17792]
     assert [block.read_reg(0x080 + 4 * i) for i in range(20)] == \
         [value for threshold in thresholds for value in (threshold, 128)]
     assert block.read_reg(0x034) == 0 and block.read_reg(0x038) == 0 and block.read_reg(0x0D0) == 0
     block.write_reg(0x0A8, 0xFFFFFFFF)
     block.write_reg(0x0AC, 0xFFFFFFFF)
     assert block.read_reg(0x0A8) == 0xFFFF and block.read_reg(0x0AC) == 0xFFFFF
-    assert block.osd_accept[5] == [0xFFFF, 0xFFFFF] and block.osd_accept[4] == [18368, 128]
+    assert block.osd_accept[5] == [0xFFFF, 0xFFFFF] and block.osd_accept[4] == [18048, 128]
 
 
 def test_strobe_writes():
