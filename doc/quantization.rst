@@ -287,9 +287,8 @@ model (``RESET_ACCEPT``) and of the register header
 (``RWB_OSD_ACCEPT_RESET``), and a new target run changes all three. A
 threshold must hold the false-alarm limit for the longest DCI of its class,
 because a shorter payload gives a sparser code that tolerates a higher
-threshold at the same level. Each value is therefore the largest multiple
-of 64 that keeps the 40-bit or the 56-bit code within one false alarm in
-10,000 noise-only candidates with eight RNTIs tested (``make osd-targets``).
+threshold at the same level. Each value is therefore chosen on the 40-bit
+or the 56-bit code, by the rule given under Measurement.
 
 We first split the classes at 48 bits. There the 48-bit code set the AL1
 threshold of the lower class to 2,560, where the 40-bit DCI recovers 2.0%
@@ -334,37 +333,57 @@ Measurement
 
 ``make osd-targets`` runs ``python3 dv/model/osd_targets.py`` on the
 bit-exact model with its fast-node list decoder, at every level with DCI
-sizes of 40 and 56 bits. The last run took 3,460 s on 3 processes on a
-machine shared with other jobs (load average about 25 on 8 cores). A rerun
-on commit 197c12e, whose decoder model is release 1.2's, gave every figure
-of this section again in 375 s on 3 processes, and
-``--load`` reprints its tables from the trials it keeps in the build folder
-in one to two minutes. ``--levels`` and ``--sizes`` restrict the run. By
-default each pair is reported at the largest threshold within the limit at
-its class's floor, ``--reset-values`` reports it at its class's reset
-values, and ``--threshold`` and ``--floor`` at one setting for all. The run
-also prints, by class, the largest threshold with one and with eight RNTIs
-beside the reset values and their recovery and false alarms. The figures at
-the reset values below were reprinted from the saved trials with
-``--load`` and ``--reset-values``. For each pair the run contains:
+sizes of 40 and 56 bits. Thresholds are chosen on one set of noise-only
+candidates (the tuning set) and the false-alarm target is counted on
+another (the fresh set), whose seeds differ in name, so that no count of
+the target comes from the trials that set the threshold. The rule is:
+
+- The recommended threshold of a pair is the largest multiple of 64 whose
+  false alarms with eight RNTIs on the tuning set are at most half the
+  limit, 10 in 200,000 candidates, at the class's floor.
+- The target is met at a pair when its false alarms with eight RNTIs on
+  the fresh set, at the pair's threshold, are at most the limit itself,
+  20 in 200,000 candidates. A pair over the limit, or a fresh set under
+  100,000 candidates, fails the run with a non-zero exit.
+
+Half the limit leaves room for the spread of the counts. The threshold
+that meets the tuning count exactly is the one where the tuning set
+happened to fall low, so its expected count on fresh trials lies above
+the tuning count. With the full limit on 100,000 tuning candidates, fresh
+trials at the chosen thresholds gave 10 to 17 false alarms per 100,000.
+
+RUN_TIMES
+
+``--load`` reprints the tables from the trials kept in the build folder, and
+adds the chunks of either set that a saved run lacks, so ``--trials`` and
+``--fresh`` can grow a set without redoing it. ``--levels`` and ``--sizes``
+restrict the run. By default each pair is reported at its recommended
+threshold at its class's floor, ``--reset-values`` reports it at its
+class's reset values, and ``--threshold`` and ``--floor`` at one setting for
+all. The target is counted on the fresh set in every mode. The run also
+prints, by class, the largest threshold by the rule with one and with
+eight RNTIs beside the reset values and their recovery and false alarms on
+both sets. For each pair the run contains:
 
 - A search for the Es/N0 where list-8 decoding alone has a 10% block error
   rate, with one RNTI. That point is interpolated in log BLER from nine
   points 0.25 dB apart with 1,500 frames each.
-- 100,000 noise-only candidates, quantized with the gain of the pair's own
-  10% point, so their energy is that of an empty CCE next to a DCI at that
-  point. Each candidate is checked against eight random RNTIs. List decoding
-  runs first, and OSD then runs over all eight RNTIs on every candidate that
-  list decoding failed. A false alarm is a candidate with an accepted RNTI.
+- 200,000 noise-only candidates in the tuning set and 200,000 in the fresh
+  set, quantized with the gain of the pair's own 10% point, so their energy
+  is that of an empty CCE next to a DCI at that point. Each candidate is
+  checked against eight random RNTIs. List decoding runs first, and OSD
+  then runs over all eight RNTIs on every candidate that list decoding
+  failed. A false alarm is a candidate with an accepted RNTI.
 - 20,000 frames at the 10% point with one RNTI. A frame that list decoding
   loses is recovered when OSD accepts the sent payload. Every lost frame
   also runs through the floating-point OSD below.
 
-The seeds are named ``osd_targets/noise/AL/A/CHUNK`` and
-``osd_targets/frames/AL/A/CHUNK`` (chunks of 2,500 trials) and
-``osd_targets/search/AL/A/ES_N0`` for the search. The floor is 128 in every
-figure below unless a table says otherwise. At the 40- and 56-bit pairs the
-reset values are the largest thresholds within the limit, so the figures
+The seeds are named ``osd_targets/noise/AL/A/CHUNK`` for the tuning set,
+``osd_targets/fresh/AL/A/CHUNK`` for the fresh set and
+``osd_targets/frames/AL/A/CHUNK`` for the frames (chunks of 2,500 trials),
+and ``osd_targets/search/AL/A/ES_N0`` for the search. The floor is 128 in
+every figure below unless a table says otherwise. At the 40- and 56-bit
+pairs the reset values are the recommended thresholds, so the figures
 below hold both for the run's choice and for the reset values.
 
 .. list-table:: Noise-only candidates at the reset values, 100,000 per pair
