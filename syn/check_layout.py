@@ -6,6 +6,10 @@ from pathlib import Path
 
 CORNERS = ("WC", "BC")
 
+# The chip's rst_n clears only the synchronizer and is never timed, so this layout has no recovery
+# or removal check.
+UNTIMED_RESET = {"rwb_reset_sync"}
+
 
 class ReportError(Exception):
     pass
@@ -18,9 +22,10 @@ def read(path):
 
 
 def parse_signoff(text, path):
-    result = {"corners": {}, "ports": [], "clock_ports": set()}
+    result = {"corners": {}, "async": {}, "ports": [], "clock_ports": set()}
     patterns = [
         (r"corner (\S+) setup_ps (-?[0-9.]+) hold_ps (-?[0-9.]+)", "corner"),
+        (r"corner (\S+) recovery_ps (-?[0-9.]+|none) removal_ps (-?[0-9.]+|none)", "async"),
         (r"unrouted_nets (\d+)", "unrouted_nets"),
         (r"wiring_faults (\d+)", "wiring_faults"),
         (r"port (input|output|inout|power|ground) (\S+)", "port"),
@@ -35,6 +40,9 @@ def parse_signoff(text, path):
             raise ReportError(f"{path}:{number}: cannot read '{line}'")
         if kind == "corner":
             result["corners"][match[1]] = (float(match[2]), float(match[3]))
+        elif kind == "async":
+            result["async"][match[1]] = tuple(
+                None if value == "none" else float(value) for value in (match[2], match[3]))
         elif kind == "port":
             result["ports"].append((match[1], match[2]))
         elif kind == "clock_port":
@@ -47,6 +55,8 @@ def parse_signoff(text, path):
     for corner in CORNERS:
         if corner not in result["corners"]:
             raise ReportError(f"{path}: no slack for corner {corner}")
+        if corner not in result["async"]:
+            raise ReportError(f"{path}: no recovery and removal slack for corner {corner}")
     if not result["ports"]:
         raise ReportError(f"{path}: no ports listed")
     return result
@@ -124,6 +134,12 @@ def check(work, name):
             faults.append(f"setup slack {setup} ps at {corner}")
         if hold < 0:
             faults.append(f"hold slack {hold} ps at {corner}")
+        for check, slack in zip(("recovery", "removal"), signoff["async"][corner]):
+            if slack is None:
+                if name not in UNTIMED_RESET:
+                    faults.append(f"no {check} check at {corner}")
+            elif slack < 0:
+                faults.append(f"{check} slack {slack} ps at {corner}")
     if signoff["unrouted_nets"]:
         faults.append(f"{signoff['unrouted_nets']} nets without wires")
     if signoff["wiring_faults"]:
@@ -138,8 +154,14 @@ def check(work, name):
             if port not in delays.get((command, kind), set()):
                 faults.append(f"no {kind} delay on port {port}")
 
+    def signed(value):
+        return "none" if value is None else f"{value:+.1f}"
+
     corners = "  ".join(
-        f"{corner} setup {signoff['corners'][corner][0]:+.1f} hold {signoff['corners'][corner][1]:+.1f}"
+        f"{corner} setup {signed(signoff['corners'][corner][0])} "
+        f"hold {signed(signoff['corners'][corner][1])} "
+        f"recovery {signed(signoff['async'][corner][0])} "
+        f"removal {signed(signoff['async'][corner][1])}"
         for corner in CORNERS
     )
     print(f"{name}: {cells} cells, {area:.1f} um2, {corners} ps, {drc} DRC, "
@@ -153,7 +175,8 @@ def check(work, name):
 
 def main():
     parser = argparse.ArgumentParser(
-        description="Fails unless each layout is routed, clean and timed at both corners.")
+        description="Fails unless each layout is routed, clean and timed at both corners, "
+                    "its reset release included.")
     parser.add_argument("work", type=Path, help="the flow's WORK_HOME")
     parser.add_argument("names", nargs="+", help="flow variants, one a layout")
     args = parser.parse_args()

@@ -1,10 +1,24 @@
 set report [open $::env(REPORTS_DIR)/6_signoff.rpt w]
 
 # SLACK BY CORNER
+# Recovery and removal are the late and early checks of the asynchronous path group. A design
+# whose resets are all untimed has none, which is written as none and fails the layout check
+# unless the unit's rst_n is the chip's own reset.
+proc async_slack {corner delay} {
+  set paths [find_timing_paths -path_group asynchronous -path_delay $delay -corner $corner \
+    -group_path_count 1]
+  if {[llength $paths] == 0} {
+    return none
+  }
+  return [format %.1f [get_property [lindex $paths 0] slack]]
+}
+
 foreach corner $::env(CORNERS) {
   set setup [worst_slack -max -corner $corner]
   set hold [worst_slack -min -corner $corner]
   puts $report [format "corner %s setup_ps %.1f hold_ps %.1f" $corner $setup $hold]
+  puts $report [format "corner %s recovery_ps %s removal_ps %s" $corner \
+    [async_slack $corner max] [async_slack $corner min]]
 }
 
 # WIRING
