@@ -33,7 +33,7 @@ SYNTH_ENV = SYNTH_TOP=$(UNIT) \
 	SYNTH_STAGES=$(SYNTH_STAGES)
 
 SYNTH_FIELDS := cells registers macros area_um2 worst_slack_ps worst_levels worst_start worst_end \
-	register_slack_ps register_levels estimate_slack_ps
+	register_slack_ps register_levels recovery_slack_ps estimate_slack_ps
 
 .PHONY: synth
 
@@ -58,12 +58,12 @@ synth:
 	@cat $(SYNTH_UNIT_DIR)/summary.txt
 	@value() { sed -n "s/^$$1 //p" $(SYNTH_UNIT_DIR)/summary.txt; }; \
 	table=$(SYNTH_DIR)/summary.txt; \
-	header=$$(printf '%-20s %7s %6s %4s %9s %8s %7s %4s  %s' unit cells regs mac area_um2 \
-	  slack_ps est_ps lvl 'worst path (start -> end)'); \
-	line=$$(printf '%-20s %7s %6s %4s %9s %8s %7s %4s  %s -> %s' $(UNIT) "$$(value cells)" \
+	header=$$(printf '%-20s %7s %6s %4s %9s %8s %7s %8s %4s  %s' unit cells regs mac area_um2 \
+	  slack_ps est_ps rec_ps lvl 'worst path (start -> end)'); \
+	line=$$(printf '%-20s %7s %6s %4s %9s %8s %7s %8s %4s  %s -> %s' $(UNIT) "$$(value cells)" \
 	  "$$(value registers)" "$$(value macros)" "$$(value area_um2)" "$$(value worst_slack_ps)" \
-	  "$$(value estimate_slack_ps)" "$$(value worst_levels)" "$$(value worst_start)" \
-	  "$$(value worst_end)"); \
+	  "$$(value estimate_slack_ps)" "$$(value recovery_slack_ps)" "$$(value worst_levels)" \
+	  "$$(value worst_start)" "$$(value worst_end)"); \
 	{ echo "$$header"; { tail -n +2 $$table 2>/dev/null | grep -v -E "^$(UNIT) " || true; \
 	  echo "$$line"; } | sort; } > $$table.new; \
 	mv $$table.new $$table

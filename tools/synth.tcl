@@ -59,6 +59,7 @@ report_checks -as_given -digits 1 > $out_dir/worst_path.txt
 report_checks -as_given -digits 1 -from [all_registers] -to [all_registers -data_pins] \
   > $out_dir/worst_register_path.txt
 report_checks -as_given -digits 1 -path_count 40 -format end > $out_dir/endpoints.txt
+report_checks -as_given -digits 1 -to [all_registers -async_pins] > $out_dir/recovery_path.txt
 report_estimate -path_count 4 > $out_dir/estimate.txt
 report_check_types -digits 1 > $out_dir/design_rules.txt
 write_netlist $out_dir/$top.v
@@ -141,6 +142,15 @@ proc path_summary {path {optional 0}} {
   return [list $startpoint $endpoint $slack $levels]
 }
 
+# Recovery is timed like setup. A design whose resets are all untimed (the top's rst_n, or a unit
+# under the false path) has no recovery path, which is written as none.
+proc recovery_slack {path} {
+  if {[regexp -line {^Endpoint \S+, slack (\S+)} [read_text $path] -> slack]} {
+    return $slack
+  }
+  return none
+}
+
 set results [read_text $out_dir/results.txt]
 set cells [result_value $results cells]
 set registers [result_value $results registers]
@@ -176,4 +186,5 @@ puts $summary "register_start [lindex $register_path 0]"
 puts $summary "register_end [lindex $register_path 1]"
 puts $summary "register_slack_ps [lindex $register_path 2]"
 puts $summary "register_levels [lindex $register_path 3]"
+puts $summary "recovery_slack_ps [recovery_slack $out_dir/recovery_path.txt]"
 close $summary
