@@ -372,44 +372,69 @@ thresholds are in `doc/quantization.rst`.
 
 ### Layout
 
-The whole top (about 809,000 cells) is far past 40,000 cells, so every unit
-below the top is laid out alone at its full size, from the same
-`syn/config.mk` and `syn/rwb_pdcch_top.sdc`, at 2,353 ps. A unit's ports
-carry the SDC's port delays (a fifth of the period for maximum delays, 50 ps
-and 0 ps for minimum delays on inputs and outputs), so the paths between
-units are budgeted rather than measured. Every layout below has every net
-routed, no router DRC violation and a minimum and a maximum delay on every
-port, and its routed netlist is proved equal to its RTL. Where the reference
-holds an x constant, the proof lets it take any value. Cells exclude fill
-and tap cells. Area is the placed cells' area, macros included. The
-construction unit is placed at 25% utilization and a density of 0.40,
-because at 40%, and at 30% once its code size was registered, the router
-left about 270 to 280 spacing and short faults. All 14 were laid out and
-checked on commit 852dd9c, the RTL of release 1.1. The seven units whose
-RTL or ports changed with early rejection (`rwb_regs`, `rwb_soft_buffer`,
-whose configuration port gained the rejection thresholds, `rwb_job_engine`,
-`rwb_scheduler`, `rwb_osd_queue`, `rwb_rate_recovery` and
-`rwb_decode_path`) were laid out and proved again on commit 197c12e, whose
-RTL is this commit's, and their rows give those runs. The decode path's
-layout took 66 minutes on two cores, and its hold repair added 24,818
-buffers.
+The whole top (about 809,000 cells) is too large for one layout on this
+machine, so every unit below the top is laid out alone at its full size,
+from the same `syn/config.mk` and `syn/rwb_pdcch_top.sdc`, at 2,353 ps and
+at both corners (WC and BC). A unit's ports carry the SDC's port delays (a
+fifth of the period for maximum delays, 50 ps and 0 ps for minimum delays
+on inputs and outputs), so the paths between units are budgeted rather than
+measured.
 
-| Unit | Size | Cells | Area (um²) | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | Equivalence (`make equiv`) | Make target |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `rwb_reset_sync` | full | 10 | 5 | +1732.4 | +67.0 | +1813.8 | +31.1 | proved | `make pnr UNIT=rwb_reset_sync` |
-| `rwb_result_buffer` | full | 3,168 | 3,452 | +1348.2 | +52.2 | +1378.4 | +18.6 | proved | `make pnr UNIT=rwb_result_buffer` |
-| `rwb_osd_table_store` | full | 4,646 | 6,096 | +1112.5 | +69.6 | +1520.5 | +12.5 | proved (x free) | `make pnr UNIT=rwb_osd_table_store` |
-| `rwb_regs` | full | 7,338 | 1,001 | +650.1 | +28.8 | +1293.4 | +23.8 | proved | `make pnr UNIT=rwb_regs` |
-| `rwb_soft_buffer` | full | 5,535 | 12,026 | +951.4 | +56.4 | +1450.1 | +24.7 | proved (x free) | `make pnr UNIT=rwb_soft_buffer` |
-| `rwb_result_writer` | full | 8,279 | 1,088 | +259.0 | +26.6 | +1093.6 | +20.4 | proved (x free) | `make pnr UNIT=rwb_result_writer` |
-| `rwb_dup_filter` | full | 20,382 | 2,836 | +569.6 | +34.8 | +1468.9 | +26.6 | proved (x free) | `make pnr UNIT=rwb_dup_filter` |
-| `rwb_job_engine` | full | 21,520 | 3,027 | +572.7 | +54.3 | +1255.5 | +25.9 | proved | `make pnr UNIT=rwb_job_engine` |
-| `rwb_scheduler` | full | 23,036 | 2,994 | +780.1 | +37.9 | +1347.6 | +24.5 | proved (x free) | `make pnr UNIT=rwb_scheduler` |
-| `rwb_osd_queue` | full | 22,366 | 3,071 | +401.9 | +15.1 | +1276.4 | +12.9 | proved (x free) | `make pnr UNIT=rwb_osd_queue` |
-| `rwb_rate_recovery` | full | 30,605 | 3,982 | +1174.3 | +62.8 | +1586.7 | +28.5 | proved | `make pnr UNIT=rwb_rate_recovery` |
-| `rwb_code_construct` | full, 25% utilization | 44,911 | 6,568 | +948.6 | +65.7 | +1471.7 | +22.9 | proved | `make pnr UNIT=rwb_code_construct` |
-| `rwb_osd` | full | 161,027 | 21,412 | +760.9 | +71.3 | +1397.0 | +29.2 | proved (x free) | `make pnr UNIT=rwb_osd` |
-| `rwb_decode_path` | full | 615,420 | 78,792 | +308.0 | +56.2 | +1132.8 | +18.4 | proved (x free) | `make pnr UNIT=rwb_decode_path` |
+The reset release is budgeted in the same way. The chip's `rst_n` reaches
+only the two flops of `rwb_reset_sync`, so it is a false path at the top and
+in the synchronizer's own layout. Every other unit takes the synchronized
+reset on its `rst_n` port, where it clears the control flops
+asynchronously, and its release is timed by recovery and removal checks at
+both corners against this budget:
+
+| Point, after the clock edge | Earliest (ps) | Latest (ps) |
+| --- | --- | --- |
+| `rst_sync_n` at the output of `rwb_reset_sync` | | 470.6 (a fifth of the period) |
+| `rst_n` at the port of every other unit | 50 | 1,176.5 (half the period) |
+
+The top's reset tree from the synchronizer to the units therefore has up to
+705.9 ps, and must not release any unit earlier than 50 ps after the edge.
+That tree is not laid out, because the top is not.
+
+A layout passes when every net is routed, the router leaves no DRC
+violation, every port has a minimum and a maximum delay, and setup, hold,
+recovery and removal slack are 0 ps or more at both corners
+(`syn/check_layout.py` fails a unit whose report lacks any of these, and
+only `rwb_reset_sync` may have no recovery or removal check). The setup and
+hold columns are the worst late and early slack of all checks, so they equal
+the recovery or removal column where that is the worse. Each routed netlist
+is proved equal to its RTL, and where the reference holds an x constant the
+proof lets it take any value. Cells exclude fill and tap cells, and area is
+the placed cells' area, macros included. Every row comes from `make pnr
+UNIT=<unit>` and `make equiv UNIT=<unit>`. The run time is that of `make
+pnr`, synthesis included, on three cores of a machine shared with other
+jobs, and on four for `rwb_decode_path`, whose layout peaked at 8.5 GB in
+detailed routing and whose hold repair added 39,295 buffers.
+
+Nine of the ten units laid out on commits 3d6cd88 and 64e2c49 pass. The
+construction unit does not: at 25% utilization and a density of 0.40 the
+router left 278 spacing faults on M4, all at the pin edge of one of its two
+position store macros (`fakeregfile_128x64`). Its routed netlist is proved
+all the same. `rwb_regs`, `rwb_soft_buffer`, `rwb_job_engine` and
+`rwb_scheduler` were last laid out on commit 197c12e, with `rst_n` a false
+path, so their reset release is not timed in any layout.
+
+| Unit | Cells | Area (um²) | WC setup (ps) | WC hold (ps) | WC recovery (ps) | WC removal (ps) | BC setup (ps) | BC hold (ps) | BC recovery (ps) | BC removal (ps) | DRC | Equivalence | Run time | Commit |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `rwb_reset_sync` | 10 | 5 | +321.4 | +68.4 | none | none | +402.2 | +31.6 | none | none | 0 | proved | 2 min | 64e2c49 |
+| `rwb_result_buffer` | 3,299 | 3,455 | +1200.8 | +8.0 | +1200.8 | +8.0 | +1192.4 | +19.9 | +1192.4 | +19.9 | 0 | proved | 4 min | 64e2c49 |
+| `rwb_osd_table_store` | 4,709 | 6,105 | +1053.8 | +64.3 | +1053.8 | +75.8 | +1123.9 | +37.6 | +1123.9 | +54.2 | 0 | proved (x free) | 3 min | 64e2c49 |
+| `rwb_regs` | 7,338 | 1,001 | +650.1 | +28.8 | not timed | not timed | +1293.4 | +23.8 | not timed | not timed | 0 | proved | | 197c12e |
+| `rwb_soft_buffer` | 5,535 | 12,026 | +951.4 | +56.4 | not timed | not timed | +1450.1 | +24.7 | not timed | not timed | 0 | proved (x free) | | 197c12e |
+| `rwb_result_writer` | 8,183 | 1,077 | +299.2 | +28.3 | +1025.9 | +53.5 | +1109.7 | +22.8 | +1116.9 | +38.8 | 0 | proved (x free) | 3 min | 64e2c49 |
+| `rwb_dup_filter` | 20,426 | 2,839 | +569.5 | +21.0 | +1082.5 | +69.8 | +1144.5 | +19.9 | +1144.5 | +44.1 | 0 | proved (x free) | 5 min | 64e2c49 |
+| `rwb_job_engine` | 21,520 | 3,027 | +572.7 | +54.3 | not timed | not timed | +1255.5 | +25.9 | not timed | not timed | 0 | proved | | 197c12e |
+| `rwb_scheduler` | 23,036 | 2,994 | +780.1 | +37.9 | not timed | not timed | +1347.6 | +24.5 | not timed | not timed | 0 | proved (x free) | | 197c12e |
+| `rwb_osd_queue` | 28,965 | 3,956 | +355.2 | +46.1 | +913.4 | +50.6 | +1063.3 | +26.5 | +1063.3 | +34.4 | 0 | proved (x free) | 6 min | 64e2c49 |
+| `rwb_rate_recovery` | 30,647 | 3,969 | +1083.1 | +62.8 | +1083.1 | +100.4 | +1143.5 | +30.7 | +1143.5 | +63.5 | 0 | proved | 6 min | 64e2c49 |
+| `rwb_code_construct` (25% utilization) | 58,285 | 8,404 | +551.5 | +70.2 | +587.4 | +278.5 | +916.8 | +29.0 | +916.8 | +135.0 | 278 (fails) | proved | 6 min | 64e2c49 |
+| `rwb_osd` | 161,651 | 21,481 | +692.6 | +66.7 | +772.7 | +158.7 | +1007.1 | +26.1 | +1007.1 | +73.7 | 0 | proved (x free) | 15 min | 3d6cd88 |
+| `rwb_decode_path` | 628,792 | 79,244 | +188.9 | +52.8 | +248.3 | +300.3 | +765.9 | +24.2 | +765.9 | +128.8 | 0 | proved (x free) | 63 min | 3d6cd88 |
 
 ## Known issues
 
