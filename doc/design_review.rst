@@ -555,3 +555,64 @@ were shown and the plan was fixed for each.
      - ``make reject-thresholds``, which prints each measured size's count
        and whether it is exempt, and the decode bench's exempt case (AL1
        at A = 84 with the bit, never rejected)
+
+Faults found in the built block
+-------------------------------
+
+Three faults were found after the features above were built, by cases run
+against the specification and by recounting a target on fresh trials.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 10 30 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R33
+     - An abort with a descriptor read in flight, a job waiting for its
+       occasion or an occasion streaming. The job engine held the abort
+       until its fetch sequence was idle and registered it once more, so
+       the soft buffer and the scheduler saw it two or more cycles late.
+       A job whose read was in flight bound unmarked and took the next
+       first beat, a waiting job took a first beat offered in w + 3 or
+       w + 4, a streaming job counted the beat of w + 3, and a decoding job
+       started every decode while the next descriptor's read was held.
+     - wrong result
+     - Fixed. The register pulse marks every held job outside write-back
+       in its own cycle, a read in flight included, whose bind then
+       carries the mark and takes no beat. The pulse clears ``tready`` and
+       withdraws a decode or escalation start in the same cycle
+       (Microarchitecture, Job engine and Soft buffer).
+     - ``abort_in_read``, ``abort_in_read_other``, ``abort_waiting`` and
+       ``abort_waiting_other`` (first beat from w + 1 to w + 6),
+       ``abort_streaming`` (w + 1 to w + 6), ``abort_decoding_read_held``
+       and ``abort_underrun_waiting``, 16 of whose 26 runs failed before
+       the fix, and the checkers' abort properties. Covered in part: the
+       number of decodes kept by an abort is checked only as a prefix
+   * - R34
+     - A unit laid out alone took the synchronized reset on ``rst_n``,
+       which the constraints made a false path for every design, so the
+       release to the unit's control flops was timed at recovery and
+       removal in no layout.
+     - timing unchecked
+     - Fixed. ``rst_n`` is a false path only where it reaches the
+       synchronizer. In a unit it has an input budget of 50 ps to half the
+       period, and the layout check fails a unit without recovery and
+       removal slack at both corners.
+     - ``make pnr``, whose check failed a layout of ``rwb_result_buffer``
+       made with the old constraints. Covered in part: the top's reset tree
+       is budgeted, not laid out
+   * - R35
+     - The OSD target run chose each threshold as the largest within the
+       false-alarm limit on its noise trials and counted the target on the
+       same trials, so it could not fail. Fresh trials at those thresholds
+       gave up to 35 false alarms in 200,000 candidates at AL1/40.
+     - target miss undetected
+     - Fixed. Thresholds are chosen within half the limit on a tuning set
+       of seeds, and the limit is counted on a disjoint fresh set. The
+       reset values were lowered to the new choice.
+     - ``make osd-targets`` (outside CI), with 200,000 candidates per pair
+       in each set

@@ -346,20 +346,20 @@ mutant figures, from the CI runs in How CI uses the cores.
 | Bit-exact against floating-point list-8 at 1% BLER (AL 1, 4, 16; 40 and 60 bits), eight paths | within 0.2 dB | 0.03 to 0.08 dB in `make accuracy` on commit 197c12e, whose model is this commit's, and the same in `make accuracy-reject` on the same grid and seeds (also 0.03 to 0.05 dB at 12 and 41 bits) | `make accuracy`, `make accuracy-reject` |
 | Adaptive decoding at the reset thresholds against floating-point list-8 at 1% BLER, same conditions and also 12 and 41 bits | within 0.2 dB | 0.03 to 0.08 dB at 40 and 60 bits in `make accuracy-adaptive` on commit 197c12e, and 0.02 to 0.08 dB at 12, 40, 41 and 60 bits in `make accuracy-reject`. At release 1.1's `ESC_THRESHOLD` the loss was 0.14 to 0.92 dB at 12 and 41 bits (known issues) | `make accuracy-adaptive`, `make accuracy-reject` |
 | Early rejection at the reset thresholds against floating-point list-8 at 1% BLER, same conditions and 12 and 41 bits, alone and with `adaptive` | within 0.2 dB | 0.03 to 0.08 dB alone, 0.02 to 0.08 dB with `adaptive`, at most 0.01 dB more than without rejection, in `make accuracy-reject` on commit 197c12e (1,077 s on 4 processes), which gave the same crossings as the run before it | `make accuracy-reject` |
-| OSD false alarms on noise-only candidates with eight RNTIs, 100,000 per pair, reset values | at most 1 in 10,000 | 8 to 10 per pair, on commit 197c12e. AL1: 9 (40 bits), 10 (56 bits). AL2: 10, 9. AL4: 9, 8. AL8: 9, 9. AL16: 10, 8 | `make osd-targets` |
-| The same in adaptive mode at the reset thresholds, 100,000 per pair | at most 1 in 10,000 | 8 to 10 per pair at the reset values of this commit, on commit 197c12e. 99,999 to 100,000 of each pair's candidates escalated | `make osd-targets-adaptive OSD_ADAPTIVE_TRIALS=100000` |
-| The same with `early_reject` at the reset rejection thresholds, 100,000 per pair, with and without `adaptive` | at most 1 in 10,000 | 8 to 10 per pair, the counts without the bit, because no noise-only candidate of 40 or 56 bits is rejected, on commit 197c12e in both modes (with `adaptive` at this commit's `ESC_THRESHOLD`, where no lost frame of 40 or 56 bits is rejected either). At 12 and 41 bits, 0 with and without the bit, in both modes | `make osd-targets-reject` |
-| Frames lost by list decoding that OSD recovers, at list decoding's 10% BLER, reset values | at least 20% | met at AL1 with 40 bits only, on commit 197c12e. AL1: 52.1% (40 bits), 12.8% (56 bits). AL2: 15.4%, 15.8%. AL4: 1.6%, 0.7%. AL8: 1.0%, 0.2%. AL16: 0.9%, 0.2%. In adaptive mode at this commit's `ESC_THRESHOLD`, on 2,500 frames per pair: 56.9%, 9.0%, 17.1%, 13.8%, 1.7%, 0.4%, 1.4%, 0.4%, 2.7%, 0.9%. With `early_reject` no lost frame of 40 or 56 bits is rejected, so recovery is as without it, and at 12 and 41 bits rejection adds 12 to 24 lost frames per 20,000 (8 to 19 in adaptive mode) and leaves the recovered fraction unchanged | `make osd-targets`, `make osd-targets-adaptive`, `make osd-targets-reject` |
+| OSD false alarms on noise-only candidates with eight RNTIs, reset values, counted on a fresh set of 200,000 per pair whose seeds differ from those of the tuning set that chose the thresholds | at most 1 in 10,000 | 2.0 to 7.0 per 100,000 (4 to 14 per 200,000, limit 20). AL1: 14 (40 bits), 11 (56 bits). AL2: 10, 10. AL4: 4, 12. AL8: 9, 6. AL16: 5, 10. The previous reset values gave 12 to 35 per 200,000 on the same fresh set (35 at AL1/40, over the limit) | `make osd-targets` (2,663 s on 3 processes) |
+| The same in adaptive mode at the reset thresholds, 100,000 per pair | at most 1 in 10,000 | not rerun at the present OSD reset values. At the previous ones, 8 to 10 per pair on the tuning trials, on commit 197c12e (known issues) | `make osd-targets-adaptive OSD_ADAPTIVE_TRIALS=100000` |
+| The same with `early_reject` at the reset rejection thresholds, 100,000 per pair, with and without `adaptive` | at most 1 in 10,000 | not rerun at the present OSD reset values. At the previous ones, on the tuning trials of commit 197c12e, the counts without the bit, because no noise-only candidate of 40 or 56 bits is rejected, and 0 at 12 and 41 bits (known issues) | `make osd-targets-reject` |
+| Frames lost by list decoding that OSD recovers, at list decoding's 10% BLER, reset values | at least 20% | met at AL1 with 40 bits only, on 20,000 frames per pair. AL1: 40.3% (40 bits), 4.8% (56 bits). AL2: 15.3%, 15.8%. AL4: 1.6%, 0.7%. AL8: 1.0%, 0.2%. AL16: 0.9%, 0.2%. Adaptive and `early_reject` recovery not rerun at these values (at the previous ones AL1/40 recovered 52.1%, and 56.9% in adaptive mode) | `make osd-targets` |
 | Recommended `ESC_THRESHOLD`, 100,000 frames at each of eight-path decoding's 10% and 1% points, at the smallest (12 or 41 bits) and test sizes, at RMS 5 and 10, at most 1 lost in 1,000 | reset values | 155, 66, 448, 308, 1,128, 923, 1,826, 1,557, 2,654, 2,300 (classes 0 to 9), set by the smallest size at RMS 10, equal to the reset values, in the rerun on commit 197c12e (2,505 s on 3 processes), which gave the same figures as the run before it (release 1.1's values, measured at 40 and 60 bits at RMS 5, were 33 to 1,158). At least 49,899 of 50,000 noise-only candidates escalate per size and scale (known issues) | `make esc-thresholds` |
 | Recommended `REJECT_THRESHOLD` (`BASE`, `SLOPE`) of the twenty classes, 20,000 frames per condition at eight-path decoding's 10% and 1% points, smallest and largest size of each band, nominal and twice the scale, with and without `adaptive`, at most 1 lost in 1,000 | reset values | the pairs in `doc/interface.rst`, equal to the reset values (1,814 s on 4 processes, AL1 rerun in 292 s). Noise-only candidates rejected before position N/2: at most 2.8% of any size, so no class meets the aim of half (known issues). Exempt sizes: AL1 at 72, 73 and 84 bits | `make reject-thresholds` |
 | Recommended `PBCH_FLOOR`, 200,000 blocks at eight-path decoding's 10% point (-8.82 dB), nominal scale, at most 1 in 10,000 under it | reset value | 3,123 (S mean 3,446, standard deviation 89), equal to the reset value | `make pbch-floor` |
 | PBCH bit-exact against the model's floating-point CRC-aided list-8 with the zero preset at 1% BLER, plain, `adaptive`, `early_reject` and both | within 0.2 dB | 0.02 dB in every mode (83,500 blocks), with release 1.2's rejection rule (known issues) | `make accuracy-pbch` |
-| PBCH OSD false alarms on 100,000 noise-only blocks, and lost blocks recovered at list-8's 10% point | at most 1 in 10,000; recovery reported | 0 false alarms; 32 of 1,889 lost blocks recovered (1.7%), the same with `adaptive` and `early_reject` | `make osd-targets-pbch` |
-| Worst setup slack at 2,353 ps, slow corner, whole design, synthesis only | 0 ps or more | +121.6 ps with an ideal clock and +43 ps against the layout estimate (809,190 cells), on commit 197c12e, whose RTL is this commit's. Worst path `u_osd_queue.elapsed_q` to `u_osd_queue.fits_q` (the second OSD admission check), 37 levels, and against the estimate `u_list_decoder.node_size_q` to a list decoder bank | `make synth` |
+| PBCH OSD false alarms on 100,000 noise-only blocks, and lost blocks recovered at list-8's 10% point | at most 1 in 10,000; recovery reported | at the previous AL8 threshold of 19,328: 0 false alarms, 32 of 1,889 lost blocks recovered (1.7%), the same with `adaptive` and `early_reject`. Not rerun at the present 19,136 | `make osd-targets-pbch` |
+| Worst setup slack at 2,353 ps, slow corner, whole design, synthesis only | 0 ps or more | not rerun on this RTL. On commit 197c12e, before PBCH decoding, the rejection boundary and the abort timing: +121.6 ps with an ideal clock and +43 ps against the layout estimate (809,190 cells) | `make synth` |
 | Worst setup slack at 2,353 ps, slow corner, `rwb_decode_path` alone, synthesis only | 0 ps or more | +72.3 ps with an ideal clock and +32 ps against the layout estimate (505,362 cells), in the synthesis of `make pnr UNIT=rwb_decode_path` on commit 197c12e. Worst path `u_crc_check.crc_list_start` to `partial_low_q`, 38 levels, the first stage of the rejection limit's multiply | `make synth UNIT=rwb_decode_path` |
-| Layout at 2,353 ps, WC and BC, unit by unit (below) | routed, no DRC violation, setup and hold slack 0 ps or more | all 14 units meet it. The 7 units whose RTL or ports changed with early rejection were laid out again on commit 197c12e, at worst +308.0 ps setup (WC, `rwb_decode_path`) and +12.9 ps hold (BC, `rwb_osd_queue`). The other 7 are release 1.1's layouts (known issues) | `make pnr` |
-| Routed netlists against their RTL | all proved | 14 of 14 proved, the 7 units laid out again on commit 197c12e among them | `make equiv` |
-| Synthesized top, `smoke` from X, control outputs after the reset | passes, all known | passes, none unknown, on the netlist of commit 197c12e | `make gate` |
+| Layout at 2,353 ps, WC and BC, unit by unit (below) | routed, no DRC violation, setup, hold, recovery and removal slack 0 ps or more | 9 of the 10 units laid out on commits 3d6cd88 and 64e2c49 meet it, at worst +188.9 ps setup and +248.3 ps recovery (WC, `rwb_decode_path`) and +8.0 ps hold and removal (WC, `rwb_result_buffer`). `rwb_code_construct` fails with 278 router DRC violations. The 4 units whose RTL changed since (`rwb_regs`, `rwb_soft_buffer`, `rwb_job_engine`, `rwb_scheduler`) are not laid out on it (known issues) | `make pnr` |
+| Routed netlists against their RTL | all proved | the 10 units laid out on commits 3d6cd88 and 64e2c49 proved, `rwb_code_construct` included | `make equiv` |
+| Synthesized top, `smoke` from X, control outputs after the reset | passes, all known | not rerun on this RTL (passed on the netlist of commit 197c12e) | `make gate` |
 | Top-level tests against the model | all pass | 286 runs passed and the 2 known failing ones failed, in the simulator and in Verilator, in a `.ci/run` on commit 19f6fdd that was stopped after `make test` (its model tests then failed on a shared register list, fixed since). Coverage was not run on this RTL | `make test` |
 | Line and branch coverage of `rtl/`, top-level tests and ten unit benches | 90% each | 98.9% of lines, 98.4% of branches, in both CI runs on commit a673786 | `make coverage` |
 | Test plan cover points | each hit, or listed as a known miss | 59 of 59 hit (10 of them for two-path lanes and escalations and 5 for early rejection), in the same run | `make coverage` |
@@ -417,7 +417,10 @@ router left 278 spacing faults on M4, all at the pin edge of one of its two
 position store macros (`fakeregfile_128x64`). Its routed netlist is proved
 all the same. `rwb_regs`, `rwb_soft_buffer`, `rwb_job_engine` and
 `rwb_scheduler` were last laid out on commit 197c12e, with `rst_n` a false
-path, so their reset release is not timed in any layout.
+path, so their reset release is not timed in any layout, and their RTL has
+changed since. The RTL of the other ten units is the same on this commit as
+on the commits their rows name (the package changed only in the OSD reset
+values, which `rwb_regs` alone reads).
 
 | Unit | Cells | Area (um²) | WC setup (ps) | WC hold (ps) | WC recovery (ps) | WC removal (ps) | BC setup (ps) | BC hold (ps) | BC recovery (ps) | BC removal (ps) | DRC | Equivalence | Run time | Commit |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -442,16 +445,41 @@ Two top-level tests fail and are listed in `dv/tests/known_failing.txt`
 (`boundary_noise_reset_40` and `_60`, below). No known data corruption or
 hang is open. Each line gives the issue, then its reason.
 
-- **OSD recovery is met at 1 of 10 pairs** (only AL1 with 40 bits recovers a fifth of the lost frames, 52.1%,
-  and 56.9% in adaptive mode; the other pairs 0.2% to 15.8%, and at most
+- **OSD recovery is met at 1 of 10 pairs** (only AL1 with 40 bits recovers a fifth of the lost frames, 40.3%
+  at the present reset values; the other pairs 0.2% to 15.8%, and at most
   8.7% at 12 and 41 bits, whose classes' thresholds are set at 40 and 56
   bits) (`make osd-targets`, `make osd-targets-reject`).
   At AL2 and above most lost frames have several wrong basis decisions,
   which order 1 cannot repair, and at AL1/56 the false-alarm limit holds
-  the threshold at 1,536.
-- **The false-alarm margin is small** (8 to 10 in 100,000 against 10),
-  because each OSD threshold is the largest within the limit on the same
-  seeded trials.
+  the threshold at 1,344.
+- **The layout of the construction unit fails** (278 router DRC
+  violations, M4 spacing and M5 via shorts at the pin edge of one of its two
+  `fakeregfile_128x64` position store macros, `make pnr
+  UNIT=rwb_code_construct`), because the router cannot reach that macro's
+  pins at 25% utilization. A 10 um halo (189 violations) and a hand
+  placement with cells kept off the pins (190) did not clear it. The routed
+  netlist is proved equal to its RTL.
+- **`rwb_regs`, `rwb_soft_buffer`, `rwb_job_engine` and `rwb_scheduler` are
+  not laid out on this RTL**, and the top is not synthesized or run at gate
+  level on it, because the abort timing and the OSD reset values changed
+  them after the other units' layouts. Their last layouts (commit 197c12e)
+  had `rst_n` as a false path. The abort now reaches `s_axis_tready` and
+  the decode start through one gate each from a register flop, which only
+  those layouts and the top's synthesis would time.
+- **The OSD reset thresholds are new and only the plain mode was
+  measured at them** (`make osd-targets`). `make osd-targets-adaptive`,
+  `make osd-targets-reject`, `make osd-targets-48`, `make osd-other-rnti`
+  and `make osd-targets-pbch` give figures at the previous values, which
+  were 0.7% to 8.5% higher.
+- **An aborted job's candidates whose CCEs had not all arrived are checked
+  loosely**: the testbench accepts UNDERRUN or ABORTED for them, so no
+  top-level test tells an UNDERRUN made final before the abort
+  (`abort_underrun_waiting` checks the records of a job whose occasion
+  ended early) from one the abort should end.
+- **`abort_decoding_read_held` checks only that the decodes kept by an
+  abort are a prefix of the job's**, because how many decodes were final in
+  the cycle the abort took effect depends on timing that the ports do not
+  show.
 - **Release 1.1's `ESC_THRESHOLD` reset values were too small at the
   smallest sizes** (adaptive decoding lost 0.14 to 0.92 dB at 12 and 41
   bits, and 2.3% to 17% of the frames at their 10% point). The reset values
