@@ -357,8 +357,8 @@ mutant figures, from the CI runs in How CI uses the cores.
 | PBCH OSD false alarms on 100,000 noise-only blocks, and lost blocks recovered at list-8's 10% point | at most 1 in 10,000; recovery reported | at the previous AL8 threshold of 19,328: 0 false alarms, 32 of 1,889 lost blocks recovered (1.7%), the same with `adaptive` and `early_reject`. Not rerun at the present 19,136 | `make osd-targets-pbch` |
 | Worst setup slack at 2,353 ps, slow corner, whole design, synthesis only | 0 ps or more | not rerun on this RTL. On commit 197c12e, before PBCH decoding, the rejection boundary and the abort timing: +121.6 ps with an ideal clock and +43 ps against the layout estimate (809,190 cells) | `make synth` |
 | Worst setup slack at 2,353 ps, slow corner, `rwb_decode_path` alone, synthesis only | 0 ps or more | +72.3 ps with an ideal clock and +32 ps against the layout estimate (505,362 cells), in the synthesis of `make pnr UNIT=rwb_decode_path` on commit 197c12e. Worst path `u_crc_check.crc_list_start` to `partial_low_q`, 38 levels, the first stage of the rejection limit's multiply | `make synth UNIT=rwb_decode_path` |
-| Layout at 2,353 ps, WC and BC, unit by unit (below) | routed, no DRC violation, setup, hold, recovery and removal slack 0 ps or more | 9 of the 10 units laid out on commits 3d6cd88 and 64e2c49 meet it, at worst +188.9 ps setup and +248.3 ps recovery (WC, `rwb_decode_path`) and +8.0 ps hold and removal (WC, `rwb_result_buffer`). `rwb_code_construct` fails with 278 router DRC violations. The 4 units whose RTL changed since (`rwb_regs`, `rwb_soft_buffer`, `rwb_job_engine`, `rwb_scheduler`) are not laid out on it (known issues) | `make pnr` |
-| Routed netlists against their RTL | all proved | the 10 units laid out on commits 3d6cd88 and 64e2c49 proved, `rwb_code_construct` included | `make equiv` |
+| Layout at 2,353 ps, WC and BC, unit by unit (below) | routed, no DRC violation, setup, hold, recovery and removal slack 0 ps or more | 9 of the 10 units laid out on commits 3d6cd88 and 64e2c49 meet it, at worst +188.9 ps setup and +248.3 ps recovery (WC, `rwb_decode_path`) and +8.0 ps hold and removal (WC, `rwb_result_buffer`). `rwb_code_construct` fails with 278 router DRC violations. `rwb_regs`, `rwb_soft_buffer` and `rwb_job_engine` laid out on commit f522208 (this RTL) meet it. `rwb_scheduler` is not laid out on this RTL (known issues) | `make pnr` |
+| Routed netlists against their RTL | all proved | the 13 units laid out on commits 3d6cd88, 64e2c49 and f522208 proved, `rwb_code_construct` included | `make equiv` |
 | Synthesized top, `smoke` from X, control outputs after the reset | passes, all known | not rerun on this RTL (passed on the netlist of commit 197c12e) | `make gate` |
 | Top-level tests against the model | all pass | 286 runs passed and the 2 known failing ones failed, in the simulator and in Verilator, in a `.ci/run` on commit 19f6fdd that was stopped after `make test` (its model tests then failed on a shared register list, fixed since). Coverage was not run on this RTL | `make test` |
 | Line and branch coverage of `rtl/`, top-level tests and ten unit benches | 90% each | 98.9% of lines, 98.4% of branches, in both CI runs on commit a673786 | `make coverage` |
@@ -415,10 +415,12 @@ Nine of the ten units laid out on commits 3d6cd88 and 64e2c49 pass. The
 construction unit does not: at 25% utilization and a density of 0.40 the
 router left 278 spacing faults on M4, all at the pin edge of one of its two
 position store macros (`fakeregfile_128x64`). Its routed netlist is proved
-all the same. `rwb_regs`, `rwb_soft_buffer`, `rwb_job_engine` and
-`rwb_scheduler` were last laid out on commit 197c12e, with `rst_n` a false
-path, so their reset release is not timed in any layout, and their RTL has
-changed since. The RTL of the other ten units is the same on this commit as
+all the same. `rwb_regs`, `rwb_soft_buffer` and `rwb_job_engine`, whose RTL changed
+with the abort timing and the OSD reset values, were laid out on commit
+f522208, whose RTL is this commit's, and pass, with two cores each beside
+other work (run times not compared). `rwb_scheduler` was last laid out on
+commit 197c12e, with `rst_n` a false path, so its reset release is not
+timed in any layout, and its RTL has changed since. The RTL of the other ten units is the same on this commit as
 on the commits their rows name (the package changed only in the OSD reset
 values, which `rwb_regs` alone reads).
 
@@ -427,11 +429,11 @@ values, which `rwb_regs` alone reads).
 | `rwb_reset_sync` | 10 | 5 | +321.4 | +68.4 | none | none | +402.2 | +31.6 | none | none | 0 | proved | 2 min | 64e2c49 |
 | `rwb_result_buffer` | 3,299 | 3,455 | +1200.8 | +8.0 | +1200.8 | +8.0 | +1192.4 | +19.9 | +1192.4 | +19.9 | 0 | proved | 4 min | 64e2c49 |
 | `rwb_osd_table_store` | 4,709 | 6,105 | +1053.8 | +64.3 | +1053.8 | +75.8 | +1123.9 | +37.6 | +1123.9 | +54.2 | 0 | proved (x free) | 3 min | 64e2c49 |
-| `rwb_regs` | 7,338 | 1,001 | +650.1 | +28.8 | not timed | not timed | +1293.4 | +23.8 | not timed | not timed | 0 | proved | | 197c12e |
-| `rwb_soft_buffer` | 5,535 | 12,026 | +951.4 | +56.4 | not timed | not timed | +1450.1 | +24.7 | not timed | not timed | 0 | proved (x free) | | 197c12e |
+| `rwb_regs` | 9,717 | 1,357 | +514.5 | +34.3 | +874.7 | +54.3 | +1039.3 | +24.8 | +1039.3 | +36.6 | 0 | proved | | f522208 |
+| `rwb_soft_buffer` | 5,917 | 12,050 | +971.0 | +74.7 | +973.9 | +78.6 | +1067.9 | +18.9 | +1067.9 | +56.6 | 0 | proved (x free) | | f522208 |
 | `rwb_result_writer` | 8,183 | 1,077 | +299.2 | +28.3 | +1025.9 | +53.5 | +1109.7 | +22.8 | +1116.9 | +38.8 | 0 | proved (x free) | 3 min | 64e2c49 |
 | `rwb_dup_filter` | 20,426 | 2,839 | +569.5 | +21.0 | +1082.5 | +69.8 | +1144.5 | +19.9 | +1144.5 | +44.1 | 0 | proved (x free) | 5 min | 64e2c49 |
-| `rwb_job_engine` | 21,520 | 3,027 | +572.7 | +54.3 | not timed | not timed | +1255.5 | +25.9 | not timed | not timed | 0 | proved | | 197c12e |
+| `rwb_job_engine` | 30,649 | 4,205 | +532.0 | +41.0 | +760.8 | +65.8 | +989.1 | +25.8 | +989.1 | +38.5 | 0 | proved | | f522208 |
 | `rwb_scheduler` | 23,036 | 2,994 | +780.1 | +37.9 | not timed | not timed | +1347.6 | +24.5 | not timed | not timed | 0 | proved (x free) | | 197c12e |
 | `rwb_osd_queue` | 28,965 | 3,956 | +355.2 | +46.1 | +913.4 | +50.6 | +1063.3 | +26.5 | +1063.3 | +34.4 | 0 | proved (x free) | 6 min | 64e2c49 |
 | `rwb_rate_recovery` | 30,647 | 3,969 | +1083.1 | +62.8 | +1083.1 | +100.4 | +1143.5 | +30.7 | +1143.5 | +63.5 | 0 | proved | 6 min | 64e2c49 |
@@ -459,11 +461,10 @@ hang is open. Each line gives the issue, then its reason.
   pins at 25% utilization. A 10 um halo (189 violations) and a hand
   placement with cells kept off the pins (190) did not clear it. The routed
   netlist is proved equal to its RTL.
-- **`rwb_regs`, `rwb_soft_buffer`, `rwb_job_engine` and `rwb_scheduler` are
-  not laid out on this RTL**, and the top is not synthesized or run at gate
-  level on it, because the abort timing and the OSD reset values changed
-  them after the other units' layouts. Their last layouts (commit 197c12e)
-  had `rst_n` as a false path. The abort now reaches `s_axis_tready` and
+- **`rwb_scheduler` is not laid out on this RTL**, and the top is not
+  synthesized or run at gate level on it, because the abort timing changed
+  the scheduler after the other units' layouts and the time ran out. Its
+  last layout (commit 197c12e) had `rst_n` as a false path. The abort now reaches `s_axis_tready` and
   the decode start through one gate each from a register flop, which only
   those layouts and the top's synthesis would time.
 - **The OSD reset thresholds are new and only the plain mode was
