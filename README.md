@@ -454,6 +454,13 @@ hang is open. Each line gives the issue, then its reason.
   At AL2 and above most lost frames have several wrong basis decisions,
   which order 1 cannot repair, and at AL1/56 the false-alarm limit holds
   the threshold at 1,344.
+- **The OSD target run's own test of a missed target is expected to fail**
+  (`test_miss_ends_the_run[11-True]`, marked xfail), because its injected
+  fresh alarms sit exactly at the threshold and the run does not count them,
+  so the test does not yet show that a miss fails the run.
+- **`osd_budget_slow_occasion` seed 1 ran out of wall-clock time in the
+  simulator** in one `.ci/run` on a machine loaded by layouts beside it; it
+  was not rerun alone.
 - **The layout of the construction unit fails** (278 router DRC
   violations, M4 spacing and M5 via shorts at the pin edge of one of its two
   `fakeregfile_128x64` position store macros, `make pnr
