@@ -69,7 +69,8 @@ def test_miss_ends_the_run(tmp_path, monkeypatch, capsys, alarms, fails):
     path = tmp_path / "trials.pkl"
     path.write_bytes(pickle.dumps(data))
     monkeypatch.setattr(sys, "argv", ["osd_targets.py", "--processes", "1", "--load", str(path),
-                                      "--trials", str(CHUNK), "--levels", "0", "--sizes", "40",
+                                      "--trials", str(CHUNK), "--fresh", "100000", "--levels", "0",
+                                      "--sizes", "40",
                                       "--reset-values"])
     if fails:
         with pytest.raises(SystemExit) as ended:
