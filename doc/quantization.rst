@@ -262,24 +262,24 @@ registers, and they reset to the settings we recommend:
      - OSD_THRESHOLD, A = 41 to 56
      - OSD_FLOOR
    * - 1
-     - 4,096
-     - 1,536
+     - 3,776
+     - 1,344
      - 128
    * - 2
-     - 11,648
-     - 8,832
+     - 11,264
+     - 8,576
      - 128
    * - 4
-     - 18,368
-     - 16,384
+     - 18,048
+     - 16,128
      - 128
    * - 8
-     - 19,328
-     - 17,536
+     - 19,136
+     - 17,344
      - 128
    * - 16
-     - 19,648
-     - 17,920
+     - 19,456
+     - 17,792
      - 128
 
 The values sit in one table of the RTL package (``OsdAcceptReset``), of the
@@ -291,42 +291,40 @@ threshold at the same level. Each value is therefore chosen on the 40-bit
 or the 56-bit code, by the rule given under Measurement.
 
 We first split the classes at 48 bits. There the 48-bit code set the AL1
-threshold of the lower class to 2,560, where the 40-bit DCI recovers 2.0%
-of its lost frames instead of 52.1% at 4,096. With the split at 40 bits a
-48-bit DCI takes the setting of the 56-bit code, and
-``make osd-targets-48`` checks that it stays within the limit there:
+threshold of the lower class to 2,560 (chosen at the full limit on 100,000
+candidates), where the 40-bit DCI recovers 2.0% of its lost frames. With
+the split at 40 bits a 48-bit DCI takes the setting of the 56-bit code, and
+``make osd-targets-48`` checks that it stays within the limit there, with
+100,000 candidates in each set:
 
-.. list-table:: 48-bit DCIs at the reset values of their class, ``make osd-targets-48``, 100,000 noise-only candidates and 5,000 frames per pair
+.. list-table:: 48-bit DCIs at the reset values of their class, ``make osd-targets-48``, 5,000 frames per pair
    :header-rows: 1
 
    * - AL
      - Es/N0 (dB)
      - OSD_THRESHOLD
-     - False alarms, 8 RNTIs
+     - False alarms, 8 RNTIs (tuning, fresh)
      - Lost frames
      - Recovered
      - Fraction
    * - 1
      - 3.03
-     - 1,536
-     - 0
+     - 1,344
+     - 0, 0
      - 517
-     - 4
-     - 0.008
+     - 3
+     - 0.006
    * - 2
      - -1.09
-     - 8,832
-     - 0
+     - 8,576
+     - 0, 0
      - 533
-     - 90
-     - 0.169
+     - 86
+     - 0.161
 
-The 48-bit trials ran in 347 s on 3 processes, and the figures above are
-reprinted from them with ``--load`` and ``--reset-values``. A rerun on
-commit 197c12e, whose decoder model is release 1.2's, gave every figure of
-the table again. The largest
-threshold within the limit for 48 bits is 2,560 at AL1 and 10,368 at AL2,
-so the margin is wide.
+The last run took 181 s on 3 processes on a shared machine. The largest
+threshold by the rule for 48 bits is 2,432 at AL1 and 10,176 at AL2, so
+the margin is wide.
 
 Measurement
 ~~~~~~~~~~~
@@ -346,13 +344,21 @@ the target comes from the trials that set the threshold. The rule is:
   20 in 200,000 candidates. A pair over the limit, or a fresh set under
   100,000 candidates, fails the run with a non-zero exit.
 
-Half the limit leaves room for the spread of the counts. The threshold
-that meets the tuning count exactly is the one where the tuning set
-happened to fall low, so its expected count on fresh trials lies above
-the tuning count. With the full limit on 100,000 tuning candidates, fresh
-trials at the chosen thresholds gave 10 to 17 false alarms per 100,000.
+Half the limit leaves room for the spread of the counts. The largest
+threshold that meets a count is one where that set happened to fall low,
+so fresh trials at it give more false alarms than the set that chose it.
+The thresholds chosen at the full limit on the first 100,000 tuning
+candidates (4,096, 1,536, 11,648, 8,832, 18,368, 16,384, 19,328, 17,536,
+19,648 and 17,920) gave 12 to 35 false alarms in the 200,000 fresh
+candidates, over the limit at AL1 with 40 and 56 bits, AL2 with 40 bits
+and AL4 with 56 bits (``make osd-targets`` on commit 3b2d25f).
 
-RUN_TIMES
+The last run on commit 3b2d25f added 100,000 tuning candidates and the
+200,000 fresh candidates per pair (``--load``) to the saved trials of a run
+on commit dedd92d, which holds the same seeds, frames and 10% points with
+100,000 tuning candidates. The first part took 1,296 s and the second
+2,669 s, both on 3 processes on a machine shared with other jobs (load
+average 15 to 24 on 8 cores), so a whole run takes about 65 minutes there.
 
 ``--load`` reprints the tables from the trials kept in the build folder, and
 adds the chunks of either set that a saved run lacks, so ``--trials`` and
@@ -386,88 +392,114 @@ every figure below unless a table says otherwise. At the 40- and 56-bit
 pairs the reset values are the recommended thresholds, so the figures
 below hold both for the run's choice and for the reset values.
 
-.. list-table:: Noise-only candidates at the reset values, 100,000 per pair
+.. list-table:: Noise-only candidates at the reset values, ``make osd-targets``, 200,000 per pair in each set
    :header-rows: 1
 
    * - AL
      - A
      - Es/N0 (dB)
-     - List decoding passes
-     - OSD false alarms, 1 RNTI
-     - OSD false alarms, 8 RNTIs
-     - Lowest total
+     - List decoding passes (tuning, fresh)
+     - Tuning false alarms, 1 RNTI
+     - Tuning false alarms, 8 RNTIs
+     - Fresh false alarms, 8 RNTIs
+     - Fresh, per 100,000
+     - Lowest total (tuning)
    * - 1
      - 40
      - 2.12
-     - 0
+     - 2, 0
      - 1
-     - 9
+     - 8
+     - 14
+     - 7.0
      - 183
    * - 1
      - 56
      - 3.91
-     - 3
-     - 0
-     - 10
+     - 4, 0
+     - 1
+     - 9
+     - 11
+     - 5.5
      - 160
    * - 2
      - 40
      - -1.79
-     - 1
+     - 2, 0
      - 0
      - 10
-     - 522
+     - 10
+     - 5.0
+     - 517
    * - 2
      - 56
      - -0.58
-     - 0
+     - 2, 1
      - 1
-     - 9
+     - 6
+     - 10
+     - 5.0
      - 487
    * - 4
      - 40
      - -5.24
-     - 0
-     - 2
-     - 9
+     - 0, 1
+     - 3
+     - 10
+     - 4
+     - 2.0
      - 1,278
    * - 4
      - 56
      - -4.12
-     - 0
-     - 0
-     - 8
-     - 1,246
+     - 0, 0
+     - 2
+     - 9
+     - 12
+     - 6.0
+     - 1,221
    * - 8
      - 40
      - -8.30
-     - 1
+     - 1, 3
      - 0
+     - 8
      - 9
+     - 4.5
      - 2,088
    * - 8
      - 56
      - -7.14
-     - 1
+     - 1, 1
      - 5
      - 9
+     - 6
+     - 3.0
      - 2,056
    * - 16
      - 40
      - -11.23
-     - 0
-     - 4
+     - 0, 0
+     - 1
      - 10
+     - 5
+     - 2.5
      - 3,091
    * - 16
      - 56
      - -10.18
-     - 0
-     - 3
+     - 0, 1
+     - 2
      - 8
-     - 3,096
+     - 10
+     - 5.0
+     - 3,071
 
-.. list-table:: Frames that list decoding loses at its 10% BLER, recovered by OSD at the reset values
+Every pair meets the target on the fresh set, with 4 to 14 false alarms
+against the limit of 20 (2.0 to 7.0 per 100,000). The run ends with a
+non-zero exit when a pair does not.
+
+.. list-table:: Frames that list decoding loses at its 10% BLER, recovered by OSD at the reset values, ``make osd-targets``
    :header-rows: 1
 
    * - AL
@@ -481,83 +513,86 @@ below hold both for the run's choice and for the reset values.
      - 40
      - 2.12
      - 2,065
-     - 4,096
-     - 1,075
-     - 0.521
+     - 3,776
+     - 832
+     - 0.403
    * - 1
      - 56
      - 3.91
      - 1,806
-     - 1,536
-     - 231
-     - 0.128
+     - 1,344
+     - 87
+     - 0.048
    * - 2
      - 40
      - -1.79
      - 2,088
-     - 11,648
-     - 321
-     - 0.154
+     - 11,264
+     - 319
+     - 0.153
    * - 2
      - 56
      - -0.58
      - 2,240
-     - 8,832
+     - 8,576
      - 354
      - 0.158
    * - 4
      - 40
      - -5.24
      - 2,251
-     - 18,368
+     - 18,048
      - 36
      - 0.016
    * - 4
      - 56
      - -4.12
      - 2,065
-     - 16,384
+     - 16,128
      - 15
      - 0.007
    * - 8
      - 40
      - -8.30
      - 2,248
-     - 19,328
+     - 19,136
      - 22
      - 0.010
    * - 8
      - 56
      - -7.14
      - 1,863
-     - 17,536
+     - 17,344
      - 4
      - 0.002
    * - 16
      - 40
      - -11.23
      - 1,820
-     - 19,648
+     - 19,456
      - 17
      - 0.009
    * - 16
      - 56
      - -10.18
      - 1,854
-     - 17,920
+     - 17,792
      - 4
      - 0.002
 
 No lost frame was accepted with a wrong payload. The recovery target of one
-fifth is met at AL1 with 40 bits only. The false-alarm counts sit at 8 to
-10 of the 10 allowed, because each threshold is the largest within the
-limit, so the margin is small for counts of this size.
+fifth is met at AL1 with 40 bits only. The rule costs recovery at AL1,
+where the thresholds fell furthest. There the former thresholds of 4,096
+and 1,536, the largest within the full limit on the first 100,000 tuning
+candidates, recovered 52.1% and 12.8% of the lost frames, but gave 35 and
+26 false alarms on the fresh set, over the limit of 20 (on commit 3b2d25f).
+At the other pairs the recovery is within 0.2 points of those thresholds.
 
 An earlier run quantized the noise of both sizes with the gain of the
 40-bit point (2.0 dB at AL1). There a shared threshold of 1,664 gave 8
 false alarms at AL1 with 56 bits and recovered 21.7% of its lost frames.
 With the gain of the 56-bit pair's own point (3.91 dB) the same threshold
-gives 21 false alarms, and 1,536 is the largest within the limit.
+gives 21 false alarms on 100,000 candidates.
 
 Where the lost frames go
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -566,7 +601,7 @@ For every lost frame the run compares the sent codeword with the 65 test
 words of the attempt (order 0 and the 64 single flips of the basis). The
 sent word is a test word exactly when at most one basis decision is wrong.
 
-.. list-table:: Lost frames by cause at the reset values
+.. list-table:: Lost frames by cause at the reset values, ``make osd-targets``
    :header-rows: 1
 
    * - AL
@@ -581,22 +616,22 @@ sent word is a test word exactly when at most one basis decision is wrong.
      - 2,065
      - 656
      - 11
-     - 323
-     - 1,075
+     - 566
+     - 832
    * - 1
      - 56
      - 1,806
      - 327
      - 0
-     - 1,248
-     - 231
+     - 1,392
+     - 87
    * - 2
      - 40
      - 2,088
      - 1,766
      - 0
-     - 1
-     - 321
+     - 3
+     - 319
    * - 2
      - 56
      - 2,240
@@ -660,8 +695,8 @@ whose CRC is right. No frame failed the floor.
   average.
 - At AL1 the sent word is a test word in 68% (40 bits) and 82% (56 bits)
   of the lost frames and almost always the winner. At 56 bits the threshold
-  is the limit: 1,248 frames have the sent word as the winner but a score
-  over 1,536/65,536 of the total. The code of rate 80/108 is dense, and with
+  is the limit: 1,392 frames have the sent word as the winner but a score
+  over 1,344/65,536 of the total. The code of rate 80/108 is dense, and with
   65 test words, eight RNTIs and only eight free CRC bits about 3% of
   noise-only candidates have a winner with matching free bits, so the
   threshold alone must reject nearly all of them.
@@ -693,26 +728,26 @@ sort, basis and scores against the bit-exact OSD on the same integer LLRs.
      - 40
      - 0.682
      - 0.699
-     - 0.521
-     - 0.532
+     - 0.403
+     - 0.410
    * - 1
      - 56
      - 0.819
      - 0.853
-     - 0.128
-     - 0.130
+     - 0.048
+     - 0.047
    * - 2
      - 40
      - 0.154
      - 0.160
-     - 0.154
-     - 0.160
+     - 0.153
+     - 0.159
    * - 2
      - 56
      - 0.159
      - 0.166
      - 0.158
-     - 0.165
+     - 0.164
    * - 4
      - 40
      - 0.016
@@ -770,7 +805,7 @@ transform row, so the syndrome of every test word is one XOR away. The
 bit-exact model keeps this behind an option of ``attempt`` that is off by
 default, and the run chooses its threshold by the same rule.
 
-.. list-table:: Lowest CRC-consistent winner at its own largest threshold
+.. list-table:: Lowest CRC-consistent winner at its own recommended threshold, ``make osd-targets``
    :header-rows: 1
 
    * - AL
@@ -779,35 +814,35 @@ default, and the run chooses its threshold by the same rule.
      - Recovered
      - Fraction
      - Design's fraction
-     - False alarms, 8 RNTIs
+     - Tuning false alarms, 8 RNTIs
    * - 1
      - 40
-     - 4,096
-     - 1,078
-     - 0.522
-     - 0.521
-     - 10
+     - 3,776
+     - 834
+     - 0.404
+     - 0.403
+     - 8
    * - 1
      - 56
-     - 1,536
-     - 231
-     - 0.128
-     - 0.128
-     - 10
+     - 1,344
+     - 87
+     - 0.048
+     - 0.048
+     - 9
    * - 2
      - 40
-     - 11,520
-     - 321
-     - 0.154
-     - 0.154
-     - 10
+     - 11,200
+     - 319
+     - 0.153
+     - 0.153
+     - 8
    * - 2
      - 56
-     - 8,832
+     - 8,576
      - 354
      - 0.158
      - 0.158
-     - 9
+     - 6
    * - 4, 8, 16
      - 40, 56
      - as the design
@@ -816,11 +851,11 @@ default, and the run chooses its threshold by the same rule.
      - as the design
      - 8 to 10
 
-It recovers 3 more frames at AL1 with 40 bits and the same elsewhere. The
+It recovers 2 more frames at AL1 with 40 bits and the same elsewhere. The
 sent word is a test word but not the winner in only 11 lost frames in all,
 while the alternative gives noise a matching word far more often: at AL1
-with 56 bits and a threshold of 3,500 it has 11,008 false alarms per
-100,000 candidates against 2,511 for the design. We do not recommend it.
+with 56 bits and a threshold of 3,500 it has 21,881 false alarms in
+200,000 tuning candidates against 4,909 for the design. We do not recommend it.
 
 The floor
 ~~~~~~~~~
@@ -830,7 +865,7 @@ carry less energy than a DCI at the same gain (the lowest total of a lost
 frame is 349 at AL1 with 40 bits, against a median of 264 for noise), so a
 floor between the two lets the threshold rise:
 
-.. list-table:: Settings with the floor searched as well
+.. list-table:: Settings with the floor searched as well, ``make osd-targets``
    :header-rows: 1
 
    * - AL
@@ -838,30 +873,35 @@ floor between the two lets the threshold rise:
      - OSD_THRESHOLD
      - OSD_FLOOR
      - Recovered fraction
-     - False alarms, 8 RNTIs
+     - Wrong accepts
+     - Tuning false alarms, 8 RNTIs
    * - 1
      - 40
-     - 7,040
+     - 6,784
      - 320
      - 0.677
+     - 1
      - 9
    * - 1
      - 56
      - 65,472
      - 288
      - 0.819
-     - 2
+     - 1
+     - 4
    * - 2
      - 40
      - 12,032
-     - 672
+     - 688
      - 0.154
-     - 10
+     - 0
+     - 9
    * - 2
      - 56
-     - 9,088
-     - 624
+     - 9,344
+     - 640
      - 0.159
+     - 0
      - 10
 
 At AL4 and above the floor gains nothing. We keep the floor at 128, because
@@ -878,11 +918,10 @@ The requirement counts noise-only candidates. A DCI sent to another RNTI is
 a codeword, which comes closer to an accepted word than noise does.
 ``make osd-other-rnti`` sends 5,000 such DCIs per pair at the pair's 10%
 point, tests each against eight other RNTIs, and reports at the reset
-values and at the searched floor of the last ``make osd-targets`` run. It
-took 150 s on 3 processes. A rerun on commit 197c12e, after the OSD target
-rerun, gave the table below again in 28 s on 3 processes.
+values and at the searched floor of the last ``make osd-targets`` run. The
+last run took 85 s on 3 processes on a shared machine.
 
-.. list-table:: DCIs sent to another RNTI, 5,000 per pair, each tested against eight other RNTIs
+.. list-table:: DCIs sent to another RNTI, ``make osd-other-rnti``, 5,000 per pair, each tested against eight other RNTIs
    :header-rows: 1
 
    * - AL
@@ -895,7 +934,7 @@ rerun, gave the table below again in 28 s on 3 processes.
      - 40
      - 1
      - 1
-     - 54
+     - 36
      - 3,716
    * - 1
      - 56
@@ -906,59 +945,59 @@ rerun, gave the table below again in 28 s on 3 processes.
    * - 2
      - 40
      - 0
-     - 6
+     - 2
      - 9
      - 9,752
    * - 2
      - 56
      - 0
      - 1
-     - 1
+     - 3
      - 8,365
    * - 4
      - 40
      - 4
-     - 4
-     - 4
+     - 2
+     - 2
      - 16,979
    * - 4
      - 56
      - 1
-     - 2
-     - 2
+     - 1
+     - 1
      - 14,255
    * - 8
      - 40
      - 0
-     - 4
-     - 4
+     - 3
+     - 3
      - 18,818
    * - 8
      - 56
      - 1
-     - 3
-     - 3
+     - 2
+     - 2
      - 16,680
    * - 16
      - 40
      - 1
-     - 2
-     - 2
+     - 1
+     - 1
      - 18,538
    * - 16
      - 56
      - 3
-     - 6
-     - 6
+     - 5
+     - 5
      - 16,836
 
-OSD at the reset values accepted 0 to 6 of 5,000 of these DCIs
-(up to 12 in 10,000), more than the noise-only limit and about as often as
-list decoding itself passed them (0 to 4). The searched floor would have
-accepted 54 and 142 at AL1, so we do not use it. Where OSD recovers little
-(AL4 and above, under 2% of the lost frames), software may prefer a
-threshold below the last column, or leave OSD off for those classes. The
-counts are too small to set a threshold from them.
+OSD at the reset values accepted 0 to 5 of 5,000 of these DCIs
+(up to 10 in 10,000), as often as the noise-only limit allows and about as
+often as list decoding itself passed them (0 to 4). The searched floor
+would have accepted 36 and 142 at AL1, so we do not use it. Where OSD
+recovers little (AL4 and above, under 2% of the lost frames), software may
+prefer a threshold below the last column, or leave OSD off for those
+classes. The counts are too small to set a threshold from them.
 
 Escalation thresholds
 ---------------------
@@ -1440,8 +1479,11 @@ empty) and at the reset OSD values. Every noise-only candidate takes the
 two-path decode, the eight-path decode when it escalates, and OSD on the
 final outcome when that fails, as an adaptive job does. The frames at each
 pair's 10% point are decoded the same way. The candidates and frames of a
-pair share their seeds with the OSD target run. The last run, on commit
-197c12e at the reset values, used the target's defaults of 100,000
+pair share their seeds with the tuning set of the OSD target run. The
+tables of this section were measured at the earlier OSD thresholds (4,096
+to 19,648, listed under Measurement) and have not been run at the current
+reset values. The last run, on commit
+197c12e at those values, used the target's defaults of 100,000
 noise-only candidates and 2,500 frames per pair and took 392 s on 3
 processes.
 
@@ -2345,7 +2387,9 @@ OSD with early rejection
 ``make osd-targets-reject`` runs ``python3 dv/model/osd_targets.py
 --reset-values --early-reject V0 ... V19`` at the reset OSD values, with
 every eight-path decode tested at ``REJECT_THRESHOLDS``. The figures of
-this section were measured at release 1.2's ratio thresholds. A rejected decode
+this section were measured at release 1.2's ratio thresholds and at the
+earlier OSD thresholds (4,096 to 19,648, listed under Measurement), and
+have not been run at the current reset values. A rejected decode
 goes to OSD as any failed one. The candidates and frames are those of the
 OSD target run, with its seeds, 100,000 noise-only candidates and 20,000
 frames per pair. Each rejected noise-only candidate and each rejected lost
@@ -2571,9 +2615,9 @@ OSD
 100,000 noise-only blocks, quantized with the gain of eight-path decoding's
 10% point, and 20,000 blocks at that point, each with a random cell ID and
 L_max flag, in PBCH jobs with ``osd_enable`` at the reset values of OSD
-class 6 (19,328 and 128) and the reset ``PBCH_FLOOR``. A block counts as
+class 6 (19,136 and 128) and the reset ``PBCH_FLOOR``. A block counts as
 recovered when list decoding lost it and its OSD record is PASS with the
-sent payload. The run took 220 s on 3 processes.
+sent payload. The last run, on commit fed8bc9, took 277 s on 3 processes.
 
 .. list-table:: PBCH OSD at eight-path decoding's 10% point (-8.82 dB)
    :header-rows: 1
@@ -2592,14 +2636,14 @@ sent payload. The run took 220 s on 3 processes.
      - 0
    * - ``adaptive`` and ``early_reject``
      - 0, 0
-     - 0
-     - 1,881
+     - 490
+     - 1,884
      - 32 (1.7%)
      - 0
 
-No noise-only block passes, against the limit of 10 in 100,000. Release
-1.2's rejection rule at class 6's threshold rejects none of the noise-only
-blocks either, as it rejects none of the 40-bit noise-only candidates.
+No noise-only block passes, against the limit of 10 in 100,000. With
+``adaptive`` and ``early_reject`` at the reset thresholds, 490 of the
+noise-only blocks are rejected.
 
 Not measured
 ------------
