@@ -59,12 +59,7 @@ def test_small_fresh_set_is_not_counted():
     assert alarm_target({}, settings_at(600))[PAIR] == (0, None, 0)
 
 
-@pytest.mark.parametrize("alarms,fails", [
-    (10, False),
-    pytest.param(11, True, marks=pytest.mark.xfail(
-        reason="known issue: the injected fresh alarms sit exactly at the threshold and the run "
-        "does not count them, so the miss is not raised", strict=False)),
-])
+@pytest.mark.parametrize("alarms,fails", [(10, False), (11, True)])
 def test_miss_ends_the_run(tmp_path, monkeypatch, capsys, alarms, fails):
     threshold = RESET_ACCEPT[osd_class(*PAIR)][0]
     data = {"points": {PAIR: 2.0}, "frames": {PAIR: (CHUNK, [])}, "thresholds": None,

@@ -354,7 +354,7 @@ mutant figures, from the CI runs in How CI uses the cores.
 | Recommended `REJECT_THRESHOLD` (`BASE`, `SLOPE`) of the twenty classes, 20,000 frames per condition at eight-path decoding's 10% and 1% points, smallest and largest size of each band, nominal and twice the scale, with and without `adaptive`, at most 1 lost in 1,000 | reset values | the pairs in `doc/interface.rst`, equal to the reset values (1,814 s on 4 processes, AL1 rerun in 292 s). Noise-only candidates rejected before position N/2: at most 2.8% of any size, so no class meets the aim of half (known issues). Exempt sizes: AL1 at 72, 73 and 84 bits | `make reject-thresholds` |
 | Recommended `PBCH_FLOOR`, 200,000 blocks at eight-path decoding's 10% point (-8.82 dB), nominal scale, at most 1 in 10,000 under it | reset value | 3,123 (S mean 3,446, standard deviation 89), equal to the reset value | `make pbch-floor` |
 | PBCH bit-exact against the model's floating-point CRC-aided list-8 with the zero preset at 1% BLER, plain, `adaptive`, `early_reject` and both | within 0.2 dB | 0.02 dB in every mode (83,500 blocks), with release 1.2's rejection rule (known issues) | `make accuracy-pbch` |
-| PBCH OSD false alarms on 100,000 noise-only blocks, and lost blocks recovered at list-8's 10% point | at most 1 in 10,000; recovery reported | at the previous AL8 threshold of 19,328: 0 false alarms, 32 of 1,889 lost blocks recovered (1.7%), the same with `adaptive` and `early_reject`. Not rerun at the present 19,136 | `make osd-targets-pbch` |
+| PBCH OSD false alarms on 100,000 noise-only blocks, and lost blocks recovered at list-8's 10% point | at most 1 in 10,000; recovery reported | at the present AL8 threshold of 19,136: 0 false alarms, 32 of 1,889 lost blocks recovered (1.7%). With `adaptive` and `early_reject`: 0 false alarms, 490 blocks rejected, 32 of 1,884 recovered | `make osd-targets-pbch` |
 | Worst setup slack at 2,353 ps, slow corner, whole design, synthesis only | 0 ps or more | not rerun on this RTL. On commit 197c12e, before PBCH decoding, the rejection boundary and the abort timing: +121.6 ps with an ideal clock and +43 ps against the layout estimate (809,190 cells) | `make synth` |
 | Worst setup slack at 2,353 ps, slow corner, `rwb_decode_path` alone, synthesis only | 0 ps or more | +72.3 ps with an ideal clock and +32 ps against the layout estimate (505,362 cells), in the synthesis of `make pnr UNIT=rwb_decode_path` on commit 197c12e. Worst path `u_crc_check.crc_list_start` to `partial_low_q`, 38 levels, the first stage of the rejection limit's multiply | `make synth UNIT=rwb_decode_path` |
 | Layout at 2,353 ps, WC and BC, unit by unit (below) | routed, no DRC violation, setup, hold, recovery and removal slack 0 ps or more | 9 of the 10 units laid out on commits 3d6cd88 and 64e2c49 meet it, at worst +188.9 ps setup and +248.3 ps recovery (WC, `rwb_decode_path`) and +8.0 ps hold and removal (WC, `rwb_result_buffer`). `rwb_code_construct` fails with 278 router DRC violations. `rwb_regs`, `rwb_soft_buffer` and `rwb_job_engine` laid out on commit f522208 (this RTL) meet it. `rwb_scheduler` is not laid out on this RTL (known issues) | `make pnr` |
@@ -454,10 +454,6 @@ hang is open. Each line gives the issue, then its reason.
   At AL2 and above most lost frames have several wrong basis decisions,
   which order 1 cannot repair, and at AL1/56 the false-alarm limit holds
   the threshold at 1,344.
-- **The OSD target run's own test of a missed target is expected to fail**
-  (`test_miss_ends_the_run[11-True]`, marked xfail), because its injected
-  fresh alarms sit exactly at the threshold and the run does not count them,
-  so the test does not yet show that a miss fails the run.
 - **`osd_budget_slow_occasion` seed 1 ran out of wall-clock time in the
   simulator** in one `.ci/run` on a machine loaded by layouts beside it; it
   was not rerun alone.
@@ -474,11 +470,12 @@ hang is open. Each line gives the issue, then its reason.
   last layout (commit 197c12e) had `rst_n` as a false path. The abort now reaches `s_axis_tready` and
   the decode start through one gate each from a register flop, which only
   those layouts and the top's synthesis would time.
-- **The OSD reset thresholds are new and only the plain mode was
-  measured at them** (`make osd-targets`). `make osd-targets-adaptive`,
-  `make osd-targets-reject`, `make osd-targets-48`, `make osd-other-rnti`
-  and `make osd-targets-pbch` give figures at the previous values, which
-  were 0.7% to 8.5% higher.
+- **The OSD reset thresholds are new, and the adaptive and rejection OSD
+  runs were not repeated at them** (`make osd-targets-adaptive`,
+  `make osd-targets-reject` give figures at the previous values, which were
+  0.7% to 8.5% higher). At the new values `make osd-targets-48` gave 0 false
+  alarms in both sets at AL1 and AL2, and `make osd-other-rnti` 0 to 5 of
+  5,000 DCIs sent to other RNTIs accepted.
 - **An aborted job's candidates whose CCEs had not all arrived are checked
   loosely**: the testbench accepts UNDERRUN or ABORTED for them, so no
   top-level test tells an UNDERRUN made final before the abort
