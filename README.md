@@ -19,8 +19,9 @@ to release 1.1 (release 1.0 with adaptive list escalation), with two
 features built since and not yet released: PBCH decoding, and early
 rejection by a sequential boundary in twenty classes, which replaces
 release 1.2's ratio test. Their closure as a release (new proof
-properties and fault copies, mutant rows over their lines, synthesis and
-layout, and every model figure rerun) is not done, as Known issues says. It holds
+properties and fault copies, mutant rows over their lines, the top's
+synthesis, the scheduler's layout and every model figure rerun) is not
+done, as Known issues says. It holds
 the RTL of the whole block (`rtl/`), its testbench, bus models, Python
 reference model and unit benches (`dv/`), the specifications and notes
 (`doc/`), the constraints and layout settings (`syn/`), the register header
@@ -531,9 +532,11 @@ hang is open. Each line gives the issue, then its reason.
   release**: the proofs only keep their hook-ups (the list proofs now
   prove the list manager's own two-path guard instead of assuming the CRC
   check's, and the record proofs take the new ports), no fault copies or
-  mutant rows were drawn over their lines, and neither synthesis, layout
-  nor equivalence was run on this RTL. The synthesis and layout figures in
-  the table above are release 1.2's.
+  mutant rows were drawn over their lines, and the top was not synthesized
+  on this RTL (the whole-design synthesis figure above is release 1.2's).
+  Every unit but `rwb_scheduler` was laid out after the two features were
+  built and proved equal to its RTL, and every one of those layouts but the
+  construction unit's passes (Layout).
 - **An OSD or duplicate rewrite keeping a record's `rejected` flag is not
   proved**, because the record proofs cut the OSD queue's head entry. They
   prove the flag only on a record whose decode ended by rejection and on
@@ -544,12 +547,6 @@ hang is open. Each line gives the issue, then its reason.
   handed only to an idle queue, N of 512 or less, an origin under 2^30
   cycles old). Fault copy F21 fails the aids before the property itself,
   as F10 and F12 fail aids of the list proofs first.
-- **Seven units were not laid out again with early rejection**
-  (`rwb_dup_filter`, `rwb_result_buffer`, `rwb_result_writer`, `rwb_osd`,
-  `rwb_code_construct`, `rwb_osd_table_store`, `rwb_reset_sync`). Their
-  RTL is unchanged, but the first three take package structs whose
-  reserved bits were renamed to `rejected` and `rejections` with the same
-  widths, and no layout checks them on this RTL.
 - **An OSD attempt that stops fitting is skipped as soon as it does**, not
   in the cycle a grant would have come, so its `osd_skipped` records can be
   final a few cycles earlier than the specification's first wording gave.
