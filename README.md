@@ -491,15 +491,13 @@ hang is open. Each line gives the issue, then its reason.
   bits, and 2.3% to 17% of the frames at their 10% point). The reset values
   are now the largest over the smallest and test sizes at RMS 5 and 10, so
   at RMS 5 they escalate more failed codewords than needed.
-- **OSD accepts DCIs sent to other RNTIs in up to 6 of 5,000 per pair**
-  (`make osd-other-rnti`, rerun on commit 197c12e with the same counts),
-  about as often as
+- **OSD accepts DCIs sent to other RNTIs in up to 5 of 5,000 per pair**
+  (`make osd-other-rnti` at the present reset values), about as often as
   list decoding passes them, and the requirement covers noise-only
   candidates only.
 - **OSD class settings are measured at 40 and 56 bits, and at 48 bits for
-  AL1 and AL2 only** (`make osd-targets-48`, rerun on commit 197c12e
-  with the same counts), so other sizes of a class are taken to be no
-  worse.
+  AL1 and AL2 only** (`make osd-targets-48` at the present reset values),
+  so other sizes of a class are taken to be no worse.
 - **Escalation and rejection thresholds are measured at each class's
   smallest and test sizes (12 or 41, and 40 or 60 bits) with one RNTI**,
   so other sizes, merged decodes and several RNTIs are taken to be no
@@ -520,9 +518,10 @@ hang is open. Each line gives the issue, then its reason.
   with the bit is 570 cycles shorter (492 with `adaptive`).
 - **Rejection accuracy at the new reset pairs is not measured**: `make
   accuracy-reject` and `make osd-targets-reject` were not rerun on them,
-  and the PBCH accuracy and OSD figures with `early_reject` were measured
-  with release 1.2's ratio rule. The figures for `early_reject` in the
-  table above are release 1.2's.
+  and the PBCH accuracy figure with `early_reject` was measured with
+  release 1.2's ratio rule. The accuracy and OSD figures for
+  `early_reject` in the table above are release 1.2's, apart from the PBCH
+  OSD row.
 - **`PBCH_FLOOR` is close to the bulk of good blocks**: at the 10% point
   the floor is 3.7 standard deviations under the mean S, so a demapper
   gain of 0.95 of the nominal scale puts 3.7% of good blocks under it and
