@@ -328,8 +328,10 @@ Each figure names the make target that gave it. Where a figure names
 commit 197c12e, its design RTL and decoder model are this release's, and
 only checker assertions, test scenarios, proof environments and notes
 changed since. Figures without a commit come from the runs on earlier
-commits that the table names or, for the performance, coverage, proof and
-mutant figures, from the CI runs in How CI uses the cores.
+commits that the table names or, for the coverage, proof and mutant
+figures, from the CI runs in How CI uses the cores. The `make perf` figures
+were last given on commit 1d6ec18, before the abort timing and the present
+OSD reset values, and were not rerun on this RTL.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
