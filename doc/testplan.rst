@@ -6,9 +6,10 @@ or from the specification, and a test that cannot run fails. ``make test``
 runs the model self-tests, the unit benches and the top-level scenarios
 below with fixed seeds and assertions on, and each top-level run adds random
 stalls on every port unless the scenario turns them off. The top-level list
-(``dv/tests/top_tests.txt``) holds 199 runs of 112 scenarios, 44 of them
-in the adaptive scenarios and 46 in those of early rejection. The tables
-below give every run by its seed. Three more scenarios run only in
+(``dv/tests/top_tests.txt``) holds 278 runs of 147 scenarios, 44 of them
+in the adaptive scenarios, 46 in those of early rejection, 25 in the PBCH
+scenarios and 28 in those of the rejection boundary. The tables
+below give every run by its seed. Nine more scenarios run only in
 ``make perf``. The checks listed under Not done are not in this release.
 
 Model self-tests
@@ -720,9 +721,9 @@ Top-level scenarios
        ``perf_job_no_osd``, the same job with OSD disabled, runs only in
        ``make perf``
 
-Runs marked ``random-init`` in ``dv/tests/top_tests.txt`` (17 runs, given
+Runs marked ``random-init`` in ``dv/tests/top_tests.txt`` (22 runs, given
 as from a random state in the tables) start the block from a random state,
-and runs marked ``verilator`` (27 runs) also run in Verilator, beside the
+and runs marked ``verilator`` (38 runs) also run in Verilator, beside the
 simulator that runs every test. In every run, after the first reset and after every ``reset``
 step, the testbench drives a register read, offers a stream beat where one
 is left, and holds the memory model's AR, AW and W readies high in the
@@ -1327,9 +1328,9 @@ the same, memory and records included.
        least half its decodes at a node end before N/2
    * - ``boundary_noise_reset_40``, ``boundary_noise_reset_60``
      - 1 each
-     - the same jobs at the reset values. They are known failing while the
-       reset values are release 1.2's ratios with SLOPE 0, which reject no
-       such decode before N/2, so the generator stops on the aim
+     - the same jobs at the reset values. They are known failing, because
+       at the reset pairs fewer than half of the noise-only decodes are
+       rejected before N/2, so the generator stops on the aim
 
 The abort and reset delays of ``pbch_abort``, ``pbch_reset``,
 ``boundary_abort`` and ``boundary_reset`` are placed by the model's decode
@@ -1518,9 +1519,7 @@ Performance runs of PBCH and the rejection boundary
   (``perf_job_no_osd``, ``perf_job_adaptive_no_osd``,
   ``perf_job_reject_no_osd``, ``perf_job_adaptive_reject_no_osd``). Each job
   with ``early_reject`` must be shorter than the same job without it, and a
-  job that is not counts as a missed target. At the interim reset values no
-  decode of this job is rejected, so this fails until the measured values
-  land.
+  job that is not counts as a missed target.
 - ``boundary_noise_40`` and ``boundary_noise_60``, printed with their
   rejected records.
 
