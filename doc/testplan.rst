@@ -1532,9 +1532,10 @@ These run outside CI.
 - ``make pnr`` lays out every unit below the top alone, from its own
   synthesis with the same configuration and SDC, at the slow (WC) and fast
   (BC) corners. ``syn/check_layout.py`` then fails unless every net is
-  routed, the router reports no DRC violation, setup and hold slack are
-  0 ps or more at both corners, and every port but the clock has its own
-  minimum and maximum delay. A missing report, a missing section or a line
+  routed, the router reports no DRC violation, setup, hold, recovery and
+  removal slack are 0 ps or more at both corners, and every port but the
+  clock has its own minimum and maximum delay. Only ``rwb_reset_sync``,
+  whose ``rst_n`` is a false path, may have no recovery or removal check. A missing report, a missing section or a line
   that the script cannot read fails as well.
 - ``make equiv`` proves each routed netlist equal to the RTL of its unit.
   Only a proof passes, and an undecided run fails.
