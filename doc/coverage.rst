@@ -103,17 +103,17 @@ stand-ins for the memory macros, so ``dv/coverage/coverage.vlt`` turns their
 instrumentation off. Code in a generate branch that no bench elaborates has no
 points and is not counted.
 
-The 59 cover points are the ``cp_*`` labels of ``dv/tb/tb_cover.sv``,
+The 78 cover points are the ``cp_*`` labels of ``dv/tb/tb_cover.sv``,
 ``dv/tb/tb_list_cover.sv`` and ``dv/tb/tb_top.sv``, listed in the test
 plan. Verilator counts a cover property as a user point whatever
 ``coverage.vlt`` says, and a label's count is the sum over all runs. The
 unlabelled cover properties of the bound checkers are not reported.
 
-The nineteen points of PBCH jobs and the rejection boundary (``cp_pbch_*``,
-``cp_abort_pbch_*``, ``cp_reject_by_base``, ``cp_reject_by_slope`` and
-``cp_reject_exempt_decode``, listed in the test plan) are counted the same
-way. The tests that aim at them are ``pbch_lmax`` and ``pbch_blocks`` for
-the v points, ``pbch_floor``, ``pbch_checks``, ``pbch_osd``,
+Nineteen of them are points of PBCH jobs and the rejection boundary
+(``cp_pbch_*``, ``cp_abort_pbch_*``, ``cp_reject_by_base``,
+``cp_reject_by_slope`` and ``cp_reject_exempt_decode``). The tests that
+aim at them are ``pbch_lmax`` and ``pbch_blocks`` for the v points,
+``pbch_floor``, ``pbch_checks``, ``pbch_osd``,
 ``pbch_adaptive``, ``pbch_early_reject``, ``pbch_abort``,
 ``boundary_node_ends``, ``boundary_escalations`` and ``boundary_limits``.
 They are not yet in the counts below, which were taken before the two

@@ -1341,9 +1341,10 @@ rejection before they can be said to fall in it.
 Cover points
 ------------
 
-The rows of the top-level tables are also written as 59 SVA cover points.
-Most of them (52) are in ``dv/tb/tb_cover.sv``, which is bound into the
-block and watches its ports and the links between its units. Both
+The rows of the top-level tables are also written as 78 SVA cover points,
+19 of them for PBCH and the rejection boundary (listed in their own table
+below). Most of them (71) are in ``dv/tb/tb_cover.sv``, which is bound
+into the block and watches its ports and the links between its units. Both
 simulators compile them, and ``make coverage`` counts their hits in
 Verilator and fails on a point that no test hits unless the known misses
 list it (Coverage).

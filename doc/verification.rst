@@ -8,10 +8,10 @@ reads a test's vector folder, written by the Python reference model
 model's expectations. The model is written from the Interface
 specification and the Decoder algorithm alone.
 
-Every run of ``dv/tests/top_tests.txt`` (199 runs of 112 scenarios, each
+Every run of ``dv/tests/top_tests.txt`` (278 runs of 147 scenarios, each
 given with its seed in the Test plan) runs in the simulator with the
-checkers of ``rtl/assert`` bound in and the 59 cover points of ``dv/tb``.
-The 27 runs marked ``verilator`` also run in Verilator, and the 17 runs
+checkers of ``rtl/assert`` bound in and the 78 cover points of ``dv/tb``.
+The 38 runs marked ``verilator`` also run in Verilator, and the 22 runs
 marked ``random-init`` start the block from a random state. The ten unit
 benches under ``dv/unit`` check single units against the model or, where
 the Test plan says so, against references of their own. ``make coverage`` runs every test and bench in
