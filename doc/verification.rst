@@ -12,7 +12,7 @@ Every run of ``dv/tests/top_tests.txt`` (278 runs of 147 scenarios, each
 given with its seed in the Test plan) runs in the simulator with the
 checkers of ``rtl/assert`` bound in and the 78 cover points of ``dv/tb``.
 The 38 runs marked ``verilator`` also run in Verilator, and the 22 runs
-marked ``random-init`` start the block from a random state. The ten unit
+marked ``random-init`` start the block from a random state. The eleven unit
 benches under ``dv/unit`` check single units against the model or, where
 the Test plan says so, against references of their own. ``make coverage`` runs every test and bench in
 Verilator for line, branch and cover point counts (Coverage), and the
