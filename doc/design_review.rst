@@ -113,9 +113,10 @@ README.
      - The product is computed one cycle ahead and corrected with the pivot
        taken meanwhile.
      - synthesis of ``rwb_osd_basis`` alone (``make synth
-       UNIT=rwb_osd_basis``, +465 ps setup slack), the layout of
-       ``rwb_osd`` at both corners (``make pnr UNIT=rwb_osd``, +760.9 ps
-       setup at WC), the OSD unit bench against galois-checked model pivots
+       UNIT=rwb_osd_basis``, +465 ps setup slack as last given on commit
+       7561ade, not rerun since), the layout of ``rwb_osd`` at both corners (``make pnr
+       UNIT=rwb_osd``, +692.6 ps setup at WC on commit 3d6cd88), the OSD
+       unit bench against galois-checked model pivots
        at one column a cycle, and the proof of the first pass in
        ``make formal``
    * - R10
@@ -457,8 +458,8 @@ were shown and the plan was fixed for each.
        ``reject_escalation`` group (a four-lane two-path decode at threshold
        0 with no lane rejected, and a rejected escalation), the proofs of
        the list manager with two-path lanes (``a_reject_two_path_never``,
-       under the assumption that the CRC check never asks for the test at
-       two paths), and ``make reject-thresholds`` with and without
+       with the flag free at two paths, so the manager's own guard is
+       proved), and ``make reject-thresholds`` with and without
        ``adaptive``
    * - R26
      - An adaptive job with OSD and an AL1 pair of noise. Decodes shorter
