@@ -1642,7 +1642,10 @@ table load and the sort take about 290 cycles at N = 512 before the first
 pass starts.
 
 Each unit was synthesized alone at 2,353 ps at the slow corner, and the
-whole engine as one unit (``make synth UNIT=NAME``):
+whole engine as one unit (``make synth UNIT=NAME``). These figures were
+last given on commit 7561ade and were not rerun after the OSD class table
+and the message row parameter changed the engine's RTL. The layout of
+``rwb_osd`` on the present RTL is in the README.
 
 .. list-table::
    :header-rows: 1
