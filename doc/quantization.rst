@@ -2403,9 +2403,10 @@ at 12 and 41 bits was made again on commit 197c12e and gave the table
 below again (902 s on 1 process).
 
 At 40 and 56 bits no noise-only candidate and no frame was rejected, in
-either mode. The false alarms are those of the OSD target run, 8 to 10 per
-100,000 candidates with eight RNTIs, and without ``adaptive`` the recovered
-fractions are those of the OSD target run (52.1% at AL1 with 40 bits). In
+either mode. The false alarms are those of the OSD target run at the
+earlier thresholds, 8 to 10 per 100,000 candidates with eight RNTIs, and
+without ``adaptive`` the recovered fractions are those of that run (52.1%
+at AL1 with 40 bits). In
 adaptive mode at release 1.1's values, on 20,000 frames per pair, OSD recovers 52.3%, 14.2%, 15.5%,
 16.0%, 1.6%, 0.8%, 1.1%, 0.3%, 1.0% and 0.3% of the lost frames (classes 0
 to 9). We ran both modes at 40 and 56 bits again on commit 197c12e, with
@@ -2605,8 +2606,8 @@ Every mode is within the 0.2 dB target. Adaptive decoding makes one or two
 fewer errors than eight paths at -9.00, -8.75 and -8.00 dB, and early
 rejection at release 1.2's threshold of class 6 rejects no block that
 eight paths decode, so the four modes cross at the same point. The
-rejection figure holds for release 1.2's rule only and is measured again
-with the rejection boundary's thresholds.
+rejection figure holds for release 1.2's rule only and was not rerun with
+the rejection boundary's thresholds.
 
 OSD
 ~~~
