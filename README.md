@@ -589,7 +589,9 @@ hang is open. Each line gives the issue, then its reason.
   because the Verilator build of the top-level testbench with coverage
   shares the two cores with the simulator's batch and the proofs, and the
   bounded list proof and the two-path root proof are the longest proofs.
-  The margin to the 100-minute aim is about 47 minutes.
+  The margin to the 100-minute aim was about 47 minutes on that commit, and
+  no whole run was timed after the top-level list grew from 199 to 278
+  runs.
 - **`make test` on eight cores peaks at about 20 GB of the machine's 24**
   (19.7 GB in the run on commit 7814993), because the simulator's run of
   the OSD bench alone takes 8 to 15 GB while the testbench builds in
