@@ -355,11 +355,11 @@ mutant figures, from the CI runs in How CI uses the cores.
 | Recommended `PBCH_FLOOR`, 200,000 blocks at eight-path decoding's 10% point (-8.82 dB), nominal scale, at most 1 in 10,000 under it | reset value | 3,123 (S mean 3,446, standard deviation 89), equal to the reset value | `make pbch-floor` |
 | PBCH bit-exact against the model's floating-point CRC-aided list-8 with the zero preset at 1% BLER, plain, `adaptive`, `early_reject` and both | within 0.2 dB | 0.02 dB in every mode (83,500 blocks), with release 1.2's rejection rule (known issues) | `make accuracy-pbch` |
 | PBCH OSD false alarms on 100,000 noise-only blocks, and lost blocks recovered at list-8's 10% point | at most 1 in 10,000; recovery reported | at the present AL8 threshold of 19,136: 0 false alarms, 32 of 1,889 lost blocks recovered (1.7%). With `adaptive` and `early_reject`: 0 false alarms, 490 blocks rejected, 32 of 1,884 recovered | `make osd-targets-pbch` |
-| Worst setup slack at 2,353 ps, slow corner, whole design, synthesis only | 0 ps or more | not rerun on this RTL. On commit 197c12e, before PBCH decoding, the rejection boundary and the abort timing: +121.6 ps with an ideal clock and +43 ps against the layout estimate (809,190 cells) | `make synth` |
-| Worst setup slack at 2,353 ps, slow corner, `rwb_decode_path` alone, synthesis only | 0 ps or more | +72.3 ps with an ideal clock and +32 ps against the layout estimate (505,362 cells), in the synthesis of `make pnr UNIT=rwb_decode_path` on commit 197c12e. Worst path `u_crc_check.crc_list_start` to `partial_low_q`, 38 levels, the first stage of the rejection limit's multiply | `make synth UNIT=rwb_decode_path` |
-| Layout at 2,353 ps, WC and BC, unit by unit (below) | routed, no DRC violation, setup, hold, recovery and removal slack 0 ps or more | 9 of the 10 units laid out on commits 3d6cd88 and 64e2c49 meet it, at worst +188.9 ps setup and +248.3 ps recovery (WC, `rwb_decode_path`) and +8.0 ps hold and removal (WC, `rwb_result_buffer`). `rwb_code_construct` fails with 278 router DRC violations. `rwb_regs`, `rwb_soft_buffer` and `rwb_job_engine` laid out on commit f522208 (this RTL) meet it. `rwb_scheduler` is not laid out on this RTL (known issues) | `make pnr` |
+| Worst setup slack at 2,353 ps, slow corner, whole design, synthesis only | 0 ps or more | missed on commit bc3f84e: -119.6 ps with an ideal clock (4 endpoints, -271 ps in all) and +31 ps against the layout estimate (842,527 cells). Worst path `u_list_manager.frozen_node_q` to `grow_product_q`, 41 levels, the rejection limit's growth multiply. At high effort -101.3 ps and +10 ps (824,872 cells), worst path `u_crc_check.crc_list_start` to `slope_low_q`, 36 levels (known issues) | `make synth`, `make synth SYNTH_EFFORT=high` |
+| Worst setup slack at 2,353 ps, slow corner, `rwb_decode_path` alone, synthesis only | 0 ps or more | missed: -171.8 ps with an ideal clock and +40 ps against the layout estimate (510,182 cells), in the synthesis of `make pnr UNIT=rwb_decode_path` on commit 3d6cd88. Worst path `u_list_manager.frozen_node_q` to `grow_product_q`, 45 levels. The routed layout of the same run meets the clock with +188.9 ps (known issues) | `make synth UNIT=rwb_decode_path` |
+| Layout at 2,353 ps, WC and BC, unit by unit (below) | routed, no DRC violation, setup, hold, recovery and removal slack 0 ps or more | 9 of the 10 units laid out on commits 3d6cd88 and 64e2c49 meet it, at worst +188.9 ps setup and +248.3 ps recovery (WC, `rwb_decode_path`) and +8.0 ps hold and removal (WC, `rwb_result_buffer`). `rwb_code_construct` fails with 278 router DRC violations. `rwb_regs`, `rwb_soft_buffer`, `rwb_job_engine` and `rwb_scheduler`, laid out on commit f522208 (this RTL), meet it | `make pnr` |
 | Routed netlists against their RTL | all proved | the 13 units laid out on commits 3d6cd88, 64e2c49 and f522208 proved, `rwb_code_construct` included | `make equiv` |
-| Synthesized top, `smoke` from X, control outputs after the reset | passes, all known | not rerun on this RTL (passed on the netlist of commit 197c12e) | `make gate` |
+| Synthesized top, `smoke` from X, control outputs after the reset | passes, all known | passes on the netlist of commit bc3f84e (842,527 cells, 171 s with the synthesis) | `make gate` |
 | Top-level tests against the model | all pass | 286 runs passed and the 2 known failing ones failed, in the simulator and in Verilator, in a `.ci/run` on commit 19f6fdd that was stopped after `make test` (its model tests then failed on a shared register list, fixed since). Coverage was not run on this RTL | `make test` |
 | Line and branch coverage of `rtl/`, top-level tests and ten unit benches | 90% each | 98.9% of lines, 98.4% of branches, in both CI runs on commit a673786 | `make coverage` |
 | Test plan cover points | each hit, or listed as a known miss | 59 of 59 hit (10 of them for two-path lanes and escalations and 5 for early rejection), in the same run | `make coverage` |
@@ -372,7 +372,7 @@ thresholds are in `doc/quantization.rst`.
 
 ### Layout
 
-The whole top (about 809,000 cells) is too large for one layout on this
+The whole top (about 843,000 cells) is too large for one layout on this
 machine, so every unit below the top is laid out alone at its full size,
 from the same `syn/config.mk` and `syn/rwb_pdcch_top.sdc`, at 2,353 ps and
 at both corners (WC and BC). A unit's ports carry the SDC's port delays (a
@@ -415,12 +415,11 @@ Nine of the ten units laid out on commits 3d6cd88 and 64e2c49 pass. The
 construction unit does not: at 25% utilization and a density of 0.40 the
 router left 278 spacing faults on M4, all at the pin edge of one of its two
 position store macros (`fakeregfile_128x64`). Its routed netlist is proved
-all the same. `rwb_regs`, `rwb_soft_buffer` and `rwb_job_engine`, whose RTL changed
-with the abort timing and the OSD reset values, were laid out on commit
-f522208, whose RTL is this commit's, and pass, with two cores each beside
-other work (run times not compared). `rwb_scheduler` was last laid out on
-commit 197c12e, with `rst_n` a false path, so its reset release is not
-timed in any layout, and its RTL has changed since. The RTL of the other ten units is the same on this commit as
+all the same. `rwb_regs`, `rwb_soft_buffer`, `rwb_job_engine` and
+`rwb_scheduler`, whose RTL changed with the abort timing and the OSD reset
+values, were laid out on commit f522208, whose RTL is this commit's, and
+pass, with two or three cores each beside other work (run times not
+compared). The RTL of the other nine units is the same on this commit as
 on the commits their rows name (the package changed only in the OSD reset
 values, which `rwb_regs` alone reads).
 
@@ -434,7 +433,7 @@ values, which `rwb_regs` alone reads).
 | `rwb_result_writer` | 8,183 | 1,077 | +299.2 | +28.3 | +1025.9 | +53.5 | +1109.7 | +22.8 | +1116.9 | +38.8 | 0 | proved (x free) | 3 min | 64e2c49 |
 | `rwb_dup_filter` | 20,426 | 2,839 | +569.5 | +21.0 | +1082.5 | +69.8 | +1144.5 | +19.9 | +1144.5 | +44.1 | 0 | proved (x free) | 5 min | 64e2c49 |
 | `rwb_job_engine` | 30,649 | 4,205 | +532.0 | +41.0 | +760.8 | +65.8 | +989.1 | +25.8 | +989.1 | +38.5 | 0 | proved | | f522208 |
-| `rwb_scheduler` | 23,036 | 2,994 | +780.1 | +37.9 | not timed | not timed | +1347.6 | +24.5 | not timed | not timed | 0 | proved (x free) | | 197c12e |
+| `rwb_scheduler` | 28,894 | 3,755 | +722.9 | +35.4 | +863.3 | +61.2 | +1044.8 | +20.2 | +1044.8 | +37.1 | 0 | proved (x free) | | f522208 |
 | `rwb_osd_queue` | 28,965 | 3,956 | +355.2 | +46.1 | +913.4 | +50.6 | +1063.3 | +26.5 | +1063.3 | +34.4 | 0 | proved (x free) | 6 min | 64e2c49 |
 | `rwb_rate_recovery` | 30,647 | 3,969 | +1083.1 | +62.8 | +1083.1 | +100.4 | +1143.5 | +30.7 | +1143.5 | +63.5 | 0 | proved | 6 min | 64e2c49 |
 | `rwb_code_construct` (25% utilization) | 58,285 | 8,404 | +551.5 | +70.2 | +587.4 | +278.5 | +916.8 | +29.0 | +916.8 | +135.0 | 278 (fails) | proved | 6 min | 64e2c49 |
@@ -464,12 +463,15 @@ hang is open. Each line gives the issue, then its reason.
   pins at 25% utilization. A 10 um halo (189 violations) and a hand
   placement with cells kept off the pins (190) did not clear it. The routed
   netlist is proved equal to its RTL.
-- **`rwb_scheduler` is not laid out on this RTL**, and the top is not
-  synthesized or run at gate level on it, because the abort timing changed
-  the scheduler after the other units' layouts and the time ran out. Its
-  last layout (commit 197c12e) had `rst_n` as a false path. The abort now reaches `s_axis_tready` and
-  the decode start through one gate each from a register flop, which only
-  those layouts and the top's synthesis would time.
+- **Synthesis misses the clock with an ideal clock tree** (`make synth`:
+  -119.6 ps on the whole design, -101.3 ps at high effort, and -171.8 ps
+  on `rwb_decode_path` alone), on the rejection limit's two multiplies,
+  S * SLOPE in the CRC check and its product with each node's frozen count
+  in the list manager. Every failing endpoint is in `rwb_decode_path`. The
+  synthesis's own layout estimate meets the clock (+31, +10 and +40 ps),
+  and the routed `rwb_decode_path` meets it with +188.9 ps at WC, so the
+  miss is in synthesis alone. The two multiplies are not split over two
+  cycles.
 - **The OSD reset thresholds are new, and the adaptive and rejection OSD
   runs were not repeated at them** (`make osd-targets-adaptive`,
   `make osd-targets-reject` give figures at the previous values, which were
@@ -565,7 +567,7 @@ hang is open. Each line gives the issue, then its reason.
 - **False alarms are counted on the model only**, because 100,000 trials
   per pair take too long in simulation. The model is bit-exact to the RTL
   on every test.
-- **The whole top is not laid out in one piece**, because at about 809,000
+- **The whole top is not laid out in one piece**, because at about 843,000
   cells each unit is laid out alone with budgeted port delays, so the paths
   between units are timed only in synthesis with estimated wires.
 - **Adaptive decoding saves no decoding time on noise-only candidates**,
