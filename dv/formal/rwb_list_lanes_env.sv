@@ -27,11 +27,6 @@ module rwb_list_lanes_env
 
   `include "rwb_list_manager_hookup.svh"
 
-  // EARLY REJECTION
-  // The CRC check never asks for the test at two paths.
-  always_comb begin
-  end
-
   // LANES
   // The dispatcher fills the lanes of a group from lane 0 up.
   logic lanes_ok;

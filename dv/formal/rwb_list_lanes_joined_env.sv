@@ -37,11 +37,6 @@ module rwb_list_lanes_joined_env
 
   `include "rwb_list_manager_hookup.svh"
 
-  // EARLY REJECTION
-  // The CRC check never asks for the test at two paths.
-  always_comb begin
-  end
-
   // LIST DECODER
   rwb_list_decoder u_list_decoder (
       .clk                  (clk),

@@ -24,10 +24,6 @@ module rwb_list_manager_lane_env
   `include "rwb_list_manager_hookup.svh"
 
   // EARLY REJECTION
-  // The CRC check never asks for the test at two paths.
-  always_comb begin
-  end
-
   always_comb begin
     if (rst_n) f_reject_end : cover (lm_crc_final_valid && lm_crc_final_rejected);
   end
