@@ -46,9 +46,12 @@ while read -r name seed init args; do
 done < "$joblist"
 
 # RUN
+# Each row runs on one thread along one repeatable path, and the compile that the rows are
+# forked from keeps no threads. With the default threads a row forked late in a loaded batch
+# twice printed nothing and ran into the row time-out, although it passes alone in seconds.
 rm -rf "$outdir/batch"
 # shellcheck disable=SC2086
-poppy batch --plain --timescale 1ns/1ps ${SIM_OPTIONS:-} -f "$filelist" --top "$top" --lanes "$lanes" \
+poppy batch --plain --timescale 1ns/1ps --threads 1 --repeat ${SIM_OPTIONS:-} -f "$filelist" --top "$top" --lanes "$lanes" \
   --out "$outdir/batch" -j "$jobs" --timeout "${SIM_TIMEOUT:-900}" > "$outdir/batch.log" 2>&1 || true
 
 # RESULTS
