@@ -5,7 +5,11 @@ The block is a chain of units joined by valid/ready handshakes, pulses that
 the receiver must always take, and registered read ports with a fixed
 latency of one cycle. Unit outputs are registered, so no combinational path
 crosses a unit boundary, except through the two update readies of the result
-buffer. Payload types are the structs of ``rwb_pkg``.
+buffer and from the abort pulse. The pulse, a flop in ``rwb_regs``, passes
+through the job engine to clear ``s_axis_tready`` in the soft buffer, and
+through the scheduler's collect and dispatch sides to withdraw a decode start
+at the CRC check and to act in the OSD queue, all in its own cycle. Payload
+types are the structs of ``rwb_pkg``.
 
 .. code-block:: text
 
@@ -449,9 +453,9 @@ or arrives ahead of it is kept in a pending register, with its ``tlast``
 and occasion number, until a bind that is not aborted is at the head. It is
 then used before the port, and ``s_axis_tready`` is low meanwhile.
 
-- Both readies come from flops, so neither depends on the port's inputs in
-  the same cycle. They are formed as if there were no abort and then cleared
-  by it, which keeps the abort off the long paths. ``s_axis_tready`` is also
+- Both readies are formed from flops, so neither depends on the port's
+  inputs in the same cycle. They are formed as if there were no abort and then cleared
+  by it, so the abort adds one gate to them. ``s_axis_tready`` is also
   cleared in the cycle of the abort pulse itself, so the port takes no beat
   then, and a first beat offered in that cycle stays on the bus for the next
   bind that is not aborted.
