@@ -455,9 +455,13 @@ hang is open. Each line gives the issue, then its reason.
   At AL2 and above most lost frames have several wrong basis decisions,
   which order 1 cannot repair, and at AL1/56 the false-alarm limit holds
   the threshold at 1,344.
-- **`osd_budget_slow_occasion` seed 1 ran out of wall-clock time in the
-  simulator** in one `.ci/run` on a machine loaded by layouts beside it; it
-  was not rerun alone.
+- **A top-level run hung in the simulator's batch without a cause found**:
+  `osd_budget_slow_occasion` seed 1, the last row of the batch, printed
+  nothing and ran into the 900 s row time-out in two `.ci/run`s on commits
+  f522208 and bc3f84e, and passed in a third on bc3f84e, alone, in 24
+  copies and in a full batch beside other work (12 to 30 s). Since then
+  every row runs on one thread along one repeatable path (`tools/`), which
+  has not hung in the runs made since, too few to show the hang gone.
 - **The layout of the construction unit fails** (278 router DRC
   violations, M4 spacing and M5 via shorts at the pin edge of one of its two
   `fakeregfile_128x64` position store macros, `make pnr
