@@ -2386,142 +2386,131 @@ OSD with early rejection
 
 ``make osd-targets-reject`` runs ``python3 dv/model/osd_targets.py
 --reset-values --early-reject V0 ... V19`` at the reset OSD values, with
-every eight-path decode tested at ``REJECT_THRESHOLDS``. The figures of
-this section were measured at release 1.2's ratio thresholds and at the
-earlier OSD thresholds (4,096 to 19,648, listed under Measurement), and
-have not been run at the current reset values. A rejected decode
-goes to OSD as any failed one. The candidates and frames are those of the
-OSD target run, with its seeds, 100,000 noise-only candidates and 20,000
-frames per pair. Each rejected noise-only candidate and each rejected lost
-frame is also decoded without rejection, so the run gives the false alarms
-and the recovery without the bit on the same trials. ``ADAPTIVE=1`` decodes
-in adaptive mode at ``ESC_THRESHOLDS``, and ``OSD_REJECT_SIZES`` sets the
-sizes (40 and 56 bits by default). We ran it at 40 and 56 bits without and
-with ``adaptive`` at release 1.1's ``ESC_THRESHOLD`` (288 s and 350 s on 4
-processes), and at 12 and 41 bits without ``adaptive`` (234 s). The run
-at 12 and 41 bits was made again on commit 197c12e and gave the table
-below again (902 s on 1 process).
+every eight-path decode tested at ``REJECT_THRESHOLDS`` (the reset
+``BASE`` and ``SLOPE`` pairs when empty). A rejected decode goes to OSD as
+any failed one. The candidates and frames are those of the OSD target run,
+with its seeds, 100,000 noise-only candidates in each of the tuning and
+fresh sets and 20,000 frames per pair, so the false-alarm limit is 10 per
+set. Each rejected noise-only candidate and each rejected lost frame is
+also decoded without rejection, so the run gives the false alarms and the
+recovery without the bit on the same trials. ``ADAPTIVE=1`` decodes in
+adaptive mode at ``ESC_THRESHOLDS``, and ``OSD_REJECT_SIZES`` sets the
+sizes (40 and 56 bits by default).
 
-At 40 and 56 bits no noise-only candidate and no frame was rejected, in
-either mode. The false alarms are those of the OSD target run, 8 to 10 per
-100,000 candidates with eight RNTIs, and without ``adaptive`` the recovered
-fractions are those of the OSD target run (52.1% at AL1 with 40 bits). In
-adaptive mode at release 1.1's values, on 20,000 frames per pair, OSD recovers 52.3%, 14.2%, 15.5%,
-16.0%, 1.6%, 0.8%, 1.1%, 0.3%, 1.0% and 0.3% of the lost frames (classes 0
-to 9). We ran both modes at 40 and 56 bits again on commit 197c12e, with
-``adaptive`` at the current reset values of ``ESC_THRESHOLD`` (337 s and
-467 s on 4 processes). Again no noise-only candidate and no lost frame was
-rejected, and the false alarms were 8 to 10 per pair. In adaptive mode OSD
-then recovers 52.0%, 12.7%, 15.4%, 15.9%, 1.6%, 0.7%, 1.0%, 0.2%, 0.9% and
-0.2% of the lost frames.
+``make osd-targets-reject OSD_REJECT_SIZES="12 41"`` on commit bc3f84e
+took 2,586 s on 2 processes beside another run of two processes and a CI
+run, and met the false-alarm target. Note that the ``threshold`` column
+that the run prints gives the register value of the wrong class (it is
+indexed by the OSD class), so the table takes the pairs from the reset
+table.
 
-.. list-table:: OSD at 12 and 41 bits with early rejection, reset OSD values, 100,000 noise-only candidates and 20,000 frames per pair
+.. list-table:: OSD at 12 and 41 bits with early rejection, reset OSD and rejection values, ``make osd-targets-reject OSD_REJECT_SIZES="12 41"``, 100,000 noise-only candidates per set and 20,000 frames per pair
    :header-rows: 1
 
    * - AL
      - A
-     - REJECT_THRESHOLD
-     - Noise-only candidates rejected
-     - OSD false alarms, with / without rejection
+     - BASE, SLOPE
+     - Noise-only candidates rejected (tuning, fresh)
+     - OSD false alarms, 8 RNTIs (tuning, fresh), with / without rejection
      - Lost frames, with / without rejection
      - Lost frames rejected
      - Recovered, of all lost / of those lost without rejection
    * - 1
      - 12
-     - 10,135
-     - 3,235
-     - 0 / 0
-     - 2,124 / 2,104
-     - 60
+     - 3,988, 8,226
+     - 3,152, 3,262
+     - 0, 0 / 0, 0
+     - 2,123 / 2,104
+     - 51
      - 0.000 / 0.000
    * - 1
      - 41
-     - 3,951
-     - 571
-     - 0 / 0
-     - 1,887 / 1,875
-     - 44
+     - 1,356, 4,058
+     - 615, 587
+     - 0, 0 / 0, 0
+     - 1,884 / 1,875
+     - 35
      - 0.000 / 0.000
    * - 2
      - 12
-     - 15,891
-     - 9,462
-     - 0 / 0
-     - 2,079 / 2,062
-     - 64
+     - 242, 11,713
+     - 1,333, 1,242
+     - 0, 0 / 0, 0
+     - 2,073 / 2,062
+     - 17
      - 0.000 / 0.000
    * - 2
      - 41
-     - 10,027
-     - 25,723
-     - 0 / 0
-     - 1,992 / 1,976
-     - 172
-     - 0.086 / 0.087
+     - 3,449, 4,058
+     - 20,771, 21,038
+     - 0, 0 / 0, 0
+     - 1,998 / 1,976
+     - 139
+     - 0.068 / 0.068
    * - 4
      - 12
-     - 20,520
-     - 13,410
-     - 0 / 0
-     - 2,129 / 2,115
-     - 58
-     - 0.007 / 0.007
+     - 3,496, 3,607
+     - 6,486, 6,415
+     - 0, 0 / 0, 0
+     - 2,125 / 2,115
+     - 27
+     - 0.004 / 0.003
    * - 4
      - 41
-     - 15,763
-     - 47,787
-     - 0 / 0
-     - 2,011 / 1,993
-     - 273
+     - 3,544, 2,850
+     - 39,341, 39,168
+     - 0, 0 / 0, 0
+     - 2,007 / 1,993
+     - 180
      - 0.011 / 0.012
    * - 8
      - 12
-     - 17,001
-     - 2,200
-     - 0 / 0
-     - 1,914 / 1,900
-     - 44
-     - 0.006 / 0.006
+     - 253, 2,252
+     - 2,891, 2,882
+     - 0, 0 / 0, 0
+     - 1,920 / 1,900
+     - 61
+     - 0.004 / 0.004
    * - 8
      - 41
-     - 13,608
-     - 7,340
-     - 0 / 0
-     - 1,873 / 1,852
-     - 185
+     - 1,319, 1,779
+     - 4,760, 4,543
+     - 0, 0 / 0, 0
+     - 1,861 / 1,852
+     - 125
      - 0.009 / 0.009
    * - 16
      - 12
-     - 12,519
-     - 663
-     - 0 / 0
-     - 1,989 / 1,975
-     - 36
-     - 0.009 / 0.009
+     - 741, 1,581
+     - 984, 951
+     - 0, 0 / 0, 0
+     - 1,994 / 1,975
+     - 52
+     - 0.006 / 0.006
    * - 16
      - 41
-     - 10,209
-     - 848
-     - 0 / 0
-     - 2,000 / 1,976
-     - 150
+     - 8,034, 304
+     - 1,235, 1,247
+     - 0, 0 / 0, 0
+     - 2,006 / 1,976
+     - 180
      - 0.007 / 0.008
 
-At 12 and 41 bits rejection adds 12 to 24 lost frames per 20,000 at the
-10% point, in line with the loss limit, and OSD recovers the lost frames as
-well with rejection as without it. No noise-only candidate gave a false
-alarm with or without rejection. Note that OSD recovers at most 8.7% of the
-lost frames at these sizes, because the reset OSD thresholds were set at 40
-and 56 bits.
+No noise-only candidate of either set gave a false alarm with or without
+rejection. Rejection loses 9 to 30 frames per 20,000 that eight-path
+decoding decodes at the 10% point. That is more than one in 1,000 of the
+decoded frames at AL1 and AL8 with 12 bits, AL2 with 41 bits and AL16 with
+12 and 41 bits (at most 30 in 18,024 at AL16 with 41 bits), on seeds
+other than those of the threshold search. OSD recovers the lost frames as
+well with rejection as without it, at most 6.8% of them (AL2 with 41
+bits), because the reset OSD thresholds are set at 40 and 56 bits.
 
-``make osd-targets-reject ADAPTIVE=1 OSD_REJECT_SIZES="12 41"`` on commit
-197c12e (360 s on 3 processes) decodes the same trials in adaptive mode at
-the reset ``ESC_THRESHOLD`` values. 99,999 or 100,000 of each pair's
-noise-only candidates escalate, the same candidates as above are rejected,
-and none gives a false alarm with or without rejection. Rejection adds 8
-to 19 lost frames per 20,000 (2,112 against 2,095 at AL1 with 12 bits, the
-most), and OSD recovers the same fraction of the lost frames as without
-rejection, at most 8.7% (AL2 with 41 bits) and 0.0% to 1.1% elsewhere.
+The run at 40 and 56 bits, without and with ``adaptive``, and the run at 12
+and 41 bits with ``adaptive`` were not repeated at the present OSD and
+rejection values, because they did not fit in the time of the last
+measurement on the shared machine. At the earlier OSD thresholds (4,096 to
+19,648) and release 1.2's ratio thresholds no noise-only candidate and no
+lost frame of 40 or 56 bits was rejected, in either mode.
 
 PBCH
 ----
