@@ -1479,101 +1479,98 @@ empty) and at the reset OSD values. Every noise-only candidate takes the
 two-path decode, the eight-path decode when it escalates, and OSD on the
 final outcome when that fails, as an adaptive job does. The frames at each
 pair's 10% point are decoded the same way. The candidates and frames of a
-pair share their seeds with the tuning set of the OSD target run. The
-tables of this section were measured at the earlier OSD thresholds (4,096
-to 19,648, listed under Measurement) and have not been run at the current
-reset values. The last run, on commit
-197c12e at those values, used the target's defaults of 100,000
-noise-only candidates and 2,500 frames per pair and took 392 s on 3
-processes.
+pair share their seeds with the OSD target run, with 100,000 candidates in
+each of the tuning and fresh sets and 2,500 frames per pair, so the
+false-alarm limit on the fresh set is 10. The last run, on commit bc3f84e, took
+2,910 s on 2 processes beside another run of two processes and a CI run,
+and met the false-alarm target.
 
-.. list-table:: Noise-only candidates in adaptive mode at the reset values, ``make osd-targets-adaptive``, 100,000 per pair, 8 RNTIs
+.. list-table:: Noise-only candidates in adaptive mode at the reset values, ``make osd-targets-adaptive``, 100,000 per pair in each set, 8 RNTIs
    :header-rows: 1
 
    * - AL
      - A
      - ESC_THRESHOLD
-     - Escalated
-     - List passes, adaptive
-     - List passes, eight paths alone
-     - OSD false alarms
+     - Escalated (tuning, fresh)
+     - List passes, adaptive (tuning, fresh)
+     - List passes, eight paths alone (tuning, fresh)
+     - OSD false alarms (tuning, fresh)
    * - 1
      - 40
      - 155
-     - 100,000
-     - 0
-     - 0
-     - 9
+     - 100,000, 100,000
+     - 0, 0
+     - 0, 0
+     - 1, 7
    * - 1
      - 56
      - 66
-     - 100,000
-     - 3
-     - 3
-     - 10
+     - 100,000, 100,000
+     - 3, 0
+     - 3, 0
+     - 3, 8
    * - 2
      - 40
      - 448
-     - 100,000
-     - 1
-     - 1
-     - 10
+     - 100,000, 100,000
+     - 1, 0
+     - 1, 0
+     - 5, 5
    * - 2
      - 56
      - 308
-     - 100,000
-     - 0
-     - 0
-     - 9
+     - 100,000, 100,000
+     - 0, 0
+     - 0, 0
+     - 3, 5
    * - 4
      - 40
      - 1,128
-     - 100,000
-     - 0
-     - 0
-     - 9
+     - 100,000, 100,000
+     - 0, 1
+     - 0, 1
+     - 4, 0
    * - 4
      - 56
      - 923
-     - 100,000
-     - 0
-     - 0
-     - 8
+     - 100,000, 100,000
+     - 0, 0
+     - 0, 0
+     - 4, 6
    * - 8
      - 40
      - 1,826
-     - 99,999
-     - 2
-     - 1
-     - 9
+     - 99,999, 100,000
+     - 2, 1
+     - 1, 1
+     - 6, 6
    * - 8
      - 56
      - 1,557
-     - 100,000
-     - 1
-     - 1
-     - 9
+     - 100,000, 100,000
+     - 1, 1
+     - 1, 1
+     - 6, 3
    * - 16
      - 40
      - 2,654
-     - 100,000
-     - 0
-     - 0
-     - 10
+     - 100,000, 100,000
+     - 0, 0
+     - 0, 0
+     - 5, 5
    * - 16
      - 56
      - 2,300
-     - 100,000
-     - 0
-     - 0
-     - 8
+     - 100,000, 100,000
+     - 0, 1
+     - 0, 1
+     - 4, 7
 
-Every candidate but one escalates. That one, at AL8 with 40 bits, passed at
-two paths, where eight paths alone does not pass it. OSD therefore sees the
-same candidates as in a job without ``adaptive``, and every pair gives the
-same false alarms as the OSD target run, 8 to 10 in 100,000, within the
-limit of 10. In every class the largest threshold within the limit with
-eight RNTIs is the reset value.
+Every candidate but one escalates. That one, at AL8 with 40 bits in the
+tuning set, passed at two paths, where eight paths alone does not pass it.
+OSD therefore sees nearly the same candidates as in a job without
+``adaptive``. Every pair meets the target on the fresh set, with 0 to 8
+false alarms against the limit of 10, and the tuning set gives 1 to 6.
 
 .. list-table:: Frames lost in adaptive mode at the 10% point, recovered by OSD at the reset values, ``make osd-targets-adaptive``, 2,500 frames per pair
    :header-rows: 1
@@ -1589,23 +1586,23 @@ eight RNTIs is the reset value.
      - 40
      - 2.12
      - 239
-     - 136
-     - 0.569
-     - 0.521
+     - 107
+     - 0.448
+     - 0.403
    * - 1
      - 56
      - 3.91
      - 212
-     - 19
-     - 0.090
-     - 0.128
+     - 8
+     - 0.038
+     - 0.048
    * - 2
      - 40
      - -1.79
      - 234
      - 40
      - 0.171
-     - 0.154
+     - 0.153
    * - 2
      - 56
      - -0.58
@@ -1659,7 +1656,8 @@ eight RNTIs is the reset value.
 No lost frame was accepted with a wrong payload. With 212 to 287 lost
 frames per pair the fractions are coarse, and above AL2 they rest on one to
 six frames. As in the OSD target run, the recovery target of one fifth is
-met at AL1 with 40 bits only.
+met at AL1 with 40 bits only (44.8%), and the run prints the recovery miss
+at the other required pairs.
 
 Rejection thresholds
 --------------------
@@ -2390,8 +2388,8 @@ every eight-path decode tested at ``REJECT_THRESHOLDS`` (the reset
 ``BASE`` and ``SLOPE`` pairs when empty). A rejected decode goes to OSD as
 any failed one. The candidates and frames are those of the OSD target run,
 with its seeds, 100,000 noise-only candidates in each of the tuning and
-fresh sets and 20,000 frames per pair, so the false-alarm limit is 10 per
-set. Each rejected noise-only candidate and each rejected lost frame is
+fresh sets and 20,000 frames per pair, so the false-alarm limit on the
+fresh set is 10. Each rejected noise-only candidate and each rejected lost frame is
 also decoded without rejection, so the run gives the false alarms and the
 recovery without the bit on the same trials. ``ADAPTIVE=1`` decodes in
 adaptive mode at ``ESC_THRESHOLDS``, and ``OSD_REJECT_SIZES`` sets the
