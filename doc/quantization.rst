@@ -2389,9 +2389,9 @@ every eight-path decode tested at ``REJECT_THRESHOLDS`` (the reset
 any failed one. The candidates and frames are those of the OSD target run,
 with its seeds, 100,000 noise-only candidates in each of the tuning and
 fresh sets and 20,000 frames per pair, so the false-alarm limit on the
-fresh set is 10. Each rejected noise-only candidate and each rejected lost frame is
-also decoded without rejection, so the run gives the false alarms and the
-recovery without the bit on the same trials. ``ADAPTIVE=1`` decodes in
+fresh set is 10. Each rejected noise-only candidate and each rejected lost
+frame is also decoded without rejection, so the run gives the false alarms
+and the recovery without the bit on the same trials. ``ADAPTIVE=1`` decodes in
 adaptive mode at ``ESC_THRESHOLDS``, and ``OSD_REJECT_SIZES`` sets the
 sizes (40 and 56 bits by default).
 
@@ -2495,8 +2495,8 @@ table.
      - 0.007 / 0.008
 
 No noise-only candidate of either set gave a false alarm with or without
-rejection. Rejection loses 9 to 30 frames per 20,000 that eight-path
-decoding decodes at the 10% point. That is more than one in 1,000 of the
+rejection. Rejection loses 9 to 30 of the 20,000 frames at the 10% point
+that eight-path decoding decodes. That is more than one in 1,000 of the
 decoded frames at AL1 and AL8 with 12 bits, AL2 with 41 bits and AL16 with
 12 and 41 bits (at most 30 in 18,024 at AL16 with 41 bits), on seeds
 other than those of the threshold search. OSD recovers the lost frames as
