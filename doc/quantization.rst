@@ -2503,12 +2503,15 @@ other than those of the threshold search. OSD recovers the lost frames as
 well with rejection as without it, at most 6.8% of them (AL2 with 41
 bits), because the reset OSD thresholds are set at 40 and 56 bits.
 
-The run at 40 and 56 bits, without and with ``adaptive``, and the run at 12
-and 41 bits with ``adaptive`` were not repeated at the present OSD and
-rejection values, because they did not fit in the time of the last
-measurement on the shared machine. At the earlier OSD thresholds (4,096 to
-19,648) and release 1.2's ratio thresholds no noise-only candidate and no
-lost frame of 40 or 56 bits was rejected, in either mode.
+At 40 and 56 bits without ``adaptive`` (``make osd-targets-reject`` on
+commit 40168b5, whose model is that of bc3f84e, 1,293 s on 4 processes
+for the trials, with the tables printed again by ``--load``) rejection
+rejects 0 to 799 noise-only candidates per pair and set and 0 to 28 lost
+frames, and changes no false alarm (1 to 6 on the tuning set, 0 to 8 on
+the fresh set, limit 10). It adds 20 lost frames at AL2 with 40 bits and
+none elsewhere, and the recovered fractions are those of the OSD target
+run. The runs with ``adaptive``, at 40 and 56 bits and at 12 and 41 bits,
+were not repeated at the present values.
 
 PBCH
 ----
