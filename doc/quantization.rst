@@ -1479,101 +1479,98 @@ empty) and at the reset OSD values. Every noise-only candidate takes the
 two-path decode, the eight-path decode when it escalates, and OSD on the
 final outcome when that fails, as an adaptive job does. The frames at each
 pair's 10% point are decoded the same way. The candidates and frames of a
-pair share their seeds with the tuning set of the OSD target run. The
-tables of this section were measured at the earlier OSD thresholds (4,096
-to 19,648, listed under Measurement) and have not been run at the current
-reset values. The last run, on commit
-197c12e at those values, used the target's defaults of 100,000
-noise-only candidates and 2,500 frames per pair and took 392 s on 3
-processes.
+pair share their seeds with the OSD target run, with 100,000 candidates in
+each of the tuning and fresh sets and 2,500 frames per pair, so the
+false-alarm limit on the fresh set is 10. The last run, on commit bc3f84e, took
+2,910 s on 2 processes beside another run of two processes and a CI run,
+and met the false-alarm target.
 
-.. list-table:: Noise-only candidates in adaptive mode at the reset values, ``make osd-targets-adaptive``, 100,000 per pair, 8 RNTIs
+.. list-table:: Noise-only candidates in adaptive mode at the reset values, ``make osd-targets-adaptive``, 100,000 per pair in each set, 8 RNTIs
    :header-rows: 1
 
    * - AL
      - A
      - ESC_THRESHOLD
-     - Escalated
-     - List passes, adaptive
-     - List passes, eight paths alone
-     - OSD false alarms
+     - Escalated (tuning, fresh)
+     - List passes, adaptive (tuning, fresh)
+     - List passes, eight paths alone (tuning, fresh)
+     - OSD false alarms (tuning, fresh)
    * - 1
      - 40
      - 155
-     - 100,000
-     - 0
-     - 0
-     - 9
+     - 100,000, 100,000
+     - 0, 0
+     - 0, 0
+     - 1, 7
    * - 1
      - 56
      - 66
-     - 100,000
-     - 3
-     - 3
-     - 10
+     - 100,000, 100,000
+     - 3, 0
+     - 3, 0
+     - 3, 8
    * - 2
      - 40
      - 448
-     - 100,000
-     - 1
-     - 1
-     - 10
+     - 100,000, 100,000
+     - 1, 0
+     - 1, 0
+     - 5, 5
    * - 2
      - 56
      - 308
-     - 100,000
-     - 0
-     - 0
-     - 9
+     - 100,000, 100,000
+     - 0, 0
+     - 0, 0
+     - 3, 5
    * - 4
      - 40
      - 1,128
-     - 100,000
-     - 0
-     - 0
-     - 9
+     - 100,000, 100,000
+     - 0, 1
+     - 0, 1
+     - 4, 0
    * - 4
      - 56
      - 923
-     - 100,000
-     - 0
-     - 0
-     - 8
+     - 100,000, 100,000
+     - 0, 0
+     - 0, 0
+     - 4, 6
    * - 8
      - 40
      - 1,826
-     - 99,999
-     - 2
-     - 1
-     - 9
+     - 99,999, 100,000
+     - 2, 1
+     - 1, 1
+     - 6, 6
    * - 8
      - 56
      - 1,557
-     - 100,000
-     - 1
-     - 1
-     - 9
+     - 100,000, 100,000
+     - 1, 1
+     - 1, 1
+     - 6, 3
    * - 16
      - 40
      - 2,654
-     - 100,000
-     - 0
-     - 0
-     - 10
+     - 100,000, 100,000
+     - 0, 0
+     - 0, 0
+     - 5, 5
    * - 16
      - 56
      - 2,300
-     - 100,000
-     - 0
-     - 0
-     - 8
+     - 100,000, 100,000
+     - 0, 1
+     - 0, 1
+     - 4, 7
 
-Every candidate but one escalates. That one, at AL8 with 40 bits, passed at
-two paths, where eight paths alone does not pass it. OSD therefore sees the
-same candidates as in a job without ``adaptive``, and every pair gives the
-same false alarms as the OSD target run, 8 to 10 in 100,000, within the
-limit of 10. In every class the largest threshold within the limit with
-eight RNTIs is the reset value.
+Every candidate but one escalates. That one, at AL8 with 40 bits in the
+tuning set, passed at two paths, where eight paths alone does not pass it.
+OSD therefore sees nearly the same candidates as in a job without
+``adaptive``. Every pair meets the target on the fresh set, with 0 to 8
+false alarms against the limit of 10, and the tuning set gives 1 to 6.
 
 .. list-table:: Frames lost in adaptive mode at the 10% point, recovered by OSD at the reset values, ``make osd-targets-adaptive``, 2,500 frames per pair
    :header-rows: 1
@@ -1589,23 +1586,23 @@ eight RNTIs is the reset value.
      - 40
      - 2.12
      - 239
-     - 136
-     - 0.569
-     - 0.521
+     - 107
+     - 0.448
+     - 0.403
    * - 1
      - 56
      - 3.91
      - 212
-     - 19
-     - 0.090
-     - 0.128
+     - 8
+     - 0.038
+     - 0.048
    * - 2
      - 40
      - -1.79
      - 234
      - 40
      - 0.171
-     - 0.154
+     - 0.153
    * - 2
      - 56
      - -0.58
@@ -1659,7 +1656,8 @@ eight RNTIs is the reset value.
 No lost frame was accepted with a wrong payload. With 212 to 287 lost
 frames per pair the fractions are coarse, and above AL2 they rest on one to
 six frames. As in the OSD target run, the recovery target of one fifth is
-met at AL1 with 40 bits only.
+met at AL1 with 40 bits only (44.8%), and the run prints the recovery miss
+at the other required pairs.
 
 Rejection thresholds
 --------------------
@@ -2386,143 +2384,131 @@ OSD with early rejection
 
 ``make osd-targets-reject`` runs ``python3 dv/model/osd_targets.py
 --reset-values --early-reject V0 ... V19`` at the reset OSD values, with
-every eight-path decode tested at ``REJECT_THRESHOLDS``. The figures of
-this section were measured at release 1.2's ratio thresholds and at the
-earlier OSD thresholds (4,096 to 19,648, listed under Measurement), and
-have not been run at the current reset values. A rejected decode
-goes to OSD as any failed one. The candidates and frames are those of the
-OSD target run, with its seeds, 100,000 noise-only candidates and 20,000
-frames per pair. Each rejected noise-only candidate and each rejected lost
+every eight-path decode tested at ``REJECT_THRESHOLDS`` (the reset
+``BASE`` and ``SLOPE`` pairs when empty). A rejected decode goes to OSD as
+any failed one. The candidates and frames are those of the OSD target run,
+with its seeds, 100,000 noise-only candidates in each of the tuning and
+fresh sets and 20,000 frames per pair, so the false-alarm limit on the
+fresh set is 10. Each rejected noise-only candidate and each rejected lost
 frame is also decoded without rejection, so the run gives the false alarms
-and the recovery without the bit on the same trials. ``ADAPTIVE=1`` decodes
-in adaptive mode at ``ESC_THRESHOLDS``, and ``OSD_REJECT_SIZES`` sets the
-sizes (40 and 56 bits by default). We ran it at 40 and 56 bits without and
-with ``adaptive`` at release 1.1's ``ESC_THRESHOLD`` (288 s and 350 s on 4
-processes), and at 12 and 41 bits without ``adaptive`` (234 s). The run
-at 12 and 41 bits was made again on commit 197c12e and gave the table
-below again (902 s on 1 process).
+and the recovery without the bit on the same trials. ``ADAPTIVE=1`` decodes in
+adaptive mode at ``ESC_THRESHOLDS``, and ``OSD_REJECT_SIZES`` sets the
+sizes (40 and 56 bits by default).
 
-At 40 and 56 bits no noise-only candidate and no frame was rejected, in
-either mode. The false alarms are those of the OSD target run at the
-earlier thresholds, 8 to 10 per 100,000 candidates with eight RNTIs, and
-without ``adaptive`` the recovered fractions are those of that run (52.1%
-at AL1 with 40 bits). In
-adaptive mode at release 1.1's values, on 20,000 frames per pair, OSD recovers 52.3%, 14.2%, 15.5%,
-16.0%, 1.6%, 0.8%, 1.1%, 0.3%, 1.0% and 0.3% of the lost frames (classes 0
-to 9). We ran both modes at 40 and 56 bits again on commit 197c12e, with
-``adaptive`` at the current reset values of ``ESC_THRESHOLD`` (337 s and
-467 s on 4 processes). Again no noise-only candidate and no lost frame was
-rejected, and the false alarms were 8 to 10 per pair. In adaptive mode OSD
-then recovers 52.0%, 12.7%, 15.4%, 15.9%, 1.6%, 0.7%, 1.0%, 0.2%, 0.9% and
-0.2% of the lost frames.
+``make osd-targets-reject OSD_REJECT_SIZES="12 41"`` on commit bc3f84e
+took 2,586 s on 2 processes beside another run of two processes and a CI
+run, and met the false-alarm target.
 
-.. list-table:: OSD at 12 and 41 bits with early rejection, reset OSD values, 100,000 noise-only candidates and 20,000 frames per pair
+.. list-table:: OSD at 12 and 41 bits with early rejection, reset OSD and rejection values, ``make osd-targets-reject OSD_REJECT_SIZES="12 41"``, 100,000 noise-only candidates per set and 20,000 frames per pair
    :header-rows: 1
 
    * - AL
      - A
-     - REJECT_THRESHOLD
-     - Noise-only candidates rejected
-     - OSD false alarms, with / without rejection
+     - BASE, SLOPE
+     - Noise-only candidates rejected (tuning, fresh)
+     - OSD false alarms, 8 RNTIs (tuning, fresh), with / without rejection
      - Lost frames, with / without rejection
      - Lost frames rejected
      - Recovered, of all lost / of those lost without rejection
    * - 1
      - 12
-     - 10,135
-     - 3,235
-     - 0 / 0
-     - 2,124 / 2,104
-     - 60
+     - 3,988, 8,226
+     - 3,152, 3,262
+     - 0, 0 / 0, 0
+     - 2,123 / 2,104
+     - 51
      - 0.000 / 0.000
    * - 1
      - 41
-     - 3,951
-     - 571
-     - 0 / 0
-     - 1,887 / 1,875
-     - 44
+     - 1,356, 4,058
+     - 615, 587
+     - 0, 0 / 0, 0
+     - 1,884 / 1,875
+     - 35
      - 0.000 / 0.000
    * - 2
      - 12
-     - 15,891
-     - 9,462
-     - 0 / 0
-     - 2,079 / 2,062
-     - 64
+     - 242, 11,713
+     - 1,333, 1,242
+     - 0, 0 / 0, 0
+     - 2,073 / 2,062
+     - 17
      - 0.000 / 0.000
    * - 2
      - 41
-     - 10,027
-     - 25,723
-     - 0 / 0
-     - 1,992 / 1,976
-     - 172
-     - 0.086 / 0.087
+     - 3,449, 4,058
+     - 20,771, 21,038
+     - 0, 0 / 0, 0
+     - 1,998 / 1,976
+     - 139
+     - 0.068 / 0.068
    * - 4
      - 12
-     - 20,520
-     - 13,410
-     - 0 / 0
-     - 2,129 / 2,115
-     - 58
-     - 0.007 / 0.007
+     - 3,496, 3,607
+     - 6,486, 6,415
+     - 0, 0 / 0, 0
+     - 2,125 / 2,115
+     - 27
+     - 0.004 / 0.003
    * - 4
      - 41
-     - 15,763
-     - 47,787
-     - 0 / 0
-     - 2,011 / 1,993
-     - 273
+     - 3,544, 2,850
+     - 39,341, 39,168
+     - 0, 0 / 0, 0
+     - 2,007 / 1,993
+     - 180
      - 0.011 / 0.012
    * - 8
      - 12
-     - 17,001
-     - 2,200
-     - 0 / 0
-     - 1,914 / 1,900
-     - 44
-     - 0.006 / 0.006
+     - 253, 2,252
+     - 2,891, 2,882
+     - 0, 0 / 0, 0
+     - 1,920 / 1,900
+     - 61
+     - 0.004 / 0.004
    * - 8
      - 41
-     - 13,608
-     - 7,340
-     - 0 / 0
-     - 1,873 / 1,852
-     - 185
+     - 1,319, 1,779
+     - 4,760, 4,543
+     - 0, 0 / 0, 0
+     - 1,861 / 1,852
+     - 125
      - 0.009 / 0.009
    * - 16
      - 12
-     - 12,519
-     - 663
-     - 0 / 0
-     - 1,989 / 1,975
-     - 36
-     - 0.009 / 0.009
+     - 741, 1,581
+     - 984, 951
+     - 0, 0 / 0, 0
+     - 1,994 / 1,975
+     - 52
+     - 0.006 / 0.006
    * - 16
      - 41
-     - 10,209
-     - 848
-     - 0 / 0
-     - 2,000 / 1,976
-     - 150
+     - 8,034, 304
+     - 1,235, 1,247
+     - 0, 0 / 0, 0
+     - 2,006 / 1,976
+     - 180
      - 0.007 / 0.008
 
-At 12 and 41 bits rejection adds 12 to 24 lost frames per 20,000 at the
-10% point, in line with the loss limit, and OSD recovers the lost frames as
-well with rejection as without it. No noise-only candidate gave a false
-alarm with or without rejection. Note that OSD recovers at most 8.7% of the
-lost frames at these sizes, because the reset OSD thresholds were set at 40
-and 56 bits.
+No noise-only candidate of either set gave a false alarm with or without
+rejection. Rejection loses 9 to 30 of the 20,000 frames at the 10% point
+that eight-path decoding decodes. That is more than one in 1,000 of the
+decoded frames at AL1 and AL8 with 12 bits, AL2 with 41 bits and AL16 with
+12 and 41 bits (at most 30 in 18,024 at AL16 with 41 bits), on seeds
+other than those of the threshold search. OSD recovers the lost frames as
+well with rejection as without it, at most 6.8% of them (AL2 with 41
+bits), because the reset OSD thresholds are set at 40 and 56 bits.
 
-``make osd-targets-reject ADAPTIVE=1 OSD_REJECT_SIZES="12 41"`` on commit
-197c12e (360 s on 3 processes) decodes the same trials in adaptive mode at
-the reset ``ESC_THRESHOLD`` values. 99,999 or 100,000 of each pair's
-noise-only candidates escalate, the same candidates as above are rejected,
-and none gives a false alarm with or without rejection. Rejection adds 8
-to 19 lost frames per 20,000 (2,112 against 2,095 at AL1 with 12 bits, the
-most), and OSD recovers the same fraction of the lost frames as without
-rejection, at most 8.7% (AL2 with 41 bits) and 0.0% to 1.1% elsewhere.
+At 40 and 56 bits without ``adaptive`` (``make osd-targets-reject`` on
+commit 40168b5, whose model is that of bc3f84e, 1,293 s on 4 processes
+for the trials, with the tables printed again by ``--load``) rejection
+rejects 0 to 799 noise-only candidates per pair and set and 0 to 28 lost
+frames, and changes no false alarm (1 to 6 on the tuning set, 0 to 8 on
+the fresh set, limit 10). It adds 20 lost frames at AL2 with 40 bits and
+none elsewhere, and the recovered fractions are those of the OSD target
+run. The runs with ``adaptive``, at 40 and 56 bits and at 12 and 41 bits,
+were not repeated at the present values.
 
 PBCH
 ----
