@@ -721,7 +721,7 @@ def report_rejection(name, noise, rejected, frames, settings, rejection):
         before = [frame for frame in lost if frame["lost without rejection"]]
         was_rejected, plain_pass = rejected[key]
         plain = (plain_pass,) + tuple(noise[key][1:])
-        print(f"{label(key)} {rejection[osd_class(*key)]:9d}  {was_rejected.size:10d}  "
+        print(f"{label(key)} {rejection[reject_class(*key)]:9d}  {was_rejected.size:10d}  "
               f"{int(was_rejected.sum()):8d}  {false_alarms(noise[key], threshold, floor, RNTIS):6d}  "
               f"{false_alarms(plain, threshold, floor, RNTIS):7d}  "
               f"{len(lost):4d}  {sum(frame['rejected'] for frame in lost):8d}  {len(before):12d}  "
