@@ -329,8 +329,7 @@ only checker assertions, test scenarios, proof environments and notes
 changed since. Figures without a commit come from the runs on earlier
 commits that the table names or, for the coverage, proof and mutant
 figures, from the CI runs in How CI uses the cores. The `make perf` figures
-were last given on commit 1d6ec18, before the abort timing and the present
-OSD reset values, and were not rerun on this RTL.
+are those of the CI run on commit bc3f84e (this RTL).
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
@@ -362,12 +361,12 @@ OSD reset values, and were not rerun on this RTL.
 | Layout at 2,353 ps, WC and BC, unit by unit (below) | routed, no DRC violation, setup, hold, recovery and removal slack 0 ps or more | 9 of the 10 units laid out on commits 3d6cd88 and 64e2c49 meet it, at worst +188.9 ps setup and +248.3 ps recovery (WC, `rwb_decode_path`) and +8.0 ps hold and removal (WC, `rwb_result_buffer`). `rwb_code_construct` fails with 278 router DRC violations. `rwb_regs`, `rwb_soft_buffer`, `rwb_job_engine` and `rwb_scheduler`, laid out on commit f522208 (this RTL), meet it | `make pnr` |
 | Routed netlists against their RTL | all proved | the 13 units laid out on commits 3d6cd88, 64e2c49 and f522208 proved, `rwb_code_construct` included | `make equiv` |
 | Synthesized top, `smoke` from X, control outputs after the reset | passes, all known | passes on the netlist of commit bc3f84e (842,527 cells, 171 s with the synthesis) | `make gate` |
-| Top-level tests against the model | all pass | 286 runs passed and the 2 known failing ones failed, in the simulator and in Verilator, in a `.ci/run` on commit 19f6fdd that was stopped after `make test` (its model tests then failed on a shared register list, fixed since). Coverage was not run on this RTL | `make test` |
-| Line and branch coverage of `rtl/`, top-level tests and ten unit benches | 90% each | 98.9% of lines, 98.4% of branches, in both CI runs on commit a673786 | `make coverage` |
-| Test plan cover points | each hit, or listed as a known miss | 59 of 59 hit (10 of them for two-path lanes and escalations and 5 for early rejection), in the same run | `make coverage` |
-| Formal proofs (23 proofs and their cover runs, 7 of them on two-path decoding or adaptive jobs, 9 with the rejection verdict free and 1 of the second OSD admission check) | all pass | all pass in both CI runs on commit a673786; on two cores the longest runs were the bounded list proof (523 s) and its cover run (364 s). Every fault copy of `dv/formal/faults.tsv` was found with a trace when its proof was run on it (F2 and F4 left the table, their lines gone, and F15 and F16 plant the same faults) | `make formal` |
-| Mutants (deliberate test bugs) | each killed or proved equivalent, at most 2 waived | 62 rows: 51 killed, 9 proved equivalent (M004, M005, M046 and M058 by eqy, M015, M045, M068, M073 and M074 by lemmas), 2 waived (M013, M048). Ten rows (M064 to M074, M069 removed because it did not build) were drawn over the lines that early rejection added or changed, half in control logic, as the ten before them were for adaptive decoding. All 60 rows that run behaved as recorded in the CI runs | `make mutants` |
-| The whole check, `.ci/run` in a clean clone with an empty `HOME` | passes within 100 minutes on two cores | passed on release 1.2's code (commit a673786) in 53 min 12 s on two cores and in 16 min 43 s on eight, alone on the machine (How CI uses the cores) | `.ci/run` (`make ci`) |
+| Top-level tests against the model | all pass | 314 runs passed (276 in the simulator, 38 also in Verilator) and the 2 known failing ones failed, in a `.ci/run` on commit bc3f84e with the OSD runs beside it (58 min 51 s, failed in `make mutants` on row M053, whose line had moved, mended since). Two earlier `.ci/run`s lost `osd_budget_slow_occasion` to a hang in the simulator (known issues) | `make test` |
+| Line and branch coverage of `rtl/`, top-level tests and ten unit benches | 90% each | 98.8% of lines, 98.4% of branches, in the same run on commit bc3f84e | `make coverage` |
+| Test plan cover points | each hit, or listed as a known miss | 78 of 78 hit, in the same run | `make coverage` |
+| Formal proofs (23 proofs and their cover runs, 7 of them on two-path decoding or adaptive jobs, 9 with the rejection verdict free and 1 of the second OSD admission check) | all pass | all pass in the same run on commit bc3f84e (2,284 s beside the other checks on eight cores). Every fault copy of `dv/formal/faults.tsv` was found with a trace when its proof was run on it, on release 1.2's code (F2 and F4 left the table, their lines gone, and F15 and F16 plant the same faults) | `make formal` |
+| Mutants (deliberate test bugs) | each killed or proved equivalent, at most 2 waived | 62 rows: 51 killed, 9 proved equivalent (M004, M005, M046 and M058 by eqy, M015, M045, M068, M073 and M074 by lemmas), 2 waived (M013, M048). Ten rows (M064 to M074, M069 removed because it did not build) were drawn over the lines that early rejection added or changed, half in control logic, as the ten before them were for adaptive decoding. In the run on commit bc3f84e 58 rows behaved as recorded and M053 could not be placed, because its line had moved by one (mended since, not rerun in a whole `make mutants`) | `make mutants` |
+| The whole check, `.ci/run` in a clean clone with an empty `HOME` | passes within 100 minutes on two cores | not passed on this code. On commit bc3f84e, on eight cores with two OSD runs beside it, every check passed but `make mutants` (row M053, mended since) in 58 min 51 s. On release 1.2's code (commit a673786) it passed in 53 min 12 s on two cores and in 16 min 43 s on eight, alone on the machine (How CI uses the cores) | `.ci/run` (`make ci`) |
 
 The accuracy figures, the node sizes, the OSD settings and the escalation
 thresholds are in `doc/quantization.rst`.
@@ -486,6 +485,29 @@ hang is open. Each line gives the issue, then its reason.
   false-alarm limit on the fresh set, `make osd-targets-48` gave 0 false
   alarms in both sets at AL1 and AL2, and `make osd-other-rnti` 0 to 5 of
   5,000 DCIs sent to other RNTIs accepted.
+- **The abort pulse crosses three units without a register** (Microarchitecture).
+  From its flop in `rwb_regs` it clears `s_axis_tready` through the job
+  engine and the soft buffer, and withdraws a decode start at the CRC check
+  through the scheduler, in one cycle. The unit layouts budget each
+  crossing alone, so only the whole design's synthesis times the chain,
+  with an ideal clock and no wires: +1,236.6 ps at worst (to the soft
+  buffer's head flops), +1,669.7 ps to `s_axis_tready` and +1,747.6 ps to
+  `crc_list_start` (static timing of the `make synth` netlist of commit
+  bc3f84e). A copy of the abort registered a cycle earlier, from the CTRL
+  write, would keep both as plain flops and is not built.
+- **An OSD attempt can start in the cycle the abort takes effect**, because
+  the OSD queue's start is not withdrawn as decode starts are. It is then
+  abandoned at once and counted as an attempt. No test places an abort on
+  that cycle, and the testbench accepts either count.
+- **A descriptor fetched in the cycle the abort takes effect ends ABORTED**,
+  although it was posted before the abort's write response, because its
+  slot was freed a cycle before. The specification states only descriptors
+  posted after that response, which are decoded.
+- **Three abort rules are checked only in simulation**: the job engine's
+  checker does not cover a fetch that starts in the pulse cycle, no
+  property ties a kept UNDERRUN to an occasion that ended before the pulse,
+  and the record proofs assume that the decode path takes every start at
+  once instead of proving it.
 - **An aborted job's candidates whose CCEs had not all arrived are checked
   loosely**: the testbench accepts UNDERRUN or ABORTED for them, so no
   top-level test tells an UNDERRUN made final before the abort
