@@ -46,13 +46,13 @@ while read -r name seed init args; do
 done < "$joblist"
 
 # RUN
-# Each row runs on one thread along one repeatable path, and the compile that the rows are
-# forked from keeps no threads. With the default threads a row forked late in a loaded batch
-# twice printed nothing and ran into the row time-out, although it passes alone in seconds.
+# Rows run on one thread along one repeatable path, so the compile they are forked from keeps
+# no threads. With the default threads a late row of a loaded batch hung without output.
 rm -rf "$outdir/batch"
 # shellcheck disable=SC2086
-poppy batch --plain --timescale 1ns/1ps --threads 1 --repeat ${SIM_OPTIONS:-} -f "$filelist" --top "$top" --lanes "$lanes" \
-  --out "$outdir/batch" -j "$jobs" --timeout "${SIM_TIMEOUT:-900}" > "$outdir/batch.log" 2>&1 || true
+poppy batch --plain --timescale 1ns/1ps --threads 1 --repeat ${SIM_OPTIONS:-} -f "$filelist" \
+  --top "$top" --lanes "$lanes" --out "$outdir/batch" -j "$jobs" --timeout "${SIM_TIMEOUT:-900}" \
+  > "$outdir/batch.log" 2>&1 || true
 
 # RESULTS
 for i in "${!names[@]}"; do
