@@ -454,8 +454,8 @@ and occasion number, until a bind that is not aborted is at the head. It is
 then used before the port, and ``s_axis_tready`` is low meanwhile.
 
 - Both readies are formed from flops, so neither depends on the port's
-  inputs in the same cycle. They are formed as if there were no abort and then cleared
-  by it, so the abort adds one gate to them. ``s_axis_tready`` is also
+  inputs in the same cycle. They are formed as if there were no abort and
+  then cleared by it, so the abort adds one gate to them. ``s_axis_tready`` is also
   cleared in the cycle of the abort pulse itself, so the port takes no beat
   then, and a first beat offered in that cycle stays on the bus for the next
   bind that is not aborted.

@@ -479,12 +479,11 @@ hang is open. Each line gives the issue, then its reason.
   cycles.
 - **The rejection OSD runs with `adaptive` were not repeated at the new
   OSD reset thresholds** (`make osd-targets-reject ADAPTIVE=1`, at 40 and
-  56 bits and at 12 and 41 bits), because they did not fit in the time of the last measurement
-  on the shared machine. At the new values `make osd-targets-adaptive`
-  and `make osd-targets-reject OSD_REJECT_SIZES="12 41"` meet the
-  false-alarm limit on the fresh set, `make osd-targets-48` gave 0 false
-  alarms in both sets at AL1 and AL2, and `make osd-other-rnti` 0 to 5 of
-  5,000 DCIs sent to other RNTIs accepted.
+  56 bits and at 12 and 41 bits), because they did not fit in the time of
+  the last measurement on the shared machine. At the new values `make
+  osd-targets-adaptive` and `make osd-targets-reject` meet the false-alarm
+  limit on the fresh set, and `make osd-targets-48` gave 0 false alarms in
+  both sets at AL1 and AL2.
 - **The abort pulse crosses three units without a register** (Microarchitecture).
   From its flop in `rwb_regs` it clears `s_axis_tready` through the job
   engine and the soft buffer, and withdraws a decode start at the CRC check
@@ -548,9 +547,8 @@ hang is open. Each line gives the issue, then its reason.
   noise decodes is rejected at the reset pairs. With OSD disabled the job
   with the bit is 570 cycles shorter (492 with `adaptive`).
 - **Rejection accuracy at the new reset pairs is not measured**: `make
-  accuracy-reject` was not rerun on them, nor `make osd-targets-reject`
-  with `ADAPTIVE=1`, and the PBCH accuracy figure with `early_reject` was
-  measured with release 1.2's ratio rule. At 12 and 41 bits `make
+  accuracy-reject` was not rerun on them, and the PBCH accuracy figure
+  with `early_reject` was measured with release 1.2's ratio rule. At 12 and 41 bits `make
   osd-targets-reject` loses 9 to 30 of 20,000 frames at the 10% point to
   rejection, more than one in 1,000 of the frames that eight-path decoding
   decodes at five of the ten pairs (at most 1.7 in 1,000, AL16 with 41
