@@ -365,8 +365,8 @@ are those of the CI run on commit bc3f84e (this RTL).
 | Line and branch coverage of `rtl/`, top-level tests and ten unit benches | 90% each | 98.8% of lines, 98.4% of branches, in the same run on commit bc3f84e | `make coverage` |
 | Test plan cover points | each hit, or listed as a known miss | 78 of 78 hit, in the same run | `make coverage` |
 | Formal proofs (23 proofs and their cover runs, 7 of them on two-path decoding or adaptive jobs, 9 with the rejection verdict free and 1 of the second OSD admission check) | all pass | all pass in the same run on commit bc3f84e (2,284 s beside the other checks on eight cores). Every fault copy of `dv/formal/faults.tsv` was found with a trace when its proof was run on it, on release 1.2's code (F2 and F4 left the table, their lines gone, and F15 and F16 plant the same faults) | `make formal` |
-| Mutants (deliberate test bugs) | each killed or proved equivalent, at most 2 waived | 62 rows: 51 killed, 9 proved equivalent (M004, M005, M046 and M058 by eqy, M015, M045, M068, M073 and M074 by lemmas), 2 waived (M013, M048). Ten rows (M064 to M074, M069 removed because it did not build) were drawn over the lines that early rejection added or changed, half in control logic, as the ten before them were for adaptive decoding. In the run on commit bc3f84e 58 rows behaved as recorded and M053 could not be placed, because its line had moved by one. Mended since, M053 alone was killed as recorded, and no whole `make mutants` was run after it | `make mutants` |
-| The whole check, `.ci/run` in a clean clone with an empty `HOME` | passes within 100 minutes on two cores | not passed on this code. On commit bc3f84e, on eight cores with two OSD runs beside it, every check passed but `make mutants` (row M053, mended since) in 58 min 51 s. On release 1.2's code (commit a673786) it passed in 53 min 12 s on two cores and in 16 min 43 s on eight, alone on the machine (How CI uses the cores) | `.ci/run` (`make ci`) |
+| Mutants (deliberate test bugs) | each killed or proved equivalent, at most 2 waived | 62 rows: 51 killed, 9 proved equivalent (M004, M005, M046 and M058 by eqy, M015, M045, M068, M073 and M074 by lemmas), 2 waived (M013, M048). Ten rows (M064 to M074, M069 removed because it did not build) were drawn over the lines that early rejection added or changed, half in control logic, as the ten before them were for adaptive decoding. In the run on commit bc3f84e 58 rows behaved as recorded and M053 could not be placed, because its line had moved by one. With M053 moved to its line, every row behaved as recorded in the passing CI run on commit df012a8 | `make mutants` |
+| The whole check, `.ci/run` in a clean clone with an empty `HOME` | passes within 100 minutes on two cores | passed on commit df012a8 in 50 min 15 s, in the CI run on the landing machine, whose core count the run did not record. On commit bc3f84e, on eight cores with two OSD runs beside it, every check passed but `make mutants` (row M053, mended since) in 58 min 51 s. On release 1.2's code (commit a673786) it passed in 53 min 12 s on two cores and in 16 min 43 s on eight, alone on the machine (How CI uses the cores) | `.ci/run` (`make ci`) |
 
 The accuracy figures, the node sizes, the OSD settings and the escalation
 thresholds are in `doc/quantization.rst`.
@@ -460,7 +460,9 @@ hang is open. Each line gives the issue, then its reason.
   f522208 and bc3f84e, and passed in a third on bc3f84e, alone, in 24
   copies and in a full batch beside other work (12 to 30 s). Since then
   every row runs on one thread along one repeatable path (`tools/`), which
-  was tried only on 24 copies of that row, so the hang is not shown gone.
+  was tried on 24 copies of that row and in one passing CI run on commit
+  df012a8. The hang came in two of three runs before, so it is not shown
+  gone.
 - **The layout of the construction unit fails** (278 router DRC
   violations, M4 spacing and M5 via shorts at the pin edge of one of its two
   `fakeregfile_128x64` position store macros, `make pnr
@@ -618,9 +620,10 @@ hang is open. Each line gives the issue, then its reason.
   because the Verilator build of the top-level testbench with coverage
   shares the two cores with the simulator's batch and the proofs, and the
   bounded list proof and the two-path root proof are the longest proofs.
-  The margin to the 100-minute aim was about 47 minutes on that commit, and
-  no whole run was timed after the top-level list grew from 199 to 278
-  runs.
+  The margin to the 100-minute aim was about 47 minutes on that commit.
+  After the top-level list grew from 199 to 278 runs, no run was timed on
+  two cores. The CI run on commit df012a8 took 50 min 15 s on a machine
+  whose core count it did not record.
 - **`make test` on eight cores peaks at about 20 GB of the machine's 24**
   (19.7 GB in the run on commit 7814993), because the simulator's run of
   the OSD bench alone takes 8 to 15 GB while the testbench builds in
