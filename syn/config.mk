@@ -28,19 +28,20 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # FLOORPLAN
 # The reset synchronizer alone is a few cells, for which a die sized by utilization has no room
 # for the taps and the power grid, so it gets a fixed die.
-# The construction unit is the hardest to route. At 40% utilization the router left about 270
-# spacing and short faults on M4, and at 30% with a density of 0.45 or 0.40 about 280 once the
-# code size was registered, so it is placed at 25% and a density of 0.40.
+# The construction unit's two position store macros have all their pins on one edge. The macro
+# placer set them side by side with one pin edge 2 um from the other macro, where the router left
+# spacing faults at every pin, so they are placed in one column with both pin edges facing the
+# cells.
 ifeq ($(DESIGN_NAME),rwb_reset_sync)
 export DIE_AREA = 0 0 20 20
 export CORE_AREA = 2 2 18 18
 export PLACE_DENSITY = 0.55
-else ifeq ($(DESIGN_NAME),rwb_code_construct)
-export CORE_UTILIZATION = 25
-export PLACE_DENSITY = 0.40
 else
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.55
+endif
+ifeq ($(DESIGN_NAME),rwb_code_construct)
+export MACRO_PLACEMENT_TCL = $(SYN_DIR)place_macros_west.tcl
 endif
 
 # SIGN-OFF
