@@ -341,7 +341,8 @@ pnr:
 	    -o $$results/1_2_yosys.v -o $$results/1_2_yosys.sdc finish \
 	    > $(PNR_WORK)/$$unit.log 2>&1 || { tail -n 20 $(PNR_WORK)/$$unit.log; echo "error: pnr $$unit failed"; }; \
 	done
-	@$(PYTHON) syn/check_layout.py $(PNR_WORK) $(PNR_UNITS)
+	@$(PYTHON) syn/check_layout.py $(PNR_WORK) $(PNR_UNITS) \
+	  $(if $(filter command line,$(origin UNIT) $(origin PNR_UNITS)),,--top rtl/$(TOP).sv)
 
 # EQUIVALENCE
 # Each routed netlist of PNR_UNITS is proved equal to its RTL, guided by the stages of the synthesis

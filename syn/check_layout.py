@@ -173,14 +173,33 @@ def check(work, name):
     return not faults
 
 
+def top_units(path):
+    """Returns the modules that the top instantiates."""
+    text = re.sub(r"//.*", "", read(path))
+    units = set(re.findall(r"^\s*(rwb_\w+)\s*(?:#\s*\(|\w+\s*\()", text, re.M))
+    if not units:
+        raise ReportError(f"{path}: no unit instances found")
+    return units
+
+
 def main():
     parser = argparse.ArgumentParser(
         description="Fails unless each layout is routed, clean and timed at both corners, "
                     "its reset release included.")
     parser.add_argument("work", type=Path, help="the flow's WORK_HOME")
     parser.add_argument("names", nargs="+", help="flow variants, one a layout")
+    parser.add_argument("--top", type=Path,
+                        help="the top's RTL, whose every unit must be among the layouts")
     args = parser.parse_args()
     passed = True
+    if args.top:
+        try:
+            missing = sorted(top_units(args.top) - set(args.names))
+        except ReportError as error:
+            missing = [str(error)]
+        for name in missing:
+            print(f"{name}: FAIL not laid out")
+        passed = not missing
     for name in args.names:
         try:
             passed &= check(args.work, name)
