@@ -1536,8 +1536,9 @@ These run outside CI.
   routed, the router reports no DRC violation, setup, hold, recovery and
   removal slack are 0 ps or more at both corners, and every port but the
   clock has its own minimum and maximum delay. Only ``rwb_reset_sync``,
-  whose ``rst_n`` is a false path, may have no recovery or removal check. A missing report, a missing section or a line
-  that the script cannot read fails as well.
+  whose ``rst_n`` is a false path, may have no recovery or removal check. A missing report, a
+  missing section or a line that the script cannot read fails as well. The whole run, with no
+  unit named, also fails when a unit that the top instantiates has no layout.
 - ``make equiv`` proves each routed netlist equal to the RTL of its unit.
   Only a proof passes, and an undecided run fails.
 - ``make gate`` runs ``smoke`` on the synthesized netlist of the top in the

@@ -207,8 +207,9 @@ which runs `make lint test elab perf coverage mutants` in that order, with
 
 - `make pnr` synthesizes and lays out each unit below the top alone, from
   `syn/config.mk` and `syn/rwb_pdcch_top.sdc`, at the slow (WC) and fast
-  (BC) corners, and `syn/check_layout.py` checks the results.
-  `make pnr UNIT=rwb_scheduler` lays out one unit.
+  (BC) corners, and `syn/check_layout.py` checks the results, including
+  that every unit of the top has a layout. `make pnr UNIT=rwb_scheduler`
+  lays out one unit.
 - `make equiv` proves each routed netlist equal to its RTL.
 - `make gate` synthesizes the top and runs the smoke test on its netlist
   from X, and fails if a control output is unknown after the reset.
