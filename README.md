@@ -359,8 +359,8 @@ are those of the CI run on commit bc3f84e (this RTL).
 | PBCH OSD false alarms on 100,000 noise-only blocks, and lost blocks recovered at list-8's 10% point | at most 1 in 10,000; recovery reported | at the present AL8 threshold of 19,136: 0 false alarms, 32 of 1,889 lost blocks recovered (1.7%). With `adaptive` and `early_reject`: 0 false alarms, 490 blocks rejected, 32 of 1,884 recovered | `make osd-targets-pbch` |
 | Worst setup slack at 2,353 ps, slow corner, whole design, synthesis only | 0 ps or more | missed on commit bc3f84e: -119.6 ps with an ideal clock (4 endpoints, -271 ps in all) and +31 ps against the layout estimate (842,527 cells). Worst path `u_list_manager.frozen_node_q` to `grow_product_q`, 41 levels, the rejection limit's growth multiply. At high effort -101.3 ps and +10 ps (824,872 cells), worst path `u_crc_check.crc_list_start` to `slope_low_q`, 36 levels (known issues) | `make synth`, `make synth SYNTH_EFFORT=high` |
 | Worst setup slack at 2,353 ps, slow corner, `rwb_decode_path` alone, synthesis only | 0 ps or more | missed: -171.8 ps with an ideal clock and +40 ps against the layout estimate (510,182 cells), in the synthesis of `make pnr UNIT=rwb_decode_path` on commit 3d6cd88. Worst path `u_list_manager.frozen_node_q` to `grow_product_q`, 45 levels. The routed layout of the same run meets the clock with +188.9 ps (known issues) | `make synth UNIT=rwb_decode_path` |
-| Layout at 2,353 ps, WC and BC, unit by unit (below) | routed, no DRC violation, setup, hold, recovery and removal slack 0 ps or more | 9 of the 10 units laid out on commits 3d6cd88 and 64e2c49 meet it, at worst +188.9 ps setup and +248.3 ps recovery (WC, `rwb_decode_path`) and +8.0 ps hold and removal (WC, `rwb_result_buffer`). `rwb_code_construct` fails with 278 router DRC violations. `rwb_regs`, `rwb_soft_buffer`, `rwb_job_engine` and `rwb_scheduler`, laid out on commit f522208 (this RTL), meet it | `make pnr` |
-| Routed netlists against their RTL | all proved | the 13 units laid out on commits 3d6cd88, 64e2c49 and f522208 proved, `rwb_code_construct` included | `make equiv` |
+| Layout at 2,353 ps, WC and BC, unit by unit (below) | routed, no DRC violation, setup, hold, recovery and removal slack 0 ps or more | met by all 14 units in one plain `make pnr` on commit 479c3a8, at worst +188.9 ps setup and +248.3 ps recovery (WC, `rwb_decode_path`) and +8.0 ps hold and removal (WC, `rwb_result_buffer`) | `make pnr` |
+| Routed netlists against their RTL | all proved | the 13 units other than `rwb_decode_path` proved on the layouts of that run. `rwb_decode_path`, whose RTL and layout figures are those of commit 3d6cd88, was proved on that commit's layout and not on this run's | `make equiv` |
 | Synthesized top, `smoke` from X, control outputs after the reset | passes, all known | passes on the netlist of commit bc3f84e (842,527 cells, 171 s with the synthesis) | `make gate` |
 | Top-level tests against the model | all pass | 314 runs passed (276 in the simulator, 38 also in Verilator) and the 2 known failing ones failed, in a `.ci/run` on commit bc3f84e with the OSD runs beside it (58 min 51 s, failed in `make mutants` on row M053, whose line had moved, mended since). Two earlier `.ci/run`s lost `osd_budget_slow_occasion` to a hang in the simulator (known issues) | `make test` |
 | Line and branch coverage of `rtl/`, top-level tests and ten unit benches | 90% each | 98.8% of lines, 98.4% of branches, in the same run on commit bc3f84e | `make coverage` |
@@ -402,45 +402,42 @@ A layout passes when every net is routed, the router leaves no DRC
 violation, every port has a minimum and a maximum delay, and setup, hold,
 recovery and removal slack are 0 ps or more at both corners
 (`syn/check_layout.py` fails a unit whose report lacks any of these, and
-only `rwb_reset_sync` may have no recovery or removal check). The setup and
-hold columns are the worst late and early slack of all checks, so they equal
-the recovery or removal column where that is the worse. Each routed netlist
-is proved equal to its RTL, and where the reference holds an x constant the
-proof lets it take any value. Cells exclude fill and tap cells, and area is
-the placed cells' area, macros included. Every row comes from `make pnr
-UNIT=<unit>` and `make equiv UNIT=<unit>`. The run time is that of `make
-pnr`, synthesis included, on three cores of a machine shared with other
-jobs, and on four for `rwb_decode_path`, whose layout peaked at 8.5 GB in
-detailed routing and whose hold repair added 39,295 buffers.
+only `rwb_reset_sync` may have no recovery or removal check). The whole run
+also fails when a unit of the top has no layout. The setup and hold columns
+are the worst late and early slack of all checks, so they equal the
+recovery or removal column where that is the worse. Each routed netlist is
+proved equal to its RTL by `make equiv`, and where the reference holds an x
+constant the proof lets it take any value. Cells exclude fill and tap
+cells, and area is the placed cells' area, macros included.
 
-Nine of the ten units laid out on commits 3d6cd88 and 64e2c49 pass. The
-construction unit does not: at 25% utilization and a density of 0.40 the
-router left 278 spacing faults on M4, all at the pin edge of one of its two
-position store macros (`fakeregfile_128x64`). Its routed netlist is proved
-all the same. `rwb_regs`, `rwb_soft_buffer`, `rwb_job_engine` and
-`rwb_scheduler`, whose RTL changed with the abort timing and the OSD reset
-values, were laid out on commit f522208, whose RTL is this commit's, and
-pass, with two or three cores each beside other work (run times not
-compared). The RTL of the other nine units is the same on this commit as
-on the commits their rows name (the package changed only in the OSD reset
-values, which `rwb_regs` alone reads).
+Every row comes from one plain `make synth` and then `make pnr` in a clean
+clone of commit 479c3a8, on eight cores with four for the flow (the
+default) and other work beside it. The layouts passed in 53 min, after the
+top's synthesis in 151 s. A unit's run time is the time from the previous
+unit's final report to its own, synthesis included.
+
+The construction unit's two position store macros (`fakeregfile_128x64`),
+whose pins all lie on one edge, are placed by `syn/place_macros_west.tcl`
+in one column at the west edge with their pin edges facing the cells. The
+macro placer had set them side by side with one pin edge 2 um from the
+other macro, and the router left 278 spacing faults at those pins.
 
 | Unit | Cells | Area (um²) | WC setup (ps) | WC hold (ps) | WC recovery (ps) | WC removal (ps) | BC setup (ps) | BC hold (ps) | BC recovery (ps) | BC removal (ps) | DRC | Equivalence | Run time | Commit |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `rwb_reset_sync` | 10 | 5 | +321.4 | +68.4 | none | none | +402.2 | +31.6 | none | none | 0 | proved | 2 min | 64e2c49 |
-| `rwb_result_buffer` | 3,299 | 3,455 | +1200.8 | +8.0 | +1200.8 | +8.0 | +1192.4 | +19.9 | +1192.4 | +19.9 | 0 | proved | 4 min | 64e2c49 |
-| `rwb_osd_table_store` | 4,709 | 6,105 | +1053.8 | +64.3 | +1053.8 | +75.8 | +1123.9 | +37.6 | +1123.9 | +54.2 | 0 | proved (x free) | 3 min | 64e2c49 |
-| `rwb_regs` | 9,717 | 1,357 | +514.5 | +34.3 | +874.7 | +54.3 | +1039.3 | +24.8 | +1039.3 | +36.6 | 0 | proved | | f522208 |
-| `rwb_soft_buffer` | 5,917 | 12,050 | +971.0 | +74.7 | +973.9 | +78.6 | +1067.9 | +18.9 | +1067.9 | +56.6 | 0 | proved (x free) | | f522208 |
-| `rwb_result_writer` | 8,183 | 1,077 | +299.2 | +28.3 | +1025.9 | +53.5 | +1109.7 | +22.8 | +1116.9 | +38.8 | 0 | proved (x free) | 3 min | 64e2c49 |
-| `rwb_dup_filter` | 20,426 | 2,839 | +569.5 | +21.0 | +1082.5 | +69.8 | +1144.5 | +19.9 | +1144.5 | +44.1 | 0 | proved (x free) | 5 min | 64e2c49 |
-| `rwb_job_engine` | 30,649 | 4,205 | +532.0 | +41.0 | +760.8 | +65.8 | +989.1 | +25.8 | +989.1 | +38.5 | 0 | proved | | f522208 |
-| `rwb_scheduler` | 28,894 | 3,755 | +722.9 | +35.4 | +863.3 | +61.2 | +1044.8 | +20.2 | +1044.8 | +37.1 | 0 | proved (x free) | | f522208 |
-| `rwb_osd_queue` | 28,965 | 3,956 | +355.2 | +46.1 | +913.4 | +50.6 | +1063.3 | +26.5 | +1063.3 | +34.4 | 0 | proved (x free) | 6 min | 64e2c49 |
-| `rwb_rate_recovery` | 30,647 | 3,969 | +1083.1 | +62.8 | +1083.1 | +100.4 | +1143.5 | +30.7 | +1143.5 | +63.5 | 0 | proved | 6 min | 64e2c49 |
-| `rwb_code_construct` (25% utilization) | 58,285 | 8,404 | +551.5 | +70.2 | +587.4 | +278.5 | +916.8 | +29.0 | +916.8 | +135.0 | 278 (fails) | proved | 6 min | 64e2c49 |
-| `rwb_osd` | 161,651 | 21,481 | +692.6 | +66.7 | +772.7 | +158.7 | +1007.1 | +26.1 | +1007.1 | +73.7 | 0 | proved (x free) | 15 min | 3d6cd88 |
-| `rwb_decode_path` | 628,792 | 79,244 | +188.9 | +52.8 | +248.3 | +300.3 | +765.9 | +24.2 | +765.9 | +128.8 | 0 | proved (x free) | 63 min | 3d6cd88 |
+| `rwb_reset_sync` | 10 | 5 | +321.4 | +68.4 | none | none | +402.2 | +31.6 | none | none | 0 | proved | 1 min | 479c3a8 |
+| `rwb_result_buffer` | 3,299 | 3,455 | +1200.8 | +8.0 | +1200.8 | +8.0 | +1192.4 | +19.9 | +1192.4 | +19.9 | 0 | proved | 1 min | 479c3a8 |
+| `rwb_osd_table_store` | 4,709 | 6,105 | +1053.8 | +64.3 | +1053.8 | +75.8 | +1123.9 | +37.6 | +1123.9 | +54.2 | 0 | proved (x free) | 1 min | 479c3a8 |
+| `rwb_regs` | 9,717 | 1,357 | +514.5 | +34.3 | +874.7 | +54.3 | +1039.3 | +24.8 | +1039.3 | +36.6 | 0 | proved | 1 min | 479c3a8 |
+| `rwb_soft_buffer` | 5,917 | 12,050 | +971.0 | +74.7 | +973.9 | +78.6 | +1067.9 | +18.9 | +1067.9 | +56.6 | 0 | proved (x free) | 1 min | 479c3a8 |
+| `rwb_result_writer` | 8,183 | 1,077 | +299.2 | +28.3 | +1025.9 | +53.5 | +1109.7 | +22.8 | +1116.9 | +38.8 | 0 | proved (x free) | 1 min | 479c3a8 |
+| `rwb_dup_filter` | 20,426 | 2,839 | +569.5 | +21.0 | +1082.5 | +69.8 | +1144.5 | +19.9 | +1144.5 | +44.1 | 0 | proved (x free) | 2 min | 479c3a8 |
+| `rwb_job_engine` | 30,649 | 4,205 | +532.0 | +41.0 | +760.8 | +65.8 | +989.1 | +25.8 | +989.1 | +38.5 | 0 | proved | 2 min | 479c3a8 |
+| `rwb_scheduler` | 28,894 | 3,755 | +722.9 | +35.4 | +863.3 | +61.2 | +1044.8 | +20.2 | +1044.8 | +37.1 | 0 | proved (x free) | 2 min | 479c3a8 |
+| `rwb_osd_queue` | 28,965 | 3,956 | +355.2 | +46.1 | +913.4 | +50.6 | +1063.3 | +26.5 | +1063.3 | +34.4 | 0 | proved (x free) | 2 min | 479c3a8 |
+| `rwb_rate_recovery` | 30,647 | 3,969 | +1083.1 | +62.8 | +1083.1 | +100.4 | +1143.5 | +30.7 | +1143.5 | +63.5 | 0 | proved | 2 min | 479c3a8 |
+| `rwb_code_construct` | 58,288 | 8,335 | +537.3 | +63.7 | +785.5 | +185.8 | +1004.3 | +31.3 | +1004.3 | +102.7 | 0 | proved | 3 min | 479c3a8 |
+| `rwb_osd` | 161,651 | 21,481 | +692.6 | +66.7 | +772.7 | +158.7 | +1007.1 | +26.1 | +1007.1 | +73.7 | 0 | proved (x free) | 5 min | 479c3a8 |
+| `rwb_decode_path` | 628,792 | 79,244 | +188.9 | +52.8 | +248.3 | +300.3 | +765.9 | +24.2 | +765.9 | +128.8 | 0 | proved on 3d6cd88 (x free) | 26 min | 479c3a8 |
 
 ## Known issues
 
@@ -464,13 +461,6 @@ hang is open. Each line gives the issue, then its reason.
   was tried on 24 copies of that row and in one passing CI run on commit
   df012a8. The hang came in two of three runs before, so it is not shown
   gone.
-- **The layout of the construction unit fails** (278 router DRC
-  violations, M4 spacing and M5 via shorts at the pin edge of one of its two
-  `fakeregfile_128x64` position store macros, `make pnr
-  UNIT=rwb_code_construct`), because the router cannot reach that macro's
-  pins at 25% utilization. A 10 um halo (189 violations) and a hand
-  placement with cells kept off the pins (190) did not clear it. The routed
-  netlist is proved equal to its RTL.
 - **Synthesis misses the clock with an ideal clock tree** (`make synth`:
   -119.6 ps on the whole design, -101.3 ps at high effort, and -171.8 ps
   on `rwb_decode_path` alone), on the rejection limit's two multiplies,
