@@ -46,7 +46,8 @@ module rwb_crc_check
 
   localparam int unsigned ProductW = RejectBaseW + SoftSumW;
   localparam int unsigned HalfW = SoftSumW / 2;
-  localparam int unsigned PartialW = RejectBaseW + HalfW;
+  localparam int unsigned FactorW = RejectBaseW / 2;  // half of BASE or SLOPE
+  localparam int unsigned PartW = FactorW + HalfW;
 
   check_state_e                               state_q;
   check_state_e                               state_d;
@@ -71,10 +72,11 @@ module rwb_crc_check
   logic         [ ListLanes-1:0][MetricW-1:0] second_metric_q;
 
   // EARLY REJECTION
-  logic         [  PartialW-1:0]              base_low_q;
-  logic         [  PartialW-1:0]              base_high_q;
-  logic         [  PartialW-1:0]              slope_low_q;
-  logic         [  PartialW-1:0]              slope_high_q;
+  logic         [           1:0][FactorW-1:0] base_half;
+  logic         [           1:0][FactorW-1:0] slope_half;
+  logic         [           1:0][  HalfW-1:0] sum_half;
+  logic         [           3:0][  PartW-1:0] base_part_q;  // BASE half, then S half
+  logic         [           3:0][  PartW-1:0] slope_part_q;
   logic         [  ProductW-1:0]              base_product;
   logic         [  ProductW-1:0]              slope_product;
 
@@ -169,24 +171,28 @@ module rwb_crc_check
   end
 
   // S * BASE and S * SLOPE take two cycles each, because a whole 16 x 16 multiply misses the
-  // clock. Each half of S is multiplied in CHECK_DRAIN and the two products are added while
-  // crc_list_start_valid is high, so both follow the start by a cycle, long before the first
-  // node end.
+  // clock, and so did 16 x 8 halves in synthesis. The four 8 x 8 products of the halves of S and
+  // of BASE or SLOPE are formed in CHECK_DRAIN and added while crc_list_start_valid is high, so
+  // both follow the start by a cycle, long before the first node end.
+  assign base_half  = crc_list_start.reject_threshold.base;
+  assign slope_half = crc_list_start.reject_threshold.slope;
+  assign sum_half   = crc_list_start.soft_sum;
+
   always_ff @(posedge clk) begin
     if (state_q == CHECK_DRAIN) begin
-      base_low_q <= PartialW'(crc_list_start.reject_threshold.base) *
-          PartialW'(crc_list_start.soft_sum[HalfW-1:0]);
-      base_high_q <= PartialW'(crc_list_start.reject_threshold.base) *
-          PartialW'(crc_list_start.soft_sum[SoftSumW-1:HalfW]);
-      slope_low_q <= PartialW'(crc_list_start.reject_threshold.slope) *
-          PartialW'(crc_list_start.soft_sum[HalfW-1:0]);
-      slope_high_q <= PartialW'(crc_list_start.reject_threshold.slope) *
-          PartialW'(crc_list_start.soft_sum[SoftSumW-1:HalfW]);
+      for (int unsigned part = 0; part < 4; part++) begin
+        base_part_q[part]  <= PartW'(base_half[part/2]) * PartW'(sum_half[part%2]);
+        slope_part_q[part] <= PartW'(slope_half[part/2]) * PartW'(sum_half[part%2]);
+      end
     end
   end
 
-  assign base_product  = ProductW'(base_low_q) + (ProductW'(base_high_q) << HalfW);
-  assign slope_product = ProductW'(slope_low_q) + (ProductW'(slope_high_q) << HalfW);
+  assign base_product = ProductW'(base_part_q[0]) + (ProductW'(base_part_q[1]) << HalfW) +
+      (ProductW'(base_part_q[2]) << FactorW) +
+      (ProductW'(base_part_q[3]) << (FactorW + HalfW));
+  assign slope_product = ProductW'(slope_part_q[0]) + (ProductW'(slope_part_q[1]) << HalfW) +
+      (ProductW'(slope_part_q[2]) << FactorW) +
+      (ProductW'(slope_part_q[3]) << (FactorW + HalfW));
 
   always_ff @(posedge clk) begin
     if (crc_list_start_valid) begin
