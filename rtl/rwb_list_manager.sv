@@ -51,6 +51,10 @@ module rwb_list_manager
   localparam int unsigned PenaltyW = MagW + 1;
   localparam int unsigned LaneSlots = Paths / ListLanes;
   localparam int unsigned LaneChildren = 2 * LaneSlots;
+  localparam int unsigned SlopeW = SoftSumW + RejectSlopeW;
+  localparam int unsigned SlopeHalfW = SlopeW / 2;
+  localparam int unsigned GrowPartW = SlopeHalfW + FrozenCountW;
+  localparam int unsigned GrowTerms = 3;  // the limit and the two halves of the product
 
   typedef struct packed {
     logic [Paths-1:0]       source;
@@ -111,6 +115,34 @@ module rwb_list_manager
       bits = onehot[split] | onehot[0];
     end
     return {MetricW'(penalty), bits};
+  endfunction
+
+  // Sum of the growth words as carry-save layers and a parallel-prefix carry. Synthesis otherwise
+  // builds the limit add as a ripple carry, which misses the clock.
+  function automatic logic [RejectLimitW:0] limit_add(
+      input logic [GrowTerms-1:0][RejectLimitW:0] words);
+    logic [RejectLimitW:0] partial;
+    logic [RejectLimitW:0] carry;
+    logic [RejectLimitW:0] layer_partial;
+    logic [RejectLimitW:0] carry_generate;
+    logic [RejectLimitW:0] carry_propagate;
+    partial = words[0];
+    carry   = words[1];
+    for (int unsigned term = 2; term < GrowTerms; term++) begin
+      layer_partial = partial ^ carry ^ words[term];
+      carry = ((partial & carry) | (partial & words[term]) | (carry & words[term])) << 1;
+      partial = layer_partial;
+    end
+    carry_generate  = partial & carry;
+    carry_propagate = partial ^ carry;
+    for (int unsigned span = 1; span <= RejectLimitW; span *= 2) begin
+      for (int unsigned index = RejectLimitW; index >= span; index--) begin
+        carry_generate[index] = carry_generate[index] |
+            (carry_propagate[index] & carry_generate[index-span]);
+        carry_propagate[index] = carry_propagate[index] & carry_propagate[index-span];
+      end
+    end
+    return partial ^ carry ^ (carry_generate << 1);
   endfunction
 
   // DECODE STATE
@@ -229,12 +261,15 @@ module rwb_list_manager
   // EARLY REJECTION
   logic reject_on_q;
   logic limit_take_q;
-  logic [SoftSumW+RejectSlopeW-1:0] slope_q;
+  logic [SlopeW-1:0] slope_q;
+  logic [SlopeW-1:0] slope_d;
   logic frozen_take;
   logic grow_valid_q;
-  logic [FrozenCountW-1:0] frozen_node_q;
+  logic [1:0][FrozenCountW-1:0][SlopeHalfW-1:0] grow_row_q;  // S * SLOPE half, then F_node bit
+  logic [1:0][GrowPartW-1:0] grow_row_sum;
   logic grow_add_q;
-  logic [RejectLimitW-1:0] grow_product_q;
+  logic [1:0][GrowPartW-1:0] grow_part_q;  // S * SLOPE half times F_node
+  logic [GrowTerms-1:0][RejectLimitW:0] grow_words;
   logic [RejectLimitW-1:0] limit_q;
   logic [RejectLimitW:0] limit_sum;
   logic [OffsetW-1:0] limit_offset;
@@ -808,7 +843,7 @@ module rwb_list_manager
   // Each node adds (S * SLOPE) * F_node to the limit, taken with the node's last chunk and then
   // multiplied and added in a cycle each. A node end comes at least five cycles after its LLRs,
   // so the limit of a node end always holds every node up to it. A node's LLRs never come
-  // before the cycle after the start, which leaves the products a cycle to arrive.
+  // before the cycle after the start, which leaves S * SLOPE a cycle to arrive.
   assign frozen_take = ld_lm_node_valid && ld_lm_node.last_chunk && busy_q && reject_on_q &&
       !crc_lm_start_valid;
 
@@ -825,17 +860,43 @@ module rwb_list_manager
     end
   end
 
+  // The rows of the multiply, each half of S * SLOPE masked by one bit of F_node, are registered
+  // with the take. Each F_node bit then drives its 32 gates from the flop that takes the node,
+  // where there is time for the load, and the multiply stage only sums the rows of each half.
+  // slope_d is the S * SLOPE that slope_q holds in the multiply stage.
+  assign slope_d = (limit_take_q && reject_on_q) ? crc_lm_start_reject_slope : slope_q;
+
   always_ff @(posedge clk) begin
-    if (frozen_take) frozen_node_q <= ld_lm_node.frozen_count;
+    if (frozen_take) begin
+      for (int unsigned half = 0; half < 2; half++) begin
+        for (int unsigned row = 0; row < FrozenCountW; row++) begin
+          grow_row_q[half][row] <= slope_d[SlopeHalfW*half+:SlopeHalfW] &
+              {SlopeHalfW{ld_lm_node.frozen_count[row]}};
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned half = 0; half < 2; half++) begin
+      grow_row_sum[half] = '0;
+      for (int unsigned row = 0; row < FrozenCountW; row++) begin
+        grow_row_sum[half] += GrowPartW'(grow_row_q[half][row]) << row;
+      end
+    end
   end
 
   always_ff @(posedge clk) begin
-    if (grow_valid_q) grow_product_q <= RejectLimitW'(slope_q) * RejectLimitW'(frozen_node_q);
+    if (grow_valid_q) grow_part_q <= grow_row_sum;
   end
 
   // The add saturates. A real program has at most 512 counted positions and never reaches it,
-  // but the limit then only grows whatever counts arrive.
-  assign limit_sum = {1'b0, limit_q} + {1'b0, grow_product_q};
+  // but the limit then only grows whatever counts arrive. Both halves are exact and the whole
+  // product fits 42 bits, so limit_sum is the sum with the unsplit product.
+  assign grow_words[0] = {1'b0, limit_q};
+  assign grow_words[1] = (RejectLimitW + 1)'(grow_part_q[0]);
+  assign grow_words[2] = (RejectLimitW + 1)'(grow_part_q[1]) << SlopeHalfW;
+  assign limit_sum = limit_add(grow_words);
 
   always_ff @(posedge clk) begin
     if (limit_take_q && reject_on_q) begin
