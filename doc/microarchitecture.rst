@@ -1268,17 +1268,23 @@ only for an eight-path decode with the bit and a ``BASE`` other than 0xFFFF,
 and it is registered while the start waits in ``CHECK_DRAIN`` so that it is
 ready with the launch. The products are ``S * BASE`` and ``S * SLOPE``, 32
 bits each. A 16 x 16 multiply in one cycle missed the clock in synthesis of
-the decode path, so each is split in two stages. The field is multiplied by
-each byte of S in ``CHECK_DRAIN``, and the two partial products are added in
-the cycle of the launch. Both products are ready a cycle after the launch.
+the decode path, so each is split in two stages. Each byte of the field is
+multiplied by each byte of S in ``CHECK_DRAIN``, and the four partial
+products are added in the cycle of the launch. Both products are ready a
+cycle after the launch.
 
 The list manager keeps its own guard: it ignores the flag of a two-path
 start, so no two-path decode is rejected whatever the CRC check sends. It
 takes the products a cycle after the start and sets the 42-bit limit to
 ``S * BASE * 2**6``. Each node's ``frozen_count`` comes with the last chunk of
-its leaf event. It is registered, multiplied by ``S * SLOPE`` in the next
-cycle and added to the limit in the cycle after, so the limit of node j is
-ready three cycles after the node's LLRs. A node end comes at least five
+its leaf event. Each of its bits masks both halves of ``S * SLOPE`` as the
+count is registered, the masked rows are summed into the two halves of the
+product in the next cycle, and both halves are added to the limit in the
+cycle after, so the limit of node j is ready three cycles after the node's
+LLRs. The rows are registered because in synthesis the load of each count
+bit, and the product in one cycle, missed the clock, and the limit's add is
+written as a carry-save layer and a prefix carry, which synthesis keeps,
+because the plain sum became a ripple carry that missed it too. A node end comes at least five
 cycles after them, and the next node's LLRs only after its clone, so the
 compare always sees ``S * (BASE * 2**6 + SLOPE * F_j)``. The first leaf event
 may come in the cycle after the start, which still finds both products in
