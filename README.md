@@ -330,7 +330,7 @@ only checker assertions, test scenarios, proof environments and notes
 changed since. Figures without a commit come from the runs on earlier
 commits that the table names or, for the coverage, proof and mutant
 figures, from the CI runs in How CI uses the cores. The `make perf` figures
-are those of the CI run on commit bc3f84e (this RTL).
+are those of the CI run on commit 1380386 (this RTL).
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
@@ -357,17 +357,17 @@ are those of the CI run on commit bc3f84e (this RTL).
 | Recommended `PBCH_FLOOR`, 200,000 blocks at eight-path decoding's 10% point (-8.82 dB), nominal scale, at most 1 in 10,000 under it | reset value | 3,123 (S mean 3,446, standard deviation 89), equal to the reset value | `make pbch-floor` |
 | PBCH bit-exact against the model's floating-point CRC-aided list-8 with the zero preset at 1% BLER, plain, `adaptive`, `early_reject` and both | within 0.2 dB | 0.02 dB in every mode (83,500 blocks), with release 1.2's rejection rule (known issues) | `make accuracy-pbch` |
 | PBCH OSD false alarms on 100,000 noise-only blocks, and lost blocks recovered at list-8's 10% point | at most 1 in 10,000; recovery reported | at the present AL8 threshold of 19,136: 0 false alarms, 32 of 1,889 lost blocks recovered (1.7%). With `adaptive` and `early_reject`: 0 false alarms, 490 blocks rejected, 32 of 1,884 recovered | `make osd-targets-pbch` |
-| Worst setup slack at 2,353 ps, slow corner, whole design, synthesis only | 0 ps or more | missed on commit bc3f84e: -119.6 ps with an ideal clock (4 endpoints, -271 ps in all) and +31 ps against the layout estimate (842,527 cells). Worst path `u_list_manager.frozen_node_q` to `grow_product_q`, 41 levels, the rejection limit's growth multiply. At high effort -101.3 ps and +10 ps (824,872 cells), worst path `u_crc_check.crc_list_start` to `slope_low_q`, 36 levels (known issues) | `make synth`, `make synth SYNTH_EFFORT=high` |
-| Worst setup slack at 2,353 ps, slow corner, `rwb_decode_path` alone, synthesis only | 0 ps or more | missed: -171.8 ps with an ideal clock and +40 ps against the layout estimate (510,182 cells), in the synthesis of `make pnr UNIT=rwb_decode_path` on commit 3d6cd88. Worst path `u_list_manager.frozen_node_q` to `grow_product_q`, 45 levels. The routed layout of the same run meets the clock with +188.9 ps (known issues) | `make synth UNIT=rwb_decode_path` |
+| Worst setup slack at 2,353 ps, slow corner, whole design, synthesis only | 0 ps or more | met on commit 1380386: +69.2 ps with an ideal clock, no failing endpoint, and +10 ps against the layout estimate (845,551 cells). Worst path `u_list_decoder.node_size_q` to `ld_lm_node`, 31 levels. At high effort missed on the same RTL: -114.7 ps and +3 ps (827,892 cells), worst path `u_regs.read_word_q` to `s_axil_rdata`, 17 levels, the register read mux (known issues) | `make synth`, `make synth SYNTH_EFFORT=high` |
+| Worst setup slack at 2,353 ps, slow corner, `rwb_decode_path` alone, synthesis only | 0 ps or more | met on the RTL of commit 1380386: +160.2 ps with an ideal clock and +11 ps against the layout estimate (509,890 cells), worst path `u_list_manager.metric_q` to `ahead_m2`, 25 levels. At high effort +157.6 ps (492,339 cells), worst path `u_list_decoder.node_size_q` to `ld_lm_node`, 31 levels | `make synth UNIT=rwb_decode_path` |
 | Layout at 2,353 ps, WC and BC, unit by unit (below) | routed, no DRC violation, setup, hold, recovery and removal slack 0 ps or more | met by all 14 units in one plain `make pnr` on commit 479c3a8, at worst +188.9 ps setup and +248.3 ps recovery (WC, `rwb_decode_path`) and +8.0 ps hold and removal (WC, `rwb_result_buffer`) | `make pnr` |
 | Routed netlists against their RTL | all proved | the 13 units other than `rwb_decode_path` proved on the layouts of that run. `rwb_decode_path`, whose RTL and layout figures are those of commit 3d6cd88, was proved on that commit's layout and not on this run's | `make equiv` |
-| Synthesized top, `smoke` from X, control outputs after the reset | passes, all known | passes on the netlist of commit bc3f84e (842,527 cells, 171 s with the synthesis) | `make gate` |
-| Top-level tests against the model | all pass | 314 runs passed (276 in the simulator, 38 also in Verilator) and the 2 known failing ones failed, in a `.ci/run` on commit bc3f84e with the OSD runs beside it (58 min 51 s, failed in `make mutants` on row M053, whose line had moved, mended since). Two earlier `.ci/run`s lost `osd_budget_slow_occasion` to a hang in the simulator (known issues) | `make test` |
-| Line and branch coverage of `rtl/`, top-level tests and ten unit benches | 90% each | 98.8% of lines, 98.4% of branches, in the same run on commit bc3f84e | `make coverage` |
+| Synthesized top, `smoke` from X, control outputs after the reset | passes, all known | passes on the netlist of commit 1380386 (845,551 cells, 199 s with the synthesis) | `make gate` |
+| Top-level tests against the model | all pass | 314 runs passed (276 in the simulator, 38 also in Verilator) and the 2 known failing ones failed, in a `.ci/run` on commit 1380386 on eight cores with a layout beside it (36 min 12 s). Two earlier `.ci/run`s lost `osd_budget_slow_occasion` to a hang in the simulator (known issues) | `make test` |
+| Line and branch coverage of `rtl/`, top-level tests and ten unit benches | 90% each | 98.8% of lines, 98.4% of branches, in the same run on commit 1380386 | `make coverage` |
 | Test plan cover points | each hit, or listed as a known miss | 78 of 78 hit, in the same run | `make coverage` |
-| Formal proofs (23 proofs and their cover runs, 7 of them on two-path decoding or adaptive jobs, 9 with the rejection verdict free and 1 of the second OSD admission check) | all pass | all pass in the same run on commit bc3f84e (2,284 s beside the other checks on eight cores). Every fault copy of `dv/formal/faults.tsv` was found with a trace when its proof was run on it, on release 1.2's code (F2 and F4 left the table, their lines gone, and F15 and F16 plant the same faults) | `make formal` |
-| Mutants (deliberate test bugs) | each killed or proved equivalent, at most 2 waived | 62 rows: 51 killed, 9 proved equivalent (M004, M005, M046 and M058 by eqy, M015, M045, M068, M073 and M074 by lemmas), 2 waived (M013, M048). Ten rows (M064 to M074, M069 removed because it did not build) were drawn over the lines that early rejection added or changed, half in control logic, as the ten before them were for adaptive decoding. In the run on commit bc3f84e 58 rows behaved as recorded and M053 could not be placed, because its line had moved by one. With M053 moved to its line, every row behaved as recorded in the passing CI run on commit df012a8 | `make mutants` |
-| The whole check, `.ci/run` in a clean clone with an empty `HOME` | passes within 100 minutes on two cores | passed on commit df012a8 in 50 min 15 s, in the CI run on the landing machine, whose core count the run did not record. On commit bc3f84e, on eight cores with two OSD runs beside it, every check passed but `make mutants` (row M053, mended since) in 58 min 51 s. On release 1.2's code (commit a673786) it passed in 53 min 12 s on two cores and in 16 min 43 s on eight, alone on the machine (How CI uses the cores) | `.ci/run` (`make ci`) |
+| Formal proofs (23 proofs and their cover runs, 7 of them on two-path decoding or adaptive jobs, 9 with the rejection verdict free and 1 of the second OSD admission check) | all pass | all pass in the same run on commit 1380386 (1,590 s beside the other checks on eight cores). Every fault copy of `dv/formal/faults.tsv` was found with a trace when its proof was run on it, on release 1.2's code (F2 and F4 left the table, their lines gone, and F15 and F16 plant the same faults) | `make formal` |
+| Mutants (deliberate test bugs) | each killed or proved equivalent, at most 2 waived | 61 rows: 50 killed, 9 proved equivalent (M004, M005, M046 and M058 by eqy, M015, M045, M068, M073 and M074 by lemmas), 2 waived (M013, M048). Ten rows (M064 to M074, M069 removed because it did not build, M071 removed with its line) were drawn over the lines that early rejection added or changed, half in control logic, as the ten before them were for adaptive decoding. Every row behaved as recorded in the same run on commit 1380386 | `make mutants` |
+| The whole check, `.ci/run` in a clean clone with an empty `HOME` | passes within 100 minutes on two cores | passed on commit 1380386 in 36 min 12 s on eight cores with a layout and a synthesis beside it, and on commit df012a8 in 50 min 15 s, in the CI run on the landing machine, whose core count the run did not record. On commit bc3f84e, on eight cores with two OSD runs beside it, every check passed but `make mutants` (row M053, mended since) in 58 min 51 s. On release 1.2's code (commit a673786) it passed in 53 min 12 s on two cores and in 16 min 43 s on eight, alone on the machine (How CI uses the cores) | `.ci/run` (`make ci`) |
 
 The accuracy figures, the node sizes, the OSD settings and the escalation
 thresholds are in `doc/quantization.rst`.
@@ -461,15 +461,13 @@ hang is open. Each line gives the issue, then its reason.
   was tried on 24 copies of that row and in one passing CI run on commit
   df012a8. The hang came in two of three runs before, so it is not shown
   gone.
-- **Synthesis misses the clock with an ideal clock tree** (`make synth`:
-  -119.6 ps on the whole design, -101.3 ps at high effort, and -171.8 ps
-  on `rwb_decode_path` alone), on the rejection limit's two multiplies,
-  S * SLOPE in the CRC check and its product with each node's frozen count
-  in the list manager. Every failing endpoint is in `rwb_decode_path`. The
-  synthesis's own layout estimate meets the clock (+31, +10 and +40 ps),
-  and the routed `rwb_decode_path` meets it with +188.9 ps at WC, so the
-  miss is in synthesis alone. The two multiplies are not split over two
-  cycles.
+- **Synthesis at high effort misses the clock in the register read mux**
+  (`make synth SYNTH_EFFORT=high`: -114.7 ps with an ideal clock, from
+  `u_regs.read_word_q` to `s_axil_rdata`, 17 levels). Synthesis leaves the
+  read address's nets of 33 to 65 loads unbuffered for the layout to
+  repair, and its own layout estimate meets the clock (+3 ps). `make synth`
+  at its default medium effort meets it (+69.2 ps), and the routed
+  `rwb_regs` meets it with +514.5 ps at WC. The mux was not restructured.
 - **The rejection OSD runs with `adaptive` were not repeated at the new
   OSD reset thresholds** (`make osd-targets-reject ADAPTIVE=1`, at 40 and
   56 bits and at 12 and 41 bits), because they did not fit in the time of
