@@ -359,8 +359,8 @@ are those of the CI run on commit 1380386 (this RTL).
 | PBCH OSD false alarms on 100,000 noise-only blocks, and lost blocks recovered at list-8's 10% point | at most 1 in 10,000; recovery reported | at the present AL8 threshold of 19,136: 0 false alarms, 32 of 1,889 lost blocks recovered (1.7%). With `adaptive` and `early_reject`: 0 false alarms, 490 blocks rejected, 32 of 1,884 recovered | `make osd-targets-pbch` |
 | Worst setup slack at 2,353 ps, slow corner, whole design, synthesis only | 0 ps or more | met on commit 1380386: +69.2 ps with an ideal clock, no failing endpoint, and +10 ps against the layout estimate (845,551 cells). Worst path `u_list_decoder.node_size_q` to `ld_lm_node`, 31 levels. At high effort missed on the same RTL: -114.7 ps and +3 ps (827,892 cells), worst path `u_regs.read_word_q` to `s_axil_rdata`, 17 levels, the register read mux (known issues) | `make synth`, `make synth SYNTH_EFFORT=high` |
 | Worst setup slack at 2,353 ps, slow corner, `rwb_decode_path` alone, synthesis only | 0 ps or more | met on the RTL of commit 1380386: +160.2 ps with an ideal clock and +11 ps against the layout estimate (509,890 cells), worst path `u_list_manager.metric_q` to `ahead_m2`, 25 levels. At high effort +157.6 ps (492,339 cells), worst path `u_list_decoder.node_size_q` to `ld_lm_node`, 31 levels | `make synth UNIT=rwb_decode_path` |
-| Layout at 2,353 ps, WC and BC, unit by unit (below) | routed, no DRC violation, setup, hold, recovery and removal slack 0 ps or more | met by all 14 units in one plain `make pnr` on commit 479c3a8, at worst +188.9 ps setup and +248.3 ps recovery (WC, `rwb_decode_path`) and +8.0 ps hold and removal (WC, `rwb_result_buffer`) | `make pnr` |
-| Routed netlists against their RTL | all proved | the 13 units other than `rwb_decode_path` proved on the layouts of that run. `rwb_decode_path`, whose RTL and layout figures are those of commit 3d6cd88, was proved on that commit's layout and not on this run's | `make equiv` |
+| Layout at 2,353 ps, WC and BC, unit by unit (below) | routed, no DRC violation, setup, hold, recovery and removal slack 0 ps or more | met by all 14 units in one plain `make pnr` on commit 2175d48, at worst +284.1 ps setup and recovery (WC, `rwb_decode_path`), +5.7 ps hold (BC, `rwb_decode_path`) and +8.0 ps removal (WC, `rwb_result_buffer`) | `make pnr` |
+| Routed netlists against their RTL | all proved | `rwb_decode_path` proved on the layout of that run, and the other 13 units on the layouts of a plain `make pnr` on commit 479c3a8, whose RTL of those units is this commit's and whose figures were the same | `make equiv` |
 | Synthesized top, `smoke` from X, control outputs after the reset | passes, all known | passes on the netlist of commit 1380386 (845,551 cells, 199 s with the synthesis) | `make gate` |
 | Top-level tests against the model | all pass | 314 runs passed (276 in the simulator, 38 also in Verilator) and the 2 known failing ones failed, in a `.ci/run` on commit 1380386 on eight cores with a layout beside it (36 min 12 s). Two earlier `.ci/run`s lost `osd_budget_slow_occasion` to a hang in the simulator (known issues) | `make test` |
 | Line and branch coverage of `rtl/`, top-level tests and ten unit benches | 90% each | 98.8% of lines, 98.4% of branches, in the same run on commit 1380386 | `make coverage` |
@@ -411,10 +411,11 @@ constant the proof lets it take any value. Cells exclude fill and tap
 cells, and area is the placed cells' area, macros included.
 
 Every row comes from one plain `make synth` and then `make pnr` in a clean
-clone of commit 479c3a8, on eight cores with four for the flow (the
-default) and other work beside it. The layouts passed in 53 min, after the
-top's synthesis in 151 s. A unit's run time is the time from the previous
-unit's final report to its own, synthesis included.
+clone of commit 2175d48, on eight cores with four for the flow (the
+default), alone on the machine. The layouts passed in 40 min, after the
+top's synthesis in 127 s, and left 26 GB in `build/`. A unit's run time is
+the time from the previous unit's final report to its own, synthesis
+included.
 
 The construction unit's two position store macros (`fakeregfile_128x64`),
 whose pins all lie on one edge, are placed by `syn/place_macros_west.tcl`
@@ -424,20 +425,20 @@ other macro, and the router left 278 spacing faults at those pins.
 
 | Unit | Cells | Area (um²) | WC setup (ps) | WC hold (ps) | WC recovery (ps) | WC removal (ps) | BC setup (ps) | BC hold (ps) | BC recovery (ps) | BC removal (ps) | DRC | Equivalence | Run time | Commit |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `rwb_reset_sync` | 10 | 5 | +321.4 | +68.4 | none | none | +402.2 | +31.6 | none | none | 0 | proved | 1 min | 479c3a8 |
-| `rwb_result_buffer` | 3,299 | 3,455 | +1200.8 | +8.0 | +1200.8 | +8.0 | +1192.4 | +19.9 | +1192.4 | +19.9 | 0 | proved | 1 min | 479c3a8 |
-| `rwb_osd_table_store` | 4,709 | 6,105 | +1053.8 | +64.3 | +1053.8 | +75.8 | +1123.9 | +37.6 | +1123.9 | +54.2 | 0 | proved (x free) | 1 min | 479c3a8 |
-| `rwb_regs` | 9,717 | 1,357 | +514.5 | +34.3 | +874.7 | +54.3 | +1039.3 | +24.8 | +1039.3 | +36.6 | 0 | proved | 1 min | 479c3a8 |
-| `rwb_soft_buffer` | 5,917 | 12,050 | +971.0 | +74.7 | +973.9 | +78.6 | +1067.9 | +18.9 | +1067.9 | +56.6 | 0 | proved (x free) | 1 min | 479c3a8 |
-| `rwb_result_writer` | 8,183 | 1,077 | +299.2 | +28.3 | +1025.9 | +53.5 | +1109.7 | +22.8 | +1116.9 | +38.8 | 0 | proved (x free) | 1 min | 479c3a8 |
-| `rwb_dup_filter` | 20,426 | 2,839 | +569.5 | +21.0 | +1082.5 | +69.8 | +1144.5 | +19.9 | +1144.5 | +44.1 | 0 | proved (x free) | 2 min | 479c3a8 |
-| `rwb_job_engine` | 30,649 | 4,205 | +532.0 | +41.0 | +760.8 | +65.8 | +989.1 | +25.8 | +989.1 | +38.5 | 0 | proved | 2 min | 479c3a8 |
-| `rwb_scheduler` | 28,894 | 3,755 | +722.9 | +35.4 | +863.3 | +61.2 | +1044.8 | +20.2 | +1044.8 | +37.1 | 0 | proved (x free) | 2 min | 479c3a8 |
-| `rwb_osd_queue` | 28,965 | 3,956 | +355.2 | +46.1 | +913.4 | +50.6 | +1063.3 | +26.5 | +1063.3 | +34.4 | 0 | proved (x free) | 2 min | 479c3a8 |
-| `rwb_rate_recovery` | 30,647 | 3,969 | +1083.1 | +62.8 | +1083.1 | +100.4 | +1143.5 | +30.7 | +1143.5 | +63.5 | 0 | proved | 2 min | 479c3a8 |
-| `rwb_code_construct` | 58,288 | 8,335 | +537.3 | +63.7 | +785.5 | +185.8 | +1004.3 | +31.3 | +1004.3 | +102.7 | 0 | proved | 3 min | 479c3a8 |
-| `rwb_osd` | 161,651 | 21,481 | +692.6 | +66.7 | +772.7 | +158.7 | +1007.1 | +26.1 | +1007.1 | +73.7 | 0 | proved (x free) | 5 min | 479c3a8 |
-| `rwb_decode_path` | 628,792 | 79,244 | +188.9 | +52.8 | +248.3 | +300.3 | +765.9 | +24.2 | +765.9 | +128.8 | 0 | proved on 3d6cd88 (x free) | 26 min | 479c3a8 |
+| `rwb_reset_sync` | 10 | 5 | +321.4 | +68.4 | none | none | +402.2 | +31.6 | none | none | 0 | proved | 1 min | 2175d48 |
+| `rwb_result_buffer` | 3,299 | 3,455 | +1200.8 | +8.0 | +1200.8 | +8.0 | +1192.4 | +19.9 | +1192.4 | +19.9 | 0 | proved | 1 min | 2175d48 |
+| `rwb_osd_table_store` | 4,709 | 6,105 | +1053.8 | +64.3 | +1053.8 | +75.8 | +1123.9 | +37.6 | +1123.9 | +54.2 | 0 | proved (x free) | 1 min | 2175d48 |
+| `rwb_regs` | 9,717 | 1,357 | +514.5 | +34.3 | +874.7 | +54.3 | +1039.3 | +24.8 | +1039.3 | +36.6 | 0 | proved | 1 min | 2175d48 |
+| `rwb_soft_buffer` | 5,917 | 12,050 | +971.0 | +74.7 | +973.9 | +78.6 | +1067.9 | +18.9 | +1067.9 | +56.6 | 0 | proved (x free) | 1 min | 2175d48 |
+| `rwb_result_writer` | 8,183 | 1,077 | +299.2 | +28.3 | +1025.9 | +53.5 | +1109.7 | +22.8 | +1116.9 | +38.8 | 0 | proved (x free) | 1 min | 2175d48 |
+| `rwb_dup_filter` | 20,426 | 2,839 | +569.5 | +21.0 | +1082.5 | +69.8 | +1144.5 | +19.9 | +1144.5 | +44.1 | 0 | proved (x free) | 1 min | 2175d48 |
+| `rwb_job_engine` | 30,649 | 4,205 | +532.0 | +41.0 | +760.8 | +65.8 | +989.1 | +25.8 | +989.1 | +38.5 | 0 | proved | 1 min | 2175d48 |
+| `rwb_scheduler` | 28,894 | 3,755 | +722.9 | +35.4 | +863.3 | +61.2 | +1044.8 | +20.2 | +1044.8 | +37.1 | 0 | proved (x free) | 1 min | 2175d48 |
+| `rwb_osd_queue` | 28,965 | 3,956 | +355.2 | +46.1 | +913.4 | +50.6 | +1063.3 | +26.5 | +1063.3 | +34.4 | 0 | proved (x free) | 1 min | 2175d48 |
+| `rwb_rate_recovery` | 30,647 | 3,969 | +1083.1 | +62.8 | +1083.1 | +100.4 | +1143.5 | +30.7 | +1143.5 | +63.5 | 0 | proved | 2 min | 2175d48 |
+| `rwb_code_construct` | 58,288 | 8,335 | +537.3 | +63.7 | +785.5 | +185.8 | +1004.3 | +31.3 | +1004.3 | +102.7 | 0 | proved | 2 min | 2175d48 |
+| `rwb_osd` | 161,651 | 21,481 | +692.6 | +66.7 | +772.7 | +158.7 | +1007.1 | +26.1 | +1007.1 | +73.7 | 0 | proved (x free) | 4 min | 2175d48 |
+| `rwb_decode_path` | 622,866 | 79,542 | +284.1 | +39.1 | +284.1 | +232.6 | +757.0 | +5.7 | +757.0 | +108.8 | 0 | proved (x free) | 19 min | 2175d48 |
 
 ## Known issues
 
