@@ -1282,11 +1282,11 @@ count is registered, the masked rows are summed into the two halves of the
 product in the next cycle, and both halves are added to the limit in the
 cycle after, so the limit of node j is ready three cycles after the node's
 LLRs. The rows are registered because in synthesis the load of each count
-bit, and the product in one cycle, missed the clock, and the limit's add is
-written as a carry-save layer and a prefix carry, which synthesis keeps,
-because the plain sum became a ripple carry that missed it too. A node end comes at least five
-cycles after them, and the next node's LLRs only after its clone, so the
-compare always sees ``S * (BASE * 2**6 + SLOPE * F_j)``. The first leaf event
+bit, and the product in one cycle, missed the clock. The limit's add is
+written as a carry-save layer and a prefix carry, because synthesis turned
+the plain sum into a ripple carry that missed it too. A node end comes at
+least five cycles after them, and the next node's LLRs only after its
+clone, so the compare always sees ``S * (BASE * 2**6 + SLOPE * F_j)``. The first leaf event
 may come in the cycle after the start, which still finds both products in
 place. The limit needs 42 bits because ``F_j`` is at most 512, so it never
 wraps. The add saturates all the same, so the limit only grows whatever
