@@ -19,8 +19,8 @@ to release 1.1 (release 1.0 with adaptive list escalation), with two
 features built since and not yet released: PBCH decoding, and early
 rejection by a sequential boundary in twenty classes, which replaces
 release 1.2's ratio test. Their closure as a release (new proof
-properties and fault copies, mutant rows over their lines, synthesis
-timing and every model figure rerun) is not done, as Known issues says. It holds
+properties and fault copies, mutant rows over their lines, and every
+model figure rerun) is not done, as Known issues says. It holds
 the RTL of the whole block (`rtl/`), its testbench, bus models, Python
 reference model and unit benches (`dv/`), the specifications and notes
 (`doc/`), the constraints and layout settings (`syn/`), the register header
@@ -554,11 +554,10 @@ hang is open. Each line gives the issue, then its reason.
 - **PBCH decoding and the rejection boundary are not closed as a
   release**: the proofs only keep their hook-ups (the list proofs now
   prove the list manager's own two-path guard instead of assuming the CRC
-  check's, and the record proofs take the new ports), no fault copies or
-  mutant rows were drawn over their lines, and the whole design misses
-  the clock in synthesis (above). Every unit was laid out after the two
-  features were built and proved equal to its RTL, and every layout but
-  the construction unit's passes (Layout).
+  check's, and the record proofs take the new ports), and no fault copies
+  or mutant rows were drawn over their lines. `make synth` at its default
+  effort and every unit's layout pass with both features built (Measured
+  results, Layout).
 - **An OSD or duplicate rewrite keeping a record's `rejected` flag is not
   proved**, because the record proofs cut the OSD queue's head entry. They
   prove the flag only on a record whose decode ended by rejection and on
