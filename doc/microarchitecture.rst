@@ -1286,12 +1286,13 @@ bit, and the product in one cycle, missed the clock. The limit's add is
 written as a carry-save layer and a prefix carry, because synthesis turned
 the plain sum into a ripple carry that missed it too. A node end comes at
 least five cycles after them, and the next node's LLRs only after its
-clone, so the compare always sees ``S * (BASE * 2**6 + SLOPE * F_j)``. The first leaf event
-may come in the cycle after the start, which still finds both products in
-place. The limit needs 42 bits because ``F_j`` is at most 512, so it never
-wraps. The add saturates all the same, so the limit only grows whatever
-counts arrive, which the proofs use, and ``a_reject_limit_no_wrap`` checks in
-simulation that the saturation is never reached.
+clone, so the compare always sees ``S * (BASE * 2**6 + SLOPE * F_j)``.
+The first leaf event may come in the cycle after the start, which still
+finds both products in place. The limit needs 42 bits because ``F_j`` is
+at most 512, so it never wraps. The add saturates all the same, so the
+limit only grows whatever counts arrive, which the proofs use, and
+``a_reject_limit_no_wrap`` checks in simulation that the saturation is
+never reached.
 
 .. list-table::
    :header-rows: 1
